@@ -1,0 +1,1 @@
+rtl/combiner/sdf_combiner.sv

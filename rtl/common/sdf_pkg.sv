@@ -1,0 +1,240 @@
+// Silkeborg-DFE shared definitions
+
+package sdf_pkg;
+
+  // Build configuration
+  typedef struct packed {
+    int unsigned num_branches;
+    int unsigned num_carriers;
+    int unsigned num_cfr_stages;
+    int unsigned num_cpg;
+    int unsigned pulse_span;
+    int unsigned dpd_terms;
+    int unsigned mem_depth;
+    int unsigned lut_entries;
+    int unsigned max_basis;
+    int unsigned max_capture;
+    int unsigned mac_lanes;
+    int unsigned apb_addr_w;
+  } cfg_t;
+
+  // The struct types below are sized by these constants, so the matching
+  // cfg_t fields are checked against them where the structs are used.
+  localparam int unsigned MAX_BRANCHES = 4;
+  localparam int unsigned NUM_CARRIERS = 4;
+  localparam int unsigned NUM_CFR_STAGES = 2;
+  localparam int unsigned NUM_CPG = 8;
+  localparam int unsigned PULSE_SPAN = 64;
+  localparam int unsigned DPD_TERMS = 12;
+  localparam int unsigned MEM_DEPTH = 4;
+  localparam int unsigned LUT_ENTRIES = 64;
+  localparam int unsigned NUM_GROUPS = 2;
+
+  localparam cfg_t CFG_DEFAULT = '{
+    num_branches: 4,
+    num_carriers: NUM_CARRIERS,
+    num_cfr_stages: NUM_CFR_STAGES,
+    num_cpg: NUM_CPG,
+    pulse_span: PULSE_SPAN,
+    dpd_terms: DPD_TERMS,
+    mem_depth: MEM_DEPTH,
+    lut_entries: LUT_ENTRIES,
+    max_basis: 24,
+    max_capture: 8192,
+    mac_lanes: 32,
+    apb_addr_w: 18
+  };
+
+  localparam cfg_t CFG_ONE_BRANCH = '{
+    num_branches: 1,
+    num_carriers: NUM_CARRIERS,
+    num_cfr_stages: NUM_CFR_STAGES,
+    num_cpg: NUM_CPG,
+    pulse_span: PULSE_SPAN,
+    dpd_terms: DPD_TERMS,
+    mem_depth: MEM_DEPTH,
+    lut_entries: LUT_ENTRIES,
+    max_basis: 24,
+    max_capture: 8192,
+    mac_lanes: 32,
+    apb_addr_w: 18
+  };
+
+  // Samples
+  localparam int unsigned SAMPLE_W = 16;
+  localparam int unsigned SAMPLES_PER_CLK = 2;
+  localparam int unsigned CADENCE = 3;
+
+  typedef logic signed [SAMPLE_W-1:0] sample_t;
+
+  typedef struct packed {
+    sample_t q;
+    sample_t i;
+  } iq_t;
+
+  // Element 0 is the earlier sample of the clock
+  typedef iq_t [SAMPLES_PER_CLK-1:0] iq2_t;
+
+  localparam int unsigned CADENCE_W = 2;
+  typedef logic [CADENCE_W-1:0] cadence_t;
+
+  // Carrier phase words forwarded to the CFR (upper bits of each NCO phase)
+  localparam int unsigned NCO_W = 32;
+  localparam int unsigned CFR_PHASE_W = 16;
+  typedef logic [CFR_PHASE_W-1:0] cfr_phase_t;
+
+  localparam int unsigned ENERGY_W = 32;
+  typedef logic [ENERGY_W-1:0] energy_t;
+
+  // Combiner to CFR, and between CFR stages
+  typedef struct packed {
+    iq2_t x;
+    iq2_t x0;
+    cfr_phase_t [NUM_CARRIERS-1:0][SAMPLES_PER_CLK-1:0] phase;
+    energy_t [NUM_CARRIERS-1:0] energy;
+    logic [NUM_CARRIERS-1:0] enable;
+    logic [NUM_CARRIERS-1:0] group;
+  } comb_out_t;
+
+  // Per-carrier baseband cancellation signal of the CFR stages
+  localparam int unsigned CANCEL_W = 18;
+
+  typedef struct packed {
+    logic signed [CANCEL_W-1:0] q;
+    logic signed [CANCEL_W-1:0] i;
+  } cancel_iq_t;
+
+  typedef cancel_iq_t [NUM_CARRIERS-1:0][SAMPLES_PER_CLK-1:0] cancel_t;
+
+  typedef struct packed {
+    comb_out_t main;
+    cancel_t cancel;
+  } cfr_bus_t;
+
+  // Pulse tables: real symmetric half, entry k is the pulse at offset +-k
+  localparam int unsigned PULSE_HALF = PULSE_SPAN / 2;
+  localparam int unsigned PULSE_W = 16;
+  typedef logic signed [PULSE_W-1:0] pulse_coef_t;
+  typedef pulse_coef_t [NUM_CARRIERS-1:0][PULSE_HALF-1:0] pulse_table_t;
+
+  // DPD LUT reads: entries index and index + 1 of every term, both samples
+  localparam int unsigned LUT_W = 18;
+  localparam int unsigned LUT_ADDR_W = 6;
+  localparam int unsigned LAG_W = 2;
+
+  typedef struct packed {
+    logic signed [LUT_W-1:0] q;
+    logic signed [LUT_W-1:0] i;
+  } lut_entry_t;
+
+  typedef logic [LUT_ADDR_W-1:0] lut_index_t;
+
+  typedef struct packed {
+    lut_index_t [SAMPLES_PER_CLK-1:0][DPD_TERMS-1:0] index;
+  } lut_rd_req_t;
+
+  typedef struct packed {
+    lut_entry_t [SAMPLES_PER_CLK-1:0][DPD_TERMS-1:0][1:0] entry;
+    logic bypass;
+    logic bank;
+  } lut_rd_rsp_t;
+
+  // Register and memory windows behind the register file
+  localparam int unsigned MEM_ADDR_W = 16;
+  localparam int unsigned DATA_W = 32;
+
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic [MEM_ADDR_W-1:0] addr;
+    logic [DATA_W-1:0] wdata;
+  } mem_req_t;
+
+  typedef struct packed {
+    logic ready;
+    logic error;
+    logic [DATA_W-1:0] rdata;
+  } mem_rsp_t;
+
+  // Register fields of one branch
+  typedef struct packed {
+    logic enable;
+    logic group;
+    logic [15:0] gain;
+    logic [NCO_W-1:0] freq;
+    logic [15:0] evm_budget;
+    logic [15:0] cfr_weight;
+    logic [15:0] pulse_energy;
+    logic [3:0] meter_window;
+  } carrier_cfg_t;
+
+  typedef struct packed {
+    logic [15:0] threshold;
+    logic [4:0] pulse_len;
+    logic [15:0] budget_share;
+    logic [4:0] leak_shift;
+    logic [NUM_GROUPS-1:0][3:0] guaranteed;
+  } cfr_stage_cfg_t;
+
+  typedef struct packed {
+    logic [LAG_W-1:0] mem_lag;
+    logic [LAG_W-1:0] env_lag;
+  } dpd_term_cfg_t;
+
+  typedef struct packed {
+    logic [4:0] window_log2;
+    logic [31:0] mean_limit;
+    logic [31:0] peak_limit;
+    logic [15:0] ramp_len;
+  } protect_cfg_t;
+
+  typedef struct packed {
+    logic [4:0] window_log2;
+    logic [NUM_GROUPS-1:0][31:0] limit;
+  } group_limit_cfg_t;
+
+  typedef struct packed {
+    logic soft_reset;
+    carrier_cfg_t [NUM_CARRIERS-1:0] carrier;
+    cfr_stage_cfg_t [NUM_CFR_STAGES-1:0] cfr;
+    dpd_term_cfg_t [DPD_TERMS-1:0] dpd_term;
+    protect_cfg_t protect;
+    group_limit_cfg_t group_limit;
+  } branch_cfg_t;
+
+  // Single-clock commands from the register file
+  typedef struct packed {
+    logic swap;
+    logic rollback;
+    logic trip_clear;
+    logic [NUM_GROUPS-1:0] group_trip_clear;
+  } branch_cmd_t;
+
+  // Single-clock events, counted or made sticky in the register file
+  typedef struct packed {
+    logic [NUM_CARRIERS-1:0] underflow;
+    logic sum_saturation;
+    logic [NUM_GROUPS-1:0] group_trip;
+    logic [NUM_CFR_STAGES-1:0][NUM_GROUPS-1:0] peak_drop;
+    logic [NUM_CFR_STAGES-1:0][NUM_CARRIERS-1:0] budget_refusal;
+    logic dpd_saturation;
+    logic swap_done;
+    logic trip;
+  } branch_evt_t;
+
+  // Levels read back over APB
+  typedef struct packed {
+    logic [NUM_CARRIERS-1:0][31:0] carrier_power;
+    logic [NUM_GROUPS-1:0][31:0] group_power;
+    logic [NUM_GROUPS-1:0] group_tripped;
+    logic [31:0] mean_power;
+    logic [31:0] peak_power;
+    logic tripped;
+    logic swap_busy;
+    logic active_bank;
+    logic bypass;
+    logic rollback_valid;
+    logic rollback_bypass;
+  } branch_stat_t;
+
+endpackage

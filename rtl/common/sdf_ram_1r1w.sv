@@ -1,0 +1,34 @@
+// One-read one-write RAM wrapper
+
+module sdf_ram_1r1w #(
+  parameter type T = logic [31:0],
+  parameter int unsigned DEPTH = 256,
+  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+  input  logic              clk,
+  input  logic              we,
+  input  logic [ADDR_W-1:0] waddr,
+  input  T                  wdata,
+  input  logic              re,
+  input  logic [ADDR_W-1:0] raddr,
+  output T                  rdata
+);
+
+  // Behavioral model of the platform register file, read data one clock after the address
+  T mem [DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (we) begin
+      mem[waddr] <= wdata;
+    end
+    if (re) begin
+      rdata <= mem[raddr];
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) !$isunknown({we, re}))
+  else $error("sdf_ram_1r1w: unknown control");
+`endif
+
+endmodule

@@ -1,0 +1,36 @@
+// Single-port RAM wrapper
+
+module sdf_ram_sp #(
+  parameter type T = logic [31:0],
+  parameter int unsigned DEPTH = 256,
+  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+  input  logic              clk,
+  input  logic              en,
+  input  logic              we,
+  input  logic [ADDR_W-1:0] addr,
+  input  T                  wdata,
+  output T                  rdata
+);
+
+  // Behavioral model of the platform macro, read data one clock after the address
+  T mem [DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      if (we) begin
+        mem[addr] <= wdata;
+      end else begin
+        rdata <= mem[addr];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) en |-> !$isunknown({we, addr}))
+  else $error("sdf_ram_sp: unknown control");
+  assert property (@(posedge clk) en |-> (addr < ADDR_W'(DEPTH)) || (DEPTH == 2 ** ADDR_W))
+  else $error("sdf_ram_sp: address out of range");
+`endif
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/ctrl/sdf_ctrl.sv

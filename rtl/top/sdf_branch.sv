@@ -1,0 +1,177 @@
+// One transmit branch
+
+module sdf_branch #(
+  parameter sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT
+) (
+  input  logic                                                  clk,
+  input  logic                                                  rst_n,
+  input  sdf_pkg::cadence_t                                     cadence,
+  input  logic [sdf_pkg::NUM_CARRIERS-1:0][sdf_pkg::DATA_W-1:0] s_axis_tdata,
+  input  logic [sdf_pkg::NUM_CARRIERS-1:0]                      s_axis_tvalid,
+  output logic [sdf_pkg::NUM_CARRIERS-1:0]                      s_axis_tready,
+  output sdf_pkg::iq2_t                                         dac_data,
+  output logic                                                  dac_valid,
+  input  sdf_pkg::branch_cfg_t                                  cfg,
+  input  sdf_pkg::branch_cmd_t                                  cmd,
+  output sdf_pkg::branch_evt_t                                  evt,
+  output sdf_pkg::branch_stat_t                                 stat,
+  input  sdf_pkg::mem_req_t                                     pulse_req,
+  output sdf_pkg::mem_rsp_t                                     pulse_rsp,
+  input  sdf_pkg::mem_req_t                                     lut_req,
+  output sdf_pkg::mem_rsp_t                                     lut_rsp
+);
+
+  import sdf_pkg::*;
+
+  logic clear;
+  comb_out_t comb_out;
+  cfr_bus_t [NUM_CFR_STAGES:0] cfr_bus;
+  pulse_table_t pulse_table;
+  lut_rd_req_t lut_rd_req;
+  lut_rd_rsp_t lut_rd_rsp;
+  iq2_t dpd_out;
+  mem_rsp_t engine_rsp;
+
+  // Hold the datapath in soft reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear <= 1'b1;
+      dac_valid <= 1'b0;
+    end else begin
+      clear <= cfg.soft_reset;
+      dac_valid <= !cfg.soft_reset;
+    end
+  end
+
+  // Carrier combiner
+  sdf_combiner #(
+    .CFG(CFG)
+  ) u_combiner (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .clear           (clear),
+    .cadence         (cadence),
+    .s_axis_tdata    (s_axis_tdata),
+    .s_axis_tvalid   (s_axis_tvalid),
+    .s_axis_tready   (s_axis_tready),
+    .carrier_cfg     (cfg.carrier),
+    .group_limit_cfg (cfg.group_limit),
+    .group_trip_clear(cmd.group_trip_clear),
+    .out             (comb_out),
+    .underflow       (evt.underflow),
+    .sum_saturation  (evt.sum_saturation),
+    .group_trip      (evt.group_trip),
+    .carrier_power   (stat.carrier_power),
+    .group_power     (stat.group_power),
+    .group_tripped   (stat.group_tripped)
+  );
+
+  // Stage 1 sees no earlier cancellation
+  always_comb begin
+    cfr_bus[0].main = comb_out;
+    cfr_bus[0].cancel = '0;
+  end
+
+  // Pulse shapes shared by both stages
+  sdf_pulse_table #(
+    .CFG(CFG)
+  ) u_pulse_table (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req        (pulse_req),
+    .rsp        (pulse_rsp),
+    .pulse_table(pulse_table)
+  );
+
+  // CFR stages
+  for (genvar stage = 0; stage < NUM_CFR_STAGES; stage++) begin : g_cfr
+    sdf_cfr_stage #(
+      .CFG  (CFG),
+      .STAGE(stage)
+    ) u_stage (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .stage_cfg     (cfg.cfr[stage]),
+      .carrier_cfg   (cfg.carrier),
+      .pulse_table   (pulse_table),
+      .in            (cfr_bus[stage]),
+      .out           (cfr_bus[stage+1]),
+      .peak_drop     (evt.peak_drop[stage]),
+      .budget_refusal(evt.budget_refusal[stage])
+    );
+  end
+
+  // DPD actuator and its coefficient bank
+  sdf_dpd_actuator #(
+    .CFG(CFG)
+  ) u_actuator (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (clear),
+    .x         (cfr_bus[NUM_CFR_STAGES].main.x),
+    .term_cfg  (cfg.dpd_term),
+    .lut_req   (lut_rd_req),
+    .lut_rsp   (lut_rd_rsp),
+    .u         (dpd_out),
+    .saturation(evt.dpd_saturation)
+  );
+
+  // The adaptation engine port is idle until the engine is built
+  sdf_coef_bank #(
+    .CFG(CFG)
+  ) u_coef_bank (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .host_req       (lut_req),
+    .host_rsp       (lut_rsp),
+    .swap           (cmd.swap),
+    .rollback       (cmd.rollback),
+    .engine_own     (1'b0),
+    .engine_req     ('0),
+    .engine_rsp     (engine_rsp),
+    .lut_req        (lut_rd_req),
+    .lut_rsp        (lut_rd_rsp),
+    .busy           (stat.swap_busy),
+    .active_bank    (stat.active_bank),
+    .bypass         (stat.bypass),
+    .rollback_valid (stat.rollback_valid),
+    .rollback_bypass(stat.rollback_bypass),
+    .swap_done      (evt.swap_done)
+  );
+
+  // Power monitor and PA protection
+  sdf_power_protect #(
+    .CFG(CFG)
+  ) u_protect (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (clear),
+    .u         (dpd_out),
+    .cfg       (cfg.protect),
+    .trip_clear(cmd.trip_clear),
+    .dac       (dac_data),
+    .trip      (evt.trip),
+    .tripped   (stat.tripped),
+    .mean_power(stat.mean_power),
+    .peak_power(stat.peak_power)
+  );
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (CFG.num_carriers == NUM_CARRIERS);
+    assert (CFG.num_cfr_stages == NUM_CFR_STAGES);
+    assert (CFG.num_cpg == NUM_CPG);
+    assert (CFG.pulse_span == PULSE_SPAN);
+    assert (CFG.dpd_terms == DPD_TERMS);
+    assert (CFG.mem_depth == MEM_DEPTH);
+    assert (CFG.lut_entries == LUT_ENTRIES);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) clear && $past(clear) |-> dac_data == '0)
+  else $error("sdf_branch: DAC output not zero in soft reset");
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> s_axis_tready == '0)
+  else $error("sdf_branch: carrier accepted in soft reset");
+`endif
+
+endmodule
