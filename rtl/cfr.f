@@ -1,2 +1,3 @@
+rtl/cfr/sdf_cfr_pkg.sv
 rtl/cfr/sdf_pulse_table.sv
 rtl/cfr/sdf_cfr_stage.sv

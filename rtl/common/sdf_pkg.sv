@@ -111,6 +111,19 @@ package sdf_pkg;
     cancel_t cancel;
   } cfr_bus_t;
 
+  // CFR peak record: the peak sits in sample slot `slot` of the stage input
+  // clock that came sdf_cfr_pkg::PEAK_LATENCY clocks before the record
+  typedef struct packed {
+    logic valid;
+    logic slot;
+    logic owner;
+    cancel_iq_t [NUM_GROUPS-1:0] alpha;
+  } peak_t;
+
+  // Sine and cosine generator latency in clocks
+  localparam int unsigned SINCOS_LATENCY = 4;
+  localparam int unsigned SINCOS_W = 16;
+
   // Pulse tables: real symmetric half, entry k is the pulse at offset +-k
   localparam int unsigned PULSE_HALF = PULSE_SPAN / 2;
   localparam int unsigned PULSE_W = 16;

@@ -122,7 +122,7 @@ module sdf_top #(
     assert (CFG.num_branches >= 1 && CFG.num_branches <= MAX_BRANCHES);
   end
 
-  assert property (@(posedge clk) !rst_sync_n |-> s_axis_tready == '0 && !pready && dac_data == '0)
+  assert property (@(negedge clk) !rst_sync_n |-> s_axis_tready == '0 && !pready && dac_data == '0)
   else $error("sdf_top: port active in reset");
 `endif
 

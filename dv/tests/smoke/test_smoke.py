@@ -4,17 +4,18 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
 
 @cocotb.test()
 async def reset_quiet(dut):
     """Ports stay idle through reset."""
-    cocotb.start_soon(Clock(dut.clk, 2712, unit="ps").start())
     dut.rst_n.value = 0
     dut.psel.value = 0
     dut.penable.value = 0
     dut.s_axis_tvalid.value = 0
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk, 2712, unit="ps").start())
     await ClockCycles(dut.clk, 5)
     assert int(dut.s_axis_tready.value) == 0
     assert int(dut.pready.value) == 0
