@@ -1,3 +1,2 @@
-rtl/cfr/sdf_cfr_pkg.sv
 rtl/cfr/sdf_pulse_table.sv
 rtl/cfr/sdf_cfr_stage.sv

@@ -1,1 +1,2 @@
+rtl/combiner/sdf_sincos.sv
 rtl/combiner/sdf_combiner.sv

@@ -1,5 +1,6 @@
 -f rtl/common.f
 -f rtl/combiner.f
+-f rtl/cfr_peak.f
 -f rtl/cfr.f
 -f rtl/dpd.f
 -f rtl/ctrl.f
