@@ -14,7 +14,8 @@ module sdf_ram_1r1w #(
   output T                  rdata
 );
 
-  // Behavioral model of the platform register file, read data one clock after the address
+  // Behavioral model of the platform register file. Read data is valid only
+  // in the clock after a read and unknown otherwise.
   T mem [DEPTH];
 
   always_ff @(posedge clk) begin
@@ -23,6 +24,8 @@ module sdf_ram_1r1w #(
     end
     if (re) begin
       rdata <= mem[raddr];
+    end else begin
+      rdata <= 'x;
     end
   end
 

@@ -13,16 +13,18 @@ module sdf_ram_sp #(
   output T                  rdata
 );
 
-  // Behavioral model of the platform macro, read data one clock after the address
+  // Behavioral model of the platform macro. Read data is valid only in the
+  // clock after a read and unknown otherwise, because the macro does not hold it.
   T mem [DEPTH];
 
   always_ff @(posedge clk) begin
-    if (en) begin
-      if (we) begin
-        mem[addr] <= wdata;
-      end else begin
-        rdata <= mem[addr];
-      end
+    if (en && we) begin
+      mem[addr] <= wdata;
+    end
+    if (en && !we) begin
+      rdata <= mem[addr];
+    end else begin
+      rdata <= 'x;
     end
   end
 

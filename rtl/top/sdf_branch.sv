@@ -30,7 +30,10 @@ module sdf_branch #(
   lut_rd_req_t lut_rd_req;
   lut_rd_rsp_t lut_rd_rsp;
   iq2_t dpd_out;
+  // Engine port idle until the adaptation engine is built
+  /* verilator lint_off UNUSEDSIGNAL */
   mem_rsp_t engine_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Hold the datapath in soft reset
   always_ff @(posedge clk or negedge rst_n) begin

@@ -15,9 +15,11 @@ module sdf_top #(
   // DAC outputs
   output logic [NB-1:0][1:0][sdf_pkg::DATA_W-1:0]    dac_data,
   output logic [NB-1:0]                              dac_valid,
-  // Observation path
+  // Observation path, idle until the adaptation engine is built
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic [1:0][sdf_pkg::DATA_W-1:0]            obs_data,
   input  logic                                       obs_valid,
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic [SW-1:0]                              obs_sw_sel,
   output logic                                       obs_sw_strobe,
   // APB4 slave

@@ -26,4 +26,4 @@ async def reset_quiet(dut):
 
 def test_smoke():
     from common.sim import run
-    run("sdf_top", "test_smoke", Path(__file__).parent)
+    run("sdf_top", "test_smoke", Path(__file__).parent, build_name="smoke")

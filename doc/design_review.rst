@@ -1,0 +1,170 @@
+Design review
+=============
+
+The microarchitecture was reviewed before design work by reviewers who had no
+part in it and got only the requirements and the plan. A second reading of the
+plan against the requirements added six cases (S1 to S6). Each row gives the
+failing case, its severity, the fix or the reason for none, and the test or run
+that covers it. A test marked "not built yet" belongs to a unit that does not
+exist yet and is listed as planned in the test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - Weights 15, 1, 1, 1 with a bound of 4 slots and every branch
+       requesting. Plain weighted round-robin serves branch 0 four times,
+       after which branches 1 to 3 are all due and branch 3 waits six slots.
+     - high
+     - Earliest deadline first takes over when at least ``s`` requesting
+       branches have deadlines within the next ``s`` slots. Shares follow
+       the weights only where every share is at least one over the bound.
+     - Not built yet (scheduler bound proof, wait check at weights 15,1,1,1
+       and 15,15,1,1, share test over 64 slots).
+   * - R2
+     - A software swap followed at once by a shadow write lets the rollback
+       copy take parts of two table generations, and a swap in the middle of
+       a build installs half-built LUTs.
+     - high
+     - The swap copies the never-written active bank before it flips, shadow
+       writes wait while a swap is pending, and the engine's target bank is
+       latched at slot start with APB shadow writes refused while the engine
+       owns the branch.
+     - DPD unit tests: shadow write in the first clock after a swap request
+       with the rollback copy compared against the old active bank. Engine
+       ownership refusal is not built yet at the top level.
+   * - R3
+     - The first swap after reset saves a never-written bank as a valid
+       rollback copy, and a rollback then drives the PA with unknown values.
+     - high
+     - A swap out of bypass records bypass as the rollback state, and a
+       rollback to it re-enters bypass with identity coefficients.
+     - DPD unit tests: rollback after the first swap returns the output
+       exactly to the input. Every run starts from random register and
+       memory contents.
+   * - R4
+     - Software loads a good table entry by entry and enables adaptation
+       while the engine's coefficients are still identity, so every slot
+       removes the linearization and the next one rolls it back.
+     - medium
+     - An entry-by-entry swap marks the coefficients invalid and slots on
+       that branch are refused until software writes coefficients and
+       commands a build.
+     - Not built yet.
+   * - R5
+     - A trip at sample 6,000 of an 8,192-sample capture gives an accepted
+       solve on a near-zero tail and a hot LUT.
+     - medium
+     - The capture records the protection gain and is refused if it left
+       unity, and a trip or soft reset at any time in the slot cancels its
+       swap.
+     - Not built yet. The trip containment to one branch is tested now by
+       the power monitor unit tests.
+   * - R6
+     - A carrier drops 10 dB at a window edge and keeps a budget ten times
+       too large for a whole window, reaching about 7.9% EVM.
+     - medium
+     - Leaky buckets for carrier and injected energy with the same leak
+       rate, fed in the same time frame. A disabled carrier gets no pulses
+       at once.
+     - CFR testbench: power step of -10 dB and disable in mid-frame.
+   * - R7
+     - Overlapping pulses on one carrier add coherently, so the real
+       injected energy was 1.67 times the charged energy.
+     - high
+     - The injected energy is measured on each carrier's summed cancellation
+       signal, plus the predicted energy of admitted pulses in flight.
+     - CFR testbench dense-peak case and the NR frame tests at the top
+       level.
+   * - R8
+     - With two stages and a 64-sample pulse, 7.5 dB PAPR and 2.5% EVM were
+       not both reached in a model run.
+     - high
+     - No requirement is eased. Each group's share of a peak is cancelled in
+       its own carriers, pulse shapes fill each carrier's band, and the
+       budgets take precedence in hardware.
+     - Top-level NR frame tests, which report the thresholds, budgets and
+       figures.
+   * - R9
+     - The main-path delay left out about ten clocks of the cancellation
+       path, so pulses landed about 20 samples after their peaks.
+     - medium
+     - The delay is the full latency from the peak sample to the first pulse
+       sample at the subtractor, plus half the pulse span.
+     - CFR testbench: isolated peak at every pulse length.
+   * - R10
+     - The capture buffers were twice the needed size and the solver
+       workspace could not hold the correlation vector at 40 terms.
+     - medium
+     - Capture buffers of 4,096 by 64 bits per stream and buffer, and a
+       solver workspace of 1,024 complex words.
+     - Not built yet (memory list of ``make synth``, solver test at 40
+       terms).
+   * - R11
+     - Normal equations in single precision lose the least-squares match
+       when memory lags are nearly collinear.
+     - medium
+     - Exact power-of-two scaling to a unit diagonal before conversion, with
+       the regularization on that scale. The relative error is measured.
+     - Not built yet (solves against ``numpy.linalg.lstsq`` at 8, 24 and 40
+       terms).
+   * - S1
+     - One branch alone gets slots k and k + 1. The swap that ends slot k is
+       still copying when slot k + 1 starts, so slot k + 1 builds into the
+       bank that then becomes active, and its own swap reinstalls the old
+       table.
+     - high
+     - A slot's settle starts only after any pending swap or rollback on
+       its branch has completed, and the target bank is chosen then (see
+       Adaptation engine rules).
+     - Not built yet (back-to-back slots on one requesting branch).
+   * - S2
+     - A diverging table clips the next capture, fails alignment or trips
+       the branch, so every later capture is refused and the table is never
+       rolled back.
+     - high
+     - Until a new table has passed its first comparison, such a refusal
+       counts as divergence and rolls back. A silent capture leaves the
+       check pending.
+     - Not built yet.
+   * - S3
+     - Stage 1 cuts a peak from 2.8 to 2.6 and stage 2 from 2.6 to 2.4 with
+       pulses of the same position and phase. Each stage charges 0.2 squared
+       but the carrier receives 0.4 squared, so its EVM reaches 3.54% with
+       no refusal counted.
+     - high
+     - The stage bus carries each carrier's cancellation signal. Stage 2
+       adds the delayed stage 1 signal to its own before measuring energy,
+       and checks the sum against the whole budget.
+     - CFR testbench two-stage overlap case.
+   * - S4
+     - Scaling every coefficient by 1.1 leaves the error unchanged, so
+       nothing holds the predistorter's gain, and solve noise makes it
+       wander by decibels over a day.
+     - medium
+     - The new coefficients are scaled so that the output's correlation
+       with the input over the input energy equals a programmed constant.
+     - Not built yet.
+   * - S5
+     - Software clears adaptation enable in mid-slot, loads and swaps a
+       table by hand, and the still-running slot then writes the now-active
+       bank and swaps the old table back.
+     - high
+     - Clearing the enable cancels the running slot's build and swap, and
+       the engine keeps ownership, shown in a status bit, until the slot
+       has stopped.
+     - Not built yet.
+   * - S6
+     - Operator 0 raises its own gain by 6 dB through its own window. The
+       branch power monitor trips and takes operator 1 off air.
+     - high
+     - A host-programmed power limit per operator group, measured on the
+       group's partial sum in the combiner, removes only that group's
+       carriers before the branch monitor can trip.
+     - Combiner unit test of group limiter containment.
