@@ -31,7 +31,7 @@ module sdf_ram_sp #(
 `ifndef SYNTHESIS
   assert property (@(posedge clk) en |-> !$isunknown({we, addr}))
   else $error("sdf_ram_sp: unknown control");
-  assert property (@(posedge clk) en |-> (addr < ADDR_W'(DEPTH)) || (DEPTH == 2 ** ADDR_W))
+  assert property (@(posedge clk) en |-> 33'(addr) < 33'(DEPTH))
   else $error("sdf_ram_sp: address out of range");
 `endif
 
