@@ -13,7 +13,7 @@ module sdf_delay #(
   if (DELAY == 0) begin : g_wire
     assign dout = din;
   end else begin : g_regs
-    T stage [DELAY];
+    T [DELAY-1:0] stage;
 
     always_ff @(posedge clk) begin
       stage[0] <= din;

@@ -15,7 +15,7 @@ module sdf_delay_rst #(
   if (DELAY == 0) begin : g_wire
     assign dout = din;
   end else begin : g_regs
-    T stage [DELAY];
+    T [DELAY-1:0] stage;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
