@@ -7,6 +7,7 @@ module sdf_fraction #(
     parameter int unsigned LATENCY = 9
 ) (
     input  logic              clk,
+    input  logic              rst_n,
     input  logic [ DEN_W-1:0] numerator,
     input  logic [ DEN_W-1:0] denominator,
     output logic [QUOT_W-1:0] quotient
@@ -64,5 +65,11 @@ module sdf_fraction #(
   if (LATENCY != STAGES || STAGES * BITS_PER_STAGE != QUOT_W) begin : g_latency_check
     $error("sdf_fraction takes BITS_PER_STAGE quotient bits per clock");
   end
+
+`ifndef SYNTHESIS
+  // The quotient fits only when the numerator is below the denominator
+  assert property (@(posedge clk) disable iff (!rst_n) numerator < denominator)
+  else $error("fraction numerator not below denominator");
+`endif
 
 endmodule

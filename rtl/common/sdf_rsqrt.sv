@@ -7,6 +7,7 @@ module sdf_rsqrt #(
     parameter int unsigned LATENCY = 11
 ) (
     input  logic             clk,
+    input  logic             rst_n,
     input  logic [ IN_W-1:0] value,
     output logic [ FRAC_W:0] root,
     output logic [EXP_W-1:0] exponent
@@ -188,5 +189,32 @@ module sdf_rsqrt #(
   if (IN_W % 2 != 0 || IN_W < MANT_W) begin : g_width_check
     $error("sdf_rsqrt needs an even input width of at least FRAC_W + 2");
   end
+
+`ifndef SYNTHESIS
+  // Count clocks since reset, so the checks start once the pipeline holds computed values
+  int unsigned filled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filled <= 0;
+    end else if (filled < LATENCY) begin
+      filled <= filled + 1;
+    end
+  end
+
+  // A nonzero value normalizes into [1, 4)
+  assert property (@(posedge clk) disable iff (!rst_n || filled < LATENCY)
+    mant_2 == '0 || mant_2[MANT_W-1-:2] != '0)
+  else $error("reciprocal root normalization failed");
+
+  // Every Newton step starts within 4% of convergence, so the wrapped factor is exact
+  for (genvar step = 0; step < ITERATIONS; step++) begin : g_converge
+    assert property (@(posedge clk) disable iff (!rst_n || filled < LATENCY) $past(
+        g_step[step].mant_1
+    ) == '0 || (g_step[step].scaled_2 > scaled_t'((96 << FRAC_W) / 100) &&
+                g_step[step].scaled_2 < scaled_t'((104 << FRAC_W) / 100)))
+    else $error("reciprocal root step out of range");
+  end
+`endif
 
 endmodule
