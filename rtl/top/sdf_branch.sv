@@ -42,7 +42,7 @@ module sdf_branch #(
       dac_valid <= 1'b0;
     end else begin
       clear <= cfg.soft_reset;
-      dac_valid <= !cfg.soft_reset;
+      dac_valid <= !clear;
     end
   end
 
