@@ -1,29 +1,480 @@
 // CFR stage
 
 module sdf_cfr_stage #(
-  parameter sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT,
-  parameter int unsigned STAGE = 0
+    parameter sdf_pkg::cfg_t CFG   = sdf_pkg::CFG_DEFAULT,
+    parameter int unsigned   STAGE = 0
 ) (
-  input  logic                                              clk,
-  input  logic                                              rst_n,
-  input  logic                                              clear,
-  input  sdf_pkg::cfr_stage_cfg_t                           stage_cfg,
-  input  sdf_pkg::carrier_cfg_t [sdf_pkg::NUM_CARRIERS-1:0] carrier_cfg,
-  input  sdf_pkg::pulse_table_t                             pulse_table,
-  input  sdf_pkg::cfr_bus_t                                 in,
-  output sdf_pkg::cfr_bus_t                                 out,
-  output logic [sdf_pkg::NUM_GROUPS-1:0]                    peak_drop,
-  output logic [sdf_pkg::NUM_CARRIERS-1:0]                  budget_refusal
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                clear,
+    input  sdf_pkg::cfr_stage_cfg_t                             stage_cfg,
+    input  sdf_pkg::carrier_cfg_t   [sdf_pkg::NUM_CARRIERS-1:0] carrier_cfg,
+    input  sdf_pkg::pulse_table_t                               pulse_table,
+    input  sdf_pkg::cfr_bus_t                                   in,
+    output sdf_pkg::cfr_bus_t                                   out,
+    output logic                    [  sdf_pkg::NUM_GROUPS-1:0] peak_drop,
+    output logic                    [sdf_pkg::NUM_CARRIERS-1:0] budget_refusal
 );
 
   import sdf_pkg::*;
+  import sdf_cfr_stage_pkg::*;
 
-  // Placeholder until the stage lands
-  always_ff @(posedge clk) begin
-    out <= in;
+  localparam int unsigned NC = NUM_CARRIERS;
+  localparam int unsigned NS = SAMPLES_PER_CLK;
+  localparam int unsigned REQUEST_DEPTH = GRANT_DELAY;
+  localparam int unsigned GAMMA_HOLD = GRANT_DELAY - GAMMA_LATENCY;
+  localparam int unsigned GAMMA_TO_BUDGET = GAMMA_HOLD - PREDICT_LATENCY;
+  localparam int unsigned WEIGHTED_W = GAMMA_W + 17;
+  localparam int unsigned ROTATED_W = GAMMA_W + SINCOS_W;
+  localparam int unsigned TAP_PHASE = TAP_CANCEL - SINCOS_LATENCY;
+  localparam int unsigned TAP_SUBTRACT = TAP_CANCEL + 3;
+  localparam logic [SHARE_W-1:0] SHARE_FULL = SHARE_W'(FULL_SHARE);
+
+  typedef struct packed {
+    logic valid;
+    logic slot;
+    logic owner;
+    logic [NC-1:0] enable;
+  } request_t;
+
+  typedef logic signed [WEIGHTED_W-1:0] weighted_t;
+  typedef logic signed [ROTATED_W-1:0] rotated_t;
+  typedef logic signed [QUAD_SUM_W-1:0] quad_t;
+
+  cfr_bus_t in_gated;
+  cfr_bus_t tap_peak;
+  cfr_bus_t tap_phase;
+  cfr_bus_t tap_enable;
+  cfr_bus_t tap_cancel;
+  comb_out_t tap_group;
+  comb_out_t tap_subtract;
+  logic [TAP_SUBTRACT-1:0] live;
+  logic live_peak;
+  logic live_subtract;
+
+  peak_t peak;
+  logic peak_valid;
+  request_t [REQUEST_DEPTH-1:0] request;
+  cancel_iq_t [NC-1:0] alpha;
+  cfr_phase_t [NC-1:0] peak_phase;
+  logic signed [NC-1:0][SINCOS_W-1:0] peak_cos;
+  logic signed [NC-1:0][SINCOS_W-1:0] peak_sin;
+  weighted_t [NC-1:0][1:0] weighted;
+  cancel_iq_t [NC-1:0][2:0] scaled;
+  rotated_t [NC-1:0][3:0] rotated;
+  cancel_iq_t [NC-1:0][GAMMA_HOLD:0] gamma;
+  request_t granted;
+
+  logic grant;
+  logic [CPG_INDEX_W-1:0] grant_index;
+  logic [NC-1:0] decide;
+  logic [NC-1:0] admit;
+  logic [NC-1:0] refuse;
+  logic [1:0] load_valid;
+  logic [1:0][CPG_INDEX_W-1:0] load_index;
+  cancel_iq_t [1:0][NC-1:0] load_gamma;
+  logic [NUM_CPG-1:0] cpg_busy;
+  logic [NUM_CPG-1:0] cpg_active;
+  cpg_product_t [NUM_CPG-1:0] cpg_product;
+
+  quad_t [NC-1:0][NS-1:0][1:0][1:0] quad;
+  cancel_t own_cancel;
+  total_iq_t [NC-1:0][NS-1:0] total;
+  cancel_t cancel_sum;
+  cancel_t cancel_out;
+  upconvert_iq_t [NS-1:0] upconverted;
+  upconvert_iq_t [NS-1:0] upconverted_group0;
+  cfr_bus_t result;
+
+  // Gate the input in soft reset
+  assign in_gated = clear ? '0 : in;
+
+  // Delay the main path, with taps for each consumer. The two long
+  // segments sit in register files.
+  sdf_cfr_delay #(
+      .T    (cfr_bus_t),
+      .DELAY(TAP_PEAK)
+  ) u_delay_peak (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (in_gated),
+      .dout (tap_peak)
+  );
+
+  sdf_cfr_delay #(
+      .T    (cfr_bus_t),
+      .DELAY(TAP_PHASE - TAP_PEAK)
+  ) u_delay_phase (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (tap_peak),
+      .dout (tap_phase)
+  );
+
+  sdf_delay #(
+      .T    (cfr_bus_t),
+      .DELAY(TAP_CANCEL - 1 - TAP_PHASE)
+  ) u_delay_enable (
+      .clk (clk),
+      .din (tap_phase),
+      .dout(tap_enable)
+  );
+
+  sdf_delay #(
+      .T    (cfr_bus_t),
+      .DELAY(1)
+  ) u_delay_cancel (
+      .clk (clk),
+      .din (tap_enable),
+      .dout(tap_cancel)
+  );
+
+  sdf_delay #(
+      .T    (comb_out_t),
+      .DELAY(1)
+  ) u_delay_group (
+      .clk (clk),
+      .din (tap_cancel.main),
+      .dout(tap_group)
+  );
+
+  sdf_delay #(
+      .T    (comb_out_t),
+      .DELAY(TAP_SUBTRACT - TAP_CANCEL - 1)
+  ) u_delay_subtract (
+      .clk (clk),
+      .din (tap_group),
+      .dout(tap_subtract)
+  );
+
+  // Track which delayed samples were taken outside reset and soft reset.
+  // Soft reset empties the whole track, so no sample from before it leaves.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live <= '0;
+    end else if (clear) begin
+      live <= '0;
+    end else begin
+      live <= {live[TAP_SUBTRACT-2:0], 1'b1};
+    end
   end
 
-  assign peak_drop = '0;
-  assign budget_refusal = '0;
+  assign live_peak = live[TAP_PEAK-1];
+  assign live_subtract = live[TAP_SUBTRACT-1];
+
+  // Find peaks
+  sdf_cfr_peak_detect #(
+      .CFG(CFG)
+  ) u_peak_detect (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .x        (in_gated.main.x),
+      .x0       (in_gated.main.x0),
+      .threshold(stage_cfg.threshold),
+      .pulse_len(stage_cfg.pulse_len),
+      .peak     (peak)
+  );
+
+  assign peak_valid = peak.valid && live_peak && !clear;
+
+  // Carry the peak's control fields to the grant
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request <= '0;
+    end else if (clear) begin
+      request <= '0;
+    end else begin
+      request[0].valid  <= peak_valid;
+      request[0].slot   <= peak.slot;
+      request[0].owner  <= peak.owner;
+      request[0].enable <= tap_peak.main.enable;
+      for (int unsigned depth = 1; depth < REQUEST_DEPTH; depth++) begin
+        request[depth] <= request[depth-1];
+      end
+    end
+  end
+
+  assign granted = request[REQUEST_DEPTH-1];
+
+  // Pick each carrier's group share and phase at the peak sample
+  always_ff @(posedge clk) begin
+    for (int unsigned carrier = 0; carrier < NC; carrier++) begin
+      alpha[carrier] <= peak.alpha[tap_peak.main.group[carrier]];
+      peak_phase[carrier] <= tap_peak.main.phase[carrier][peak.slot];
+    end
+  end
+
+  for (genvar carrier = 0; carrier < NC; carrier++) begin : g_peak_sincos
+    sdf_sincos u_sincos (
+        .clk    (clk),
+        .phase  (peak_phase[carrier]),
+        .cos_out(peak_cos[carrier]),
+        .sin_out(peak_sin[carrier])
+    );
+  end
+
+  // Weight each share, gamma = alpha * w * conj(e^{j theta})
+  always_ff @(posedge clk) begin
+    for (int unsigned carrier = 0; carrier < NC; carrier++) begin
+      weighted[carrier][0] <= alpha[carrier].i * signed'({1'b0, carrier_cfg[carrier].cfr_weight});
+      weighted[carrier][1] <= alpha[carrier].q * signed'({1'b0, carrier_cfg[carrier].cfr_weight});
+      scaled[carrier][0].i <= saturate_cancel(
+          (64'(weighted[carrier][0]) + 64'(2 ** (WEIGHT_FRAC - 1))) >>> WEIGHT_FRAC
+      );
+      scaled[carrier][0].q <= saturate_cancel(
+          (64'(weighted[carrier][1]) + 64'(2 ** (WEIGHT_FRAC - 1))) >>> WEIGHT_FRAC
+      );
+      scaled[carrier][1] <= scaled[carrier][0];
+      scaled[carrier][2] <= scaled[carrier][1];
+      rotated[carrier][0] <= scaled[carrier][2].i * signed'(peak_cos[carrier]);
+      rotated[carrier][1] <= scaled[carrier][2].q * signed'(peak_sin[carrier]);
+      rotated[carrier][2] <= scaled[carrier][2].q * signed'(peak_cos[carrier]);
+      rotated[carrier][3] <= scaled[carrier][2].i * signed'(peak_sin[carrier]);
+      gamma[carrier][0].i <= saturate_cancel(
+          (64'(rotated[carrier][0]) + 64'(rotated[carrier][1]) + 64'(2 ** (SINCOS_FRAC - 1)))
+          >>> SINCOS_FRAC
+      );
+      gamma[carrier][0].q <= saturate_cancel(
+          (64'(rotated[carrier][2]) - 64'(rotated[carrier][3]) + 64'(2 ** (SINCOS_FRAC - 1)))
+          >>> SINCOS_FRAC
+      );
+      for (int unsigned depth = 1; depth <= GAMMA_HOLD; depth++) begin
+        gamma[carrier][depth] <= gamma[carrier][depth-1];
+      end
+    end
+  end
+
+  // Assign generators
+  sdf_cfr_alloc #(
+      .CFG(CFG)
+  ) u_alloc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .guaranteed   (stage_cfg.guaranteed),
+      .request      (request[REQUEST_DEPTH-2].valid),
+      .request_owner(request[REQUEST_DEPTH-2].owner),
+      .request_slot (request[REQUEST_DEPTH-2].slot),
+      .grant        (grant),
+      .grant_index  (grant_index),
+      .drop         (peak_drop),
+      .busy         (cpg_busy)
+  );
+
+  // Gate each carrier's part against its budget
+  for (genvar carrier = 0; carrier < NC; carrier++) begin : g_budget
+    assign decide[carrier] = grant && granted.enable[carrier] && gamma[carrier][GAMMA_HOLD] != '0;
+
+    sdf_cfr_budget #(
+        .CFG(CFG)
+    ) u_budget (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .clear       (clear),
+        .leak_shift  (stage_cfg.leak_shift),
+        .budget      (carrier_cfg[carrier].evm_budget),
+        .share       ((STAGE == 0) ? SHARE_W'(stage_cfg.budget_share) : SHARE_FULL),
+        .pulse_energy(carrier_cfg[carrier].pulse_energy),
+        .total       (total[carrier]),
+        .feed        (live_subtract && !clear),
+        .energy      (tap_subtract.energy[carrier]),
+        .gamma       (gamma[carrier][GAMMA_TO_BUDGET]),
+        .decide      (decide[carrier]),
+        .decide_index(grant_index),
+        .admit       (admit[carrier]),
+        .refuse      (refuse[carrier])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      budget_refusal <= '0;
+    end else begin
+      budget_refusal <= clear ? '0 : refuse;
+    end
+  end
+
+  // Hand the admitted coefficients to the generator two clocks after its start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_valid <= '0;
+      load_index <= '0;
+    end else if (clear) begin
+      load_valid <= '0;
+      load_index <= '0;
+    end else begin
+      load_valid <= {load_valid[0], grant};
+      load_index <= {load_index[0], grant_index};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned carrier = 0; carrier < NC; carrier++) begin
+      load_gamma[0][carrier] <= admit[carrier] ? gamma[carrier][GAMMA_HOLD] : '0;
+    end
+    load_gamma[1] <= load_gamma[0];
+  end
+
+  // Pulse generators
+  for (genvar index = 0; index < NUM_CPG; index++) begin : g_cpg
+    sdf_cfr_cpg #(
+        .CFG(CFG)
+    ) u_cpg (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .clear      (clear),
+        .start      (grant && grant_index == index),
+        .start_slot (granted.slot),
+        .load       (load_valid[1] && load_index[1] == index),
+        .gamma_in   (load_gamma[1]),
+        .pulse_table(pulse_table),
+        .active     (cpg_active[index]),
+        .product    (cpg_product[index])
+    );
+  end
+
+  // Sum the generators per carrier in two stages
+  always_ff @(posedge clk) begin
+    for (int unsigned carrier = 0; carrier < NC; carrier++) begin
+      for (int unsigned sample = 0; sample < NS; sample ++) begin
+        for (int unsigned half = 0; half < 2; half++) begin
+          quad[carrier][sample][half][0] <= quad_t'(cpg_product[4*half][carrier][sample].i)
+                                          + quad_t'(cpg_product[4*half+1][carrier][sample].i)
+                                          + quad_t'(cpg_product[4*half+2][carrier][sample].i)
+                                          + quad_t'(cpg_product[4*half+3][carrier][sample].i);
+          quad[carrier][sample][half][1] <= quad_t'(cpg_product[4*half][carrier][sample].q)
+                                          + quad_t'(cpg_product[4*half+1][carrier][sample].q)
+                                          + quad_t'(cpg_product[4*half+2][carrier][sample].q)
+                                          + quad_t'(cpg_product[4*half+3][carrier][sample].q);
+        end
+      end
+    end
+  end
+
+  // Round, saturate and drop disabled carriers
+  always_ff @(posedge clk) begin
+    for (int unsigned carrier = 0; carrier < NC; carrier++) begin
+      for (int unsigned sample = 0; sample < NS; sample ++) begin
+        if (tap_enable.main.enable[carrier]) begin
+          own_cancel[carrier][sample].i <= saturate_cancel(
+              (64'(quad[carrier][sample][0][0]) + 64'(quad[carrier][sample][1][0])
+               + 64'(2 ** (PULSE_FRAC - 1))) >>> PULSE_FRAC
+          );
+          own_cancel[carrier][sample].q <= saturate_cancel(
+              (64'(quad[carrier][sample][0][1]) + 64'(quad[carrier][sample][1][1])
+               + 64'(2 ** (PULSE_FRAC - 1))) >>> PULSE_FRAC
+          );
+        end else begin
+          own_cancel[carrier][sample] <= '0;
+        end
+      end
+    end
+  end
+
+  // Add the earlier stages' cancellation
+  always_ff @(posedge clk) begin
+    for (int unsigned carrier = 0; carrier < NC; carrier++) begin
+      for (int unsigned sample = 0; sample < NS; sample ++) begin
+        total[carrier][sample].i <= TOTAL_W'(own_cancel[carrier][sample].i)
+            + ((STAGE > 0) ? TOTAL_W'(tap_cancel.cancel[carrier][sample].i) : '0);
+        total[carrier][sample].q <= TOTAL_W'(own_cancel[carrier][sample].q)
+            + ((STAGE > 0) ? TOTAL_W'(tap_cancel.cancel[carrier][sample].q) : '0);
+        cancel_sum[carrier][sample].i <= saturate_cancel(
+            64'(own_cancel[carrier][sample].i) + 64'(tap_cancel.cancel[carrier][sample].i)
+        );
+        cancel_sum[carrier][sample].q <= saturate_cancel(
+            64'(own_cancel[carrier][sample].q) + 64'(tap_cancel.cancel[carrier][sample].q)
+        );
+      end
+    end
+  end
+
+  sdf_delay #(
+      .T    (cancel_t),
+      .DELAY(TAP_SUBTRACT - TAP_CANCEL - 1)
+  ) u_delay_cancel_sum (
+      .clk (clk),
+      .din (cancel_sum),
+      .dout(cancel_out)
+  );
+
+  // Move each carrier's cancellation to its frequency
+  sdf_cfr_upconvert #(
+      .CFG(CFG)
+  ) u_upconvert (
+      .clk         (clk),
+      .cancel      (own_cancel),
+      .phase       (tap_phase.main.phase),
+      .group       (tap_group.group),
+      .total       (upconverted),
+      .total_group0(upconverted_group0)
+  );
+
+  // Subtract from the delayed composite and group-0 composite
+  always_comb begin
+    result.main   = tap_subtract;
+    result.cancel = cancel_out;
+    for (int unsigned sample = 0; sample < NS; sample ++) begin
+      result.main.x[sample].i =
+          saturate_sample(64'(tap_subtract.x[sample].i) - 64'(upconverted[sample].i));
+      result.main.x[sample].q =
+          saturate_sample(64'(tap_subtract.x[sample].q) - 64'(upconverted[sample].q));
+      result.main.x0[sample].i =
+          saturate_sample(64'(tap_subtract.x0[sample].i) - 64'(upconverted_group0[sample].i));
+      result.main.x0[sample].q =
+          saturate_sample(64'(tap_subtract.x0[sample].q) - 64'(upconverted_group0[sample].q));
+    end
+  end
+
+  // Zero the output until the delay holds samples taken after reset or soft reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out <= '0;
+    end else begin
+      out <= (live_subtract && !clear) ? result : '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (CFG.num_carriers == NUM_CARRIERS);
+    assert (CFG.num_cpg == NUM_CPG);
+    assert (CFG.pulse_span == PULSE_SPAN);
+    assert (STAGE < NUM_CFR_STAGES);
+  end
+
+  // Grants follow requests by one clock
+  assert property (@(posedge clk) disable iff (!rst_n || clear) grant |-> granted.valid)
+  else $error("sdf_cfr_stage: grant without a request");
+  assert property (@(posedge clk) disable iff (!rst_n || clear) (refuse | admit) != '0 |-> grant)
+  else $error("sdf_cfr_stage: budget decision without a grant");
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    granted.valid |-> grant || peak_drop != '0)
+  else $error("sdf_cfr_stage: request neither granted nor dropped");
+
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    granted.valid && !grant |-> peak_drop[granted.owner])
+  else $error("sdf_cfr_stage: drop charged to the wrong group");
+  assert property (@(posedge clk) disable iff (!rst_n) TAP_SUBTRACT + 1 == STAGE_LATENCY)
+  else $error("sdf_cfr_stage: output register off the stage latency");
+
+  // Allocator and generators agree on the busy state
+  for (genvar index = 0; index < NUM_CPG; index++) begin : g_busy
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+      cpg_busy[index] |-> cpg_active[index] || (grant && grant_index == index))
+    else $error("sdf_cfr_stage: generator %0d busy but idle", index);
+  end
+
+  // A granted generator starts
+  for (genvar index = 0; index < NUM_CPG; index++) begin : g_start
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+      grant && grant_index == index |=> cpg_active[index])
+    else $error("sdf_cfr_stage: generator %0d did not start", index);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> out == '0)
+  else $error("sdf_cfr_stage: output not zero in soft reset");
+`endif
 
 endmodule

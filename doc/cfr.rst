@@ -1,0 +1,394 @@
+CFR cancellation
+================
+
+Each branch has two CFR stages in series. A stage takes the composite from
+the combiner or from the stage before it, finds its peaks with the peak
+detector (see *CFR peak detection*), and subtracts band-limited cancellation
+pulses from a delayed copy of the composite. The cancellation part of the
+stage contains the pulse allocator, eight cancellation pulse generators, the
+EVM budget gate, the per-carrier sums, the upconversion and the subtractor.
+The per-branch pulse table holds the pulse shapes of both stages.
+
+Every pulse is built per carrier. A peak's excess ``alpha_g`` of operator
+group ``g`` is cancelled only in the carriers of group ``g``, each carrier
+with its own pulse shape and at its own frequency, so the noise that a pulse
+injects falls inside the carriers that pay for it.
+
+Ports
+-----
+
+.. list-table:: Ports of ``sdf_cfr_stage``
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and asynchronous active-low reset.
+   * - ``clear``
+     - in
+     - Soft reset of the branch, see `Reset and soft reset`_.
+   * - ``stage_cfg``
+     - in
+     - ``cfr_stage_cfg_t`` of this stage, see `Settings`_.
+   * - ``carrier_cfg``
+     - in
+     - ``carrier_cfg_t`` of the four carriers of the branch.
+   * - ``pulse_table``
+     - in
+     - The branch's pulse table from ``sdf_pulse_table``.
+   * - ``in``
+     - in
+     - ``cfr_bus_t``: the composite and its side information (``main``) and
+       the cancellation of the stages before this one (``cancel``).
+   * - ``out``
+     - out
+     - ``cfr_bus_t`` after this stage.
+   * - ``peak_drop[g]``
+     - out
+     - One-clock strobe, a peak of group ``g`` found no generator.
+   * - ``budget_refusal[c]``
+     - out
+     - One-clock strobe, the budget gate refused a pulse part of carrier
+       ``c``.
+
+Apart from ``x`` and ``x0`` (and ``cancel``), every field of ``in.main``
+(``phase``, ``energy``, ``enable``, ``group``) leaves on ``out.main``
+unchanged and with the same delay as ``x``, so the next stage sees the
+phase words, energies and carrier state of the samples it receives.
+
+Latency
+-------
+
+A sample that enters the stage in clock ``u`` leaves in clock ``u + L``, with
+the stage latency
+
+``L = STAGE_LATENCY = PEAK_LATENCY + 38``
+
+clocks (``sdf_cfr_stage_pkg::STAGE_LATENCY``, 76 clocks with the present peak
+detector). ``L`` does not depend on any setting. It is the latency from a
+peak's sample at the stage input to the first sample of its pulse at the
+subtractor, plus half of the pulse span, so the centre of every pulse lands
+on the sample of its peak.
+
+Every field of ``in`` travels through the same delay. The two long
+segments of this delay, up to the peak record and from there to the
+upconversion, are held in ``sdf_ram_1r1w`` register files, and the short
+segments near the subtractor in flip-flops.
+
+Sample ``n`` of the stage input is slot ``n mod 2`` of clock ``floor(n /
+2)``. A peak record that leaves the peak detector in clock ``P`` with slot
+``s`` refers to the peak sample ``n_k = 2 * (P - PEAK_LATENCY) + s``. Its
+clocks in the stage are named as follows.
+
+.. list-table:: Clocks of one peak
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Clock
+     - Event
+   * - ``P``
+     - The peak record is valid. The stage picks each carrier's group,
+       enable bit and phase word of the peak sample.
+   * - ``P + 11``
+     - The allocator decides.
+   * - ``A = P + 12``
+     - The grant (or ``peak_drop``) is valid and the budget gate decides
+       every carrier's part.
+   * - ``A + 1``
+     - ``budget_refusal`` is valid. The generator runs its first count.
+
+Coefficients
+------------
+
+For every valid record the stage forms one coefficient per carrier ``c``:
+
+``gamma_c = alpha_g * w_c * conj(e^(j theta_c))``
+
+where ``g`` is the carrier's group bit, ``w_c`` its CFR weight and
+``theta_c`` its phase word, all taken from the peak sample (phase word
+``phase[c][s]`` of the clock that entered the stage ``PEAK_LATENCY`` clocks
+before the record). The weight is read in clock ``P + 1``. With ``>>`` an
+arithmetic shift (floor), ``sat18`` a clamp to the signed 18-bit range and
+``cos``, ``sin`` the outputs of ``sdf_sincos`` for ``theta_c``
+(see *Carrier combiner*, *Sine and cosine generator*)::
+
+   v_i = sat18((alpha_g.i * w_c + 2**14) >> 15)
+   v_q = sat18((alpha_g.q * w_c + 2**14) >> 15)
+   gamma_c.i = sat18((v_i * cos + v_q * sin + 2**14) >> 15)
+   gamma_c.q = sat18((v_q * cos - v_i * sin + 2**14) >> 15)
+
+``alpha`` has the scale of the composite samples. The weights of a group's
+enabled carriers should sum to one (32768), so the pulses of a group add up
+to ``alpha_g`` at the peak sample.
+
+Pulse allocator
+---------------
+
+The allocator keeps the busy state and owner group of the eight generators.
+The guaranteed shares are clamped to the generators, group 0 first:
+``q_0 = min(G_0, 8)`` and ``q_1 = min(G_1, 8 - q_0)``, where ``G_g`` is
+``stage_cfg.guaranteed[g]``. If the programmed shares sum past eight, group 1
+therefore loses the excess. A group's unused share is ``max(q_g - b_g, 0)``,
+where ``b_g`` counts the busy generators that group ``g`` owns.
+
+In clock ``P + 11`` the peak's owner group ``o`` may take a generator if
+the number of free generators is larger than the unused share of the other
+group. It then takes the lowest-numbered free generator and owns it.
+Otherwise the peak is dropped and ``peak_drop[o]`` is asserted in clock
+``A``. A dropped peak stays in the signal for the next stage.
+
+A generator granted in clock ``A`` for a peak in slot ``s`` is busy in clocks
+``A`` to ``A + 30 + s`` and can be granted again from clock ``A + 32 + s``.
+Its last pulse sample leaves the generator in clock ``A + 32 + s``, and
+the next peak's first sample follows in the clock after. The allocator never
+grants a busy generator. The stage checks this, and that no generator is
+granted twice within 31 clocks, with concurrent assertions.
+
+Pulse generators
+----------------
+
+A generator granted in clock ``A`` runs counts ``j = 0`` to ``31 + s`` in
+clocks ``A + 1`` to ``A + 32 + s``. Count ``j`` covers the two samples at
+offsets ``d = 2 j + m - 32 - s`` from the peak sample, for slot ``m`` of the
+clock. A peak in slot 0 thus spans offsets -32 to +31 and a peak in slot 1
+offsets -33 to +32. The pulse of carrier ``c`` is
+
+``g_c(d) = T_c[|d|]`` for ``|d| <= 31``, and 0 otherwise,
+
+where ``T_c[k]`` is entry ``k`` of the carrier's pulse table, read in clock
+``A + 2 + j``. The generator's contribution to carrier ``c`` at offset ``d``
+is the full product ``gamma_c * g_c(d)``, with 34-bit real and imaginary
+parts. A refused or disabled part has ``gamma_c = 0``.
+
+The pulse table is read in every count, so a table write takes effect on
+pulses in flight from the next count on. Write the table while the stage is
+idle (threshold at its largest) if that matters.
+
+Cancellation signal
+-------------------
+
+For every carrier and sample the stage sums the products of all eight
+generators and scales the sum back to the sample scale::
+
+   c_c(n) = sat18((sum over generators of gamma_c * g_c(n - n_k) + 2**13) >> 14)
+
+``c_c(n)`` is zero while the carrier's ``enable`` bit of sample ``n`` is low,
+so a disabled carrier stops receiving cancellation from its first disabled
+sample on, including the rest of pulses in flight. ``c_c`` is the carrier's
+baseband cancellation signal.
+
+Each carrier's signal is moved to its frequency with the carrier's phase
+word of the same sample, ``cos`` and ``sin`` again from ``sdf_sincos``::
+
+   r_i(n) = c_c.i * cos - c_c.q * sin
+   r_q(n) = c_c.i * sin + c_c.q * cos
+   R(n)   = (sum over all carriers of r(n) + 2**14) >> 15
+   R0(n)  = (sum over carriers with group bit 0 of r(n) + 2**14) >> 15
+
+and subtracted from the delayed composites with saturation to 16 bits::
+
+   out.x(n)  = sat16(in.x(n) - R(n))
+   out.x0(n) = sat16(in.x0(n) - R0(n))
+
+The group bit for ``R0`` is the one of sample ``n``, so a group reassignment
+moves the rest of a pulse in flight from ``x0`` to ``x - x0`` or back,
+while its coefficients keep the values latched at its start.
+
+The cancellation bus carries every carrier's baseband cancellation of all
+stages so far::
+
+   out.cancel[c](n) = sat18(in.cancel[c](n) + c_c(n))
+
+EVM budget gate
+---------------
+
+The gate keeps, per carrier and stage, two leaky buckets that leak at the
+same rate, ``lambda = stage_cfg.leak_shift``. ``P_c`` accumulates the
+carrier's energy and ``B_c`` the measured energy of the cancellation that the
+carrier receives. Both are 48-bit unsigned registers that saturate at
+2\ :sup:`48` - 1. A sample entering in clock ``u`` feeds both in clock
+``u + TAP``, with ``TAP = PEAK_LATENCY + 37``::
+
+   P_c <= sat48(P_c - (P_c >> lambda) + e_c(u))
+   B_c <= sat48(B_c - (B_c >> lambda) + m_c(u))
+
+``e_c(u)`` is ``in.main.energy[c]`` of clock ``u``, which holds a quarter
+of the energy of the carrier's two samples (see *Carrier combiner*, *Sums
+and output*). The allowance below makes up for that factor. ``m_c(u)`` is the
+energy of the cancellation ``t_c`` over both samples of clock ``u``,
+``sum(t.i**2 + t.q**2)``. In stage 0, ``t_c = c_c``. In a later stage,
+``t_c = in.cancel[c] + c_c`` without saturation, the total that the carrier
+receives from all stages up to this one.
+
+A third register ``F_c`` holds the predicted energy of the admitted parts
+still in flight. A part admitted in clock ``A`` with predicted energy ``E``
+is part of ``F_c`` in clocks ``A + 1`` to ``A + 42``. By then its last
+sample has been measured into ``B_c``::
+
+   E_c = ((gamma_c.i**2 + gamma_c.q**2) * eps_c) >> 10
+
+The allowance is ``Z_c = min(2**48 - 1, (P_c * k_c) >> 30)`` with
+``k_c = (beta_c**2 * f) >> 16``, where ``beta_c`` is the EVM budget and
+``f`` the stage's share, ``stage_cfg.budget_share`` in stage 0 and 65536
+(one) in later stages. ``Z_c`` in clock ``A`` uses ``P_c`` and ``k_c``
+of clock ``A - 3``, and ``k_c`` in a clock uses the settings of three clocks
+earlier. In clock ``A`` the part of carrier ``c`` of a granted peak is
+admitted when
+
+``B_c(A - 1) + E_c + F_c(A) <= Z_c(A)``
+
+where ``B_c(A - 1)`` is the bucket's value one clock earlier. Otherwise its
+``gamma_c`` is set to zero and ``budget_refusal[c]`` is asserted in clock
+``A + 1``. Parts of a carrier whose ``enable`` bit at the peak sample is low,
+and parts with ``gamma_c = 0``, are neither admitted nor refused, and they
+carry no pulse. A dropped peak does not reach the gate. A peak whose parts
+are all refused still holds its generator.
+
+The measured energy charges the coherent overlap of pulses that a sum of
+per-pulse energies would miss, and the prediction charges the pulses that
+have been admitted but not yet measured. Because ``P_c`` and ``B_c`` leak
+at the same rate, a carrier whose power drops loses its allowance with the
+bucket's time constant (2\ :sup:`lambda` clocks).
+
+Stage 0 checks its own cancellation against its share ``f =
+stage_cfg.budget_share``. Every later stage measures the total cancellation
+of the carrier, its own and that of the stages before it, and checks it
+against the full budget (``budget_share`` is ignored). The reason
+is that two stages can cancel the same peak. With the first threshold above
+the second, the second stage finds what is left of a peak at the same
+position and cancels it with a pulse of the same phase and shape, so the two
+pulses add in amplitude. If each stage checked only its own pulses against
+its own share, two pulses charged at 0.2\ :sup:`2` each would put 0.4\
+:sup:`2` into the carrier and its EVM would pass the budget unnoticed.
+Measuring the sum charges that coherent addition.
+
+Settings
+--------
+
+.. list-table:: Fields used by the cancellation
+   :header-rows: 1
+   :widths: 32 16 52
+
+   * - Field
+     - Format
+     - Meaning
+   * - ``carrier_cfg[c].cfr_weight``
+     - unsigned Q1.15
+     - ``w_c``, the carrier's part of its group's excess.
+   * - ``carrier_cfg[c].evm_budget``
+     - unsigned Q0.16
+     - ``beta_c``, the EVM budget as an amplitude ratio (``0x0666`` is
+       2.5%).
+   * - ``carrier_cfg[c].pulse_energy``
+     - unsigned Q6.10
+     - ``eps_c``, the energy of the carrier's pulse, ``round(1024 * sum over
+       d from -31 to 31 of (g_c(d) / 16384)**2)``.
+   * - ``stage_cfg.budget_share``
+     - unsigned Q0.16
+     - ``f`` of stage 0 (``0x8000`` is one half). Stage 1 ignores it.
+   * - ``stage_cfg.leak_shift``
+     - 0 to 31
+     - ``lambda``. A value of 48 or more would stop the leak, and values
+       from 16 up can saturate the buckets at full-scale power.
+   * - ``stage_cfg.guaranteed[g]``
+     - 0 to 15
+     - ``G_g``, generators guaranteed to group ``g``.
+   * - ``stage_cfg.threshold``, ``stage_cfg.pulse_len``
+     - see *CFR peak detection*
+     - Used by the peak detector only.
+
+A change of ``evm_budget`` or ``budget_share`` reaches the gate 6 clocks
+later. Every other field acts in the clock given above.
+
+Pulse table
+-----------
+
+``sdf_pulse_table`` holds 4 carriers by 32 entries of 16 bits in flip-flops
+and drives the whole table to both stages. Entry ``k`` of carrier ``c`` is
+``T_c[k]``, the pulse at offsets ``+k`` and ``-k``, in signed Q2.14, so
+16384 is unity. A pulse normally has ``T_c[0] = 16384`` and fills the
+carrier's occupied band.
+
+The table answers a request of type ``mem_req_t`` in the clock where
+``valid`` is high (``ready = valid``). The word address is ``{c[1:0],
+k[4:0]}``. A write takes bits 15:0 of ``wdata`` and changes the entry at the
+end of that clock. A read returns the entry sign-extended to 32 bits, the
+value before a write in the same clock. An address of 128 or more completes
+with ``error`` high, changes nothing and reads zero. Reset does not clear the
+table, so you must load it before you enable the stage.
+
+Reset and soft reset
+--------------------
+
+``rst_n`` resets the allocator, the generators, the buckets and the
+in-flight energies. The delay lines are not reset. The stage therefore
+drives ``out`` to zero until a sample taken after reset reaches it, ``L``
+clocks after reset is released, and ignores peak records and bucket inputs
+that refer to samples from before the release.
+
+While ``clear`` is asserted the stage takes zeros instead of ``in``,
+ignores peak records, and holds the allocator, the generators, the buckets,
+the in-flight energies and the peak pipeline at their reset state. ``out``
+is zero from the clock after ``clear`` is first asserted until the first
+sample taken after its release, ``L`` clocks after the release. Peak
+records that refer to samples taken during ``clear`` are ignored, and such
+samples feed zero into the buckets, which keep leaking. A peak record is
+lost if ``clear`` is asserted in any clock from ``P`` to ``A``.
+
+Verification
+------------
+
+The testbench in ``dv/tests/cfr`` compares both stages bit for bit against
+a Python model written from this document, on every output field and every
+event strobe. Most tests drive the peak records directly into the stages
+through a test version of the peak detector, so that every peak position,
+slot, group and excess is chosen by the test. ``detector_frames`` runs the
+real peak detector and feeds its records to the model.
+
+.. list-table:: Stage tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and check
+   * - ``table_access``
+     - Writes, reads, sign extension and error responses of the pulse
+       table.
+   * - ``isolated_peaks``
+     - One peak at every pulse length from 2 to 16, in both slots, with the
+       table rewritten between peaks and one entry changed in the middle
+       of a pulse. Every carrier's largest cancellation and the largest
+       change of ``x`` land on the peak sample, and ``x`` changes there by
+       the excess.
+   * - ``dense_peaks``
+     - More qualifying peaks of both groups than generators within one
+       span, and a group reassignment with pulses in flight. Drops per
+       group match the model, and no generator is granted twice within 32
+       clocks.
+   * - ``guaranteed_shares``
+     - One group floods the stage while the other group's peaks take their
+       guaranteed generators, with shares (6, 2), (3, 5), (0, 0) and (12, 7).
+   * - ``saturation``
+     - Excess near full scale with weights near two, so that the 18-bit
+       and 16-bit clamps are reached.
+   * - ``budget_step``
+     - A carrier's power steps down 10 dB and another carrier is disabled
+       in mid-frame, with dense overlapping pulses and stage 0 at the full
+       budget. Every carrier's EVM stays within its budget plus 0.3 points
+       before and after each change, and the disabled carrier receives no
+       cancellation.
+   * - ``two_stage_overlap``
+     - Both stages cancel the same peaks with the same pulses. The EVM of
+       the summed cancellation stays within the budget plus 0.3 points,
+       where checks of each stage's own pulses against its share would
+       exceed the budget.
+   * - ``clear_midstream``
+     - Soft reset with pulses in flight and with peak records that refer
+       to samples before it, then a restart. The output is zero over the
+       stated clocks.
+   * - ``detector_frames``
+     - A four-carrier frame through both stages with the real peak
+       detector. Every record points at the sample that owns its peak.

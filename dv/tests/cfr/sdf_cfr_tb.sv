@@ -1,0 +1,63 @@
+// CFR testbench top
+
+module sdf_cfr_tb (
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                clear,
+    input  sdf_pkg::cfr_stage_cfg_t                             stage_cfg_0,
+    input  sdf_pkg::cfr_stage_cfg_t                             stage_cfg_1,
+    input  sdf_pkg::carrier_cfg_t   [sdf_pkg::NUM_CARRIERS-1:0] carrier_cfg,
+    input  sdf_pkg::mem_req_t                                   table_req,
+    output sdf_pkg::mem_rsp_t                                   table_rsp,
+    input  sdf_pkg::cfr_bus_t                                   stage_in,
+    output sdf_pkg::cfr_bus_t                                   middle,
+    output sdf_pkg::cfr_bus_t                                   out,
+    output logic                    [  sdf_pkg::NUM_GROUPS-1:0] peak_drop_0,
+    output logic                    [  sdf_pkg::NUM_GROUPS-1:0] peak_drop_1,
+    output logic                    [sdf_pkg::NUM_CARRIERS-1:0] budget_refusal_0,
+    output logic                    [sdf_pkg::NUM_CARRIERS-1:0] budget_refusal_1
+);
+
+  sdf_pkg::pulse_table_t pulse_table;
+
+  // Pulse table
+  sdf_pulse_table u_pulse_table (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (table_req),
+      .rsp        (table_rsp),
+      .pulse_table(pulse_table)
+  );
+
+  // Both stages in series
+  sdf_cfr_stage #(
+      .STAGE(0)
+  ) u_stage_0 (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .stage_cfg     (stage_cfg_0),
+      .carrier_cfg   (carrier_cfg),
+      .pulse_table   (pulse_table),
+      .in            (stage_in),
+      .out           (middle),
+      .peak_drop     (peak_drop_0),
+      .budget_refusal(budget_refusal_0)
+  );
+
+  sdf_cfr_stage #(
+      .STAGE(1)
+  ) u_stage_1 (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .stage_cfg     (stage_cfg_1),
+      .carrier_cfg   (carrier_cfg),
+      .pulse_table   (pulse_table),
+      .in            (middle),
+      .out           (out),
+      .peak_drop     (peak_drop_1),
+      .budget_refusal(budget_refusal_1)
+  );
+
+endmodule

@@ -1,0 +1,85 @@
+// CFR stage widths and timing
+
+package sdf_cfr_stage_pkg;
+
+  import sdf_pkg::*;
+
+  // Arithmetic widths
+  localparam int unsigned GAMMA_W = CANCEL_W;
+  localparam int unsigned WEIGHT_FRAC = 15;
+  localparam int unsigned SINCOS_FRAC = 15;
+  localparam int unsigned PULSE_FRAC = 14;
+  localparam int unsigned PRODUCT_W = GAMMA_W + PULSE_W;
+  localparam int unsigned QUAD_SUM_W = PRODUCT_W + 2;
+  localparam int unsigned TOTAL_W = CANCEL_W + 1;
+  localparam int unsigned MEASURE_W = 2 * TOTAL_W + 1;
+  localparam int unsigned MAGNITUDE_W = 2 * GAMMA_W;
+  localparam int unsigned EPSILON_FRAC = 10;
+  localparam int unsigned PREDICT_W = 42;
+  localparam int unsigned BUCKET_W = 48;
+  localparam int unsigned SCALE_W = 32;
+  localparam int unsigned SCALE_FRAC = 30;
+  localparam int unsigned SHARE_W = 17;
+  localparam int unsigned FULL_SHARE = 65536;
+  localparam int unsigned UPCONVERT_W = 24;
+
+  // Pulse span in clocks and generator hold after a grant
+  localparam int unsigned SPAN_CLOCKS = PULSE_SPAN / SAMPLES_PER_CLK;
+  localparam int unsigned HOLD_CLOCKS = SPAN_CLOCKS - 1;
+  localparam int unsigned COUNT_W = $clog2(SPAN_CLOCKS + 1);
+  localparam int unsigned CPG_INDEX_W = $clog2(NUM_CPG);
+
+  // Pipeline depths in clocks: peak record to grant, record to gamma, gamma
+  // to the budget decision, and grant to the release of its predicted energy
+  localparam int unsigned GRANT_DELAY = 12;
+  localparam int unsigned GAMMA_LATENCY = 7;
+  localparam int unsigned PREDICT_LATENCY = 5;
+  localparam int unsigned RETIRE_DELAY = 42;
+
+  // Taps of the main path, in clocks after the stage input
+  localparam int unsigned TAP_PEAK = sdf_cfr_pkg::PEAK_LATENCY;
+  localparam int unsigned CPG_LATENCY = 4;
+  localparam int unsigned SUM_LATENCY = 2;
+  localparam int unsigned TAP_CANCEL = TAP_PEAK + GRANT_DELAY + CPG_LATENCY + SUM_LATENCY
+                                      + SPAN_CLOCKS / 2;
+  localparam int unsigned OUTPUT_LATENCY = 4;
+  localparam int unsigned STAGE_LATENCY = TAP_CANCEL + OUTPUT_LATENCY;
+
+  typedef struct packed {
+    logic signed [PRODUCT_W-1:0] q;
+    logic signed [PRODUCT_W-1:0] i;
+  } product_iq_t;
+
+  typedef product_iq_t [NUM_CARRIERS-1:0][SAMPLES_PER_CLK-1:0] cpg_product_t;
+
+  typedef struct packed {
+    logic signed [TOTAL_W-1:0] q;
+    logic signed [TOTAL_W-1:0] i;
+  } total_iq_t;
+
+  typedef struct packed {
+    logic signed [UPCONVERT_W-1:0] q;
+    logic signed [UPCONVERT_W-1:0] i;
+  } upconvert_iq_t;
+
+  // Saturate a wide signed value to the cancellation width
+  function automatic logic signed [CANCEL_W-1:0] saturate_cancel(input logic signed [63:0] value);
+    if (value > 64'(2 ** (CANCEL_W - 1) - 1)) begin
+      return CANCEL_W'(2 ** (CANCEL_W - 1) - 1);
+    end else if (value < -64'(2 ** (CANCEL_W - 1))) begin
+      return CANCEL_W'(-(2 ** (CANCEL_W - 1)));
+    end
+    return CANCEL_W'(value);
+  endfunction
+
+  // Saturate a wide signed value to the sample width
+  function automatic logic signed [SAMPLE_W-1:0] saturate_sample(input logic signed [63:0] value);
+    if (value > 64'(2 ** (SAMPLE_W - 1) - 1)) begin
+      return SAMPLE_W'(2 ** (SAMPLE_W - 1) - 1);
+    end else if (value < -64'(2 ** (SAMPLE_W - 1))) begin
+      return SAMPLE_W'(-(2 ** (SAMPLE_W - 1)));
+    end
+    return SAMPLE_W'(value);
+  endfunction
+
+endpackage
