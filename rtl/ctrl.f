@@ -1,1 +1,7 @@
+rtl/ctrl/sdf_ctrl_pkg.sv
+rtl/ctrl/sdf_apb_slave.sv
+rtl/ctrl/sdf_event_counter.sv
+rtl/ctrl/sdf_ctrl_events.sv
+rtl/ctrl/sdf_ctrl_branch.sv
+rtl/ctrl/sdf_ctrl_mem_port.sv
 rtl/ctrl/sdf_ctrl.sv

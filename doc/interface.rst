@@ -1,0 +1,844 @@
+Interface specification
+=======================
+
+Silkeborg-DFE is one synchronous block on a single clock. It takes four
+carriers per branch on rate-locked AXI4-Stream inputs, sends two samples per
+clock per branch to the DAC, and is configured over one APB4 slave port. This
+document specifies everything you can see at the ports of ``sdf_top`` and in
+its register and memory map. The arithmetic behind each register field is
+specified in the documents of the units that use it.
+
+Ports
+-----
+
+``NB`` is the branch count of the build (``CFG.num_branches``, 1 to 4) and
+``NC`` the carrier count per branch (4). A sample is a 32-bit word with I in
+bits 15:0 and Q in bits 31:16, both two's complement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 18 52
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 368.64 MHz. APB4 runs on the same clock.
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous active-low reset with synchronized release.
+   * - ``s_axis_tdata``
+     - in
+     - NB x NC x 32
+     - Carrier sample ``{Q, I}``, packed as ``[branch][carrier]``.
+   * - ``s_axis_tvalid``
+     - in
+     - NB x NC
+     - Carrier sample valid.
+   * - ``s_axis_tready``
+     - out
+     - NB x NC
+     - Carrier sample accepted in this clock.
+   * - ``dac_data``
+     - out
+     - NB x 2 x 32
+     - Two ``{Q, I}`` samples per branch and clock. Element 0 is the earlier
+       sample.
+   * - ``dac_valid``
+     - out
+     - NB
+     - The branch is out of reset and out of soft reset.
+   * - ``obs_data``
+     - in
+     - 2 x 32
+     - Two ``{Q, I}`` samples per clock from the feedback ADC. Element 0 is
+       the earlier sample.
+   * - ``obs_valid``
+     - in
+     - 1
+     - Observation samples valid.
+   * - ``obs_sw_sel``
+     - out
+     - log2(NB), at least 1
+     - Observation switch select.
+   * - ``obs_sw_strobe``
+     - out
+     - 1
+     - Starts the settling of the observation switch.
+   * - ``paddr``
+     - in
+     - 18
+     - APB4 byte address (``CFG.apb_addr_w``).
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control.
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data.
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 write strobes, one per byte of ``pwdata``.
+   * - ``pprot``
+     - in
+     - 3
+     - APB4 protection type. It is ignored.
+   * - ``pready``
+     - out
+     - 1
+     - APB4 transfer done.
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data.
+   * - ``pslverr``
+     - out
+     - 1
+     - APB4 error response.
+   * - ``irq``
+     - out
+     - NB
+     - Level interrupt of each branch.
+
+The observation inputs are ignored and ``obs_sw_sel`` and ``obs_sw_strobe``
+stay at zero until the adaptation engine is present (see *Adaptation engine
+rules*).
+
+Timing
+------
+
+Carrier inputs
+~~~~~~~~~~~~~~
+
+The carrier inputs are rate-locked. A modulo-3 cadence counter, common to
+every branch and carrier and cleared by reset, counts 0, 1, 2 from the first
+clock after the reset release has propagated. In each clock where the count
+is 0, every enabled carrier of every branch out of soft reset drives
+``s_axis_tready`` high and takes the sample on ``s_axis_tdata`` if
+``s_axis_tvalid`` is high. In the other two clocks ``s_axis_tready`` is low.
+A disabled carrier holds ``s_axis_tready`` low. If ``s_axis_tvalid`` is low in
+a clock where ``s_axis_tready`` is high, the carrier inserts a zero sample and
+counts an underflow (see `Events and interrupts`_). The sender must therefore
+keep a sample ready at every third clock, because the input never waits.
+
+DAC outputs
+~~~~~~~~~~~
+
+Every branch sends two samples on ``dac_data`` in every clock (737.28 Msps).
+``dac_valid`` of a branch is high in every clock while the branch is out of
+reset and out of soft reset. The DAC cannot hold the outputs back.
+
+Latency
+~~~~~~~
+
+The latency from a carrier's accepting handshake to the DAC output is a fixed
+number of clocks that depends on no register and is the same on every branch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Path
+     - Clocks
+     - Source
+   * - Accepting handshake on ``s_axis_tready`` and ``s_axis_tvalid`` to
+       the first DAC sample that contains it
+     - 201
+     - Measured by the top-level latency test. It is the sum of the unit
+       latencies: carrier combiner 19, two CFR stages of 76, DPD actuator
+       21 and power monitor 9.
+
+The count runs from the clock of the accepting handshake to the clock in
+which the first output pair that depends on that sample is on ``dac_data``.
+
+Reset
+-----
+
+``rst_n`` is asynchronous and active low. Its release is synchronized to
+``clk`` in two stages. While ``rst_n`` is asserted, and until its release
+has propagated, no port accepts a transfer: ``s_axis_tready`` and ``pready``
+are low, ``dac_data`` is zero and ``dac_valid`` and ``irq`` are low. Reset
+returns every register to the reset value given in `Address map`_, and
+every counter, sticky flag and pending command to zero. It does not clear the
+DPD LUT banks or the pulse tables. Nothing depends on their contents after
+reset, because the actuator starts in bypass and both CFR stages are off.
+You must load the pulse tables before you enable CFR.
+
+An APB transfer can start in the first clock after the reset release has
+propagated. A transfer that is in progress when ``rst_n`` is asserted is
+abandoned without a response. If the master keeps ``psel`` and ``penable``
+high through the reset, the port takes the transfer as a new one from the
+first clock after the release has propagated, which is then access clock 1
+(see `Transfers`_).
+
+Each branch also has a soft reset (``SOFT_RESET`` in ``BR_CTRL``). While it
+is set, that branch holds its ``s_axis_tready`` low, its ``dac_data`` at zero
+and its ``dac_valid`` low, and flushes its datapath with zeros. Soft reset
+does not change any register, flag, counter, LUT bank or pulse table, nor
+any other branch. APB accesses to the branch work as usual during soft reset.
+The branch's ``dac_valid`` falls in access clock 6 of the write that sets
+``SOFT_RESET``, the clock after its ``pready`` (see `Transfers`_), and
+``dac_data`` is zero from the same clock. ``s_axis_tready`` of the branch is
+low from access clock 5 of that write. ``dac_valid`` rises in access clock 6
+of the write that clears ``SOFT_RESET``. After the release,
+``s_axis_tready`` resumes on the common cadence, and ``dac_data`` stays zero
+until the first sample accepted after the release reaches it.
+
+APB4 port
+---------
+
+Transfers
+~~~~~~~~~
+
+The port is an APB4 slave with wait states. The clocks of a transfer are
+counted from the first clock of its access phase (the first clock in which
+``psel`` and ``penable`` are both high), which is access clock 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Step
+     - Access clock
+   * - A register read samples the register
+     - 3
+   * - A register write takes effect (the new value is seen from clock 4)
+     - end of 3
+   * - A command strobe is high at the branch
+     - 4
+   * - ``pready`` of a register transfer (four wait states)
+     - 5
+   * - A memory window request is presented to the memory
+     - 4
+   * - ``pready`` of a memory window transfer whose memory answers in the
+       first clock of the request (five wait states)
+     - 6
+
+A memory window transfer takes one more clock for every clock that the
+memory keeps its answer back. ``pready`` is high for one clock per transfer.
+``prdata`` is valid in that clock for a read and is zero for a write and for
+an error response.
+
+Byte strobes and protection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``paddr[1:0]`` is ignored, so every access addresses a whole 32-bit word.
+
+On a register write, only the bytes whose ``pstrb`` bit is set are written.
+This also holds for write-one-to-clear flags and command bits, so a bit
+acts only if its byte strobe is set. A write to a counter clears it if any
+strobe bit is set. A write with ``pstrb`` at zero changes nothing and
+completes without error.
+
+A write to a memory window (pulse table or DPD LUT) must have ``pstrb`` at
+``4'b1111``. Any other strobe completes with ``PSLVERR`` and nothing is
+written. ``pstrb`` is ignored on reads.
+
+``pprot`` is ignored. Both windows are reachable with any protection type,
+so you must separate host and operator software by the address decoding of
+your interconnect if you need it.
+
+Error responses
+~~~~~~~~~~~~~~~
+
+A transfer completes with ``pslverr`` high and changes nothing in these
+cases:
+
+* The address is unmapped. This includes the reserved space of every block
+  and the branches that the build does not have.
+* An operator-window access addresses a carrier (its registers or its pulse
+  table) that ``BR_GROUP`` of its branch does not assign to that window's
+  group.
+* A write to ``BR_CMD`` sets ``SWAP`` or ``ROLLBACK`` while ``SWAP_BUSY`` of
+  that branch is high in access clock 3, or sets both in one write. No bit
+  of that write acts, including ``TRIP_CLEAR`` and ``GROUP_TRIP_CLEAR``.
+* A memory-window write has a strobe other than ``4'b1111``.
+* The memory behind a window answers with an error. The DPD LUT window
+  answers with an error for a term beyond the last (12 to 15) and for a write
+  to the active-bank view, as given in `DPD LUT window`_.
+
+A write to a read-only register, or to reserved bits of any register, is
+ignored and completes without error. Reserved bits and write-only registers
+read as zero.
+
+Address map
+-----------
+
+``paddr`` is a byte address. The map has a host window for the radio unit as
+a whole and one operator window for each of the two operator groups. The
+host window reaches everything except carrier registers and pulse tables.
+An operator window reaches only the carriers that are assigned to its group.
+You assign a carrier to a group with ``BR_GROUP`` in the host window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Range
+     - Window
+     - Contents
+   * - ``0x00000`` to ``0x00FFF``
+     - host
+     - Global registers.
+   * - ``0x01000 + 0x1000 * b``
+     - host
+     - Branch registers of branch ``b``, 4 KiB each.
+   * - ``0x10000 + 0x4000 * b``
+     - host
+     - DPD LUT window of branch ``b``, 4,096 words each.
+   * - ``0x20000 + 0x10000 * g``
+     - operator ``g``
+     - Carrier registers and pulse tables of the carriers of group ``g``.
+
+Addresses of branches that the build does not have, and every other address
+up to ``0x1FFFF``, are unmapped. In an operator window the carrier ``c`` of
+branch ``b`` starts at ``0x20000 + 0x10000 * g + 0x1000 * b + 0x100 * c``.
+Its registers take offsets ``0x00`` to ``0x1F`` and its pulse table offsets
+``0x80`` to ``0xFF`` from that base. Offsets ``0x20`` to ``0x7F`` of every
+carrier, and offsets ``0x400`` to ``0xFFF`` of every branch, are unmapped. The same carrier appears at the same
+offset in both operator windows, and only the window of its assigned group
+answers.
+
+The access types are RW (read and write), RO (read only), WO (write only,
+reads as zero), W1C (reads the flag, a written one clears it) and WC (reads
+the count, any write clears it).
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 18 12 32
+
+   * - Offset
+     - Register
+     - Access
+     - Field (bits)
+     - Reset
+     - Description
+   * - ``0x000``
+     - ``ID``
+     - RO
+     - ``31:0``
+     - ``0x53444645``
+     - Block identifier.
+   * - ``0x004``
+     - ``VERSION``
+     - RO
+     - ``MAJOR`` (31:16), ``MINOR`` (15:0)
+     - ``0x00010000``
+     - Register map version 1.0.
+   * - ``0x008``
+     - ``BUILD0``
+     - RO
+     - ``BRANCHES`` (7:0), ``CARRIERS`` (15:8), ``CFR_STAGES`` (23:16),
+       ``GROUPS`` (31:24)
+     - build
+     - Build configuration. Each field is the build's
+       ``CFG.num_branches``, ``CFG.num_carriers``,
+       ``CFG.num_cfr_stages`` and the group count (2).
+   * - ``0x00C``
+     - ``BUILD1``
+     - RO
+     - ``CPG`` (7:0), ``DPD_TERMS`` (15:8), ``MEM_DEPTH`` (23:16),
+       ``LUT_ENTRIES`` (31:24)
+     - build
+     - ``CFG.num_cpg``, ``CFG.dpd_terms``, ``CFG.mem_depth`` and
+       ``CFG.lut_entries``.
+   * - ``0x010``
+     - ``BUILD2``
+     - RO
+     - ``PULSE_SPAN`` (7:0), ``MAX_BASIS`` (15:8), ``MAC_LANES`` (23:16),
+       ``APB_ADDR_W`` (31:24)
+     - build
+     - ``CFG.pulse_span``, ``CFG.max_basis``, ``CFG.mac_lanes`` and
+       ``CFG.apb_addr_w``.
+   * - ``0x014``
+     - ``BUILD3``
+     - RO
+     - ``MAX_CAPTURE`` (31:0)
+     - build
+     - ``CFG.max_capture``.
+   * - ``0x020``
+     - ``IRQ_STATUS``
+     - RO
+     - ``IRQ`` (NB-1:0)
+     - 0
+     - The current level of ``irq``.
+   * - ``0x024``
+     - ``SCRATCH``
+     - RW
+     - ``VALUE`` (31:0)
+     - 0
+     - Free for software. It has no effect.
+
+In the default build ``BUILD0`` reads ``0x02020404``, ``BUILD1``
+``0x40040C08``, ``BUILD2`` ``0x12201840`` and ``BUILD3`` ``0x00002000``.
+
+Branch registers
+~~~~~~~~~~~~~~~~
+
+Offsets are from the branch base ``0x01000 + 0x1000 * b``. Carrier ``c``,
+stage ``s``, group ``g`` and DPD term ``j`` count from 0. The field formats
+are set in the unit documents: *Carrier combiner*, section Power meters, for
+the group limits, *CFR peak detection*, section Settings, for the threshold
+and pulse length, *CFR cancellation*, section Settings, for the other stage
+settings, and *DPD and PA protection* for the lags (section DPD actuator and
+coefficient bank) and the protection settings (section Power monitor and PA
+protection).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 8 20 12 28
+
+   * - Offset
+     - Register
+     - Access
+     - Field (bits)
+     - Reset
+     - Description
+   * - ``0x000``
+     - ``BR_CTRL``
+     - RW
+     - ``SOFT_RESET`` (0)
+     - 0
+     - Holds the branch datapath in soft reset.
+   * - ``0x004``
+     - ``BR_CMD``
+     - WO
+     - ``SWAP`` (0), ``ROLLBACK`` (1), ``TRIP_CLEAR`` (2),
+       ``GROUP_TRIP_CLEAR`` (4:3, bit 3 is group 0)
+     - 0
+     - Commands, see `Commands`_.
+   * - ``0x008``
+     - ``BR_STATUS``
+     - RO
+     - ``SWAP_BUSY`` (0), ``ACTIVE_BANK`` (1), ``BYPASS`` (2),
+       ``ROLLBACK_VALID`` (3), ``ROLLBACK_BYPASS`` (4), ``TRIPPED`` (5),
+       ``GROUP_TRIPPED`` (7:6, bit 6 is group 0)
+     - live
+     - Coefficient bank and protection state of the branch.
+   * - ``0x00C``
+     - ``BR_GROUP``
+     - RW
+     - ``CARRIER`` (3:0)
+     - 0
+     - Bit ``c`` is the operator group of carrier ``c``.
+   * - ``0x010``
+     - ``BR_EVT_FLAG``
+     - W1C
+     - event bits
+     - 0
+     - Sticky event flags, see `Events and interrupts`_.
+   * - ``0x014``
+     - ``BR_EVT_ENABLE``
+     - RW
+     - event bits
+     - 0
+     - A one lets the flag of the same bit raise ``irq[b]``.
+   * - ``0x018``
+     - ``BR_EVT_PENDING``
+     - RO
+     - event bits
+     - 0
+     - ``BR_EVT_FLAG`` and ``BR_EVT_ENABLE``, bit by bit.
+   * - ``0x020 + 0x10 * s``
+     - ``BR_CFR_THRESHOLD[s]``
+     - RW
+     - ``VALUE`` (15:0)
+     - ``0xFFFF``
+     - Peak threshold of stage ``s``. A value of 0 or ``0xFFFF`` turns the
+       stage's peak detector off, so the stage is off after reset.
+   * - ``0x024 + 0x10 * s``
+     - ``BR_CFR_PULSE[s]``
+     - RW
+     - ``LEN`` (4:0), ``LEAK_SHIFT`` (12:8)
+     - ``0x0A08``
+     - Pulse main-lobe length and leak rate of the EVM budget accounting.
+   * - ``0x028 + 0x10 * s``
+     - ``BR_CFR_SHARE[s]``
+     - RW
+     - ``VALUE`` (15:0)
+     - ``0x8000``
+     - Share of every carrier's EVM budget given to stage 0. Stage 1
+       checks the total cancellation against the full budget and ignores
+       its own register.
+   * - ``0x02C + 0x10 * s``
+     - ``BR_CFR_GUARANTEE[s]``
+     - RW
+     - ``GROUP0`` (3:0), ``GROUP1`` (7:4)
+     - ``0x44``
+     - Guaranteed pulse generators of each group in stage ``s``.
+   * - ``0x040 + 0x4 * j``
+     - ``BR_DPD_LAG[j]``
+     - RW
+     - ``MEM`` (1:0), ``ENV`` (5:4)
+     - see below
+     - Memory lag and envelope lag of DPD term ``j``.
+   * - ``0x080``
+     - ``BR_PROT_WINDOW``
+     - RW
+     - ``LOG2`` (4:0)
+     - ``0x0A``
+     - Power monitor window, log2 of its length.
+   * - ``0x084``
+     - ``BR_PROT_MEAN_LIMIT``
+     - RW
+     - ``VALUE`` (31:0)
+     - 0
+     - Mean power limit. Zero turns the check off.
+   * - ``0x088``
+     - ``BR_PROT_PEAK_LIMIT``
+     - RW
+     - ``VALUE`` (31:0)
+     - 0
+     - Peak power limit. Zero turns the check off.
+   * - ``0x08C``
+     - ``BR_PROT_RAMP``
+     - RW
+     - ``LEN`` (15:0)
+     - ``0x40``
+     - Length of the ramp to zero after a trip.
+   * - ``0x090``
+     - ``BR_GLIM_WINDOW``
+     - RW
+     - ``LOG2`` (4:0)
+     - ``0x0A``
+     - Group power window, log2 of its length.
+   * - ``0x094 + 0x4 * g``
+     - ``BR_GLIM_LIMIT[g]``
+     - RW
+     - ``VALUE`` (31:0)
+     - 0
+     - Power limit of group ``g``. Zero turns the check off.
+   * - ``0x0A0``
+     - ``BR_MEAN_POWER``
+     - RO
+     - ``VALUE`` (31:0)
+     - live
+     - Mean power of the last window.
+   * - ``0x0A4``
+     - ``BR_PEAK_POWER``
+     - RO
+     - ``VALUE`` (31:0)
+     - live
+     - Peak power of the last window.
+   * - ``0x0A8 + 0x4 * g``
+     - ``BR_GROUP_POWER[g]``
+     - RO
+     - ``VALUE`` (31:0)
+     - live
+     - Power of group ``g``.
+   * - ``0x0B0 + 0x4 * c``
+     - ``BR_CARRIER_POWER[c]``
+     - RO
+     - ``VALUE`` (31:0)
+     - live
+     - Power meter of carrier ``c``, the same value as ``CAR_POWER``.
+   * - ``0x100 + 0x4 * c``
+     - ``BR_CNT_UNDERFLOW[c]``
+     - WC
+     - ``VALUE`` (15:0)
+     - 0
+     - Underflows of carrier ``c``.
+   * - ``0x110``
+     - ``BR_CNT_SUM_SAT``
+     - WC
+     - ``VALUE`` (15:0)
+     - 0
+     - Saturations of the carrier sum.
+   * - ``0x114``
+     - ``BR_CNT_DPD_SAT``
+     - WC
+     - ``VALUE`` (15:0)
+     - 0
+     - Saturations of the DPD actuator output.
+   * - ``0x120 + 0x4 * (2 * s + g)``
+     - ``BR_CNT_PEAK_DROP[s][g]``
+     - WC
+     - ``VALUE`` (15:0)
+     - 0
+     - Peaks of group ``g`` dropped in stage ``s``.
+   * - ``0x140 + 0x4 * (4 * s + c)``
+     - ``BR_CNT_BUDGET_REFUSAL[s][c]``
+     - WC
+     - ``VALUE`` (15:0)
+     - 0
+     - Pulse parts of carrier ``c`` refused by the budget gate of stage
+       ``s``.
+
+Every other offset of the branch block is unmapped. The reset lags of DPD
+term ``j`` are ``MEM = j mod 4`` and ``ENV = (j mod 4 + floor(j / 4)) mod
+4``. Terms 0 to 3 form a memory polynomial, and terms 4 to 11 add envelope
+lags one and two samples behind, wrapped to the range 0 to 3.
+
+Carrier registers
+~~~~~~~~~~~~~~~~~
+
+Offsets are from the carrier base ``0x20000 + 0x10000 * g + 0x1000 * b +
+0x100 * c`` in the window of the carrier's group. The formats of gain,
+frequency, power meter window and power are set in *Carrier combiner*
+(sections Gain, NCO and mixer, and Power meters), and
+those of the EVM budget, CFR weight and pulse energy in *CFR cancellation*,
+section Settings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 16 12 32
+
+   * - Offset
+     - Register
+     - Access
+     - Field (bits)
+     - Reset
+     - Description
+   * - ``0x00``
+     - ``CAR_CTRL``
+     - RW
+     - ``ENABLE`` (0)
+     - 0
+     - Enables the carrier.
+   * - ``0x04``
+     - ``CAR_GAIN``
+     - RW
+     - ``VALUE`` (15:0)
+     - ``0x4000``
+     - Gain, Q2.14. The reset value is unity.
+   * - ``0x08``
+     - ``CAR_FREQ``
+     - RW
+     - ``VALUE`` (31:0)
+     - 0
+     - NCO frequency word per 737.28 Msps sample.
+   * - ``0x0C``
+     - ``CAR_EVM_BUDGET``
+     - RW
+     - ``VALUE`` (15:0)
+     - ``0x0666``
+     - EVM budget, Q0.16. The reset value is 2.5%.
+   * - ``0x10``
+     - ``CAR_CFR_WEIGHT``
+     - RW
+     - ``VALUE`` (15:0)
+     - ``0x2000``
+     - CFR weight, Q1.15. The reset value is 0.25, an equal share of
+       four carriers.
+   * - ``0x14``
+     - ``CAR_PULSE_ENERGY``
+     - RW
+     - ``VALUE`` (15:0)
+     - 0
+     - Energy of the carrier's pulse shape. You must set it when you load
+       the pulse table.
+   * - ``0x18``
+     - ``CAR_METER_WINDOW``
+     - RW
+     - ``VALUE`` (3:0)
+     - ``0xA``
+     - Power meter window.
+   * - ``0x1C``
+     - ``CAR_POWER``
+     - RO
+     - ``VALUE`` (31:0)
+     - live
+     - Power meter result of the last window.
+   * - ``0x80 + 0x4 * k``
+     - ``CAR_PULSE[k]``
+     - RW
+     - ``VALUE`` (15:0)
+     - not reset
+     - Entry ``k`` (0 to 31) of the carrier's pulse table, see `Pulse
+       table window`_.
+
+Memory windows
+--------------
+
+A memory window forwards each access to the memory of a unit and waits for
+its answer. The unit answers errors itself. Reads and writes have the same
+effect as the unit's own description says, and the register file adds only
+the checks listed in `Error responses`_.
+
+DPD LUT window
+~~~~~~~~~~~~~~
+
+The DPD LUT window of branch ``b`` starts at ``0x10000 + 0x4000 * b`` and
+holds 4,096 words. Word offset ``w = (paddr - base) / 4`` is forwarded to the
+coefficient bank of the branch. Bit 11 of ``w`` selects the shadow bank (0)
+or the active bank (1), and bits 10:0 are ``{term[3:0], entry[5:0], part}``
+with ``part`` 0 for I and 1 for Q. An entry is an 18-bit two's complement
+value in bits 17:0. A write takes bits 17:0 of ``pwdata``. A read returns
+the value sign-extended to 32 bits. The active-bank view is read only. A
+write to it, and any access to terms 12 to 15, completes with ``PSLVERR``.
+The format of an entry, the access timing and the effect of a pending swap
+are set in *DPD and PA protection*, section Coefficient bank.
+
+Pulse table window
+~~~~~~~~~~~~~~~~~~
+
+Entry ``k`` of the pulse table of carrier ``c`` in branch ``b`` sits at
+offset ``0x80 + 0x4 * k`` of the carrier base. The access is forwarded to
+the pulse table of the branch at word address ``{c[1:0], k[4:0]}``. An entry
+is a 16-bit two's complement value in bits 15:0. A write takes bits 15:0 of
+``pwdata``, and a read returns the value sign-extended to 32 bits. The
+shape and its scale are set in *CFR cancellation*, section Pulse table.
+
+Memory handshake
+~~~~~~~~~~~~~~~~
+
+Inside the block each window talks to its memory with a request of type
+``sdf_pkg::mem_req_t`` and a response of type ``sdf_pkg::mem_rsp_t``. The
+register file raises ``valid`` with ``write``, ``addr`` and ``wdata`` and
+holds them unchanged until the memory returns ``ready`` high. The memory
+presents ``error`` and, for a read, ``rdata`` in the clock where ``ready`` is
+high. ``ready`` may be high in the first clock of ``valid``. In the next
+clock ``valid`` is low. A memory must not change anything on an access that
+it answers with ``error``. Only one request is outstanding in the whole
+block at a time.
+
+Commands
+--------
+
+``BR_CMD`` turns each written one into a single-clock strobe to the branch,
+one clock after the write takes effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Bit
+     - Effect
+   * - ``SWAP``
+     - Swaps the shadow and active DPD banks, after copying the active bank
+       into the rollback copy, as *DPD and PA protection*, section Swap and
+       rollback, describes.
+   * - ``ROLLBACK``
+     - Copies the rollback copy into the shadow bank and swaps.
+   * - ``TRIP_CLEAR``
+     - Clears a PA protection trip and lets the output gain return.
+   * - ``GROUP_TRIP_CLEAR``
+     - Clears the power trip of each group whose bit is set.
+
+Events and interrupts
+---------------------
+
+Each branch reports events as single-clock strobes. Each event bit sets a
+sticky flag in ``BR_EVT_FLAG``, and the repeating events also increment a
+counter. The bit positions are the same in ``BR_EVT_FLAG``,
+``BR_EVT_ENABLE`` and ``BR_EVT_PENDING``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 22 30 33
+
+   * - Bits
+     - Field
+     - Counter
+     - Event
+   * - 3:0
+     - ``UNDERFLOW``
+     - ``BR_CNT_UNDERFLOW[c]``
+     - Carrier ``c`` had no sample at its cadence clock.
+   * - 4
+     - ``SUM_SAT``
+     - ``BR_CNT_SUM_SAT``
+     - The carrier sum saturated.
+   * - 5
+     - ``DPD_SAT``
+     - ``BR_CNT_DPD_SAT``
+     - The DPD actuator output saturated.
+   * - 6
+     - ``SWAP_DONE``
+     - none
+     - A swap or rollback completed.
+   * - 7
+     - ``TRIP``
+     - none
+     - PA protection tripped.
+   * - 9:8
+     - ``GROUP_TRIP``
+     - none
+     - Group ``g`` (bit ``8 + g``) exceeded its power limit.
+   * - 15:12
+     - ``PEAK_DROP``
+     - ``BR_CNT_PEAK_DROP[s][g]``
+     - A peak of group ``g`` found no generator in stage ``s`` (bit
+       ``12 + 2 * s + g``).
+   * - 23:16
+     - ``BUDGET_REFUSAL``
+     - ``BR_CNT_BUDGET_REFUSAL[s][c]``
+     - The budget gate of stage ``s`` refused a pulse part of carrier
+       ``c`` (bit ``16 + 4 * s + c``).
+
+Bits 11:10 and 31:24 are reserved. A flag stays set until you write a one
+to it. A counter counts each strobe, holds at 65,535 and returns to zero
+when you write to it. ``irq[b]`` is high while any bit of ``BR_EVT_PENDING``
+of branch ``b`` is set.
+
+The register file registers the strobes where they arrive from the branch.
+A strobe in clock ``n`` sets its flag and increments its counter at the end
+of clock ``n + 1``, and ``irq`` follows the flags and enables one clock
+later. A strobe in access clock 2 of a write to ``BR_EVT_FLAG`` or to a
+counter therefore meets that write in the same clock, and ``irq`` falls in
+access clock 5 of the write that clears the last pending flag or enable.
+
+Concurrent requests
+-------------------
+
+The APB port serves one transfer at a time, so two APB transfers never meet.
+The table gives the outcome where an APB transfer meets the hardware, or
+where two requests meet on one resource.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - An event sets a flag in the same clock as a write clears it.
+     - The flag stays set, because the set wins.
+   * - An event increments a counter in the same clock as a write clears
+       it.
+     - The counter reads 1 afterwards, so the event is kept.
+   * - A swap or rollback command while ``SWAP_BUSY`` is high.
+     - ``PSLVERR`` and no command acts (see `Error responses`_). The pending
+       swap completes as started.
+   * - A shadow LUT write while a swap or rollback is pending.
+     - The write waits, with ``pready`` low, until the swap has completed,
+       and then writes the new shadow bank.
+   * - A group reassignment while a CFR pulse is in flight.
+     - The pulse completes with the coefficients latched at its start. The
+       rest of the pulse counts towards the partial composite of the new
+       group (see *CFR cancellation*, section Cancellation signal).
+   * - A carrier retune while a CFR pulse is in flight.
+     - The pulse follows the new frequency for the rest of its span.
+   * - Soft reset set while a swap or rollback is pending.
+     - The swap completes. Soft reset does not touch the coefficient bank.
+   * - An operator access to a carrier that a ``BR_GROUP`` write reassigns.
+     - Both travel over the one APB port, so they are never in the same
+       clock. The access sees the assignment left by the transfers that
+       completed before it.
+   * - Two commands in one ``BR_CMD`` write, other than ``SWAP`` with
+       ``ROLLBACK``.
+     - All of them act in the same clock.
+   * - A read of a live register (status, power or counter) in a clock
+       where the hardware changes it.
+     - The read returns the value of access clock 3.
+   * - A pulse table write while a pulse of that carrier is in flight.
+     - The pulse uses the new entry from its next count on (see *CFR
+       cancellation*, section Pulse generators).
+
+Register header
+---------------
+
+The C header ``sw/sdf_regs.h`` describes the same map. It gives every base
+address, register offset, field shift and mask, reset value and access type.
+The header test of the register file reads it and checks the reset values,
+writable bits and access types of every register instance, and the error
+responses on unmapped addresses and cross-group accesses, against the design
+at ``sdf_top``.

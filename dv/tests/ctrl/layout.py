@@ -1,0 +1,96 @@
+"""Bit layout of the sdf_pkg structs at the register file ports, written from the package."""
+
+NUM_CARRIERS = 4
+NUM_GROUPS = 2
+NUM_CFR_STAGES = 2
+DPD_TERMS = 12
+
+
+class Layout:
+    """Packed struct: fields listed from the most significant, as in the package."""
+
+    def __init__(self, fields):
+        self.offsets = {}
+        self.widths = {}
+        position = sum(width for _, width in fields)
+        self.width = position
+        for name, width in fields:
+            position -= width
+            self.offsets[name] = position
+            self.widths[name] = width
+
+    def get(self, value, name):
+        return (value >> self.offsets[name]) & ((1 << self.widths[name]) - 1)
+
+    def put(self, value, name, field):
+        mask = ((1 << self.widths[name]) - 1) << self.offsets[name]
+        return (value & ~mask) | ((field << self.offsets[name]) & mask)
+
+
+def _array(name, count, width):
+    """Packed array [count-1:0]: element count-1 is the most significant."""
+    return [(f"{name}[{index}]", width) for index in reversed(range(count))]
+
+
+def _array2(name, outer, inner, width):
+    return [(f"{name}[{first}][{second}]", width)
+            for first in reversed(range(outer)) for second in reversed(range(inner))]
+
+
+CARRIER_CFG = Layout([("enable", 1), ("group", 1), ("gain", 16), ("freq", 32),
+                      ("evm_budget", 16), ("cfr_weight", 16), ("pulse_energy", 16),
+                      ("meter_window", 4)])
+CFR_STAGE_CFG = Layout([("threshold", 16), ("pulse_len", 5), ("budget_share", 16),
+                        ("leak_shift", 5)] + _array("guaranteed", NUM_GROUPS, 4))
+DPD_TERM_CFG = Layout([("mem_lag", 2), ("env_lag", 2)])
+PROTECT_CFG = Layout([("window_log2", 5), ("mean_limit", 32), ("peak_limit", 32),
+                      ("ramp_len", 16)])
+GROUP_LIMIT_CFG = Layout([("window_log2", 5)] + _array("limit", NUM_GROUPS, 32))
+
+BRANCH_CFG = Layout([("soft_reset", 1)]
+                    + _array("carrier", NUM_CARRIERS, CARRIER_CFG.width)
+                    + _array("cfr", NUM_CFR_STAGES, CFR_STAGE_CFG.width)
+                    + _array("dpd_term", DPD_TERMS, DPD_TERM_CFG.width)
+                    + [("protect", PROTECT_CFG.width), ("group_limit", GROUP_LIMIT_CFG.width)])
+
+BRANCH_CMD = Layout([("swap", 1), ("rollback", 1), ("trip_clear", 1),
+                     ("group_trip_clear", NUM_GROUPS)])
+
+BRANCH_EVT = Layout(_array("underflow", NUM_CARRIERS, 1) + [("sum_saturation", 1)]
+                    + _array("group_trip", NUM_GROUPS, 1)
+                    + _array2("peak_drop", NUM_CFR_STAGES, NUM_GROUPS, 1)
+                    + _array2("budget_refusal", NUM_CFR_STAGES, NUM_CARRIERS, 1)
+                    + [("dpd_saturation", 1), ("swap_done", 1), ("trip", 1)])
+
+BRANCH_STAT = Layout(_array("carrier_power", NUM_CARRIERS, 32)
+                     + _array("group_power", NUM_GROUPS, 32)
+                     + _array("group_tripped", NUM_GROUPS, 1)
+                     + [("mean_power", 32), ("peak_power", 32), ("tripped", 1),
+                        ("swap_busy", 1), ("active_bank", 1), ("bypass", 1),
+                        ("rollback_valid", 1), ("rollback_bypass", 1)])
+
+MEM_REQ = Layout([("valid", 1), ("write", 1), ("addr", 16), ("wdata", 32)])
+MEM_RSP = Layout([("ready", 1), ("error", 1), ("rdata", 32)])
+
+
+def element(vector, index, layout):
+    """Element `index` of a packed array of structs."""
+    return (vector >> (index * layout.width)) & ((1 << layout.width) - 1)
+
+
+def with_element(vector, index, layout, value):
+    mask = ((1 << layout.width) - 1) << (index * layout.width)
+    return (vector & ~mask) | (value << (index * layout.width))
+
+
+NESTED = {"carrier": CARRIER_CFG, "cfr": CFR_STAGE_CFG, "dpd_term": DPD_TERM_CFG,
+          "protect": PROTECT_CFG, "group_limit": GROUP_LIMIT_CFG}
+
+
+def cfg_field(cfg, path):
+    """Field of a branch_cfg_t value by path, such as "carrier[2].gain"."""
+    outer, _, inner = path.partition(".")
+    value = BRANCH_CFG.get(cfg, outer)
+    if inner:
+        value = NESTED[outer.split("[")[0]].get(value, inner)
+    return value
