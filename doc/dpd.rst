@@ -1,0 +1,557 @@
+DPD and PA protection
+=====================
+
+Each branch linearizes its power amplifier with a LUT-based generalized memory
+polynomial and then guards it with a power monitor. The output ``x`` of the
+second CFR stage enters the DPD actuator, which reads its gains from the
+coefficient bank of the branch. The actuator output ``u`` passes through the
+power monitor and PA protection, whose registered output goes to the DAC.
+Three modules make up the path: ``sdf_dpd_actuator``, ``sdf_coef_bank`` and
+``sdf_power_protect``.
+
+Samples arrive two per clock. The pair that a unit samples at clock edge
+``t`` is said to be presented at edge ``t``. It holds samples ``n = 2t``
+(element 0) and ``n = 2t + 1`` (element 1), and a value shown after edge
+``t`` is the one a register took at that edge. Unless
+said otherwise, ``>>`` below is an arithmetic shift (floor), and every
+quantity is an integer.
+
+DPD actuator and coefficient bank
+---------------------------------
+
+Actuator
+~~~~~~~~
+
+For each sample the actuator computes
+
+.. code-block:: text
+
+   u(n) = sum over j = 0..11 of  x(n - m_j) * G_j(|x(n - l_j)|)
+
+where ``m_j`` is the memory lag and ``l_j`` the envelope lag of branch term
+``j`` (``term_cfg[j].mem_lag`` and ``term_cfg[j].env_lag``, 0 to 3 samples)
+and ``G_j`` is the interpolated gain read from LUT ``j``. Lags count samples,
+so a lag reaches back into the previous clock or the one before it. All
+twelve reads of both samples of a clock come from one bank in the same clock.
+
+Amplitude and table address
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The amplitude of a sample is the exact integer square root
+
+.. code-block:: text
+
+   a = floor(sqrt(I*I + Q*Q))            0 <= a <= 46340
+
+computed digit by digit, two result bits per pipeline stage. The amplitude is
+clamped to ``ac = min(a, 32767)`` and split into a table index and a
+fraction:
+
+.. code-block:: text
+
+   index = ac >> 9                       0 to 63
+   f     = ac & 511                      0 to 511
+
+Entry ``i`` of a LUT therefore holds the gain at amplitude ``512 * i``, that
+is at ``i / 64`` of full scale. The gain is interpolated between entries
+``index`` and ``index + 1``, except that entry 63 is its own upper
+neighbour. The gain stays at entry 63 for every amplitude from 32256 up,
+including the corners of the I/Q square that the clamp folds onto 32767.
+
+LUT entries and interpolation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An entry is a complex gain with 18-bit two's complement I and Q parts in
+Q2.16, so 65536 is unity and the range is -2 to just under 2. With ``E0`` and
+``E1`` the entries at ``index`` and ``index + 1`` (or 63 and 63), each part
+of the gain is
+
+.. code-block:: text
+
+   G = (E0 * 512 + 256 + (E1 - E0) * f) >> 9
+
+which rounds half up and always lies between ``E0`` and ``E1``. The I and Q
+parts are interpolated separately.
+
+A LUT set that makes the actuator an identity has ``(65536, 0)`` in every
+entry of term 0, zero in every entry of the other terms, and both lags of
+term 0 at 0.
+
+Output
+~~~~~~
+
+Each term contributes the exact complex product of the 16-bit sample and the
+18-bit gain:
+
+.. code-block:: text
+
+   P_i = x_i * G_i - x_q * G_q
+   P_q = x_i * G_q + x_q * G_i
+
+The twelve products of a sample are summed exactly, and each part of the sum
+``S`` is rounded and saturated to 16 bits:
+
+.. code-block:: text
+
+   u = clamp((S + 32768) >> 16, -32768, 32767)
+
+The ``saturation`` output is high for one clock, in the clock that ``u``
+shows the result, when any part of either sample of that clock was clamped.
+
+Bypass
+~~~~~~
+
+After reset, and again after a rollback to the bypass state, the bank
+reports bypass and the actuator outputs ``u = x`` exactly, with the same
+latency. No saturation is reported in bypass. The bypass flag travels with
+the LUT response, so the change into or out of bypass happens between two
+clocks, never between the two samples of a clock.
+
+Timing
+~~~~~~
+
+The latency of the actuator is 21 clocks. The pair presented at edge
+``t`` appears on ``u`` after edge ``t + 20``. The same pair takes its lags
+from ``term_cfg`` at edge ``t + 11`` and is computed with the bank state
+(active bank and bypass) present after edge ``t + 11``. The latency depends
+on no register and not on bypass.
+
+.. list-table:: Actuator pipeline
+   :header-rows: 1
+
+   * - Edge
+     - Stage
+   * - ``t``
+     - input register, zeroed while ``clear`` is high
+   * - ``t + 1`` to ``t + 10``
+     - squares, their sum and the square root
+   * - ``t + 11``
+     - envelope selection and LUT index on ``lut_req``
+   * - ``t + 12``
+     - LUT read in the coefficient bank, on ``lut_rsp``
+   * - ``t + 13`` to ``t + 15``
+     - interpolation and memory selection
+   * - ``t + 16``
+     - complex products
+   * - ``t + 17`` to ``t + 19``
+     - sum over the terms and rounding
+   * - ``t + 20``
+     - saturation, bypass selection and output register
+
+The bank answers a ``lut_rd_req_t`` after one clock. Entry ``[s][j][0]`` of
+the response is entry ``index[s][j]`` of LUT ``j`` and entry ``[s][j][1]`` is
+its upper neighbour, all from the bank named in the response's ``bank``
+field.
+
+Soft reset and start of the stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While ``clear`` is high the actuator takes zeros at its input and discards
+every sample in flight. The output after edge ``t + 20`` is zero if
+``clear`` was high or ``rst_n`` low at any edge from ``t`` to ``t + 20``.
+Otherwise every sample presented at or before the last such edge counts as
+zero in the lags, so the first samples after reset or ``clear`` see a history
+of zeros. Nothing depends on the contents of the unreset datapath registers.
+
+Coefficient bank
+~~~~~~~~~~~~~~~~
+
+The bank holds two LUT banks of 12 LUTs by 64 entries by 36 bits in
+flip-flops, one LUT (2,304 bits) per array. One bank is active and feeds the
+actuator, and the other is the shadow, which you write. Neither bank is
+reset. After reset bank 0 is active, so bank 1 is the shadow.
+
+You reach the bank through a word window of 4,096 words. The word address
+is ``{window, term[3:0], entry[5:0], part}`` with ``part`` 0 for I and 1
+for Q.
+
+.. list-table:: Coefficient window
+   :header-rows: 1
+
+   * - Address bits
+     - Meaning
+   * - 15:12
+     - must be 0
+   * - 11
+     - 0 for the shadow bank (read and write), 1 for the active bank (read
+       only)
+   * - 10:7
+     - term, 0 to 11
+   * - 6:1
+     - entry, 0 to 63
+   * - 0
+     - part, 0 for I and 1 for Q
+
+A write takes bits 17:0 of the data and a read returns the 18-bit value
+sign-extended to 32 bits. The following accesses complete with ``error``
+set, change nothing and return zero: any address with a nonzero bit in
+15:12, any term from 12 to 15, any write to the active bank, and a shadow
+write while ``engine_own`` is high.
+
+The request is held with ``valid`` high until the clock in which ``ready``
+is high, which is never the first clock of ``valid``. The response lasts one
+clock, and ``error`` and ``rdata`` are valid in it.
+
+.. list-table:: Access timing
+   :header-rows: 1
+
+   * - Access
+     - ``ready`` after the edge that accepts it
+   * - Refused access
+     - the same edge, even while a swap is pending
+   * - Write
+     - the same edge, which also writes the shadow
+   * - Read
+     - edge + 2, with the contents the bank held just after the accepting
+       edge
+
+An access other than a refused one is accepted only at an edge where
+``busy`` is low and neither ``swap`` nor ``rollback`` is sampled high.
+Otherwise it waits, and a command that arrives in the same clock as an
+access goes first. A shadow write therefore never lands in the middle of a
+swap. It waits and then writes the new shadow, which is the bank that was
+active before the swap. The register file sends commands and accesses
+through the one APB port, so no second command arrives while an access
+waits.
+
+The engine port (``engine_req``, ``engine_rsp``) writes the shadow with the
+same address map and timing as a host write, but only while ``engine_own`` is
+high. Engine reads, engine writes to the active bank or to an unmapped
+address, and engine writes while ``engine_own`` is low complete with
+``error``. Host and engine writes never meet, because ``engine_own`` admits
+only one of them.
+
+Swap and rollback
+~~~~~~~~~~~~~~~~~
+
+``swap`` and ``rollback`` are single-clock commands. The register file
+refuses both while ``busy`` is high, so the bank never sees one then, and an
+assertion checks that. If both arrive in one clock, the rollback is taken
+when the rollback copy is valid and the swap otherwise. A rollback while
+``rollback_valid`` is low does nothing.
+
+Every swap and rollback flips the active bank exactly 65 clocks after its
+request, whatever its kind. With the command sampled at edge ``k``:
+
+* ``busy`` is high after edges ``k`` to ``k + 64``.
+* After edge ``k + 65`` the active bank, ``bypass`` and the rollback flags
+  show the new state, ``busy`` is low, and ``swap_done`` is high for one
+  clock.
+* Every pair presented to the actuator at edge ``k + 54`` or later uses the
+  new state, and every earlier pair the old one.
+* A waiting access is accepted at edge ``k + 66`` at the earliest.
+
+.. list-table:: Kinds of swap
+   :header-rows: 1
+
+   * - Command and state
+     - Work during the 65 clocks
+     - State after the flip
+   * - ``swap`` outside bypass
+     - copies the active bank into the rollback copy, ``rollback_valid``
+       low from edge ``k``
+     - ``bypass`` low, ``rollback_valid`` high, ``rollback_bypass`` low
+   * - ``swap`` in bypass
+     - none
+     - ``bypass`` low, ``rollback_valid`` high, ``rollback_bypass`` high
+   * - ``rollback``, rollback copy holds a table
+     - copies the rollback copy into the shadow
+     - ``bypass`` low, rollback flags unchanged
+   * - ``rollback``, rollback state is bypass
+     - none
+     - ``bypass`` high, rollback flags unchanged
+
+A swap therefore makes the old active bank the shadow, and a rollback
+installs the saved table while the rollback copy keeps it, so you can roll
+back again. A rollback to bypass flips the banks as well, and the actuator
+then passes ``x`` unchanged as after reset. The rollback copy never holds a
+never-written bank, because the first swap after reset records bypass
+instead of copying.
+
+The rollback copy is a single-port SRAM of 64 words by 432 bits. Word ``e``
+holds entry ``e`` of every term, term ``j`` in bits ``36j + 35`` to ``36j``
+with I in the lower 18 bits. It is built from two ``sdf_ram_sp`` instances of
+64 words by 216 bits (terms 0 to 5 and 6 to 11), each of which fits one
+``fakeram7_64x256`` macro.
+
+Reset
+~~~~~
+
+The branch soft reset does not reach the bank. ``rst_n`` resets the bank
+control, so after a reset in any clock of a swap or rollback:
+
+* The pending swap or rollback is dropped, ``busy`` is low, bank 0 is
+  active, ``bypass`` is high and ``rollback_valid`` and ``rollback_bypass``
+  are low.
+* A swap cut short leaves the LUT banks unchanged and the rollback copy
+  invalid.
+* A rollback cut short may leave the shadow bank partly restored. Reload it
+  before you swap it in, unless it already held the saved table.
+
+An access presented in the first clock after reset is accepted at once.
+
+Power monitor and PA protection
+-------------------------------
+
+Measurement
+~~~~~~~~~~~
+
+The monitor measures the power ``p = I*I + Q*Q`` of each sample of ``u``,
+in LSB squared of the 16-bit sample, from 0 to 2\ :sup:`31`. It collects the
+samples in consecutive windows of ``2^W`` samples, with ``W`` the value of
+``cfg.window_log2`` clamped to the range 1 to 24. At the end of each window
+it shows
+
+.. code-block:: text
+
+   mean_power = floor(sum of p over the window / 2^W)
+   peak_power = largest p in the window
+
+and holds both until the next window ends. Both read zero after reset and
+``clear``.
+
+A pair presented at edge ``t`` is measured only if ``clear`` is low and
+``rst_n`` high at every edge from ``t`` to ``t + 4``. The first measured pair
+after a reset or ``clear`` starts a window. ``W`` and ``cfg.mean_limit`` are
+taken when the first pair of a window is measured and hold for that window.
+The results of a window whose last pair was presented at edge ``t`` appear
+after edge ``t + 5``.
+
+Trip
+~~~~
+
+A measured pair presented at edge ``t`` is over the limit if either
+
+* the power of one of its samples exceeds ``cfg.peak_limit``, or
+* the sum of ``p`` over the current window, up to and including this pair,
+  exceeds ``cfg.mean_limit * 2^W``. The mean trips as soon as it is certain to
+  exceed ``cfg.mean_limit``, without waiting for the end of the window.
+
+A limit of zero disables its check. If the branch is not yet tripped, or
+``trip_clear`` is high at edge ``t + 5``, a pair over the limit trips the
+branch at edge ``t + 5``. ``trip`` is then high for one clock, ``tripped``
+stays high, and the gain ramp starts again from its first sample. Otherwise
+``trip_clear`` at an edge clears ``tripped`` at that edge. Only the branch of
+the monitor is affected.
+
+Gain ramp
+~~~~~~~~~
+
+The gain of the pair presented at edge ``t`` is set by the state after
+edge ``t + 5``. While the branch is not tripped the gain is unity (65536).
+When a pair at edge ``t`` trips the branch, the ramp starts with the earlier
+sample of that same pair, so no sample after the offending one leaves at
+full gain. The first reduced sample leaves on ``dac`` 9 clocks after its
+pair entered the monitor, the same as every other sample.
+
+With ``L = cfg.ramp_len`` and ``s = floor(65536 / L)``, ramp sample ``r``
+(0 for the earlier sample of the offending pair, counting on through later
+pairs) has the gain
+
+.. code-block:: text
+
+   g(r) = 65536 - (r + 1) * s     if r + 1 < L
+   g(r) = 0                       otherwise
+
+A ramp length of 0 or 1 cuts the output at once. The gain stays at zero until
+``trip_clear``, which brings back unity at once for the pairs presented at
+edge ``e - 5`` and later, with ``e`` the edge of ``trip_clear``. The step
+``s`` comes from a serial divider that reruns every 17 clocks, so a new
+``ramp_len`` takes effect within 34 clocks of its change or of the end of
+reset. Change ``ramp_len`` only while the branch is not tripped, because a
+ramp in progress uses the new length at once and the new step only later.
+
+The DAC output is, for each part of each sample,
+
+.. code-block:: text
+
+   dac = (u * g + 32768) >> 16
+
+which equals ``u`` at unity gain.
+
+Output and soft reset
+~~~~~~~~~~~~~~~~~~~~~
+
+The pair presented at edge ``t`` leaves on ``dac`` after edge ``t + 8``,
+a latency of 9 clocks. ``dac`` is a register that is zero while ``rst_n`` is
+low. After edge ``t + 8`` it is zero if ``clear`` was high or ``rst_n`` low
+at any edge from ``t`` to ``t + 8``. ``clear`` also returns the window, the
+results, ``tripped`` and the ramp to their reset state. It does not change
+the ramp step, which follows ``cfg.ramp_len``.
+
+Branch latency
+~~~~~~~~~~~~~~
+
+From the actuator input to the DAC the path takes 30 clocks, 21 in the
+actuator and 9 in the monitor, in every configuration.
+
+Ports
+-----
+
+.. list-table:: Ports of ``sdf_dpd_actuator``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous active-low reset
+   * - ``clear``
+     - in
+     - branch soft reset
+   * - ``x``
+     - in
+     - ``sdf_pkg::iq2_t``, two input samples
+   * - ``term_cfg``
+     - in
+     - memory and envelope lag of each of the 12 terms
+   * - ``lut_req``
+     - out
+     - ``sdf_pkg::lut_rd_req_t``, one index per sample and term
+   * - ``lut_rsp``
+     - in
+     - ``sdf_pkg::lut_rd_rsp_t``, entries, bypass and bank, one clock later
+   * - ``u``
+     - out
+     - ``sdf_pkg::iq2_t``, two output samples
+   * - ``saturation``
+     - out
+     - single-clock event, an output part was clamped
+
+.. list-table:: Ports of ``sdf_coef_bank``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous active-low reset
+   * - ``host_req``, ``host_rsp``
+     - in, out
+     - ``sdf_pkg::mem_req_t`` and ``mem_rsp_t``, coefficient window
+   * - ``swap``, ``rollback``
+     - in
+     - single-clock commands
+   * - ``engine_own``
+     - in
+     - the adaptation engine owns the shadow bank
+   * - ``engine_req``, ``engine_rsp``
+     - in, out
+     - shadow writes of the LUT builder
+   * - ``lut_req``, ``lut_rsp``
+     - in, out
+     - actuator reads
+   * - ``busy``
+     - out
+     - a swap or rollback is pending
+   * - ``active_bank``
+     - out
+     - index of the active bank
+   * - ``bypass``
+     - out
+     - the actuator passes ``x`` unchanged
+   * - ``rollback_valid``
+     - out
+     - a rollback state is saved
+   * - ``rollback_bypass``
+     - out
+     - the saved rollback state is bypass
+   * - ``swap_done``
+     - out
+     - single-clock event, a swap or rollback took effect
+
+.. list-table:: Ports of ``sdf_power_protect``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous active-low reset
+   * - ``clear``
+     - in
+     - branch soft reset
+   * - ``u``
+     - in
+     - actuator output
+   * - ``cfg``
+     - in
+     - ``sdf_pkg::protect_cfg_t``: ``window_log2``, ``mean_limit``,
+       ``peak_limit``, ``ramp_len``
+   * - ``trip_clear``
+     - in
+     - single-clock command, clears a trip
+   * - ``dac``
+     - out
+     - registered DAC samples
+   * - ``trip``
+     - out
+     - single-clock event, the branch tripped
+   * - ``tripped``
+     - out
+     - the branch is tripped
+   * - ``mean_power``, ``peak_power``
+     - out
+     - results of the last window
+
+Verification
+------------
+
+The unit tests in ``dv/tests/dpd`` drive the actuator, the bank and the
+monitor together through a small wrapper and compare every output after
+every clock edge with a Python model written from this document. The
+wrapper can hold the bank out of reset, so that the actuator can be reset
+while a table is active.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+
+   * - Test
+     - What it drives
+   * - ``random_luts_and_lags``
+     - random LUTs in both banks, lags changed every 120 clocks, four input
+       levels, saturation
+   * - ``rollback_to_bypass``
+     - first swap out of bypass, then a rollback, output compared with
+       ``x``
+   * - ``restart_on_table``
+     - ``rst_n`` and ``clear`` of the actuator and monitor alone while a
+       table is active, with lags of 3
+   * - ``host_map``
+     - read-back, sign extension, refused addresses, engine ownership and
+       the engine port, a rollback without a copy
+   * - ``swap_atomicity``
+     - 16 swaps and rollbacks back to back, each output matched to exactly
+       one bank
+   * - ``write_after_swap_request``
+     - a shadow write in the clock after a swap request, then a rollback
+       read back through the active window
+   * - ``random_traffic``
+     - random host and engine accesses, refused ones included, against 40
+       random swaps and rollbacks, some requested together
+   * - ``reset_during_swap``
+     - ``rst_n`` at every clock of all four kinds of swap, an access in the
+       first clock after
+   * - ``clear_during_swap``
+     - ``clear`` at every clock of all four kinds of swap, an access in the
+       first clock after
+   * - ``windows``
+     - window lengths 2 to 128 samples and the clamped ones
+   * - ``peak_trip_ramp``
+     - peak trips with ramp lengths 0, 1, 2, 37 and 200, and ``trip_clear``
+   * - ``mean_trip``
+     - mean trip on a rising level and a trip again with ``trip_clear``
+   * - ``retrip_with_clear``
+     - ``trip_clear`` while every pair is over the peak limit, which trips
+       the branch again in the same clock
+   * - ``clear_and_reset``
+     - ``clear`` and ``rst_n`` during a ramp
+   * - ``clear_around_trip``
+     - a one-clock ``clear`` at each clock from 2 before to 11 after a peak
+       reaches the monitor
+
+Run them from the repository root with
+``PYTHONPATH=dv python3 -m pytest -q dv/tests/dpd``.

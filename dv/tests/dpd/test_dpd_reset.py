@@ -1,0 +1,124 @@
+"""Reset and soft reset at every clock of the swap and rollback sequences."""
+
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from dpd_harness import PathHarness, pack_lags, random_table
+from dpd_model import coef_address, ENTRIES, SWAP_FLIP, TERMS
+
+
+def random_lags(h):
+    return pack_lags([(h.rng.randint(0, 3), h.rng.randint(0, 3)) for _ in range(TERMS)])
+
+
+async def reach(h, kind):
+    """From reset, bring the bank to the state where the next command starts sequence kind."""
+    if kind == "swap_bypass":
+        return "swap"
+    await h.command("swap")
+    if kind == "rollback_bypass":
+        return "rollback"
+    await h.command("swap")
+    return "swap" if kind == "swap_copy" else "rollback"
+
+
+async def access_after(h, index):
+    """Issue a host access so that it is sampled at the first edge after the reset or clear ends."""
+    dut = h.dut
+    if index % 2:
+        dut.host_valid.value = 1
+        dut.host_write.value = 0
+        dut.host_addr.value = coef_address(index % TERMS, index % ENTRIES, index % 2, active=True)
+    else:
+        dut.host_valid.value = 1
+        dut.host_write.value = 1
+        dut.host_addr.value = coef_address(index % TERMS, (index * 5) % ENTRIES, 1)
+        dut.host_wdata.value = h.last_table[index % TERMS][(index * 5) % ENTRIES][1]
+    while True:
+        await FallingEdge(dut.clk)
+        if int(dut.host_ready.value):
+            break
+    await FallingEdge(dut.clk)
+    dut.host_valid.value = 0
+
+
+async def sweep(h, signal, kinds, offsets):
+    dut = h.dut
+    index = 0
+    for kind in kinds:
+        dut._log.info(f"{signal} at every clock of {kind}")
+        for offset in offsets:
+            command = await reach(h, kind)
+            await h.wait_idle()
+            getattr(dut, command).value = 1
+            for _ in range(offset):
+                await FallingEdge(dut.clk)
+                getattr(dut, command).value = 0
+            # The edge offset clocks after the request sees the reset or clear
+            getattr(dut, signal).value = 0 if signal == "rst_n" else 1
+            await FallingEdge(dut.clk)
+            getattr(dut, command).value = 0
+            await FallingEdge(dut.clk)
+            getattr(dut, signal).value = 1 if signal == "rst_n" else 0
+            await access_after(h, index)
+            index += 1
+            await h.wait_idle(4)
+            if signal == "rst_n":
+                continue
+            # Clear leaves the bank alone, so start the next case from reset
+            await FallingEdge(dut.clk)
+            dut.rst_n.value = 0
+            await FallingEdge(dut.clk)
+            dut.rst_n.value = 1
+
+
+@cocotb.test()
+async def reset_during_swap(dut):
+    """Global reset at every clock of each swap and rollback kind, with an access right after it."""
+    h = PathHarness(dut, seed=24)
+    await h.start()
+    h.random_x(20000)
+    dut.term_cfg.value = random_lags(h)
+    table = random_table(h.rng, scale=0.2, unity=True)
+    h.last_table = table
+    # Both banks and the rollback copy hold one table, so a cut-short restore changes nothing
+    await h.load_shadow(table)
+    await h.command("swap")
+    await h.load_shadow(table)
+    await h.command("swap")
+    await h.command("swap")
+    await h.wait_idle()
+    await sweep(h, "rst_n", ["swap_copy", "rollback_copy", "swap_bypass", "rollback_bypass"],
+                range(0, SWAP_FLIP + 2))
+    await h.settle()
+    h.finish("reset_during_swap")
+
+
+@cocotb.test()
+async def clear_during_swap(dut):
+    """Soft reset of the actuator and monitor at every clock of each swap and rollback kind."""
+    h = PathHarness(dut, seed=25)
+    await h.start()
+    h.random_x(20000)
+    dut.term_cfg.value = random_lags(h)
+    tables = [random_table(h.rng, scale=0.2, unity=True), random_table(h.rng, scale=0.2, unity=True)]
+    h.last_table = tables[1]
+    await h.load_shadow(tables[0])
+    await h.command("swap")
+    await h.load_shadow(tables[1])
+    await h.command("swap")
+    await h.command("swap")
+    await h.wait_idle()
+    await sweep(h, "clear", ["swap_copy", "rollback_copy", "swap_bypass", "rollback_bypass"],
+                range(0, SWAP_FLIP + 2))
+    await h.settle()
+    h.finish("clear_during_swap")
+
+
+def test_dpd_reset():
+    from common.sim import run
+    here = Path(__file__).parent
+    run("sdf_dpd_path_tb", "test_dpd_reset", here, filelists=("rtl/common.f", "rtl/dpd.f"),
+        extra_sources=[here / "sdf_dpd_path_tb.sv"], build_name="dpd-reset")
