@@ -1,0 +1,507 @@
+Verification plan
+=================
+
+Silkeborg-DFE is verified in three layers, all in cocotb on Verilator. Each
+unit has its own testbench that compares the unit bit for bit with a Python
+model written from the unit's document. The top level is compared bit for bit
+with the transaction-level model in ``dv/model``. The system tests described
+here drive the top level as the radio unit does: NR-like OFDM carriers on the
+AXI4-Stream inputs, registers and pulse tables over APB, and measurements on
+the DAC samples. They check the signal targets (PAPR and EVM), the corner
+cases of the requirements, resets and the APB port.
+
+Every simulation is built with assertions on and starts from random register
+and memory contents (``--x-initial unique`` with ``+verilator+rand+reset+2``).
+Seeds are fixed. Expected values come from the unit documents, the model or
+an independent computation in ``dv/nr``, never from the design.
+
+Running the tests
+-----------------
+
+Run every command from the repository root. The system tests build their
+simulators in ``build/sim`` (folders named ``system-*``) on first use. Test
+files that share a build wait for each other, so parallel pytest workers
+never compile one build twice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Scope
+     - Command
+   * - Every test
+     - ``make test``
+   * - NR signal library (no simulator)
+     - ``PYTHONPATH=dv python3 -m pytest -q dv/tests/top_nr/test_nr_library.py``
+   * - PAPR and EVM, one branch
+     - ``PYTHONPATH=dv python3 -m pytest -q dv/tests/top_nr/test_nr_one_branch.py``
+   * - Identical behaviour of four branches
+     - ``PYTHONPATH=dv python3 -m pytest -q dv/tests/top_nr/test_nr_four_branch.py``
+   * - Corner cases, resets and APB
+     - ``PYTHONPATH=dv python3 -m pytest -q dv/tests/top_corner``
+
+Add ``-s`` to see the progress and the measured figures. The NR tests take
+their CFR settings from the environment when these variables are set, which
+is how the settings below were searched: ``SDF_NR_THRESHOLDS`` (two levels
+in dB over the composite RMS), ``SDF_NR_LEAK``, ``SDF_NR_SHARE``,
+``SDF_NR_PULSE_LEN``, ``SDF_NR_BUDGET`` and ``SDF_NR_SYMBOLS``. Set
+``SDF_NR_DUMP`` to a folder to keep the DAC samples of a run.
+
+A one-branch build runs at about 3,500 clocks per second with the carrier
+sources and the DAC monitor in Python, and a four-branch build at about 700.
+
+Test signals
+------------
+
+The carriers are NR-like downlink signals made with py3gpp at 30 kHz
+subcarrier spacing. Every resource element of the grid carries random data
+from a fixed seed, and each symbol is OFDM-modulated with a 4,096-point
+transform, which puts it directly at the 122.88 Msps carrier input rate with
+the normal cyclic prefix (352 samples for the first symbol of a half
+subframe, 288 otherwise). Each carrier is scaled to an RMS of 21 dB below
+full scale (2,920 LSB) and rounded to 16-bit I and Q. The carrier plans are
+kept in ``dv/cases/nr_frames.json``.
+
+.. list-table:: Plan ``mixed``
+   :header-rows: 1
+   :widths: 12 16 16 16 12 12
+
+   * - Carrier
+     - Bandwidth
+     - Resource blocks
+     - Modulation
+     - Offset
+     - Group
+   * - 0
+     - 100 MHz
+     - 273
+     - 256-QAM
+     - -180 MHz
+     - 0
+   * - 1
+     - 20 MHz
+     - 51
+     - QPSK
+     - -70 MHz
+     - 0
+   * - 2
+     - 50 MHz
+     - 133
+     - 64-QAM
+     - +40 MHz
+     - 1
+   * - 3
+     - 100 MHz
+     - 273
+     - 16-QAM
+     - +170 MHz
+     - 1
+
+The composite of the plan has an RMS of about 5,840 LSB at the DAC. Plan
+``narrow`` has two 20 MHz and two 50 MHz carriers and is used where only bit
+exactness matters. The ideal composite, which the library builds by
+interpolating each carrier by six with a 385-tap linear-phase filter and
+shifting it by its quantized NCO frequency, is the reference for the raw
+PAPR.
+
+PAPR
+~~~~
+
+The PAPR at 0.01% CCDF is the power level, relative to the mean power of
+the same samples, that a fraction of 10\ :sup:`-4` of the samples exceed.
+It is read as an order statistic of the sorted sample powers over the frame,
+from the first to the last DAC sample that the frame produces. With ``N``
+samples, about ``N / 10,000`` samples lie above the level, so the figure rests
+on few samples. The library also reports the range of levels between the
+order statistics that a binomial count above the level reaches with 95%
+probability. That range treats the samples as independent. The DAC samples
+are oversampled about 1.6 times relative to the occupied span of the plan,
+so neighbouring samples are correlated and the true spread is wider.
+
+The one-branch PAPR run uses 8 symbols, 35,136 samples per carrier at 122.88
+Msps and 210,816 DAC samples, so about 21 samples lie above the measured
+level. It takes about 35 seconds of simulation.
+
+EVM
+~~~
+
+The EVM of each carrier is measured from the DAC samples, independent of
+the design:
+
+#. Mix the output down by the carrier's NCO frequency, computed from the
+   programmed 32-bit word.
+#. Filter with a 481-tap Kaiser low-pass that passes the occupied band and
+   stops 25 MHz beyond its edge (or at the first alias), and decimate by six.
+#. Find the delay by cross-correlation with the carrier's own input samples,
+   interpolated to 737.28 Msps.
+#. Take each symbol's 4,096-point FFT with the window placed half a cyclic
+   prefix early, and undo the phase ramp of that placement.
+#. Remove the residual fractional delay from the phase slope across
+   subcarriers, refined over spacings of 1, 32 and 256 subcarriers.
+#. Equalize with one complex gain per carrier and compare every subcarrier
+   with its transmitted constellation point.
+
+The EVM is the RMS error over all symbols and subcarriers, relative to the
+RMS of the constellation. On the ideal composite the library measures 0.006%
+to 0.013%, set by the 16-bit rounding of the inputs. With white noise added
+at a known level it measures the EVM that the noise's in-band share predicts
+within 10%.
+
+Pulse tables and weights
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each carrier's pulse is a Kaiser-windowed sinc (beta 6) whose main lobe
+matches the carrier's occupied bandwidth, over offsets -31 to +31, with
+entry 0 at unity (16,384 in Q2.14). Its energy is programmed in Q6.10 from
+the rounded table. The CFR weights of a group's carriers follow the square
+root of carrier power over pulse energy and sum to one, so every carrier of a
+group receives the same ratio of cancellation noise to its own power.
+
+The main lobe runs from the centre to the first zero of the pulse. The
+20 MHz pulse has no zero within the table, so it is the window that limits
+its length.
+
+.. list-table:: Pulses of plan ``mixed``
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Carrier
+     - Main lobe
+     - Pulse energy
+     - Weight
+     - Group
+   * - 0
+     - 8 samples
+     - 6.73
+     - 0.631
+     - 0
+   * - 1
+     - beyond 31 samples
+     - 19.70
+     - 0.369
+     - 0
+   * - 2
+     - 16 samples
+     - 12.15
+     - 0.427
+     - 1
+   * - 3
+     - 8 samples
+     - 6.73
+     - 0.573
+     - 1
+
+Test plan
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 40 18
+
+   * - Feature or requirement
+     - Test
+     - What it checks
+     - Status
+   * - NR signal library
+     - ``top_nr/test_nr_library.py``
+     - Raw composite PAPR between 8.5 and 11 dB, EVM below 0.05% on every
+       carrier, delay and fractional delay recovered (1000.4 samples),
+       EVM with known noise, pulse tables and weights.
+     - passing
+   * - Combiner path without CFR
+     - ``top_nr/test_nr_one_branch.py``, ``raw_composite``
+     - Raw PAPR of the DAC output within 0.25 dB of the ideal composite on
+       the same frame, and every carrier's EVM below 0.3%.
+     - passing
+   * - PAPR at 0.01% CCDF of 7.5 dB or less, and every carrier's EVM within
+       its budget plus 0.3 points
+     - ``top_nr/test_nr_one_branch.py``, ``cfr_papr_evm``
+     - Both targets together on plan ``mixed``, all four carriers at the
+       default 2.5% budget, both groups, settings over APB. Reports
+       thresholds, budgets, drop and refusal counters and figures.
+     - failing, see `Results`_
+   * - Identical behaviour on all branches
+     - ``top_nr/test_nr_four_branch.py``
+     - The same frame and settings on four branches give bit-identical DAC
+       samples. NCO frequencies are written exactly 1,024 clocks apart on a
+       grid where that spacing leaves no phase offset. Also checks the two
+       targets on branch 0 over 2 symbols.
+     - failing on the PAPR target (8.44 dB over only 52,992 samples),
+       branches bit-identical over 56,998 samples, EVM 2.06% to 2.25%
+   * - More qualifying peaks than generators
+     - ``top_corner/test_peak_overload.py``
+     - Thresholds 3 dB over RMS and pulse length 2: drops counted per group
+       and stage, drop flags and interrupt, EVM of every carrier within its
+       budget plus 0.3 points. With group 1 silent, only group 0 drops and
+       group 1's carriers are never charged.
+     - passing
+   * - Carrier retuned and disabled on one branch
+     - ``top_corner/test_retune.py``
+     - CFR on, four branches. Branch 2 retunes carrier 1 and disables
+       carrier 3 in mid-frame. Branches 0, 1 and 3 are bit-identical to a
+       run without the change, branch 2 departs only after the retune, the
+       disabled carrier drops ``tready`` and counts no underflow.
+     - passing
+   * - ``rst_n`` alone in mid-traffic
+     - ``top_corner/test_resets.py``, ``reset_in_traffic``
+     - Reset asserted between clock edges during an APB write. No port is
+       active from 100 ps after assertion until the release has propagated.
+       A register read in the first clock after that takes four wait
+       states, registers read their reset values, and an enabled carrier is
+       accepted on the cadence counted from that clock.
+     - passing
+   * - Soft reset of each branch alone in mid-traffic
+     - ``top_corner/test_resets.py``, ``soft_reset_each_branch``
+     - For every branch: the other branches bit-identical to a run without
+       soft reset, ``dac_valid`` falling and rising in access clock 6 of the
+       two writes, ``tready`` low from access clock 5 through soft reset and
+       the combiner's flush, ``dac_data`` zero from access clock 6, the
+       first carrier transfer on the first cadence clock after the flush, a register read
+       in the clock after the clearing write, and zeros only after the
+       release when the input is zero.
+     - passing
+   * - Reset in the middle of a bank swap
+     - ``top_corner/test_resets.py``, ``reset_during_swap``
+     - A swap while busy and a swap with a rollback answer ``PSLVERR``.
+       ``rst_n`` 0 to 50 clocks after a swap command leaves ``BR_STATUS`` as
+       after reset and the shadow bank unchanged. Then a full swap installs
+       the shadow bank, and a rollback to the bypass state gives an output
+       bit-identical to an untouched branch.
+     - passing
+   * - AXI4-Stream underflow
+     - ``top_corner/test_underflow.py``
+     - Gaps on two carriers: counters per carrier, sticky flags, pending and
+       ``IRQ_STATUS``, ``irq`` falling in access clock 5 of the clearing
+       write, strobes on write-one-to-clear and counters, no flag on
+       disabled carriers, and a gap giving exactly the output of a zero
+       sample.
+     - passing
+   * - APB wait states and access types
+     - ``top_corner/test_apb.py``, ``wait_states``,
+       ``strobes_and_access_types``
+     - Exactly four wait states on registers and at least four on memory
+       windows, zero ``prdata`` on writes, byte strobes, strobe zero,
+       read-only and write-only registers, reserved bits, reset values of
+       branch, DPD lag and carrier registers, build registers.
+     - passing
+   * - ``PSLVERR`` on unmapped addresses
+     - ``top_corner/test_apb.py``, ``unmapped_addresses``
+     - 25 unmapped addresses in every window, absent branches, LUT terms 12
+       to 15, writes to the active-bank view and partial strobes on memory
+       windows. Each answers ``PSLVERR`` with zero data and changes no
+       watched register or carrier setting.
+     - passing
+   * - ``PSLVERR`` on cross-group carrier accesses
+     - ``top_corner/test_apb.py``, ``cross_group``
+     - Registers and pulse tables of every carrier through the other
+       group's window: ``PSLVERR``, nothing changed, then a reassignment
+       moves the carrier to the other window.
+     - passing
+   * - Random initial state
+     - ``top_corner/test_random_init.py``
+     - The same frame with CFR on from reset under seeds 1, 2 and 3 gives
+       the same DAC samples, with every assertion on.
+     - failing: under seed 2 the synchronized reset comes out of random
+       state already low, so no register sees a reset event before the first
+       falling edge of ``clk``, where the ``sdf_top`` assertion finds
+       ``dac_valid`` high and stops the run. Seeds 1 and 3 run clean and give
+       identical outputs.
+
+The unit testbenches (``dv/tests/combiner``, ``cfr_peak``, ``cfr``, ``dpd``
+and ``ctrl``) are listed in the Verification sections of the unit documents.
+The top-level bit-true and latency tests (``dv/tests/top_bittrue`` and
+``top_latency``) and the smoke test are not part of this table.
+
+Cover points
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Cover point
+     - Test
+     - Evidence
+   * - Budget refusals in both stages for every carrier
+     - ``test_nr_one_branch``, ``test_peak_overload``
+     - counters logged
+   * - Peak drops of both groups in stage 0
+     - ``test_peak_overload``
+     - asserted
+   * - Peak drops of one group only, none charged to the silent group
+     - ``test_peak_overload``
+     - asserted
+   * - Retune and disable with CFR on
+     - ``test_retune``
+     - asserted
+   * - Underflow on two carriers of a branch, none on disabled carriers
+     - ``test_underflow``
+     - asserted
+   * - ``rst_n`` during an APB access phase and during traffic
+     - ``test_resets``
+     - asserted
+   * - Soft reset of each of the four branches
+     - ``test_resets``
+     - asserted
+   * - ``rst_n`` 0, 5, 30 and 50 clocks after a swap request
+     - ``test_resets``
+     - asserted
+   * - Swap out of bypass and rollback to the bypass state
+     - ``test_resets``
+     - asserted
+   * - ``PSLVERR`` for unmapped addresses, cross-group accesses, memory
+       strobes, LUT terms 12 to 15, the active-bank view, a swap while busy
+       and a swap with a rollback
+     - ``test_apb``, ``test_resets``
+     - asserted
+   * - Register access in the first clock after ``rst_n`` and after a soft
+       reset
+     - ``test_resets``
+     - asserted
+
+Results
+-------
+
+Measured with the commands above on plan ``mixed``.
+
+.. list-table:: NR frames, one branch
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Quantity
+     - Value
+   * - Raw PAPR at 0.01% CCDF, ideal composite, 8 symbols
+     - 9.55 dB (range 9.41 to 9.69 dB)
+   * - Raw PAPR, DAC output without CFR, 2 symbols (52,992 samples)
+     - 9.62 dB, ideal composite of the same symbols 9.61 dB
+   * - EVM without CFR, 2 symbols
+     - 0.052%, 0.022%, 0.050% and 0.053% (carriers 0 to 3)
+   * - CFR settings
+     - thresholds 7.9 and 7.9 dB over the composite RMS of 5,841 LSB (14,503
+       LSB), pulse length 8, leak shift 14, stage 0 share 0.8, guarantees 4
+       and 4, budgets 2.5% on every carrier
+   * - PAPR with CFR, 8 symbols
+     - 7.97 dB (range 7.94 to 8.41 dB), target 7.5 dB
+   * - EVM with CFR, 8 symbols
+     - 2.32%, 1.98%, 2.19% and 2.25% (worst symbol 2.48%), limit 2.8%
+   * - Budget refusals, stage 0 and stage 1
+     - 30, 37, 12, 11 and 51, 88, 26, 18, no peak drops
+
+The PAPR target is missed, and the EVM target is met. Other settings reached
+these figures (stage 0 share one half unless given):
+
+.. list-table:: Settings search
+   :header-rows: 1
+   :widths: 20 10 12 10 16 32
+
+   * - Thresholds (dB)
+     - Leak shift
+     - Budget
+     - Symbols
+     - PAPR (dB)
+     - EVM of carriers 0 to 3 (%)
+   * - 7.0, 6.6
+     - 10
+     - 2.5%
+     - 4
+     - 9.62
+     - 2.33, 1.99, 2.29, 2.35
+   * - 8.5, 7.6
+     - 14
+     - 2.5%
+     - 4
+     - 8.49
+     - 2.51, 2.20, 2.31, 2.37
+   * - 7.8, 7.8
+     - 14
+     - 2.5%
+     - 4
+     - 8.79
+     - 2.31, 2.02, 2.31, 2.33
+   * - 8.0, 8.0
+     - 14
+     - 2.5%
+     - 8
+     - 8.03
+     - 2.14, 1.89, 2.07, 2.09
+   * - 8.0, 8.0, share 0.8
+     - 14
+     - 2.5%
+     - 8
+     - 8.03
+     - 2.21, 1.96, 2.06, 2.10
+   * - 7.8, 7.6, pulse length 14
+     - 14
+     - 2.5%
+     - 8
+     - 9.28
+     - 2.34, 2.04, 2.29, 2.35
+   * - 7.0, 7.0
+     - 13
+     - 90% (gate open)
+     - 4
+     - 7.12
+     - 4.92, 4.64, 4.38, 4.38
+
+With the gate open the two stages reach 7.1 dB at about 4.5% EVM, so the
+pulses cancel the peaks they are given. With the budgets in force, lower
+thresholds make the PAPR worse, not better. The gate admits pulses in the
+order their peaks arrive, so the budget is spent on the many small
+excursions, and the largest peaks, whose pulses need most of a carrier's
+allowance at once, are refused. Those are the peaks that set the CCDF at
+10\ :sup:`-4`. A diagnostic run with carrier 0 alone at 0 Hz and stage 0
+alone at 6 dB (budget 8%, share one half, leak shift 10) cancelled none of
+the six peaks more than 1.4 times the threshold, and all six with the gate
+open.
+
+Planned tests for parts not built yet
+-------------------------------------
+
+The adaptation engine (scheduler, capture, alignment, accumulator, solver
+and LUT builder) is not built yet. Its rules are set in *Adaptation engine
+rules*, and these tests are planned for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Case
+     - What the test must show
+     - Status
+   * - Back-to-back slots on one branch
+     - With one branch requesting, slot k + 1 starts while the swap that
+       ends slot k is pending. The slot's settle starts only after that
+       swap has completed, the shadow bank is chosen then, and the LUT
+       builder never writes the live bank. Checked by reading the active
+       bank over APB after every slot against the table of the previous
+       slot.
+     - not built yet
+   * - Divergence that blocks its own detection
+     - A newly swapped table overdrives the PA model, so the next capture
+       is refused for clipping, for alignment quality, and (in a third run)
+       by a trip. Each refusal rolls the branch back until a new table has
+       passed its first comparison. A silent capture in the same position
+       leaves the comparison pending and rolls nothing back.
+     - not built yet
+   * - Linear gain hold
+     - Over many adaptations on a PA model with a gain drift, the
+       correlation of the predistorter output with its input over the input
+       energy stays at the programmed constant after every build, so the
+       gain and phase cannot drift.
+     - not built yet
+   * - Adaptation disabled in mid-slot
+     - Clearing a branch's adaptation enable while its slot runs cancels
+       the build and the end-of-slot swap. Until the slot has stopped, the
+       status bit shows engine ownership and shadow writes and software
+       swaps on that branch complete with ``PSLVERR``. After it, they
+       succeed.
+     - not built yet
+   * - Convergence, lstsq match, slot bound and shares, slot time
+     - The second set of requirements: ten adaptations from identity, solve
+       against ``numpy.linalg.lstsq``, every branch within four slots and
+       shares within 5% over 64 slots, one slot within 400 us.
+     - not built yet
+   * - Silent captures and observation saturation
+     - Silent, very low-power and clipping captures are refused and change
+       no coefficient, and every other branch stays bit-identical.
+     - not built yet

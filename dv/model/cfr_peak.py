@@ -1,0 +1,133 @@
+"""CFR peak detection: 4x interpolation, local maxima, merge, excess and split"""
+
+import math
+
+import numpy as np
+
+from .cfr_cancel import PeakRecord
+
+PEAK_LATENCY = 38
+
+INTERP = np.array([
+    [-7, 25, -72, 452, 151, -52, 21, -6],
+    [-9, 32, -85, 318, 318, -85, 32, -9],
+    [-6, 21, -52, 151, 452, -72, 25, -7],
+], dtype=np.int64)
+
+SEED = [0] * 16 + [int(math.floor(math.sqrt(2 ** 41 / (2 * i + 1)) + 0.5)) for i in range(16, 64)]
+
+
+def effective_length(pulse_len):
+    return min(max(pulse_len, 2), 16)
+
+
+def interpolate(samples):
+    """Grid u(4n + k) for complex integer samples, shape (N, 4)."""
+    samples = np.asarray(samples)
+    count = len(samples)
+    real = np.concatenate([np.zeros(3, dtype=np.int64), samples.real.astype(np.int64), np.zeros(4, dtype=np.int64)])
+    imag = np.concatenate([np.zeros(3, dtype=np.int64), samples.imag.astype(np.int64), np.zeros(4, dtype=np.int64)])
+    grid_i = np.zeros((count, 4), dtype=np.int64)
+    grid_q = np.zeros((count, 4), dtype=np.int64)
+    grid_i[:, 0] = samples.real.astype(np.int64)
+    grid_q[:, 0] = samples.imag.astype(np.int64)
+    for k in range(1, 4):
+        total_i = np.zeros(count, dtype=np.int64)
+        total_q = np.zeros(count, dtype=np.int64)
+        for tap, j in enumerate(range(-3, 5)):
+            total_i += INTERP[k - 1, tap] * real[3 + j:3 + j + count]
+            total_q += INTERP[k - 1, tap] * imag[3 + j:3 + j + count]
+        grid_i[:, k] = (total_i + 256) >> 9
+        grid_q[:, k] = (total_q + 256) >> 9
+    return grid_i.reshape(-1), grid_q.reshape(-1)
+
+
+def candidates(samples, threshold):
+    """M(n) and the interpolated value p(n) of each sample's candidate."""
+    count = len(samples)
+    grid_i, grid_q = interpolate(samples)
+    power = grid_i * grid_i + grid_q * grid_q
+    before = np.concatenate([[0], power[:-1]])
+    after = np.concatenate([power[1:], [0]])
+    qualifying = (power > before) & (power >= after) & (power > threshold * threshold)
+
+    # Owned points 4n-2 .. 4n+1, earliest wins a tie
+    padded_power = np.concatenate([[0, 0], np.where(qualifying, power, 0), [0, 0]])
+    owned = np.stack([padded_power[4 * np.arange(count) + 2 + offset] for offset in (-2, -1, 0, 1)], axis=1)
+    best = np.argmax(owned, axis=1)
+    best_power = owned[np.arange(count), best]
+    point = 4 * np.arange(count) + best - 2
+    point = np.clip(point, 0, len(grid_i) - 1)
+    value = np.where(best_power > 0, grid_i[point] + 1j * grid_q[point], 0)
+    return best_power, value
+
+
+def merge(best_power, length):
+    count = len(best_power)
+    padded = np.concatenate([np.zeros(length, dtype=np.int64), best_power, np.zeros(length, dtype=np.int64)])
+    centre = padded[length:length + count]
+    keep = centre > 0
+    for d in range(1, length + 1):
+        keep &= centre > padded[length - d:length - d + count]
+        keep &= centre >= padded[length + d:length + d + count]
+    return np.nonzero(keep)[0]
+
+
+def rsqrt(power):
+    """Steps 1 to 3 of the excess: y and e for a power of up to 34 bits."""
+    zeros = 34 - int(power).bit_length()
+    exponent = zeros // 2
+    normal = int(power) << (2 * exponent)
+    index = normal >> 28
+    mantissa = normal >> 14
+    y = SEED[index]
+    for _ in range(2):
+        a = (y * y) >> 18
+        b = (mantissa * a) >> 18
+        c = (3 * 2 ** 18 - b) % (1 << 20)
+        y = ((y * c) >> 19) % (1 << 19)
+    return y, exponent
+
+
+def excess(value, power, threshold):
+    y, exponent = rsqrt(power)
+    t = (threshold * y) >> (16 - exponent)
+    g = (1 << 18) - min(t, 1 << 18)
+    alpha_i = (int(value.real) * g + (1 << 17)) >> 18
+    alpha_q = (int(value.imag) * g + (1 << 17)) >> 18
+    return alpha_i, alpha_q
+
+
+def split(alpha_i, alpha_q, sample, sample0):
+    x_i, x_q = int(sample.real), int(sample.imag)
+    x0_i, x0_q = int(sample0.real), int(sample0.imag)
+    total = x_i * x_i + x_q * x_q
+    inphase = x0_i * x_i + x0_q * x_q
+    if inphase <= 0:
+        share = 0
+    elif inphase >= total:
+        share = 1 << 18
+    else:
+        share = (inphase << 18) // total
+    alpha0_i = (alpha_i * share + (1 << 17)) >> 18
+    alpha0_q = (alpha_q * share + (1 << 17)) >> 18
+    owner = 1 if share < (1 << 17) else 0
+    return owner, complex(alpha0_i, alpha0_q), complex(alpha_i - alpha0_i, alpha_q - alpha0_q)
+
+
+def detect(x, x0, threshold, pulse_len):
+    """Peak records for composite clocks x, x0 of shape (N, 2), clocked at the detector input."""
+    if threshold == 0 or threshold >= 0xFFFF:
+        return []
+    samples = np.asarray(x).reshape(-1)
+    samples0 = np.asarray(x0).reshape(-1)
+    best_power, value = candidates(samples, threshold)
+    records = []
+    for n in merge(best_power, effective_length(pulse_len)):
+        alpha_i, alpha_q = excess(value[n], int(best_power[n]), threshold)
+        if alpha_i == 0 and alpha_q == 0:
+            continue
+        owner, alpha0, alpha1 = split(alpha_i, alpha_q, samples[n], samples0[n])
+        records.append(PeakRecord(clock=int(n // 2) + PEAK_LATENCY, slot=int(n % 2), owner=owner,
+                                  alpha=(alpha0, alpha1)))
+    return records

@@ -1,0 +1,1 @@
+# NR-like signal generation and measurement

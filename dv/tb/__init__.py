@@ -1,0 +1,1 @@
+"""Shared testbench drivers for the top level."""

@@ -1,0 +1,75 @@
+# PAPR and EVM on NR-like frames, one-branch build
+
+import os
+from pathlib import Path
+
+import cocotb
+
+from nr.measure import papr
+from nr.waveform import composite, load_plan
+from nr_run import (EVM_MARGIN, PAPR_TARGET_DB, bring_up, frame_output, measure, play,
+                    program_branches, settings_from_environment)
+
+PLAN = "mixed"
+RAW_SYMBOLS = 2
+CFR_SYMBOLS = int(os.environ.get("SDF_NR_SYMBOLS", "8"))
+RAW_EVM_LIMIT = 0.3
+SETTINGS = settings_from_environment()
+
+
+@cocotb.test()
+async def raw_composite(dut):
+    """Without CFR the output keeps the composite's PAPR and every carrier demodulates cleanly."""
+    carriers = load_plan(PLAN, symbols=RAW_SYMBOLS)
+    reference = papr(composite(carriers))
+    dut._log.info("ideal composite of plan %s: %s", PLAN, reference)
+
+    port, bench = await bring_up(dut, 1)
+    await program_branches(dut, port, 1, carriers)
+    await play(dut, bench, 1, carriers)
+    samples = frame_output(bench, 0, carriers)
+    figure, results = measure(dut, samples, carriers, name="raw")
+
+    assert abs(figure.papr_db - reference.papr_db) < 0.25, \
+        f"raw PAPR {figure.papr_db:.2f} dB, ideal composite {reference.papr_db:.2f} dB"
+    for index, result in enumerate(results):
+        assert result.percent < RAW_EVM_LIMIT, f"carrier {index} EVM {result.percent:.3f}% without CFR"
+
+
+@cocotb.test()
+async def cfr_papr_evm(dut):
+    """With both CFR stages on, PAPR at 0.01% CCDF is at most 7.5 dB and every carrier meets its budget."""
+    carriers = load_plan(PLAN, symbols=CFR_SYMBOLS)
+    reference = papr(composite(carriers))
+    dut._log.info("ideal composite of plan %s: %s", PLAN, reference)
+
+    port, bench = await bring_up(dut, 1)
+    await program_branches(dut, port, 1, carriers, SETTINGS)
+    await play(dut, bench, 1, carriers)
+    samples = frame_output(bench, 0, carriers)
+    figure, results = measure(dut, samples, carriers, SETTINGS.budgets, name="cfr")
+
+    for stage in range(2):
+        drops = [await port.read_branch(0, "SDF_BR_CNT_PEAK_DROP", stage, group) for group in range(2)]
+        refusals = [await port.read_branch(0, "SDF_BR_CNT_BUDGET_REFUSAL", stage, carrier)
+                    for carrier in range(4)]
+        dut._log.info("stage %d: peak drops %s, budget refusals %s", stage, drops, refusals)
+
+    failures = []
+    if not figure.papr_db <= PAPR_TARGET_DB:
+        failures.append(f"PAPR {figure.papr_db:.2f} dB above {PAPR_TARGET_DB} dB "
+                        f"(raw {reference.papr_db:.2f} dB)")
+    for index, result in enumerate(results):
+        limit = 100 * SETTINGS.budgets[index] + EVM_MARGIN
+        if not result.percent <= limit:
+            failures.append(f"carrier {index} EVM {result.percent:.3f}% above {limit:.2f}%")
+    dut._log.info("PAPR %.2f dB (raw %.2f dB), EVM %s", figure.papr_db, reference.papr_db,
+                  ", ".join(f"{result.percent:.3f}%" for result in results))
+    assert not failures, "; ".join(failures)
+
+
+def test_nr_one_branch():
+    from common.sim import ROOT, run
+    run("sdf_tb_top", "test_nr_one_branch", Path(__file__).parent,
+        extra_sources=(ROOT / "dv" / "tb" / "sdf_tb_top.sv",), parameters={"NUM_BRANCHES": 1},
+        build_name="system-nr1")
