@@ -1,0 +1,187 @@
+#!/usr/bin/env python3
+"""Run every row of the mutant table against its test, each in a copy of the tree."""
+
+import argparse
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ET
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
+COPY_IGNORE = shutil.ignore_patterns("build", ".git", "__pycache__", ".pytest_cache", "*.result.xml")
+
+
+def read_table(path):
+    rows = []
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        if not line.strip() or line.startswith("#") or line.split("\t")[0] == "id":
+            continue
+        fields = line.split("\t")
+        if len(fields) != len(COLUMNS):
+            sys.exit(f"mutants_run: {path}:{number} has {len(fields)} fields, expected {len(COLUMNS)}")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def locate(row):
+    """Return the index of the row's line in its file, following it if it moved."""
+    path = ROOT / row["file"]
+    if not path.exists():
+        return None, None
+    lines = path.read_text().splitlines(keepends=True)
+    wanted = int(row["line"]) - 1
+    if 0 <= wanted < len(lines) and lines[wanted].strip() == row["old"]:
+        return lines, wanted
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return lines, None
+    return lines, min(matches, key=lambda index: abs(index - wanted))
+
+
+def run_test(copy, test, log_path, timeout, jobs):
+    """Run one pytest target in a copy; return (outcome, seconds)."""
+    results = copy / "mutant-results.xml"
+    environment = dict(os.environ, PYTHONPATH=str(copy / "dv"), SDF_SIM_JOBS=str(jobs))
+    command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
+               test, f"--junitxml={results}"]
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=copy, env=environment, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout", time.monotonic() - start
+    seconds = time.monotonic() - start
+    if status == 0:
+        return "passed", seconds
+    if not results.exists():
+        return f"error (pytest status {status}, no results)", seconds
+    cases = list(ET.parse(results).iter("testcase"))
+    if not cases:
+        return f"error (pytest status {status}, no test)", seconds
+    for case in cases:
+        for tag in ("failure", "error"):
+            element = case.find(tag)
+            if element is None:
+                continue
+            # A compile error shows as a failure raised from the runner's build call
+            if re.search(r"^>\s+runner\.build\(", element.text or "", re.M):
+                return "no-build", seconds
+    return "failed", seconds
+
+
+def run_row(row, args, baseline):
+    """Plant one fault in a fresh copy and run its test."""
+    name = row["id"]
+    where = f"{row['file']}:{row['line']}"
+    if baseline.get(row["test"]) not in (None, "passed"):
+        return "baseline-failed", 0.0, f"test fails without the fault ({baseline[row['test']]})"
+    lines, index = locate(row)
+    if index is None:
+        return "gone", 0.0, f"line not found in {row['file']}"
+    note = "" if index + 1 == int(row["line"]) else f"line moved to {index + 1}"
+
+    copy = args.work / name
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT, copy, ignore=COPY_IGNORE)
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    (copy / row["file"]).write_text("".join(lines))
+    print(f"mutants_run: {name} planted at {where} ({row['operator']}), running {row['test']}",
+          flush=True)
+
+    outcome, seconds = run_test(copy, row["test"], args.work / f"{name}.log", args.timeout, args.sim_jobs)
+    outcome = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
+    if not args.keep:
+        shutil.rmtree(copy, ignore_errors=True)
+    return outcome, seconds, note
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--jobs", type=int, default=2, help="mutants run at once")
+    parser.add_argument("--timeout", type=float, default=900, help="wall-clock limit per run in seconds")
+    parser.add_argument("--only", nargs="*", help="row ids to run")
+    parser.add_argument("--unit", nargs="*", help="units to run")
+    parser.add_argument("--work", default="build/mutants", help="folder for the copies and logs")
+    parser.add_argument("--no-baseline", action="store_true", help="skip the fault-free run of each test")
+    parser.add_argument("--keep", action="store_true", help="keep the copies")
+    args = parser.parse_args()
+    args.work = ROOT / args.work
+    args.sim_jobs = 1 if args.jobs > 1 else 2
+
+    table = ROOT / args.table
+    if not table.exists():
+        sys.exit(f"mutants_run: {args.table} not found")
+    rows = read_table(table)
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only]
+    if args.unit:
+        rows = [row for row in rows if row["unit"] in args.unit]
+    args.work.mkdir(parents=True, exist_ok=True)
+    results_path = args.work / "results.tsv"
+    print(f"mutants_run: {len(rows)} rows from {args.table}", flush=True)
+    if not rows:
+        results_path.write_text("id\toutcome\n")
+        print("mutants_run: no row to run, so no mutant was run", flush=True)
+        print("0 killed, 0 survived", flush=True)
+        return
+
+    # Run each test once without a fault
+    baseline = {}
+    if not args.no_baseline:
+        tests = sorted({row["test"] for row in rows})
+        copy = args.work / "baseline"
+        shutil.rmtree(copy, ignore_errors=True)
+        shutil.copytree(ROOT, copy, ignore=COPY_IGNORE)
+        for number, test in enumerate(tests):
+            print(f"mutants_run: baseline run of {test}", flush=True)
+            outcome, seconds = run_test(copy, test, args.work / f"baseline-{number}.log",
+                                        args.timeout, 2)
+            baseline[test] = outcome
+            print(f"mutants_run: baseline {test}: {outcome} in {seconds:.0f} s", flush=True)
+        shutil.rmtree(copy, ignore_errors=True)
+
+    # Run the mutants
+    outcomes = {}
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {row["id"]: pool.submit(run_row, row, args, baseline) for row in rows}
+        for row in rows:
+            outcome, seconds, note = futures[row["id"]].result()
+            outcomes[row["id"]] = (outcome, seconds, note)
+            print(f"mutants_run: {row['id']} {outcome} in {seconds:.0f} s {note}".rstrip(), flush=True)
+
+    # Report
+    results_path.write_text("id\toutcome\n" + "".join(
+        f"{row['id']}\t{outcomes[row['id']][0]}\n" for row in rows))
+    print()
+    print(f"{'id':6} {'unit':10} {'class':9} {'operator':14} {'outcome':16} where")
+    for row in rows:
+        outcome, seconds, note = outcomes[row["id"]]
+        print(f"{row['id']:6} {row['unit']:10} {row['class']:9} {row['operator']:14} {outcome:16} "
+              f"{row['file']}:{row['line']} {note}".rstrip())
+    counts = {}
+    for outcome, _, _ in outcomes.values():
+        counts[outcome] = counts.get(outcome, 0) + 1
+    others = {key: value for key, value in counts.items() if key not in ("killed", "survived")}
+    if others:
+        print("not counted as killed: " + ", ".join(f"{value} {key}" for key, value in sorted(others.items())))
+        print("rows that do not build or whose line is gone leave the table")
+    print(f"{counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived", flush=True)
+    if counts.get("killed", 0) != len(rows):
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
