@@ -327,12 +327,25 @@ A measured pair presented at edge ``t`` is over the limit if either
   exceeds ``cfg.mean_limit * 2^W``. The mean trips as soon as it is certain to
   exceed ``cfg.mean_limit``, without waiting for the end of the window.
 
-A limit of zero disables its check. If the branch is not yet tripped, or
-``trip_clear`` is high at edge ``t + 5``, a pair over the limit trips the
-branch at edge ``t + 5``. ``trip`` is then high for one clock, ``tripped``
-stays high, and the gain ramp starts again from its first sample. Otherwise
-``trip_clear`` at an edge clears ``tripped`` at that edge. Only the branch of
-the monitor is affected.
+A limit of zero disables its check. If the branch is not tripped, a pair
+over the limit trips it at edge ``t + 5``. ``trip`` is then high for one
+clock, ``tripped`` goes high and the gain ramp starts from its first sample.
+Only the branch of the monitor is affected.
+
+``trip_clear`` at edge ``e`` clears ``tripped`` at that edge if the cause of
+the trip has gone. The clear is refused while the cause persists, that is,
+when either
+
+* the pair presented at edge ``e - 5`` is over the limit, or
+* the sum of the last window whose results were shown before edge ``e``
+  exceeded ``cfg.mean_limit * 2^W`` of that window.
+
+A refused clear leaves the branch tripped and sets the gain to zero for the
+pair presented at edge ``e - 5`` and every later pair, until a
+``trip_clear`` is accepted. ``trip`` is high for one clock, as for a new
+trip, so you can count refused clears with the trips. Issue ``trip_clear``
+again once the level is back under the limit. A pair over the limit after an
+accepted clear is a new trip, with a new ramp from unity.
 
 Gain ramp
 ~~~~~~~~~
@@ -344,22 +357,28 @@ sample of that same pair, so no sample after the offending one leaves at
 full gain. The first reduced sample leaves on ``dac`` 9 clocks after its
 pair entered the monitor, the same as every other sample.
 
-With ``L = cfg.ramp_len`` and ``s = floor(65536 / L)``, ramp sample ``r``
-(0 for the earlier sample of the offending pair, counting on through later
-pairs) has the gain
+The ramp takes its length ``L`` and step ``s = floor(65536 / L)`` at the
+trip and keeps them until the next trip. Ramp sample ``r`` (0 for the
+earlier sample of the offending pair, counting on through later pairs) has
+the gain
 
 .. code-block:: text
 
    g(r) = 65536 - (r + 1) * s     if r + 1 < L
    g(r) = 0                       otherwise
 
-A ramp length of 0 or 1 cuts the output at once. The gain stays at zero until
-``trip_clear``, which brings back unity at once for the pairs presented at
-edge ``e - 5`` and later, with ``e`` the edge of ``trip_clear``. The step
-``s`` comes from a serial divider that reruns every 17 clocks, so a new
-``ramp_len`` takes effect within 34 clocks of its change or of the end of
-reset. Change ``ramp_len`` only while the branch is not tripped, because a
-ramp in progress uses the new length at once and the new step only later.
+A ramp length of 0 or 1 cuts the output at once. The gain of a tripped
+branch never rises and never exceeds unity. Once it reaches zero it stays at
+zero until an accepted ``trip_clear`` at edge ``e``, which brings back unity
+at once for the pairs presented at edge ``e - 5`` and later.
+
+The step comes from a serial divider that reruns every 17 clocks, and a trip
+takes ``L`` and ``s`` together from the last finished division. A new
+``cfg.ramp_len`` therefore applies to trips at least 34 clocks after its
+change or after the end of reset. A trip earlier than that after reset takes
+a length of 0 and cuts the output at once. You can write ``cfg.ramp_len`` at any
+time, because a ramp in progress or finished keeps the length it started
+with.
 
 The DAC output is, for each part of each sample,
 
@@ -376,8 +395,8 @@ The pair presented at edge ``t`` leaves on ``dac`` after edge ``t + 8``,
 a latency of 9 clocks. ``dac`` is a register that is zero while ``rst_n`` is
 low. After edge ``t + 8`` it is zero if ``clear`` was high or ``rst_n`` low
 at any edge from ``t`` to ``t + 8``. ``clear`` also returns the window, the
-results, ``tripped`` and the ramp to their reset state. It does not change
-the ramp step, which follows ``cfg.ramp_len``.
+results, ``tripped`` and the ramp to their reset state. It does not
+restart the divider of the ramp step.
 
 Branch latency
 ~~~~~~~~~~~~~~
@@ -543,10 +562,19 @@ while a table is active.
    * - ``peak_trip_ramp``
      - peak trips with ramp lengths 0, 1, 2, 37 and 200, and ``trip_clear``
    * - ``mean_trip``
-     - mean trip on a rising level and a trip again with ``trip_clear``
+     - mean trip on a rising level, a refused ``trip_clear`` and an accepted
+       one
    * - ``retrip_with_clear``
-     - ``trip_clear`` while every pair is over the peak limit, which trips
-       the branch again in the same clock
+     - ``trip_clear`` while every pair is over the peak limit, which is
+       refused and leaves the gain at zero
+   * - ``ramp_len_after_ramp``
+     - ``ramp_len`` raised from 64 to 1000 after the ramp ended, and changed
+       to 4, 65535 and 0 during a ramp of 1000
+   * - ``clear_while_over_limit``
+     - refused ``trip_clear`` during and after a ramp on the peak limit, and
+       at several points of the window on the mean limit
+   * - ``clear_after_cause_gone``
+     - accepted ``trip_clear`` during and after a ramp, unity at once
    * - ``clear_and_reset``
      - ``clear`` and ``rst_n`` during a ramp
    * - ``clear_around_trip``

@@ -346,9 +346,10 @@ module sdf_coef_bank #(
     end
   end
 
+  // Compare with === because the banks are not reset and read as unknown before the first load
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
-  ) |-> lut_rsp.entry == check_entry[lut_rsp.bank])
+  ) |-> lut_rsp.entry === check_entry[lut_rsp.bank])
   else $error("sdf_coef_bank: LUT response mixes two banks");
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n

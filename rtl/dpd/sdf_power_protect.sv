@@ -68,17 +68,24 @@ module sdf_power_protect #(
   logic mean_enable;
   power_t window_max;
   logic window_end;
+  logic window_over;
   logic mean_hit;
 
   // Trip and ramp
   logic over_limit;
   logic take_trip;
+  logic refuse_clear;
   logic [RAMP_W-1:0] ramp_sample;
   ramp_t ramp_gain;
+  ramp_t ramp_less;
   logic ramp_done;
   logic [GAIN_W-1:0] step;
+  logic [RAMP_LEN_W-1:0] step_ramp_len;
+  logic [GAIN_W-1:0] trip_step;
+  logic [RAMP_LEN_W-1:0] trip_ramp_len;
   logic [NS-1:0][GAIN_W-1:0] gain;
   ramp_t [NS-1:0] ramp_next;
+  logic [NS-1:0] ramp_zero;
   product_t [NS-1:0] product_i;
   product_t [NS-1:0] product_q;
 
@@ -196,30 +203,39 @@ module sdf_power_protect #(
   // Hold the results of each finished window
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mean_power <= '0;
-      peak_power <= '0;
+      mean_power  <= '0;
+      peak_power  <= '0;
+      window_over <= 1'b0;
     end else if (clear) begin
-      mean_power <= '0;
-      peak_power <= '0;
+      mean_power  <= '0;
+      peak_power  <= '0;
+      window_over <= 1'b0;
     end else if (window_end) begin
-      mean_power <= POWER_W'(window_sum >> window_log2_q);
-      peak_power <= window_max;
+      mean_power  <= POWER_W'(window_sum >> window_log2_q);
+      peak_power  <= window_max;
+      window_over <= mean_hit;
     end
   end
 
   // Trip on the running window sum or on one sample's power
-  assign mean_hit   = live_q[WINDOW_STAGE] && mean_enable && window_sum > mean_threshold;
+  assign mean_hit = live_q[WINDOW_STAGE] && mean_enable && window_sum > mean_threshold;
   assign over_limit = peak_hit_window || mean_hit;
-  assign take_trip  = over_limit && (!tripped || trip_clear);
+  assign take_trip = over_limit && !tripped;
+
+  // Refuse a clear while the pair or the last finished window is still over the limit
+  assign refuse_clear = tripped && trip_clear && (over_limit || window_over);
 
   sdf_protect_step u_step (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .ramp_len(cfg.ramp_len),
-      .step    (step)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ramp_len     (cfg.ramp_len),
+      .step         (step),
+      .step_ramp_len(step_ramp_len)
   );
 
-  assign ramp_done = ramp_sample + 1'b1 >= RAMP_W'(cfg.ramp_len);
+  // Step the ramp on the length and step latched at the trip
+  assign ramp_done = ramp_sample + 1'b1 >= RAMP_W'(trip_ramp_len);
+  assign ramp_less = ramp_gain - (GAIN_W + 2)'({trip_step, 1'b0});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,22 +243,33 @@ module sdf_power_protect #(
       tripped <= 1'b0;
       ramp_sample <= '0;
       ramp_gain <= '0;
+      trip_step <= '0;
+      trip_ramp_len <= '0;
     end else if (clear) begin
       trip <= 1'b0;
       tripped <= 1'b0;
       ramp_sample <= '0;
       ramp_gain <= '0;
+      trip_step <= '0;
+      trip_ramp_len <= '0;
     end else begin
-      trip <= take_trip;
+      trip <= take_trip || refuse_clear;
       if (take_trip) begin
         tripped <= 1'b1;
         ramp_sample <= '0;
         ramp_gain <= (GAIN_W + 2)'(GAIN_ONE);
+        trip_step <= step;
+        trip_ramp_len <= step_ramp_len;
+      end else if (refuse_clear) begin
+        // A zero length ends the ramp, so the gain drops to zero and stays there
+        ramp_sample <= '0;
+        ramp_gain <= '0;
+        trip_ramp_len <= '0;
       end else if (trip_clear) begin
         tripped <= 1'b0;
       end else if (tripped && !ramp_done) begin
         ramp_sample <= ramp_sample + RAMP_W'(2);
-        ramp_gain   <= ramp_gain - (GAIN_W + 2)'({step, 1'b0});
+        ramp_gain   <= ramp_less[GAIN_W+1] ? '0 : ramp_less;
       end
     end
   end
@@ -250,7 +277,9 @@ module sdf_power_protect #(
   // Gain of both samples of the clock, sample k of the ramp at 1 - (k + 1) * step
   always_comb begin
     for (int unsigned slot = 0; slot < NS; slot++) begin
-      ramp_next[slot] = ramp_gain - (GAIN_W + 2)'({step, 1'b0} >> (NS - 1 - slot));
+      ramp_next[slot] = ramp_gain - (GAIN_W + 2)'({trip_step, 1'b0} >> (NS - 1 - slot));
+      ramp_zero[slot] = ramp_sample + RAMP_W'(slot + 1) >= RAMP_W'(trip_ramp_len) ||
+          ramp_next[slot][GAIN_W+1];
     end
   end
 
@@ -261,7 +290,7 @@ module sdf_power_protect #(
       for (int unsigned slot = 0; slot < NS; slot++) begin
         if (!tripped) begin
           gain[slot] <= GAIN_ONE;
-        end else if (ramp_sample + RAMP_W'(slot + 1) >= RAMP_W'(cfg.ramp_len)) begin
+        end else if (ramp_zero[slot]) begin
           gain[slot] <= '0;
         end else begin
           gain[slot] <= ramp_next[slot][GAIN_W-1:0];
@@ -312,6 +341,18 @@ module sdf_power_protect #(
   else $error("sdf_power_protect: trip released without trip_clear");
   assert property (@(posedge clk) disable iff (!rst_n) !tripped |=> gain[0] == GAIN_ONE && gain[1] == GAIN_ONE)
   else $error("sdf_power_protect: gain below unity without a trip");
+  assert property (@(posedge clk) disable iff (!rst_n) gain[0] <= GAIN_ONE && gain[1] <= GAIN_ONE)
+  else $error("sdf_power_protect: gain above unity");
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      tripped, 2
+  ) && $past(
+      tripped
+  ) |-> gain[0] <= $past(
+      gain[1]
+  ) && gain[1] <= gain[0])
+  else $error("sdf_power_protect: gain of a tripped branch rose before trip_clear");
+  assert property (@(posedge clk) disable iff (!rst_n) refuse_clear |=> tripped)
+  else $error("sdf_power_protect: clear taken while over the limit");
 `endif
 
 endmodule

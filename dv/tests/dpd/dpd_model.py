@@ -315,6 +315,8 @@ class ProtectModel:
         self.tripped = False
         self.trip = False
         self.ramp_sample = 0
+        self.ramp_len = 0
+        self.window_over = False
         self.last_dead = None
 
     def measured(self, pair_edge):
@@ -338,18 +340,24 @@ class ProtectModel:
                     over = True
                 if self.mean_limit and self.window_sum > (self.mean_limit << self.window_log2):
                     over = True
-                if self.window_end_pair == decided:
-                    self.mean_power = self.window_sum >> self.window_log2
-                    self.peak_power = self.window_max
-            take = over and (not self.tripped or trip_clear)
-            self.trip = take
-            ramp_len = c["ramp_len"]
-            if take:
+            # The cause persists while the pair is over or the last finished window was
+            refuse = trip_clear and self.tripped and (over or self.window_over)
+            if self.measured(decided) and self.window_end_pair == decided:
+                self.mean_power = self.window_sum >> self.window_log2
+                self.peak_power = self.window_max
+                self.window_over = bool(self.mean_limit) and self.window_sum > (self.mean_limit << self.window_log2)
+            # A trip takes the ramp length, and a refused clear ends the ramp
+            self.trip = (over and not self.tripped) or refuse
+            if over and not self.tripped:
                 self.tripped = True
                 self.ramp_sample = 0
+                self.ramp_len = c["ramp_len"]
+            elif refuse:
+                self.ramp_sample = 0
+                self.ramp_len = 0
             elif trip_clear:
                 self.tripped = False
-            elif self.tripped and not self.ramp_sample + 1 >= ramp_len:
+            elif self.tripped and not self.ramp_sample + 1 >= self.ramp_len:
                 self.ramp_sample += 2
 
             # Accumulate the pair taken four edges ago
@@ -369,14 +377,14 @@ class ProtectModel:
                 if self.count == 1 << (self.window_log2 - 1):
                     self.count = 0
                     self.window_end_pair = added
-        self.gains[edge - TRIP_DELAY] = self.gain_pair(c)
+        self.gains[edge - TRIP_DELAY] = self.gain_pair()
         self.outputs_log[edge] = self.outputs(edge)
         return self.outputs_log[edge]
 
-    def gain_pair(self, c):
+    def gain_pair(self):
         if not self.tripped:
             return (GAIN_ONE, GAIN_ONE)
-        ramp_len = c["ramp_len"]
+        ramp_len = self.ramp_len
         step = GAIN_ONE // ramp_len if ramp_len else 0
         gains = []
         for slot in range(2):

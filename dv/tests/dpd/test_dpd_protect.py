@@ -5,7 +5,7 @@ from pathlib import Path
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
 
-from dpd_harness import PathHarness
+from dpd_harness import PathHarness, unpack_pair
 from dpd_model import encode_protect, ACTUATOR_LATENCY, PROTECT_LATENCY, TRIP_DELAY
 
 
@@ -145,7 +145,7 @@ async def clear_around_trip(dut):
 
 @cocotb.test()
 async def retrip_with_clear(dut):
-    """trip_clear while every pair stays over the peak limit trips the branch again in the same clock."""
+    """trip_clear while every pair stays over the peak limit leaves the branch tripped at zero gain."""
     h = PathHarness(dut, seed=36)
     await h.start()
     await configure(h, window_log2=3, peak_limit=1000 * 1000, ramp_len=20)
@@ -165,6 +165,121 @@ async def retrip_with_clear(dut):
     await h.settle()
     assert h.events["trip"] == 4, f"{h.events['trip']} trips, expected 4"
     h.finish("retrip_with_clear")
+
+
+async def expect_zero_dac(h, clocks):
+    """Require a zero dac from the DUT for a number of clocks."""
+    for _ in range(clocks):
+        await FallingEdge(h.dut.clk)
+        seen = unpack_pair(int(h.dut.dac.value))
+        assert seen == ((0, 0), (0, 0)), f"edge {h.edge}: dac {seen} on a tripped branch"
+
+
+@cocotb.test()
+async def ramp_len_after_ramp(dut):
+    """ramp_len written after the ramp ended and while ramping keeps the running trip on the length it started with."""
+    h = PathHarness(dut, seed=37)
+    await h.start()
+    limit = 20000 * 20000
+    spike = ((25000, 0), (0, 0))
+    await configure(h, window_log2=4, peak_limit=limit, ramp_len=64)
+    spike_edge = h.edge + 10
+    h.x_source = spike_source(h, 12000, spike_edge, spike)
+    await ClockCycles(dut.clk, 10 + ACTUATOR_LATENCY + 32 + 20)
+    assert int(dut.tripped.value) == 1
+    dut._log.info("ramp of 64 ended, writing ramp_len 1000")
+    await FallingEdge(dut.clk)
+    dut.protect_cfg.value = encode_protect(window_log2=4, peak_limit=limit, ramp_len=1000)
+    await expect_zero_dac(h, 120)
+
+    dut._log.info("clearing the trip after the spike has gone")
+    await h.pulse("trip_clear")
+    await ClockCycles(dut.clk, 20)
+    assert int(dut.tripped.value) == 0
+
+    for new_len in (4, 65535, 0):
+        spike_edge = h.edge + 10
+        h.x_source = spike_source(h, 12000, spike_edge, spike)
+        await ClockCycles(dut.clk, 10 + ACTUATOR_LATENCY + 30)
+        assert int(dut.tripped.value) == 1
+        dut._log.info(f"writing ramp_len {new_len} 30 clocks into a ramp of 1000")
+        await FallingEdge(dut.clk)
+        dut.protect_cfg.value = encode_protect(window_log2=4, peak_limit=limit, ramp_len=new_len)
+        await ClockCycles(dut.clk, 60)
+        gains = [g for e, pair in h.protect.gains.items() if e >= spike_edge + ACTUATOR_LATENCY for g in pair]
+        assert all(0 < g < 65536 for g in gains[:400]), "ramp of 1000 left its length"
+        await FallingEdge(dut.clk)
+        dut.protect_cfg.value = encode_protect(window_log2=4, peak_limit=limit, ramp_len=1000)
+        await ClockCycles(dut.clk, 500)
+        await expect_zero_dac(h, 20)
+        await h.pulse("trip_clear")
+        await ClockCycles(dut.clk, 40)
+        assert int(dut.tripped.value) == 0
+    await h.settle()
+    h.finish("ramp_len_after_ramp")
+
+
+@cocotb.test()
+async def clear_while_over_limit(dut):
+    """trip_clear while the cause persists, mid-ramp and after the ramp, on the peak and on the mean."""
+    h = PathHarness(dut, seed=38)
+    await h.start()
+    await configure(h, window_log2=3, peak_limit=1000 * 1000, ramp_len=200)
+    h.x_source = lambda: ((20000, -20000), (20000, 20000))
+    await ClockCycles(dut.clk, 40)
+    assert int(dut.tripped.value) == 1
+    for gap in (5, 150):
+        dut._log.info(f"trip_clear {gap} clocks into the ramp with every pair over the peak limit")
+        await ClockCycles(dut.clk, gap)
+        await h.pulse("trip_clear")
+        assert int(dut.tripped.value) == 1
+        await ClockCycles(dut.clk, PROTECT_LATENCY)
+        await expect_zero_dac(h, 40)
+    assert h.events["trip"] == 3, f"{h.events['trip']} trips, expected 3"
+
+    dut._log.info("mean trip, then trip_clear while the level stays high")
+    h.random_x(500)
+    await ClockCycles(dut.clk, 40)
+    await h.pulse("trip_clear")
+    await ClockCycles(dut.clk, 20)
+    assert int(dut.tripped.value) == 0
+    await configure(h, window_log2=6, mean_limit=10000 * 10000, ramp_len=300)
+    h.random_x(16000)
+    await ClockCycles(dut.clk, 80)
+    assert int(dut.tripped.value) == 1
+    for _ in range(6):
+        await h.pulse("trip_clear")
+        assert int(dut.tripped.value) == 1
+        await ClockCycles(dut.clk, PROTECT_LATENCY)
+        await expect_zero_dac(h, 7)
+    await h.settle()
+    h.finish("clear_while_over_limit")
+
+
+@cocotb.test()
+async def clear_after_cause_gone(dut):
+    """trip_clear once the level is back under the limit restores unity, mid-ramp and after the ramp."""
+    h = PathHarness(dut, seed=39)
+    await h.start()
+    limit = 20000 * 20000
+    await configure(h, window_log2=4, peak_limit=limit, ramp_len=100)
+    for wait in (12, 80):
+        spike_edge = h.edge + 10
+        h.x_source = spike_source(h, 12000, spike_edge, ((-1, 30000), (2, 3)))
+        await ClockCycles(dut.clk, 10 + ACTUATOR_LATENCY + wait)
+        assert int(dut.tripped.value) == 1
+        dut._log.info(f"trip_clear {wait} clocks after the spike reached the monitor")
+        await h.pulse("trip_clear")
+        clear_edge = h.edge
+        await ClockCycles(dut.clk, 30)
+        assert int(dut.tripped.value) == 0
+        # Pairs decided after the clear leave at unity
+        for e in range(clear_edge + PROTECT_LATENCY, h.edge + 1):
+            pair_edge = e - (PROTECT_LATENCY - 1)
+            assert h.protect.outputs_log[e]["dac"] == h.protect.pairs[pair_edge], f"edge {e} not at unity"
+    await h.settle()
+    assert h.events["trip"] == 2, f"{h.events['trip']} trips, expected 2"
+    h.finish("clear_after_cause_gone")
 
 
 def test_dpd_protect():
