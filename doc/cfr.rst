@@ -51,8 +51,8 @@ Ports
      - One-clock strobe, a peak of group ``g`` found no generator.
    * - ``budget_refusal[c]``
      - out
-     - One-clock strobe, the budget gate refused a pulse part of carrier
-       ``c``.
+     - One-clock strobe, the budget gate admitted less than the full
+       pulse part of carrier ``c`` (a fraction or nothing).
 
 Apart from ``x`` and ``x0`` (and ``cancel``), every field of ``in.main``
 (``phase``, ``energy``, ``enable``, ``group``) leaves on ``out.main``
@@ -161,7 +161,9 @@ offsets -33 to +32. The pulse of carrier ``c`` is
 where ``T_c[k]`` is entry ``k`` of the carrier's pulse table, read in clock
 ``A + 2 + j``. The generator's contribution to carrier ``c`` at offset ``d``
 is the full product ``gamma_c * g_c(d)``, with 34-bit real and imaginary
-parts. A refused or disabled part has ``gamma_c = 0``.
+parts. ``gamma_c`` is the coefficient that the EVM budget gate lets through,
+which can be a fraction of the one above. A refused or disabled part has
+``gamma_c = 0``.
 
 The pulse table is read in every count, so a table write takes effect on
 pulses in flight from the next count on. Write the table while the stage is
@@ -235,17 +237,40 @@ The allowance is ``Z_c = min(2**48 - 1, (P_c * k_c) >> 30)`` with
 ``f`` the stage's share, ``stage_cfg.budget_share`` in stage 0 and 65536
 (one) in later stages. ``Z_c`` in clock ``A`` uses ``P_c`` and ``k_c``
 of clock ``A - 3``, and ``k_c`` in a clock uses the settings of three clocks
-earlier. In clock ``A`` the part of carrier ``c`` of a granted peak is
-admitted when
+earlier.
 
-``B_c(A - 1) + E_c + F_c(A) <= Z_c(A)``
+In clock ``A`` the gate tries the part of carrier ``c`` of a granted peak at
+the full size and at a half, a quarter and an eighth of it. For the shift
+``r`` from 0 to 3 it charges ``E_c >> 2r`` and tests
 
-where ``B_c(A - 1)`` is the bucket's value one clock earlier. Otherwise its
-``gamma_c`` is set to zero and ``budget_refusal[c]`` is asserted in clock
-``A + 1``. Parts of a carrier whose ``enable`` bit at the peak sample is low,
-and parts with ``gamma_c = 0``, are neither admitted nor refused, and they
-carry no pulse. A dropped peak does not reach the gate. A peak whose parts
-are all refused still holds its generator.
+``B_c(A - 1) + (E_c >> 2r) + F_c(A) <= Z_c(A)``
+
+where ``B_c(A - 1)`` is the bucket's value one clock earlier. The smallest
+``r`` that passes is admitted. The generator then gets ``gamma_c`` divided by
+``2**r``, with the real and imaginary parts each rounded toward zero::
+
+   gamma_c.i <= sign(gamma_c.i) * (|gamma_c.i| >> r)
+   gamma_c.q <= sign(gamma_c.q) * (|gamma_c.q| >> r)
+
+and ``E_c >> 2r`` enters ``F_c``. Rounding toward zero keeps the charge at
+or above the predicted energy of the coefficient that goes in, because
+``|gamma_c|**2`` falls by at least ``4**r``. For example, ``gamma_c = (-9,
+-3)`` with ``eps_c = 7680`` has ``E_c = 675``. At ``r = 2`` the generator
+gets ``(-2, 0)`` and ``F_c`` is charged 42, where ``(-2, 0)`` alone predicts 30.
+With a floor shift the generator would get ``(-3, -1)``, which predicts 75.
+
+If no shift passes, ``gamma_c`` is set to zero. ``budget_refusal[c]`` is
+asserted in clock ``A + 1`` whenever less than the full part goes in, so it
+counts the fractions as well as the parts set to zero. The enable bit and
+``gamma_c = 0`` are tested first. Parts of a carrier whose ``enable`` bit at
+the peak sample is low, and parts with ``gamma_c = 0``, are neither admitted
+nor refused, and they carry no pulse. A dropped peak does not reach the
+gate. A peak whose parts are all refused still holds its generator.
+
+The fractions matter for the largest peaks. A carrier that runs near its
+allowance has little room left when a large peak arrives, and a part that
+does not fit whole still cancels a half, a quarter or an eighth of its
+excess instead of none.
 
 The measured energy charges the coherent overlap of pulses that a sum of
 per-pulse energies would miss, and the prediction charges the pulses that
@@ -378,8 +403,12 @@ real peak detector and feeds its records to the model.
      - A carrier's power steps down 10 dB and another carrier is disabled
        in mid-frame, with dense overlapping pulses and stage 0 at the full
        budget. Every carrier's EVM stays within its budget plus 0.3 points
-       before and after each change, and the disabled carrier receives no
-       cancellation.
+       before and after each change, the disabled carrier receives no
+       cancellation, and some parts go in as fractions.
+   * - ``small_fractions``
+     - Excesses of a few LSB against a budget of ``0x0030``, so that most
+       parts go in as fractions. Among them are coefficients with parts of
+       -1, -3 and -9, which check the rounding toward zero.
    * - ``two_stage_overlap``
      - Both stages cancel the same peaks with the same pulses. The EVM of
        the summed cancellation stays within the budget plus 0.3 points,

@@ -4,21 +4,22 @@ module sdf_cfr_budget #(
     parameter sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT,
     localparam int unsigned INDEX_W = sdf_cfr_stage_pkg::CPG_INDEX_W
 ) (
-    input  logic                                                          clk,
-    input  logic                                                          rst_n,
-    input  logic                                                          clear,
-    input  logic                         [                           4:0] leak_shift,
-    input  logic                         [                          15:0] budget,
-    input  logic                         [sdf_cfr_stage_pkg::SHARE_W-1:0] share,
-    input  logic                         [                          15:0] pulse_energy,
-    input  sdf_cfr_stage_pkg::total_iq_t [  sdf_pkg::SAMPLES_PER_CLK-1:0] total,
-    input  logic                                                          feed,
-    input  sdf_pkg::energy_t                                              energy,
-    input  sdf_pkg::cancel_iq_t                                           gamma,
-    input  logic                                                          decide,
-    input  logic                         [                   INDEX_W-1:0] decide_index,
-    output logic                                                          admit,
-    output logic                                                          refuse
+    input  logic                                                               clk,
+    input  logic                                                               rst_n,
+    input  logic                                                               clear,
+    input  logic                         [                                4:0] leak_shift,
+    input  logic                         [                               15:0] budget,
+    input  logic                         [     sdf_cfr_stage_pkg::SHARE_W-1:0] share,
+    input  logic                         [                               15:0] pulse_energy,
+    input  sdf_cfr_stage_pkg::total_iq_t [       sdf_pkg::SAMPLES_PER_CLK-1:0] total,
+    input  logic                                                               feed,
+    input  sdf_pkg::energy_t                                                   energy,
+    input  sdf_pkg::cancel_iq_t                                                gamma,
+    input  logic                                                               decide,
+    input  logic                         [                        INDEX_W-1:0] decide_index,
+    output logic                                                               admit,
+    output logic                                                               refuse,
+    output logic                         [sdf_cfr_stage_pkg::PART_SHIFT_W-1:0] part_shift
 );
 
   import sdf_pkg::*;
@@ -60,10 +61,11 @@ module sdf_cfr_budget #(
   logic [1:0][PARTIAL_W-1:0] predict_partial;
   predict_t predict;
   predict_t predict_held;
-  logic [BUCKET_W:0] measured_plus_predict;
+  logic [PART_TRIES-1:0][BUCKET_W:0] measured_plus_predict;
   bucket_t in_flight;
-  logic [BUCKET_W+1:0] demand;
-  logic fits;
+  logic [PART_TRIES-1:0][BUCKET_W+1:0] demand;
+  logic [PART_TRIES-1:0] fits;
+  predict_t charge;
 
   predict_t [NUM_CPG-1:0][1:0] bank;
   logic [NUM_CPG-1:0] bank_select;
@@ -72,7 +74,7 @@ module sdf_cfr_budget #(
   logic [RETIRE_DELAY-1:0] retire_bank;
   predict_t retire_value;
   bucket_t flight_keep;
-  bucket_t flight_take;
+  bucket_t [PART_TRIES-1:0] flight_take;
 
   // Measure the cancellation energy
   always_ff @(posedge clk) begin
@@ -150,26 +152,46 @@ module sdf_cfr_budget #(
     predict <= PREDICT_W'(((58'(predict_partial[1]) << SPLIT) + 58'(predict_partial[0]))
                           >> EPSILON_FRAC);
     predict_held <= predict;
-    measured_plus_predict <= (BUCKET_W + 1)'(injected_bucket) + (BUCKET_W + 1)'(predict);
+    for (int unsigned part = 0; part < PART_TRIES; part++) begin
+      measured_plus_predict[part] <= (BUCKET_W + 1)'(injected_bucket)
+                                   + (BUCKET_W + 1)'(predict >> (2 * part));
+    end
   end
 
-  // Admit when the injected energy stays inside the allowance
-  assign demand = (BUCKET_W + 2)'(measured_plus_predict) + (BUCKET_W + 2)'(in_flight);
-  assign fits = demand <= (BUCKET_W + 2)'(allow);
-  assign admit = decide && fits;
-  assign refuse = decide && !fits;
+  // Try the full part and each smaller fraction against the allowance
+  for (genvar part = 0; part < PART_TRIES; part++) begin : g_try
+    assign demand[part] = (BUCKET_W + 2)'(measured_plus_predict[part]) + (BUCKET_W + 2)'(in_flight);
+    assign fits[part] = demand[part] <= (BUCKET_W + 2)'(allow);
+  end
+
+  // Pick the largest fraction that fits
+  always_comb begin
+    part_shift = '0;
+    for (int part = PART_TRIES - 1; part >= 0; part--) begin
+      if (fits[part]) begin
+        part_shift = PART_SHIFT_W'(part);
+      end
+    end
+  end
+
+  assign admit = decide && fits != '0;
+  assign refuse = decide && !fits[0];
+  assign charge = predict_held >> (2 * part_shift);
 
   // Hold each admitted prediction until the pulse has been measured
   assign retire_value = retire_valid[RETIRE_DELAY-1]
                       ? bank[retire_index[RETIRE_DELAY-1]][retire_bank[RETIRE_DELAY-1]] : '0;
 
-  // Form both outcomes ahead of the decision to keep it off the adder path
+  // Form every outcome ahead of the decision to keep it off the adder path
   assign flight_keep = in_flight - BUCKET_W'(retire_value);
-  assign flight_take = flight_keep + BUCKET_W'(predict_held);
+
+  for (genvar part = 0; part < PART_TRIES; part++) begin : g_take
+    assign flight_take[part] = flight_keep + BUCKET_W'(predict_held >> (2 * part));
+  end
 
   always_ff @(posedge clk) begin
     if (admit) begin
-      bank[decide_index][bank_select[decide_index]] <= predict_held;
+      bank[decide_index][bank_select[decide_index]] <= charge;
     end
   end
 
@@ -187,7 +209,7 @@ module sdf_cfr_budget #(
       retire_index <= '0;
       retire_bank <= '0;
     end else begin
-      in_flight <= admit ? flight_take : flight_keep;
+      in_flight <= admit ? flight_take[part_shift] : flight_keep;
       if (admit) begin
         bank_select[decide_index] <= !bank_select[decide_index];
       end
@@ -202,12 +224,15 @@ module sdf_cfr_budget #(
     assert (CFG.num_cpg == NUM_CPG);
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({admit, refuse}))
-  else $error("sdf_cfr_budget: admitted and refused together");
+  assert property (@(posedge clk) disable iff (!rst_n) admit && refuse |-> part_shift != '0)
+  else $error("sdf_cfr_budget: full part counted as refused");
   assert property (@(posedge clk) disable iff (!rst_n) in_flight >= BUCKET_W'(retire_value))
   else $error("sdf_cfr_budget: in-flight energy below its release");
-  assert property (@(posedge clk) disable iff (!rst_n) admit |-> demand <= (BUCKET_W + 2)'(allow))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    admit |-> demand[part_shift] <= (BUCKET_W + 2)'(allow))
   else $error("sdf_cfr_budget: pulse admitted past the allowance");
+  assert property (@(posedge clk) disable iff (!rst_n) admit && part_shift != '0 |-> refuse)
+  else $error("sdf_cfr_budget: fraction admitted without a refusal");
 `endif
 
 endmodule

@@ -70,6 +70,8 @@ module sdf_cfr_stage #(
   logic [NC-1:0] decide;
   logic [NC-1:0] admit;
   logic [NC-1:0] refuse;
+  logic [NC-1:0][PART_SHIFT_W-1:0] part_shift;
+  logic [NC-1:0][PART_SHIFT_W-1:0] load_shift;
   logic [1:0] load_valid;
   logic [1:0][CPG_INDEX_W-1:0] load_index;
   cancel_iq_t [1:0][NC-1:0] load_gamma;
@@ -283,7 +285,8 @@ module sdf_cfr_stage #(
         .decide      (decide[carrier]),
         .decide_index(grant_index),
         .admit       (admit[carrier]),
-        .refuse      (refuse[carrier])
+        .refuse      (refuse[carrier]),
+        .part_shift  (part_shift[carrier])
     );
   end
 
@@ -309,11 +312,14 @@ module sdf_cfr_stage #(
     end
   end
 
+  // Scale each admitted coefficient down to the fraction the gate chose
   always_ff @(posedge clk) begin
     for (int unsigned carrier = 0; carrier < NC; carrier++) begin
       load_gamma[0][carrier] <= admit[carrier] ? gamma[carrier][GAMMA_HOLD] : '0;
+      load_shift[carrier] <= part_shift[carrier];
+      load_gamma[1][carrier].i <= shift_toward_zero(load_gamma[0][carrier].i, load_shift[carrier]);
+      load_gamma[1][carrier].q <= shift_toward_zero(load_gamma[0][carrier].q, load_shift[carrier]);
     end
-    load_gamma[1] <= load_gamma[0];
   end
 
   // Pulse generators

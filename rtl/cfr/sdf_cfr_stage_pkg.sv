@@ -23,6 +23,10 @@ package sdf_cfr_stage_pkg;
   localparam int unsigned FULL_SHARE = 65536;
   localparam int unsigned UPCONVERT_W = 24;
 
+  // Budget gate tries the full part and a half, a quarter and an eighth
+  localparam int unsigned PART_TRIES = 4;
+  localparam int unsigned PART_SHIFT_W = $clog2(PART_TRIES);
+
   // Pulse span in clocks and generator hold after a grant
   localparam int unsigned SPAN_CLOCKS = PULSE_SPAN / SAMPLES_PER_CLK;
   localparam int unsigned HOLD_CLOCKS = SPAN_CLOCKS - 1;
@@ -70,6 +74,17 @@ package sdf_cfr_stage_pkg;
       return CANCEL_W'(-(2 ** (CANCEL_W - 1)));
     end
     return CANCEL_W'(value);
+  endfunction
+
+  // Shift a coefficient toward zero, so its energy falls by at least 4 ** shift
+  function automatic logic signed [CANCEL_W-1:0] shift_toward_zero(
+      input logic signed [CANCEL_W-1:0] value, input logic [PART_SHIFT_W-1:0] shift);
+    logic signed [CANCEL_W:0] biased;
+    biased = (CANCEL_W + 1)'(value);
+    if (value < 0) begin
+      biased = biased + (CANCEL_W + 1)'((1 << shift) - 1);
+    end
+    return CANCEL_W'(biased >>> shift);
   endfunction
 
   // Saturate a wide signed value to the sample width

@@ -34,6 +34,7 @@ FEED_TAP = PEAK_LATENCY + 37
 REQUEST_DELAY = 11
 GRANT_DELAY = 12
 RETIRE_DELAY = 42
+PART_TRIES = 4
 
 
 def sat(value, width):
@@ -110,6 +111,7 @@ class Result:
     refusal: np.ndarray
     pulses: list = field(default_factory=list)
     grants: list = field(default_factory=list)
+    admissions: list = field(default_factory=list)
 
 
 _COS, _SIN = (table.astype(np.int64).tolist() for table in sincos(np.arange(1 << 16)))
@@ -118,6 +120,11 @@ _COS, _SIN = (table.astype(np.int64).tolist() for table in sincos(np.arange(1 <<
 def cos_sin(phase):
     phase = int(phase) & 0xFFFF
     return _COS[phase], _SIN[phase]
+
+
+def shift_toward_zero(value, shift):
+    """value / 2**shift rounded toward zero."""
+    return -((-value) >> shift) if value < 0 else value >> shift
 
 
 def gamma_of(alpha, weight, phase):
@@ -268,15 +275,21 @@ def run_stage(stage, inputs, peaks, settings, carriers, table_at, clear, clocks)
                     continue
                 predict = ((gamma[0] ** 2 + gamma[1] ** 2) * carriers[carrier].energy) >> 10
                 measured = int(injected_bucket[clock - 1][carrier]) if clock >= 1 else 0
-                demand = measured + predict + int(in_flight[clock][carrier])
-                if demand <= allowance(clock, carrier):
-                    admitted[carrier] = predict
-                    retire.setdefault(clock + RETIRE_DELAY, [0] * NUM_CARRIERS)
-                    retire[clock + RETIRE_DELAY][carrier] += predict
-                    gammas.append(gamma)
-                else:
+                limit = allowance(clock, carrier)
+                shift = next((part for part in range(PART_TRIES)
+                              if measured + (predict >> (2 * part)) + int(in_flight[clock][carrier])
+                              <= limit), None)
+                if shift != 0:
                     refusal[clock + 1][carrier] = 1
+                if shift is None:
                     gammas.append((0, 0))
+                    continue
+                charge = predict >> (2 * shift)
+                admitted[carrier] = charge
+                retire.setdefault(clock + RETIRE_DELAY, [0] * NUM_CARRIERS)
+                retire[clock + RETIRE_DELAY][carrier] += charge
+                gammas.append((shift_toward_zero(gamma[0], shift), shift_toward_zero(gamma[1], shift)))
+                result.admissions.append((clock, carrier, shift, gamma))
             pulse = Pulse(grant=clock, slot=peak.slot,
                           sample=2 * (peak.clock - PEAK_LATENCY) + peak.slot,
                           gamma=gammas, kill=next_clear(clock))

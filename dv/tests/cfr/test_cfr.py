@@ -409,7 +409,38 @@ async def budget_step(dut):
     after = carrier_cancel(middle, 3, clocks)[disable:]
     assert not np.any(after), "disabled carrier still receives cancellation"
     assert refusals[0].sum() > 0, "the budget gate never refused, so the test does not load it"
-    log.info("worst EVM %.2f%%, %d refusals", 100 * worst, int(refusals[0].sum()))
+    fractions = sum(1 for _, _, shift, _ in model0.admissions if shift > 0)
+    log.info("worst EVM %.2f%%, %d refusals, %d of them admitted as a fraction", 100 * worst,
+             int(refusals[0].sum()), fractions)
+    assert fractions > 0, "no part was admitted as a fraction"
+
+
+@cocotb.test()
+async def small_fractions(dut):
+    """Excesses of a few LSB against a tiny budget, so fractions of small negative coefficients go in."""
+    log = dut._log
+    clocks = 2400
+    bench = Bench(dut)
+    inputs, _ = make_inputs(PLANS, clocks, 51)
+    tables = band_tables(PLANS)
+    carriers = carrier_settings(PLANS, tables)
+    for carrier in carriers:
+        carrier.budget = 0x0030
+    settings = [stage_settings(share=0xFFFF, leak_shift=8), stage_settings(leak_shift=8)]
+    rng = np.random.default_rng(51)
+    peaks = {}
+    for clock in range(PEAK_LATENCY + 100, clocks - LATENCY - 40, 3):
+        peaks[clock] = Peak(clock=clock, slot=int(rng.integers(2)), owner=int(rng.integers(2)),
+                            alpha=tuple(tuple(int(v) for v in rng.integers(-40, 41, 2)) for _ in range(2)))
+    await bench.start(cfg_words(settings), carriers, tables)
+    model0, model1, _, _, _, _ = await run_both(bench, log, inputs, [peaks, {}], settings, carriers,
+                                                static_table(tables), clocks)
+    small = [(shift, gamma) for _, _, shift, gamma in model0.admissions
+             if shift > 0 and min(gamma) < 0 and min(gamma) >= -9]
+    log.info("%d parts admitted as a fraction, %d of them with a component from -9 to -1",
+             sum(1 for _, _, shift, _ in model0.admissions if shift > 0), len(small))
+    for value in (-1, -3, -9):
+        assert any(value in gamma for _, gamma in small), f"no fraction of a coefficient part {value}"
 
 
 @cocotb.test()
