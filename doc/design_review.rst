@@ -3,7 +3,9 @@ Design review
 
 The microarchitecture was reviewed before design work by reviewers who had no
 part in it and got only the requirements and the plan. A second reading of the
-plan against the requirements added six cases (S1 to S6). Each row gives the
+plan against the requirements added six cases (S1 to S6), and the change of
+the EVM budget gate to partial admission was reviewed the same way (G1 to G8).
+Each row gives the
 failing case, its severity, the fix or the reason for none, and the test or run
 that covers it. A test marked "not built yet" belongs to a unit that does not
 exist yet and is listed as planned in the test plan.
@@ -36,18 +38,18 @@ exist yet and is listed as planned in the test plan.
        writes wait while a swap is pending, and the engine's target bank is
        latched at slot start with APB shadow writes refused while the engine
        owns the branch.
-     - DPD unit tests: shadow write in the first clock after a swap request
-       with the rollback copy compared against the old active bank. Engine
-       ownership refusal is not built yet at the top level.
+     - DPD unit tests ``write_after_swap_request`` (rollback copy compared
+       against the old active bank) and ``random_traffic`` (engine port
+       ownership). The engine itself is not built yet.
    * - R3
      - The first swap after reset saves a never-written bank as a valid
        rollback copy, and a rollback then drives the PA with unknown values.
      - high
      - A swap out of bypass records bypass as the rollback state, and a
        rollback to it re-enters bypass with identity coefficients.
-     - DPD unit tests: rollback after the first swap returns the output
-       exactly to the input. Every run starts from random register and
-       memory contents.
+     - DPD unit test ``rollback_to_bypass`` and top-level bit-true test of
+       rollback to bypass. Every run starts from random register and memory
+       contents.
    * - R4
      - Software loads a good table entry by entry and enables adaptation
        while the engine's coefficients are still identity, so every slot
@@ -64,8 +66,8 @@ exist yet and is listed as planned in the test plan.
      - The capture records the protection gain and is refused if it left
        unity, and a trip or soft reset at any time in the slot cancels its
        swap.
-     - Not built yet. The trip containment to one branch is tested now by
-       the power monitor unit tests.
+     - Not built yet. The power monitor unit tests (``peak_trip_ramp``,
+       ``mean_trip``) show the ramp on the tripped branch.
    * - R6
      - A carrier drops 10 dB at a window edge and keeps a budget ten times
        too large for a whole window, reaching about 7.9% EVM.
@@ -73,15 +75,16 @@ exist yet and is listed as planned in the test plan.
      - Leaky buckets for carrier and injected energy with the same leak
        rate, fed in the same time frame. A disabled carrier gets no pulses
        at once.
-     - CFR testbench: power step of -10 dB and disable in mid-frame.
+     - CFR testbench ``budget_step`` (power step of -10 dB and disable in
+       mid-frame).
    * - R7
      - Overlapping pulses on one carrier add coherently, so the real
        injected energy was 1.67 times the charged energy.
      - high
      - The injected energy is measured on each carrier's summed cancellation
        signal, plus the predicted energy of admitted pulses in flight.
-     - CFR testbench dense-peak case and the NR frame tests at the top
-       level.
+     - CFR testbench ``dense_peaks`` and ``budget_step``, and the NR frame
+       tests at the top level.
    * - R8
      - With two stages and a 64-sample pulse, 7.5 dB PAPR and 2.5% EVM were
        not both reached in a model run.
@@ -97,7 +100,7 @@ exist yet and is listed as planned in the test plan.
      - medium
      - The delay is the full latency from the peak sample to the first pulse
        sample at the subtractor, plus half the pulse span.
-     - CFR testbench: isolated peak at every pulse length.
+     - CFR testbench ``isolated_peaks`` (every pulse length, both slots).
    * - R10
      - The capture buffers were twice the needed size and the solver
        workspace could not hold the correlation vector at 40 terms.
@@ -142,7 +145,7 @@ exist yet and is listed as planned in the test plan.
      - The stage bus carries each carrier's cancellation signal. Stage 2
        adds the delayed stage 1 signal to its own before measuring energy,
        and checks the sum against the whole budget.
-     - CFR testbench two-stage overlap case.
+     - CFR testbench ``two_stage_overlap``.
    * - S4
      - Scaling every coefficient by 1.1 leaves the error unchanged, so
        nothing holds the predistorter's gain, and solve noise makes it
@@ -167,4 +170,46 @@ exist yet and is listed as planned in the test plan.
      - A host-programmed power limit per operator group, measured on the
        group's partial sum in the combiner, removes only that group's
        carriers before the branch monitor can trip.
-     - Combiner unit test of group limiter containment.
+     - Combiner unit tests ``containment`` and ``clear_while_loud``.
+   * - G1
+     - Partial admission shifts the coefficient right by 1 to 3 bits. A floor
+       shift leaves a part of -1 at -1 while its charged energy drops to 0,
+       so a carrier at its limit gets the pulse for free.
+     - low
+     - The coefficient is shifted toward zero, so the charged energy is never
+       below the energy of the pulse applied.
+     - CFR testbench ``small_fractions``.
+   * - G4a
+     - A carrier with no cancellation for a long time stores unused
+       allowance, and after a power drop of 10 dB spends it in a burst. A
+       model run gave 3.4% EVM over a 0.5 ms span at leak shift 14 against
+       the 2.8% limit. The fault is older than partial admission.
+     - high
+     - None yet. A floor on the injected-energy bucket or a second bucket
+       pair with a short leak would bound the credit. Listed as a known
+       issue.
+     - Not covered. The ``budget_step`` test has dense pulses before the
+       step.
+   * - G5
+     - A disabled carrier must get nothing, not a fraction.
+     - low
+     - The enable check comes before the fraction search, as the CFR
+       cancellation document states.
+     - CFR testbench ``budget_step`` (disable in mid-frame).
+   * - G6a
+     - A peak split between both groups, with group 0 at its limit in stage
+       1, leaves group 0's residual to stage 2, which splits it again and
+       charges part of it to group 1.
+     - medium
+     - None yet. Stage 1 would forward each group's unadmitted part for
+       stage 2 to charge to that group first. Listed as a known issue.
+     - Not covered.
+   * - G8
+     - Partial admission still admits first come first served, so it may
+       not reach the largest peaks.
+     - medium
+     - Confirmed by measurement. With the gate open, 7.5 dB needs about
+       3.6% EVM on the widest carrier with the present pulses, so no
+       admission rule meets both targets. Listed as a known issue.
+     - Top-level NR frame test ``cfr_papr_evm``.
+
