@@ -1,0 +1,103 @@
+# Silkeborg-DFE build targets
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+export TMPDIR := /tmp
+
+BUILD := build/flow
+PYTHON ?= python3
+
+# Shipped builds
+BUILDS := default one-branch
+TOP_default := sdf_top
+SOURCES_default := -f rtl/sdf.f
+TOP_one-branch := sdf_top_one_branch
+SOURCES_one-branch := -f rtl/sdf.f syn/sdf_top_one_branch.sv
+
+LINT_WAIVERS := syn/lint.vlt
+VERILATOR_FLAGS := --lint-only -Wall --quiet-stats
+
+# A unique case keeps its default branch in this team's style, so that
+# simulation flags overlapping items and synthesis still sees a full case.
+SLANG_FLAGS := -Wextra -Wno-case-redundant-default -Werror --error-limit=0 -q
+
+# Tests
+# Half the cores as pytest workers, each compiling with two jobs
+TEST_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : 1 )))
+TEST_ARGS ?=
+TEST_RESULTS := $(BUILD)/test/results.xml
+
+# Synthesis
+SYNTH_TOP := sdf_top_one_branch
+SYNTH_KEEP := sdf_branch sdf_carrier sdf_cfr_stage sdf_cfr_cpg
+SYNTH_DIR := $(BUILD)/synth
+
+# Mutants
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_JOBS ?= $(TEST_JOBS)
+MUTANT_TIMEOUT ?= 900
+MUTANT_ARGS ?=
+
+.PHONY: help lint test elab synth mutants
+.PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+.PHONY: $(addprefix elab-,$(BUILDS))
+
+help:
+	@echo "targets: lint test elab synth mutants"
+	@echo "  lint     Verilator -Wall and slang on the four-branch and one-branch builds"
+	@echo "  test     every cocotb test under dv/tests"
+	@echo "  elab     Yosys elaboration check of both builds"
+	@echo "  synth    ASAP7 synthesis and static timing of the one-branch build"
+	@echo "  mutants  mutation runs of $(MUTANT_TABLE)"
+
+# Lint both builds with both tools
+lint: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build))
+	@echo "lint: passed"
+
+$(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%:
+	@echo "lint: Verilator -Wall on the $* build (top $(TOP_$*))"
+	verilator $(VERILATOR_FLAGS) --top-module $(TOP_$*) $(LINT_WAIVERS) $(SOURCES_$*)
+	@echo "lint: Verilator on the $* build passed"
+
+$(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
+	@echo "lint: slang on the $* build (top $(TOP_$*))"
+	slang $(SLANG_FLAGS) --top $(TOP_$*) $(SOURCES_$*)
+	@echo "lint: slang on the $* build passed"
+
+# Run every test on fixed seeds
+test:
+	@mkdir -p $(dir $(TEST_RESULTS))
+	@if $(PYTHON) -c "import xdist" 2>/dev/null && [ "$(TEST_JOBS)" -gt 1 ]; then \
+	  echo "test: pytest on dv/tests, $(TEST_JOBS) workers"; \
+	  parallel="-n $(TEST_JOBS) --dist loadfile"; \
+	  export SDF_SIM_JOBS=2; \
+	else \
+	  echo "test: pytest on dv/tests, sequential"; \
+	  parallel=""; \
+	fi; \
+	status=0; \
+	PYTHONPATH=dv $(PYTHON) -m pytest dv/tests $$parallel -ra -p no:cacheprovider \
+	  --junitxml=$(TEST_RESULTS) $(TEST_ARGS) || status=$$?; \
+	if [ $$status -eq 5 ]; then echo "test: FAILED, pytest collected no test"; fi; \
+	exit $$status
+
+# Elaborate both builds in Yosys
+elab: $(addprefix elab-,$(BUILDS))
+	@echo "elab: passed"
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: Yosys on the $* build (top $(TOP_$*)), log in $(BUILD)/elab/$*.log"
+	ELAB_TOP=$(TOP_$*) ELAB_SOURCES="$(SOURCES_$*)" yosys -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
+
+# Synthesize and time the one-branch build
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	SYNTH_DIR=$(SYNTH_DIR) SYNTH_TOP=$(SYNTH_TOP) SYNTH_KEEP="$(SYNTH_KEEP)" bash syn/synth.sh
+
+# Run the mutant table
+mutants:
+	$(PYTHON) scripts/mutants_run.py --table $(MUTANT_TABLE) --jobs $(MUTANT_JOBS) \
+	  --timeout $(MUTANT_TIMEOUT) $(MUTANT_ARGS)
