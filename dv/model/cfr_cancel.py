@@ -19,6 +19,7 @@ TAP_EXTRA = 37
 
 # P holds a quarter of the carrier energy, so the allowance shifts by 30, not 32
 ALLOWANCE_SHIFT = 30
+MAX_FRACTION_SHIFT = 3
 
 
 def stage_latency(peak_latency):
@@ -42,6 +43,7 @@ class StageEvents:
     refusals: list = field(default_factory=list)
     grants: list = field(default_factory=list)
     admitted: list = field(default_factory=list)
+    fractions: list = field(default_factory=list)
 
     def drop_count(self, group):
         return sum(1 for _, g in self.drops if g == group)
@@ -64,6 +66,11 @@ def coefficient(alpha, weight, phase):
     gamma_i = int(saturate((v_i * int(cos) + v_q * int(sin) + (1 << 14)) >> 15, CANCEL_W))
     gamma_q = int(saturate((v_q * int(cos) - v_i * int(sin) + (1 << 14)) >> 15, CANCEL_W))
     return gamma_i, gamma_q
+
+
+def shift_toward_zero(value, shift):
+    magnitude = abs(value) >> shift
+    return -magnitude if value < 0 else magnitude
 
 
 def pulse_shape(table):
@@ -229,15 +236,24 @@ class CfrCancelModel:
             if gamma_i == 0 and gamma_q == 0:
                 continue
 
-            # Gate the part against the carrier's allowance
+            # Find the largest fraction that fits the allowance
             predicted = ((gamma_i * gamma_i + gamma_q * gamma_q) * self.carriers[c].pulse_energy) >> 10
             allowance = min(BUCKET_MAX, (int(history_p[c, clock - 3]) * self.allowance_factor(c)) >> ALLOWANCE_SHIFT) if clock >= 3 else 0
             spent = int(history_b[c, clock - 1]) if clock >= 1 else 0
-            if spent + predicted + flight[c] > allowance:
+            shift = next((r for r in range(MAX_FRACTION_SHIFT + 1)
+                          if spent + (predicted >> (2 * r)) + flight[c] <= allowance), None)
+            if shift != 0:
                 events.refusals.append((clock + 1, c))
+            if shift is None:
                 continue
-            admitted_now[c] = predicted
+
+            # Hand the generator the fraction, rounded toward zero
+            gamma_i = shift_toward_zero(gamma_i, shift)
+            gamma_q = shift_toward_zero(gamma_q, shift)
+            admitted_now[c] = predicted >> (2 * shift)
             events.admitted.append((clock, c, gamma_i, gamma_q))
+            if shift:
+                events.fractions.append((clock, c, shift))
 
             # Add the pulse to the carrier's generator sum
             start = peak_sample - 33

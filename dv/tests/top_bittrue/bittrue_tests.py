@@ -116,8 +116,9 @@ async def check_counters(env, branch, result, label):
     grants = [len(e.grants) for e in result.cfr_events]
     drops = [len(e.drops) for e in result.cfr_events]
     refusals = [len(e.refusals) for e in result.cfr_events]
+    fractions = [len(e.fractions) for e in result.cfr_events]
     env.log.info(f"{label}: branch {branch} model peaks {peaks}, grants {grants}, drops {drops}, "
-                 f"refusals {refusals}, counters checked")
+                 f"refusals {refusals} of which fractions {fractions}, counters checked")
     return failures
 
 
@@ -183,6 +184,7 @@ async def cfr_path(dut):
         ("CFR fast leak and group 1 guaranteed every generator",
          dict(thresholds=(10000, 9500), budget=0x3000, guarantee=(0, 9), pulse_len=3, leak_shift=4, share=0xE000)),
     ]
+    shifts = set()
     for case, (label, settings) in enumerate(cases):
         configs, stimulus = [], []
         for b in range(env.num_branches):
@@ -190,8 +192,16 @@ async def cfr_path(dut):
             config = cfr_config(rng, (0, 1, 2, 3), **settings)
             configs.append(config)
             stimulus.append(stimuli(rng, config, PERIODS, rms=3000))
-        result, _, _ = await run_case(env, label, configs, stimulus, counters=True)
+        result, results, _ = await run_case(env, label, configs, stimulus, counters=True)
         failures += result
+        for branch_result in results.values():
+            if branch_result is not None:
+                shifts |= {shift for events in branch_result.cfr_events for _, _, shift in events.fractions}
+
+    # Check that every fraction of the gate was exercised
+    env.log.info(f"CFR fractions admitted with shifts {sorted(shifts)}")
+    if shifts != {1, 2, 3}:
+        failures.append(f"the cases admitted fractions with shifts {sorted(shifts)} only, not 1, 2 and 3")
     assert not failures, "\n".join(failures)
 
 
