@@ -256,8 +256,10 @@ cases:
   table) that ``BR_GROUP`` of its branch does not assign to that window's
   group.
 * A write to ``BR_CMD`` sets ``SWAP`` or ``ROLLBACK`` while ``SWAP_BUSY`` of
-  that branch is high in access clock 3, or sets both in one write. No bit
-  of that write acts, including ``TRIP_CLEAR`` and ``GROUP_TRIP_CLEAR``.
+  that branch is high in access clock 3, sets ``ROLLBACK`` while
+  ``ROLLBACK_VALID`` of that branch is low in access clock 3, or sets both
+  ``SWAP`` and ``ROLLBACK`` in one write. No bit of that write acts,
+  including ``TRIP_CLEAR`` and ``GROUP_TRIP_CLEAR``.
 * A memory-window write has a strobe other than ``4'b1111``.
 * The memory behind a window answers with an error. The DPD LUT window
   answers with an error for a term beyond the last (12 to 15) and for a write
@@ -718,7 +720,8 @@ one clock after the write takes effect.
        into the rollback copy, as *DPD and PA protection*, section Swap and
        rollback, describes.
    * - ``ROLLBACK``
-     - Copies the rollback copy into the shadow bank and swaps.
+     - Copies the rollback copy into the shadow bank and swaps. It needs a
+       valid rollback copy, which the first swap after reset provides.
    * - ``TRIP_CLEAR``
      - Clears a PA protection trip and lets the output gain return.
    * - ``GROUP_TRIP_CLEAR``
@@ -808,6 +811,9 @@ where two requests meet on one resource.
    * - A swap or rollback command while ``SWAP_BUSY`` is high.
      - ``PSLVERR`` and no command acts (see `Error responses`_). The pending
        swap completes as started.
+   * - A rollback command while ``ROLLBACK_VALID`` is low.
+     - ``PSLVERR`` and no command acts (see `Error responses`_). No swap
+       starts, so no ``SWAP_DONE`` follows.
    * - A shadow LUT write while a swap or rollback is pending.
      - The write waits, with ``pready`` low, until the swap has completed,
        and then writes the new shadow bank.

@@ -181,10 +181,13 @@ module sdf_ctrl_branch (
   assign host_write = access && write && mapped && !carrier_access && !command_error;
   assign carrier_write = access && write && carrier_access;
 
-  // Refuse a swap or rollback while one is pending, and both at once
+  // Refuse a swap or rollback while one is pending, both at once, or a rollback without a copy
+  // Refuse the rollback here because the bank ignores it without a valid copy and never
+  // raises swap_done.
   assign command_error = write && !carrier_access && word == BR_CMD &&
       ((written[CMD_SWAP] && written[CMD_ROLLBACK]) ||
-       ((written[CMD_SWAP] || written[CMD_ROLLBACK]) && stat.swap_busy));
+       ((written[CMD_SWAP] || written[CMD_ROLLBACK]) && stat.swap_busy) ||
+       (written[CMD_ROLLBACK] && !stat.rollback_valid));
 
   // Update the addressed carrier
   always_comb begin
@@ -327,6 +330,8 @@ module sdf_ctrl_branch (
       stat.swap_busy
   ))
   else $error("sdf_ctrl_branch: swap issued while busy");
+  assert property (@(posedge clk) disable iff (!rst_n) cmd.rollback |-> $past(stat.rollback_valid))
+  else $error("sdf_ctrl_branch: rollback issued without a rollback copy");
   assert property (@(posedge clk) disable iff (!rst_n) cmd != '0 |=> cmd == '0)
   else $error("sdf_ctrl_branch: command longer than one clock");
 `endif

@@ -212,8 +212,19 @@ async def lut_window_and_swap(dut):
         result = await apb.read(base + H.SDF_LUT_OFFSET(term, 0, 0))
         ok &= await checked(dut, result, f"term {term} read", error=True)
 
-    dut._log.info("swap, and a second swap while the first is pending")
+    dut._log.info("rollback before any swap")
     status = H.SDF_BRANCH_BASE(branch) + H.SDF_BR_STATUS
+    command = H.SDF_BRANCH_BASE(branch) + H.SDF_BR_CMD
+    flag = H.SDF_BRANCH_BASE(branch) + H.SDF_BR_EVT_FLAG
+    result = await apb.write(command, H.SDF_BR_CMD_ROLLBACK_MASK)
+    ok &= await checked(dut, result, "rollback without a rollback copy", error=True)
+    await ClockCycles(dut.clk, 2)
+    refused = (await apb.read(status)).data
+    if refused & (H.SDF_BR_STATUS_SWAP_BUSY_MASK | H.SDF_BR_STATUS_ROLLBACK_VALID_MASK):
+        dut._log.error(f"refused rollback left status {refused:#x}")
+        ok = False
+
+    dut._log.info("swap, and a second swap while the first is pending")
     before = (await apb.read(status)).data
     ok &= await checked(dut, await apb.write(H.SDF_BRANCH_BASE(branch) + H.SDF_BR_CMD,
                                              H.SDF_BR_CMD_SWAP_MASK), "swap")
@@ -240,6 +251,23 @@ async def lut_window_and_swap(dut):
         if result.data != signed_extend(value, 18):
             dut._log.error(f"active {term}/{entry}/{part}: read {result.data:#x}")
             ok = False
+
+    dut._log.info("rollback once the swap has saved a copy")
+    if not after & H.SDF_BR_STATUS_ROLLBACK_VALID_MASK:
+        dut._log.error(f"ROLLBACK_VALID not set after the swap: status {after:#x}")
+        ok = False
+    await apb.write(flag, H.SDF_EVT_SWAP_DONE_MASK)
+    ok &= await checked(dut, await apb.write(command, H.SDF_BR_CMD_ROLLBACK_MASK), "rollback")
+    for _ in range(200):
+        if not (await apb.read(status)).data & H.SDF_BR_STATUS_SWAP_BUSY_MASK:
+            break
+    restored = (await apb.read(status)).data
+    if (restored ^ before) & H.SDF_BR_STATUS_ACTIVE_BANK_MASK:
+        dut._log.error(f"rollback did not return the active bank: status {restored:#x}")
+        ok = False
+    if not (await apb.read(flag)).data & H.SDF_EVT_SWAP_DONE_MASK:
+        dut._log.error("SWAP_DONE not flagged after the rollback")
+        ok = False
     assert ok
 
 

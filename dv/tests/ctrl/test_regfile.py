@@ -306,6 +306,8 @@ async def commands(dut):
     """Command bits give one-clock strobes, refused while a swap is pending."""
     bench = Bench(dut)
     await bench.start()
+    for branch in range(NB):
+        bench.set_stat(branch, "rollback_valid", 1)
     cases = [(H.SDF_BR_CMD_SWAP_MASK, {"swap": 1}),
              (H.SDF_BR_CMD_ROLLBACK_MASK, {"rollback": 1}),
              (H.SDF_BR_CMD_TRIP_CLEAR_MASK, {"trip_clear": 1}),
@@ -356,6 +358,39 @@ async def commands(dut):
                                    H.SDF_BR_CMD_SWAP_MASK | H.SDF_BR_CMD_ROLLBACK_MASK,
                                    on_clock=lambda k: seen.append(bench.cmd(1)))
     assert result.error and not any(seen)
+
+
+@cocotb.test()
+async def rollback_without_copy(dut):
+    """A rollback without a valid rollback copy is refused, and accepted once a swap has saved one."""
+    bench = Bench(dut)
+    await bench.start()
+    command = branch_reg(3, H.SDF_BR_CMD)
+    rollback = L.BRANCH_CMD.put(0, "rollback", 1)
+
+    dut._log.info("rollback after reset")
+    for value in (H.SDF_BR_CMD_ROLLBACK_MASK,
+                  H.SDF_BR_CMD_ROLLBACK_MASK | H.SDF_BR_CMD_TRIP_CLEAR_MASK):
+        seen = []
+        result = await bench.apb.write(command, value, on_clock=lambda k: seen.append(bench.cmd(3)))
+        assert result.error and not any(seen), f"{value:#x} without a rollback copy"
+    status = await bench.read(branch_reg(3, H.SDF_BR_STATUS))
+    assert not status & H.SDF_BR_STATUS_ROLLBACK_VALID_MASK
+
+    dut._log.info("swap needs no rollback copy")
+    seen = []
+    result = await bench.apb.write(command, H.SDF_BR_CMD_SWAP_MASK,
+                                   on_clock=lambda k: seen.append(bench.cmd(3)))
+    assert not result.error and L.BRANCH_CMD.put(0, "swap", 1) in seen
+
+    dut._log.info("rollback after the swap has completed")
+    bench.set_stat(3, "rollback_valid", 1)
+    result = await bench.apb.write(branch_reg(2, H.SDF_BR_CMD), H.SDF_BR_CMD_ROLLBACK_MASK)
+    assert result.error, "rollback copy of another branch accepted a rollback"
+    seen = []
+    result = await bench.apb.write(command, H.SDF_BR_CMD_ROLLBACK_MASK,
+                                   on_clock=lambda k: seen.append(bench.cmd(3)))
+    assert not result.error and seen.count(rollback) == 1, "rollback with a valid copy refused"
 
 
 @cocotb.test()
