@@ -29,6 +29,7 @@ module sdf_cfr_cpg #(
   offset_t [SAMPLES_PER_CLK-1:0] offset;
   logic [SAMPLES_PER_CLK-1:0][ENTRY_W-1:0] entry;
   logic [SAMPLES_PER_CLK-1:0] entry_valid;
+  logic [SAMPLES_PER_CLK-1:0] tap_valid;
   pulse_coef_t [NUM_CARRIERS-1:0][SAMPLES_PER_CLK-1:0] tap;
   cancel_iq_t [NUM_CARRIERS-1:0] gamma;
 
@@ -89,6 +90,15 @@ module sdf_cfr_cpg #(
     end
   end
 
+  // Qualify the taps
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_valid <= '0;
+    end else begin
+      tap_valid <= entry_valid;
+    end
+  end
+
   // Take the coefficients two clocks after the start
   always_ff @(posedge clk) begin
     if (load) begin
@@ -96,12 +106,18 @@ module sdf_cfr_cpg #(
     end
   end
 
-  // Scale the pulse
+  // Scale the pulse and clear it outside the span
+  // Clear rather than multiply by a zero tap, because gamma of a generator that
+  // was never loaded is X in a 4-state or gate-level run and X times zero is X.
   always_ff @(posedge clk) begin
     for (int unsigned carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
       for (int unsigned sample = 0; sample < SAMPLES_PER_CLK; sample ++) begin
-        product[carrier][sample].i <= gamma[carrier].i * tap[carrier][sample];
-        product[carrier][sample].q <= gamma[carrier].q * tap[carrier][sample];
+        if (tap_valid[sample]) begin
+          product[carrier][sample].i <= gamma[carrier].i * tap[carrier][sample];
+          product[carrier][sample].q <= gamma[carrier].q * tap[carrier][sample];
+        end else begin
+          product[carrier][sample] <= '0;
+        end
       end
     end
   end
@@ -119,6 +135,8 @@ module sdf_cfr_cpg #(
   else $error("sdf_cfr_cpg: count past the span");
   assert property (@(posedge clk) disable iff (!rst_n || clear) start |=> ##1 load)
   else $error("sdf_cfr_cpg: coefficients not loaded after the start");
+  assert property (@(posedge clk) disable iff (!rst_n) tap_valid == '0 |=> product == '0)
+  else $error("sdf_cfr_cpg: product outside the span");
 `endif
 
 endmodule
