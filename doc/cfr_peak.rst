@@ -235,10 +235,10 @@ All fields are zero when ``valid`` is low.
 Settings
 --------
 
-``threshold`` and ``pulse_len`` are registered once at the input and are
-meant to be static. A threshold of 0 or of 65,535 (the reset value of the
-register, see *Interface specification*) turns the detector off, and no
-record leaves. Every other value is used as ``T``.
+``threshold`` and ``pulse_len`` are registered once at the input. A
+threshold of 0 or of 65,535 (the reset value of the register, see
+*Interface specification*) turns the detector off, and no record leaves.
+Every other value is used as ``T``.
 
 .. list-table:: Effective pulse length ``L``
    :header-rows: 1
@@ -253,10 +253,17 @@ record leaves. Every other value is used as ``T``.
    * - 17 to 31
      - 16
 
-The detector uses the settings at several points of its pipeline. A record
-that leaves within ``PEAK_LATENCY`` clocks of a change can therefore be
+Each peak is qualified and sized with one threshold. The peaks of the
+samples that entered in clock ``t`` use the value of ``threshold`` in clock
+``t + 7``, which travels with them to the excess computation. You can
+therefore change the threshold in mid-stream, and the new value applies to
+the samples that entered from 7 clocks before the change onwards. A change
+to 0 or 65,535 turns the detector off for the same samples.
+
+``pulse_len`` is used at several points of the pipeline, so a record that
+leaves within ``PEAK_LATENCY`` clocks of a change of ``pulse_len`` can be
 computed partly with the old and partly with the new value. To avoid this,
-change the settings together with a clear, or while no peak is above either
+change ``pulse_len`` together with a clear, or while no peak is above the
 threshold.
 
 Reset and clear
@@ -357,6 +364,12 @@ computation written from this document. They run with
      - Random signals of a few LSBs, where equal powers are common, at pulse
        lengths 2, 5 and 16, and flat pulses of 1 to 12 samples in both
        slots.
+   * - ``threshold_change_mid_stream``
+     - Threshold changes swept from 0 to 39 clocks after isolated peaks,
+       between two levels below the peak, to and from a level above it, and
+       to and from 0, then a composite whose threshold changes every 1 to
+       30 clocks. Also checks directly that a peak is kept or removed by a
+       rise above it according to the clock of the change.
    * - ``clear_mid_stream``
      - Clears of one and five clocks in a composite stream.
    * - ``reset_mid_stream``

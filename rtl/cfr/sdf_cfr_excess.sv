@@ -58,12 +58,22 @@ module sdf_cfr_excess #(
       .exponent(exponent)
   );
 
-  // Scale the threshold by the root
+  // Scale the survivor's threshold by the root
+  logic [SAMPLE_W-1:0] threshold_11;
   ratio_t threshold_root_12;
-  exp_t   exponent_12;
+  exp_t exponent_12;
+
+  sdf_delay #(
+      .T    (logic [SAMPLE_W-1:0]),
+      .DELAY(RSQRT_LATENCY)
+  ) u_threshold_delay (
+      .clk (clk),
+      .din (threshold),
+      .dout(threshold_11)
+  );
 
   always_ff @(posedge clk) begin
-    threshold_root_12 <= ratio_t'(threshold) * ratio_t'(root);
+    threshold_root_12 <= ratio_t'(threshold_11) * ratio_t'(root);
     exponent_12 <= exponent;
   end
 

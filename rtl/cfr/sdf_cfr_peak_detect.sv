@@ -24,6 +24,8 @@ module sdf_cfr_peak_detect #(
   localparam int unsigned NMS_LATENCY = 10;
   localparam int unsigned EXCESS_LATENCY = 17;
   localparam int unsigned SPLIT_DELAY = INTERP_LATENCY + LOCAL_LATENCY + NMS_LATENCY;
+  localparam int unsigned THRESHOLD_STAGE = 2;
+  localparam int unsigned THRESHOLD_DELAY = LOCAL_LATENCY + NMS_LATENCY - THRESHOLD_STAGE;
   localparam int unsigned FLUSH_W = $clog2(PEAK_LATENCY + 1);
   localparam int unsigned PULSE_LEN_W = 5;
   localparam logic [PULSE_LEN_MAX-1:0] WINDOW_MIN = (1 << PULSE_LEN_MIN) - 1;
@@ -129,6 +131,21 @@ module sdf_cfr_peak_detect #(
       .survivor(survivor)
   );
 
+  // Carry the qualifying threshold with the survivor
+  // threshold_reg lines up with stage 2 of peak_local, which compares against its square
+  // in stage 4. Delay it to the survivor so that every peak is sized with the threshold
+  // that qualified it.
+  logic [SAMPLE_W-1:0] threshold_peak;
+
+  sdf_delay #(
+      .T    (logic [SAMPLE_W-1:0]),
+      .DELAY(THRESHOLD_DELAY)
+  ) u_threshold_delay (
+      .clk (clk),
+      .din (threshold_reg),
+      .dout(threshold_peak)
+  );
+
   // Excess and split at the peak sample
   iq2_t  x_peak;
   iq2_t  x0_peak;
@@ -160,7 +177,7 @@ module sdf_cfr_peak_detect #(
       .survivor (survivor),
       .x        (x_peak),
       .x0       (x0_peak),
-      .threshold(threshold_reg),
+      .threshold(threshold_peak),
       .peak     (record)
   );
 
@@ -181,6 +198,11 @@ module sdf_cfr_peak_detect #(
   assert property (@(posedge clk) disable iff (!rst_n)
     peak.valid |-> peak.alpha[0] != '0 || peak.alpha[1] != '0)
   else $error("peak record without excess");
+
+  // Every survivor clears the threshold it carries
+  assert property (@(posedge clk) disable iff (!rst_n || !open)
+    survivor.valid |-> survivor.power > peak_power_t'(threshold_peak) * peak_power_t'(threshold_peak))
+  else $error("survivor below its threshold");
 
   // The flush counter never passes the latency
   assert property (@(posedge clk) disable iff (!rst_n) flush_count <= flush_t'(PEAK_LATENCY))

@@ -9,6 +9,8 @@ HALF = 1 << (FRAC - 1)
 POWER_BITS = 34
 PULSE_LEN_MIN = 2
 PULSE_LEN_MAX = 16
+# Clocks from a sample's input clock to the clock whose threshold it uses
+THRESHOLD_LEAD = 7
 
 # Interpolator phases 1 to 3, taps x[n-3] .. x[n+4], scaled by 2**9
 PHASE_COEF = {
@@ -81,15 +83,24 @@ def share(x, x0):
     return (dot << FRAC) // energy
 
 
+def threshold_at(threshold, clock):
+    """Threshold input in a clock, from one value or a list by clock that holds its last value."""
+    if isinstance(threshold, int):
+        return threshold
+    return threshold[min(clock, len(threshold) - 1)]
+
+
 def detect(x, x0, threshold, pulse_len):
-    """Peak records {sample index: (slot, owner, alpha0, alpha1)} for complex integer inputs."""
-    if threshold in (0, 0xFFFF):
-        return {}
+    """Peak records {sample index: (slot, owner, alpha0, alpha1)} for complex integer inputs.
+
+    threshold is one value or a list of the threshold input by clock. Sample n uses the value
+    of clock n // 2 + THRESHOLD_LEAD for both its qualification and its excess.
+    """
     span = min(max(pulse_len, PULSE_LEN_MIN), PULSE_LEN_MAX)
     grid = interpolate(x)
     power = [i * i + q * q for i, q in grid]
     count = len(x)
-    limit = threshold * threshold
+    used = [threshold_at(threshold, n // 2 + THRESHOLD_LEAD) for n in range(count)]
 
     def grid_power(m):
         # Samples outside the input are zero, so the grid beyond the end is too
@@ -102,6 +113,10 @@ def detect(x, x0, threshold, pulse_len):
     best = [0] * count
     value = [(0, 0)] * count
     for n in range(count):
+        # A threshold of 0 or 65,535 turns the detector off for this sample
+        if used[n] in (0, 0xFFFF):
+            continue
+        limit = used[n] * used[n]
         for m in range(4 * n - 2, 4 * n + 2):
             p = grid_power(m)
             if p > limit and p > grid_power(m - 1) and p >= grid_power(m + 1) and p > best[n]:
@@ -117,7 +132,7 @@ def detect(x, x0, threshold, pulse_len):
                             for d in range(1, span + 1))
         if not keep:
             continue
-        alpha = excess(value[n], best[n], threshold)
+        alpha = excess(value[n], best[n], used[n])
         if alpha == (0, 0):
             continue
         s0 = share(x[n], x0[n])

@@ -51,8 +51,9 @@ async def start(dut):
 async def run_stream(dut, x, x0, threshold, pulse_len, clears=(), resets=()):
     """Drive one sample pair per clock from the clock of reset release, return the records seen.
 
-    x and x0 hold complex samples, two per clock. clears lists clocks with clear asserted and
-    resets the clocks in which rst_n is driven low (from their falling edge).
+    x and x0 hold complex samples, two per clock. threshold is one value or a list by clock.
+    clears lists clocks with clear asserted and resets the clocks in which rst_n is driven low
+    (from their falling edge).
     """
     clocks = len(x) // 2 + QUIET_TAIL
     seen = {}
@@ -69,7 +70,7 @@ async def run_stream(dut, x, x0, threshold, pulse_len, clears=(), resets=()):
         pair0 = x0[2 * clock:2 * clock + 2] if 2 * clock < len(x0) else [(0, 0), (0, 0)]
         dut.x.value = pack_pair(pair)
         dut.x0.value = pack_pair(pair0)
-        dut.threshold.value = threshold
+        dut.threshold.value = model.threshold_at(threshold, clock)
         dut.pulse_len.value = pulse_len
         dut.clear.value = 1 if clock in clears else 0
         dut.rst_n.value = 0 if clock in resets else 1
@@ -378,6 +379,65 @@ async def reset_mid_stream(dut):
     compare(dut, "reset mid-stream", seen, expected)
     quiet = [clock for clock in seen if 500 < clock <= 502 + model.LATENCY]
     assert not quiet, f"records at {quiet} during and after reset"
+
+
+@cocotb.test()
+async def threshold_change_mid_stream(dut):
+    """Threshold changes swept across isolated peaks and through a composite, bit-true."""
+    await start(dut)
+    region = 80
+    sweep = range(0, 40)
+    pairs = [(9000, 14000), (14000, 9000), (9000, 25000), (25000, 9000), (9000, 0), (0, 9000)]
+
+    # Move the change across each peak, from its input clock to past the excess
+    base = len(lead_in()) // 2
+    thresholds = [pairs[0][0]] * base
+    pulses = []
+    swept = []
+    for low, high in pairs:
+        for delay in sweep:
+            start_clock = len(thresholds)
+            peak_clock = start_clock + region // 2
+            change = peak_clock + delay
+            thresholds += [low] * (change - start_clock) + [high] * (start_clock + region - change)
+            pulses.append(bump(2 * peak_clock + 0.25, 20000, 2.5, phase=0.3 * len(pulses)))
+            swept.append((peak_clock, low, high, delay))
+    samples = [(0, 0)] * (2 * len(thresholds) + 2 * region)
+    x, x0 = place(samples, pulses, group_share=0.4)
+    dut._log.info("%d peaks with a threshold change 0 to %d clocks after them", len(swept),
+                  sweep[-1])
+    seen = await run_stream(dut, x, x0, thresholds, 6, (0,))
+    expected = expected_records(x, x0, thresholds, 6, (0,))
+    compare(dut, "swept change", seen, expected)
+
+    # Independent of the model: a rise to 25000 removes the peak only if it came before its lead
+    for peak_clock, low, high, delay in swept:
+        if (low, high) != (9000, 25000):
+            continue
+        near = [clock for clock in seen if abs(clock - model.LATENCY - peak_clock) <= 2]
+        if delay > model.THRESHOLD_LEAD + 1:
+            assert len(near) == 1, f"peak at clock {peak_clock}, change {delay} later: {near}"
+        elif delay < model.THRESHOLD_LEAD - 1:
+            assert not near, f"peak at clock {peak_clock}, change {delay} later: {near}"
+
+    # Change the threshold every few clocks in a composite
+    rng = random.Random(41)
+    x, x0 = composite(rng, 2400, 8, 8000)
+    x = lead_in() + x
+    x0 = lead_in() + x0
+    magnitudes = sorted(math.hypot(i, q) for i, q in x)
+    levels = [int(magnitudes[int(q * len(magnitudes))]) for q in (0.8, 0.9, 0.95, 0.98)]
+    thresholds = []
+    while len(thresholds) < len(x) // 2:
+        level = rng.choice(levels + [0, 65535]) if rng.random() < 0.1 else rng.choice(levels)
+        thresholds += [level] * rng.randint(1, 30)
+    changes = sum(1 for index in range(1, len(thresholds))
+                  if thresholds[index] != thresholds[index - 1])
+    dut._log.info("composite with %d threshold changes over levels %s", changes, levels)
+    seen = await run_stream(dut, x, x0, thresholds, 5, (0,))
+    expected = expected_records(x, x0, thresholds, 5, (0,))
+    compare(dut, "composite with changes", seen, expected)
+    assert len(expected) >= 50, f"only {len(expected)} peaks"
 
 
 def test_cfr_peak():
