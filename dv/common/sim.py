@@ -6,10 +6,14 @@ import os
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
+import cocotb_tools.runner as cocotb_runner
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
 JOBS = os.environ.get("SDF_SIM_JOBS", "2")
+
+# Limit the C++ compile jobs too, because parallel test workers each build
+cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(JOBS)
 
 
 def read_filelist(name):
