@@ -228,7 +228,8 @@ Swap and rollback
 refuses both while ``busy`` is high, so the bank never sees one then, and an
 assertion checks that. If both arrive in one clock, the rollback is taken
 when the rollback copy is valid and the swap otherwise. A rollback while
-``rollback_valid`` is low does nothing.
+``rollback_valid`` is low does nothing here, and the register file refuses
+such a command with ``PSLVERR``.
 
 Every swap and rollback flips the active bank exactly 65 clocks after its
 request, whatever its kind. With the command sampled at edge ``k``:

@@ -572,8 +572,8 @@ protection).
      - WC
      - ``VALUE`` (15:0)
      - 0
-     - Pulse parts of carrier ``c`` refused by the budget gate of stage
-       ``s``.
+     - Pulse parts of carrier ``c`` that the budget gate of stage ``s``
+       refused or admitted only as a fraction.
 
 Every other offset of the branch block is unmapped. The reset lags of DPD
 term ``j`` are ``MEM = j mod 4`` and ``ENV = (j mod 4 + floor(j / 4)) mod
@@ -776,7 +776,7 @@ counter. The bit positions are the same in ``BR_EVT_FLAG``,
      - ``BUDGET_REFUSAL``
      - ``BR_CNT_BUDGET_REFUSAL[s][c]``
      - The budget gate of stage ``s`` refused a pulse part of carrier
-       ``c`` (bit ``16 + 4 * s + c``).
+       ``c`` or admitted only a fraction of it (bit ``16 + 4 * s + c``).
 
 Bits 11:10 and 31:24 are reserved. A flag stays set until you write a one
 to it. A counter counts each strobe, holds at 65,535 and returns to zero
