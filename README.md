@@ -101,6 +101,7 @@ only ever added.
 | Carrier EVM on the same frame | budget 2.5% plus 0.3 points | 2.35, 2.06, 2.18, 2.22% | `make test`, `dv/tests/top_nr/test_nr_one_branch.py` |
 | Top-level bit-true comparison with the reference model | every stage, every branch | no mismatch | `make test`, `dv/tests/top_bittrue` |
 | Mutants killed | 30 of 30, at most two waived | 24 killed, 6 survived | `make mutants` |
+| CI run time on 8 cores | about ten minutes | 1,239 s (61 checks passed, 2 known-issue tests and 6 known survivors listed) | `bash .ci/run` |
 
 The PAPR and EVM figures come from 8 OFDM symbols (210,816 samples, about 21
 samples beyond the 0.01% point) of the plan `mixed` in `dv/cases/nr_frames.json`
@@ -142,6 +143,7 @@ available, so no whole-design cell count or slack is given.
 | Next-stage split of a partly refused peak | When group 0 is at its limit in stage 1, stage 2 splits the residual again and charges part of it to group 1. |
 | Whole-design timing not closed | Only module-level synthesis has been timed, before placement and without wire delays or fan-out buffering. `make synth` of the whole one-branch build takes well over an hour. `make pnr` does not exist yet. |
 | Area | The default build is several million cells (about 655,000 per coefficient bank and over 100,000 per peak detector), far past what the layout flow can route whole. |
+| CI takes about 21 minutes | The four-branch bit-true tests and the mutant builds dominate. On a 2-core machine the run takes several times longer. |
 | Adaptation engine not built | Scheduler, capture, alignment, accumulator, solver and LUT builder do not exist. `obs_sw_sel` and `obs_sw_strobe` stay at zero and `obs_data` and `obs_valid` are ignored. The rules settled for the engine are in Adaptation engine rules. |
 | Per-operator register isolation relies on the address map | `pprot` is ignored, so separating host and operator software depends on the system interconnect. |
 | No APB time-out | A memory window that never answers would hang the transfer. The units behind the windows always answer. |
