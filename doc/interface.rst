@@ -294,6 +294,15 @@ You assign a carrier to a group with ``BR_GROUP`` in the host window.
    * - ``0x10000 + 0x4000 * b``
      - host
      - DPD LUT window of branch ``b``, 4,096 words each.
+   * - ``0x08000`` to ``0x083FF``
+     - host
+     - Adaptation engine settings and basis table.
+   * - ``0x08400 + 0x100 * b``
+     - host
+     - Adaptation engine registers of branch ``b``, 256 bytes each.
+   * - ``0x0C000 + 0x400 * b``
+     - host
+     - Coefficient window of branch ``b``, 256 words each.
    * - ``0x20000 + 0x10000 * g``
      - operator ``g``
      - Carrier registers and pulse tables of the carriers of group ``g``.
@@ -657,6 +666,251 @@ section Settings.
      - not reset
      - Entry ``k`` (0 to 31) of the carrier's pulse table, see `Pulse
        table window`_.
+
+Adaptation engine registers
+---------------------------
+
+The engine settings apply to every branch. A slot takes them when each
+unit starts, so a write during a slot applies from the next slot. The
+arithmetic behind each field is set in *Adaptation engine*. Registers in
+the FP32 format hold the bits of an IEEE 754 single-precision value, and a
+subnormal value acts as zero.
+
+Engine settings
+~~~~~~~~~~~~~~~
+
+Offsets are from ``0x08000``. Every offset below ``0x400`` that the table
+does not list is unmapped, and so is every ``ENG_BASIS[t]`` with ``t`` at or
+above ``CFG.max_basis``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 22 14 26
+
+   * - Offset
+     - Register
+     - Access
+     - Field (bits)
+     - Reset
+     - Description
+   * - ``0x000``
+     - ``ENG_BASIS_COUNT``
+     - RW
+     - ``COUNT`` (5:0)
+     - ``CFG.max_basis``
+     - Enabled basis terms ``B``. A slot with 0 or more than
+       ``CFG.max_basis`` ends with the bad-settings outcome.
+   * - ``0x004``
+     - ``ENG_LAG``
+     - RW
+     - ``FIRST`` (7:0), ``BLOCKS`` (11:8)
+     - ``0x400``
+     - First lag of the alignment search and its length in blocks of 16
+       lags, 1 to 8. The reset value gives lags 0 to 63.
+   * - ``0x008``
+     - ``ENG_QUALITY``
+     - RW
+     - ``VALUE`` (15:0)
+     - ``0x8000``
+     - Least squared normalized correlation of the alignment peak, Q0.16.
+   * - ``0x00C``
+     - ``ENG_DIAG_FLOOR``
+     - RW
+     - ``LOG2`` (5:0)
+     - ``0x10``
+     - A diagonal Gram sum below ``2^LOG2`` refuses the slot as
+       ill-conditioned.
+   * - ``0x010``
+     - ``ENG_LAMBDA``
+     - RW
+     - FP32 (31:0)
+     - 0
+     - Regularization on the scaled diagonal.
+   * - ``0x014``
+     - ``ENG_MU``
+     - RW
+     - FP32 (31:0)
+     - ``0x3F000000``
+     - Damping of the update, 0.5 after reset.
+   * - ``0x018``
+     - ``ENG_PIVOT``
+     - RW
+     - FP32 (31:0)
+     - ``0x37800000``
+     - Least Cholesky pivot as a fraction of its diagonal entry,
+       ``2^-16`` after reset.
+   * - ``0x01C``
+     - ``ENG_STEP_LIMIT``
+     - RW
+     - FP32 (31:0)
+     - ``0x3E800000``
+     - Largest squared norm of the damped step, 0.25 after reset.
+   * - ``0x020``
+     - ``ENG_ERR_RATIO``
+     - RW
+     - FP32 (31:0)
+     - ``0x40000000``
+     - Growth of the normalized error after a swap that rolls the branch
+       back, 2.0 after reset.
+   * - ``0x024``
+     - ``ENG_GAIN_RE``
+     - RW
+     - FP32 (31:0)
+     - ``0x3F800000``
+     - Real part of the linear gain that the engine holds.
+   * - ``0x028``
+     - ``ENG_GAIN_IM``
+     - RW
+     - FP32 (31:0)
+     - 0
+     - Imaginary part of the linear gain that the engine holds.
+   * - ``0x100 + 0x4 * t``
+     - ``ENG_BASIS[t]``
+     - RW
+     - ``TERM`` (3:0), ``POWER`` (6:4)
+     - see below
+     - DPD branch term ``j`` and power ``k`` of basis term ``t``.
+
+After reset ``ENG_BASIS[t]`` holds ``TERM = t`` and ``POWER = 0`` for
+``t`` below 4, and ``TERM = (t - 4) mod 12`` and ``POWER = 1 + floor((t -
+4) / 12)`` above. With the reset lags no two of these terms are
+equal. They form a memory polynomial of depth four plus the envelope terms
+of every DPD term. A change of the basis table changes the meaning of every
+branch's coefficients, so you must write the coefficients of each branch
+again and build them before you enable adaptation.
+
+Engine branch registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Offsets are from ``0x08400 + 0x100 * b``. Every other offset of the block,
+and the blocks of branches that the build does not have, are unmapped. The
+readback registers are written at the end of every slot on the branch, and
+a value that the slot did not reach reads as zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 8 22 12 26
+
+   * - Offset
+     - Register
+     - Access
+     - Field (bits)
+     - Reset
+     - Description
+   * - ``0x00``
+     - ``ENG_BR_CMD``
+     - WO
+     - ``BUILD`` (0)
+     - 0
+     - Expands the current coefficients into the shadow bank and swaps.
+   * - ``0x04``
+     - ``ENG_BR_STATUS``
+     - RO
+     - ``C_VALID`` (0), ``PREV_VALID`` (1), ``COMPARE_PENDING`` (2),
+       ``BUILD_BUSY`` (3), ``CUR`` (4)
+     - 0
+     - Coefficient state of the branch.
+   * - ``0x08``
+     - ``ENG_BR_OUTCOME``
+     - RO
+     - ``CODE`` (3:0), ``COUNT`` (31:16)
+     - 0
+     - Outcome of the last slot or build, and the number of outcomes
+       recorded, wrapping at 65,536.
+   * - ``0x0C``
+     - ``ENG_BR_DELAY``
+     - RO
+     - ``EIGHTHS`` (11:0)
+     - 0
+     - Delay of the observation in eighths of a sample.
+   * - ``0x10``
+     - ``ENG_BR_INV_GAIN_RE``
+     - RO
+     - FP32 (31:0)
+     - 0
+     - Real part of the inverse observation gain.
+   * - ``0x14``
+     - ``ENG_BR_INV_GAIN_IM``
+     - RO
+     - FP32 (31:0)
+     - 0
+     - Imaginary part of the inverse observation gain.
+   * - ``0x18``
+     - ``ENG_BR_X_ENERGY_LO``
+     - RO
+     - ``VALUE`` (31:0)
+     - 0
+     - Bits 31:0 of the reference energy ``Ex``.
+   * - ``0x1C``
+     - ``ENG_BR_X_ENERGY_HI``
+     - RO
+     - ``VALUE`` (17:0)
+     - 0
+     - Bits 49:32 of ``Ex``.
+   * - ``0x20``
+     - ``ENG_BR_E_ENERGY_LO``
+     - RO
+     - ``VALUE`` (31:0)
+     - 0
+     - Bits 31:0 of the error energy ``Ee``.
+   * - ``0x24``
+     - ``ENG_BR_E_ENERGY_HI``
+     - RO
+     - ``VALUE`` (17:0)
+     - 0
+     - Bits 49:32 of ``Ee``.
+   * - ``0x28``
+     - ``ENG_BR_NERR``
+     - RO
+     - FP32 (31:0)
+     - 0
+     - Normalized error ``Ee / Ex`` of the last slot.
+   * - ``0x2C``
+     - ``ENG_BR_NERR_REF``
+     - RO
+     - FP32 (31:0)
+     - 0
+     - Normalized error of the slot whose table is active.
+
+Read ``ENG_BR_OUTCOME`` first. Its ``COUNT`` changes in the same clock as
+the other readback registers, so if it reads the same before and after you
+read them, they belong to one slot.
+
+``BUILD`` completes with ``PSLVERR``, and nothing starts, when the engine
+owns the branch, when ``C_VALID`` is low, when ``BUILD_BUSY`` is high or
+when ``SWAP_BUSY`` of the branch is high, each in access clock 3.
+Otherwise ``BUILD_BUSY`` rises and the job sequencer runs the build when
+the engine is next free between slots. The build expands the current
+coefficients with the basis table and ``ENG_BASIS_COUNT`` present at its
+start. If every entry fits, it swaps the banks as a software swap would,
+except that ``C_VALID`` stays set. The outcome (ok or diverging) is
+recorded, and ``BUILD_BUSY`` falls when the swap has completed or the build
+has been refused.
+
+Coefficient window
+~~~~~~~~~~~~~~~~~~
+
+The coefficient window of branch ``b`` starts at ``0x0C000 + 0x400 * b``
+and holds 256 words. The word offset ``w = (paddr - base) / 4`` is
+``{half, t[5:0], part}``: ``half`` (bit 7) is 0 for the current and 1 for
+the previous coefficients, ``t`` is the basis term and ``part`` is 0 for the
+real and 1 for the imaginary part. A word holds one FP32 value.
+
+An access to a term at or above ``CFG.max_basis`` completes with
+``PSLVERR``. The previous half is read only, and a write to it completes
+with ``PSLVERR``. A write to the current half completes with ``PSLVERR``
+and changes nothing while the engine owns the branch or ``BUILD_BUSY`` is
+high. An accepted write stores the value, sets ``C_VALID`` and clears
+``PREV_VALID`` and ``COMPARE_PENDING``. Every other rule of a memory
+window applies, including the strobe rule. Neither half is reset, so you
+must write every term up to ``CFG.max_basis - 1`` before the first build.
+
+An access waits, with ``pready`` low, while the solver uses the
+coefficient store, which is at most 120 clocks. A read that meets the
+commit of a slot returns the value from before or after the commit, and
+the order is free. Identity coefficients are ``1.0`` (``0x3F800000``) for
+the basis term with ``TERM`` 0 and ``POWER`` 0, when the lags of DPD term 0
+are both 0, and zero for every other term.
 
 Memory windows
 --------------

@@ -505,3 +505,78 @@ rules*, and these tests are planned for it.
      - Silent, very low-power and clipping captures are refused and change
        no coefficient, and every other branch stays bit-identical.
      - not built yet
+
+Planned tests of the adaptation engine core
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests are written from *Adaptation engine* and drive each unit
+through its ports, with the capture unit and the coefficient bank replaced
+by testbench models. The reference model computes every fixed-point result
+exactly and every FP32 result with the same operations in the same order,
+so all results compare bit for bit unless a tolerance is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Case
+     - What the test must show
+     - Status
+   * - Alignment on a linear channel
+     - Random fractional delays, gains and phases at 30 dB SNR on NR-like
+       signals, with capture lengths 1,024, 2,048 and 8,192. Every
+       register of the result is bit-true, and the delay and gain are
+       within the alignment tolerances.
+     - not built yet
+   * - Alignment refusals
+     - A peak on the first and on the last lag gives the edge outcome,
+       uncorrelated noise gives the weak outcome, and a lag range or basis
+       count that does not fit gives the bad-settings outcome.
+     - not built yet
+   * - Accumulator sums
+     - Basis counts 8, 24 and 40 with random tables and lags, random and
+       full-scale captures (every part at -32768) of 8,192 samples. Every
+       sum, exponent and workspace word is bit-true, and no accumulator
+       overflows.
+     - not built yet
+   * - Reciprocal and reciprocal square root
+     - Every seed table entry, both ends of every interval and random
+       inputs. Results are bit-true and within 2 ulp of float64.
+     - not built yet
+   * - Solve against lstsq
+     - Basis counts 8, 24 and 40 and capture lengths 1,024, 2,048 and
+       8,192, a one-carrier branch with nearly collinear memory terms, and
+       ``ENG_LAMBDA`` above zero against lstsq on the augmented system.
+       Every FP32 word is bit-true against the model, and the relative
+       error against ``numpy.linalg.lstsq`` is within the stated bound,
+       with the ratio of error to bound reported.
+     - not built yet
+   * - Solver refusals
+     - A silent term, a duplicated basis entry, a pivot just below and
+       just above ``ENG_PIVOT``, a step just above ``ENG_STEP_LIMIT`` and
+       a normalized error just above ``ENG_ERR_RATIO`` give their outcomes
+       and change no coefficient.
+     - not built yet
+   * - Linear gain hold
+     - Coefficients scaled by 1.1 and rotated by 0.3 rad are brought back
+       to the programmed gain in one solve, bit-true.
+     - not built yet
+   * - LUT build
+     - Random coefficients with every power, bit-true entries in the
+       write order, a saturating entry that gives the diverging outcome
+       and no swap, and an engine port that answers with an error.
+     - not built yet
+   * - Coefficient store and window
+     - Commit, rollback with and without a previous half, host writes
+       while the engine owns the branch and during a build, terms beyond
+       ``CFG.max_basis``, and a software build from identity.
+     - not built yet
+   * - Clock counts
+     - Every unit meets its clock bound at 24 terms and 8,192 samples, and
+       the slot time at 40 terms fits 280,000 clocks.
+     - not built yet
+   * - Cancel in every state
+     - ``cancel`` in each clock of a short run of every unit returns it to
+       idle with no ``done``, no workspace or bank write after it, and a
+       clean next run.
+     - not built yet

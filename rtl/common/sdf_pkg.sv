@@ -250,4 +250,198 @@ package sdf_pkg;
     logic rollback_bypass;
   } branch_stat_t;
 
+  // Adaptation engine sizes
+  localparam int unsigned MAX_BASIS_LIMIT = 40;
+  localparam int unsigned MAX_CAPTURE_LIMIT = 8192;
+  localparam int unsigned ALIGN_LANES = 16;
+  localparam int unsigned ALIGN_WINDOW = 2048;
+  localparam int unsigned ALIGN_PHASES = 8;
+  localparam int unsigned ALIGN_TAPS = 8;
+  localparam int unsigned MAX_POWER = 7;
+  localparam int unsigned BASIS_INDEX_W = $clog2(MAX_BASIS_LIMIT);
+  localparam int unsigned BASIS_COUNT_W = $clog2(MAX_BASIS_LIMIT + 1);
+  localparam int unsigned TERM_INDEX_W = 4;
+  localparam int unsigned BASIS_POWER_W = 3;
+  localparam int unsigned BRANCH_INDEX_W = $clog2(MAX_BRANCHES);
+
+  // Capture buffer read port, answered CAP_READ_LATENCY clocks later
+  localparam int unsigned CAP_WORDS = MAX_CAPTURE_LIMIT / SAMPLES_PER_CLK;
+  localparam int unsigned CAP_ADDR_W = $clog2(CAP_WORDS);
+  localparam int unsigned CAP_READ_LATENCY = 2;
+
+  typedef logic [CAP_ADDR_W-1:0] cap_addr_t;
+
+  typedef struct packed {
+    logic valid;
+    logic buffer;
+    cap_addr_t ref_addr;
+    cap_addr_t obs_addr;
+  } cap_rd_req_t;
+
+  typedef struct packed {
+    logic valid;
+    iq2_t ref_word;
+    iq2_t obs_word;
+  } cap_rd_rsp_t;
+
+  // Single precision, real part in the lower word
+  typedef logic [31:0] fp32_t;
+
+  typedef struct packed {
+    fp32_t im;
+    fp32_t re;
+  } cfp32_t;
+
+  // Workspace, one complex single-precision word per address
+  localparam int unsigned WS_DEPTH = 1024;
+  localparam int unsigned WS_ADDR_W = $clog2(WS_DEPTH);
+  localparam int unsigned WS_GRAM_BASE = 0;
+  localparam int unsigned WS_CORR_BASE = 820;
+  localparam int unsigned WS_FORWARD_BASE = 860;
+  localparam int unsigned WS_STEP_BASE = 900;
+  localparam int unsigned WS_COEF_BASE = 940;
+  localparam int unsigned WS_GAIN_CORR_BASE = 980;
+  localparam int unsigned WS_SCRATCH_BASE = 1020;
+  localparam int unsigned WS_READ_LATENCY = 1;
+
+  typedef logic [WS_ADDR_W-1:0] ws_addr_t;
+
+  typedef struct packed {
+    logic valid;
+    logic write;
+    ws_addr_t addr;
+    cfp32_t wdata;
+  } ws_req_t;
+
+  typedef struct packed {
+    logic valid;
+    cfp32_t rdata;
+  } ws_rsp_t;
+
+  // Coefficient store: branch, half (current or previous) and term
+  localparam int unsigned COEF_WORDS = MAX_BRANCHES * 2 * MAX_BASIS_LIMIT;
+  localparam int unsigned COEF_ADDR_W = $clog2(COEF_WORDS);
+
+  // Basis table entry and engine settings taken at slot start
+  typedef struct packed {
+    logic [TERM_INDEX_W-1:0] term;
+    logic [BASIS_POWER_W-1:0] power;
+  } basis_term_t;
+
+  localparam int unsigned LAG_FIRST_W = 8;
+  localparam int unsigned LAG_BLOCKS_W = 4;
+  localparam int unsigned QUALITY_W = 16;
+  localparam int unsigned FLOOR_LOG2_W = 6;
+
+  typedef struct packed {
+    basis_term_t [MAX_BASIS_LIMIT-1:0] basis;
+    logic [BASIS_COUNT_W-1:0] basis_count;
+    logic [LAG_FIRST_W-1:0] lag_first;
+    logic [LAG_BLOCKS_W-1:0] lag_blocks;
+    logic [QUALITY_W-1:0] quality;
+    logic [FLOOR_LOG2_W-1:0] diag_floor_log2;
+    fp32_t lambda;
+    fp32_t mu;
+    fp32_t pivot_fraction;
+    fp32_t step_limit;
+    fp32_t error_ratio;
+    cfp32_t gain_target;
+  } eng_cfg_t;
+
+  // Outcome of a slot or a build
+  typedef enum logic [3:0] {
+    OUTCOME_OK = 4'd0,
+    OUTCOME_ILL_CONDITIONED = 4'd1,
+    OUTCOME_DIVERGING = 4'd2,
+    OUTCOME_ALIGN_WEAK = 4'd3,
+    OUTCOME_ALIGN_EDGE = 4'd4,
+    OUTCOME_ERROR_GREW = 4'd5,
+    OUTCOME_BAD_SETTINGS = 4'd6,
+    OUTCOME_COEF_INVALID = 4'd7,
+    OUTCOME_NO_BUFFER = 4'd8,
+    OUTCOME_CLIPPED = 4'd9,
+    OUTCOME_LOW_POWER = 4'd10,
+    OUTCOME_TRIPPED = 4'd11,
+    OUTCOME_CANCELLED = 4'd12,
+    OUTCOME_TIMEOUT = 4'd13
+  } outcome_e;
+
+  // Solver operations
+  typedef enum logic [1:0] {
+    OP_SOLVE = 2'd0,
+    OP_LOAD = 2'd1,
+    OP_COMMIT = 2'd2,
+    OP_ROLLBACK = 2'd3
+  } eng_op_e;
+
+  // Sequencer to a unit: start is a single-clock strobe
+  typedef struct packed {
+    logic start;
+    eng_op_e op;
+    logic cancel;
+    logic [BRANCH_INDEX_W-1:0] branch;
+    logic buffer;
+    logic [CAP_ADDR_W:0] capture_words;
+  } eng_start_t;
+
+  // Unit to sequencer: done is a single-clock strobe
+  typedef struct packed {
+    logic done;
+    outcome_e outcome;
+  } eng_done_t;
+
+  // Alignment result
+  localparam int unsigned DELAY_W = 12;
+  localparam int unsigned INV_GAIN_W = 18;
+  localparam int unsigned INV_GAIN_SHIFT_W = 6;
+  localparam int unsigned ALIGN_ACC_W = 48;
+
+  typedef struct packed {
+    logic [DELAY_W-1:0] delay_eighths;
+    logic signed [INV_GAIN_W-1:0] inv_gain_i;
+    logic signed [INV_GAIN_W-1:0] inv_gain_q;
+    logic [INV_GAIN_SHIFT_W-1:0] inv_gain_shift;
+    fp32_t inv_gain_re;
+    fp32_t inv_gain_im;
+  } align_result_t;
+
+  // Aligned stream to the accumulator, one sample per clock
+  localparam int unsigned ERROR_W = 18;
+
+  typedef struct packed {
+    logic signed [ERROR_W-1:0] q;
+    logic signed [ERROR_W-1:0] i;
+  } error_iq_t;
+
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    iq_t x;
+    error_iq_t e;
+  } aligned_t;
+
+  // Accumulator results kept as integers
+  localparam int unsigned GRAM_ACC_W = 48;
+  localparam int unsigned ENERGY_ACC_W = 50;
+
+  typedef struct packed {
+    logic [ENERGY_ACC_W-1:0] x_energy;
+    logic [ENERGY_ACC_W-1:0] e_energy;
+    logic [MAX_BASIS_LIMIT-1:0][FLOOR_LOG2_W-1:0] diag_log2;
+  } accum_result_t;
+
+  // Per-branch engine readback
+  typedef struct packed {
+    outcome_e outcome;
+    logic [15:0] slot_count;
+    align_result_t align;
+    logic [ENERGY_ACC_W-1:0] x_energy;
+    logic [ENERGY_ACC_W-1:0] e_energy;
+    fp32_t normalized_error;
+    logic coef_valid;
+    logic previous_valid;
+    logic compare_pending;
+  } eng_branch_stat_t;
+
 endpackage

@@ -1,0 +1,888 @@
+Adaptation engine
+=================
+
+The adaptation engine updates the DPD coefficients of one branch per slot.
+The job sequencer in the control unit selects the branch, settles the
+observation switch and fills a capture buffer with the branch's DPD input
+``x`` (the reference) and the feedback ADC samples ``y`` (the observation).
+Four units then run in turn on that buffer:
+
+#. ``sdf_align`` finds the delay and the complex gain of ``y`` against ``x``.
+#. ``sdf_basis_accum`` forms the basis ``Phi`` of the generalized memory
+   polynomial from ``x`` and accumulates the normal equations in fixed
+   point, streaming ``x`` and the aligned error ``e`` from ``sdf_align``.
+#. ``sdf_solver`` scales and converts the sums to single precision, solves
+   the regularized normal equations by Cholesky decomposition, applies the
+   damped update to the branch's coefficients ``c`` and holds the linear
+   gain.
+#. ``sdf_lut_builder`` expands ``c`` into the twelve LUTs and writes them
+   into the shadow bank through the coefficient bank's engine port.
+
+The sequencer swaps the banks at the end of the slot only if every unit
+reported ``OUTCOME_OK``. The engine is one shared instance, and every unit
+serves the branch named in its start command. The rules that tie the engine
+to the coefficient bank and the register file are set in *Adaptation engine
+rules*.
+
+Conventions
+-----------
+
+A sample is a 16-bit two's complement I and Q pair as at the ports. Unless
+said otherwise, every fixed-point quantity below is an exact integer, ``>>``
+is an arithmetic shift (floor), and ``conj(a) * b`` of two integer complex
+values is
+
+.. code-block:: text
+
+   re = a.i * b.i + a.q * b.q
+   im = a.i * b.q - a.q * b.i
+
+Floating-point values are IEEE 754 single precision (FP32). Every FP32
+operation rounds to nearest, ties to even, and flushes a subnormal result or
+operand to zero of the same sign. No operation is fused. ``fl(a op b)``
+below is one such operation, and operations run exactly in the order
+written. Converting an integer to FP32 rounds once to nearest even. A
+complex FP32 word (``sdf_pkg::cfp32_t``) holds the real part in bits 31:0
+and the imaginary part in bits 63:32. Complex products in FP32 are formed as
+
+.. code-block:: text
+
+   a * b         re = fl(fl(a.re * b.re) - fl(a.im * b.im))
+                 im = fl(fl(a.re * b.im) + fl(a.im * b.re))
+   conj(a) * b   re = fl(fl(a.re * b.re) + fl(a.im * b.im))
+                 im = fl(fl(a.re * b.im) - fl(a.im * b.re))
+
+and a complex sum or difference adds the real and imaginary parts
+separately.
+
+``N`` is the capture length in samples (``CFG.max_capture`` at most), ``B``
+the enabled basis count (``ENG_BASIS_COUNT``) and ``D_first`` and
+``D_last`` the first and last lag of the programmed lag range. Capture
+sample ``n`` counts from 0 at the first captured pair, element 0 of a
+capture word being the earlier sample.
+
+Capture read port
+-----------------
+
+``sdf_align`` is the only reader of the capture buffers during a slot. It
+sends one ``sdf_pkg::cap_rd_req_t`` per clock at most and the capture unit
+answers every request with ``valid`` high exactly ``CAP_READ_LATENCY`` (2)
+clocks later, with no backpressure. Word ``w`` of a stream holds samples
+``2w`` and ``2w + 1``.
+
+.. list-table:: Capture read request and response
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``req.valid``
+     - 1
+     - read both streams in this clock
+   * - ``req.buffer``
+     - 1
+     - capture buffer, as given in the start command
+   * - ``req.ref_addr``
+     - 12
+     - word address in the reference stream
+   * - ``req.obs_addr``
+     - 12
+     - word address in the observation stream
+   * - ``rsp.valid``
+     - 1
+     - the words below answer the request of two clocks before
+   * - ``rsp.ref_word``, ``rsp.obs_word``
+     - 2 x 32 each
+     - ``sdf_pkg::iq2_t`` words of the two streams
+
+The capture unit must hold the buffer in its consuming state from the start
+command of alignment until the sequencer releases it, and it must not write
+it in that time. A request for a word at or beyond ``N / 2`` is an assertion
+failure.
+
+Sequencing and outcomes
+-----------------------
+
+Every unit has the same control interface. The sequencer sends
+``sdf_pkg::eng_start_t`` with ``start`` high for one clock, naming the
+branch, the capture buffer, the capture length in words and, for the
+solver, the operation. The unit answers with ``sdf_pkg::eng_done_t``,
+``done`` high for one clock with the outcome. A unit accepts a start only
+while it is idle. ``cancel`` high for one clock stops the unit at once, and
+it then returns to idle without a ``done``. ``cancel`` is used for a
+timeout, a trip or soft reset of the branch, and a cleared adaptation
+enable. A unit takes its settings (``sdf_pkg::eng_cfg_t`` and the branch's
+DPD lags) in the clock of ``start`` and holds them until ``done``, so a
+register write during a slot applies from the next slot.
+
+.. list-table:: Outcome codes (``sdf_pkg::outcome_e``)
+   :header-rows: 1
+   :widths: 8 26 18 48
+
+   * - Code
+     - Name
+     - Set by
+     - Cause
+   * - 0
+     - ``OUTCOME_OK``
+     - any
+     - The step succeeded. For a whole slot, the bank swap was requested.
+   * - 1
+     - ``OUTCOME_ILL_CONDITIONED``
+     - solver
+     - A zero reference energy, a diagonal sum below the floor, or a
+       Cholesky pivot below its fraction of the diagonal.
+   * - 2
+     - ``OUTCOME_DIVERGING``
+     - solver, builder
+     - The step exceeded its limit, a value was not finite, or a LUT entry
+       saturated.
+   * - 3
+     - ``OUTCOME_ALIGN_WEAK``
+     - alignment
+     - The correlation peak is below the programmed quality, or the inverse
+       gain is outside its range.
+   * - 4
+     - ``OUTCOME_ALIGN_EDGE``
+     - alignment
+     - The correlation peak lies on the first or last lag of the range.
+   * - 5
+     - ``OUTCOME_ERROR_GREW``
+     - solver
+     - The normalized error grew beyond the programmed ratio after the last
+       swap, so the branch is rolled back.
+   * - 6
+     - ``OUTCOME_BAD_SETTINGS``
+     - alignment
+     - The basis count or the lag range does not fit the build or the
+       capture length.
+   * - 7
+     - ``OUTCOME_COEF_INVALID``
+     - sequencer
+     - The branch's coefficients are invalid, so the slot was refused.
+   * - 8
+     - ``OUTCOME_NO_BUFFER``
+     - sequencer
+     - No capture buffer was free.
+   * - 9
+     - ``OUTCOME_CLIPPED``
+     - capture
+     - Too many observation samples at or above the clip level.
+   * - 10
+     - ``OUTCOME_LOW_POWER``
+     - capture
+     - Reference or observation power below the floor, ``obs_valid``
+       dropped, or the protection gain left unity.
+   * - 11
+     - ``OUTCOME_TRIPPED``
+     - sequencer
+     - A trip or soft reset of the branch during the slot.
+   * - 12
+     - ``OUTCOME_CANCELLED``
+     - sequencer
+     - Adaptation of the branch was disabled during the slot.
+   * - 13
+     - ``OUTCOME_TIMEOUT``
+     - sequencer
+     - The slot ended before its work.
+
+Codes 14 and 15 are unused. Codes 7 to 13 belong to the scheduler, capture
+and sequencer, and are listed here so that one enumeration serves the whole
+engine. Only code 0 leads to a swap.
+
+Alignment
+---------
+
+Alignment runs once per slot on the first ``Na`` usable samples and then
+serves the aligned stream to the accumulator on every pass.
+
+Usable samples
+~~~~~~~~~~~~~~
+
+The lag range has ``D_first = ENG_LAG.FIRST`` (0 to 255) and
+``16 * ENG_LAG.BLOCKS`` lags (``BLOCKS`` 1 to 8), so
+``D_last = D_first + 16 * BLOCKS - 1``. The usable samples are
+``n = 3 .. 3 + Nu - 1`` with
+
+.. code-block:: text
+
+   Nu = N - D_last - 8
+   Na = min(2048, Nu)
+
+which keeps ``x(n - 3)`` and every observation sample that the
+interpolation filter reads at any lag inside the capture. The start
+command refuses with ``OUTCOME_BAD_SETTINGS`` when ``BLOCKS`` is 0 or above
+8, when ``Nu < 512``, or when ``B`` is 0 or above ``CFG.max_basis``.
+At default settings (``N = 8192``, ``D_first = 0``, 64 lags) ``Nu`` is
+8,121 and ``Na`` is 2,048.
+
+Integer delay
+~~~~~~~~~~~~~
+
+For every lag ``D`` of the range the unit forms
+
+.. code-block:: text
+
+   C(D) = sum over n = 3 .. 3 + Na - 1 of  conj(x(n)) * y(n + D)
+   M(D) = (C.re >> 20)^2 + (C.im >> 20)^2
+
+on 16 complex MAC lanes, 16 consecutive lags per pass over the window. The
+integer delay ``D*`` is the lag with the largest ``M``, the smallest lag on
+a tie. If ``D*`` is ``D_first`` or ``D_last``, alignment ends with
+``OUTCOME_ALIGN_EDGE``.
+
+Fractional delay
+~~~~~~~~~~~~~~~~
+
+A second pass correlates ``x`` with eight interpolated phases of ``y``
+around ``D*``. Phase ``p`` (0 to 7) delays by ``d = (p - 4) / 8`` sample:
+
+.. code-block:: text
+
+   yf_p(n) = (sum over k = -3 .. 4 of h[p][k] * y(n + D* + k) + 16384) >> 15
+   C_p     = sum over n of  conj(x(n)) * yf_p(n)
+   M_p     = (C_p.re >> 20)^2 + (C_p.im >> 20)^2
+
+for I and Q separately, over the same window. ``yf`` fits 17 bits because
+the absolute taps of every phase sum to less than 1.69. The same pass forms
+``Ex = sum |x(n)|^2`` and ``Ey = sum |y(n + D*)|^2`` on two more lanes.
+The fractional phase ``p*`` is the one with the largest ``M_p``, the
+lowest ``p`` on a tie, and the delay reported in eighths of a sample is
+``8 * D* + p* - 4``.
+
+.. list-table:: Interpolation taps ``h[p][k]`` (Q1.15)
+   :header-rows: 1
+   :widths: 8 11 11 11 11 11 11 11 11
+
+   * - ``p``
+     - ``k = -3``
+     - ``-2``
+     - ``-1``
+     - ``0``
+     - ``1``
+     - ``2``
+     - ``3``
+     - ``4``
+   * - 0
+     - 1955
+     - -5312
+     - 19994
+     - 19995
+     - -5312
+     - 1955
+     - -591
+     - 84
+   * - 1
+     - 1587
+     - -4342
+     - 14594
+     - 25006
+     - -5598
+     - 2062
+     - -651
+     - 110
+   * - 2
+     - 1065
+     - -2948
+     - 9168
+     - 29073
+     - -4913
+     - 1798
+     - -589
+     - 114
+   * - 3
+     - 503
+     - -1417
+     - 4174
+     - 31763
+     - -3069
+     - 1107
+     - -374
+     - 81
+   * - 4
+     - 0
+     - 0
+     - 0
+     - 32768
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 5
+     - -377
+     - 1114
+     - -3088
+     - 31967
+     - 4201
+     - -1426
+     - 506
+     - -129
+   * - 6
+     - -596
+     - 1821
+     - -4975
+     - 29436
+     - 9282
+     - -2985
+     - 1078
+     - -293
+   * - 7
+     - -662
+     - 2098
+     - -5697
+     - 25447
+     - 14850
+     - -4418
+     - 1615
+     - -465
+
+The taps are a Kaiser-windowed sinc (beta 5, half-width 4.5) normalized to
+unit sum and rounded, with the largest tap adjusted so that every phase sums
+to exactly 32768. The table above is the definition. Phase 4 is the
+identity, so ``C_4 = C(D*)``.
+
+Quality
+~~~~~~~
+
+With ``Q = ENG_QUALITY`` (Q0.16), alignment ends with ``OUTCOME_ALIGN_WEAK``
+unless
+
+.. code-block:: text
+
+   M_4 * 2^16  >=  Q * (Ex >> 20) * (Ey >> 20)
+
+which asks for a squared normalized correlation of at least ``Q / 65536``.
+The edge check comes first, so a peak on the edge reports the edge.
+
+Gain and inverse gain
+~~~~~~~~~~~~~~~~~~~~~
+
+The complex gain of the observation is ``G = C_p* / Ex``. The unit needs
+``1 / G = Ex * conj(C_p*) / |C_p*|^2`` and computes it in FP32 without a
+divide, with ``recip`` the reciprocal of `Reciprocal and reciprocal square
+root`_:
+
+.. code-block:: text
+
+   cr = fp32(C_p*.re)    ci = fp32(C_p*.im)    ex = fp32(Ex)
+   m  = fl(fl(cr * cr) + fl(ci * ci))
+   f  = fl(ex * recip(m))
+   g.re = fl(cr * f)
+   g.im = -fl(ci * f)
+
+The inverse gain is then put into block floating point. With ``E`` the
+unbiased exponent of the larger of ``|g.re|`` and ``|g.im|``, the shift is
+``S = 16 - E`` and the mantissas are
+
+.. code-block:: text
+
+   gi = clamp(round_even(g.re * 2^S), -131072, 131071)
+   gq = clamp(round_even(g.im * 2^S), -131072, 131071)
+
+If ``S`` falls outside 0 to 63, or ``m`` is zero, alignment ends with
+``OUTCOME_ALIGN_WEAK``. ``g``, ``gi``, ``gq``, ``S`` and the delay are kept
+in ``sdf_pkg::align_result_t`` and read back per branch.
+
+Aligned stream
+~~~~~~~~~~~~~~
+
+On each pass request from the accumulator the unit streams the ``Nu``
+usable samples in order, one per clock without gaps, as
+``sdf_pkg::aligned_t`` with ``first`` on sample 3 and ``last`` on the final
+one. For each sample
+
+.. code-block:: text
+
+   t.i  = yf.i * gi - yf.q * gq            yf = yf_p*(n)
+   t.q  = yf.i * gq + yf.q * gi
+   ya   = clamp((t + ((1 << S) >> 1)) >> S, -131072, 131071)
+   e(n) = clamp(x(n) - ya, -131072, 131071)
+
+for each part, so ``e`` is an 18-bit value on the scale of ``x``. The first
+sample of a pass follows the pass request by at most 16 clocks.
+
+Timing
+~~~~~~
+
+Each pass takes ``Na + 32`` clocks, and the gain, inverse gain and checks
+take at most 200 clocks after the fractional pass. Alignment therefore
+takes at most ``(BLOCKS + 1) * (Na + 32) + 200`` clocks, 10,600 at default
+settings.
+
+Basis and correlation accumulator
+---------------------------------
+
+Basis terms
+~~~~~~~~~~~
+
+Basis term ``t`` (0 to ``B - 1``) is the entry ``ENG_BASIS[t]``, which names
+a DPD branch term ``j`` (0 to 11) and a power ``k`` (0 to 7). The branch's
+lags ``m_j`` and ``l_j`` come from its ``BR_DPD_LAG[j]``. The amplitude is
+the one the actuator uses, clamped to 15 bits, and the power is formed by
+repeated rounded products:
+
+.. code-block:: text
+
+   a(n)   = min(floor(sqrt(x.i^2 + x.q^2)), 32767)     of x(n - l_j)
+   p_0    = 131072
+   p_k    = (p_(k-1) * a + 16384) >> 15                 k = 1 .. 7
+   phi_t(n) = (x(n - m_j) * p_k + 65536) >> 17          I and Q separately
+
+``p_k`` is the power ``(a / 32768)^k`` in Q1.17, and ``phi_t`` fits 16 bits.
+A term with ``k = 0`` is exactly ``x(n - m_j)``. A basis table that names
+one ``(j, k)`` pair twice, or ``j`` above 11, gives a singular matrix that
+the solver refuses.
+
+Sums
+~~~~
+
+Every lane of the accumulator forms ``S = sum over the usable samples of
+conj(a(n)) * b(n)`` exactly, for one pair ``(a, b)``. The list of sums, in
+order of the sum index ``q``, is:
+
+.. list-table:: Accumulated sums
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Index ``q``
+     - Sum
+     - Pair ``(a, b)``
+   * - ``0 .. G - 1``, ``G = B (B + 1) / 2``
+     - ``R[i][j]``, ``i <= j``, row by row
+     - ``(phi_i, phi_j)``
+   * - ``G .. G + B - 1``
+     - ``r[i]``
+     - ``(phi_i, e)``
+   * - ``G + B .. G + 2B - 1``
+     - ``h[t]``
+     - ``(x, phi_t)``
+   * - ``G + 2B``
+     - ``Ex``
+     - ``(x, x)``
+   * - ``G + 2B + 1``
+     - ``Ee``
+     - ``(e, e)``
+
+Pass ``s`` gives lane ``l`` the sum ``q = 32 s + l``, and lanes past the
+last sum are idle. The pass count is ``ceil((G + 2B + 2) / 32)``, which is
+2 at 8 terms, 11 at 24 terms and 29 at 40 terms. ``R`` and ``r`` form the
+normal equations ``Phi^H Phi delta = Phi^H e``. ``h`` is used only by the
+linear gain hold.
+
+Widths and overflow
+~~~~~~~~~~~~~~~~~~~
+
+Every part of ``phi`` and ``x`` is at most 32,768 in magnitude and every
+part of ``e`` at most 131,072, so one product part is at most ``2^31`` for
+``R``, ``h`` and ``Ex`` and ``2^33`` for ``r`` and ``Ee``. A capture of at
+most 8,192 samples adds at most ``2^13`` products, so the sums stay within
+``2^44`` and ``2^46``. The accumulators are 48 bits signed for the complex
+sums and 50 bits unsigned for the energies, so no capture of any content can
+overflow them.
+
+Results
+~~~~~~~
+
+At the end of each pass the lanes convert their sums to FP32, unscaled, and
+write them into the workspace, ``R[i][j]`` at address ``q``, ``r[i]`` at
+``820 + i`` and ``h[t]`` at ``980 + t``. ``Ex`` and ``Ee`` stay integers in
+``sdf_pkg::accum_result_t``, together with the exponent ``k_i = floor(L_i /
+2)`` of every diagonal sum, where ``L_i`` is the bit position of the
+leading one of the integer ``R[i][i]`` (0 for a zero sum).
+
+Timing
+~~~~~~
+
+A pass takes ``Nu + 40`` clocks, so accumulation takes ``passes * (Nu +
+40)`` clocks, 89,771 at default settings.
+
+Solver
+------
+
+The solver runs one of four operations. ``OP_SOLVE`` is the slot's solve
+and update. ``OP_LOAD`` copies the current coefficients of the branch into
+the workspace for a software build. ``OP_COMMIT`` stores the built
+coefficients as the branch's current ones, and ``OP_ROLLBACK`` returns to
+the previous ones.
+
+Checks before the solve
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In this order:
+
+#. ``Ex = 0`` ends with ``OUTCOME_ILL_CONDITIONED``.
+#. The normalized error ``eps = fl(fp32(Ee) * recip(fp32(Ex)))`` is
+   recorded for the branch. If the branch's comparison is pending (the last
+   swap installed a table built by the engine) and
+   ``eps > fl(ENG_ERR_RATIO * eps_ref)``, the solve ends with
+   ``OUTCOME_ERROR_GREW``, and the sequencer rolls the branch back. Otherwise
+   the comparison is no longer pending.
+#. A diagonal sum ``R[i][i] < 2^ENG_DIAG_FLOOR`` for any ``i`` ends with
+   ``OUTCOME_ILL_CONDITIONED``. This refuses silent and very low-power
+   terms before any arithmetic on them.
+
+``eps_ref`` is the ``eps`` of the slot whose table is active, and it is
+stored when that slot commits.
+
+Scaling and conversion
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each row and column ``i`` is scaled by ``s_i = 2^-k_i``, so the scaled
+diagonal ``R[i][i] * 2^(-2 k_i)`` lies in the range 1 to 4. The solver
+applies the scaling when it reads an entry, by subtracting ``k_i + k_j``
+(or ``k_i`` for ``r``) from the exponent of the stored FP32 value and
+flushing a result below ``2^-126`` to zero. Because the factor is a power of
+two, this equals rounding the exactly scaled integer once. The system
+solved is
+
+.. code-block:: text
+
+   A = S R S + lambda I        b = S r        A delta' = b        delta = S delta'
+
+with ``lambda = ENG_LAMBDA`` on the scaled diagonal. The diagonal of ``A``
+is ``fl(R'[i][i] + lambda)``, and the imaginary part of a diagonal entry is
+taken as zero.
+
+Cholesky decomposition
+~~~~~~~~~~~~~~~~~~~~~~
+
+The solver computes the upper factor ``U`` with ``A = U^H U`` in place,
+row by row. For ``j = 0 .. B - 1``:
+
+.. code-block:: text
+
+   a0 = A[j][j]
+   d  = a0
+   for k = 0 .. j - 1:
+       d = fl(d - fl(fl(U[k][j].re * U[k][j].re) + fl(U[k][j].im * U[k][j].im)))
+   refuse unless d > 0 and d >= fl(ENG_PIVOT * a0)
+   w = rsqrt(d)
+   for i = j + 1 .. B - 1:
+       s = A[j][i]
+       for k = 0 .. j - 1:
+           s = s - conj(U[k][j]) * U[k][i]
+       U[j][i] = (fl(s.re * w), fl(s.im * w))
+   store w in place of U[j][j]
+
+A refusal ends the solve with ``OUTCOME_ILL_CONDITIONED``, which also
+covers a rank-deficient basis. Only the inverse ``w`` of each diagonal entry
+is kept, because both substitutions multiply by it. The hardware may
+interleave the sums of different ``i`` to fill its pipeline, but each sum
+runs over ``k`` in ascending order as written.
+
+Substitution
+~~~~~~~~~~~~
+
+Forward substitution solves ``U^H z = b`` and back substitution
+``U delta' = z``:
+
+.. code-block:: text
+
+   for i = 0 .. B - 1:
+       s = b[i]
+       for k = 0 .. i - 1:
+           s = s - conj(U[k][i]) * z[k]
+       z[i] = (fl(s.re * w_i), fl(s.im * w_i))
+
+   for i = B - 1 down to 0:
+       s = z[i]
+       for k = B - 1 down to i + 1:
+           s = s - U[i][k] * delta'[k]
+       delta'[i] = (fl(s.re * w_i), fl(s.im * w_i))
+
+The order of ``k`` is part of the definition. Finally ``delta[i] =
+delta'[i] * 2^-k_i`` by exponent, with flush to zero.
+
+Update and step limit
+~~~~~~~~~~~~~~~~~~~~~
+
+With ``mu = ENG_MU`` and ``c`` the branch's current coefficients:
+
+.. code-block:: text
+
+   n2 = 0
+   for t = 0 .. B - 1:
+       n2 = fl(n2 + fl(fl(delta[t].re * delta[t].re) + fl(delta[t].im * delta[t].im)))
+   step = fl(fl(mu * mu) * n2)
+   c_new[t] = (fl(c[t].re + fl(mu * delta[t].re)), fl(c[t].im + fl(mu * delta[t].im)))
+
+The solve ends with ``OUTCOME_DIVERGING`` if ``step > ENG_STEP_LIMIT`` or if
+any ``delta`` or ``c_new`` value is infinite or NaN.
+
+Linear gain hold
+~~~~~~~~~~~~~~~~
+
+The linear gain of the predistorter over the capture is ``Gamma = sum u(n)
+conj(x(n)) / Ex`` with ``u = sum c_t phi_t``, which is ``H / Ex`` with
+``H = sum c_t h[t]``. The solver scales ``c_new`` by ``beta = T / Gamma``,
+with ``T`` the programmed constant (``ENG_GAIN_RE``, ``ENG_GAIN_IM``),
+without a divide:
+
+.. code-block:: text
+
+   H = 0
+   for t = 0 .. B - 1:
+       H = H + c_new[t] * h[t]
+   m = fl(fl(H.re * H.re) + fl(H.im * H.im))
+   f = fl(fp32(Ex) * recip(m))
+   v = (fl(H.re * f), -fl(H.im * f))
+   beta = T * v
+   c_out[t] = beta * c_new[t]
+
+``h`` and ``H`` are used unscaled, as stored. A zero ``m`` or a non-finite
+``beta`` ends the solve with ``OUTCOME_DIVERGING``. ``c_out`` is written to
+workspace addresses ``940 + t`` for the LUT builder.
+
+Reciprocal and reciprocal square root
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both are pipelined units built from the FP32 multiplier and adder, with a
+seed table and two Newton-Raphson steps, so a model reproduces them bit for
+bit with the same FP32 operations. Their inputs are positive and normal,
+because the callers check them first.
+
+``recip(a)``: write ``a = m * 2^e`` with ``m`` in [1, 2) and let ``i`` be
+the top 7 fraction bits of ``m``. The seed and steps are
+
+.. code-block:: text
+
+   r = round(4096 / (1 + (i + 0.5) / 128)) / 4096
+   repeat 2 times:
+       t = fl(m * r)
+       t = fl(2 - t)
+       r = fl(r * t)
+   recip(a) = r * 2^-e
+
+``rsqrt(d)``: write ``d = m * 2^(2e)`` with ``m`` in [1, 4). Let ``i`` be
+the top 6 fraction bits of ``m`` and ``v = 1`` if ``m >= 2``, else 0 (the
+fraction bits are those of the FP32 significand, so for ``m >= 2`` they
+describe ``m / 2``):
+
+.. code-block:: text
+
+   c = (1 + v) * (1 + (i + 0.5) / 64)
+   y = round(4096 / sqrt(c)) / 4096
+   h = m / 2
+   repeat 2 times:
+       t = fl(y * y)
+       t = fl(t * h)
+       t = fl(1.5 - t)
+       y = fl(y * t)
+   rsqrt(d) = y * 2^-e
+
+``round`` in the seeds is to nearest, ties away from zero, and each table
+has 128 entries of 13 significant bits. The seed error is below 0.4%, so
+two steps reach the FP32 rounding floor. Both results must lie within 2 ulp
+of the exact value, and the accuracy bound below relies on that.
+
+Coefficient store
+~~~~~~~~~~~~~~~~~
+
+The coefficients ``c`` of every branch are kept in FP32, current and
+previous, 40 complex words each. They sit in two single-port RAMs of 320 x
+32 bits (real and imaginary parts) behind ``sdf_ram_sp``, so a host write
+of one part needs no read-modify-write. Physical word ``80 b + 40 h + t``
+holds term ``t`` of half ``h`` of branch ``b``, and a per-branch bit
+``CUR`` names the current half. Each branch also has the flags
+``C_VALID``, ``PREV_VALID`` and ``COMPARE_PENDING`` and the value
+``eps_ref``, all reset to zero, with ``CUR`` reset to 0.
+
+.. list-table:: Operations on the coefficient store
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Event
+     - Effect
+   * - ``OP_SOLVE``
+     - reads the current half, writes nothing in the store
+   * - ``OP_LOAD`` (software build)
+     - copies the current half into workspace ``940 .. 979``
+   * - ``OP_COMMIT`` after a slot
+     - copies workspace ``940 .. 979`` into the other half, flips ``CUR``,
+       sets ``PREV_VALID`` to the old ``C_VALID``, sets ``C_VALID`` and
+       ``COMPARE_PENDING`` and stores ``eps_ref``
+   * - ``OP_COMMIT`` after a software build
+     - changes nothing, because the current half was built
+   * - ``OP_ROLLBACK`` (engine or ``BR_CMD.ROLLBACK``)
+     - flips ``CUR`` and clears ``PREV_VALID`` and ``COMPARE_PENDING`` if
+       ``PREV_VALID`` is set, and clears ``C_VALID`` otherwise
+   * - host write of the current half
+     - writes the part, sets ``C_VALID``, clears ``PREV_VALID`` and
+       ``COMPARE_PENDING``
+   * - software swap of a LUT bank (``BR_CMD.SWAP``)
+     - clears ``C_VALID``, ``PREV_VALID`` and ``COMPARE_PENDING``
+
+The sequencer issues ``OP_COMMIT`` in the clock in which it requests the
+slot-end swap, so the store and the bank change together. Terms from ``B``
+to 39 of a committed half are written with zero.
+
+Timing
+~~~~~~
+
+At 24 terms the checks take about 60 clocks, the Cholesky decomposition
+about 4,800, the two substitutions about 800 and the update, step limit and
+gain hold about 250, so ``OP_SOLVE`` takes at most 6,000 clocks. At 40
+terms it takes at most 18,000. ``OP_LOAD`` and ``OP_COMMIT`` take at most
+100 clocks.
+
+LUT builder
+-----------
+
+The builder evaluates, for each DPD branch term ``j`` and node ``i``,
+
+.. code-block:: text
+
+   alpha = i / 64                                  i = 0 .. 63
+   P[0] = 1
+   P[k] = fl(P[k-1] * alpha)                       k = 1 .. 7
+   acc = 0
+   for t = 0 .. B - 1 with term j_t = j:
+       acc = (fl(acc.re + fl(c[t].re * P[k_t])), fl(acc.im + fl(c[t].im * P[k_t])))
+
+with ``c`` read from workspace ``940 .. 979``. A term with no basis entry
+gives a LUT of zeros. Each part of ``acc`` is multiplied by ``2^16`` (an
+exponent change) and rounded to the nearest integer, ties to even, and a
+value above 131,071 or below -131,072 is clamped and marks saturation. A NaN
+also marks saturation and is written as zero.
+
+The entries are written in the order ``j = 0 .. 11``, ``i = 0 .. 63``, I
+before Q, through the engine port of the branch's coefficient bank
+(``sdf_pkg::mem_req_t`` and ``mem_rsp_t``) at word address ``{1'b0, j[3:0],
+i[5:0], part}``, following the handshake of *DPD and PA protection*,
+section Coefficient bank. A response with ``error`` set stops the build
+with ``OUTCOME_DIVERGING``. After the last write the builder reports
+``OUTCOME_DIVERGING`` if any entry saturated, and ``OUTCOME_OK``
+otherwise, so a saturated table is written but never swapped in.
+
+The 1,536 writes take three clocks each at the bank's present timing (a
+``ready`` in the second clock of ``valid`` and one idle clock after), so a
+build takes at most 4,800 clocks.
+
+Workspace
+---------
+
+The workspace is a single-port SRAM of 1,024 complex FP32 words behind
+``sdf_ram_sp``, with a read latency of one clock (``sdf_pkg::ws_req_t`` and
+``ws_rsp_t``). It is placed in ``sdf_solver``, which gives the accumulator
+its write port during accumulation and the builder its read port during
+the build. A workspace request from a unit that is not running is an
+assertion failure.
+
+.. list-table:: Workspace layout
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Addresses
+     - Contents
+   * - ``0 .. 819``
+     - ``R``, upper triangle row by row at ``q`` (``G`` words), then
+       overwritten by ``U`` with ``w_j`` in place of ``U[j][j]``
+   * - ``820 .. 859``
+     - ``r[i]``
+   * - ``860 .. 899``
+     - forward substitution ``z[i]``
+   * - ``900 .. 939``
+     - ``delta'[i]``, then ``delta[i]``
+   * - ``940 .. 979``
+     - ``c_out[t]`` for the builder and the commit
+   * - ``980 .. 1019``
+     - ``h[t]``
+   * - ``1020 .. 1023``
+     - scratch of the solver
+
+Row ``i`` of ``R`` starts at ``i B - i (i - 1) / 2``, so the layout depends
+on ``B``. Nothing in the workspace is reset, and every word is written
+before it is read in a slot.
+
+Slot time at default sizes
+--------------------------
+
+The table gives the upper bound of each step at 24 terms and 8,192-sample
+captures with the default lag range, against a slot of 147,456 clocks
+(400 us). They are bounds that the units must meet, not measurements.
+
+.. list-table:: Clocks per step
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Step
+     - Clocks
+   * - Settle (5 us programmed)
+     - 1,843
+   * - Capture, 8,192 samples at two per clock
+     - 4,096
+   * - Alignment, four integer passes and one fractional pass
+     - 10,600
+   * - Accumulation, 11 passes of 8,121 samples
+     - 89,771
+   * - Solve, update and gain hold
+     - 6,000
+   * - LUT build and shadow write
+     - 4,800
+   * - Total
+     - 117,110 (318 us)
+
+At 40 terms accumulation takes 29 passes (236,669 clocks) and the solve up
+to 18,000 clocks, so you must program a slot of at least 280,000 clocks
+(about 760 us).
+
+Accuracy
+--------
+
+The test compares every accepted solve with ``numpy.linalg.lstsq`` on the
+same data. The reference builds ``Phi`` and ``e`` bit-true from the
+captured samples as above and solves in float64:
+
+.. code-block:: text
+
+   lambda = 0:   delta_ref = lstsq(Phi, e)
+   lambda > 0:   delta_ref = S * lstsq([Phi S; sqrt(lambda) I], [e; 0])
+
+where ``S`` holds the power-of-two scales ``s_i``. The relative error
+``||delta - delta_ref|| / ||delta_ref||`` (2-norms) must not exceed
+
+.. code-block:: text
+
+   bound = 4 sqrt(B) u kappa + 2^-20        u = 2^-24
+
+with ``kappa`` the 2-norm condition number of ``A``, computed in float64.
+Because ``A`` and ``delta'`` are related by ``A delta' = b``, a
+normwise backward error ``||dA|| <= eta ||A||`` gives a relative error of at
+most ``eta kappa`` to first order. Rounding ``A`` into FP32 perturbs every
+entry by at most ``u`` of itself, so ``eta`` is at most ``sqrt(B) u`` for
+the conversion. With the diagonal scaled to the range 1 to 4 the Cholesky
+factor has no growth, and its rounding errors are of the same order, which
+the factor 4 covers together with the 2-ulp error of ``rsqrt``. The
+constant term covers the rounding of ``delta`` itself. The worst-case
+bound of Higham (*Accuracy and Stability of Numerical Algorithms*, 2nd ed.,
+Theorem 10.4) grows with ``B^2`` and is not used, because it is far from
+what FP32 Cholesky solves reach. The test reports the measured ratio of
+error to bound for every case. At 24 terms the bound is 0.012 for
+``kappa = 10^4`` and reaches 0.1 near ``kappa = 8 * 10^4``. Above that the
+solve is still accepted if its pivots pass, but its accuracy is poor, so
+you should raise ``ENG_LAMBDA`` for such a basis. The normal equations
+square the condition of ``Phi``, which is why the scaling comes first.
+
+The alignment must recover the delay and gain of a linear test channel
+(fractional delay anywhere in the lag range away from the edges, any gain
+and phase, 30 dB SNR, an NR-like signal) within these limits:
+
+.. list-table:: Alignment tolerances
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Quantity
+     - Tolerance
+   * - Integer delay ``D*``
+     - the nearest integer to the true delay, or the next one when the
+       fraction is within 1/8 of one half
+   * - Delay in eighths
+     - within 1/8 sample of the true delay
+   * - Gain magnitude ``|G|``
+     - within 2% of the channel gain
+   * - Gain phase
+     - within 0.02 rad of the channel phase
+   * - ``gi``, ``gq`` against ``1 / G`` from float64 on the same ``C_p*``
+       and ``Ex``
+     - within ``2^-15`` of the larger part, relative
