@@ -61,6 +61,98 @@ the enabled basis count (``ENG_BASIS_COUNT``) and ``D_first`` and
 sample ``n`` counts from 0 at the first captured pair, element 0 of a
 capture word being the earlier sample.
 
+Ports
+-----
+
+Every unit has ``clk``, ``rst_n`` and the parameter ``CFG``, and takes its
+structs as type parameters with the ``sdf_pkg`` types below as defaults.
+``start`` and ``done`` are the control interface of `Sequencing and
+outcomes`_, and ``settings`` is ``sdf_pkg::eng_cfg_t`` from the register
+file.
+
+.. list-table:: Ports of the four units
+   :header-rows: 1
+   :widths: 18 20 8 54
+
+   * - Unit
+     - Port
+     - Dir
+     - Type and use
+   * - all
+     - ``start``, ``done``
+     - in, out
+     - ``eng_start_t``, ``eng_done_t``
+   * - all
+     - ``settings``
+     - in
+     - ``eng_cfg_t``
+   * - ``sdf_align``
+     - ``cap_req``, ``cap_rsp``
+     - out, in
+     - ``cap_rd_req_t``, ``cap_rd_rsp_t``
+   * - ``sdf_align``
+     - ``pass_request``
+     - in
+     - single-clock request for one aligned pass
+   * - ``sdf_align``
+     - ``stream``
+     - out
+     - ``aligned_t``, ``x`` and ``e`` of one usable sample per clock
+   * - ``sdf_align``
+     - ``result``
+     - out
+     - ``align_result_t``, held from ``done`` until the next ``start``
+   * - ``sdf_basis_accum``
+     - ``term_cfg``
+     - in
+     - ``dpd_term_cfg_t`` lags of the 12 DPD terms of the branch
+   * - ``sdf_basis_accum``
+     - ``pass_request``, ``stream``
+     - out, in
+     - pass requests and the aligned stream of ``sdf_align``
+   * - ``sdf_basis_accum``
+     - ``ws_req``, ``ws_rsp``
+     - out, in
+     - ``ws_req_t``, ``ws_rsp_t``, workspace writes
+   * - ``sdf_basis_accum``
+     - ``result``
+     - out
+     - ``accum_result_t``, held from ``done`` until the next ``start``
+   * - ``sdf_solver``
+     - ``accum_result``
+     - in
+     - energies and diagonal positions of the slot
+   * - ``sdf_solver``
+     - ``accum_ws_req``, ``accum_ws_rsp``
+     - in, out
+     - workspace port of the accumulator
+   * - ``sdf_solver``
+     - ``build_ws_req``, ``build_ws_rsp``
+     - in, out
+     - workspace port of the LUT builder
+   * - ``sdf_solver``
+     - ``host_req``, ``host_rsp``
+     - in, out
+     - ``mem_req_t``, ``mem_rsp_t``, coefficient window
+   * - ``sdf_solver``
+     - ``engine_own``, ``swap``, ``rollback``
+     - in
+     - per branch, for the rules of the coefficient window and store
+   * - ``sdf_solver``
+     - ``coef_state``
+     - out
+     - ``coef_state_t`` per branch, which the sequencer adds to the
+       readback (``eng_branch_stat_t``)
+   * - ``sdf_lut_builder``
+     - ``ws_req``, ``ws_rsp``
+     - out, in
+     - ``ws_req_t``, ``ws_rsp_t``, reads of ``c_out``
+   * - ``sdf_lut_builder``
+     - ``bank_req``, ``bank_rsp``
+     - out, in
+     - ``mem_req_t``, ``mem_rsp_t``, steered by the top level to the
+       engine port of the branch in ``start``
+
 Capture read port
 -----------------
 
@@ -189,7 +281,10 @@ register write during a slot applies from the next slot.
 
 Codes 14 and 15 are unused. Codes 7 to 13 belong to the scheduler, capture
 and sequencer, and are listed here so that one enumeration serves the whole
-engine. Only code 0 leads to a swap.
+engine. Only code 0 leads to a swap. While ``COMPARE_PENDING`` of the
+branch is set, the sequencer treats outcomes 3, 4, 9 and 11 as divergence
+and rolls the branch back, as *Adaptation engine rules* requires, and it
+leaves the comparison pending after outcome 10.
 
 Alignment
 ---------
@@ -487,9 +582,9 @@ Results
 At the end of each pass the lanes convert their sums to FP32, unscaled, and
 write them into the workspace, ``R[i][j]`` at address ``q``, ``r[i]`` at
 ``820 + i`` and ``h[t]`` at ``980 + t``. ``Ex`` and ``Ee`` stay integers in
-``sdf_pkg::accum_result_t``, together with the exponent ``k_i = floor(L_i /
-2)`` of every diagonal sum, where ``L_i`` is the bit position of the
-leading one of the integer ``R[i][i]`` (0 for a zero sum).
+``sdf_pkg::accum_result_t``, together with the bit position ``L_i`` of the
+leading one of every integer diagonal sum ``R[i][i]`` (0 for a zero sum).
+The solver's scaling exponent is ``k_i = floor(L_i / 2)``.
 
 Timing
 ~~~~~~
@@ -642,7 +737,7 @@ seed table and two Newton-Raphson steps, so a model reproduces them bit for
 bit with the same FP32 operations. Their inputs are positive and normal,
 because the callers check them first.
 
-``recip(a)``: write ``a = m * 2^e`` with ``m`` in [1, 2) and let ``i`` be
+For ``recip(a)``, write ``a = m * 2^e`` with ``m`` in [1, 2) and let ``i`` be
 the top 7 fraction bits of ``m``. The seed and steps are
 
 .. code-block:: text
@@ -654,7 +749,7 @@ the top 7 fraction bits of ``m``. The seed and steps are
        r = fl(r * t)
    recip(a) = r * 2^-e
 
-``rsqrt(d)``: write ``d = m * 2^(2e)`` with ``m`` in [1, 4). Let ``i`` be
+For ``rsqrt(d)``, write ``d = m * 2^(2e)`` with ``m`` in [1, 4). Let ``i`` be
 the top 6 fraction bits of ``m`` and ``v = 1`` if ``m >= 2``, else 0 (the
 fraction bits are those of the FP32 significand, so for ``m >= 2`` they
 describe ``m / 2``):
@@ -697,7 +792,8 @@ holds term ``t`` of half ``h`` of branch ``b``, and a per-branch bit
    * - ``OP_SOLVE``
      - reads the current half, writes nothing in the store
    * - ``OP_LOAD`` (software build)
-     - copies the current half into workspace ``940 .. 979``
+     - copies the current half into workspace ``940 .. 979`` for the
+       builder, with no update and no gain hold
    * - ``OP_COMMIT`` after a slot
      - copies workspace ``940 .. 979`` into the other half, flips ``CUR``,
        sets ``PREV_VALID`` to the old ``C_VALID``, sets ``C_VALID`` and

@@ -431,17 +431,25 @@ package sdf_pkg;
     logic [MAX_BASIS_LIMIT-1:0][FLOOR_LOG2_W-1:0] diag_log2;
   } accum_result_t;
 
-  // Per-branch engine readback
+  // Coefficient state of one branch, kept by the solver
+  typedef struct packed {
+    logic coef_valid;
+    logic previous_valid;
+    logic compare_pending;
+    logic current_half;
+    fp32_t error_ref;
+  } coef_state_t;
+
+  // Per-branch engine readback, assembled by the job sequencer
   typedef struct packed {
     outcome_e outcome;
-    logic [15:0] slot_count;
+    logic [15:0] outcome_count;
     align_result_t align;
     logic [ENERGY_ACC_W-1:0] x_energy;
     logic [ENERGY_ACC_W-1:0] e_energy;
     fp32_t normalized_error;
-    logic coef_valid;
-    logic previous_valid;
-    logic compare_pending;
+    logic build_busy;
+    coef_state_t coef;
   } eng_branch_stat_t;
 
 endpackage
