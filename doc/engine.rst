@@ -331,7 +331,8 @@ Fractional delay
 ~~~~~~~~~~~~~~~~
 
 A second pass correlates ``x`` with eight interpolated phases of ``y``
-around ``D*``. Phase ``p`` (0 to 7) delays by ``d = (p - 4) / 8`` sample:
+around ``D*``. Phase ``p`` (0 to 7) estimates the observation at
+``n + D* + d`` with ``d = (p - 4) / 8``:
 
 .. code-block:: text
 
