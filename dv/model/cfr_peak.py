@@ -8,6 +8,9 @@ from .cfr_cancel import PeakRecord
 
 PEAK_LATENCY = 38
 
+# Clocks from a sample's input clock to the clock whose threshold it uses
+THRESHOLD_LEAD = 7
+
 INTERP = np.array([
     [-7, 25, -72, 452, 151, -52, 21, -6],
     [-9, 32, -85, 318, 318, -85, 32, -9],
@@ -19,6 +22,23 @@ SEED = [0] * 16 + [int(math.floor(math.sqrt(2 ** 41 / (2 * i + 1)) + 0.5)) for i
 
 def effective_length(pulse_len):
     return min(max(pulse_len, 2), 16)
+
+
+def threshold_at(threshold, clock):
+    """Threshold input in a clock, from one value or a list by clock that holds its last value."""
+    if isinstance(threshold, (int, np.integer)):
+        return int(threshold)
+    return int(threshold[min(clock, len(threshold) - 1)])
+
+
+def sample_thresholds(threshold, count):
+    """Threshold used by each of count samples, zero where the detector is off."""
+    if isinstance(threshold, (int, np.integer)):
+        used = np.full(count, int(threshold), dtype=np.int64)
+    else:
+        clocks = np.minimum(np.arange(count) // 2 + THRESHOLD_LEAD, len(threshold) - 1)
+        used = np.asarray(threshold, dtype=np.int64)[clocks]
+    return np.where((used == 0) | (used >= 0xFFFF), 0, used)
 
 
 def interpolate(samples):
@@ -42,14 +62,18 @@ def interpolate(samples):
     return grid_i.reshape(-1), grid_q.reshape(-1)
 
 
-def candidates(samples, threshold):
-    """M(n) and the interpolated value p(n) of each sample's candidate."""
+def candidates(samples, used):
+    """M(n) and the interpolated value p(n) of each sample's candidate, for per-sample thresholds."""
     count = len(samples)
     grid_i, grid_q = interpolate(samples)
     power = grid_i * grid_i + grid_q * grid_q
     before = np.concatenate([[0], power[:-1]])
     after = np.concatenate([power[1:], [0]])
-    qualifying = (power > before) & (power >= after) & (power > threshold * threshold)
+
+    # Grid point m belongs to sample (m + 2) // 4
+    owner = np.minimum((np.arange(len(power)) + 2) // 4, count - 1)
+    limit = used[owner] * used[owner]
+    qualifying = (power > before) & (power >= after) & (power > limit) & (used[owner] > 0)
 
     # Owned points 4n-2 .. 4n+1, earliest wins a tie
     padded_power = np.concatenate([[0, 0], np.where(qualifying, power, 0), [0, 0]])
@@ -116,15 +140,20 @@ def split(alpha_i, alpha_q, sample, sample0):
 
 
 def detect(x, x0, threshold, pulse_len):
-    """Peak records for composite clocks x, x0 of shape (N, 2), clocked at the detector input."""
-    if threshold == 0 or threshold >= 0xFFFF:
-        return []
+    """Peak records for composite clocks x, x0 of shape (N, 2), clocked at the detector input.
+
+    threshold is one value or a list of the threshold input by clock. Sample n uses
+    the value of clock n // 2 + THRESHOLD_LEAD for its qualification and its excess.
+    """
     samples = np.asarray(x).reshape(-1)
     samples0 = np.asarray(x0).reshape(-1)
-    best_power, value = candidates(samples, threshold)
+    used = sample_thresholds(threshold, len(samples))
+    if not used.any():
+        return []
+    best_power, value = candidates(samples, used)
     records = []
     for n in merge(best_power, effective_length(pulse_len)):
-        alpha_i, alpha_q = excess(value[n], int(best_power[n]), threshold)
+        alpha_i, alpha_q = excess(value[n], int(best_power[n]), int(used[n]))
         if alpha_i == 0 and alpha_q == 0:
             continue
         owner, alpha0, alpha1 = split(alpha_i, alpha_q, samples[n], samples0[n])

@@ -5,10 +5,11 @@ import random
 from pathlib import Path
 
 import cocotb
+import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
-import peak_model as model
+from model import cfr_peak as model
 
 MASK16 = 0xFFFF
 QUIET_TAIL = 60
@@ -77,14 +78,18 @@ async def run_stream(dut, x, x0, threshold, pulse_len, clears=(), resets=()):
     return seen
 
 
+def complex_samples(samples):
+    return np.array([complex(i, q) for i, q in samples], dtype=np.complex128)
+
+
 def expected_records(x, x0, threshold, pulse_len, clears=()):
     """Records by output clock, with the reset and clear flush applied as the guide states."""
     clocks = len(x) // 2 + QUIET_TAIL
-    zeroed = set(range(model.LATENCY))
-    quiet = set(range(model.LATENCY))
+    zeroed = set(range(model.PEAK_LATENCY))
+    quiet = set(range(model.PEAK_LATENCY))
     for clock in clears:
-        zeroed.update(range(clock, clock + model.LATENCY + 1))
-        quiet.update(range(clock + 1, clock + model.LATENCY + 1))
+        zeroed.update(range(clock, clock + model.PEAK_LATENCY + 1))
+        quiet.update(range(clock + 1, clock + model.PEAK_LATENCY + 1))
     total = 2 * clocks
     xs = [(0, 0)] * total
     x0s = [(0, 0)] * total
@@ -92,12 +97,14 @@ def expected_records(x, x0, threshold, pulse_len, clears=()):
         if n // 2 not in zeroed:
             xs[n] = x[n]
             x0s[n] = x0[n]
-    records = model.detect(xs, x0s, threshold, pulse_len)
+    records = model.detect(complex_samples(xs), complex_samples(x0s), threshold, pulse_len)
+
+    # Convert the model records to the peak_t fields
     expected = {}
-    for n, record in records.items():
-        clock = n // 2 + model.LATENCY
-        if clock < clocks and clock not in quiet:
-            expected[clock] = record
+    for record in records:
+        alpha0, alpha1 = ((int(alpha.real), int(alpha.imag)) for alpha in record.alpha)
+        if record.clock < clocks and record.clock not in quiet:
+            expected[record.clock] = (record.slot, record.owner, alpha0, alpha1)
     return expected
 
 
@@ -113,7 +120,7 @@ def compare(dut, name, seen, expected):
     assert not wrong, f"{name}: {len(wrong)} records differ"
 
 
-def lead_in(clocks=model.LATENCY + 2):
+def lead_in(clocks=model.PEAK_LATENCY + 2):
     """Zero samples covering the flush after reset."""
     return [(0, 0)] * (2 * clocks)
 
@@ -220,7 +227,7 @@ async def isolated_peaks(dut):
         assert len(seen) == len(centers), f"pulse length {pulse_len}: {len(seen)} records"
         for (clock, record), center in zip(sorted(seen.items()), centers):
             nearest = math.floor(center + 0.5)
-            assert clock == nearest // 2 + model.LATENCY, f"record at clock {clock} for {center}"
+            assert clock == nearest // 2 + model.PEAK_LATENCY, f"record at clock {clock} for {center}"
             assert record[0] == nearest % 2, f"slot {record[0]} for {center}"
             assert record[1] == 1, "group 1 holds 70% and must own the peak"
 
@@ -253,8 +260,8 @@ async def close_peaks_merged(dut):
 
         # Independent of the model: merged pairs give one record, at the larger or the earlier
         for early, late, larger_first in pairs:
-            near = [clock - model.LATENCY for clock in seen
-                    if early - 3 <= 2 * (clock - model.LATENCY) <= late + 3]
+            near = [clock - model.PEAK_LATENCY for clock in seen
+                    if early - 3 <= 2 * (clock - model.PEAK_LATENCY) <= late + 3]
             if late - early <= pulse_len:
                 assert len(near) == 1, f"pair {early},{late} L={pulse_len}: {len(near)} records"
                 keep = early if larger_first in (True, None) else late
@@ -274,8 +281,8 @@ async def threshold_around_peak(dut):
         x, x0 = place(samples, [bump(center, 15000, 1.5, phase=0.4)], group_share=0.5)
 
         # Largest interpolated power of the bump, from the reference interpolator alone
-        grid = model.interpolate(x)
-        peak_power = max(i * i + q * q for i, q in grid)
+        grid_i, grid_q = model.interpolate(complex_samples(x))
+        peak_power = int(np.max(grid_i * grid_i + grid_q * grid_q))
         root = math.isqrt(peak_power)
         dut._log.info("offset %.3f: peak power %d, floor root %d", offset, peak_power, root)
         for threshold in (root - 2, root - 1, root, root + 1, 0, 65535):
@@ -361,7 +368,7 @@ async def clear_mid_stream(dut):
     expected = expected_records(x, x0, 16000, 7, clears)
     compare(dut, "clear mid-stream", seen, expected)
     for clock in clears:
-        quiet = [c for c in seen if clock < c <= clock + model.LATENCY]
+        quiet = [c for c in seen if clock < c <= clock + model.PEAK_LATENCY]
         assert not quiet, f"records at {quiet} after clear at {clock}"
 
 
@@ -377,7 +384,7 @@ async def reset_mid_stream(dut):
     seen = await run_stream(dut, x, x0, 15000, 5, resets=resets)
     expected = expected_records(x, x0, 15000, 5, resets)
     compare(dut, "reset mid-stream", seen, expected)
-    quiet = [clock for clock in seen if 500 < clock <= 502 + model.LATENCY]
+    quiet = [clock for clock in seen if 500 < clock <= 502 + model.PEAK_LATENCY]
     assert not quiet, f"records at {quiet} during and after reset"
 
 
@@ -414,7 +421,7 @@ async def threshold_change_mid_stream(dut):
     for peak_clock, low, high, delay in swept:
         if (low, high) != (9000, 25000):
             continue
-        near = [clock for clock in seen if abs(clock - model.LATENCY - peak_clock) <= 2]
+        near = [clock for clock in seen if abs(clock - model.PEAK_LATENCY - peak_clock) <= 2]
         if delay > model.THRESHOLD_LEAD + 1:
             assert len(near) == 1, f"peak at clock {peak_clock}, change {delay} later: {near}"
         elif delay < model.THRESHOLD_LEAD - 1:
