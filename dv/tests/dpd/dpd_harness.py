@@ -6,7 +6,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
-from dpd_model import ActuatorModel, BankModel, ProtectModel, coef_address, to_signed, ENTRIES, TERMS
+from model.config import DPD_TERMS as TERMS, LUT_ENTRIES as ENTRIES
+from model.dpd import ActuatorModel, BankModel, ProtectModel, coef_address
+from model.fixed import to_signed
 
 PERIOD_PS = 2712
 

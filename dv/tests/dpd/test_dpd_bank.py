@@ -6,7 +6,9 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from dpd_harness import PathHarness, pack_lags, random_table
-from dpd_model import actuator_sample, coef_address, to_signed, ENTRIES, SWAP_FLIP, TERMS
+from model.config import DPD_TERMS as TERMS, LUT_ENTRIES as ENTRIES
+from model.dpd import SWAP_CLOCKS, actuator_sample, coef_address
+from model.fixed import to_signed
 
 
 def random_lags(h):
@@ -138,7 +140,7 @@ async def write_after_swap_request(dut):
     await FallingEdge(dut.clk)
     dut.host_valid.value = 0
     dut._log.info(f"write waited {waited} clocks, completed after edge {done}")
-    assert done == request + SWAP_FLIP, "write did not complete in the clock after the swap"
+    assert done == request + SWAP_CLOCKS, "write did not complete in the clock after the swap"
 
     dut._log.info("checking the rollback copy against the bank that was active")
     for macro in range(2):

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from dpd_harness import PathHarness, unpack_pair
-from dpd_model import encode_protect, ACTUATOR_LATENCY, PROTECT_LATENCY, TRIP_DELAY
+from model.dpd import ACTUATOR_LATENCY, PROTECT_LATENCY, TRIP_DELAY, encode_protect
 
 
 async def configure(h, **fields):

@@ -6,7 +6,8 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from dpd_harness import PathHarness, pack_lags, random_table
-from dpd_model import coef_address, ENTRIES, SWAP_FLIP, TERMS
+from model.config import DPD_TERMS as TERMS, LUT_ENTRIES as ENTRIES
+from model.dpd import SWAP_CLOCKS, coef_address
 
 
 def random_lags(h):
@@ -91,7 +92,7 @@ async def reset_during_swap(dut):
     await h.command("swap")
     await h.wait_idle()
     await sweep(h, "rst_n", ["swap_copy", "rollback_copy", "swap_bypass", "rollback_bypass"],
-                range(0, SWAP_FLIP + 2))
+                range(0, SWAP_CLOCKS + 2))
     await h.settle()
     h.finish("reset_during_swap")
 
@@ -112,7 +113,7 @@ async def clear_during_swap(dut):
     await h.command("swap")
     await h.wait_idle()
     await sweep(h, "clear", ["swap_copy", "rollback_copy", "swap_bypass", "rollback_bypass"],
-                range(0, SWAP_FLIP + 2))
+                range(0, SWAP_CLOCKS + 2))
     await h.settle()
     h.finish("clear_during_swap")
 
