@@ -4,37 +4,31 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .config import NUM_CARRIERS, NUM_CPG, PULSE_HALF
+from .cfr_peak import PEAK_LATENCY, PeakRecord
+from .config import NUM_CARRIERS, NUM_CPG, NUM_GROUPS, PULSE_HALF
 from .fixed import saturate
-from .sincos import sincos
+from .sincos import cos_sin
 
 CANCEL_W = 18
 SAMPLE_W = 16
 BUCKET_MAX = (1 << 48) - 1
+FULL_SHARE = 1 << 16
 ALLOCATE_DELAY = 11
 GRANT_DELAY = 12
 FLIGHT_CLOCKS = 42
 STAGE_EXTRA = 38
 TAP_EXTRA = 37
+SPAN_CLOCKS = 32
+STAGE_LATENCY = PEAK_LATENCY + STAGE_EXTRA
+FEED_TAP = PEAK_LATENCY + TAP_EXTRA
 
 # P holds a quarter of the carrier energy, so the allowance shifts by 30, not 32
 ALLOWANCE_SHIFT = 30
 MAX_FRACTION_SHIFT = 3
 
 
-def stage_latency(peak_latency):
+def stage_latency(peak_latency=PEAK_LATENCY):
     return peak_latency + STAGE_EXTRA
-
-
-@dataclass
-class PeakRecord:
-    clock: int
-    slot: int
-    owner: int
-    alpha: tuple
-
-    def sample(self, peak_latency):
-        return 2 * (self.clock - peak_latency) + self.slot
 
 
 @dataclass
@@ -52,19 +46,100 @@ class StageEvents:
         return sum(1 for _, c in self.refusals if c == carrier)
 
 
+@dataclass
+class StageBus:
+    """Stage bus by clock, complex parts as integer arrays."""
+
+    xi: np.ndarray
+    xq: np.ndarray
+    x0i: np.ndarray
+    x0q: np.ndarray
+    phase: np.ndarray
+    energy: np.ndarray
+    enable: np.ndarray
+    group: np.ndarray
+    ci: np.ndarray
+    cq: np.ndarray
+
+    @classmethod
+    def zeros(cls, clocks):
+        return cls(
+            xi=np.zeros((clocks, 2), np.int64), xq=np.zeros((clocks, 2), np.int64),
+            x0i=np.zeros((clocks, 2), np.int64), x0q=np.zeros((clocks, 2), np.int64),
+            phase=np.zeros((clocks, NUM_CARRIERS, 2), np.int64),
+            energy=np.zeros((clocks, NUM_CARRIERS), np.int64),
+            enable=np.zeros((clocks, NUM_CARRIERS), np.int64),
+            group=np.zeros((clocks, NUM_CARRIERS), np.int64),
+            ci=np.zeros((clocks, NUM_CARRIERS, 2), np.int64),
+            cq=np.zeros((clocks, NUM_CARRIERS, 2), np.int64))
+
+    @classmethod
+    def from_bus(cls, bus):
+        """Stage bus from a combiner or stage bus dictionary."""
+        x = np.asarray(bus["x"])
+        x0 = np.asarray(bus["x0"])
+        cancel = np.transpose(np.asarray(bus["cancel"]), (1, 0, 2))
+        return cls(
+            xi=x.real.astype(np.int64), xq=x.imag.astype(np.int64),
+            x0i=x0.real.astype(np.int64), x0q=x0.imag.astype(np.int64),
+            phase=np.transpose(np.asarray(bus["phase"], dtype=np.int64), (1, 0, 2)).copy(),
+            energy=np.asarray(bus["energy"], dtype=np.int64).T.copy(),
+            enable=np.asarray(bus["enable"], dtype=np.int64).T.copy(),
+            group=np.asarray(bus["group"], dtype=np.int64).T.copy(),
+            ci=cancel.real.astype(np.int64), cq=cancel.imag.astype(np.int64))
+
+    def to_bus(self, bus, first, count):
+        """Copy of a bus dictionary with the fields of clocks first to first + count - 1 of this bus."""
+        span = slice(first, first + count)
+        out = dict(bus)
+        out["x"] = self.xi[span] + 1j * self.xq[span]
+        out["x0"] = self.x0i[span] + 1j * self.x0q[span]
+        out["cancel"] = np.transpose(self.ci[span] + 1j * self.cq[span], (1, 0, 2))
+        return out
+
+    def __len__(self):
+        return self.xi.shape[0]
+
+
+@dataclass
+class Pulse:
+    grant: int
+    slot: int
+    sample: int
+    gamma: list
+    kill: int
+
+
+@dataclass
+class StageResult:
+    out: StageBus
+    drop: np.ndarray
+    refusal: np.ndarray
+    pulses: list = field(default_factory=list)
+    grants: list = field(default_factory=list)
+    admissions: list = field(default_factory=list)
+
+
 def guaranteed_shares(guarantee):
     first = min(guarantee[0], NUM_CPG)
     second = min(guarantee[1], NUM_CPG - first)
     return first, second
 
 
+def alpha_parts(alpha):
+    if isinstance(alpha, complex):
+        return int(alpha.real), int(alpha.imag)
+    return int(alpha[0]), int(alpha[1])
+
+
 def coefficient(alpha, weight, phase):
     """gamma = alpha * w * conj(e^(j theta)) with the stage rounding."""
-    cos, sin = sincos(phase)
-    v_i = int(saturate((int(alpha.real) * weight + (1 << 14)) >> 15, CANCEL_W))
-    v_q = int(saturate((int(alpha.imag) * weight + (1 << 14)) >> 15, CANCEL_W))
-    gamma_i = int(saturate((v_i * int(cos) + v_q * int(sin) + (1 << 14)) >> 15, CANCEL_W))
-    gamma_q = int(saturate((v_q * int(cos) - v_i * int(sin) + (1 << 14)) >> 15, CANCEL_W))
+    alpha_i, alpha_q = alpha_parts(alpha)
+    cos, sin = cos_sin(phase)
+    v_i = saturate((alpha_i * weight + (1 << 14)) >> 15, CANCEL_W)
+    v_q = saturate((alpha_q * weight + (1 << 14)) >> 15, CANCEL_W)
+    gamma_i = saturate((v_i * cos + v_q * sin + (1 << 14)) >> 15, CANCEL_W)
+    gamma_q = saturate((v_q * cos - v_i * sin + (1 << 14)) >> 15, CANCEL_W)
     return gamma_i, gamma_q
 
 
@@ -73,190 +148,271 @@ def shift_toward_zero(value, shift):
     return -magnitude if value < 0 else magnitude
 
 
-def pulse_shape(table):
-    """g(d) for d = -33 to +32, indexed by d + 33."""
-    offsets = np.arange(-33, 33)
-    shape = np.zeros(len(offsets), dtype=np.int64)
-    inside = np.abs(offsets) <= PULSE_HALF - 1
-    shape[inside] = np.asarray(table, dtype=np.int64)[np.abs(offsets[inside])]
-    return shape
+def allowance_factor(stage, stage_cfg, carrier_cfg):
+    share = stage_cfg.share if stage == 0 else FULL_SHARE
+    return (carrier_cfg.evm_budget * carrier_cfg.evm_budget * share) >> 16
+
+
+def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks):
+    """One CFR stage, clock by clock, for `clocks` clocks; input clock u enters in clock u.
+
+    peaks are PeakRecords by record clock, carriers the CarrierConfigs, and
+    table_at(clock) returns the pulse tables (carriers x 32) read in that clock.
+    clear is a boolean array over clocks. The output of input clock u leaves in
+    clock u + STAGE_LATENCY.
+    """
+    n_in = len(inputs)
+    clear = np.asarray(clear, bool)
+    if len(clear) < clocks:
+        clear = np.concatenate([clear, np.zeros(clocks - len(clear), bool)])
+    clear_count = np.concatenate([[0], np.cumsum(clear.astype(np.int64))])
+
+    def clear_between(first, last):
+        first = max(first, 0)
+        if last < first:
+            return False
+        return clear_count[last + 1] - clear_count[first] > 0
+
+    def next_clear(first):
+        later = np.nonzero(clear[first:])[0]
+        return first + int(later[0]) if len(later) else 1 << 60
+
+    out = StageBus.zeros(clocks)
+    drop = np.zeros((clocks + 2, NUM_GROUPS), np.int64)
+    refusal = np.zeros((clocks + 2, NUM_CARRIERS), np.int64)
+    result = StageResult(out=out, drop=drop, refusal=refusal)
+
+    peaks_by_clock = {peak.clock: peak for peak in peaks}
+    requests = {}
+    grants = {}
+
+    # Allocator state
+    remaining = [0] * NUM_CPG
+    owner = [0] * NUM_CPG
+    shares = guaranteed_shares(stage_cfg.guarantee)
+
+    # Budget state, register values per clock
+    factor = [allowance_factor(stage, stage_cfg, c) for c in carriers]
+    carrier_bucket = np.zeros((clocks + 2, NUM_CARRIERS), object)
+    injected_bucket = np.zeros((clocks + 2, NUM_CARRIERS), object)
+    in_flight = np.zeros((clocks + 2, NUM_CARRIERS), object)
+    retire = {}
+    pulses = []
+    active = []
+    leak = stage_cfg.leak_shift
+
+    def allowance(clock, carrier):
+        source = clock - 3
+        bucket = int(carrier_bucket[source][carrier]) if source >= 0 else 0
+        return min(BUCKET_MAX, (bucket * factor[carrier]) >> ALLOWANCE_SHIFT)
+
+    def own_cancel(u):
+        """c_c(u) per carrier and slot, as (i, q)."""
+        values = [[(0, 0), (0, 0)] for _ in range(NUM_CARRIERS)]
+        if u < 0 or u >= n_in:
+            return values
+        while active and active[0].sample + 2 * PULSE_HALF < 2 * u:
+            active.pop(0)
+        for carrier in range(NUM_CARRIERS):
+            if not inputs.enable[u][carrier]:
+                continue
+            for slot in range(2):
+                n = 2 * u + slot
+                total_i = 0
+                total_q = 0
+                for pulse in active:
+                    d = n - pulse.sample
+                    if abs(d) > PULSE_HALF - 1:
+                        continue
+
+                    # Each tap is read from the table in the clock of its generator count
+                    j = (d - slot + 32 + pulse.slot) // 2
+                    count_clock = pulse.grant + 1 + j
+                    if count_clock >= pulse.kill:
+                        continue
+                    tap = int(table_at(count_clock + 1)[carrier][abs(d)])
+                    total_i += pulse.gamma[carrier][0] * tap
+                    total_q += pulse.gamma[carrier][1] * tap
+                values[carrier][slot] = (saturate((total_i + (1 << 13)) >> 14, CANCEL_W),
+                                         saturate((total_q + (1 << 13)) >> 14, CANCEL_W))
+        return values
+
+    for clock in range(clocks):
+        # Take the peak record and compute its coefficients
+        peak = peaks_by_clock.get(clock)
+        sample_clock = clock - PEAK_LATENCY
+        if peak is not None and sample_clock >= 0 and not clear_between(sample_clock, clock):
+            parts = []
+            for carrier in range(NUM_CARRIERS):
+                if sample_clock < n_in:
+                    group = int(inputs.group[sample_clock][carrier])
+                    enabled = int(inputs.enable[sample_clock][carrier])
+                    phase = int(inputs.phase[sample_clock][carrier][peak.slot])
+                else:
+                    group, enabled, phase = 0, 0, 0
+                gamma = coefficient(peak.alpha[group], carriers[carrier].cfr_weight, phase)
+                parts.append((enabled, gamma))
+            requests[clock + ALLOCATE_DELAY] = (peak, parts)
+
+        # Decide on a generator
+        request = requests.pop(clock, None)
+        take = None
+        if request is not None and not clear_between(request[0].clock, clock):
+            peak = request[0]
+            busy = [value != 0 for value in remaining]
+            used = [sum(1 for index in range(NUM_CPG) if busy[index] and owner[index] == group)
+                    for group in range(NUM_GROUPS)]
+            unused = [max(shares[group] - used[group], 0) for group in range(NUM_GROUPS)]
+            free = [index for index in range(NUM_CPG) if not busy[index]]
+            if free and len(free) > unused[1 - peak.owner]:
+                take = free[0]
+                grants[clock + 1] = (take, request)
+            else:
+                drop[clock + 1][peak.owner] = 1
+        if clear[clock]:
+            remaining = [0] * NUM_CPG
+            owner = [0] * NUM_CPG
+        else:
+            remaining = [max(value - 1, 0) for value in remaining]
+            if take is not None:
+                remaining[take] = SPAN_CLOCKS - 1 + request[0].slot
+                owner[take] = request[0].owner
+
+        # Gate the budget and start the generator
+        admitted = [0] * NUM_CARRIERS
+        grant = grants.pop(clock, None)
+        if grant is not None and not clear[clock]:
+            index, (peak, parts) = grant
+            gammas = []
+            for carrier in range(NUM_CARRIERS):
+                enabled, gamma = parts[carrier]
+                if not enabled or gamma == (0, 0):
+                    gammas.append((0, 0))
+                    continue
+                predict = ((gamma[0] ** 2 + gamma[1] ** 2) * carriers[carrier].pulse_energy) >> 10
+                measured = int(injected_bucket[clock - 1][carrier]) if clock >= 1 else 0
+                limit = allowance(clock, carrier)
+                shift = next((part for part in range(MAX_FRACTION_SHIFT + 1)
+                              if measured + (predict >> (2 * part)) + int(in_flight[clock][carrier])
+                              <= limit), None)
+                if shift != 0:
+                    refusal[clock + 1][carrier] = 1
+                if shift is None:
+                    gammas.append((0, 0))
+                    continue
+                charge = predict >> (2 * shift)
+                admitted[carrier] = charge
+                retire.setdefault(clock + FLIGHT_CLOCKS, [0] * NUM_CARRIERS)
+                retire[clock + FLIGHT_CLOCKS][carrier] += charge
+                gammas.append((shift_toward_zero(gamma[0], shift), shift_toward_zero(gamma[1], shift)))
+                result.admissions.append((clock, carrier, shift, gamma))
+            pulse = Pulse(grant=clock, slot=peak.slot,
+                          sample=2 * (peak.clock - PEAK_LATENCY) + peak.slot,
+                          gamma=gammas, kill=next_clear(clock))
+            pulses.append(pulse)
+            active.append(pulse)
+            result.grants.append((clock, index, peak.clock))
+
+        # Feed both buckets from the sample at the tap
+        u = clock - FEED_TAP
+        live = u >= 0 and not clear_between(u, clock)
+        own = own_cancel(u) if 0 <= u < n_in else None
+        retire_now = retire.pop(clock, [0] * NUM_CARRIERS)
+        if clear[clock]:
+            retire.clear()
+        for carrier in range(NUM_CARRIERS):
+            energy = 0
+            measured = 0
+            if live and u < n_in:
+                energy = int(inputs.energy[u][carrier])
+                for slot in range(2):
+                    total_i = own[carrier][slot][0]
+                    total_q = own[carrier][slot][1]
+                    if stage > 0:
+                        total_i += int(inputs.ci[u][carrier][slot])
+                        total_q += int(inputs.cq[u][carrier][slot])
+                    measured += total_i * total_i + total_q * total_q
+            if clear[clock]:
+                carrier_bucket[clock + 1][carrier] = 0
+                injected_bucket[clock + 1][carrier] = 0
+                in_flight[clock + 1][carrier] = 0
+                continue
+            bucket = int(carrier_bucket[clock][carrier])
+            carrier_bucket[clock + 1][carrier] = min(BUCKET_MAX, bucket - (bucket >> leak) + energy)
+            bucket = int(injected_bucket[clock][carrier])
+            injected_bucket[clock + 1][carrier] = min(BUCKET_MAX, bucket - (bucket >> leak) + measured)
+            in_flight[clock + 1][carrier] = (int(in_flight[clock][carrier]) + admitted[carrier]
+                                             - retire_now[carrier])
+
+        # Upconvert, subtract and register the output
+        if clock + 1 < clocks and live and u < n_in:
+            target = clock + 1
+            total = [[0, 0], [0, 0]]
+            total0 = [[0, 0], [0, 0]]
+            for carrier in range(NUM_CARRIERS):
+                for slot in range(2):
+                    cos, sin = cos_sin(inputs.phase[u][carrier][slot])
+                    ci, cq = own[carrier][slot]
+                    ri = ci * cos - cq * sin
+                    rq = ci * sin + cq * cos
+                    total[slot][0] += ri
+                    total[slot][1] += rq
+                    if inputs.group[u][carrier] == 0:
+                        total0[slot][0] += ri
+                        total0[slot][1] += rq
+                    out.ci[target][carrier][slot] = saturate(int(inputs.ci[u][carrier][slot]) + ci, CANCEL_W)
+                    out.cq[target][carrier][slot] = saturate(int(inputs.cq[u][carrier][slot]) + cq, CANCEL_W)
+            for slot in range(2):
+                out.xi[target][slot] = saturate(int(inputs.xi[u][slot]) - ((total[slot][0] + (1 << 14)) >> 15), SAMPLE_W)
+                out.xq[target][slot] = saturate(int(inputs.xq[u][slot]) - ((total[slot][1] + (1 << 14)) >> 15), SAMPLE_W)
+                out.x0i[target][slot] = saturate(int(inputs.x0i[u][slot]) - ((total0[slot][0] + (1 << 14)) >> 15), SAMPLE_W)
+                out.x0q[target][slot] = saturate(int(inputs.x0q[u][slot]) - ((total0[slot][1] + (1 << 14)) >> 15), SAMPLE_W)
+            out.phase[target] = inputs.phase[u]
+            out.energy[target] = inputs.energy[u]
+            out.enable[target] = inputs.enable[u]
+            out.group[target] = inputs.group[u]
+
+    result.pulses = pulses
+    result.drop = drop[:clocks]
+    result.refusal = refusal[:clocks]
+    return result
 
 
 class CfrCancelModel:
-    """One stage's cancellation in the sample domain of its input.
+    """One stage's cancellation in the clock domain of its input bus.
 
     The input bus holds per clock u: x and x0 (N, 2) complex, and per carrier
     phase (C, N, 2), energy (C, N), enable (C, N), group (C, N) and the
     cancellation of the earlier stages (C, N, 2) complex. The output holds the
     same fields for the same clock u; the stage adds stage_latency() clocks.
+    run_stage() does the work, with no soft reset and the carriers' own pulse tables.
     """
 
     def __init__(self, stage, peak_latency, stage_cfg, carrier_cfgs, pulse_tables):
+        if peak_latency != PEAK_LATENCY:
+            raise ValueError(f"the stage model is built for PEAK_LATENCY {PEAK_LATENCY}")
         self.stage = stage
-        self.peak_latency = peak_latency
         self.cfg = stage_cfg
         self.carriers = carrier_cfgs
-        self.shapes = [pulse_shape(t) for t in pulse_tables]
-        self.tap = peak_latency + TAP_EXTRA
-
-    def allowance_factor(self, carrier):
-        beta = self.carriers[carrier].evm_budget
-        share = self.cfg.share if self.stage == 0 else 1 << 16
-        return (beta * beta * share) >> 16
+        self.tables = [np.asarray(table, dtype=np.int64).tolist() for table in pulse_tables]
 
     def run(self, bus, peaks):
-        clocks = bus["x"].shape[0]
-        samples = 2 * clocks
+        clocks = np.asarray(bus["x"]).shape[0]
+        total = clocks + STAGE_LATENCY + 2
+        inputs = StageBus.from_bus(bus)
+        result = run_stage(self.stage, inputs, peaks, self.cfg, self.carriers, lambda clock: self.tables,
+                           np.zeros(total, bool), total)
+        out = result.out.to_bus(bus, STAGE_LATENCY, clocks)
+
+        # List the events by the clock of their strobe
         events = StageEvents()
-        leak = self.cfg.leak_shift
-        quota = guaranteed_shares(self.cfg.guarantee)
-
-        enable = np.repeat(np.asarray(bus["enable"], dtype=bool), 2, axis=1)
-        group = np.repeat(np.asarray(bus["group"], dtype=np.int64), 2, axis=1)
-        phase = np.asarray(bus["phase"], dtype=np.int64).reshape(NUM_CARRIERS, samples)
-        cancel_in = np.asarray(bus["cancel"]).reshape(NUM_CARRIERS, samples)
-        energy = np.asarray(bus["energy"], dtype=np.int64)
-
-        # Full-precision generator sums per carrier, padded on both ends
-        pad = 40
-        accum_i = np.zeros((NUM_CARRIERS, samples + 2 * pad), dtype=np.int64)
-        accum_q = np.zeros((NUM_CARRIERS, samples + 2 * pad), dtype=np.int64)
-
-        def cancellation(carrier, start, stop):
-            raw_i = accum_i[carrier, start + pad:stop + pad]
-            raw_q = accum_q[carrier, start + pad:stop + pad]
-            value_i = saturate((raw_i + (1 << 13)) >> 14, CANCEL_W)
-            value_q = saturate((raw_q + (1 << 13)) >> 14, CANCEL_W)
-            mask = enable[carrier, start:stop]
-            return np.where(mask, value_i, 0), np.where(mask, value_q, 0)
-
-        by_grant = {}
-        for record in peaks:
-            by_grant.setdefault(record.clock + GRANT_DELAY, []).append(record)
-        assert all(len(v) == 1 for v in by_grant.values()), "two peak records in one clock"
-
-        last_clock = clocks + self.tap + GRANT_DELAY + FLIGHT_CLOCKS + 4
-        history_p = np.zeros((NUM_CARRIERS, last_clock + 2), dtype=object)
-        history_b = np.zeros((NUM_CARRIERS, last_clock + 2), dtype=object)
-        bucket_p = [0] * NUM_CARRIERS
-        bucket_b = [0] * NUM_CARRIERS
-        flight = [0] * NUM_CARRIERS
-        leaving = {}
-        grants = []
-
-        for clock in range(last_clock):
-            for c in range(NUM_CARRIERS):
-                history_p[c, clock] = bucket_p[c]
-                history_b[c, clock] = bucket_b[c]
-
-            # Allocate and gate the peak granted in this clock
-            record = by_grant.get(clock, [None])[0]
-            admitted_now = [0] * NUM_CARRIERS
-            if record is not None:
-                decision = clock - 1
-                busy = [g for g in grants if g[0] <= decision <= g[0] + 30 + g[1]]
-                busy_units = {g[3] for g in busy}
-                owned = [sum(1 for g in busy if g[2] == k) for k in range(2)]
-                owner = record.owner
-                other = 1 - owner
-                unused_other = max(quota[other] - owned[other], 0)
-                free = [u for u in range(NUM_CPG) if u not in busy_units]
-                if len(free) > unused_other:
-                    unit = free[0]
-                    grants.append((clock, record.slot, owner, unit))
-                    events.grants.append((clock, unit, owner))
-                    peak_sample = record.sample(self.peak_latency)
-                    self._gate_and_start(record, peak_sample, clock, enable, group, phase,
-                                         history_p, history_b, flight, admitted_now,
-                                         accum_i, accum_q, pad, samples, events)
-                else:
-                    events.drops.append((clock, owner))
-
-            # Track the predicted energy in flight
-            for c in range(NUM_CARRIERS):
-                flight[c] += admitted_now[c]
-                flight[c] -= leaving.pop((clock, c), 0)
-                if admitted_now[c]:
-                    leaving[(clock + FLIGHT_CLOCKS, c)] = leaving.get((clock + FLIGHT_CLOCKS, c), 0) + admitted_now[c]
-
-            # Feed both buckets with the sample clock at the tap
-            sample_clock = clock - self.tap
-            for c in range(NUM_CARRIERS):
-                carrier_energy = 0
-                measured = 0
-                if 0 <= sample_clock < clocks:
-                    carrier_energy = int(energy[c, sample_clock])
-                    value_i, value_q = cancellation(c, 2 * sample_clock, 2 * sample_clock + 2)
-                    if self.stage > 0:
-                        value_i = value_i + cancel_in[c, 2 * sample_clock:2 * sample_clock + 2].real.astype(np.int64)
-                        value_q = value_q + cancel_in[c, 2 * sample_clock:2 * sample_clock + 2].imag.astype(np.int64)
-                    measured = int(np.sum(value_i * value_i) + np.sum(value_q * value_q))
-                bucket_p[c] = min(BUCKET_MAX, bucket_p[c] - (bucket_p[c] >> leak) + carrier_energy)
-                bucket_b[c] = min(BUCKET_MAX, bucket_b[c] - (bucket_b[c] >> leak) + measured)
-
-        # Cancellation, upconversion and subtraction
-        cancel_out = np.zeros((NUM_CARRIERS, samples), dtype=np.complex128)
-        up_i = np.zeros((NUM_CARRIERS, samples), dtype=np.int64)
-        up_q = np.zeros((NUM_CARRIERS, samples), dtype=np.int64)
-        for c in range(NUM_CARRIERS):
-            value_i, value_q = cancellation(c, 0, samples)
-            cos, sin = sincos(phase[c])
-            up_i[c] = value_i * cos - value_q * sin
-            up_q[c] = value_i * sin + value_q * cos
-            total_i = saturate(cancel_in[c].real.astype(np.int64) + value_i, CANCEL_W)
-            total_q = saturate(cancel_in[c].imag.astype(np.int64) + value_q, CANCEL_W)
-            cancel_out[c] = total_i + 1j * total_q
-        group_zero = group == 0
-        sum_i = (np.sum(up_i, axis=0) + (1 << 14)) >> 15
-        sum_q = (np.sum(up_q, axis=0) + (1 << 14)) >> 15
-        zero_i = (np.sum(np.where(group_zero, up_i, 0), axis=0) + (1 << 14)) >> 15
-        zero_q = (np.sum(np.where(group_zero, up_q, 0), axis=0) + (1 << 14)) >> 15
-
-        x = np.asarray(bus["x"]).reshape(samples)
-        x0 = np.asarray(bus["x0"]).reshape(samples)
-        out_x = saturate(x.real.astype(np.int64) - sum_i, SAMPLE_W) + 1j * saturate(x.imag.astype(np.int64) - sum_q, SAMPLE_W)
-        out_x0 = saturate(x0.real.astype(np.int64) - zero_i, SAMPLE_W) + 1j * saturate(x0.imag.astype(np.int64) - zero_q, SAMPLE_W)
-
-        out = dict(bus)
-        out["x"] = out_x.reshape(clocks, 2)
-        out["x0"] = out_x0.reshape(clocks, 2)
-        out["cancel"] = cancel_out.reshape(NUM_CARRIERS, clocks, 2)
-        self.history_p = history_p
-        self.history_b = history_b
-        return out, events
-
-    def _gate_and_start(self, record, peak_sample, clock, enable, group, phase, history_p,
-                        history_b, flight, admitted_now, accum_i, accum_q, pad, samples, events):
-        for c in range(NUM_CARRIERS):
-            if not (0 <= peak_sample < samples) or not enable[c, peak_sample]:
-                continue
-            carrier_group = int(group[c, peak_sample])
-            alpha = record.alpha[carrier_group]
-            gamma_i, gamma_q = coefficient(alpha, self.carriers[c].cfr_weight, phase[c, peak_sample])
-            if gamma_i == 0 and gamma_q == 0:
-                continue
-
-            # Find the largest fraction that fits the allowance
-            predicted = ((gamma_i * gamma_i + gamma_q * gamma_q) * self.carriers[c].pulse_energy) >> 10
-            allowance = min(BUCKET_MAX, (int(history_p[c, clock - 3]) * self.allowance_factor(c)) >> ALLOWANCE_SHIFT) if clock >= 3 else 0
-            spent = int(history_b[c, clock - 1]) if clock >= 1 else 0
-            shift = next((r for r in range(MAX_FRACTION_SHIFT + 1)
-                          if spent + (predicted >> (2 * r)) + flight[c] <= allowance), None)
-            if shift != 0:
-                events.refusals.append((clock + 1, c))
-            if shift is None:
-                continue
-
-            # Hand the generator the fraction, rounded toward zero
-            gamma_i = shift_toward_zero(gamma_i, shift)
-            gamma_q = shift_toward_zero(gamma_q, shift)
-            admitted_now[c] = predicted >> (2 * shift)
-            events.admitted.append((clock, c, gamma_i, gamma_q))
+        owners = {peak.clock: peak.owner for peak in peaks}
+        events.drops = [(int(clock), int(group)) for clock, group in np.argwhere(result.drop)]
+        events.refusals = [(int(clock), int(carrier)) for clock, carrier in np.argwhere(result.refusal)]
+        events.grants = [(clock, unit, owners[record]) for clock, unit, record in result.grants]
+        for clock, carrier, shift, gamma in result.admissions:
+            events.admitted.append((clock, carrier, shift_toward_zero(gamma[0], shift),
+                                    shift_toward_zero(gamma[1], shift)))
             if shift:
-                events.fractions.append((clock, c, shift))
-
-            # Add the pulse to the carrier's generator sum
-            start = peak_sample - 33
-            shape = self.shapes[c]
-            accum_i[c, start + pad:start + pad + len(shape)] += gamma_i * shape
-            accum_q[c, start + pad:start + pad + len(shape)] += gamma_q * shape
+                events.fractions.append((clock, carrier, shift))
+        return out, events

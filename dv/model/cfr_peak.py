@@ -1,10 +1,9 @@
 """CFR peak detection: 4x interpolation, local maxima, merge, excess and split"""
 
 import math
+from dataclasses import dataclass
 
 import numpy as np
-
-from .cfr_cancel import PeakRecord
 
 PEAK_LATENCY = 38
 
@@ -18,6 +17,19 @@ INTERP = np.array([
 ], dtype=np.int64)
 
 SEED = [0] * 16 + [int(math.floor(math.sqrt(2 ** 41 / (2 * i + 1)) + 0.5)) for i in range(16, 64)]
+
+
+@dataclass
+class PeakRecord:
+    """Peak record by record clock; alpha holds the group 0 and group 1 parts."""
+
+    clock: int
+    slot: int
+    owner: int
+    alpha: tuple
+
+    def sample(self, peak_latency=PEAK_LATENCY):
+        return 2 * (self.clock - peak_latency) + self.slot
 
 
 def effective_length(pulse_len):

@@ -2,13 +2,17 @@
 
 import numpy as np
 
-from .config import NUM_CARRIERS
-from .fixed import saturate
+from .config import NUM_CARRIERS, NUM_GROUPS
+from .fixed import saturate, to_signed
 from .sincos import sincos
 
 # Accepting handshake to the first output clock of the period
 LATENCY = 19
 FLUSH_CLOCKS = 22
+NCO_FREQ_DELAY = 11
+GATE_LEAD = 3
+CARRIER_POWER_DELAY = 7
+MASK32 = (1 << 32) - 1
 
 HALFBAND = np.array([87, -243, 556, -1099, 1979, -3340, 5413, -8652, 14197, -26252, 82911], dtype=np.int64)
 POLYPHASE = np.array([134, 932, 2258, 1805, -3697, -12613, -13766, 7359, 52457, 100892, 121956,
@@ -93,15 +97,36 @@ def carrier_chain(samples, gain):
     return polyphase(halfband(a_i)), polyphase(halfband(a_q)), a_i, a_q
 
 
-def group_powers(x, x0, window_log2, window_start):
-    """Per window of the group meter: (last clock, power of group 0, power of group 1)."""
-    width = min(max(window_log2, 1), 20)
-    length = 1 << (width - 1)
+def clock_energy(z_i, z_q):
+    """Energy field of each clock, a quarter of the energy of its two samples limited to 32 bits."""
+    pair = (z_i * z_i + z_q * z_q).reshape(-1, 2).sum(axis=1)
+    return np.minimum(pair >> 2, MASK32)
+
+
+def group_window_log2(window_log2):
+    return min(max(window_log2, 1), 20)
+
+
+def group_clock_powers(x, x0):
+    """Power of group 0 (x0) and group 1 (x - x0) in each clock of composite clocks (N, 2)."""
     samples = np.asarray(x).reshape(-1)
     samples0 = np.asarray(x0).reshape(-1)
     rest = samples - samples0
     p0 = (samples0.real.astype(np.int64) ** 2 + samples0.imag.astype(np.int64) ** 2).reshape(-1, 2).sum(axis=1)
     p1 = (rest.real.astype(np.int64) ** 2 + rest.imag.astype(np.int64) ** 2).reshape(-1, 2).sum(axis=1)
+    return p0, p1
+
+
+def group_mean(total, width):
+    """Group meter result of a window sum, limited to 32 bits."""
+    return np.minimum(np.asarray(total, dtype=np.int64) >> width, MASK32)
+
+
+def group_powers(x, x0, window_log2, window_start):
+    """Per window of the group meter: (last clock, power of group 0, power of group 1)."""
+    width = group_window_log2(window_log2)
+    length = 1 << (width - 1)
+    p0, p1 = group_clock_powers(x, x0)
 
     # Clocks before bus clock 0 carry zeros
     lead = -window_start if window_start < 0 else 0
@@ -111,8 +136,7 @@ def group_powers(x, x0, window_log2, window_start):
     sums0 = p0[:complete * length].reshape(complete, length).sum(axis=1)
     sums1 = p1[:complete * length].reshape(complete, length).sum(axis=1)
     last = window_start + (np.arange(complete) + 1) * length - 1
-    limit = (1 << 32) - 1
-    return last, np.minimum(sums0 >> width, limit), np.minimum(sums1 >> width, limit)
+    return last, group_mean(sums0, width), group_mean(sums1, width)
 
 
 def combine(inputs, config, phase0=None, window_start=None, retunes=None, gain_steps=None,
@@ -177,8 +201,7 @@ def combine(inputs, config, phase0=None, window_start=None, retunes=None, gain_s
             z_i = np.where(mask, mixed[c][0], 0)
             z_q = np.where(mask, mixed[c][1], 0)
             bus["enable"][c] = passed
-            pair = (z_i * z_i + z_q * z_q).reshape(clocks, 2).sum(axis=1)
-            bus["energy"][c] = np.minimum(pair >> 2, (1 << 32) - 1)
+            bus["energy"][c] = clock_energy(z_i, z_q)
             total_i += z_i
             total_q += z_q
             in_zero = np.repeat(bus["group"][c] == 0, 2)
@@ -222,3 +245,242 @@ def carrier_power(sample_power, window):
     complete = len(sample_power) // length
     sums = np.asarray(sample_power[:complete * length]).reshape(complete, length).sum(axis=1)
     return sums >> window
+
+
+class CarrierFilter:
+    """Interpolator of one part of one carrier for the clock model; a flush restarts it from zeros."""
+
+    def __init__(self):
+        self.samples = []
+        self.zero_below = 0
+        self.periods = {}
+
+    def push(self, value):
+        self.samples.append(int(value))
+
+    def reset(self):
+        self.zero_below = len(self.samples)
+        self.periods = {}
+
+    def y(self, n):
+        """Output sample n, that is y[6m + k] of input period m."""
+        period = n // 6
+        if period not in self.periods:
+            # Outputs of period m reach back to input m - 24
+            first = max(self.zero_below, period - 24, 0)
+            part = np.array(self.samples[first:period + 1], dtype=np.int64)
+            self.periods = {m: v for m, v in self.periods.items() if m >= period - 2}
+            if len(part):
+                self.periods[period] = polyphase(halfband(part))[6 * (period - first):].tolist()
+            else:
+                self.periods[period] = [0] * 6
+        return self.periods[period][n - 6 * period]
+
+
+def gained(data, gain):
+    """a = the accepted I and Q words through the gain stage, as ints."""
+    real, imag = gain_stage(np.array([complex(to_signed(data, 16), to_signed(data >> 16, 16))]), gain)
+    return int(real[0]), int(imag[0])
+
+
+class CombinerModel:
+    """Combiner ports clock by clock, with flush, meters and the group limit."""
+
+    def __init__(self):
+        self.clock = 0
+        self.clear = 0
+        self.flush_count = FLUSH_CLOCKS
+        self.flush_hist = {}
+        self.freq_hist = {}
+        self.tripped_hist = {}
+        self.period = -1
+        self.period_clock = {}
+        self.meta = [dict() for _ in range(NUM_CARRIERS)]
+        self.filters = [(CarrierFilter(), CarrierFilter()) for _ in range(NUM_CARRIERS)]
+        self.phase0 = [0] * NUM_CARRIERS
+        self.underflow = [0] * NUM_CARRIERS
+        self.out_hist = {}
+        self.sum_saturation = 0
+
+        # Carrier meters
+        self.cm = [dict(acc=0, count=0, shift=0, pending=[]) for _ in range(NUM_CARRIERS)]
+        self.carrier_power = [0] * NUM_CARRIERS
+
+        # Group meter
+        self.gm = dict(acc=[0, 0], count=0, shift=1, total=[0, 0], total_shift=1,
+                       publish=False, compare=False)
+        self.group_power = [0, 0]
+        self.group_trip = [0, 0]
+        self.group_tripped = [0, 0]
+        self.out = self.zero_out()
+
+    @staticmethod
+    def zero_out():
+        return dict(x=[(0, 0), (0, 0)], x0=[(0, 0), (0, 0)],
+                    phase=[[0, 0] for _ in range(NUM_CARRIERS)], energy=[0] * NUM_CARRIERS,
+                    enable=[0] * NUM_CARRIERS, group=[0] * NUM_CARRIERS)
+
+    def flush(self):
+        return self.clear or self.flush_count != 0
+
+    def tready(self, cadence, cfg, clear):
+        flush = clear or self.flush_count != 0
+        return [int(cadence == 0 and cfg["enable"][c] and not flush) for c in range(NUM_CARRIERS)]
+
+    def step(self, inputs):
+        """Apply the port values of this clock; the outputs afterwards are those of the next clock."""
+        t = self.clock
+        cfg = inputs["cfg"]
+        self.clear = inputs["clear"]
+        flush = self.flush()
+        self.flush_hist[t] = flush
+        self.freq_hist[t] = list(cfg["freq"])
+        self.tripped_hist[t] = list(self.group_tripped)
+        cadence = inputs["cadence"]
+        ready = [int(cadence == 0 and cfg["enable"][c] and not flush) for c in range(NUM_CARRIERS)]
+
+        # Accept one sample per carrier and period
+        underflow = [0] * NUM_CARRIERS
+        if cadence == 0:
+            self.period += 1
+            self.period_clock[t] = self.period
+            for c in range(NUM_CARRIERS):
+                take = ready[c] and inputs["tvalid"][c]
+                a_i, a_q = gained(inputs["tdata"][c] if take else 0, cfg["gain"][c])
+                self.filters[c][0].push(a_i)
+                self.filters[c][1].push(a_q)
+                self.meta[c][self.period] = dict(enable=ready[c], group=cfg["group"][c],
+                                                 live=not flush, power=a_i * a_i + a_q * a_q)
+                underflow[c] = int(ready[c] and not inputs["tvalid"][c])
+                self.carrier_meter(c, t, flush, cfg)
+        if flush:
+            for pair in self.filters:
+                pair[0].reset()
+                pair[1].reset()
+        self.underflow = underflow
+        self.carrier_meter_publish(t)
+
+        # Output of clock t + 1
+        self.group_meter(t, flush, inputs)
+        next_out = self.compute_out(t + 1, flush)
+        self.out_hist[t + 1] = (next_out, not flush)
+        self.out = next_out
+        self.flush_count = FLUSH_CLOCKS if self.clear else max(0, self.flush_count - 1)
+        self.clock += 1
+
+    def carrier_meter(self, c, t, flush, cfg):
+        """Window of 2**meter_window live samples; result on carrier_power 7 clocks after the last."""
+        meter = self.cm[c]
+        if flush:
+            meter.update(acc=0, count=0, shift=cfg["meter_window"][c], pending=[])
+            return
+        info = self.meta[c][self.period]
+        if not info["live"]:
+            return
+        meter["acc"] += info["power"]
+        meter["count"] += 1
+        if meter["count"] == 1 << meter["shift"]:
+            meter["pending"].append((t + CARRIER_POWER_DELAY, meter["acc"] >> meter["shift"]))
+            meter.update(acc=0, count=0, shift=cfg["meter_window"][c])
+
+    def carrier_meter_publish(self, t):
+        for c in range(NUM_CARRIERS):
+            meter = self.cm[c]
+            if self.flush():
+                self.carrier_power[c] = 0
+                meter["pending"] = []
+                continue
+            while meter["pending"] and meter["pending"][0][0] == t + 1:
+                self.carrier_power[c] = meter["pending"].pop(0)[1]
+
+    def group_meter(self, t, flush, inputs):
+        """Group windows over live out clocks; mean shown 4 clocks after the last, trip at 5."""
+        meter = self.gm
+        cfg = inputs["group_cfg"]
+        if flush:
+            meter.update(acc=[0, 0], count=0, shift=group_window_log2(cfg["window_log2"]),
+                         total=[0, 0], total_shift=1, publish=False, compare=False)
+            self.group_power = [0, 0]
+            self.group_trip = [0, 0]
+            self.group_tripped = [0, 0]
+            return
+        trip = [0, 0]
+        tripped = list(self.group_tripped)
+        for g in range(NUM_GROUPS):
+            limit = cfg["limit"][g]
+            if meter["compare"] and limit and not tripped[g] and self.group_power[g] > limit:
+                trip[g] = 1
+                tripped[g] = 1
+            elif inputs["group_trip_clear"][g]:
+                tripped[g] = 0
+        power = list(self.group_power)
+        if meter["publish"]:
+            power = [int(group_mean(meter["total"][g], meter["total_shift"])) for g in range(NUM_GROUPS)]
+        meter["compare"] = meter["publish"]
+        meter["publish"] = False
+        out, live = self.out_hist.get(t - 2, (None, False))
+        if live and not self.flush_hist.get(t - 1, True) and not self.flush_hist.get(t - 2, True):
+            x = np.array([complex(*sample) for sample in out["x"]])
+            x0 = np.array([complex(*sample) for sample in out["x0"]])
+            clock_power = [int(p[0]) for p in group_clock_powers(x, x0)]
+            if meter["count"] == (1 << (meter["shift"] - 1)) - 1:
+                meter["total"] = [meter["acc"][g] + clock_power[g] for g in range(NUM_GROUPS)]
+                meter["total_shift"] = meter["shift"]
+                meter["acc"] = [0, 0]
+                meter["count"] = 0
+                meter["shift"] = group_window_log2(cfg["window_log2"])
+                meter["publish"] = True
+            else:
+                meter["acc"] = [meter["acc"][g] + clock_power[g] for g in range(NUM_GROUPS)]
+                meter["count"] += 1
+        self.group_power = power
+        self.group_trip = trip
+        self.group_tripped = tripped
+
+    def compute_out(self, clock, flush_now):
+        """Out of a clock, registered at the end of the clock before."""
+        if flush_now:
+            self.phase0 = [0] * NUM_CARRIERS
+            self.sum_saturation = 0
+            return self.zero_out()
+        prev_live = self.out_hist.get(clock - 1, (None, False))[1]
+        base = clock - LATENCY
+        accept = next(tt for tt in (base, base - 1, base - 2) if tt in self.period_clock)
+        pair = base - accept
+        period = self.period_clock[accept]
+        freq = self.freq_hist.get(clock - NCO_FREQ_DELAY, [0] * NUM_CARRIERS)
+        tripped = self.tripped_hist.get(clock - GATE_LEAD, [0, 0])
+
+        # Advance every NCO by one clock
+        phase16 = np.zeros((NUM_CARRIERS, 2), dtype=np.int64)
+        for c in range(NUM_CARRIERS):
+            if not prev_live:
+                self.phase0[c] = 0
+            phases = nco_phases(freq[c], self.phase0[c], 2)
+            self.phase0[c] = int(phases[1][0])
+            phase16[c] = phases[0] >> 16
+
+        # Interpolate, mix and gate every carrier
+        infos = [self.meta[c].get(period, dict(enable=0, group=0)) for c in range(NUM_CARRIERS)]
+        samples = [6 * period + 2 * pair + s for s in range(2)]
+        y_i = np.array([[self.filters[c][0].y(n) for n in samples] for c in range(NUM_CARRIERS)], dtype=np.int64)
+        y_q = np.array([[self.filters[c][1].y(n) for n in samples] for c in range(NUM_CARRIERS)], dtype=np.int64)
+        z_i, z_q = mix(y_i, y_q, phase16)
+        gate = np.array([bool(info["enable"]) and not tripped[info["group"]] for info in infos])
+        group_zero = np.array([info["group"] == 0 for info in infos])
+        z_i = np.where(gate[:, None], z_i, 0)
+        z_q = np.where(gate[:, None], z_q, 0)
+        result = dict(phase=phase16.tolist(), energy=clock_energy(z_i, z_q).tolist(),
+                      enable=[int(g) for g in gate], group=[info["group"] for info in infos])
+
+        # Sum all carriers and those of group 0
+        sum_i = z_i.sum(axis=0)
+        sum_q = z_q.sum(axis=0)
+        sum0_i = np.where(group_zero[:, None], z_i, 0).sum(axis=0)
+        sum0_q = np.where(group_zero[:, None], z_q, 0).sum(axis=0)
+        sums = (sum_i, sum_q, sum0_i, sum0_q)
+        self.sum_saturation = int(any((saturate(values, 16) != values).any() for values in sums))
+        x_i, x_q, x0_i, x0_q = (saturate(values, 16).tolist() for values in sums)
+        result["x"] = [(x_i[s], x_q[s]) for s in range(2)]
+        result["x0"] = [(x0_i[s], x0_q[s]) for s in range(2)]
+        return result

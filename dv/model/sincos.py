@@ -9,8 +9,8 @@ SINE_TABLE = np.floor(131068 * np.sin(2 * np.pi * (64 * _STEPS + 32) / 65536) + 
 COSINE_TABLE = np.floor(131068 * np.cos(2 * np.pi * (64 * _STEPS + 32) / 65536) + 0.5).astype(np.int64)
 
 
-def sincos(phase):
-    """Cosine and sine of 16-bit phase words, full scale 32767."""
+def compute_sincos(phase):
+    """Cosine and sine of 16-bit phase words, full scale 32767, from the coarse table and the slope."""
     phase = np.asarray(phase, dtype=np.int64) & 0xFFFF
     quadrant = phase >> 14
     step = (phase >> 6) & 0xFF
@@ -29,3 +29,19 @@ def sincos(phase):
     cos_out = np.select([quadrant == 0, quadrant == 1, quadrant == 2], [c, -s, -c], s)
     sin_out = np.select([quadrant == 0, quadrant == 1, quadrant == 2], [s, c, -s], -c)
     return cos_out, sin_out
+
+
+_COSINE, _SINE = compute_sincos(np.arange(1 << 16))
+_COSINE_LIST, _SINE_LIST = _COSINE.tolist(), _SINE.tolist()
+
+
+def sincos(phase):
+    """Cosine and sine of 16-bit phase words, full scale 32767."""
+    phase = np.asarray(phase, dtype=np.int64) & 0xFFFF
+    return _COSINE[phase], _SINE[phase]
+
+
+def cos_sin(phase):
+    """Cosine and sine of one phase word as Python ints."""
+    phase = int(phase) & 0xFFFF
+    return _COSINE_LIST[phase], _SINE_LIST[phase]

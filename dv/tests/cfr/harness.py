@@ -4,7 +4,8 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
-from cfr_model import NUM_CARRIERS, Inputs, Peak
+from model.cfr_cancel import PeakRecord, StageBus
+from model.config import NUM_CARRIERS
 
 CLOCK_PS = 2712
 
@@ -36,11 +37,11 @@ def stage_cfg_word(threshold=0xFFFF, pulse_len=8, share=0x8000, leak_shift=10, g
 
 
 def carrier_cfg_word(carriers):
-    """carriers: list of CarrierSettings, carrier 0 first."""
+    """carriers: list of CarrierConfig, carrier 0 first."""
     fields = []
     for carrier in reversed(carriers):
-        fields += [(0, 1), (0, 1), (0x4000, 16), (0, 32), (carrier.budget, 16),
-                   (carrier.weight, 16), (carrier.energy, 16), (0xA, 4)]
+        fields += [(0, 1), (0, 1), (0x4000, 16), (0, 32), (carrier.evm_budget, 16),
+                   (carrier.cfr_weight, 16), (carrier.pulse_energy, 16), (0xA, 4)]
     return pack(fields)
 
 
@@ -149,18 +150,18 @@ class Bench:
             word = int(instance.peak.value)
             valid, slot, owner, q1, i1, q0, i0 = unpack(word, [1, 1, 1, 18, 18, 18, 18])
             if valid:
-                self.records[stage].append(Peak(clock=clock, slot=slot, owner=owner,
+                self.records[stage].append(PeakRecord(clock=clock, slot=slot, owner=owner,
                                                 alpha=((signed(i0, 18), signed(q0, 18)),
                                                        (signed(i1, 18), signed(q1, 18)))))
 
     async def run(self, inputs, peaks, clocks, clear=None, table_writes=None, log=None):
         """Drive `clocks` clocks from clock 0 and capture both stage outputs.
 
-        peaks: two dicts clock -> Peak. table_writes: dict clock -> (address, value).
+        peaks: two dicts clock -> PeakRecord. table_writes: dict clock -> (address, value).
         """
         dut = self.dut
-        middle = Inputs.zeros(clocks)
-        out = Inputs.zeros(clocks)
+        middle = StageBus.zeros(clocks)
+        out = StageBus.zeros(clocks)
         drops = np.zeros((2, clocks, 2), np.int64)
         refusals = np.zeros((2, clocks, NUM_CARRIERS), np.int64)
         table_writes = table_writes or {}

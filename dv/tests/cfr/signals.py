@@ -4,7 +4,10 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from cfr_model import PEAK_LATENCY, PULSE_HALF, CarrierSettings, Inputs, Peak
+from model.cfr_cancel import PeakRecord, StageBus
+from model.cfr_peak import PEAK_LATENCY
+from model.combiner import clock_energy
+from model.config import PULSE_HALF, CarrierConfig
 
 SAMPLE_RATE = 737.28e6
 
@@ -32,11 +35,11 @@ def make_inputs(plans, clocks, seed, gain_steps=None, disable_at=None):
 
     gain_steps: {carrier: (clock, gain_db)} applies a power step at a clock.
     disable_at: {carrier: clock} clears the carrier's enable bit and signal from that clock.
-    Returns the Inputs and the carrier signals (clocks x 2 complex ints).
+    Returns the StageBus and the carrier signals (clocks x 2 complex ints).
     """
     rng = np.random.default_rng(seed)
     samples = 2 * clocks
-    inputs = Inputs.zeros(clocks)
+    inputs = StageBus.zeros(clocks)
     carriers = []
     total = np.zeros(samples, complex)
     total0 = np.zeros(samples, complex)
@@ -60,10 +63,7 @@ def make_inputs(plans, clocks, seed, gain_steps=None, disable_at=None):
         if plan.group == 0:
             total0 += signal
         inputs.phase[:, index, :] = phase.reshape(clocks, 2)
-        # A quarter of the energy of the clock's two samples, as the combiner forwards it
-        energy = np.sum(signal.real.reshape(clocks, 2) ** 2 + signal.imag.reshape(clocks, 2) ** 2,
-                        axis=1).astype(np.int64)
-        inputs.energy[:, index] = np.minimum(energy >> 2, 2 ** 32 - 1)
+        inputs.energy[:, index] = clock_energy(signal.real.astype(np.int64), signal.imag.astype(np.int64))
         inputs.enable[:, index] = enable
         inputs.group[:, index] = plan.group
     clip = lambda values: np.clip(values, -32768, 32767).astype(np.int64).reshape(clocks, 2)
@@ -95,14 +95,14 @@ def carrier_settings(plans, tables, weights=None, budget=0x0666):
     for index, plan in enumerate(plans):
         members = [p for p in plans if p.group == plan.group]
         weight = weights[index] if weights is not None else int(round(32768 / len(members)))
-        settings.append(CarrierSettings(weight=weight, budget=budget, energy=pulse_energy(tables[index])))
+        settings.append(CarrierConfig(cfr_weight=weight, evm_budget=budget, pulse_energy=pulse_energy(tables[index])))
     return settings
 
 
 def find_peaks(inputs, threshold, spacing, first=80, last=None):
     """Qualifying local maxima of |x|, at most one per clock, with excess and group split.
 
-    Returns {record clock: Peak} with the record clock PEAK_LATENCY after the sample's clock.
+    Returns {record clock: PeakRecord} with the record clock PEAK_LATENCY after the sample's clock.
     """
     clocks = len(inputs)
     last = clocks - 80 if last is None else last
@@ -125,7 +125,7 @@ def find_peaks(inputs, threshold, spacing, first=80, last=None):
         alpha1 = alpha - alpha0
         owner = 0 if abs(alpha0) >= abs(alpha1) else 1
         clock = n // 2 + PEAK_LATENCY
-        peaks[clock] = Peak(clock=clock, slot=n % 2, owner=owner,
+        peaks[clock] = PeakRecord(clock=clock, slot=n % 2, owner=owner,
                             alpha=((int(round(alpha0.real)), int(round(alpha0.imag))),
                                    (int(round(alpha1.real)), int(round(alpha1.imag)))))
     return peaks

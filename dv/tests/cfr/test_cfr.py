@@ -6,8 +6,9 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, Timer
 
-from cfr_model import (NUM_CARRIERS, PEAK_LATENCY, STAGE_LATENCY, CarrierSettings, Inputs, Peak,
-                       StageSettings, run_stage)
+from model.cfr_cancel import STAGE_LATENCY, PeakRecord, StageBus, run_stage
+from model.cfr_peak import PEAK_LATENCY
+from model.config import NUM_CARRIERS, CarrierConfig, CfrStageConfig
 from harness import Bench, stage_cfg_word, table_request, signed
 from signals import CarrierPlan, carrier_settings, evm, find_peaks, make_inputs, pulse_half
 
@@ -56,12 +57,12 @@ def compare_events(log, name, expected, seen, first, last):
 
 
 def stage_settings(share=0x8000, leak_shift=10, guaranteed=(4, 4)):
-    return StageSettings(share=share, leak_shift=leak_shift, guaranteed=guaranteed)
+    return CfrStageConfig(share=share, leak_shift=leak_shift, guarantee=guaranteed)
 
 
 def cfg_words(settings, thresholds=(0x2000, 0x1800), pulse_len=8):
     return [stage_cfg_word(threshold=thresholds[index], pulse_len=pulse_len, share=s.share,
-                           leak_shift=s.leak_shift, guaranteed=s.guaranteed)
+                           leak_shift=s.leak_shift, guaranteed=s.guarantee)
             for index, s in enumerate(settings)]
 
 
@@ -88,7 +89,7 @@ async def run_both(bench, log, inputs, peaks, settings, carriers, table_at, cloc
 
 def plain_carriers(energy=1024, budget=0xFFFF):
     """Settings that let every pulse through."""
-    return [CarrierSettings(weight=16384, budget=budget, energy=energy) for _ in range(NUM_CARRIERS)]
+    return [CarrierConfig(cfr_weight=16384, evm_budget=budget, pulse_energy=energy) for _ in range(NUM_CARRIERS)]
 
 
 def quiet_inputs(clocks, seed, rms=1000):
@@ -104,7 +105,7 @@ async def table_access(dut):
     settings = [stage_settings(), stage_settings()]
     tables = [np.zeros(32, np.int64) for _ in range(NUM_CARRIERS)]
     await bench.start(cfg_words(settings), plain_carriers(), tables)
-    await bench.run(Inputs.zeros(4), [{}, {}], 4)
+    await bench.run(StageBus.zeros(4), [{}, {}], 4)
 
     async def access(write, address, value=0):
         await FallingEdge(dut.clk)
@@ -167,7 +168,7 @@ async def isolated_peaks(dut):
         excess = complex(2400 - 100 * index, -1300 + 60 * index)
         part1 = excess * (0.3 + 0.03 * index)
         part0 = excess - part1
-        peaks[clock] = Peak(clock=clock, slot=slot, owner=owner,
+        peaks[clock] = PeakRecord(clock=clock, slot=slot, owner=owner,
                             alpha=((round(part0.real), round(part0.imag)),
                                    (round(part1.real), round(part1.imag))))
         if index > 0:
@@ -254,7 +255,7 @@ async def dense_peaks(dut):
             else:
                 group = owner
             clock = sample_clock + PEAK_LATENCY
-            peaks[clock] = Peak(clock=clock, slot=int(rng.integers(0, 2)), owner=group,
+            peaks[clock] = PeakRecord(clock=clock, slot=int(rng.integers(0, 2)), owner=group,
                                 alpha=((int(rng.integers(-3000, 3000)), int(rng.integers(-3000, 3000))),
                                        (int(rng.integers(-3000, 3000)), int(rng.integers(-3000, 3000)))))
     await bench.start(cfg_words(settings), carriers, band_tables(PLANS))
@@ -300,10 +301,10 @@ async def guaranteed_shares(dut):
         peaks = {}
         for index in range(flood_count):
             clock = start + index + PEAK_LATENCY
-            peaks[clock] = Peak(clock=clock, slot=0, owner=flood_group, alpha=alpha)
+            peaks[clock] = PeakRecord(clock=clock, slot=0, owner=flood_group, alpha=alpha)
         for index in range(other_count):
             clock = start + flood_count + 2 + index + PEAK_LATENCY
-            peaks[clock] = Peak(clock=clock, slot=1, owner=1 - flood_group, alpha=alpha)
+            peaks[clock] = PeakRecord(clock=clock, slot=1, owner=1 - flood_group, alpha=alpha)
         return peaks
 
     cases = [((6, 2), 0, 2, 6), ((3, 5), 1, 3, 5), ((12, 7), 1, 0, 0), ((0, 0), 0, 0, 8)]
@@ -338,16 +339,16 @@ async def saturation(dut):
     clocks = 400 + LATENCY
     inputs = quiet_inputs(clocks, seed=14, rms=9000)
     settings = [stage_settings(), stage_settings()]
-    carriers = [CarrierSettings(weight=0xFFFF, budget=0xFFFF, energy=0) for _ in range(NUM_CARRIERS)]
+    carriers = [CarrierConfig(cfr_weight=0xFFFF, evm_budget=0xFFFF, pulse_energy=0) for _ in range(NUM_CARRIERS)]
     rng = np.random.default_rng(6)
     peaks = {}
     for index in range(12):
         clock = 100 + 3 * index + PEAK_LATENCY
         big = lambda: int(rng.choice([-1, 1]) * rng.integers(60000, 131071))
-        peaks[clock] = Peak(clock=clock, slot=index % 2, owner=index % 2,
+        peaks[clock] = PeakRecord(clock=clock, slot=index % 2, owner=index % 2,
                             alpha=((big(), big()), (big(), big())))
     second = {clock + LATENCY: peak for clock, peak in peaks.items()}
-    second = {clock: Peak(clock=clock, slot=peak.slot, owner=peak.owner, alpha=peak.alpha)
+    second = {clock: PeakRecord(clock=clock, slot=peak.slot, owner=peak.owner, alpha=peak.alpha)
               for clock, peak in second.items() if clock < clocks - 40}
     await bench.start(cfg_words(settings), carriers, band_tables(PLANS))
     model0, model1, middle, out, _, _ = await run_both(
@@ -401,7 +402,7 @@ async def budget_step(dut):
         cancel = carrier_cancel(middle, carrier, clocks)
         for first, last in segments[carrier]:
             value = evm(cancel, signals[carrier][:usable], first, last)
-            budget = carriers[carrier].budget / 65536
+            budget = carriers[carrier].evm_budget / 65536
             log.info("carrier %d, clocks %d to %d: EVM %.2f%% (budget %.2f%%, refusals %d)",
                      carrier, first, last, 100 * value, 100 * budget, int(refusals[0][:, carrier].sum()))
             assert value <= budget + EVM_MARGIN, f"carrier {carrier} EVM {value:.4f} over budget"
@@ -425,12 +426,12 @@ async def small_fractions(dut):
     tables = band_tables(PLANS)
     carriers = carrier_settings(PLANS, tables)
     for carrier in carriers:
-        carrier.budget = 0x0030
+        carrier.evm_budget = 0x0030
     settings = [stage_settings(share=0xFFFF, leak_shift=8), stage_settings(leak_shift=8)]
     rng = np.random.default_rng(51)
     peaks = {}
     for clock in range(PEAK_LATENCY + 100, clocks - LATENCY - 40, 3):
-        peaks[clock] = Peak(clock=clock, slot=int(rng.integers(2)), owner=int(rng.integers(2)),
+        peaks[clock] = PeakRecord(clock=clock, slot=int(rng.integers(2)), owner=int(rng.integers(2)),
                             alpha=tuple(tuple(int(v) for v in rng.integers(-40, 41, 2)) for _ in range(2)))
     await bench.start(cfg_words(settings), carriers, tables)
     model0, model1, _, _, _, _ = await run_both(bench, log, inputs, [peaks, {}], settings, carriers,
@@ -450,7 +451,7 @@ async def two_stage_overlap(dut):
     clocks = 3600
     bench, inputs, signals, tables, carriers, settings, peaks = await budget_case(
         dut, None, None, clocks, seed=31)
-    second = {clock + LATENCY: Peak(clock=clock + LATENCY, slot=peak.slot, owner=peak.owner,
+    second = {clock + LATENCY: PeakRecord(clock=clock + LATENCY, slot=peak.slot, owner=peak.owner,
                                     alpha=peak.alpha)
               for clock, peak in peaks.items() if clock + LATENCY < clocks - LATENCY - 40}
     model0, model1, middle, out, _, refusals = await run_both(
@@ -465,7 +466,7 @@ async def two_stage_overlap(dut):
         first_stage = carrier_cancel(middle, carrier, clocks)[:usable]
         both = (out.ci + 1j * out.cq)[2 * LATENCY:clocks, carrier, :]
         naive_both = first_stage + (naive.out.ci + 1j * naive.out.cq)[2 * LATENCY:clocks, carrier, :]
-        budget = carriers[carrier].budget / 65536
+        budget = carriers[carrier].evm_budget / 65536
         value = evm(both, signals[carrier][:usable], 200, usable)
         naive_value = evm(naive_both, signals[carrier][:usable], 200, usable)
         log.info("carrier %d: EVM after both stages %.2f%%, with per-stage checks it would be "
@@ -484,7 +485,7 @@ async def clear_midstream(dut):
     start, length = 1100, 20
     bench, inputs, signals, tables, carriers, settings, peaks = await budget_case(
         dut, None, None, clocks, seed=41)
-    second = {clock + LATENCY: Peak(clock=clock + LATENCY, slot=peak.slot, owner=peak.owner,
+    second = {clock + LATENCY: PeakRecord(clock=clock + LATENCY, slot=peak.slot, owner=peak.owner,
                                     alpha=((peak.alpha[0][0] // 2, peak.alpha[0][1] // 2),
                                            (peak.alpha[1][0] // 2, peak.alpha[1][1] // 2)))
               for clock, peak in peaks.items() if clock + LATENCY < clocks - 40}
@@ -495,7 +496,7 @@ async def clear_midstream(dut):
     # Pulses running at the soft reset, records it cuts off, and peaks after it
     for offset in (-75, -65, -55, -30, -10, length + 10, length + 40):
         clock = start + offset + PEAK_LATENCY
-        peaks[clock] = Peak(clock=clock, slot=offset % 2, owner=int(offset % 4 == 0),
+        peaks[clock] = PeakRecord(clock=clock, slot=offset % 2, owner=int(offset % 4 == 0),
                             alpha=((2500, -1200), (900, 1400)))
     in_flight = [clock for clock in peaks if start - 84 < clock - PEAK_LATENCY < start - 50]
     log.info("%d peaks granted before the soft reset with pulses still running", len(in_flight))

@@ -5,7 +5,8 @@ from pathlib import Path
 import cocotb
 import numpy as np
 
-from cfr_model import PEAK_LATENCY, STAGE_LATENCY, run_stage
+from model.cfr_cancel import STAGE_LATENCY, run_stage
+from model.cfr_peak import PEAK_LATENCY, interpolate
 from harness import Bench
 from signals import carrier_settings, make_inputs
 from test_cfr import PLANS, band_tables, cfg_words, compare, compare_events, stage_settings, static_table
@@ -14,27 +15,9 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 
 
-# Interpolation phases k = 1, 2, 3 over x[n - 3] to x[n + 4], as CFR peak detection gives them
-PHASES = {
-    1: (-7, 25, -72, 452, 151, -52, 21, -6),
-    2: (-9, 32, -85, 318, 318, -85, 32, -9),
-    3: (-6, 21, -52, 151, 452, -72, 25, -7),
-}
-
-
-def interpolated(values, n, k):
-    if k == 0:
-        return values[n]
-    taps = values[n - 3:n + 5]
-    total = sum(c * v for c, v in zip(PHASES[k], taps))
-    return complex((int(total.real) + 256) >> 9, (int(total.imag) + 256) >> 9)
-
-
-def owned_peak(values, n):
-    """Largest magnitude of the four grid points that sample n owns."""
-    points = [interpolated(values, n - 1, 2), interpolated(values, n - 1, 3),
-              interpolated(values, n, 0), interpolated(values, n, 1)]
-    return max(abs(point) for point in points)
+def owned_peak(grid, n):
+    """Largest magnitude of the four grid points 4n - 2 to 4n + 1 that sample n owns."""
+    return max(abs(grid[m]) for m in range(4 * n - 2, 4 * n + 2))
 
 
 def papr_db(values):
@@ -65,11 +48,12 @@ async def detector_frames(dut):
 
     # Every record points at the sample that owns its interpolated peak
     for stage, bus in ((0, inputs), (1, middle)):
-        values = (bus.xi + 1j * bus.xq).reshape(-1)
+        grid_i, grid_q = interpolate((bus.xi + 1j * bus.xq).reshape(-1))
+        grid = grid_i + 1j * grid_q
         for record in records[stage]:
             sample = 2 * (record.clock - PEAK_LATENCY) + record.slot
             level = abs(complex(*record.alpha[0]) + complex(*record.alpha[1])) + thresholds[stage]
-            nearest = owned_peak(values, sample)
+            nearest = owned_peak(grid, sample)
             assert abs(nearest - level) <= 0.02 * level + 4, (
                 f"stage {stage} record in clock {record.clock}: sample {sample} owns a peak of "
                 f"{nearest:.0f}, the record's excess implies {level:.0f}")

@@ -7,8 +7,9 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
 
-import comb_model
-from comb_model import CARRIERS, CombinerModel
+from model.combiner import CombinerModel
+from model.config import NUM_CARRIERS as CARRIERS
+from model.fixed import to_signed
 
 CLOCK_PS = 2712
 
@@ -54,8 +55,8 @@ def read_outputs(dut):
     x0 = unpack(int(dut.x0.value), 32, 2)
     phase = unpack(int(dut.phase.value), 16, 2 * CARRIERS)
     return dict(
-        x=[(comb_model.to_signed(v, 16), comb_model.to_signed(v >> 16, 16)) for v in x],
-        x0=[(comb_model.to_signed(v, 16), comb_model.to_signed(v >> 16, 16)) for v in x0],
+        x=[(to_signed(v, 16), to_signed(v >> 16, 16)) for v in x],
+        x0=[(to_signed(v, 16), to_signed(v >> 16, 16)) for v in x0],
         phase=[phase[2 * c:2 * c + 2] for c in range(CARRIERS)],
         energy=unpack(int(dut.energy.value), 32, CARRIERS),
         enable=unpack(int(dut.enable.value), 1, CARRIERS),

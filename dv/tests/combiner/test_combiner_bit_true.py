@@ -7,7 +7,7 @@ import cocotb
 import numpy as np
 
 from bench import Stimulus, band_limited, freq_word, run, start_clock
-from comb_model import CARRIERS
+from model.config import NUM_CARRIERS as CARRIERS
 
 
 def base_config(rng):

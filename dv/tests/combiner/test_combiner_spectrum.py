@@ -7,7 +7,7 @@ import numpy as np
 from scipy.signal import windows
 
 from bench import Stimulus, freq_word, run, start_clock
-from comb_model import CARRIERS
+from model.config import NUM_CARRIERS as CARRIERS
 
 INPUT_RATE = 122.88
 BLOCK = 1024

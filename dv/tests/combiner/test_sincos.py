@@ -7,9 +7,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-import comb_model
-
-LATENCY = 4
+from model.sincos import LATENCY, sincos
 
 
 def sfdr_db(cos_out, sin_out):
@@ -28,7 +26,7 @@ async def every_phase(dut):
     """Sweep all 65,536 phase words and compare with the model."""
     cocotb.start_soon(Clock(dut.clk, 2712, unit="ps").start())
     phases = list(range(1 << 16)) + [0x1234, 0xFFFF, 0x8000, 0x4000]
-    expect_cos, expect_sin = comb_model.sincos(phases)
+    expect_cos, expect_sin = sincos(phases)
     seen_cos, seen_sin = [], []
     for cycle in range(len(phases) + LATENCY):
         await FallingEdge(dut.clk)
