@@ -2,9 +2,8 @@ Verification plan
 =================
 
 Silkeborg-DFE is verified in three layers, all in cocotb on Verilator. Each
-unit has its own testbench that compares the unit bit for bit with a Python
-model written from the unit's document. The top level is compared bit for bit
-with the transaction-level model in ``dv/model``. The system tests described
+unit has its own testbench, and both the units and the top level are compared
+bit for bit with the reference model in ``dv/model``. The system tests described
 here drive the top level as the radio unit does: NR-like OFDM carriers on the
 AXI4-Stream inputs, registers and pulse tables over APB, and measurements on
 the DAC samples. They check the signal targets (PAPR and EVM), the corner
@@ -14,6 +13,56 @@ Every simulation is built with assertions on and starts from random register
 and memory contents (``--x-initial unique`` with ``+verilator+rand+reset+2``).
 Seeds are fixed. Expected values come from the unit documents, the model or
 an independent computation in ``dv/nr``, never from the design.
+
+Reference model
+---------------
+
+The reference model in ``dv/model`` is written from the unit documents and
+the Interface specification, and it is the only model in the testbench. Each
+behaviour is modelled once, so a change of a document is made in one place
+and both the unit testbenches and the top-level tests follow it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Module
+     - Contents
+     - Used by
+   * - ``combiner``
+     - Gain, interpolation, NCO, mixer, sums, energy and the group limit.
+       ``combine()`` runs a whole frame, and ``CombinerModel`` runs the same
+       arithmetic clock by clock with flush, meters and trip clear.
+     - top level, ``dv/tests/combiner``
+   * - ``cfr_peak``
+     - Interpolation, candidates, merge, excess and group split, with the
+       threshold taken per clock.
+     - top level, ``dv/tests/cfr_peak``, ``dv/tests/cfr``
+   * - ``cfr_cancel``
+     - Allocator, generators, budget gate, upconversion and subtraction.
+       ``run_stage()`` runs one stage clock by clock with soft reset and
+       pulse-table writes, and ``CfrCancelModel`` runs it on the combiner bus.
+     - top level, ``dv/tests/cfr``
+   * - ``dpd``
+     - Actuator, coefficient bank, power monitor and protection.
+       ``ActuatorModel``, ``BankModel`` and ``ProtectModel`` work clock by
+       clock, and ``CoefBank`` and ``protect()`` run the last two for the
+       top level.
+     - top level, ``dv/tests/dpd``
+   * - ``branch``
+     - The chain from the combiner bus to the DAC and its latencies.
+     - top level
+   * - ``sincos``, ``fixed``, ``config``, ``signals``
+     - Sine and cosine, rounding and saturation, register reset values, and
+       NR-like carriers.
+     - every user of the model
+
+A unit testbench keeps only a clock-level adapter in its own folder. The
+adapter packs and unpacks the harness ports, aligns the model to the clock
+and the pipeline offset of the harness, applies the flush after a reset or
+clear, and compares. It computes no expected value itself. The CFR stage
+testbench also keeps its stimulus generator (``dv/tests/cfr/signals.py``),
+which builds the stage input bus and the peak records that it injects.
 
 Running the tests
 -----------------
