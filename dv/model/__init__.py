@@ -1,1 +1,1 @@
-"""Transaction-level reference model of one Silkeborg-DFE branch."""
+"""Reference model of one Silkeborg-DFE branch"""

@@ -33,17 +33,40 @@ def identity_lut():
     return lut
 
 
-def lut_gain(lut_term, amplitude):
-    """Interpolated gain of one LUT for clamped amplitudes, I and Q parts."""
+def lut_gain(lut_i, lut_q, amplitude):
+    """Interpolated gains of every term; amplitude holds one column per term."""
     clamped = np.minimum(amplitude, 32767)
     index = clamped >> 9
     fraction = clamped & 511
     upper = np.minimum(index + 1, LUT_ENTRIES - 1)
-    entries_i = np.asarray(lut_term.real, dtype=np.int64)
-    entries_q = np.asarray(lut_term.imag, dtype=np.int64)
-    gain_i = (entries_i[index] * 512 + 256 + (entries_i[upper] - entries_i[index]) * fraction) >> 9
-    gain_q = (entries_q[index] * 512 + 256 + (entries_q[upper] - entries_q[index]) * fraction) >> 9
+    terms = np.arange(DPD_TERMS)
+    gain_i = (lut_i[terms, index] * 512 + 256 + (lut_i[terms, upper] - lut_i[terms, index]) * fraction) >> 9
+    gain_q = (lut_q[terms, index] * 512 + 256 + (lut_q[terms, upper] - lut_q[terms, index]) * fraction) >> 9
     return gain_i, gain_q
+
+
+def lut_parts(lut):
+    """Integer I and Q parts of a complex LUT set."""
+    lut = np.asarray(lut)
+    if np.isnan(lut).any():
+        raise ValueError("the actuator reads a LUT with unwritten entries")
+    return lut.real.astype(np.int64), lut.imag.astype(np.int64)
+
+
+def actuate_history(history_i, history_q, lut_i, lut_q, lags):
+    """u and clamp flags of samples whose row k holds x(n - k) for k = 0 to 3."""
+    memory = [m for m, _ in lags]
+    envelope = [e for _, e in lags]
+    amplitude = isqrt(history_i * history_i + history_q * history_q)
+    gain_i, gain_q = lut_gain(lut_i, lut_q, amplitude[:, envelope])
+    sample_i = history_i[:, memory]
+    sample_q = history_q[:, memory]
+    total_i = (sample_i * gain_i - sample_q * gain_q).sum(axis=1)
+    total_q = (sample_i * gain_q + sample_q * gain_i).sum(axis=1)
+    rounded_i = (total_i + 32768) >> 16
+    rounded_q = (total_q + 32768) >> 16
+    clamped = (rounded_i < -32768) | (rounded_i > 32767) | (rounded_q < -32768) | (rounded_q > 32767)
+    return np.clip(rounded_i, -32768, 32767), np.clip(rounded_q, -32768, 32767), clamped
 
 
 def actuate(x, lut, lags):
@@ -54,21 +77,10 @@ def actuate(x, lut, lags):
         return x.copy(), np.zeros(count, dtype=bool)
     x_i = np.concatenate([np.zeros(3, dtype=np.int64), x.real.astype(np.int64)])
     x_q = np.concatenate([np.zeros(3, dtype=np.int64), x.imag.astype(np.int64)])
-    amplitude = isqrt(x_i * x_i + x_q * x_q)
-    total_i = np.zeros(count, dtype=np.int64)
-    total_q = np.zeros(count, dtype=np.int64)
-    for term in range(DPD_TERMS):
-        memory, envelope = lags[term]
-        gain_i, gain_q = lut_gain(lut[term], amplitude[3 - envelope:3 - envelope + count])
-        sample_i = x_i[3 - memory:3 - memory + count]
-        sample_q = x_q[3 - memory:3 - memory + count]
-        total_i += sample_i * gain_i - sample_q * gain_q
-        total_q += sample_i * gain_q + sample_q * gain_i
-    rounded_i = (total_i + 32768) >> 16
-    rounded_q = (total_q + 32768) >> 16
-    clamped = (rounded_i < -32768) | (rounded_i > 32767) | (rounded_q < -32768) | (rounded_q > 32767)
-    u = np.clip(rounded_i, -32768, 32767) + 1j * np.clip(rounded_q, -32768, 32767)
-    return u, clamped
+    history_i = np.stack([x_i[3 - k:3 - k + count] for k in range(4)], axis=1)
+    history_q = np.stack([x_q[3 - k:3 - k + count] for k in range(4)], axis=1)
+    u_i, u_q, clamped = actuate_history(history_i, history_q, *lut_parts(lut), lags)
+    return u_i + 1j * u_q, clamped
 
 
 def lut_array(table):
@@ -88,33 +100,26 @@ def lut_array(table):
     return lut
 
 
-_lut_cache = []
+_parts_cache = []
 
 
-def cached_lut(table):
-    """lut_array() of a table that is never changed in place, kept for the last few tables."""
-    for known, lut in _lut_cache:
+def table_parts(table):
+    """lut_parts() of a bank table that is never changed in place, kept for the last few tables."""
+    for known, parts in _parts_cache:
         if known is table:
-            return lut
-    lut = lut_array(table)
-    _lut_cache.insert(0, (table, lut))
-    del _lut_cache[4:]
-    return lut
-
-
-def actuator_samples(history, table, lags, count=1):
-    """Last count outputs of actuate() over history, oldest first, as (I, Q) and a clamp flag."""
-    lut = table if isinstance(table, np.ndarray) else cached_lut(table)
-    if np.isnan(lut).any():
-        raise ValueError("the actuator reads a LUT with unwritten entries")
-    x = np.array([complex(i, q) for i, q in history])
-    u, clamped = actuate(x, lut, lags)
-    return [((int(v.real), int(v.imag)), bool(c)) for v, c in zip(u[-count:], clamped[-count:])]
+            return parts
+    parts = lut_parts(lut_array(table))
+    _parts_cache.insert(0, (table, parts))
+    del _parts_cache[4:]
+    return parts
 
 
 def actuator_sample(history, table, lags):
     """u(n) and its clamp flag, with history[k] = x(n - k) as (I, Q) for k = 0 to 3."""
-    return actuator_samples(history[3::-1], table, lags)[0]
+    history_i = np.array([[i for i, _ in history[:4]]], dtype=np.int64)
+    history_q = np.array([[q for _, q in history[:4]]], dtype=np.int64)
+    u_i, u_q, clamped = actuate_history(history_i, history_q, *table_parts(table), lags)
+    return (int(u_i[0]), int(u_q[0])), bool(clamped[0])
 
 
 def decode_lags(term_cfg):
@@ -129,6 +134,7 @@ class ActuatorModel:
         self.dead = {}
         self.read_state = {}
         self.lags = {}
+        self.results = {}
 
     def record(self, edge, pair, dead, read_state, term_cfg):
         self.pairs[edge] = pair
@@ -149,16 +155,43 @@ class ActuatorModel:
         span = range(pair_edge, edge + 1)
         if pair_edge not in self.pairs or any(self.dead.get(e, True) for e in span):
             return ((0, 0), (0, 0)), False
-        bypass, table = self.read_state[pair_edge + BANK_READ_DELAY]
+        bypass, _ = self.read_state[pair_edge + BANK_READ_DELAY]
         if bypass:
             return self.pairs[pair_edge], False
-        lags = self.lags[pair_edge + BANK_READ_DELAY]
+        if pair_edge not in self.results:
+            self.compute(pair_edge, edge - BANK_READ_DELAY)
+        return self.results[pair_edge]
 
-        # Gather samples n - 3 to n + 1 around the pair's first sample n
-        history = [self.sample(pair_edge, 0, back) for back in range(3, -1, -1)]
-        history.append(self.sample(pair_edge, 1, 0))
-        results = actuator_samples(history, table, lags, count=2)
-        return tuple(value for value, _ in results), any(clamp for _, clamp in results)
+    def compute(self, first, last):
+        """Results of the pairs taken at edges first to last whose bank state is known.
+
+        The pairs are run through the actuator in one call per run of equal bank
+        state and lags, because a call per pair is slow.
+        """
+        runs = []
+        for pair_edge in range(first, last + 1):
+            if pair_edge not in self.pairs or pair_edge + BANK_READ_DELAY not in self.read_state:
+                continue
+            bypass, table = self.read_state[pair_edge + BANK_READ_DELAY]
+            if bypass:
+                continue
+            lags = self.lags[pair_edge + BANK_READ_DELAY]
+            if runs and runs[-1][0] is table and runs[-1][1] == lags:
+                runs[-1][2].append(pair_edge)
+            else:
+                runs.append((table, lags, [pair_edge]))
+
+        # Each pair's own history, zero where a clear came between
+        for table, lags, edges in runs:
+            rows = [[self.sample(pair_edge, slot, back) for back in range(4)]
+                    for pair_edge in edges for slot in range(2)]
+            history_i = np.array([[i for i, _ in row] for row in rows], dtype=np.int64)
+            history_q = np.array([[q for _, q in row] for row in rows], dtype=np.int64)
+            u_i, u_q, clamped = actuate_history(history_i, history_q, *table_parts(table), lags)
+            for index, pair_edge in enumerate(edges):
+                slots = range(2 * index, 2 * index + 2)
+                self.results[pair_edge] = (tuple((int(u_i[k]), int(u_q[k])) for k in slots),
+                                           bool(clamped[slots].any()))
 
 
 def coef_address(term, entry, part, active=False):
