@@ -57,10 +57,12 @@ and both the unit testbenches and the top-level tests follow it.
        NR-like carriers.
      - every user of the model
 
-The combiner keeps two forms of the same arithmetic, because the top level
-needs whole frames and the unit testbench needs flush and trip clear in any
-clock. ``dv/tests/combiner/test_combiner_model_forms.py`` runs both without a
-simulator and checks that they give the same bus and the same group trips.
+The one exception is the gating and group limit of the combiner. They exist
+in a frame form (``combine()``) for the top level and in a clock form
+(``CombinerModel``) for the unit testbench, which needs flush and trip clear
+in any clock. Both forms call the same arithmetic functions, and
+``dv/tests/combiner/test_combiner_model_forms.py`` checks without a simulator
+that they give the same bus and the same group trips.
 
 A unit testbench keeps only a clock-level adapter in its own folder. The
 adapter packs and unpacks the harness ports, aligns the model to the clock
