@@ -240,9 +240,42 @@ A write to a memory window (pulse table or DPD LUT) must have ``pstrb`` at
 ``4'b1111``. Any other strobe completes with ``PSLVERR`` and nothing is
 written. ``pstrb`` is ignored on reads.
 
-``pprot`` is ignored. Both windows are reachable with any protection type,
-so you must separate host and operator software by the address decoding of
-your interconnect if you need it.
+Access to the host window is checked against ``pprot``. The host window is
+every address below ``0x20000``, mapped or not, and an access to it must be
+privileged and secure (``pprot[0]`` = 1 and ``pprot[1]`` = 0). The operator
+windows accept any ``pprot``. ``pprot[2]`` is ignored in every window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Window
+     - ``pprot[1:0]``
+     - Outcome
+   * - Host
+     - ``2'b01``
+     - The access proceeds to the address checks.
+   * - Host
+     - ``2'b00``, ``2'b10`` or ``2'b11``
+     - ``PSLVERR``. The access is refused.
+   * - Operator ``g``
+     - any
+     - The access proceeds to the group check.
+
+An operator window reaches only the carrier registers and pulse tables of
+the carriers that ``BR_GROUP`` assigns to its group. No operator address
+reaches a global register, a branch register, a DPD LUT window or the
+carriers of the other group, whatever ``pprot`` is.
+
+The checks use ``pprot``, ``paddr`` and ``BR_GROUP`` as they are in access
+clock 2. A refused access is one that ends in ``PSLVERR`` for any reason in
+`Error responses`_. It changes nothing in the block. No register is written,
+no W1C flag or counter is cleared, no command strobe is issued and no
+request reaches a memory, so the memory stays as it was and no memory
+wait states are added. Reads have no side effects in this block, and a
+refused read has none either. A refused access completes with ``pready`` in
+access clock 5 and ``prdata`` at zero, whatever the window and whatever
+check refused it.
 
 Error responses
 ~~~~~~~~~~~~~~~
@@ -250,11 +283,13 @@ Error responses
 A transfer completes with ``pslverr`` high and changes nothing in these
 cases:
 
+* A host-window access is not privileged and secure, as given in `Byte
+  strobes and protection`_.
 * The address is unmapped. This includes the reserved space of every block
   and the branches that the build does not have.
 * An operator-window access addresses a carrier (its registers or its pulse
   table) that ``BR_GROUP`` of its branch does not assign to that window's
-  group.
+  group in access clock 2.
 * A write to ``BR_CMD`` sets ``SWAP`` or ``ROLLBACK`` while ``SWAP_BUSY`` of
   that branch is high in access clock 3, sets ``ROLLBACK`` while
   ``ROLLBACK_VALID`` of that branch is low in access clock 3, or sets both
@@ -269,6 +304,30 @@ A write to a read-only register, or to reserved bits of any register, is
 ignored and completes without error. Reserved bits and write-only registers
 read as zero.
 
+When several cases apply to one access, the outcome is the same, so no case
+takes precedence over another. A memory error is seen only when every other
+check has passed, because the request reaches the memory only then.
+
+A ``BR_GROUP`` write and an operator access to the carrier it moves both
+travel over the one APB port, which serves one transfer at a time. Their
+access phases therefore never overlap, and an access is checked against the
+assignment left by the transfers that completed before it. The new
+assignment takes effect at the end of access clock 3 of the ``BR_GROUP``
+write, which is before that write completes. This gives these outcomes:
+
+* An operator access that starts after the ``BR_GROUP`` write completes is
+  checked against the new assignment. The old group gets ``PSLVERR`` and
+  the new group is served.
+* An operator access that completed before the ``BR_GROUP`` write started
+  was checked against the old assignment and has taken full effect. This
+  includes a pulse table write held by memory wait states, because the
+  ``BR_GROUP`` write cannot start until its ``pready``.
+* A host write and an operator access never meet on one register, because
+  carrier registers and pulse tables sit only in the operator windows and
+  ``BR_GROUP`` only in the host window. Where the interconnect has several
+  managers, the order in which it grants them to the port decides which
+  assignment an access sees.
+
 Address map
 -----------
 
@@ -276,7 +335,9 @@ Address map
 a whole and one operator window for each of the two operator groups. The
 host window reaches everything except carrier registers and pulse tables.
 An operator window reaches only the carriers that are assigned to its group.
-You assign a carrier to a group with ``BR_GROUP`` in the host window.
+You assign a carrier to a group with ``BR_GROUP`` in the host window. Host
+software must use privileged and secure accesses, while operator software
+can use any protection type (see `Byte strobes and protection`_).
 
 .. list-table::
    :header-rows: 1
