@@ -267,15 +267,15 @@ the carriers that ``BR_GROUP`` assigns to its group. No operator address
 reaches a global register, a branch register, a DPD LUT window or the
 carriers of the other group, whatever ``pprot`` is.
 
-The checks use ``pprot``, ``paddr`` and ``BR_GROUP`` as they are in access
-clock 2. A refused access is one that ends in ``PSLVERR`` for any reason in
-`Error responses`_. It changes nothing in the block. No register is written,
+The protection, address, strobe and group checks use ``pprot``, ``paddr``,
+``pstrb`` and ``BR_GROUP`` as they are in access clock 2. An access that
+one of them refuses changes nothing in the block. No register is written,
 no W1C flag or counter is cleared, no command strobe is issued and no
-request reaches a memory, so the memory stays as it was and no memory
-wait states are added. Reads have no side effects in this block, and a
-refused read has none either. A refused access completes with ``pready`` in
-access clock 5 and ``prdata`` at zero, whatever the window and whatever
-check refused it.
+request reaches a memory. Reads have no side effects in this block, and a refused read has
+none either. The access completes with ``PSLVERR`` and ``pready`` in access
+clock 5 and ``prdata`` at zero, in every window. A refused pulse table or
+DPD LUT access is therefore one clock shorter than a served one, because no
+memory is asked.
 
 Error responses
 ~~~~~~~~~~~~~~~
@@ -305,8 +305,10 @@ ignored and completes without error. Reserved bits and write-only registers
 read as zero.
 
 When several cases apply to one access, the outcome is the same, so no case
-takes precedence over another. A memory error is seen only when every other
-check has passed, because the request reaches the memory only then.
+takes precedence over another. A memory answers with an error only when
+every other check has passed, because the request reaches the memory only
+then. Such an access ends with the timing of a memory window transfer, and
+the memory leaves its contents unchanged, as given in `Memory handshake`_.
 
 A ``BR_GROUP`` write and an operator access to the carrier it moves both
 travel over the one APB port, which serves one transfer at a time. Their
