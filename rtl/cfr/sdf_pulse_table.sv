@@ -1,12 +1,14 @@
 // CFR pulse table
 
 module sdf_pulse_table #(
-    parameter sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT
+    parameter sdf_pkg::cfg_t CFG   = sdf_pkg::CFG_DEFAULT,
+    parameter type           req_t = sdf_pkg::mem_req_t,
+    parameter type           rsp_t = sdf_pkg::mem_rsp_t
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
-    input  sdf_pkg::mem_req_t     req,
-    output sdf_pkg::mem_rsp_t     rsp,
+    input  req_t                  req,
+    output rsp_t                  rsp,
     output sdf_pkg::pulse_table_t pulse_table
 );
 
@@ -26,7 +28,6 @@ module sdf_pulse_table #(
   assign carrier = req.addr[WORD_W-1:ENTRY_W];
   assign entry = req.addr[ENTRY_W-1:0];
 
-  // Write on the accepting clock
   // Write on the accepting clock. The table is configuration data like the
   // LUT banks, so reset leaves it alone.
   always_ff @(posedge clk) begin

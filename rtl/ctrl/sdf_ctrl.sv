@@ -1,8 +1,12 @@
 // Register file
 
 module sdf_ctrl #(
-    parameter  sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT,
-    localparam int unsigned   NB  = CFG.num_branches
+    parameter  sdf_pkg::cfg_t CFG         = sdf_pkg::CFG_DEFAULT,
+    parameter  type           pulse_req_t = sdf_pkg::mem_req_t,
+    parameter  type           pulse_rsp_t = sdf_pkg::mem_rsp_t,
+    parameter  type           lut_req_t   = sdf_pkg::mem_req_t,
+    parameter  type           lut_rsp_t   = sdf_pkg::mem_rsp_t,
+    localparam int unsigned   NB          = CFG.num_branches
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
@@ -20,10 +24,10 @@ module sdf_ctrl #(
     output sdf_pkg::branch_cmd_t  [             NB-1:0] branch_cmd,
     input  sdf_pkg::branch_evt_t  [             NB-1:0] branch_evt,
     input  sdf_pkg::branch_stat_t [             NB-1:0] branch_stat,
-    output sdf_pkg::mem_req_t     [             NB-1:0] pulse_req,
-    input  sdf_pkg::mem_rsp_t     [             NB-1:0] pulse_rsp,
-    output sdf_pkg::mem_req_t     [             NB-1:0] lut_req,
-    input  sdf_pkg::mem_rsp_t     [             NB-1:0] lut_rsp,
+    output pulse_req_t            [             NB-1:0] pulse_req,
+    input  pulse_rsp_t            [             NB-1:0] pulse_rsp,
+    output lut_req_t              [             NB-1:0] lut_req,
+    input  lut_rsp_t              [             NB-1:0] lut_rsp,
     output logic                  [             NB-1:0] irq
 );
 
@@ -275,8 +279,8 @@ module sdf_ctrl #(
       end
 
       sdf_ctrl_mem_port #(
-          .req_t(mem_req_t),
-          .rsp_t(mem_rsp_t)
+          .req_t(pulse_req_t),
+          .rsp_t(pulse_rsp_t)
       ) u_pulse_port (
           .clk  (clk),
           .rst_n(rst_n),
@@ -292,8 +296,8 @@ module sdf_ctrl #(
       );
 
       sdf_ctrl_mem_port #(
-          .req_t(mem_req_t),
-          .rsp_t(mem_rsp_t)
+          .req_t(lut_req_t),
+          .rsp_t(lut_rsp_t)
       ) u_lut_port (
           .clk  (clk),
           .rst_n(rst_n),

@@ -1,7 +1,9 @@
 // One transmit branch
 
 module sdf_branch #(
-  parameter sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT
+  parameter sdf_pkg::cfg_t CFG         = sdf_pkg::CFG_DEFAULT,
+  parameter type           pulse_req_t = sdf_pkg::mem_req_t,
+  parameter type           pulse_rsp_t = sdf_pkg::mem_rsp_t
 ) (
   input  logic                                                  clk,
   input  logic                                                  rst_n,
@@ -15,8 +17,8 @@ module sdf_branch #(
   input  sdf_pkg::branch_cmd_t                                  cmd,
   output sdf_pkg::branch_evt_t                                  evt,
   output sdf_pkg::branch_stat_t                                 stat,
-  input  sdf_pkg::mem_req_t                                     pulse_req,
-  output sdf_pkg::mem_rsp_t                                     pulse_rsp,
+  input  pulse_req_t                                            pulse_req,
+  output pulse_rsp_t                                            pulse_rsp,
   input  sdf_pkg::mem_req_t                                     lut_req,
   output sdf_pkg::mem_rsp_t                                     lut_rsp
 );
@@ -77,7 +79,9 @@ module sdf_branch #(
 
   // Pulse shapes shared by both stages
   sdf_pulse_table #(
-    .CFG(CFG)
+    .CFG  (CFG),
+    .req_t(pulse_req_t),
+    .rsp_t(pulse_rsp_t)
   ) u_pulse_table (
     .clk        (clk),
     .rst_n      (rst_n),
