@@ -88,7 +88,8 @@ bits 15:0 and Q in bits 31:16, both two's complement.
    * - ``pprot``
      - in
      - 3
-     - APB4 protection type. It is ignored.
+     - APB4 protection type. It is checked on the host window (see `Byte
+       strobes and protection`_).
    * - ``pready``
      - out
      - 1
@@ -202,7 +203,7 @@ counted from the first clock of its access phase (the first clock in which
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 60 40
 
    * - Step
      - Access clock
@@ -212,33 +213,32 @@ counted from the first clock of its access phase (the first clock in which
      - end of 3
    * - A command strobe is high at the branch
      - 4
-   * - ``pready`` of a register transfer (four wait states)
-     - 5
    * - A memory window request is presented to the memory
      - 4
-   * - ``pready`` of a memory window transfer whose memory answers in the
-       first clock of the request (five wait states)
+   * - ``pready`` of a register transfer, and of every access that the
+       register file refuses (four wait states)
+     - 5
+   * - ``pready`` of a pulse table read or write
      - 6
+   * - ``pready`` of a DPD LUT write, and of a DPD LUT access that the
+       coefficient bank answers with an error
+     - 7
+   * - ``pready`` of a DPD LUT read
+     - 9
 
-A memory window transfer takes one more clock for every clock that the
-memory keeps its answer back. ``pready`` is high for one clock per transfer.
-``prdata`` is valid in that clock for a read and is zero for a write and for
-an error response.
+The pulse table answers in the first clock of a request. The coefficient
+bank never does. It answers a write or an error one clock after the request
+is presented and a read three clocks after, so ``pready`` follows two clocks
+after its answer. An access that waits in the bank, for example a shadow
+write during a swap, ends later by the number of clocks it waits (see *DPD
+and PA protection*, section Coefficient bank). ``pready`` is high for one
+clock per transfer. ``prdata`` is valid in that clock for a read and is zero
+for a write and for an error response.
 
 Byte strobes and protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``paddr[1:0]`` is ignored, so every access addresses a whole 32-bit word.
-
-On a register write, only the bytes whose ``pstrb`` bit is set are written.
-This also holds for write-one-to-clear flags and command bits, so a bit
-acts only if its byte strobe is set. A write to a counter clears it if any
-strobe bit is set. A write with ``pstrb`` at zero changes nothing and
-completes without error.
-
-A write to a memory window (pulse table or DPD LUT) must have ``pstrb`` at
-``4'b1111``. Any other strobe completes with ``PSLVERR`` and nothing is
-written. ``pstrb`` is ignored on reads.
 
 Access to the host window is checked against ``pprot``. The host window is
 every address below ``0x20000``, mapped or not, and an access to it must be
@@ -267,21 +267,44 @@ the carriers that ``BR_GROUP`` assigns to its group. No operator address
 reaches a global register, a branch register, a DPD LUT window or the
 carriers of the other group, whatever ``pprot`` is.
 
-The protection, address, strobe and group checks use ``pprot``, ``paddr``,
-``pstrb`` and ``BR_GROUP`` as they are in access clock 2. An access that
-one of them refuses changes nothing in the block. No register is written,
-no W1C flag or counter is cleared, no command strobe is issued and no
-request reaches a memory. Reads have no side effects in this block, and a refused read has
-none either. The access completes with ``PSLVERR`` and ``pready`` in access
-clock 5 and ``prdata`` at zero, in every window. A refused pulse table or
-DPD LUT access is therefore one clock shorter than a served one, because no
-memory is asked.
+``pprot`` separates host software from operator software, but it cannot
+tell the two operators apart, and APB4 carries no manager ID. The block
+keeps an operator to its own carriers by address alone. The SoC interconnect
+or MPU must therefore confine the software of operator ``g`` to its own
+window at ``0x20000 + 0x10000 * g``. That confinement is the isolation
+boundary between the two operators. A master that can reach both operator
+windows reaches the carriers of both groups, whatever its ``pprot``.
+
+The protection, address and group checks come before the strobes are looked
+at. An access that fails one of them completes with ``PSLVERR`` whatever
+its ``pstrb``.
+
+On a register write, only the bytes whose ``pstrb`` bit is set are written.
+A write-one-to-clear flag or a command bit counts as set only when its data
+bit and its byte strobe are both 1. A write to a counter clears it if any
+strobe bit is set. A register write with ``pstrb`` at zero therefore sets no
+bit, changes nothing and completes without error.
+
+A write to a memory window (pulse table or DPD LUT) must have ``pstrb`` at
+``4'b1111``. Any other strobe, zero included, completes with ``PSLVERR`` and
+nothing is written. ``pstrb`` is ignored on reads.
+
+The register file makes the protection, address, group and strobe checks on
+``pprot``, ``paddr`` and ``pstrb`` as the master holds them through the
+transfer, and on ``BR_GROUP`` as it is in access clock 2. The command checks
+of `Error responses`_ use the branch status in access clock 3. An access
+that the register file refuses changes nothing in the block. No register is
+written, no W1C flag or counter is cleared, no command strobe is issued and
+no request reaches a memory. Reads have no side effects in this block, so a
+refused read has none either. A refused access completes with ``PSLVERR``,
+``pready`` in access clock 5 and ``prdata`` at zero, in every window.
 
 Error responses
 ~~~~~~~~~~~~~~~
 
 A transfer completes with ``pslverr`` high and changes nothing in these
-cases:
+cases. The register file refuses the first five itself, and the memory
+behind a window answers the last.
 
 * A host-window access is not privileged and secure, as given in `Byte
   strobes and protection`_.
@@ -290,25 +313,27 @@ cases:
 * An operator-window access addresses a carrier (its registers or its pulse
   table) that ``BR_GROUP`` of its branch does not assign to that window's
   group in access clock 2.
-* A write to ``BR_CMD`` sets ``SWAP`` or ``ROLLBACK`` while ``SWAP_BUSY`` of
-  that branch is high in access clock 3, sets ``ROLLBACK`` while
-  ``ROLLBACK_VALID`` of that branch is low in access clock 3, or sets both
-  ``SWAP`` and ``ROLLBACK`` in one write. No bit of that write acts,
-  including ``TRIP_CLEAR`` and ``GROUP_TRIP_CLEAR``.
 * A memory-window write has a strobe other than ``4'b1111``.
+* A write to ``BR_CMD`` sets ``SWAP`` or ``ROLLBACK`` while ``SWAP_BUSY`` or
+  ``ENGINE_OWN`` of that branch is high in access clock 3, sets ``ROLLBACK``
+  while ``ROLLBACK_VALID`` of that branch is low in access clock 3, or sets
+  both ``SWAP`` and ``ROLLBACK`` in one write. No bit of that write acts,
+  including ``TRIP_CLEAR`` and ``GROUP_TRIP_CLEAR``.
 * The memory behind a window answers with an error. The DPD LUT window
-  answers with an error for a term beyond the last (12 to 15) and for a write
-  to the active-bank view, as given in `DPD LUT window`_.
+  answers with an error for a term beyond the last (12 to 15), for a write
+  to the active-bank view and for a shadow write while the engine owns the
+  branch, as given in `DPD LUT window`_.
 
 A write to a read-only register, or to reserved bits of any register, is
 ignored and completes without error. Reserved bits and write-only registers
 read as zero.
 
-When several cases apply to one access, the outcome is the same, so no case
-takes precedence over another. A memory answers with an error only when
-every other check has passed, because the request reaches the memory only
-then. Such an access ends with the timing of a memory window transfer, and
-the memory leaves its contents unchanged, as given in `Memory handshake`_.
+Every case has the same outcome, so an access that meets several of them
+ends in the same way whichever is taken. A memory answers with an error only
+when every check of the register file has passed, because the request
+reaches the memory only then. Such an access ends with the timing of the
+memory (see `Transfers`_), and the memory leaves its contents unchanged, as
+given in `Memory handshake`_.
 
 A ``BR_GROUP`` write and an operator access to the carrier it moves both
 travel over the one APB port, which serves one transfer at a time. Their
@@ -486,9 +511,10 @@ protection).
      - RO
      - ``SWAP_BUSY`` (0), ``ACTIVE_BANK`` (1), ``BYPASS`` (2),
        ``ROLLBACK_VALID`` (3), ``ROLLBACK_BYPASS`` (4), ``TRIPPED`` (5),
-       ``GROUP_TRIPPED`` (7:6, bit 6 is group 0)
+       ``GROUP_TRIPPED`` (7:6, bit 6 is group 0), ``ENGINE_OWN`` (8)
      - live
-     - Coefficient bank and protection state of the branch.
+     - Coefficient bank, protection and engine ownership state of the
+       branch.
    * - ``0x00C``
      - ``BR_GROUP``
      - RW
@@ -638,6 +664,10 @@ protection).
      - Pulse parts of carrier ``c`` that the budget gate of stage ``s``
        refused or admitted only as a fraction.
 
+``ENGINE_OWN`` is high while the adaptation engine owns the branch (see
+*Adaptation engine rules*). It reads as zero until the adaptation engine is
+present.
+
 Every other offset of the branch block is unmapped. The reset lags of DPD
 term ``j`` are ``MEM = j mod 4`` and ``ENV = (j mod 4 + floor(j / 4)) mod
 4``. Terms 0 to 3 form a memory polynomial, and terms 4 to 11 add envelope
@@ -738,10 +768,17 @@ coefficient bank of the branch. Bit 11 of ``w`` selects the shadow bank (0)
 or the active bank (1), and bits 10:0 are ``{term[3:0], entry[5:0], part}``
 with ``part`` 0 for I and 1 for Q. An entry is an 18-bit two's complement
 value in bits 17:0. A write takes bits 17:0 of ``pwdata``. A read returns
-the value sign-extended to 32 bits. The active-bank view is read only. A
-write to it, and any access to terms 12 to 15, completes with ``PSLVERR``.
-The format of an entry, the access timing and the effect of a pending swap
-are set in *DPD and PA protection*, section Coefficient bank.
+the value sign-extended to 32 bits. The active-bank view is read only.
+These accesses complete with ``PSLVERR`` and change nothing:
+
+* a write to the active-bank view,
+* any access to terms 12 to 15,
+* a write to the shadow bank while the engine owns the branch
+  (``ENGINE_OWN`` high).
+
+The format of an entry, the access timing, the effect of a pending swap and
+the clocks in which the bank checks engine ownership are set in *DPD and PA
+protection*, section Coefficient bank.
 
 Pulse table window
 ~~~~~~~~~~~~~~~~~~
@@ -763,14 +800,19 @@ holds them unchanged until the memory returns ``ready`` high. The memory
 presents ``error`` and, for a read, ``rdata`` in the clock where ``ready`` is
 high. ``ready`` may be high in the first clock of ``valid``. In the next
 clock ``valid`` is low. A memory must not change anything on an access that
-it answers with ``error``. Only one request is outstanding in the whole
-block at a time.
+it answers with ``error``. The register file has at most one request
+outstanding at a time, over all its windows. The coefficient bank also has
+a port for the adaptation engine, so it can hold a host request and an
+engine request at once (see *DPD and PA protection*, section Coefficient
+bank).
 
 Commands
 --------
 
-``BR_CMD`` turns each written one into a single-clock strobe to the branch,
-one clock after the write takes effect.
+``BR_CMD`` turns each command bit that a write sets (data bit and byte
+strobe both 1) into a single-clock strobe to the branch, one clock after the
+write takes effect. The swap and rollback are described in full in *DPD and
+PA protection*, section Swap and rollback.
 
 .. list-table::
    :header-rows: 1
@@ -779,16 +821,26 @@ one clock after the write takes effect.
    * - Bit
      - Effect
    * - ``SWAP``
-     - Swaps the shadow and active DPD banks, after copying the active bank
-       into the rollback copy, as *DPD and PA protection*, section Swap and
-       rollback, describes.
+     - Swaps the shadow and active DPD banks. Outside bypass the active bank
+       is first copied into the rollback copy, so it becomes the rollback
+       state. In bypass nothing is copied and bypass becomes the rollback
+       state (``ROLLBACK_BYPASS`` high). Either way ``ROLLBACK_VALID`` is
+       high after the swap.
    * - ``ROLLBACK``
-     - Copies the rollback copy into the shadow bank and swaps. It needs a
-       valid rollback copy, which the first swap after reset provides.
+     - Returns the branch to its rollback state. A saved table is copied
+       into the shadow bank and the banks swap. A saved bypass state swaps
+       the banks and puts the actuator back in bypass. The rollback state
+       is kept, so you can roll back again. The command needs
+       ``ROLLBACK_VALID`` high, which the first swap after reset sets.
    * - ``TRIP_CLEAR``
      - Clears a PA protection trip and lets the output gain return.
    * - ``GROUP_TRIP_CLEAR``
      - Clears the power trip of each group whose bit is set.
+
+After every reset bank 0 is active and bank 1 is the shadow, whatever they
+were before, and ``ROLLBACK_VALID`` is low. You must therefore load the
+shadow bank again before the first swap after a reset, even one that cut a
+swap or rollback short.
 
 Events and interrupts
 ---------------------
@@ -877,9 +929,18 @@ where two requests meet on one resource.
    * - A rollback command while ``ROLLBACK_VALID`` is low.
      - ``PSLVERR`` and no command acts (see `Error responses`_). No swap
        starts, so no ``SWAP_DONE`` follows.
+   * - A swap or rollback command while ``ENGINE_OWN`` is high.
+     - ``PSLVERR`` and no command acts (see `Error responses`_). The bank
+       the engine is filling stays the shadow.
    * - A shadow LUT write while a swap or rollback is pending.
      - The write waits, with ``pready`` low, until the swap has completed,
-       and then writes the new shadow bank.
+       and then writes the new shadow bank, unless the engine takes the
+       branch while it waits (next row).
+   * - A host shadow LUT write while ``ENGINE_OWN`` is high, or one that
+       waits for a swap while ``ENGINE_OWN`` rises.
+     - ``PSLVERR`` from the coefficient bank, and nothing is written. The
+       clocks in which the bank checks ownership are set in *DPD and PA
+       protection*, section Coefficient bank.
    * - A group reassignment while a CFR pulse is in flight.
      - The pulse completes with the coefficients latched at its start. The
        rest of the pulse counts towards the partial composite of the new
