@@ -13,6 +13,7 @@ module sdf_apb_slave #(
     input  logic                       pwrite,
     input  logic [sdf_pkg::DATA_W-1:0] pwdata,
     input  logic [                3:0] pstrb,
+    input  logic [                2:0] pprot,
     output logic                       pready,
     output logic [sdf_pkg::DATA_W-1:0] prdata,
     output logic                       pslverr,
@@ -45,6 +46,7 @@ module sdf_apb_slave #(
             req.addr <= paddr;
             req.wdata <= pwdata;
             req.strb <= pwrite ? pstrb : '0;
+            req.prot <= pprot;
             state <= BUSY;
           end
         end
@@ -81,6 +83,8 @@ module sdf_apb_slave #(
       paddr
   ) && $stable(
       pwrite
+  ) && $stable(
+      pprot
   ))
   else $error("sdf_apb_slave: master changed a transfer before pready");
 `endif

@@ -28,7 +28,10 @@ module sdf_ctrl #(
     input  pulse_rsp_t            [             NB-1:0] pulse_rsp,
     output lut_req_t              [             NB-1:0] lut_req,
     input  lut_rsp_t              [             NB-1:0] lut_rsp,
-    output logic                  [             NB-1:0] irq
+    output logic                  [             NB-1:0] irq,
+    // Left unconnected, the port reads low, so no branch is owned until the
+    // adaptation engine drives it.
+    input  logic                  [             NB-1:0] engine_own = '0
 );
 
   import sdf_pkg::*;
@@ -62,10 +65,6 @@ module sdf_ctrl #(
 
   localparam logic [STRB_W-1:0] FULL_STROBE = '1;
 
-  // pprot does not gate any access
-  logic unused_pprot;
-  assign unused_pprot = ^pprot;
-
   apb_req_t apb_req;
   mem_rsp_t apb_rsp;
   decode_t decode;
@@ -89,6 +88,7 @@ module sdf_ctrl #(
   logic [MAX_BRANCHES-1:0] lut_error;
   logic [MAX_BRANCHES-1:0][DATA_W-1:0] lut_rdata;
   logic [2*NB-1:0] memory_valid;
+  logic refused;
 
   // APB4 protocol
   sdf_apb_slave #(
@@ -104,6 +104,7 @@ module sdf_ctrl #(
       .pwrite (pwrite),
       .pwdata (pwdata),
       .pstrb  (pstrb),
+      .pprot  (pprot),
       .pready (pready),
       .prdata (prdata),
       .pslverr(pslverr),
@@ -156,6 +157,11 @@ module sdf_ctrl #(
       if (branch_field <= 4'(NB)) begin
         decode.target = TARGET_BRANCH;
       end
+    end
+
+    // Refuse host-window accesses that are not privileged and secure
+    if (!apb_req.addr[17] && apb_req.prot[1:0] != HOST_PROT) begin
+      decode.target = TARGET_ERROR;
     end
   end
 
@@ -232,7 +238,7 @@ module sdf_ctrl #(
       local_rdata <= '0;
       local_error <= 1'b0;
     end else if (state == EXEC) begin
-      local_rdata <= decode_q.write ? '0 : global_read;
+      local_rdata <= (decode_q.write || decode_q.target != TARGET_GLOBAL) ? '0 : global_read;
       local_error <= decode_q.target == TARGET_ERROR ||
           (decode_q.target == TARGET_GLOBAL && !global_mapped);
       if (scratch_write) begin
@@ -271,6 +277,7 @@ module sdf_ctrl #(
           .cmd           (branch_cmd[branch]),
           .evt           (branch_evt[branch]),
           .stat          (branch_stat[branch]),
+          .engine_own    (engine_own[branch]),
           .irq           (irq_level[branch])
       );
 
@@ -325,6 +332,7 @@ module sdf_ctrl #(
   end
 
   assign irq = irq_level;
+  assign refused = state != IDLE && decode_q.target == TARGET_ERROR;
 
   for (genvar branch = 0; branch < NB; branch++) begin : g_valid
     assign memory_valid[2*branch]   = pulse_req[branch].valid;
@@ -365,6 +373,31 @@ module sdf_ctrl #(
   else $error("sdf_ctrl: more than one memory request outstanding");
   assert property (@(posedge clk) disable iff (!rst_n) apb_rsp.ready |-> apb_req.valid)
   else $error("sdf_ctrl: answer without a request");
+
+  // Refused accesses
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_rsp.ready && !apb_req.addr[17] && apb_req.prot[1:0] != HOST_PROT |->
+      apb_rsp.error && apb_rsp.rdata == '0)
+  else $error("sdf_ctrl: host window served without privileged secure pprot");
+  assert property (@(posedge clk) disable iff (!rst_n) refused |-> memory_valid == '0 && branch_cmd == '0)
+  else $error("sdf_ctrl: refused access reached a memory or issued a command");
+  assert property (@(posedge clk) disable iff (!rst_n) refused |=> $stable(
+      branch_cfg
+  ) && $stable(
+      scratch
+  ))
+  else $error("sdf_ctrl: refused access wrote a register");
+  assert property (@(posedge clk) disable iff (!rst_n) refused && state == EXEC |=> state == RESP &&
+      apb_rsp.error && apb_rsp.rdata == '0)
+  else $error("sdf_ctrl: refused access not answered with PSLVERR at once");
+
+  // Host-window effects need host protection
+  assert property (@(posedge clk) disable iff (!rst_n) memory_valid != '0 && !apb_req.addr[17] |->
+      apb_req.valid && apb_req.prot[1:0] == HOST_PROT)
+  else $error("sdf_ctrl: DPD LUT request without host protection");
+  assert property (@(posedge clk) disable iff (!rst_n) branch_cmd != '0 |->
+      apb_req.valid && !apb_req.addr[17] && apb_req.prot[1:0] == HOST_PROT)
+  else $error("sdf_ctrl: command without a host-protected BR_CMD write");
 `endif
 
 endmodule

@@ -16,6 +16,7 @@ module sdf_ctrl_branch (
     output sdf_pkg::branch_cmd_t                                    cmd,
     input  sdf_pkg::branch_evt_t                                    evt,
     input  sdf_pkg::branch_stat_t                                   stat,
+    input  logic                                                    engine_own,
     output logic                                                    irq
 );
 
@@ -103,6 +104,7 @@ module sdf_ctrl_branch (
               read_word[4] = stat.rollback_bypass;
               read_word[5] = stat.tripped;
               read_word[6+:NUM_GROUPS] = stat.group_tripped;
+              read_word[8] = engine_own;
             end
             BR_GROUP: begin
               for (int unsigned index = 0; index < NUM_CARRIERS; index++) begin
@@ -181,12 +183,13 @@ module sdf_ctrl_branch (
   assign host_write = access && write && mapped && !carrier_access && !command_error;
   assign carrier_write = access && write && carrier_access;
 
-  // Refuse a swap or rollback while one is pending, both at once, or a rollback without a copy
-  // Refuse the rollback here because the bank ignores it without a valid copy and never
-  // raises swap_done.
+  // Refuse conflicting swap and rollback commands
+  // A rollback without a valid rollback state is refused here because the bank ignores it
+  // and never raises swap_done. A swap or rollback while the engine owns the branch would
+  // flip the bank that the engine is still filling.
   assign command_error = write && !carrier_access && word == BR_CMD &&
       ((written[CMD_SWAP] && written[CMD_ROLLBACK]) ||
-       ((written[CMD_SWAP] || written[CMD_ROLLBACK]) && stat.swap_busy) ||
+       ((written[CMD_SWAP] || written[CMD_ROLLBACK]) && (stat.swap_busy || engine_own)) ||
        (written[CMD_ROLLBACK] && !stat.rollback_valid));
 
   // Update the addressed carrier
@@ -334,6 +337,22 @@ module sdf_ctrl_branch (
   else $error("sdf_ctrl_branch: rollback issued without a rollback copy");
   assert property (@(posedge clk) disable iff (!rst_n) cmd != '0 |=> cmd == '0)
   else $error("sdf_ctrl_branch: command longer than one clock");
+  assert property (@(posedge clk) disable iff (!rst_n) (cmd.swap || cmd.rollback) |-> !$past(
+      engine_own
+  ))
+  else $error("sdf_ctrl_branch: swap issued while the engine owns the branch");
+
+  // Refused accesses change nothing
+  assert property (@(posedge clk) disable iff (!rst_n) access && (!mapped || command_error) |->
+      flag_clear == '0 && count_clear == '0)
+  else $error("sdf_ctrl_branch: refused access cleared a flag or counter");
+  assert property (@(posedge clk) disable iff (!rst_n) access && (!mapped || command_error) |=>
+      cmd == '0 && $stable(
+      cfg
+  ) && $stable(
+      enable
+  ))
+  else $error("sdf_ctrl_branch: refused access wrote a register or issued a command");
 `endif
 
 endmodule

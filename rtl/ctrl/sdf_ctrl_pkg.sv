@@ -7,6 +7,7 @@ package sdf_ctrl_pkg;
   // APB request as seen by the register file
   localparam int unsigned APB_ADDR_W = 18;
   localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned PROT_W = 3;
 
   typedef struct packed {
     logic valid;
@@ -14,7 +15,11 @@ package sdf_ctrl_pkg;
     logic [APB_ADDR_W-1:0] addr;
     logic [DATA_W-1:0] wdata;
     logic [STRB_W-1:0] strb;
+    logic [PROT_W-1:0] prot;
   } apb_req_t;
+
+  // Host window protection: privileged (pprot[0]) and secure (pprot[1] low)
+  localparam logic [1:0] HOST_PROT = 2'b01;
 
   // Block decode
   localparam int unsigned BLOCK_WORD_W = 10;

@@ -4,6 +4,9 @@ from dataclasses import dataclass
 
 from cocotb.triggers import FallingEdge
 
+# Privileged and secure, as the host window requires
+HOST_PROT = 0b001
+
 
 @dataclass
 class Result:
@@ -25,9 +28,9 @@ class ApbMaster:
         self.dut.paddr.value = 0
         self.dut.pwdata.value = 0
         self.dut.pstrb.value = 0
-        self.dut.pprot.value = 0
+        self.dut.pprot.value = HOST_PROT
 
-    async def setup(self, addr, write, data=0, strb=0xF, prot=0):
+    async def setup(self, addr, write, data=0, strb=0xF, prot=HOST_PROT):
         """Drive the setup phase from the next rising edge."""
         self.dut.psel.value = 1
         self.dut.penable.value = 0
@@ -63,13 +66,13 @@ class ApbMaster:
             wait_states += 1
         raise TimeoutError(f"no pready after {self.timeout} clocks")
 
-    async def transfer(self, addr, write, data=0, strb=0xF, prot=0, on_clock=None):
+    async def transfer(self, addr, write, data=0, strb=0xF, prot=HOST_PROT, on_clock=None):
         await FallingEdge(self.dut.clk)
         await self.setup(addr, write, data, strb, prot)
         return await self.access(on_clock)
 
-    async def write(self, addr, data, strb=0xF, prot=0, on_clock=None):
+    async def write(self, addr, data, strb=0xF, prot=HOST_PROT, on_clock=None):
         return await self.transfer(addr, True, data, strb, prot, on_clock)
 
-    async def read(self, addr, prot=0):
+    async def read(self, addr, prot=HOST_PROT):
         return await self.transfer(addr, False, prot=prot)

@@ -65,6 +65,8 @@ class Bench:
         self.stat = 0
         dut.branch_evt.value = 0
         dut.branch_stat.value = 0
+        if hasattr(dut, "engine_own"):
+            dut.engine_own.value = 0
         self.pulse = MemoryModel(dut, "pulse_req", "pulse_rsp", branches)
         self.lut = MemoryModel(dut, "lut_req", "lut_rsp", branches)
 

@@ -118,11 +118,11 @@ async def byte_strobes(dut):
     assert await bench.read(limit) == 0x8700_0000
     assert L.cfg_field(bench.cfg(1), "protect.mean_limit") == 0x8700_0000
 
-    dut._log.info("pprot is ignored")
-    for prot in range(8):
+    dut._log.info("pprot[2] is ignored on the host window")
+    for prot in (0b001, 0b101):
         result = await bench.apb.write(scratch, prot, prot=prot)
         assert not result.error
-        result = await bench.apb.read(scratch, prot=7 - prot)
+        result = await bench.apb.read(scratch, prot=prot ^ 0b100)
         assert result.data == prot and not result.error
 
     dut._log.info("partial strobes on memory windows")
