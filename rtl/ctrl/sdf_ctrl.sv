@@ -1,8 +1,12 @@
 // Register file
 
 module sdf_ctrl #(
-    parameter  sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT,
-    localparam int unsigned   NB  = CFG.num_branches
+    parameter  sdf_pkg::cfg_t CFG         = sdf_pkg::CFG_DEFAULT,
+    parameter  type           pulse_req_t = sdf_pkg::mem_req_t,
+    parameter  type           pulse_rsp_t = sdf_pkg::mem_rsp_t,
+    parameter  type           lut_req_t   = sdf_pkg::mem_req_t,
+    parameter  type           lut_rsp_t   = sdf_pkg::mem_rsp_t,
+    localparam int unsigned   NB          = CFG.num_branches
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
@@ -20,11 +24,14 @@ module sdf_ctrl #(
     output sdf_pkg::branch_cmd_t  [             NB-1:0] branch_cmd,
     input  sdf_pkg::branch_evt_t  [             NB-1:0] branch_evt,
     input  sdf_pkg::branch_stat_t [             NB-1:0] branch_stat,
-    output sdf_pkg::mem_req_t     [             NB-1:0] pulse_req,
-    input  sdf_pkg::mem_rsp_t     [             NB-1:0] pulse_rsp,
-    output sdf_pkg::mem_req_t     [             NB-1:0] lut_req,
-    input  sdf_pkg::mem_rsp_t     [             NB-1:0] lut_rsp,
-    output logic                  [             NB-1:0] irq
+    output pulse_req_t            [             NB-1:0] pulse_req,
+    input  pulse_rsp_t            [             NB-1:0] pulse_rsp,
+    output lut_req_t              [             NB-1:0] lut_req,
+    input  lut_rsp_t              [             NB-1:0] lut_rsp,
+    output logic                  [             NB-1:0] irq,
+    // Left unconnected, the port reads low, so no branch is owned until the
+    // adaptation engine drives it.
+    input  logic                  [             NB-1:0] engine_own = '0
 );
 
   import sdf_pkg::*;
@@ -58,10 +65,6 @@ module sdf_ctrl #(
 
   localparam logic [STRB_W-1:0] FULL_STROBE = '1;
 
-  // pprot does not gate any access
-  logic unused_pprot;
-  assign unused_pprot = ^pprot;
-
   apb_req_t apb_req;
   mem_rsp_t apb_rsp;
   decode_t decode;
@@ -85,6 +88,7 @@ module sdf_ctrl #(
   logic [MAX_BRANCHES-1:0] lut_error;
   logic [MAX_BRANCHES-1:0][DATA_W-1:0] lut_rdata;
   logic [2*NB-1:0] memory_valid;
+  logic refused;
 
   // APB4 protocol
   sdf_apb_slave #(
@@ -100,6 +104,7 @@ module sdf_ctrl #(
       .pwrite (pwrite),
       .pwdata (pwdata),
       .pstrb  (pstrb),
+      .pprot  (pprot),
       .pready (pready),
       .prdata (prdata),
       .pslverr(pslverr),
@@ -152,6 +157,11 @@ module sdf_ctrl #(
       if (branch_field <= 4'(NB)) begin
         decode.target = TARGET_BRANCH;
       end
+    end
+
+    // Refuse host-window accesses that are not privileged and secure
+    if (!apb_req.addr[17] && apb_req.prot[1:0] != HOST_PROT) begin
+      decode.target = TARGET_ERROR;
     end
   end
 
@@ -228,7 +238,7 @@ module sdf_ctrl #(
       local_rdata <= '0;
       local_error <= 1'b0;
     end else if (state == EXEC) begin
-      local_rdata <= decode_q.write ? '0 : global_read;
+      local_rdata <= (decode_q.write || decode_q.target != TARGET_GLOBAL) ? '0 : global_read;
       local_error <= decode_q.target == TARGET_ERROR ||
           (decode_q.target == TARGET_GLOBAL && !global_mapped);
       if (scratch_write) begin
@@ -267,6 +277,7 @@ module sdf_ctrl #(
           .cmd           (branch_cmd[branch]),
           .evt           (branch_evt[branch]),
           .stat          (branch_stat[branch]),
+          .engine_own    (engine_own[branch]),
           .irq           (irq_level[branch])
       );
 
@@ -275,8 +286,8 @@ module sdf_ctrl #(
       end
 
       sdf_ctrl_mem_port #(
-          .req_t(mem_req_t),
-          .rsp_t(mem_rsp_t)
+          .req_t(pulse_req_t),
+          .rsp_t(pulse_rsp_t)
       ) u_pulse_port (
           .clk  (clk),
           .rst_n(rst_n),
@@ -292,8 +303,8 @@ module sdf_ctrl #(
       );
 
       sdf_ctrl_mem_port #(
-          .req_t(mem_req_t),
-          .rsp_t(mem_rsp_t)
+          .req_t(lut_req_t),
+          .rsp_t(lut_rsp_t)
       ) u_lut_port (
           .clk  (clk),
           .rst_n(rst_n),
@@ -321,6 +332,7 @@ module sdf_ctrl #(
   end
 
   assign irq = irq_level;
+  assign refused = state != IDLE && decode_q.target == TARGET_ERROR;
 
   for (genvar branch = 0; branch < NB; branch++) begin : g_valid
     assign memory_valid[2*branch]   = pulse_req[branch].valid;
@@ -361,6 +373,31 @@ module sdf_ctrl #(
   else $error("sdf_ctrl: more than one memory request outstanding");
   assert property (@(posedge clk) disable iff (!rst_n) apb_rsp.ready |-> apb_req.valid)
   else $error("sdf_ctrl: answer without a request");
+
+  // Refused accesses
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_rsp.ready && !apb_req.addr[17] && apb_req.prot[1:0] != HOST_PROT |->
+      apb_rsp.error && apb_rsp.rdata == '0)
+  else $error("sdf_ctrl: host window served without privileged secure pprot");
+  assert property (@(posedge clk) disable iff (!rst_n) refused |-> memory_valid == '0 && branch_cmd == '0)
+  else $error("sdf_ctrl: refused access reached a memory or issued a command");
+  assert property (@(posedge clk) disable iff (!rst_n) refused |=> $stable(
+      branch_cfg
+  ) && $stable(
+      scratch
+  ))
+  else $error("sdf_ctrl: refused access wrote a register");
+  assert property (@(posedge clk) disable iff (!rst_n) refused && state == EXEC |=> state == RESP &&
+      apb_rsp.error && apb_rsp.rdata == '0)
+  else $error("sdf_ctrl: refused access not answered with PSLVERR at once");
+
+  // Host-window effects need host protection
+  assert property (@(posedge clk) disable iff (!rst_n) memory_valid != '0 && !apb_req.addr[17] |->
+      apb_req.valid && apb_req.prot[1:0] == HOST_PROT)
+  else $error("sdf_ctrl: DPD LUT request without host protection");
+  assert property (@(posedge clk) disable iff (!rst_n) branch_cmd != '0 |->
+      apb_req.valid && !apb_req.addr[17] && apb_req.prot[1:0] == HOST_PROT)
+  else $error("sdf_ctrl: command without a host-protected BR_CMD write");
 `endif
 
 endmodule
