@@ -167,18 +167,12 @@ def lut_words(branch, terms=range(NUM_TERMS), entries=range(LUT_ENTRIES), views=
 
 
 def whole_map(num_branches):
-    """Every register, carrier word and shadow LUT word, and a sample of the read-only active view.
-
-    The active view only changes with a swap, which BR_STATUS and SWAP_DONE show, so a sample of
-    it is kept to save simulation time.
-    """
     words = global_words()
     for branch in range(num_branches):
         words += branch_words(branch)
         for carrier in range(NUM_CARRIERS):
             words += carrier_words(branch, carrier)
-        words += lut_words(branch, views=("shadow",))
-        words += lut_words(branch, entries=(0, 21, 42, 63), views=("active",))
+        words += lut_words(branch)
     return words
 
 

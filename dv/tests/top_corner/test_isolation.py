@@ -1,5 +1,6 @@
 # Operator isolation and host protection
 
+import random
 from pathlib import Path
 
 import cocotb
@@ -339,6 +340,34 @@ async def reassignment(dut):
     assert await port.read(group_address) == 0
     dut._log.info("BR_GROUP writes refused with every pprot that is not privileged and secure")
 
+    # Interleave both groups' pulse writes with moves and track which group owns the carrier
+    rng = random.Random(5)
+    entries = range(8, 16)
+    owner = 0
+    table = {entry: await port.read(carrier_address(owner, moved, "SDF_CAR_PULSE", entry)) for entry in entries}
+    moves = 0
+    for step in range(48):
+        if rng.random() < 0.3:
+            owner ^= 1
+            _, error, _ = await back_to_back(port, group_address, True, owner << moved)
+            assert not error
+            moves += 1
+            continue
+        group = rng.randrange(2)
+        entry = rng.choice(entries)
+        data = rng.getrandbits(16)
+        _, error, waits = await back_to_back(port, carrier_address(group, moved, "SDF_CAR_PULSE", entry), True,
+                                             data, prot=rng.randrange(8))
+        if group == owner:
+            assert not error and waits == PULSE_WAIT_STATES, f"step {step}: owner's pulse write refused"
+            table[entry] = sign_extend(data, 16)
+        else:
+            assert error and waits == REFUSED_WAIT_STATES, f"step {step}: pulse write of group {group} served"
+    for entry in entries:
+        seen = await port.read(carrier_address(owner, moved, "SDF_CAR_PULSE", entry), prot=0b010)
+        assert seen == table[entry], f"pulse entry {entry} reads 0x{seen:x}, expected 0x{table[entry]:x}"
+    dut._log.info("48 back-to-back steps with %d moves, pulse table as the owner at each step left it", moves)
+
 
 async def hold_through_reset(port, address, write, data, prot, clocks=12):
     """Hold psel and penable through a reset and return (access clock of pready, pslverr, prdata)."""
@@ -356,11 +385,7 @@ async def hold_through_reset(port, address, write, data, prot, clocks=12):
     await RisingEdge(dut.clk)
     await Timer(CLOCK_PS // 3, unit="ps")
     dut.rst_n.value = 0
-    await ClockCycles(dut.clk, clocks)
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 1
-    for _ in range(SYNC_STAGES):
-        await FallingEdge(dut.clk)
+    await quiet_reset(dut, clocks)
 
     # Count access clocks from the first clock after the release has propagated
     for clock in range(1, 4 * REGISTER_WAIT_STATES):
@@ -381,10 +406,18 @@ async def reset_and_release(port, clocks=12):
     await Timer(CLOCK_PS // 3, unit="ps")
     dut.rst_n.value = 0
     port.apb.idle()
-    await ClockCycles(dut.clk, clocks)
-    await FallingEdge(dut.clk)
+    await quiet_reset(dut, clocks)
+
+
+async def quiet_reset(dut, clocks):
+    """Hold reset, release it and wait until the release has propagated, with pready low throughout."""
+    for _ in range(clocks):
+        await FallingEdge(dut.clk)
+        assert int(dut.pready.value) == 0, "pready high in reset"
     dut.rst_n.value = 1
     for _ in range(SYNC_STAGES):
+        await ReadOnly()
+        assert int(dut.pready.value) == 0, "pready high before the release has propagated"
         await FallingEdge(dut.clk)
 
 
