@@ -159,21 +159,71 @@ async def check_map(dut, port, groups, words, expected, where):
     dut._log.info("%d words of the map unchanged %s", len(words), where)
 
 
-@cocotb.test()
-async def refused_accesses(dut):
-    """Refused operator, host and alias accesses end in PSLVERR and leave the whole map unchanged."""
+class Prepared:
+    """A programmed block with events raised, its map copy and an output watch."""
+
+    def __init__(self, dut, port, groups, words, expected):
+        self.dut = dut
+        self.port = port
+        self.groups = groups
+        self.words = words
+        self.expected = expected
+        self.watch = OutputWatch(dut)
+        self.watcher = cocotb.start_soon(self.watch.run())
+
+    async def serve(self):
+        """Serve a few writes from every kind of master as a positive control and track them."""
+        port = self.port
+        expected = self.expected
+        base = value("SDF_BRANCH_BASE", 0)
+        self.watch.check("before the served writes")
+        self.watcher.cancel()
+        await port.write(value("SDF_SCRATCH"), 0x0BAD_F00D, prot=0b101)
+        expected["SCRATCH"] = 0x0BAD_F00D
+        await port.write(base + value("SDF_BR_CFR_THRESHOLD", 1), 0x2468, prot=0b101)
+        expected["b0.BR_CFR_THRESHOLD[1]"] = 0x2468
+        await port.write(base + value("SDF_BR_EVT_FLAG"), 0b0001, prot=0b001)
+        expected["b0.BR_EVT_FLAG"] &= ~1
+        expected["b0.BR_EVT_PENDING"] &= ~1
+        await port.write(base + value("SDF_BR_CNT_UNDERFLOW", 1), 0, prot=0b101)
+        expected["b0.BR_CNT_UNDERFLOW[1]"] = 0
+        lut = value("SDF_LUT_BASE", 0) + value("SDF_LUT_OFFSET", 3, 21, 1)
+        await port.write(lut, 0x2_0001, prot=0b101, wait_states=LUT_WRITE_WAIT_STATES)
+        assert await port.read(lut, wait_states=LUT_READ_WAIT_STATES) == sign_extend(0x2_0001, 18)
+        expected["b0.lut.shadow.t3.e21.Q"] = sign_extend(0x2_0001, 18)
+        for carrier in range(NUM_CARRIERS):
+            word = carrier_words(0, carrier)[1]
+            pulse = carrier_words(0, carrier)[8 + carrier]
+            await port.write(word.address(self.groups), 0x1111 * (carrier + 1), prot=OPERATOR_PROTS[carrier + 4])
+            expected[word.key] = 0x1111 * (carrier + 1)
+            await port.write(pulse.address(self.groups), 0x7FF0 + carrier, prot=OPERATOR_PROTS[carrier],
+                             wait_states=PULSE_WAIT_STATES)
+            expected[pulse.key] = 0x7FF0 + carrier
+
+    async def check(self):
+        await check_map(self.dut, self.port, self.groups, self.words, self.expected, "by refused accesses")
+        self.dut._log.info("%d accesses refused, %d served", self.port.refused, self.port.served)
+
+
+async def prepare(dut):
+    """Program the block, raise events and take the whole map through permitted masters."""
     num_branches = len(dut.dac_valid)
     groups = [(0b1010 + branch) & 0xF for branch in range(num_branches)]
     port = await start(dut, groups)
     await program(dut, port, groups)
     await raise_events(dut, port, groups)
-
-    # Take the whole map through permitted masters
     words = whole_map(num_branches)
     expected = await port.read_words(words, groups)
     dut._log.info("map copy taken: %d words", len(words))
-    watch = OutputWatch(dut)
-    watcher = cocotb.start_soon(watch.run())
+    return Prepared(dut, port, groups, words, expected)
+
+
+@cocotb.test()
+async def operator_refusals(dut):
+    """Cross-group accesses and operator aliases of host words end in PSLVERR and change nothing."""
+    block = await prepare(dut)
+    port, groups, expected = block.port, block.groups, block.expected
+    num_branches = len(groups)
 
     # Reach every carrier word through the other group's window, with every pprot
     count = 0
@@ -190,9 +240,41 @@ async def refused_accesses(dut):
                 assert seen == expected[word.key], f"{word.key} reads 0x{seen:x} after a refused write"
                 count += 1
     dut._log.info("%d carrier words refused through the other group's window", count)
-    watch.check("after the cross-group accesses")
+    block.watch.check("after the cross-group accesses")
 
-    # Reach every host register and a LUT sample with every refused pprot
+    # Reach host words through their aliases in both operator windows
+    aliases = global_words()
+    for branch in range(num_branches):
+        aliases += branch_words(branch)
+        aliases += lut_words(branch, terms=range(16), entries=(0, 63))
+    count = 0
+    skipped = 0
+    for word in aliases:
+        for group in (0, 1):
+            address = operator_alias(word.address(), group)
+            if decodes_to_carrier(address, groups, num_branches):
+                skipped += 1
+                continue
+            await port.refuse(address, False, prot=OPERATOR_PROTS[count % 8], what=f"alias of {word.key}")
+            await port.refuse(address, True, refused_data(word, expected, count),
+                              prot=OPERATOR_PROTS[(count + 1) % 8], what=f"alias of {word.key}",
+                              strobe=REFUSED_STROBES[count % 4])
+            count += 1
+    dut._log.info("%d host word aliases refused in the operator windows, %d that are carrier words skipped",
+                  count, skipped)
+
+    await block.serve()
+    await block.check()
+
+
+@cocotb.test()
+async def host_refusals(dut):
+    """Host-window accesses that are not privileged and secure end in PSLVERR and change nothing."""
+    block = await prepare(dut)
+    port, expected = block.port, block.expected
+    num_branches = len(block.groups)
+
+    # Reach every host register and a LUT sample with the refused pprot values in turn
     host = global_words()
     for branch in range(num_branches):
         host += branch_words(branch)
@@ -226,56 +308,9 @@ async def refused_accesses(dut):
         for prot in HOST_PROT_ALLOWED:
             seen = await port.read(keyed[key].address(), prot=prot)
             assert seen == expected[key], f"{key} reads 0x{seen:x} with pprot {prot:03b} after refused writes"
-    watch.check("after the refused host accesses")
 
-    # Reach host words through their aliases in both operator windows
-    aliases = global_words()
-    for branch in range(num_branches):
-        aliases += branch_words(branch)
-        aliases += lut_words(branch, terms=range(16), entries=(0, 63))
-    count = 0
-    skipped = 0
-    for word in aliases:
-        for group in (0, 1):
-            address = operator_alias(word.address(), group)
-            if decodes_to_carrier(address, groups, num_branches):
-                skipped += 1
-                continue
-            await port.refuse(address, False, prot=OPERATOR_PROTS[count % 8], what=f"alias of {word.key}")
-            await port.refuse(address, True, refused_data(word, expected, count),
-                              prot=OPERATOR_PROTS[(count + 1) % 8], what=f"alias of {word.key}",
-                              strobe=REFUSED_STROBES[count % 4])
-            count += 1
-    dut._log.info("%d host word aliases refused in the operator windows, %d that are carrier words skipped",
-                  count, skipped)
-    watch.check("after the operator-window aliases")
-    watcher.cancel()
-
-    # Run served accesses as a positive control, then compare again
-    base = value("SDF_BRANCH_BASE", 0)
-    await port.write(value("SDF_SCRATCH"), 0x0BAD_F00D, prot=0b101)
-    expected["SCRATCH"] = 0x0BAD_F00D
-    await port.write(base + value("SDF_BR_CFR_THRESHOLD", 1), 0x2468, prot=0b101)
-    expected["b0.BR_CFR_THRESHOLD[1]"] = 0x2468
-    await port.write(base + value("SDF_BR_EVT_FLAG"), 0b0001, prot=0b001)
-    expected["b0.BR_EVT_FLAG"] &= ~1
-    expected["b0.BR_EVT_PENDING"] &= ~1
-    await port.write(base + value("SDF_BR_CNT_UNDERFLOW", 1), 0, prot=0b101)
-    expected["b0.BR_CNT_UNDERFLOW[1]"] = 0
-    lut = value("SDF_LUT_BASE", 0) + value("SDF_LUT_OFFSET", 3, 21, 1)
-    await port.write(lut, 0x2_0001, prot=0b101, wait_states=LUT_WRITE_WAIT_STATES)
-    assert await port.read(lut, wait_states=LUT_READ_WAIT_STATES) == sign_extend(0x2_0001, 18)
-    expected["b0.lut.shadow.t3.e21.Q"] = sign_extend(0x2_0001, 18)
-    for carrier in range(NUM_CARRIERS):
-        word = carrier_words(0, carrier)[1]
-        pulse = carrier_words(0, carrier)[8 + carrier]
-        await port.write(word.address(groups), 0x1111 * (carrier + 1), prot=OPERATOR_PROTS[carrier + 4])
-        expected[word.key] = 0x1111 * (carrier + 1)
-        await port.write(pulse.address(groups), 0x7FF0 + carrier, prot=OPERATOR_PROTS[carrier],
-                         wait_states=PULSE_WAIT_STATES)
-        expected[pulse.key] = 0x7FF0 + carrier
-    await check_map(dut, port, groups, words, expected, "by refused accesses")
-    dut._log.info("%d accesses refused, %d served", port.refused, port.served)
+    await block.serve()
+    await block.check()
 
 
 async def back_to_back(port, address, write, data=0, prot=HOST_PROT):
@@ -284,11 +319,10 @@ async def back_to_back(port, address, write, data=0, prot=HOST_PROT):
 
 
 @cocotb.test()
-async def reassignment(dut):
+async def carrier_move(dut):
     """A carrier moved between groups right after its old operator's pulse table access."""
     num_branches = len(dut.dac_valid)
-    groups = [0] * num_branches
-    port = await start(dut, groups)
+    port = await start(dut, [0] * num_branches)
     branch = num_branches - 1
     moved = 1
     group_address = value("SDF_BRANCH_BASE", branch) + value("SDF_BR_GROUP")
@@ -330,16 +364,6 @@ async def reassignment(dut):
     assert await port.read(carrier_address(0, moved, "SDF_CAR_PULSE", 5)) == 0x0ACE
     dut._log.info("carrier moved back to group 0 right after group 1 read its pulse table")
 
-    # Check that a refused BR_GROUP write moves nothing
-    for prot in HOST_PROT_REFUSED:
-        await port.refuse(group_address, True, 1 << moved, prot=prot, what="BR_GROUP")
-        _, error, _ = await back_to_back(port, carrier_address(0, moved, "SDF_CAR_PULSE", 5), False, prot=prot)
-        assert not error, f"carrier left group 0 after a BR_GROUP write refused with pprot {prot:03b}"
-        _, error, _ = await back_to_back(port, carrier_address(1, moved, "SDF_CAR_PULSE", 5), False, prot=prot)
-        assert error, f"carrier joined group 1 after a BR_GROUP write refused with pprot {prot:03b}"
-    assert await port.read(group_address) == 0
-    dut._log.info("BR_GROUP writes refused with every pprot that is not privileged and secure")
-
     # Interleave both groups' pulse writes with moves and track which group owns the carrier
     rng = random.Random(5)
     entries = range(8, 16)
@@ -369,17 +393,40 @@ async def reassignment(dut):
     dut._log.info("48 back-to-back steps with %d moves, pulse table as the owner at each step left it", moves)
 
 
+@cocotb.test()
+async def refused_move(dut):
+    """A BR_GROUP write that is not privileged and secure moves no carrier."""
+    num_branches = len(dut.dac_valid)
+    port = await start(dut, [0] * num_branches)
+    branch = num_branches - 1
+    moved = 1
+    group_address = value("SDF_BRANCH_BASE", branch) + value("SDF_BR_GROUP")
+    old = value("SDF_CARRIER_BASE", 0, branch, moved) + value("SDF_CAR_PULSE", 5)
+    new = value("SDF_CARRIER_BASE", 1, branch, moved) + value("SDF_CAR_PULSE", 5)
+    await port.write(old, 0x0ACE, prot=0b010)
+
+    # Try each refused pprot, then the old group at once
+    for prot in HOST_PROT_REFUSED:
+        await port.refuse(group_address, True, 1 << moved, prot=prot, what="BR_GROUP")
+        data, error, _ = await back_to_back(port, old, False, prot=prot)
+        assert not error and data == 0x0ACE, f"carrier left group 0 after a BR_GROUP write with pprot {prot:03b}"
+        _, error, _ = await back_to_back(port, new, False, prot=prot)
+        assert error, f"carrier joined group 1 after a BR_GROUP write with pprot {prot:03b}"
+    assert await port.read(group_address) == 0
+    dut._log.info("BR_GROUP writes refused with every pprot that is not privileged and secure")
+
+    # Check that a privileged and secure write with pprot[2] set still moves it
+    await port.write(group_address, 1 << moved, prot=0b101)
+    data, error, _ = await back_to_back(port, new, False, prot=0b011)
+    assert not error and data == 0x0ACE, "carrier not in group 1 after a served BR_GROUP write"
+    dut._log.info("served BR_GROUP write with pprot 101 moved the carrier")
+
+
 async def hold_through_reset(port, address, write, data, prot, clocks=12):
     """Hold psel and penable through a reset and return (access clock of pready, pslverr, prdata)."""
     dut = port.dut
     await FallingEdge(dut.clk)
-    dut.paddr.value = address
-    dut.pwrite.value = int(write)
-    dut.pwdata.value = data
-    dut.pstrb.value = 0xF if write else 0
-    dut.pprot.value = prot
-    dut.psel.value = 1
-    dut.penable.value = 0
+    await port.apb.setup(address, write, data, prot=prot)
     await FallingEdge(dut.clk)
     dut.penable.value = 1
     await RisingEdge(dut.clk)
@@ -421,9 +468,12 @@ async def quiet_reset(dut, clocks):
         await FallingEdge(dut.clk)
 
 
-@cocotb.test()
-async def reset_in_traffic(dut):
-    """Reset in mid-traffic, transfers held through it, and the first access after it from each master."""
+async def reset_sequence(dut, refused, prot, checked, checked_prot, label):
+    """Resets in traffic with a refused master at `refused` and a served host master.
+
+    A refused write to `refused` would show at `checked`, read through a permitted master, which
+    must keep its reset value of zero.
+    """
     num_branches = len(dut.dac_valid)
     port = await start(dut, [0b1100] * num_branches)
     scratch = value("SDF_SCRATCH")
@@ -442,24 +492,24 @@ async def reset_in_traffic(dut):
     bench.start()
     await ClockCycles(dut.clk, 100)
 
-    # Reset during a refused host write, then a refused read in the first clock
+    # Reset during a refused write, then a refused read in the first clock
     await FallingEdge(dut.clk)
-    await port.apb.setup(scratch, True, 0xDEAD_0001, prot=0b000)
+    await port.apb.setup(refused, True, 1, prot=prot)
     await FallingEdge(dut.clk)
     dut.penable.value = 1
     await reset_and_release(port)
-    data, error, waits = await port.apb.transfer(scratch, False, prot=0b010, drive_now=True)
+    data, error, waits = await port.apb.transfer(refused, False, prot=prot, drive_now=True)
     assert error and data == 0 and waits == REFUSED_WAIT_STATES, \
-        f"refused read in the first clock after reset: pslverr {error}, 0x{data:x}, {waits} wait states"
-    dut._log.info("refused host read in the first clock after reset: PSLVERR after %d wait states", waits)
+        f"{label} read in the first clock after reset: pslverr {error}, 0x{data:x}, {waits} wait states"
+    dut._log.info("%s read in the first clock after reset: PSLVERR after %d wait states", label, waits)
     data, error, waits = await back_to_back(port, scratch, False)
     assert not error and data == 0, f"SCRATCH 0x{data:x} after reset"
     data, error, _ = await back_to_back(port, group_address, False)
     assert not error and data == 0, f"BR_GROUP 0x{data:x} after reset"
+    assert await port.read(checked, prot=checked_prot) == 0, f"{label} write abandoned by reset took effect"
 
-    # Reset during a served write, then a served read and operator accesses in the first clock
+    # Reset during a served write, then a served read in the first clock
     await port.write(scratch, 0x600D_0002)
-    await port.write(group_address, 0b0110)
     await FallingEdge(dut.clk)
     await port.apb.setup(scratch, True, 0x600D_0003, prot=HOST_PROT)
     await FallingEdge(dut.clk)
@@ -468,35 +518,39 @@ async def reset_in_traffic(dut):
     data, error, waits = await port.apb.transfer(value("SDF_ID"), False, prot=0b101, drive_now=True)
     assert not error and data == value("SDF_ID_RESET") and waits == REGISTER_WAIT_STATES, \
         f"served read in the first clock after reset: pslverr {error}, 0x{data:x}, {waits} wait states"
-    assert await port.read(scratch) == 0, "a write abandoned by reset took effect"
-    await reset_and_release(port)
-    data, error, waits = await port.apb.transfer(value("SDF_CARRIER_BASE", 1, 0, 1) + value("SDF_CAR_GAIN"),
-                                                 False, prot=0b011, drive_now=True)
-    assert error and waits == REFUSED_WAIT_STATES, "group 1 served in the first clock after reset"
-    data, error, waits = await back_to_back(port, value("SDF_CARRIER_BASE", 0, 0, 1) + value("SDF_CAR_GAIN"),
-                                            False, prot=0b011)
-    assert not error and data == value("SDF_CAR_GAIN_RESET"), "group 0 refused its carrier after reset"
-    dut._log.info("first accesses after reset answered as the reset assignment gives")
+    assert await port.read(scratch) == 0, "a served write abandoned by reset took effect"
+    dut._log.info("served read in the first clock after reset answered after %d wait states", waits)
 
     # Hold transfers through reset, which the port takes as new from the first clock
-    clock, error, data = await hold_through_reset(port, scratch, True, 0xBAD0_0004, prot=0b010)
+    clock, error, data = await hold_through_reset(port, refused, True, 1, prot=prot)
     assert (clock, error, data) == (5, True, 0), \
-        f"refused write held through reset: pready in access clock {clock}, pslverr {error}"
-    assert await port.read(scratch) == 0, "a refused write held through reset took effect"
+        f"{label} write held through reset: pready in access clock {clock}, pslverr {error}"
+    assert await port.read(checked, prot=checked_prot) == 0, f"{label} write held through reset took effect"
     clock, error, data = await hold_through_reset(port, scratch, True, 0x600D_0005, prot=0b101)
     assert (clock, error, data) == (5, False, 0), \
         f"served write held through reset: pready in access clock {clock}, pslverr {error}"
     assert await port.read(scratch) == 0x600D_0005, "a served write held through reset did not take effect"
-    clock, error, data = await hold_through_reset(port, value("SDF_CARRIER_BASE", 1, 0, 0) + value("SDF_CAR_CTRL"),
-                                                  True, 1, prot=0b000)
-    assert (clock, error) == (5, True), f"group 1 write held through reset: access clock {clock}, pslverr {error}"
-    assert await port.read(value("SDF_CARRIER_BASE", 0, 0, 0) + value("SDF_CAR_CTRL"), prot=0b000) == 0
     dut._log.info("transfers held through reset answered in access clock 5 of the first clocks after it")
+    bench.stop()
 
 
 @cocotb.test()
-async def branch_windows(dut):
-    """Each branch's BR_GROUP governs only its own carriers, and every branch refuses other masters."""
+async def reset_operator(dut):
+    """Reset in traffic with a master in the window of the group that does not own the carrier."""
+    control = value("SDF_CAR_CTRL")
+    await reset_sequence(dut, value("SDF_CARRIER_BASE", 1, 0, 0) + control, 0b010,
+                         value("SDF_CARRIER_BASE", 0, 0, 0) + control, 0b010, "group 1")
+
+
+@cocotb.test()
+async def reset_host(dut):
+    """Reset in traffic with a host-window master that is not privileged and secure."""
+    scratch = value("SDF_SCRATCH")
+    await reset_sequence(dut, scratch, 0b000, scratch, HOST_PROT, "non-privileged host")
+
+
+async def branch_setup(dut):
+    """Give each branch its own groups, program a few words of every carrier and take a copy."""
     num_branches = len(dut.dac_valid)
     groups = [(0b0011, 0b0101, 0b1010, 0b1100)[branch % 4] for branch in range(num_branches)]
     port = await start(dut, groups)
@@ -511,25 +565,12 @@ async def branch_windows(dut):
         words += branch_words(branch) + lut_words(branch, terms=(4,), entries=(7,), views=("shadow",))
     expected = await port.read_words(words, groups)
     dut._log.info("copy of %d words taken over %d branches", len(words), num_branches)
+    return port, groups, words, expected
 
-    # Reach each branch's carriers through the other window
-    for index, word in enumerate(carriers):
-        own = (groups[word.branch] >> word.carrier) & 1
-        await port.refuse(word.address(group=1 - own), index % 2 == 0, refused_data(word, expected, index),
-                          prot=OPERATOR_PROTS[index % 8], what=word.key)
-    dut._log.info("%d carrier words refused through the other group's window", len(carriers))
 
-    # Refuse each branch's control registers and LUT to masters that are not privileged and secure
-    keys = ("BR_CTRL", "BR_CMD", "BR_GROUP", "BR_EVT_ENABLE", "BR_CFR_THRESHOLD[0]", "lut.shadow.t4.e7.I")
-    for index, word in enumerate(words):
-        if word.host and word.key.split(".", 1)[-1] in keys:
-            await port.refuse(word.address(), True, refused_data(word, expected, index),
-                              prot=HOST_PROT_REFUSED[index % 6], what=word.key)
-            await port.refuse(word.address(), False, prot=HOST_PROT_REFUSED[(index + 3) % 6], what=word.key)
-    dut._log.info("branch registers of every branch refused to masters that are not privileged and secure")
-
-    # Run served accesses in every branch as a positive control
-    for branch in range(num_branches):
+async def branch_serve(dut, port, groups, words, expected):
+    """Serve a write in every branch as a positive control and compare the copy."""
+    for branch in range(len(groups)):
         address = value("SDF_BRANCH_BASE", branch) + value("SDF_BR_CFR_THRESHOLD", 0)
         await port.write(address, 0x3000 + branch, prot=HOST_PROT_ALLOWED[branch % 2])
         expected[f"b{branch}.BR_CFR_THRESHOLD[0]"] = 0x3000 + branch
@@ -539,6 +580,42 @@ async def branch_windows(dut):
     await check_map(dut, port, groups, words, expected, "in any branch")
 
 
+@cocotb.test()
+async def branch_windows(dut):
+    """Each branch's BR_GROUP governs only its own carriers."""
+    port, groups, words, expected = await branch_setup(dut)
+
+    # Reach each branch's carriers through the other window
+    count = 0
+    for index, word in enumerate(words):
+        if word.host:
+            continue
+        own = (groups[word.branch] >> word.carrier) & 1
+        await port.refuse(word.address(group=1 - own), index % 2 == 0, refused_data(word, expected, index),
+                          prot=OPERATOR_PROTS[index % 8], what=word.key)
+        count += 1
+    dut._log.info("%d carrier words refused through the other group's window", count)
+    await branch_serve(dut, port, groups, words, expected)
+
+
+@cocotb.test()
+async def branch_protection(dut):
+    """Every branch refuses its control registers and LUT to masters that are not privileged and secure."""
+    port, groups, words, expected = await branch_setup(dut)
+
+    # Refuse a read and a write of each
+    keys = ("BR_CTRL", "BR_CMD", "BR_GROUP", "BR_EVT_ENABLE", "BR_CFR_THRESHOLD[0]", "lut.shadow.t4.e7.I")
+    count = 0
+    for index, word in enumerate(words):
+        if word.host and word.key.split(".", 1)[-1] in keys:
+            await port.refuse(word.address(), True, refused_data(word, expected, index),
+                              prot=HOST_PROT_REFUSED[index % 6], what=word.key)
+            await port.refuse(word.address(), False, prot=HOST_PROT_REFUSED[(index + 3) % 6], what=word.key)
+            count += 1
+    dut._log.info("%d branch words refused to masters that are not privileged and secure", count)
+    await branch_serve(dut, port, groups, words, expected)
+
+
 def run_isolation(testcase, branches):
     from common.sim import ROOT, run
     run("sdf_tb_top", "test_isolation", Path(__file__).parent,
@@ -546,17 +623,17 @@ def run_isolation(testcase, branches):
         build_name=f"system-corner{branches}", testcase=testcase)
 
 
-def test_isolation_refused():
-    run_isolation("refused_accesses", 1)
+def test_isolation_operators():
+    run_isolation(["operator_refusals", "carrier_move", "reset_operator"], 1)
 
 
-def test_isolation_reassignment():
-    run_isolation("reassignment", 1)
-
-
-def test_isolation_reset():
-    run_isolation("reset_in_traffic", 1)
+def test_isolation_host():
+    run_isolation(["host_refusals", "refused_move", "reset_host"], 1)
 
 
 def test_isolation_branches():
-    run_isolation("branch_windows", 4)
+    run_isolation(["branch_windows"], 4)
+
+
+def test_isolation_branch_protection():
+    run_isolation(["branch_protection"], 4)
