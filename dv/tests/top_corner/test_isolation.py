@@ -263,6 +263,21 @@ async def operator_refusals(dut):
     dut._log.info("%d host word aliases refused in the operator windows, %d that are carrier words skipped",
                   count, skipped)
 
+    # Reach carrier words at their host-window aliases, where only unmapped space lies
+    mapped = {word.address() for word in aliases}
+    count = 0
+    for branch in range(num_branches):
+        for carrier in range(NUM_CARRIERS):
+            for word in carrier_words(branch, carrier):
+                address = word.address(group=0) & 0xFFFF
+                if address in mapped:
+                    continue
+                await port.refuse(address, True, refused_data(word, expected, count), what=f"host alias of {word.key}")
+                await port.refuse(address, False, prot=HOST_PROT_ALLOWED[count % 2], what=f"host alias of {word.key}")
+                count += 1
+    dut._log.info("%d carrier words refused at their host-window aliases to a privileged and secure master", count)
+    block.watch.check("after the aliases")
+
     await block.serve()
     await block.check()
 
