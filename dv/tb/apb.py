@@ -3,6 +3,10 @@
 from cocotb.triggers import FallingEdge, ReadOnly
 
 
+# Privileged and secure, as the host window requires
+HOST_PROT = 0b001
+
+
 class ApbError(Exception):
     pass
 
@@ -27,7 +31,7 @@ class ApbMaster:
         dut.pstrb.value = 0
         dut.pprot.value = 0
 
-    async def transfer(self, address, write, data=0, strobe=0xF, prot=0):
+    async def transfer(self, address, write, data=0, strobe=0xF, prot=HOST_PROT):
         """Run one transfer and return (read data, pslverr)."""
         # Transfers are serialized; the bus has one master.
         assert not self.busy, "overlapping APB transfers"
@@ -76,11 +80,11 @@ class ApbMaster:
             raise ApbError(f"pslverr not resolvable at 0x{address:x}")
         return rdata, error
 
-    async def write(self, address, data, strobe=0xF, prot=0):
+    async def write(self, address, data, strobe=0xF, prot=HOST_PROT):
         """Write one word and return pslverr."""
         _, error = await self.transfer(address, True, data, strobe, prot)
         return error
 
-    async def read(self, address, prot=0):
+    async def read(self, address, prot=HOST_PROT):
         """Read one word and return (data, pslverr)."""
         return await self.transfer(address, False, prot=prot)
