@@ -8,7 +8,7 @@ import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 from corner_util import REGISTER_WAIT_STATES, reset, value
-from isolation_map import (HOST_PROT, HOST_PROT_ALLOWED, HOST_PROT_REFUSED, LUT_READ_WAIT_STATES,
+from isolation_map import (HOST_PROT, HOST_PROT_ALLOWED, HOST_PROT_REFUSED, LUT_READ_WAIT_STATES, LUT_TERM_SLOTS,
                            LUT_WRITE_WAIT_STATES, NUM_CARRIERS, OPERATOR_PROTS, PULSE_WAIT_STATES,
                            REFUSED_STROBES, REFUSED_WAIT_STATES, WORD_MASK, OutputWatch, Port, branch_words,
                            carrier_words, compare, decodes_to_carrier, global_words, lut_words, operator_alias,
@@ -246,7 +246,7 @@ async def operator_refusals(dut):
     aliases = global_words()
     for branch in range(num_branches):
         aliases += branch_words(branch)
-        aliases += lut_words(branch, terms=range(16), entries=(0, 63))
+        aliases += lut_words(branch, terms=range(LUT_TERM_SLOTS), entries=(0, 63))
     count = 0
     skipped = 0
     for word in aliases:
@@ -293,7 +293,7 @@ async def host_refusals(dut):
     host = global_words()
     for branch in range(num_branches):
         host += branch_words(branch)
-        host += lut_words(branch, terms=range(16), entries=(0, 21, 42, 63))
+        host += lut_words(branch, terms=range(LUT_TERM_SLOTS), entries=(0, 21, 42, 63))
     for index, word in enumerate(host):
         await port.refuse(word.address(), False, prot=HOST_PROT_REFUSED[index % 6], what=word.key)
         await port.refuse(word.address(), True, refused_data(word, expected, index),
