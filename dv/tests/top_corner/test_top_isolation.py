@@ -437,6 +437,33 @@ async def refused_move(dut):
     dut._log.info("served BR_GROUP write with pprot 101 moved the carrier")
 
 
+@cocotb.test()
+async def refused_during_swap(dut):
+    """A refused LUT access ends in access clock 5 while a served one waits for the pending swap."""
+    num_branches = len(dut.dac_valid)
+    port = await start(dut, [0] * num_branches)
+    lut = value("SDF_LUT_BASE", 0)
+    target = lut + value("SDF_LUT_OFFSET", 2, 17, 0)
+    served = lut + value("SDF_LUT_OFFSET", 2, 18, 1)
+    old_active = await port.read(lut + value("SDF_LUT_ACTIVE") + value("SDF_LUT_OFFSET", 2, 17, 0))
+    await port.write(value("SDF_BRANCH_BASE", 0) + value("SDF_BR_CMD"), value("SDF_BR_CMD_SWAP_MASK"))
+
+    # Refuse shadow accesses while the swap is pending, which lasts 65 clocks
+    for index, prot in enumerate(HOST_PROT_REFUSED):
+        await port.refuse(target, index % 2 == 0, ~old_active, prot=prot, what="shadow LUT during a swap")
+    busy = await port.read(value("SDF_BRANCH_BASE", 0) + value("SDF_BR_STATUS"))
+    assert busy & value("SDF_BR_STATUS_SWAP_BUSY_MASK"), "swap finished before the refused accesses ended"
+    dut._log.info("%d refused LUT accesses ended in access clock 5 with the swap pending", len(HOST_PROT_REFUSED))
+
+    # Serve a shadow write, which waits for the swap
+    _, error, waits = await port.apb.transfer(served, True, 0x1_2345, prot=0b101)
+    assert not error and waits > LUT_WRITE_WAIT_STATES, f"served shadow write: pslverr {error}, {waits} wait states"
+    assert await port.read(served) == sign_extend(0x1_2345, 18)
+    seen = await port.read(target)
+    assert seen == old_active, f"shadow word 0x{seen:x} after the swap, expected the old active 0x{old_active:x}"
+    dut._log.info("served shadow write took %d wait states behind the swap, refused writes left no trace", waits)
+
+
 async def hold_through_reset(port, address, write, data, prot, clocks=12):
     """Hold psel and penable through a reset and return (access clock of pready, pslverr, prdata)."""
     dut = port.dut
@@ -643,7 +670,7 @@ def test_isolation_operators():
 
 
 def test_isolation_host():
-    run_isolation(["host_refusals", "refused_move", "reset_host"], 1)
+    run_isolation(["host_refusals", "refused_move", "refused_during_swap", "reset_host"], 1)
 
 
 def test_isolation_branches():
