@@ -9,6 +9,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Time
 from cocotb.utils import get_sim_time
 
 from nr.waveform import load_plan, nco_word
+from tb.apb import HOST_PROT
 from tb.bench import CLOCK_PS
 from tb.regs import RegMap
 
@@ -59,7 +60,7 @@ class TimedApb:
         dut.pstrb.value = 0
         dut.pprot.value = 0
 
-    async def setup(self, address, write, data=0, strobe=0xF, prot=0):
+    async def setup(self, address, write, data=0, strobe=0xF, prot=HOST_PROT):
         dut = self.dut
         dut.paddr.value = address
         dut.pwrite.value = int(write)
@@ -69,7 +70,7 @@ class TimedApb:
         dut.psel.value = 1
         dut.penable.value = 0
 
-    async def transfer(self, address, write, data=0, strobe=0xF, prot=0, drive_now=False):
+    async def transfer(self, address, write, data=0, strobe=0xF, prot=HOST_PROT, drive_now=False):
         """Return (read data, pslverr, wait states). Without drive_now the setup waits for a falling edge."""
         dut = self.dut
         if not drive_now:
