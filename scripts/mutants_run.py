@@ -16,6 +16,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
 COPY_IGNORE = shutil.ignore_patterns("build", ".git", "__pycache__", ".pytest_cache", "*.result.xml")
+PROOFS = ROOT / "dv" / "mutants" / "eqy"
 
 
 def read_table(path):
@@ -80,6 +81,46 @@ def run_test(copy, test, log_path, timeout, jobs):
     return "failed", seconds
 
 
+def run_proof(row, copy, args):
+    """Prove the planted copy equivalent to the tree with eqy; return (outcome, seconds)."""
+    name = row["id"]
+    folder = args.work / f"{name}-proof"
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    log_path = args.work / f"{name}.log"
+
+    # Link both trees under the names the proof reads
+    (folder / "gold").symlink_to(ROOT)
+    (folder / "gate").symlink_to(copy)
+    command = ["eqy", "-j", "2", "-f", str(PROOFS / f"{name}.eqy"), "-d", "work"]
+    print(f"mutants_run: {name} proving equivalence with {' '.join(command)}", flush=True)
+
+    start = time.monotonic()
+    environment = dict(os.environ, TMPDIR="/tmp")
+    try:
+        with open(log_path, "w") as log:
+            process = subprocess.Popen(command, cwd=folder, env=environment, stdout=log,
+                                       stderr=subprocess.STDOUT, start_new_session=True)
+            try:
+                status = process.wait(timeout=args.timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return "proof-timeout", time.monotonic() - start
+    except FileNotFoundError:
+        return "proof-error (eqy not found)", 0.0
+    seconds = time.monotonic() - start
+
+    # Count only a proof that eqy itself reports as passed
+    text = log_path.read_text(errors="replace")
+    if status == 0 and "DONE (PASS, rc=0)" in text and (folder / "work" / "PASS").exists():
+        return "equivalent", seconds
+    verdict = re.search(r"DONE \((\w+), rc=(\d+)\)", text)
+    if verdict:
+        return f"proof-{verdict.group(1).lower()}", seconds
+    return f"proof-error (eqy status {status})", seconds
+
+
 def run_row(row, args, baseline):
     """Plant one fault in a fresh copy and run its test."""
     name = row["id"]
@@ -100,8 +141,12 @@ def run_row(row, args, baseline):
     print(f"mutants_run: {name} planted at {where} ({row['operator']}), running {row['test']}",
           flush=True)
 
-    outcome, seconds = run_test(copy, row["test"], args.work / f"{name}.log", args.timeout, args.sim_jobs)
-    outcome = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
+    if (PROOFS / f"{name}.eqy").exists():
+        outcome, seconds = run_proof(row, copy, args)
+    else:
+        outcome, seconds = run_test(copy, row["test"], args.work / f"{name}.log", args.timeout,
+                                    args.sim_jobs)
+        outcome = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
     if not args.keep:
         shutil.rmtree(copy, ignore_errors=True)
     return outcome, seconds, note
@@ -141,7 +186,7 @@ def main():
     # Run each test once without a fault
     baseline = {}
     if not args.no_baseline:
-        tests = sorted({row["test"] for row in rows})
+        tests = sorted({row["test"] for row in rows if not (PROOFS / f"{row['id']}.eqy").exists()})
         copy = args.work / "baseline"
         shutil.rmtree(copy, ignore_errors=True)
         shutil.copytree(ROOT, copy, ignore=COPY_IGNORE)
@@ -174,12 +219,13 @@ def main():
     counts = {}
     for outcome, _, _ in outcomes.values():
         counts[outcome] = counts.get(outcome, 0) + 1
-    others = {key: value for key, value in counts.items() if key not in ("killed", "survived")}
+    others = {key: value for key, value in counts.items() if key not in ("killed", "equivalent", "survived")}
     if others:
-        print("not counted as killed: " + ", ".join(f"{value} {key}" for key, value in sorted(others.items())))
+        print("not counted as killed or equivalent: " + ", ".join(f"{value} {key}" for key, value in sorted(others.items())))
         print("rows that do not build or whose line is gone leave the table")
-    print(f"{counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived", flush=True)
-    if counts.get("killed", 0) != len(rows):
+    print(f"{counts.get('killed', 0)} killed, {counts.get('equivalent', 0)} proved equivalent, "
+          f"{counts.get('survived', 0)} survived", flush=True)
+    if counts.get("killed", 0) + counts.get("equivalent", 0) != len(rows):
         sys.exit(1)
 
 

@@ -1,0 +1,24 @@
+# Absent-branch tie-off of the one-branch register file
+
+# Read both trees with the submodules as black boxes
+# Start each register at its reset value, so that the proof begins after reset.
+[gold]
+read_slang --keep-hierarchy --dir-prefix gold/ -f gold/rtl/common.f -f gold/rtl/ctrl.f gold/dv/tests/ctrl/sdf_ctrl_one_branch_tb.sv --top sdf_ctrl_one_branch_tb
+prep -top sdf_ctrl_one_branch_tb
+sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
+blackbox sdf_ctrl_branch* sdf_ctrl_mem_port* sdf_apb_slave*
+
+[gate]
+read_slang --keep-hierarchy --dir-prefix gate/ -f gate/rtl/common.f -f gate/rtl/ctrl.f gate/dv/tests/ctrl/sdf_ctrl_one_branch_tb.sv --top sdf_ctrl_one_branch_tb
+prep -top sdf_ctrl_one_branch_tb
+sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
+blackbox sdf_ctrl_branch* sdf_ctrl_mem_port* sdf_apb_slave*
+
+# Leave the tie-off unmatched
+[match *]
+gold-nomatch carrier_group
+gate-nomatch carrier_group
+
+[strategy sat]
+use sat
+depth 5
