@@ -1,7 +1,10 @@
-# Absent-branch tie-off of the one-branch register file
+# Absent-branch tie-off, one-branch register file
 
-# Read both trees with the submodules as black boxes
-# Start each register at its reset value, so that the proof begins after reset.
+# scripts/mutants_run.py links the tree as gold/ and the planted copy as gate/
+# in an otherwise empty folder. The prefix applies only to paths that are not
+# found from the working folder, so never run this from the repository root.
+# The submodules are the same in both trees and stand in as black boxes. Every
+# register starts at its reset value, so the proof begins after reset.
 [gold]
 read_slang --keep-hierarchy --dir-prefix gold/ -f gold/rtl/common.f -f gold/rtl/ctrl.f gold/dv/tests/ctrl/sdf_ctrl_one_branch_tb.sv --top sdf_ctrl_one_branch_tb
 prep -top sdf_ctrl_one_branch_tb
@@ -15,9 +18,9 @@ sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
 blackbox sdf_ctrl_branch* sdf_ctrl_mem_port* sdf_apb_slave*
 
 # Leave the tie-off, the decode and the access state unmatched
-# The tie-off is reached only through a stored decode of an absent branch,
-# which the decode never produces. The proof needs that invariant, so the
-# access state must stay inside one partition for PDR to find it.
+# Only a stored decode of an absent branch reaches the tie-off, and the decode
+# never produces one. Induction alone cannot see that invariant, so the decode
+# and state registers stay inside the partitions for PDR to find it.
 [match *]
 gold-nomatch pulse_error
 gate-nomatch pulse_error

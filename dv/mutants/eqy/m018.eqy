@@ -1,7 +1,10 @@
-# Absent-branch tie-off of the one-branch register file
+# Absent-branch tie-off, one-branch register file
 
-# Read both trees with the submodules as black boxes
-# Start each register at its reset value, so that the proof begins after reset.
+# scripts/mutants_run.py links the tree as gold/ and the planted copy as gate/
+# in an otherwise empty folder. The prefix applies only to paths that are not
+# found from the working folder, so never run this from the repository root.
+# The submodules are the same in both trees and stand in as black boxes. Every
+# register starts at its reset value, so the proof begins after reset.
 [gold]
 read_slang --keep-hierarchy --dir-prefix gold/ -f gold/rtl/common.f -f gold/rtl/ctrl.f gold/dv/tests/ctrl/sdf_ctrl_one_branch_tb.sv --top sdf_ctrl_one_branch_tb
 prep -top sdf_ctrl_one_branch_tb

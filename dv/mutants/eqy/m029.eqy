@@ -1,6 +1,9 @@
 # Budget gate allowance cast
 
-# Read both trees at the default parameters
+# scripts/mutants_run.py links the tree as gold/ and the planted copy as gate/
+# in an otherwise empty folder. The prefix applies only to paths that are not
+# found from the working folder, so never run this from the repository root.
+# Read both at the default parameters.
 [gold]
 read_slang --dir-prefix gold/ -f gold/rtl/common.f -f gold/rtl/cfr_peak.f -f gold/rtl/cfr.f --top sdf_cfr_budget
 prep -top sdf_cfr_budget
