@@ -1,0 +1,17 @@
+# Budget gate allowance cast
+
+# scripts/mutants_run.py links the tree as gold/ and the planted copy as gate/
+# in an otherwise empty folder. The prefix applies only to paths that are not
+# found from the working folder, so never run this from the repository root.
+# Read both at the default parameters.
+[gold]
+read_slang --dir-prefix gold/ -f gold/rtl/common.f -f gold/rtl/cfr_peak.f -f gold/rtl/cfr.f --top sdf_cfr_budget
+prep -top sdf_cfr_budget
+
+[gate]
+read_slang --dir-prefix gate/ -f gate/rtl/common.f -f gate/rtl/cfr_peak.f -f gate/rtl/cfr.f --top sdf_cfr_budget
+prep -top sdf_cfr_budget
+
+[strategy sat]
+use sat
+depth 5
