@@ -156,10 +156,73 @@ of zeros. Nothing depends on the contents of the unreset datapath registers.
 Coefficient bank
 ~~~~~~~~~~~~~~~~
 
-The bank holds two LUT banks of 12 LUTs by 64 entries by 36 bits in
-flip-flops, one LUT (2,304 bits) per array. One bank is active and feeds the
-actuator, and the other is the shadow, which you write. Neither bank is
-reset. After reset bank 0 is active, so bank 1 is the shadow.
+The bank holds two LUT banks of 12 LUTs by 64 entries by 36 bits. One bank
+is active and feeds the actuator, and the other is the shadow, which you
+write. Neither bank is reset. After reset bank 0 is active, so bank 1 is the
+shadow.
+
+Both banks are stored in RAMs behind the ``sdf_ram_1r1w`` and
+``sdf_ram_sp`` wrappers. The point RAMs, which feed the actuator, and the
+write and read replicas, called the access replicas below, are replicas of
+one another. Each of them contains both banks, with the bank number as the
+top address bit, and serves one reader. Every write to the shadow reaches
+all of them at the same edge. The rollback copy is a separate RAM. An entry
+takes 36 bits, I in the lower 18 bits and Q in the upper 18, and a word of
+all terms places term ``j`` in bits ``36j + 35`` to ``36j``.
+
+.. list-table:: Bank storage of one branch
+   :header-rows: 1
+
+   * - RAM
+     - Wrapper and size
+     - Word ``{bank, e}`` holds
+     - Read port serves
+     - ASAP7 macros
+   * - Lower point, one per term ``j`` and sample ``s`` (24)
+     - ``sdf_ram_1r1w``, 128 by 36
+     - entry ``e`` of term ``j``
+     - the actuator, ``index[s][j]``
+     - one ``fakeregfile_128x64`` each
+   * - Upper point, one per term ``j`` and sample ``s`` (24)
+     - ``sdf_ram_1r1w``, 128 by 36
+     - entry ``e + 1`` of term ``j`` (word 63 is not used)
+     - the actuator, ``index[s][j]``
+     - one ``fakeregfile_128x64`` each
+   * - Write replica
+     - ``sdf_ram_1r1w``, 128 by 432
+     - entry ``e`` of every term
+     - shadow writes
+     - seven ``fakeregfile_128x64``
+   * - Read replica
+     - ``sdf_ram_1r1w``, 128 by 432
+     - entry ``e`` of every term
+     - host reads and the copy into the rollback copy
+     - seven ``fakeregfile_128x64``
+   * - Rollback copy (2)
+     - ``sdf_ram_sp``, 64 by 216
+     - entry ``e`` of terms 0 to 5, or 6 to 11 (word ``e``, no bank bit)
+     - the restore in a rollback
+     - one ``fakeram7_64x256`` each
+
+A branch therefore uses 62 ``fakeregfile_128x64`` and two
+``fakeram7_64x256`` macros, and no LUT entry is held in flip-flops.
+
+Actuator reads
+^^^^^^^^^^^^^^
+
+The read ports of the lower and upper point RAMs serve the actuator at every
+edge and nothing else. At each edge the lower RAM of term ``j`` and sample
+``s`` is read at ``{active_bank, index[s][j]}``, and the upper RAM at the
+same word, except that index 63 reads word 62. Word 62 of the upper RAM
+holds entry 63, so entry 63 becomes its own upper neighbour without a word of
+its own. The response is taken straight from the RAM outputs, together with
+the registered ``bypass`` and ``bank``, so the bank still answers a
+``lut_rd_req_t`` after one clock and the actuator timing above is unchanged.
+Only the shadow half of a RAM is ever written, so a lookup never reads a word
+in the clock that it is written.
+
+Address map and access timing
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 You reach the bank through a word window of 4,096 words. The word address
 is ``{window, term[3:0], entry[5:0], part}`` with ``part`` 0 for I and 1
@@ -200,10 +263,10 @@ clock, and ``error`` and ``rdata`` are valid in it.
    * - Refused access
      - the same edge, even while a swap is pending
    * - Write
-     - the same edge, which also writes the shadow
+     - the same edge, and the RAMs take the write at the next edge
    * - Read
      - edge + 2, with the contents the bank held just after the accepting
-       edge
+       edge, including a write accepted at that same edge
 
 An access other than a refused one is accepted only at an edge where
 ``busy`` is low and neither ``swap`` nor ``rollback`` is sampled high.
@@ -220,6 +283,52 @@ high. Engine reads, engine writes to the active bank or to an unmapped
 address, and engine writes while ``engine_own`` is low complete with
 ``error``. Host and engine writes never meet, because ``engine_own`` admits
 only one of them.
+
+Shadow writes
+^^^^^^^^^^^^^
+
+The macros have no write mask, and one part of an entry sits in three kinds
+of word: the lower point word ``e``, the upper point word ``e - 1`` and the
+432-bit word ``e`` of both access replicas. A write of part ``p`` of entry
+``e`` of term ``j``, accepted at edge ``a``, therefore reads before it
+writes:
+
+1. At edge ``a`` the write replica is read at ``{shadow, e}``.
+2. In the next clock the new 18 bits replace part ``p`` of term ``j`` in the
+   word read.
+3. At edge ``a + 1`` the merged word is written to both access replicas at
+   ``{shadow, e}``, and its 36 bits of term ``j`` to the lower point RAMs of
+   term ``j`` (both samples) at ``{shadow, e}`` and, for ``e`` of 1 or more,
+   to the upper point RAMs of term ``j`` at ``{shadow, e - 1}``.
+
+Every replica takes the write at the same edge, so all replicas agree after
+every edge. The one-clock delay cannot be seen at the ports outside a reset.
+A host read accepted at edge ``a + 1`` or later reads the read replica at
+``a + 2`` or later, a rollback sampled at ``a + 1`` restores its first entry
+at ``a + 3``, and a swap sampled at ``a + 1`` shows the shadow to the
+actuator only after its flip.
+
+Two reads can meet a write that is still in flight, and the bank forwards
+the merged word in both cases:
+
+* Writes from one port are at least three clocks apart, but a host write and
+  an engine write can be accepted at consecutive edges when ``engine_own``
+  changes. The second write then reads the write replica at the edge at
+  which the first one is written. If both have the same bank and entry, the
+  second write merges into the first write's merged word instead of the RAM
+  output.
+* A host read accepted at the same edge as an engine write reads the read
+  replica at the edge at which that write lands. If the bank, term and entry
+  match, the read returns the part from the merged word.
+
+Host reads
+^^^^^^^^^^
+
+A host read accepted at edge ``a`` latches its bank (the active or the shadow
+bank at that edge), term, entry and part. The read replica is read at
+``{bank, e}`` at edge ``a + 1``, the 18 bits of the term and part are
+registered at edge ``a + 2``, and ``ready`` is high after that edge, as in
+the access timing table.
 
 Swap and rollback
 ~~~~~~~~~~~~~~~~~
@@ -269,25 +378,64 @@ then passes ``x`` unchanged as after reset. The rollback copy never holds a
 never-written bank, because the first swap after reset records bypass
 instead of copying.
 
-The rollback copy is a single-port SRAM of 64 words by 432 bits. Word ``e``
-holds entry ``e`` of every term, term ``j`` in bits ``36j + 35`` to ``36j``
-with I in the lower 18 bits. It is built from two ``sdf_ram_sp`` instances of
-64 words by 216 bits (terms 0 to 5 and 6 to 11), each of which fits one
-``fakeram7_64x256`` macro.
+The active bank cannot be copied through the lookup RAMs, because their read
+ports are busy at every edge. The copy reads the read replica instead, and
+the restore writes every replica. Both move one entry of all 12 terms per
+clock, for ``e`` from 0 to 63:
+
+.. list-table:: Copy and restore, command at edge ``k``
+   :header-rows: 1
+
+   * - Kind
+     - Read at edge ``k + 1 + e``
+     - Write at edge ``k + 2 + e``
+   * - Copy (``swap`` outside bypass)
+     - read replica at ``{active_bank, e}``
+     - rollback copy word ``e``
+   * - Restore (``rollback`` to a table)
+     - rollback copy word ``e``
+     - every replica, as for a shadow write of all 12 terms of entry ``e``
+
+The last copy or restore write is at edge ``k + 65``, the edge of the flip,
+and the first actuator read of the new bank is at edge ``k + 66``. No access
+is accepted from edge ``k`` to edge ``k + 65``, and a write accepted at edge
+``k - 1`` lands at edge ``k``, before the first copy read. A read accepted at
+edge ``k - 1`` uses the read replica at edge ``k``, so it never meets the
+copy.
+
+The following cases show the sequence at its edges:
+
+* A shadow write presented in the clock after a swap sampled at ``k`` waits
+  and is accepted at edge ``k + 66``. It reads the write replica at that
+  edge and lands at ``k + 67`` in the new shadow, which is the old active
+  bank. The rollback copy was complete at ``k + 65``.
+* A rollback right after a swap is sampled at edge ``k + 66`` at the
+  earliest. Its first restore read of the rollback copy is at ``k + 67``,
+  after the last copy write at ``k + 65``.
+* An engine write while a swap is pending waits like a host write and is
+  accepted at edge ``k + 66`` at the earliest, so after a rollback its read of
+  the write replica sees the last restored entry.
 
 Reset
 ~~~~~
 
 The branch soft reset does not reach the bank. ``rst_n`` resets the bank
-control, so after a reset in any clock of a swap or rollback:
+control but not the RAMs, so after a reset in any clock of a swap or
+rollback:
 
 * The pending swap or rollback is dropped, ``busy`` is low, bank 0 is
   active, ``bypass`` is high and ``rollback_valid`` and ``rollback_bypass``
   are low.
 * A swap cut short leaves the LUT banks unchanged and the rollback copy
   invalid.
-* A rollback cut short may leave the shadow bank partly restored. Reload it
-  before you swap it in, unless it already held the saved table.
+* A rollback cut short may leave the shadow bank partly restored. Each entry
+  is then restored in every replica or in none, because all words of an
+  entry are written at one edge. Reload the shadow before you swap it in,
+  unless it already held the saved table.
+
+A write accepted at edge ``a`` is lost if ``rst_n`` is low at edge ``a + 1``,
+where the RAMs would take it. It is then missing from every replica, so the
+replicas still agree. Write the entry again after reset.
 
 An access presented in the first clock after reset is accepted at once.
 
