@@ -311,7 +311,7 @@ actuator only after its flip.
 Two reads can meet a write that is still in flight, and the bank forwards
 the merged word in both cases:
 
-* Writes from one port are at least three clocks apart, but a host write and
+* Writes from one port are at least two clocks apart, but a host write and
   an engine write can be accepted at consecutive edges when ``engine_own``
   changes. The second write then reads the write replica at the edge at
   which the first one is written. If both have the same bank and entry, the
@@ -433,8 +433,8 @@ rollback:
   entry are written at one edge. Reload the shadow before you swap it in,
   unless it already held the saved table.
 
-A write accepted at edge ``a`` is lost if ``rst_n`` is low at edge ``a + 1``,
-where the RAMs would take it. It is then missing from every replica, so the
+A write accepted at edge ``a`` is lost if ``rst_n`` is asserted before edge
+``a + 1``, where the RAMs would take it. It is then missing from every replica, so the
 replicas still agree. Write the entry again after reset.
 
 An access presented in the first clock after reset is accepted at once.
