@@ -271,7 +271,11 @@ clock, and ``error`` and ``rdata`` are valid in it.
 An access other than a refused one is accepted only at an edge where
 ``busy`` is low and neither ``swap`` nor ``rollback`` is sampled high.
 Otherwise it waits, and a command that arrives in the same clock as an
-access goes first. A shadow write therefore never lands in the middle of a
+access goes first. Every refusal check, the one on ``engine_own`` included,
+is made again at every edge while a request waits. A host write that waits
+through a swap is therefore refused at the first edge at which
+``engine_own`` is high, and a waiting host write and a waiting engine write
+are never both accepted. A shadow write therefore never lands in the middle of a
 swap. It waits and then writes the new shadow, which is the bank that was
 active before the swap. The register file sends commands and accesses
 through the one APB port, so no second command arrives while an access
@@ -281,14 +285,23 @@ The engine port (``engine_req``, ``engine_rsp``) writes the shadow with the
 same address map and timing as a host write, but only while ``engine_own`` is
 high. Engine reads, engine writes to the active bank or to an unmapped
 address, and engine writes while ``engine_own`` is low complete with
-``error``. Host and engine writes never meet, because ``engine_own`` admits
-only one of them.
+``error``. Host and engine writes are never accepted at one edge, because
+``engine_own`` admits only one of them.
+
+While ``engine_own`` is high, the register file refuses ``SWAP`` and
+``ROLLBACK`` with ``PSLVERR``, and the only command that reaches the bank is
+the swap that the engine requests after its last write has completed. An
+engine write waits on a swap only if ``engine_own`` rose while the swap was
+pending. It is then accepted at edge ``k + 66`` at the earliest and lands in
+the new shadow, which is the bank that the engine chooses as its target once
+the swap has completed.
 
 Shadow writes
 ^^^^^^^^^^^^^
 
-The macros have no write mask, and one part of an entry sits in three kinds
-of word: the lower point word ``e``, the upper point word ``e - 1`` and the
+The ASAP7 register file macro has a per-bit write mask, but
+``sdf_ram_1r1w`` does not bring it out and always writes a whole word. One
+part of an entry sits in three kinds of word: the lower point word ``e``, the upper point word ``e - 1`` and the
 432-bit word ``e`` of both access replicas. A write of part ``p`` of entry
 ``e`` of term ``j``, accepted at edge ``a``, therefore reads before it
 writes:
@@ -318,8 +331,11 @@ the merged word in both cases:
   second write merges into the first write's merged word instead of the RAM
   output.
 * A host read accepted at the same edge as an engine write reads the read
-  replica at the edge at which that write lands. If the bank, term and entry
-  match, the read returns the part from the merged word.
+  replica at the edge at which that write lands. If the bank and entry
+  match, the read takes its term and part from the merged word.
+
+The RAM models return an unknown word for a read of a word that is written at
+the same edge, so a missing forward shows up in simulation.
 
 Host reads
 ^^^^^^^^^^
@@ -336,7 +352,8 @@ Swap and rollback
 ``swap`` and ``rollback`` are single-clock commands. The register file
 refuses both while ``busy`` is high, so the bank never sees one then, and an
 assertion checks that. If both arrive in one clock, the rollback is taken
-when the rollback copy is valid and the swap otherwise. A rollback while
+when ``rollback_valid`` is high, whether the rollback state is a table or
+bypass, and the swap otherwise. A rollback while
 ``rollback_valid`` is low does nothing here, and the register file refuses
 such a command with ``PSLVERR``.
 
@@ -364,19 +381,19 @@ request, whatever its kind. With the command sampled at edge ``k``:
    * - ``swap`` in bypass
      - none
      - ``bypass`` low, ``rollback_valid`` high, ``rollback_bypass`` high
-   * - ``rollback``, rollback copy holds a table
+   * - ``rollback``, ``rollback_bypass`` low
      - copies the rollback copy into the shadow
      - ``bypass`` low, rollback flags unchanged
-   * - ``rollback``, rollback state is bypass
+   * - ``rollback``, ``rollback_bypass`` high
      - none
      - ``bypass`` high, rollback flags unchanged
 
-A swap therefore makes the old active bank the shadow, and a rollback
-installs the saved table while the rollback copy keeps it, so you can roll
-back again. A rollback to bypass flips the banks as well, and the actuator
-then passes ``x`` unchanged as after reset. The rollback copy never holds a
-never-written bank, because the first swap after reset records bypass
-instead of copying.
+A swap makes the old active bank the shadow. A rollback with a table as its
+rollback state installs the saved table while the rollback copy keeps it, so
+you can roll back again. A rollback to bypass copies nothing and flips the
+banks as well, and the actuator then passes ``x`` unchanged as after reset.
+The first swap after reset copies nothing and records bypass as the rollback
+state, so the rollback copy never holds a bank that was never written.
 
 The active bank cannot be copied through the lookup RAMs, because their read
 ports are busy at every edge. The copy reads the read replica instead, and
@@ -412,9 +429,9 @@ The following cases show the sequence at its edges:
 * A rollback right after a swap is sampled at edge ``k + 66`` at the
   earliest. Its first restore read of the rollback copy is at ``k + 67``,
   after the last copy write at ``k + 65``.
-* An engine write while a swap is pending waits like a host write and is
-  accepted at edge ``k + 66`` at the earliest, so after a rollback its read of
-  the write replica sees the last restored entry.
+* A host write that waits through a swap while ``engine_own`` rises at edge
+  ``k + 30`` is refused at that edge. An engine write presented after that
+  edge waits and is accepted at ``k + 66``.
 
 Reset
 ~~~~~
@@ -426,16 +443,16 @@ rollback:
 * The pending swap or rollback is dropped, ``busy`` is low, bank 0 is
   active, ``bypass`` is high and ``rollback_valid`` and ``rollback_bypass``
   are low.
-* A swap cut short leaves the LUT banks unchanged and the rollback copy
-  invalid.
-* A rollback cut short may leave the shadow bank partly restored. Each entry
-  is then restored in every replica or in none, because all words of an
-  entry are written at one edge. Reload the shadow before you swap it in,
-  unless it already held the saved table.
+* Bank 1 is the shadow after every reset, whichever bank was active before.
+  It can hold the table that was active, the table that was about to be
+  swapped in, or a partly restored table. You must reload bank 1 before the
+  first swap after a reset.
+* A rollback cut short restores each entry in every replica or in none,
+  because all words of an entry are written at one edge.
 
 A write accepted at edge ``a`` is lost if ``rst_n`` is asserted before edge
-``a + 1``, where the RAMs would take it. It is then missing from every replica, so the
-replicas still agree. Write the entry again after reset.
+``a + 1``, where the RAMs would take it. It is then missing from every
+replica, so the replicas still agree.
 
 An access presented in the first clock after reset is accepted at once.
 
@@ -587,6 +604,20 @@ Ports
      - out
      - single-clock event, an output part was clamped
 
+.. list-table:: Parameters of ``sdf_coef_bank``
+   :header-rows: 1
+
+   * - Parameter
+     - Type in the branch
+   * - ``CFG``
+     - ``sdf_pkg::cfg_t``
+   * - ``access_req_t``, ``access_rsp_t``
+     - ``sdf_pkg::mem_req_t`` and ``sdf_pkg::mem_rsp_t``, host and engine
+       ports
+   * - ``lut_req_t``, ``lut_rsp_t``
+     - ``sdf_pkg::lut_rd_req_t`` and ``sdf_pkg::lut_rd_rsp_t``, actuator
+       reads
+
 .. list-table:: Ports of ``sdf_coef_bank``
    :header-rows: 1
 
@@ -598,7 +629,7 @@ Ports
      - clock and asynchronous active-low reset
    * - ``host_req``, ``host_rsp``
      - in, out
-     - ``sdf_pkg::mem_req_t`` and ``mem_rsp_t``, coefficient window
+     - ``access_req_t`` and ``access_rsp_t``, coefficient window
    * - ``swap``, ``rollback``
      - in
      - single-clock commands
@@ -607,10 +638,11 @@ Ports
      - the adaptation engine owns the shadow bank
    * - ``engine_req``, ``engine_rsp``
      - in, out
-     - shadow writes of the LUT builder
+     - ``access_req_t`` and ``access_rsp_t``, shadow writes of the LUT
+       builder
    * - ``lut_req``, ``lut_rsp``
      - in, out
-     - actuator reads
+     - ``lut_req_t`` and ``lut_rsp_t``, actuator reads
    * - ``busy``
      - out
      - a swap or rollback is pending
@@ -706,6 +738,17 @@ while a table is active.
    * - ``clear_during_swap``
      - ``clear`` at every clock of all four kinds of swap, an access in the
        first clock after
+   * - ``write_forwarding``
+     - a host write and an engine write to one entry at consecutive edges, in
+       both orders, every replica compared after each pair
+   * - ``read_forwarding``
+     - a host read and an engine write to one entry accepted at one edge
+   * - ``write_before_reset``
+     - ``rst_n`` asserted between the edge that accepts a write and the
+       next, then the entry read back from bank 1
+   * - ``ownership_while_waiting``
+     - ``engine_own`` rising while a host write and an engine write wait on
+       a swap
    * - ``windows``
      - window lengths 2 to 128 samples and the clamped ones
    * - ``peak_trip_ramp``
