@@ -15,14 +15,18 @@ module sdf_ram_1r1w #(
 );
 
   // Behavioral model of the platform register file. Read data is valid only
-  // in the clock after a read and unknown otherwise.
+  // in the clock after a read and unknown otherwise. A read of the word that
+  // is written at the same edge is unknown too, because the macro leaves it
+  // undefined.
   T mem [DEPTH];
 
   always_ff @(posedge clk) begin
     if (we) begin
       mem[waddr] <= wdata;
     end
-    if (re) begin
+    if (re && we && raddr == waddr) begin
+      rdata <= 'x;
+    end else if (re) begin
       rdata <= mem[raddr];
     end else begin
       rdata <= 'x;

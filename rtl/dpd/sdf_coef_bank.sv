@@ -1,25 +1,29 @@
 // DPD coefficient bank
 
 module sdf_coef_bank #(
-    parameter sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT
+    parameter sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT,
+    parameter type access_req_t = sdf_pkg::mem_req_t,
+    parameter type access_rsp_t = sdf_pkg::mem_rsp_t,
+    parameter type lut_req_t = sdf_pkg::lut_rd_req_t,
+    parameter type lut_rsp_t = sdf_pkg::lut_rd_rsp_t
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  sdf_pkg::mem_req_t    host_req,
-    output sdf_pkg::mem_rsp_t    host_rsp,
-    input  logic                 swap,
-    input  logic                 rollback,
-    input  logic                 engine_own,
-    input  sdf_pkg::mem_req_t    engine_req,
-    output sdf_pkg::mem_rsp_t    engine_rsp,
-    input  sdf_pkg::lut_rd_req_t lut_req,
-    output sdf_pkg::lut_rd_rsp_t lut_rsp,
-    output logic                 busy,
-    output logic                 active_bank,
-    output logic                 bypass,
-    output logic                 rollback_valid,
-    output logic                 rollback_bypass,
-    output logic                 swap_done
+    input  logic        clk,
+    input  logic        rst_n,
+    input  access_req_t host_req,
+    output access_rsp_t host_rsp,
+    input  logic        swap,
+    input  logic        rollback,
+    input  logic        engine_own,
+    input  access_req_t engine_req,
+    output access_rsp_t engine_rsp,
+    input  lut_req_t    lut_req,
+    output lut_rsp_t    lut_rsp,
+    output logic        busy,
+    output logic        active_bank,
+    output logic        bypass,
+    output logic        rollback_valid,
+    output logic        rollback_bypass,
+    output logic        swap_done
 );
 
   import sdf_pkg::*;
@@ -30,7 +34,12 @@ module sdf_coef_bank #(
   localparam int unsigned NE = LUT_ENTRIES;
   localparam int unsigned NB = 2;
 
-  typedef lut_entry_t [NE-1:0] lut_t;
+  // Every replica holds both banks, with the bank as the top address bit
+  localparam int unsigned RAM_DEPTH = NB * NE;
+  localparam int unsigned RAM_ADDR_W = LUT_ADDR_W + 1;
+  localparam lut_index_t LAST_ENTRY = LUT_ADDR_W'(NE - 1);
+
+  typedef logic [RAM_ADDR_W-1:0] ram_addr_t;
   typedef lut_entry_t [NT-1:0] entry_word_t;
   typedef lut_entry_t [TERMS_PER_MACRO-1:0] copy_slice_t;
 
@@ -55,24 +64,10 @@ module sdf_coef_bank #(
   } engine_state_t;
 
   // Swap sequencer
+  logic flip;
   logic copy_read;
   logic restore_read;
   lut_index_t seq_entry;
-
-  // Banks
-  lut_t [NB-1:0][NT-1:0] bank_entries;
-  lut_t [NT-1:0] active_entries;
-  lut_t [NT-1:0] next_entries;
-
-  // Copy, restore and host read path
-  logic aux_bank;
-  lut_index_t aux_index;
-  entry_word_t aux_word;
-  logic copy_we_q;
-  lut_index_t copy_index_q;
-  entry_word_t restore_word;
-  logic restore_we_q;
-  lut_index_t restore_index_q;
 
   // Host and engine ports
   coef_addr_t host_addr;
@@ -91,16 +86,60 @@ module sdf_coef_bank #(
   logic host_part_q;
   logic host_error_q;
   logic [DATA_W-1:0] host_rdata_q;
+  logic host_forward;
+  entry_word_t host_word;
   logic engine_error_q;
 
-  // Shadow write port
-  logic write_valid;
+  // Shadow write, read at the accepting edge and written at the next
+  logic write_accept;
   logic [TERM_ADDR_W-1:0] write_term;
   lut_index_t write_entry;
   logic write_part;
-  logic [LUT_W-1:0] write_value;
+  logic write_valid_q;
+  logic write_bank_q;
+  logic [TERM_ADDR_W-1:0] write_term_q;
+  lut_index_t write_entry_q;
+  logic write_part_q;
+  logic signed [LUT_W-1:0] write_value_q;
+  logic write_forward;
+  entry_word_t write_base;
+  entry_word_t write_word;
 
-  // Active-bank read
+  // Last shadow write, kept for forwarding
+  logic last_valid_q;
+  logic last_bank_q;
+  lut_index_t last_entry_q;
+  entry_word_t last_word_q;
+
+  // Copy and restore
+  logic copy_we_q;
+  lut_index_t copy_index_q;
+  logic restore_we_q;
+  lut_index_t restore_index_q;
+  entry_word_t restore_word;
+
+  // Replica write ports, shared by shadow writes and the restore
+  logic write_next;
+  lut_index_t write_entry_next;
+  logic [NT-1:0] term_write_next;
+  logic ram_write;
+  ram_addr_t ram_waddr;
+  entry_word_t ram_word;
+  logic [NT-1:0] lower_we_q;
+  logic [NT-1:0] upper_we_q;
+  ram_addr_t [NT-1:0] lower_waddr_q;
+  ram_addr_t [NT-1:0] upper_waddr_q;
+  logic [NT-1:0] lookup_bank_q;
+
+  // Access replicas
+  logic write_replica_re;
+  ram_addr_t write_replica_raddr;
+  entry_word_t write_replica_word;
+  logic read_replica_re;
+  ram_addr_t read_replica_raddr;
+  entry_word_t read_replica_word;
+
+  // Actuator reads
   lut_entry_t [NS-1:0][NT-1:0][1:0] read_entry;
   logic read_bypass;
   logic read_bank;
@@ -116,6 +155,7 @@ module sdf_coef_bank #(
       .rollback_valid (rollback_valid),
       .rollback_bypass(rollback_bypass),
       .swap_done      (swap_done),
+      .flip           (flip),
       .copy_read      (copy_read),
       .restore_read   (restore_read),
       .entry          (seq_entry)
@@ -180,7 +220,7 @@ module sdf_coef_bank #(
         HOST_SELECT: begin
           host_state   <= HOST_RESPOND;
           host_error_q <= 1'b0;
-          host_rdata_q <= DATA_W'(host_part_q ? aux_word[host_term_q].q : aux_word[host_term_q].i);
+          host_rdata_q <= DATA_W'(host_part_q ? host_word[host_term_q].q : host_word[host_term_q].i);
         end
         default: begin
           host_state <= HOST_IDLE;
@@ -188,6 +228,10 @@ module sdf_coef_bank #(
       endcase
     end
   end
+
+  // Take the word from an engine write that lands at the edge of the replica read
+  assign host_forward = last_valid_q && last_bank_q == host_bank_q && last_entry_q == host_entry_q;
+  assign host_word = host_forward ? last_word_q : read_replica_word;
 
   assign host_rsp = '{
           ready: host_state == HOST_RESPOND,
@@ -210,61 +254,191 @@ module sdf_coef_bank #(
     end
   end
 
-  assign engine_rsp  = '{ready: engine_state == ENGINE_RESPOND, error: engine_error_q, rdata: '0};
+  assign engine_rsp = '{ready: engine_state == ENGINE_RESPOND, error: engine_error_q, rdata: '0};
 
-  // Merge the shadow writers; host and engine exclude each other through engine_own
-  assign write_valid = host_write || engine_write;
-  assign write_term  = host_write ? host_addr.term : engine_addr.term;
+  // Merge the shadow writers; engine_own admits only one of them
+  assign write_accept = host_write || engine_write;
+  assign write_term = host_write ? host_addr.term : engine_addr.term;
   assign write_entry = host_write ? host_addr.entry : engine_addr.entry;
-  assign write_part  = host_write ? host_addr.part : engine_addr.part;
-  assign write_value = host_write ? host_req.wdata[LUT_W-1:0] : engine_req.wdata[LUT_W-1:0];
+  assign write_part = host_write ? host_addr.part : engine_addr.part;
 
-  // Bank storage, written only while it is the shadow
-  for (genvar bank = 0; bank < NB; bank++) begin : g_bank
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+      last_valid_q  <= 1'b0;
+    end else begin
+      write_valid_q <= write_accept;
+      last_valid_q  <= write_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_accept) begin
+      write_bank_q  <= !active_bank;
+      write_term_q  <= write_term;
+      write_entry_q <= write_entry;
+      write_part_q  <= write_part;
+      write_value_q <= host_write ? host_req.wdata[LUT_W-1:0] : engine_req.wdata[LUT_W-1:0];
+    end
+    if (write_valid_q) begin
+      last_bank_q  <= write_bank_q;
+      last_entry_q <= write_entry_q;
+      last_word_q  <= write_word;
+    end
+  end
+
+  // Merge the new part into the word read, or into the word written at the read edge
+  assign write_forward = last_valid_q && last_bank_q == write_bank_q && last_entry_q == write_entry_q;
+  assign write_base = write_forward ? last_word_q : write_replica_word;
+
+  always_comb begin
+    write_word = write_base;
+    for (int unsigned term = 0; term < NT; term++) begin
+      if (write_term_q == TERM_ADDR_W'(term)) begin
+        if (write_part_q) begin
+          write_word[term].q = write_value_q;
+        end else begin
+          write_word[term].i = write_value_q;
+        end
+      end
+    end
+  end
+
+  // Pace the copy writes and restore writes one clock behind their reads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_we_q <= 1'b0;
+      restore_we_q <= 1'b0;
+    end else begin
+      copy_we_q <= copy_read;
+      restore_we_q <= restore_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    copy_index_q <= seq_entry;
+    restore_index_q <= seq_entry;
+  end
+
+  // Write the shadow half of every replica, from a shadow write or the restore
+  assign write_next = write_accept || restore_read;
+  assign write_entry_next = restore_read ? seq_entry : write_entry;
+
+  for (genvar term = 0; term < NT; term++) begin : g_term_write
+    assign term_write_next[term] = restore_read || write_accept && write_term == TERM_ADDR_W'(term);
+  end
+
+  // Register the write ports of each term apart, because the flow adds no fanout buffers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_write  <= 1'b0;
+      lower_we_q <= '0;
+      upper_we_q <= '0;
+    end else begin
+      ram_write  <= write_next;
+      lower_we_q <= term_write_next;
+      upper_we_q <= term_write_next & {NT{write_entry_next != '0}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_next) begin
+      ram_waddr <= {!active_bank, write_entry_next};
+    end
+    for (int unsigned term = 0; term < NT; term++) begin
+      if (term_write_next[term]) begin
+        lower_waddr_q[term] <= {!active_bank, write_entry_next};
+        upper_waddr_q[term] <= {!active_bank, write_entry_next - 1'b1};
+      end
+    end
+  end
+
+  assign ram_word = restore_we_q ? restore_word : write_word;
+
+  // Keep a bank select per term for the lookups, toggled with the flip
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_bank_q <= '0;
+    end else if (flip) begin
+      lookup_bank_q <= ~lookup_bank_q;
+    end
+  end
+
+  // Write replica, read by shadow writes
+  assign write_replica_re = write_accept;
+  assign write_replica_raddr = {!active_bank, write_entry};
+
+  sdf_ram_1r1w #(
+      .T    (entry_word_t),
+      .DEPTH(RAM_DEPTH)
+  ) u_write_replica (
+      .clk  (clk),
+      .we   (ram_write),
+      .waddr(ram_waddr),
+      .wdata(ram_word),
+      .re   (write_replica_re),
+      .raddr(write_replica_raddr),
+      .rdata(write_replica_word)
+  );
+
+  // Read replica, read by host reads and the copy
+  assign read_replica_re = copy_read || host_state == HOST_READ;
+  assign read_replica_raddr = busy ? {active_bank, seq_entry} : {host_bank_q, host_entry_q};
+
+  sdf_ram_1r1w #(
+      .T    (entry_word_t),
+      .DEPTH(RAM_DEPTH)
+  ) u_read_replica (
+      .clk  (clk),
+      .we   (ram_write),
+      .waddr(ram_waddr),
+      .wdata(ram_word),
+      .re   (read_replica_re),
+      .raddr(read_replica_raddr),
+      .rdata(read_replica_word)
+  );
+
+  // Point RAMs, entry e in the lower one and entry e + 1 in the upper one
+  for (genvar slot = 0; slot < NS; slot++) begin : g_slot
     for (genvar term = 0; term < NT; term++) begin : g_term
-      logic write_this;
-      logic write_i;
-      logic write_q;
-      lut_index_t write_index;
-      lut_entry_t write_data;
+      lut_index_t index;
+      ram_addr_t lower_raddr;
+      ram_addr_t upper_raddr;
 
-      assign write_this = write_valid && write_term == TERM_ADDR_W'(term);
-      assign write_i = active_bank != 1'(bank) && (restore_we_q || write_this && !write_part);
-      assign write_q = active_bank != 1'(bank) && (restore_we_q || write_this && write_part);
-      assign write_index = restore_we_q ? restore_index_q : write_entry;
-      assign write_data = restore_we_q ? restore_word[term] : '{i: write_value, q: write_value};
+      // Read word 62 of the upper RAM for index 63, which holds entry 63
+      assign index = lut_req.index[slot][term];
+      assign lower_raddr = {lookup_bank_q[term], index};
+      assign upper_raddr = {lookup_bank_q[term], (index == LAST_ENTRY) ? LAST_ENTRY - 1'b1 : index};
 
-      sdf_dpd_lut u_lut (
-          .clk        (clk),
-          .write_i    (write_i),
-          .write_q    (write_q),
-          .write_index(write_index),
-          .write_data (write_data),
-          .entries    (bank_entries[bank][term])
+      sdf_ram_1r1w #(
+          .T    (lut_entry_t),
+          .DEPTH(RAM_DEPTH)
+      ) u_lower (
+          .clk  (clk),
+          .we   (lower_we_q[term]),
+          .waddr(lower_waddr_q[term]),
+          .wdata(ram_word[term]),
+          .re   (1'b1),
+          .raddr(lower_raddr),
+          .rdata(read_entry[slot][term][0])
+      );
+
+      sdf_ram_1r1w #(
+          .T    (lut_entry_t),
+          .DEPTH(RAM_DEPTH)
+      ) u_upper (
+          .clk  (clk),
+          .we   (upper_we_q[term]),
+          .waddr(upper_waddr_q[term]),
+          .wdata(ram_word[term]),
+          .re   (1'b1),
+          .raddr(upper_raddr),
+          .rdata(read_entry[slot][term][1])
       );
     end
   end
 
-  // Select the active bank, and wire each entry to its upper neighbour
-  always_comb begin
-    for (int unsigned term = 0; term < NT; term++) begin
-      active_entries[term] = active_bank ? bank_entries[1][term] : bank_entries[0][term];
-      for (int unsigned index = 0; index < NE; index++) begin
-        next_entries[term][index] = active_entries[term][(index==NE-1)?index : index+1];
-      end
-    end
-  end
-
-  // Read every term of both samples from the active bank
-  always_ff @(posedge clk) begin
-    for (int unsigned slot = 0; slot < NS; slot++) begin
-      for (int unsigned term = 0; term < NT; term++) begin
-        read_entry[slot][term][0] <= active_entries[term][lut_req.index[slot][term]];
-        read_entry[slot][term][1] <= next_entries[term][lut_req.index[slot][term]];
-      end
-    end
-  end
-
+  // Answer with the bank state of the read edge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_bypass <= 1'b1;
@@ -275,34 +449,7 @@ module sdf_coef_bank #(
     end
   end
 
-  assign lut_rsp   = '{entry: read_entry, bypass: read_bypass, bank: read_bank};
-
-  // Read one entry index of every term, for the copy or for the host
-  assign aux_bank  = busy ? active_bank : host_bank_q;
-  assign aux_index = busy ? seq_entry : host_entry_q;
-
-  always_ff @(posedge clk) begin
-    if (copy_read || host_state == HOST_READ) begin
-      for (int unsigned term = 0; term < NT; term++) begin
-        aux_word[term] <= aux_bank ? bank_entries[1][term][aux_index] : bank_entries[0][term][aux_index];
-      end
-    end
-  end
-
-  // Pace the copy writes and restore writes one clock behind their reads
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      copy_we_q <= 1'b0;
-      copy_index_q <= '0;
-      restore_we_q <= 1'b0;
-      restore_index_q <= '0;
-    end else begin
-      copy_we_q <= copy_read;
-      copy_index_q <= seq_entry;
-      restore_we_q <= restore_read;
-      restore_index_q <= seq_entry;
-    end
-  end
+  assign lut_rsp = '{entry: read_entry, bypass: read_bypass, bank: read_bank};
 
   // Rollback copy
   for (genvar macro = 0; macro < COPY_MACROS; macro++) begin : g_copy
@@ -316,7 +463,7 @@ module sdf_coef_bank #(
         .en   (copy_we_q || restore_read),
         .we   (copy_we_q),
         .addr (copy_we_q ? copy_index_q : seq_entry),
-        .wdata(aux_word[macro*TERMS_PER_MACRO+:TERMS_PER_MACRO]),
+        .wdata(read_replica_word[macro*TERMS_PER_MACRO+:TERMS_PER_MACRO]),
         .rdata(read_slice)
     );
 
@@ -324,49 +471,121 @@ module sdf_coef_bank #(
   end
 
 `ifndef SYNTHESIS
-  lut_entry_t [NB-1:0][NS-1:0][NT-1:0][1:0] check_entry;
+  // Mirror both banks in a plain array, so each response can be matched to one bank
+  entry_word_t model_word[NB][NE];
+  logic model_written[NB][NE];
+  lut_entry_t [NB-1:0][NS-1:0][NT-1:0][1:0] model_entry;
+  logic [NB-1:0][NS-1:0][NT-1:0] model_known;
+  logic mixed;
 
   initial begin
     assert (CFG.dpd_terms == NT);
     assert (CFG.lut_entries == NE);
     assert (NT % COPY_MACROS == 0);
+    for (int unsigned bank = 0; bank < NB; bank++) begin
+      for (int unsigned entry = 0; entry < NE; entry++) begin
+        model_written[bank][entry] = 1'b0;
+      end
+    end
   end
 
-  // Read both banks separately, so the response can be matched to one of them
+  // Use a plain always block, because the written flags start clear in an initial block
+  always @(posedge clk) begin
+    if (ram_write) begin
+      model_word[ram_waddr[LUT_ADDR_W]][ram_waddr[LUT_ADDR_W-1:0]] <= ram_word;
+      model_written[ram_waddr[LUT_ADDR_W]][ram_waddr[LUT_ADDR_W-1:0]] <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int unsigned bank = 0; bank < NB; bank++) begin
       for (int unsigned slot = 0; slot < NS; slot++) begin
         for (int unsigned term = 0; term < NT; term++) begin
-          int unsigned index;
-          index = int'(lut_req.index[slot][term]);
-          check_entry[bank][slot][term][0] <= bank_entries[bank][term][index];
-          check_entry[bank][slot][term][1] <= bank_entries[bank][term][(index<NE-1)?index+1 : NE-1];
+          lut_index_t low;
+          lut_index_t high;
+          low = lut_req.index[slot][term];
+          high = (low == LAST_ENTRY) ? LAST_ENTRY : low + 1'b1;
+          model_entry[bank][slot][term][0] <= model_word[bank][low][term];
+          model_entry[bank][slot][term][1] <= model_word[bank][high][term];
+          model_known[bank][slot][term] <= model_written[bank][low] && model_written[bank][high];
         end
       end
     end
   end
 
-  // Compare with === because the banks are not reset and read as unknown before the first load
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> lut_rsp.entry === check_entry[lut_rsp.bank])
+  always_comb begin
+    mixed = 1'b0;
+    for (int unsigned slot = 0; slot < NS; slot++) begin
+      for (int unsigned term = 0; term < NT; term++) begin
+        if (model_known[lut_rsp.bank][slot][term] &&
+            lut_rsp.entry[slot][term] !== model_entry[lut_rsp.bank][slot][term]) begin
+          mixed = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> !mixed)
   else $error("sdf_coef_bank: LUT response mixes two banks");
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> lut_rsp.bank == $past(
-      active_bank
-  ) && lut_rsp.bypass == $past(
-      bypass
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> lut_rsp.bank == $past(active_bank) && lut_rsp.bypass == $past(bypass))
   else $error("sdf_coef_bank: LUT response not from the active bank");
+
+  // Commands and accesses
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> !swap && !rollback)
   else $error("sdf_coef_bank: swap or rollback command while busy");
-  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !busy && !restore_we_q)
-  else $error("sdf_coef_bank: shadow written during a swap");
+  assert property (@(posedge clk) disable iff (!rst_n) write_accept |-> !busy && !restore_we_q)
+  else $error("sdf_coef_bank: shadow write accepted during a swap");
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid_q |-> write_bank_q == !active_bank)
+  else $error("sdf_coef_bank: shadow write lands in the active bank");
+
+  // One write per RAM per clock
   assert property (@(posedge clk) disable iff (!rst_n) !(host_write && engine_write))
   else $error("sdf_coef_bank: host and engine write together");
+  assert property (@(posedge clk) disable iff (!rst_n) !(write_valid_q && restore_we_q))
+  else $error("sdf_coef_bank: shadow write and restore write together");
+  assert property (@(posedge clk) disable iff (!rst_n) !(copy_we_q && restore_read))
+  else $error("sdf_coef_bank: copy write and restore read together");
   assert property (@(posedge clk) disable iff (!rst_n) !(copy_read && host_state == HOST_READ))
   else $error("sdf_coef_bank: copy and host read collide");
+
+  // No replica word read at the edge of its write unless forwarded
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_replica_re && ram_write && write_replica_raddr == ram_waddr |=> write_forward)
+  else $error("sdf_coef_bank: write replica read at its write edge without forwarding");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_replica_re && ram_write && read_replica_raddr == ram_waddr |=>
+      host_state == HOST_SELECT && host_forward)
+  else $error("sdf_coef_bank: read replica read at its write edge without forwarding");
+
+  for (genvar slot = 0; slot < NS; slot++) begin : g_slot_check
+    for (genvar term = 0; term < NT; term++) begin : g_term_check
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(lower_we_q[term] && lower_waddr_q[term] == g_slot[slot].g_term[term].lower_raddr ||
+            upper_we_q[term] && upper_waddr_q[term] == g_slot[slot].g_term[term].upper_raddr))
+      else $error("sdf_coef_bank: point RAM read at the edge of its write");
+    end
+  end
+
+  // Replicated write ports and bank selects
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_bank_q == {NT{active_bank}})
+  else $error("sdf_coef_bank: lookup bank select copies differ");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_write == (write_valid_q || restore_we_q) &&
+      lower_we_q == (restore_we_q ? '1 : {NT{write_valid_q}} & (NT'(1) << write_term_q)))
+  else $error("sdf_coef_bank: write enables out of step");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_write |-> ram_waddr == {!active_bank, restore_we_q ? restore_index_q : write_entry_q})
+  else $error("sdf_coef_bank: replica write address out of step");
+  for (genvar term = 0; term < NT; term++) begin : g_write_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lower_we_q[term] |-> lower_waddr_q[term] == ram_waddr &&
+        (upper_we_q[term] == (ram_waddr[LUT_ADDR_W-1:0] != '0)) &&
+        (!upper_we_q[term] || upper_waddr_q[term] == ram_waddr - 1'b1))
+    else $error("sdf_coef_bank: point RAM write address out of step");
+  end
+
+  // Handshakes
   assert property (@(posedge clk) disable iff (!rst_n) host_rsp.ready |-> host_req.valid)
   else $error("sdf_coef_bank: host response without a request");
   assert property (@(posedge clk) disable iff (!rst_n) host_req.valid && !host_rsp.ready |=> host_req.valid && $stable(

@@ -11,6 +11,7 @@ module sdf_coef_swap (
     output logic                           rollback_valid,
     output logic                           rollback_bypass,
     output logic                           swap_done,
+    output logic                           flip,
     output logic                           copy_read,
     output logic                           restore_read,
     output logic [sdf_pkg::LUT_ADDR_W-1:0] entry
@@ -56,7 +57,7 @@ module sdf_coef_swap (
           state <= SEQ_SWAP_COPY;
           rollback_valid <= 1'b0;
         end
-      end else if (count == FLIP_COUNT) begin
+      end else if (flip) begin
         state <= SEQ_IDLE;
         count <= '0;
         active_bank <= !active_bank;
@@ -73,6 +74,7 @@ module sdf_coef_swap (
   end
 
   assign busy = state != SEQ_IDLE;
+  assign flip = busy && count == FLIP_COUNT;
   assign moving = count < COUNT_W'(LUT_ENTRIES);
   assign copy_read = state == SEQ_SWAP_COPY && moving;
   assign restore_read = state == SEQ_ROLLBACK_COPY && moving;

@@ -122,7 +122,11 @@ module sdf_branch #(
 
   // The adaptation engine port is idle until the engine is built
   sdf_coef_bank #(
-    .CFG(CFG)
+    .CFG         (CFG),
+    .access_req_t(mem_req_t),
+    .access_rsp_t(mem_rsp_t),
+    .lut_req_t   (lut_rd_req_t),
+    .lut_rsp_t   (lut_rd_rsp_t)
   ) u_coef_bank (
     .clk            (clk),
     .rst_n          (rst_n),

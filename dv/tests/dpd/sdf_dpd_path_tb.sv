@@ -66,7 +66,11 @@ module sdf_dpd_path_tb (
 
   // Keep the bank out of reset so the actuator can restart on a loaded table
   sdf_coef_bank #(
-      .CFG(CFG_DEFAULT)
+      .CFG         (CFG_DEFAULT),
+      .access_req_t(mem_req_t),
+      .access_rsp_t(mem_rsp_t),
+      .lut_req_t   (lut_rd_req_t),
+      .lut_rsp_t   (lut_rd_rsp_t)
   ) u_coef_bank (
       .clk(clk),
       .rst_n(rst_n || bank_hold),
