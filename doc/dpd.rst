@@ -271,15 +271,16 @@ clock, and ``error`` and ``rdata`` are valid in it.
 An access other than a refused one is accepted only at an edge where
 ``busy`` is low and neither ``swap`` nor ``rollback`` is sampled high.
 Otherwise it waits, and a command that arrives in the same clock as an
-access goes first. Every refusal check, the one on ``engine_own`` included,
-is made again at every edge while a request waits. A host write that waits
-through a swap is therefore refused at the first edge at which
-``engine_own`` is high, and a waiting host write and a waiting engine write
-are never both accepted. A shadow write therefore never lands in the middle of a
+access goes first. A shadow write therefore never lands in the middle of a
 swap. It waits and then writes the new shadow, which is the bank that was
 active before the swap. The register file sends commands and accesses
 through the one APB port, so no second command arrives while an access
 waits.
+
+Every refusal check, the one on ``engine_own`` included, is made again at
+every edge while a request waits. A host write that waits through a swap is
+refused at the first edge at which ``engine_own`` is high, and a waiting host
+write and a waiting engine write are never both accepted.
 
 The engine port (``engine_req``, ``engine_rsp``) writes the shadow with the
 same address map and timing as a host write, but only while ``engine_own`` is
@@ -301,8 +302,9 @@ Shadow writes
 
 The ASAP7 register file macro has a per-bit write mask, but
 ``sdf_ram_1r1w`` does not bring it out and always writes a whole word. One
-part of an entry sits in three kinds of word: the lower point word ``e``, the upper point word ``e - 1`` and the
-432-bit word ``e`` of both access replicas. A write of part ``p`` of entry
+part of an entry sits in three kinds of word: the lower point word ``e``, the
+upper point word ``e - 1`` and the 432-bit word ``e`` of both access
+replicas. A write of part ``p`` of entry
 ``e`` of term ``j``, accepted at edge ``a``, therefore reads before it
 writes:
 
@@ -745,7 +747,8 @@ while a table is active.
      - a host read and an engine write to one entry accepted at one edge
    * - ``write_before_reset``
      - ``rst_n`` asserted between the edge that accepts a write and the
-       next, then the entry read back from bank 1
+       next, with bank 1 and then bank 0 as the shadow, every replica
+       compared and the entry read back
    * - ``ownership_while_waiting``
      - ``engine_own`` rising while a host write and an engine write wait on
        a swap
