@@ -256,7 +256,7 @@ module sdf_coef_bank #(
 
   assign engine_rsp = '{ready: engine_state == ENGINE_RESPOND, error: engine_error_q, rdata: '0};
 
-  // Merge the shadow writers; engine_own admits only one of them
+  // Merge the shadow writers
   assign write_accept = host_write || engine_write;
   assign write_term = host_write ? host_addr.term : engine_addr.term;
   assign write_entry = host_write ? host_addr.entry : engine_addr.entry;
@@ -328,7 +328,9 @@ module sdf_coef_bank #(
     assign term_write_next[term] = restore_read || write_accept && write_term == TERM_ADDR_W'(term);
   end
 
-  // Register the write ports of each term apart, because the flow adds no fanout buffers
+  // Register the write ports of each term apart, because the flow adds no fanout
+  // buffers. Each address copy loads only when its own term is written, so
+  // synthesis does not merge the copies back into one flop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ram_write  <= 1'b0;
@@ -355,7 +357,8 @@ module sdf_coef_bank #(
 
   assign ram_word = restore_we_q ? restore_word : write_word;
 
-  // Keep a bank select per term for the lookups, toggled with the flip
+  // Keep a bank select per term for the lookups. Each copy toggles from its own
+  // value for the same reason.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_bank_q <= '0;
