@@ -476,7 +476,7 @@ module sdf_coef_bank #(
 `ifndef SYNTHESIS
   // Mirror both banks in a plain array, so each response can be matched to one bank
   entry_word_t model_word[NB][NE];
-  logic model_written[NB][NE];
+  logic [NT-1:0] model_written[NB][NE];
   lut_entry_t [NB-1:0][NS-1:0][NT-1:0][1:0] model_entry;
   logic [NB-1:0][NS-1:0][NT-1:0] model_known;
   logic mixed;
@@ -487,16 +487,20 @@ module sdf_coef_bank #(
     assert (NT % COPY_MACROS == 0);
     for (int unsigned bank = 0; bank < NB; bank++) begin
       for (int unsigned entry = 0; entry < NE; entry++) begin
-        model_written[bank][entry] = 1'b0;
+        model_written[bank][entry] = '0;
       end
     end
   end
 
-  // Use a plain always block, because the written flags start clear in an initial block
+  // Use a plain always block, because the written flags start clear in an initial block.
+  // Track each term apart, because a shadow write leaves the point RAMs of the
+  // other terms alone while the access replicas take the whole word.
   always @(posedge clk) begin
-    if (ram_write) begin
-      model_word[ram_waddr[LUT_ADDR_W]][ram_waddr[LUT_ADDR_W-1:0]] <= ram_word;
-      model_written[ram_waddr[LUT_ADDR_W]][ram_waddr[LUT_ADDR_W-1:0]] <= 1'b1;
+    for (int unsigned term = 0; term < NT; term++) begin
+      if (lower_we_q[term]) begin
+        model_word[ram_waddr[LUT_ADDR_W]][ram_waddr[LUT_ADDR_W-1:0]][term] <= ram_word[term];
+        model_written[ram_waddr[LUT_ADDR_W]][ram_waddr[LUT_ADDR_W-1:0]][term] <= 1'b1;
+      end
     end
   end
 
@@ -510,7 +514,7 @@ module sdf_coef_bank #(
           high = (low == LAST_ENTRY) ? LAST_ENTRY : low + 1'b1;
           model_entry[bank][slot][term][0] <= model_word[bank][low][term];
           model_entry[bank][slot][term][1] <= model_word[bank][high][term];
-          model_known[bank][slot][term] <= model_written[bank][low] && model_written[bank][high];
+          model_known[bank][slot][term] <= model_written[bank][low][term] && model_written[bank][high][term];
         end
       end
     end
