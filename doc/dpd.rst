@@ -156,10 +156,73 @@ of zeros. Nothing depends on the contents of the unreset datapath registers.
 Coefficient bank
 ~~~~~~~~~~~~~~~~
 
-The bank holds two LUT banks of 12 LUTs by 64 entries by 36 bits in
-flip-flops, one LUT (2,304 bits) per array. One bank is active and feeds the
-actuator, and the other is the shadow, which you write. Neither bank is
-reset. After reset bank 0 is active, so bank 1 is the shadow.
+The bank holds two LUT banks of 12 LUTs by 64 entries by 36 bits. One bank
+is active and feeds the actuator, and the other is the shadow, which you
+write. Neither bank is reset. After reset bank 0 is active, so bank 1 is the
+shadow.
+
+Both banks are stored in RAMs behind the ``sdf_ram_1r1w`` and
+``sdf_ram_sp`` wrappers. The point RAMs, which feed the actuator, and the
+write and read replicas, called the access replicas below, are replicas of
+one another. Each of them contains both banks, with the bank number as the
+top address bit, and serves one reader. Every write to the shadow reaches
+all of them at the same edge. The rollback copy is a separate RAM. An entry
+takes 36 bits, I in the lower 18 bits and Q in the upper 18, and a word of
+all terms places term ``j`` in bits ``36j + 35`` to ``36j``.
+
+.. list-table:: Bank storage of one branch
+   :header-rows: 1
+
+   * - RAM
+     - Wrapper and size
+     - Word ``{bank, e}`` holds
+     - Read port serves
+     - ASAP7 macros
+   * - Lower point, one per term ``j`` and sample ``s`` (24)
+     - ``sdf_ram_1r1w``, 128 by 36
+     - entry ``e`` of term ``j``
+     - the actuator, ``index[s][j]``
+     - one ``fakeregfile_128x64`` each
+   * - Upper point, one per term ``j`` and sample ``s`` (24)
+     - ``sdf_ram_1r1w``, 128 by 36
+     - entry ``e + 1`` of term ``j`` (word 63 is not used)
+     - the actuator, ``index[s][j]``
+     - one ``fakeregfile_128x64`` each
+   * - Write replica
+     - ``sdf_ram_1r1w``, 128 by 432
+     - entry ``e`` of every term
+     - shadow writes
+     - seven ``fakeregfile_128x64``
+   * - Read replica
+     - ``sdf_ram_1r1w``, 128 by 432
+     - entry ``e`` of every term
+     - host reads and the copy into the rollback copy
+     - seven ``fakeregfile_128x64``
+   * - Rollback copy (2)
+     - ``sdf_ram_sp``, 64 by 216
+     - entry ``e`` of terms 0 to 5, or 6 to 11 (word ``e``, no bank bit)
+     - the restore in a rollback
+     - one ``fakeram7_64x256`` each
+
+A branch therefore uses 62 ``fakeregfile_128x64`` and two
+``fakeram7_64x256`` macros, and no LUT entry is held in flip-flops.
+
+Actuator reads
+^^^^^^^^^^^^^^
+
+The read ports of the lower and upper point RAMs serve the actuator at every
+edge and nothing else. At each edge the lower RAM of term ``j`` and sample
+``s`` is read at ``{active_bank, index[s][j]}``, and the upper RAM at the
+same word, except that index 63 reads word 62. Word 62 of the upper RAM
+holds entry 63, so entry 63 becomes its own upper neighbour without a word of
+its own. The response is taken straight from the RAM outputs, together with
+the registered ``bypass`` and ``bank``, so the bank still answers a
+``lut_rd_req_t`` after one clock and the actuator timing above is unchanged.
+Only the shadow half of a RAM is ever written, so a lookup never reads a word
+in the clock that it is written.
+
+Address map and access timing
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 You reach the bank through a word window of 4,096 words. The word address
 is ``{window, term[3:0], entry[5:0], part}`` with ``part`` 0 for I and 1
@@ -200,10 +263,10 @@ clock, and ``error`` and ``rdata`` are valid in it.
    * - Refused access
      - the same edge, even while a swap is pending
    * - Write
-     - the same edge, which also writes the shadow
+     - the same edge, and the RAMs take the write at the next edge
    * - Read
      - edge + 2, with the contents the bank held just after the accepting
-       edge
+       edge, including a write accepted at that same edge
 
 An access other than a refused one is accepted only at an edge where
 ``busy`` is low and neither ``swap`` nor ``rollback`` is sampled high.
@@ -214,12 +277,76 @@ active before the swap. The register file sends commands and accesses
 through the one APB port, so no second command arrives while an access
 waits.
 
+Every refusal check, the one on ``engine_own`` included, is made again at
+every edge while a request waits. A host write that waits through a swap is
+refused at the first edge at which ``engine_own`` is high, and a waiting host
+write and a waiting engine write are never both accepted.
+
 The engine port (``engine_req``, ``engine_rsp``) writes the shadow with the
 same address map and timing as a host write, but only while ``engine_own`` is
 high. Engine reads, engine writes to the active bank or to an unmapped
 address, and engine writes while ``engine_own`` is low complete with
-``error``. Host and engine writes never meet, because ``engine_own`` admits
-only one of them.
+``error``. Host and engine writes are never accepted at one edge, because
+``engine_own`` admits only one of them.
+
+While ``engine_own`` is high, the register file refuses ``SWAP`` and
+``ROLLBACK`` with ``PSLVERR``, and the only command that reaches the bank is
+the swap that the engine requests after its last write has completed. An
+engine write waits on a swap only if ``engine_own`` rose while the swap was
+pending. It is then accepted at edge ``k + 66`` at the earliest and lands in
+the new shadow, which is the bank that the engine chooses as its target once
+the swap has completed.
+
+Shadow writes
+^^^^^^^^^^^^^
+
+The ASAP7 register file macro has a per-bit write mask, but
+``sdf_ram_1r1w`` does not bring it out and always writes a whole word. One
+part of an entry sits in three kinds of word: the lower point word ``e``, the
+upper point word ``e - 1`` and the 432-bit word ``e`` of both access
+replicas. A write of part ``p`` of entry
+``e`` of term ``j``, accepted at edge ``a``, therefore reads before it
+writes:
+
+1. At edge ``a`` the write replica is read at ``{shadow, e}``.
+2. In the next clock the new 18 bits replace part ``p`` of term ``j`` in the
+   word read.
+3. At edge ``a + 1`` the merged word is written to both access replicas at
+   ``{shadow, e}``, and its 36 bits of term ``j`` to the lower point RAMs of
+   term ``j`` (both samples) at ``{shadow, e}`` and, for ``e`` of 1 or more,
+   to the upper point RAMs of term ``j`` at ``{shadow, e - 1}``.
+
+Every replica takes the write at the same edge, so all replicas agree after
+every edge. The one-clock delay cannot be seen at the ports outside a reset.
+A host read accepted at edge ``a + 1`` or later reads the read replica at
+``a + 2`` or later, a rollback sampled at ``a + 1`` restores its first entry
+at ``a + 3``, and a swap sampled at ``a + 1`` shows the shadow to the
+actuator only after its flip.
+
+Two reads can meet a write that is still in flight, and the bank forwards
+the merged word in both cases:
+
+* Writes from one port are at least two clocks apart, but a host write and
+  an engine write can be accepted at consecutive edges when ``engine_own``
+  changes. The second write then reads the write replica at the edge at
+  which the first one is written. If both have the same bank and entry, the
+  second write merges into the first write's merged word instead of the RAM
+  output.
+* A host read accepted at the same edge as an engine write reads the read
+  replica at the edge at which that write lands. If the bank and entry
+  match, the read takes its term and part from the merged word.
+
+The RAM models return an unknown word for a read of a word that is written at
+the same edge, so a missing forward shows up in simulation.
+
+Host reads
+^^^^^^^^^^
+
+A host read accepted at edge ``a`` latches its bank (the active or the shadow
+bank at that edge), term, entry and part. The read replica is read at
+``{bank, e}`` at edge ``a + 1``, the 18 bits of the term and part are
+registered at edge ``a + 2``, and ``ready`` is high after that edge, as in
+the access timing table.
 
 Swap and rollback
 ~~~~~~~~~~~~~~~~~
@@ -227,7 +354,8 @@ Swap and rollback
 ``swap`` and ``rollback`` are single-clock commands. The register file
 refuses both while ``busy`` is high, so the bank never sees one then, and an
 assertion checks that. If both arrive in one clock, the rollback is taken
-when the rollback copy is valid and the swap otherwise. A rollback while
+when ``rollback_valid`` is high, whether the rollback state is a table or
+bypass, and the swap otherwise. A rollback while
 ``rollback_valid`` is low does nothing here, and the register file refuses
 such a command with ``PSLVERR``.
 
@@ -255,39 +383,78 @@ request, whatever its kind. With the command sampled at edge ``k``:
    * - ``swap`` in bypass
      - none
      - ``bypass`` low, ``rollback_valid`` high, ``rollback_bypass`` high
-   * - ``rollback``, rollback copy holds a table
+   * - ``rollback``, ``rollback_bypass`` low
      - copies the rollback copy into the shadow
      - ``bypass`` low, rollback flags unchanged
-   * - ``rollback``, rollback state is bypass
+   * - ``rollback``, ``rollback_bypass`` high
      - none
      - ``bypass`` high, rollback flags unchanged
 
-A swap therefore makes the old active bank the shadow, and a rollback
-installs the saved table while the rollback copy keeps it, so you can roll
-back again. A rollback to bypass flips the banks as well, and the actuator
-then passes ``x`` unchanged as after reset. The rollback copy never holds a
-never-written bank, because the first swap after reset records bypass
-instead of copying.
+A swap makes the old active bank the shadow. A rollback with a table as its
+rollback state installs the saved table while the rollback copy keeps it, so
+you can roll back again. A rollback to bypass copies nothing and flips the
+banks as well, and the actuator then passes ``x`` unchanged as after reset.
+The first swap after reset copies nothing and records bypass as the rollback
+state, so the rollback copy never holds a bank that was never written.
 
-The rollback copy is a single-port SRAM of 64 words by 432 bits. Word ``e``
-holds entry ``e`` of every term, term ``j`` in bits ``36j + 35`` to ``36j``
-with I in the lower 18 bits. It is built from two ``sdf_ram_sp`` instances of
-64 words by 216 bits (terms 0 to 5 and 6 to 11), each of which fits one
-``fakeram7_64x256`` macro.
+The active bank cannot be copied through the lookup RAMs, because their read
+ports are busy at every edge. The copy reads the read replica instead, and
+the restore writes every replica. Both move one entry of all 12 terms per
+clock, for ``e`` from 0 to 63:
+
+.. list-table:: Copy and restore, command at edge ``k``
+   :header-rows: 1
+
+   * - Kind
+     - Read at edge ``k + 1 + e``
+     - Write at edge ``k + 2 + e``
+   * - Copy (``swap`` outside bypass)
+     - read replica at ``{active_bank, e}``
+     - rollback copy word ``e``
+   * - Restore (``rollback`` to a table)
+     - rollback copy word ``e``
+     - every replica, as for a shadow write of all 12 terms of entry ``e``
+
+The last copy or restore write is at edge ``k + 65``, the edge of the flip,
+and the first actuator read of the new bank is at edge ``k + 66``. No access
+is accepted from edge ``k`` to edge ``k + 65``, and a write accepted at edge
+``k - 1`` lands at edge ``k``, before the first copy read. A read accepted at
+edge ``k - 1`` uses the read replica at edge ``k``, so it never meets the
+copy.
+
+The following cases show the sequence at its edges:
+
+* A shadow write presented in the clock after a swap sampled at ``k`` waits
+  and is accepted at edge ``k + 66``. It reads the write replica at that
+  edge and lands at ``k + 67`` in the new shadow, which is the old active
+  bank. The rollback copy was complete at ``k + 65``.
+* A rollback right after a swap is sampled at edge ``k + 66`` at the
+  earliest. Its first restore read of the rollback copy is at ``k + 67``,
+  after the last copy write at ``k + 65``.
+* A host write that waits through a swap while ``engine_own`` rises at edge
+  ``k + 30`` is refused at that edge. An engine write presented after that
+  edge waits and is accepted at ``k + 66``.
 
 Reset
 ~~~~~
 
 The branch soft reset does not reach the bank. ``rst_n`` resets the bank
-control, so after a reset in any clock of a swap or rollback:
+control but not the RAMs, so after a reset in any clock of a swap or
+rollback:
 
 * The pending swap or rollback is dropped, ``busy`` is low, bank 0 is
   active, ``bypass`` is high and ``rollback_valid`` and ``rollback_bypass``
   are low.
-* A swap cut short leaves the LUT banks unchanged and the rollback copy
-  invalid.
-* A rollback cut short may leave the shadow bank partly restored. Reload it
-  before you swap it in, unless it already held the saved table.
+* Bank 1 is the shadow after every reset, whichever bank was active before.
+  It can hold the table that was active, the table that was about to be
+  swapped in, or a partly restored table. You must reload bank 1 before the
+  first swap after a reset.
+* A rollback cut short restores each entry in every replica or in none,
+  because all words of an entry are written at one edge.
+
+A write accepted at edge ``a`` is lost if ``rst_n`` is asserted before edge
+``a + 1``, where the RAMs would take it. It is then missing from every
+replica, so the replicas still agree.
 
 An access presented in the first clock after reset is accepted at once.
 
@@ -439,6 +606,20 @@ Ports
      - out
      - single-clock event, an output part was clamped
 
+.. list-table:: Parameters of ``sdf_coef_bank``
+   :header-rows: 1
+
+   * - Parameter
+     - Type in the branch
+   * - ``CFG``
+     - ``sdf_pkg::cfg_t``
+   * - ``access_req_t``, ``access_rsp_t``
+     - ``sdf_pkg::mem_req_t`` and ``sdf_pkg::mem_rsp_t``, host and engine
+       ports
+   * - ``lut_req_t``, ``lut_rsp_t``
+     - ``sdf_pkg::lut_rd_req_t`` and ``sdf_pkg::lut_rd_rsp_t``, actuator
+       reads
+
 .. list-table:: Ports of ``sdf_coef_bank``
    :header-rows: 1
 
@@ -450,7 +631,7 @@ Ports
      - clock and asynchronous active-low reset
    * - ``host_req``, ``host_rsp``
      - in, out
-     - ``sdf_pkg::mem_req_t`` and ``mem_rsp_t``, coefficient window
+     - ``access_req_t`` and ``access_rsp_t``, coefficient window
    * - ``swap``, ``rollback``
      - in
      - single-clock commands
@@ -459,10 +640,11 @@ Ports
      - the adaptation engine owns the shadow bank
    * - ``engine_req``, ``engine_rsp``
      - in, out
-     - shadow writes of the LUT builder
+     - ``access_req_t`` and ``access_rsp_t``, shadow writes of the LUT
+       builder
    * - ``lut_req``, ``lut_rsp``
      - in, out
-     - actuator reads
+     - ``lut_req_t`` and ``lut_rsp_t``, actuator reads
    * - ``busy``
      - out
      - a swap or rollback is pending
@@ -558,6 +740,18 @@ while a table is active.
    * - ``clear_during_swap``
      - ``clear`` at every clock of all four kinds of swap, an access in the
        first clock after
+   * - ``write_forwarding``
+     - a host write and an engine write to one entry at consecutive edges, in
+       both orders, every replica compared after each pair
+   * - ``read_forwarding``
+     - a host read and an engine write to one entry accepted at one edge
+   * - ``write_before_reset``
+     - ``rst_n`` asserted between the edge that accepts a write and the
+       next, with bank 1 and then bank 0 as the shadow, every replica
+       compared and the entry read back
+   * - ``ownership_while_waiting``
+     - ``engine_own`` rising while a host write and an engine write wait on
+       a swap
    * - ``windows``
      - window lengths 2 to 128 samples and the clamped ones
    * - ``peak_trip_ramp``
