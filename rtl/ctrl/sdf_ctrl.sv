@@ -29,9 +29,7 @@ module sdf_ctrl #(
     output lut_req_t              [             NB-1:0] lut_req,
     input  lut_rsp_t              [             NB-1:0] lut_rsp,
     output logic                  [             NB-1:0] irq,
-    // Left unconnected, the port reads low, so no branch is owned until the
-    // adaptation engine drives it.
-    input  logic                  [             NB-1:0] engine_own = '0
+    input  logic                  [             NB-1:0] engine_own
 );
 
   import sdf_pkg::*;

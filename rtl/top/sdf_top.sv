@@ -88,7 +88,9 @@ module sdf_top #(
     .pulse_rsp  (pulse_rsp),
     .lut_req    (lut_req),
     .lut_rsp    (lut_rsp),
-    .irq        (irq)
+    .irq        (irq),
+    // No branch is owned until the job sequencer drives ownership
+    .engine_own ('0)
   );
 
   // Branches

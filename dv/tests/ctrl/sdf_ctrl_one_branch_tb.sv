@@ -47,7 +47,8 @@ module sdf_ctrl_one_branch_tb (
       .pulse_rsp  (pulse_rsp),
       .lut_req    (lut_req),
       .lut_rsp    (lut_rsp),
-      .irq        (irq)
+      .irq        (irq),
+      .engine_own ('0)
   );
 
 endmodule
