@@ -5,9 +5,11 @@ The microarchitecture was reviewed before design work by reviewers who had no
 part in it and got only the requirements and the plan. A second reading of the
 plan against the requirements added six cases (S1 to S6), and the change of
 the EVM budget gate to partial admission was reviewed the same way (G1 to G8).
-Each row gives the
-failing case, its severity, the fix or the reason for none, and the test or run
-that covers it. A test marked "not built yet" belongs to a unit that does not
+The move of the coefficient bank into register-file RAMs and the protection
+checks on the APB port were reviewed together before their RTL, by a reviewer
+who got only the requirements and the two changed specifications (C1 to C10).
+Each row gives the failing case, its severity, the fix or the reason for none,
+and the test or run that covers it. A test marked "not built yet" belongs to a unit that does not
 exist yet and is listed as planned in the test plan.
 
 .. list-table::
@@ -212,4 +214,93 @@ exist yet and is listed as planned in the test plan.
        3.6% EVM on the widest carrier with the present pulses, so no
        admission rule meets both targets. Listed as a known issue.
      - Top-level NR frame test ``cfr_papr_evm``.
-
+   * - C1
+     - The engine owns a branch and has written half of the shadow when
+       software writes ``SWAP``. The register file checked only the busy
+       and rollback flags, so the half-built table went live and the
+       engine's remaining writes landed in the old table.
+     - high
+     - ``SWAP`` and ``ROLLBACK`` complete with ``PSLVERR`` while the engine
+       owns the branch, and ``ENGINE_OWN`` is shown in ``BR_STATUS``. The
+       ownership source itself comes with the job sequencer.
+     - Register file unit test ``engine_own_commands``.
+   * - C2
+     - A host shadow write waits behind a swap, and engine ownership rises
+       while it waits. The specification did not say whether the refusal
+       is decided once or at every edge, and deciding it once puts two
+       writes on one write port at the end of the swap.
+     - medium
+     - Every refusal check, ownership included, is made again at every edge
+       while a request waits.
+     - DPD unit test ``ownership_while_waiting`` (ownership rising at
+       k + 1, k + 30, k + 64 and k + 65).
+   * - C3
+     - The Interface specification listed no ``PSLVERR`` for a host shadow
+       write while the engine owns the branch, and claimed that only one
+       request is ever outstanding in the block.
+     - medium
+     - The refusal is listed under Error responses, the DPD LUT window and
+       concurrent requests, and the one-request rule is limited to the
+       register file.
+     - Register file unit test ``engine_own_commands``. The bank side is
+       DPD unit test ``random_traffic``.
+   * - C4
+     - A reset cuts a swap short while bank 1 is active. After reset bank 0
+       is active and the old table sits in the shadow, and the wording
+       invited software to repeat the swap.
+     - medium
+     - After every reset bank 1 is the shadow, and the specification tells
+       you to reload it before the first swap.
+     - DPD unit tests ``reset_during_swap`` and ``write_before_reset``.
+   * - C5
+     - The Ports table said ``pprot`` is ignored while the protection
+       section refused host accesses that are not privileged and secure.
+     - medium
+     - The Ports table now says that ``pprot`` is checked on the host
+       window.
+     - Top-level test ``host_refusals``.
+   * - C6
+     - A ``BR_CMD`` write of both ``SWAP`` and ``ROLLBACK`` with ``pstrb``
+       at zero was both error-free (strobe rule) and an error (command
+       rule).
+     - medium
+     - A command or flag bit counts as set only when its data bit and byte
+       strobe are both set. Protection, address and group checks come
+       before the strobe rule.
+     - Register file unit test ``strobes_after_checks``.
+   * - C7
+     - An operator-0 master writes a group-1 carrier register through the
+       group-1 window with any ``pprot`` and is served, because APB4 carries
+       no manager identity.
+     - medium
+     - The specification names the SoC interconnect or MPU, which must keep
+       each operator's software in its own window, as the isolation
+       boundary between the operators. The block separates host from
+       operators by ``pprot`` and carriers by group.
+     - Not testable at the block's ports. Top-level test
+       ``operator_refusals`` covers every cross-window alias.
+   * - C8
+     - The specification said a refused LUT access ends one clock sooner
+       than a served one, which is wrong for LUT reads and writes.
+     - low
+     - The Transfers table gives the access clock of every case once.
+     - Top-level test ``refused_during_swap``, register file unit test
+       ``random_refusals``.
+   * - C9
+     - The command descriptions ignored bypass. The first swap after reset
+       records bypass and copies nothing, and the bank's choice when both
+       commands arrive together was ambiguous.
+     - low
+     - The descriptions use the rollback state and name
+       ``rollback_valid`` and ``rollback_bypass``.
+     - DPD unit tests ``rollback_to_bypass`` and ``random_traffic``.
+   * - C10
+     - The specification claimed the register-file macros have no write
+       mask, but the ASAP7 ``fakeregfile_128x64`` has a per-bit mask, which
+       would remove the read-modify-write path and seven macros per branch.
+     - low
+     - The wording is corrected. ``sdf_ram_1r1w`` does not bring the mask
+       out, so the read-modify-write path stays. The possible saving is in
+       the known issues.
+     - Module synthesis of ``sdf_coef_bank`` (``make synth``), 62
+       register-file macros per branch.
