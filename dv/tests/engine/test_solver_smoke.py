@@ -1,0 +1,340 @@
+"""Solver smoke test: identity-like and random solves against numpy, refusals and the store."""
+
+import math
+import random
+from pathlib import Path
+
+import numpy as np
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+
+MAX_BASIS = 40
+BUILD_BASIS = 24
+WS_CORR = 820
+WS_FORWARD = 860
+WS_STEP = 900
+WS_COEF = 940
+WS_GAIN = 980
+OUTCOMES = {0: "ok", 1: "ill-conditioned", 2: "diverging", 5: "error grew"}
+OP_SOLVE, OP_LOAD, OP_COMMIT, OP_ROLLBACK = range(4)
+TIMEOUT = 40000
+
+
+# FP32 bit patterns
+def bits(value):
+    return int(np.array(value, dtype=np.float32).view(np.uint32))
+
+
+def value(word):
+    return float(np.array(word & 0xFFFFFFFF, dtype=np.uint32).view(np.float32))
+
+
+def cbits(z):
+    return bits(z.real) | (bits(z.imag) << 32)
+
+
+def cvalue(word):
+    return complex(value(word), value(word >> 32))
+
+
+def fp32_of_int(number):
+    """Round an integer once to FP32, nearest even."""
+    if number == 0:
+        return 0.0
+    sign = -1 if number < 0 else 1
+    magnitude = abs(number)
+    shift = magnitude.bit_length() - 24
+    if shift > 0:
+        mant, rest = magnitude >> shift, magnitude & ((1 << shift) - 1)
+        half = 1 << (shift - 1)
+        if rest > half or (rest == half and mant & 1):
+            mant += 1
+        magnitude = mant << shift
+    return sign * float(magnitude)
+
+
+# Struct packing, most significant field first
+def pack(fields):
+    word = 0
+    for width, field in fields:
+        word = (word << width) | (int(field) & ((1 << width) - 1))
+    return word
+
+
+def pack_start(op=OP_SOLVE, branch=0, start=1, cancel=0):
+    return pack([(1, start), (2, op), (1, cancel), (2, branch), (1, 0), (13, 4096)])
+
+
+def pack_settings(basis_count, lam=0.0, mu=0.5, pivot=2.0 ** -16, step_limit=0.25,
+                  error_ratio=2.0, gain=1.0 + 0j, diag_floor=16):
+    fields = []
+    for term in reversed(range(MAX_BASIS)):
+        fields.append((7, ((term % 12) << 3) | (term // 12)))
+    fields += [(6, basis_count), (8, 0), (4, 4), (16, 0x8000), (6, diag_floor),
+               (32, bits(lam)), (32, bits(mu)), (32, bits(pivot)), (32, bits(step_limit)),
+               (32, bits(error_ratio)), (32, bits(gain.imag)), (32, bits(gain.real))]
+    return pack(fields)
+
+
+def pack_accum(x_energy, e_energy, diag_log2):
+    fields = [(50, x_energy), (50, e_energy)]
+    for term in reversed(range(MAX_BASIS)):
+        fields.append((6, diag_log2[term] if term < len(diag_log2) else 0))
+    return pack(fields)
+
+
+def unpack_state(word, branch):
+    state = (word >> (36 * branch)) & ((1 << 36) - 1)
+    return {"valid": state >> 35 & 1, "prev": state >> 34 & 1, "pending": state >> 33 & 1,
+            "cur": state >> 32 & 1, "eps_ref": value(state)}
+
+
+def tri_index(basis, row, column):
+    return row * basis - row * (row - 1) // 2 + column - row
+
+
+# Normal equations from integer basis samples, as the accumulator forms them
+def normal_equations(phi, error, x):
+    basis = phi.shape[1]
+    columns = [[complex(int(v.real), int(v.imag)) for v in phi[:, t]] for t in range(basis)]
+    err = [complex(int(v.real), int(v.imag)) for v in error]
+    ref = [complex(int(v.real), int(v.imag)) for v in x]
+
+    def dot(a, b):
+        re = sum(int(p.real) * int(q.real) + int(p.imag) * int(q.imag) for p, q in zip(a, b))
+        im = sum(int(p.real) * int(q.imag) - int(p.imag) * int(q.real) for p, q in zip(a, b))
+        return re, im
+
+    gram = {}
+    for i in range(basis):
+        for j in range(i, basis):
+            gram[i, j] = dot(columns[i], columns[j])
+    corr = [dot(columns[i], err) for i in range(basis)]
+    gain = [dot(ref, columns[t]) for t in range(basis)]
+    x_energy = dot(ref, ref)[0]
+    e_energy = dot(err, err)[0]
+    diag_log2 = [max(gram[i, i][0].bit_length() - 1, 0) for i in range(basis)]
+    return gram, corr, gain, x_energy, e_energy, diag_log2
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+
+    async def reset(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.start.value = 0
+        dut.settings.value = 0
+        dut.accum_result.value = 0
+        dut.accum_ws_req.value = 0
+        dut.build_ws_req.value = 0
+        dut.host_req.value = 0
+        dut.engine_own.value = 0
+        dut.swap.value = 0
+        dut.rollback.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk, 2712, unit="ps").start())
+        await ClockCycles(dut.clk, 4)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await FallingEdge(dut.clk)
+
+    async def ws_write(self, addr, z):
+        self.dut.accum_ws_req.value = pack([(1, 1), (1, 1), (10, addr), (64, cbits(z))])
+        await FallingEdge(self.dut.clk)
+        self.dut.accum_ws_req.value = 0
+
+    async def ws_read(self, addr):
+        dut = self.dut
+        dut.build_ws_req.value = pack([(1, 1), (1, 0), (10, addr), (64, 0)])
+        await FallingEdge(dut.clk)
+        dut.build_ws_req.value = 0
+        rsp = int(dut.build_ws_rsp.value)
+        assert rsp >> 64 & 1, "workspace read not answered"
+        return rsp & ((1 << 64) - 1)
+
+    async def host(self, write, addr, data=0):
+        """One coefficient window access, returns (error, rdata, clocks)."""
+        dut = self.dut
+        dut.host_req.value = pack([(1, 1), (1, write), (16, addr), (32, data)])
+        for clocks in range(1, 200):
+            await FallingEdge(dut.clk)
+            rsp = int(dut.host_rsp.value)
+            if rsp >> 33 & 1:
+                await FallingEdge(dut.clk)
+                dut.host_req.value = 0
+                await FallingEdge(dut.clk)
+                return rsp >> 32 & 1, rsp & 0xFFFFFFFF, clocks
+        raise AssertionError("coefficient window access not answered")
+
+    async def run(self, op, branch=0):
+        """Start one operation and return (outcome, clocks from start to done)."""
+        dut = self.dut
+        dut.start.value = pack_start(op, branch)
+        await FallingEdge(dut.clk)
+        dut.start.value = 0
+        for clocks in range(1, TIMEOUT):
+            done = int(dut.done.value)
+            if done >> 4 & 1:
+                await FallingEdge(dut.clk)
+                return done & 15, clocks
+            await FallingEdge(dut.clk)
+        raise AssertionError(f"operation {op} did not finish in {TIMEOUT} clocks")
+
+    async def load_problem(self, basis, gram, corr, gain, x_energy, e_energy, diag_log2, **settings):
+        self.dut.settings.value = pack_settings(basis, **settings)
+        self.dut.accum_result.value = pack_accum(x_energy, e_energy, diag_log2)
+        for (i, j), (re, im) in gram.items():
+            await self.ws_write(tri_index(basis, i, j), complex(fp32_of_int(re), fp32_of_int(im)))
+        for i, (re, im) in enumerate(corr):
+            await self.ws_write(WS_CORR + i, complex(fp32_of_int(re), fp32_of_int(im)))
+        for t, (re, im) in enumerate(gain):
+            await self.ws_write(WS_GAIN + t, complex(fp32_of_int(re), fp32_of_int(im)))
+
+    async def write_coefficients(self, branch, coefficients):
+        for t in range(BUILD_BASIS):
+            c = coefficients[t] if t < len(coefficients) else 0j
+            for part, v in enumerate((c.real, c.imag)):
+                error, _, _ = await self.host(1, (branch << 8) | (t << 1) | part, bits(v))
+                assert not error, f"coefficient write of term {t} refused"
+
+
+def accuracy_bound(phi, lam, diag_log2):
+    """Scaled system matrix A, its condition number and the stated bound."""
+    basis = phi.shape[1]
+    scale = np.array([2.0 ** -(level // 2) for level in diag_log2])
+    gram = phi.conj().T @ phi
+    a = scale[:, None] * gram * scale[None, :] + lam * np.eye(basis)
+    kappa = np.linalg.cond(a)
+    return 4 * math.sqrt(basis) * 2.0 ** -24 * kappa + 2.0 ** -20, kappa, scale
+
+
+async def solve_case(bench, name, phi, error, x, lam=0.0, coefficients=None):
+    """Run one OP_SOLVE and compare delta with lstsq, return the clock count."""
+    dut = bench.dut
+    basis = phi.shape[1]
+    dut._log.info("%s: %d terms, %d samples", name, basis, phi.shape[0])
+    gram, corr, gain, x_energy, e_energy, diag_log2 = normal_equations(phi, error, x)
+    coefficients = coefficients or [1.0 + 0j] + [0j] * (basis - 1)
+    await bench.write_coefficients(0, coefficients)
+    await bench.load_problem(basis, gram, corr, gain, x_energy, e_energy, diag_log2, lam=lam)
+    outcome, clocks = await bench.run(OP_SOLVE)
+    dut._log.info("%s: outcome %s after %d clocks", name, OUTCOMES.get(outcome, outcome), clocks)
+    assert outcome == 0, f"{name}: outcome {outcome}"
+
+    # Compare delta with float64 least squares on the same integers
+    bound, kappa, scale = accuracy_bound(phi.astype(complex), lam, diag_log2)
+    if lam == 0:
+        reference = np.linalg.lstsq(phi.astype(complex), error.astype(complex), rcond=None)[0]
+    else:
+        augmented = np.vstack([phi * scale[None, :], math.sqrt(lam) * np.eye(basis)])
+        rhs = np.concatenate([error.astype(complex), np.zeros(basis)])
+        reference = scale * np.linalg.lstsq(augmented, rhs, rcond=None)[0]
+    delta = np.array([cvalue(await bench.ws_read(WS_STEP + t)) for t in range(basis)])
+    relative = np.linalg.norm(delta - reference) / np.linalg.norm(reference)
+    dut._log.info("%s: kappa %.3g, relative error %.3g, bound %.3g, ratio %.3f",
+                  name, kappa, relative, bound, relative / bound)
+    assert relative <= bound, f"{name}: relative error {relative:.3g} above bound {bound:.3g}"
+
+    # Check the gain hold on the written coefficients
+    c_new = np.array(coefficients[:basis]) + 0.5 * delta
+    gain_sum = sum(c_new[t] * complex(fp32_of_int(gain[t][0]), fp32_of_int(gain[t][1]))
+                   for t in range(basis))
+    beta = 1.0 / (gain_sum / x_energy)
+    expected = beta * c_new
+    c_out = np.array([cvalue(await bench.ws_read(WS_COEF + t)) for t in range(basis)])
+    gain_error = np.linalg.norm(c_out - expected) / np.linalg.norm(expected)
+    dut._log.info("%s: gain hold relative difference %.3g", name, gain_error)
+    assert gain_error < 1e-4, f"{name}: c_out differs from the float64 gain hold by {gain_error:.3g}"
+    return clocks
+
+
+@cocotb.test()
+async def solves(dut):
+    """Identity-like and random well-conditioned solves, then commit and rollback."""
+    bench = Bench(dut)
+    await bench.reset()
+    rng = np.random.default_rng(5)
+
+    # Orthogonal columns give a diagonal Gram matrix
+    basis = 8
+    samples = 64
+    phi = np.zeros((samples, basis), dtype=complex)
+    for t in range(basis):
+        phi[8 * t:8 * t + 8, t] = rng.integers(-20000, 20000, 8) + 1j * rng.integers(-20000, 20000, 8)
+    x = phi[:, 0].copy()
+    error = (rng.integers(-3000, 3000, samples) + 1j * rng.integers(-3000, 3000, samples))
+    await solve_case(bench, "identity-like", phi, error, x)
+
+    # Random well-conditioned basis at 24 terms
+    basis = 24
+    samples = 160
+    phi = rng.integers(-12000, 12000, (samples, basis)) + 1j * rng.integers(-12000, 12000, (samples, basis))
+    x = phi[:, 0].copy()
+    error = (rng.integers(-2000, 2000, samples) + 1j * rng.integers(-2000, 2000, samples))
+    clocks = await solve_case(bench, "random 24 terms", phi, error, x)
+    dut._log.info("random 24 terms: OP_SOLVE took %d clocks against the 6,000 of the specification", clocks)
+    assert clocks <= 6000, f"24-term solve took {clocks} clocks"
+
+    # Regularized solve
+    await solve_case(bench, "random 24 terms, lambda 0.01", phi, error, x, lam=0.01)
+
+    # Commit stores c_out in the other half and flips CUR
+    state = unpack_state(int(dut.coef_state.value), 0)
+    c_out = [cvalue(await bench.ws_read(WS_COEF + t)) for t in range(basis)]
+    outcome, clocks = await bench.run(OP_COMMIT)
+    assert outcome == 0
+    after = unpack_state(int(dut.coef_state.value), 0)
+    dut._log.info("commit took %d clocks, state %s", clocks, after)
+    assert after["cur"] != state["cur"] and after["valid"] and after["prev"] and after["pending"]
+    assert after["eps_ref"] == value(int(dut.normalized_error.value))
+    for t in (0, 5, basis - 1):
+        _, re, _ = await bench.host(0, t << 1)
+        _, im, _ = await bench.host(0, (t << 1) | 1)
+        expected = c_out[t] if t < basis else 0j
+        assert complex(value(re), value(im)) == expected, f"term {t} after commit"
+
+    # Rollback returns to the written coefficients
+    outcome, _ = await bench.run(OP_ROLLBACK)
+    after = unpack_state(int(dut.coef_state.value), 0)
+    assert outcome == 0 and after["cur"] == state["cur"] and not after["prev"] and not after["pending"]
+    _, re, _ = await bench.host(0, 0)
+    assert value(re) == 1.0, "rollback did not restore term 0"
+
+    # Load copies the current half into the workspace
+    outcome, clocks = await bench.run(OP_LOAD)
+    assert outcome == 0
+    word = await bench.ws_read(WS_COEF)
+    assert cvalue(word) == 1.0 + 0j, "load did not copy term 0"
+    dut._log.info("load took %d clocks", clocks)
+
+
+@cocotb.test()
+async def refusals(dut):
+    """A zero Gram matrix and a zero reference energy are refused as ill-conditioned."""
+    bench = Bench(dut)
+    await bench.reset()
+    basis = 8
+    gram = {(i, j): (0, 0) for i in range(basis) for j in range(i, basis)}
+    corr = [(0, 0)] * basis
+    gain = [(0, 0)] * basis
+    for diag_floor in (16, 0):
+        await bench.load_problem(basis, gram, corr, gain, 1 << 30, 1 << 20, [0] * basis, diag_floor=diag_floor)
+        outcome, clocks = await bench.run(OP_SOLVE)
+        dut._log.info("zero matrix, floor 2^%d: outcome %s after %d clocks",
+                      diag_floor, OUTCOMES.get(outcome, outcome), clocks)
+        assert outcome == 1
+    await bench.load_problem(basis, gram, corr, gain, 0, 0, [0] * basis, diag_floor=0)
+    outcome, clocks = await bench.run(OP_SOLVE)
+    dut._log.info("zero reference energy: outcome %s after %d clocks", OUTCOMES.get(outcome, outcome), clocks)
+    assert outcome == 1
+
+
+def test_solver_smoke():
+    from common.sim import run
+    here = Path(__file__).parent
+    run("sdf_solver", "test_solver_smoke", here,
+        filelists=("rtl/common.f", "rtl/engine.f"),
+        build_name="solver-smoke")

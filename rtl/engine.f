@@ -1,0 +1,12 @@
+rtl/engine/sdf_fp_seed_pkg.sv
+rtl/engine/sdf_solver_pkg.sv
+rtl/engine/sdf_fp_mul.sv
+rtl/engine/sdf_fp_add.sv
+rtl/engine/sdf_fp_from_uint.sv
+rtl/engine/sdf_fp_recip.sv
+rtl/engine/sdf_fp_rsqrt.sv
+rtl/engine/sdf_solver_ctrl_delay.sv
+rtl/engine/sdf_solver_datapath.sv
+rtl/engine/sdf_solver_store.sv
+rtl/engine/sdf_solver_seq.sv
+rtl/engine/sdf_solver.sv

@@ -1,0 +1,196 @@
+// Adaptation engine solver
+
+module sdf_solver #(
+    parameter sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT,
+    parameter type start_t = sdf_pkg::eng_start_t,
+    parameter type done_t = sdf_pkg::eng_done_t,
+    parameter type settings_t = sdf_pkg::eng_cfg_t,
+    parameter type accum_result_t = sdf_pkg::accum_result_t,
+    parameter type ws_req_t = sdf_pkg::ws_req_t,
+    parameter type ws_rsp_t = sdf_pkg::ws_rsp_t,
+    parameter type host_req_t = sdf_pkg::mem_req_t,
+    parameter type host_rsp_t = sdf_pkg::mem_rsp_t,
+    parameter type coef_state_t = sdf_pkg::coef_state_t,
+    localparam int unsigned NB = CFG.num_branches
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  start_t                   start,
+    output done_t                    done,
+    input  settings_t                settings,
+    input  accum_result_t            accum_result,
+    input  ws_req_t                  accum_ws_req,
+    output ws_rsp_t                  accum_ws_rsp,
+    input  ws_req_t                  build_ws_req,
+    output ws_rsp_t                  build_ws_rsp,
+    input  host_req_t                host_req,
+    output host_rsp_t                host_rsp,
+    input  logic        [NB-1:0]     engine_own,
+    input  logic        [NB-1:0]     swap,
+    input  logic        [NB-1:0]     rollback,
+    output coef_state_t [NB-1:0]     coef_state,
+    output sdf_pkg::fp32_t           normalized_error
+);
+
+  import sdf_pkg::*;
+  import sdf_solver_pkg::*;
+
+  logic busy;
+  logic flush;
+  vector_op_t op;
+  cfp32_t ws_rdata;
+  cfp32_t store_rdata;
+  fp32_t lambda;
+  acc_index_t peek_index;
+  cfp32_t peek_value;
+  logic result_valid;
+  logic result_notify;
+  acc_index_t result_index;
+  cfp32_t result_value;
+  logic store_claim;
+  logic [BRANCH_INDEX_W-1:0] event_branch;
+  logic clear_pending;
+  logic commit;
+  logic commit_half;
+  fp32_t commit_error;
+  logic op_rollback;
+
+  sdf_solver_seq #(
+      .CFG(CFG)
+  ) u_seq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (start),
+      .done            (done),
+      .settings        (settings),
+      .accum_result    (accum_result),
+      .coef_state      (coef_state),
+      .busy            (busy),
+      .flush           (flush),
+      .op              (op),
+      .ws_rdata        (ws_rdata),
+      .store_rdata     (store_rdata),
+      .lambda          (lambda),
+      .peek_index      (peek_index),
+      .peek_value      (peek_value),
+      .result_valid    (result_valid),
+      .result_notify   (result_notify),
+      .result_index    (result_index),
+      .result_value    (result_value),
+      .store_claim     (store_claim),
+      .event_branch    (event_branch),
+      .clear_pending   (clear_pending),
+      .commit          (commit),
+      .commit_half     (commit_half),
+      .commit_error    (commit_error),
+      .op_rollback     (op_rollback),
+      .normalized_error(normalized_error)
+  );
+
+  sdf_solver_datapath u_datapath (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .op           (op),
+      .ws_rdata     (ws_rdata),
+      .store_rdata  (store_rdata),
+      .lambda       (lambda),
+      .peek_index   (peek_index),
+      .peek_value   (peek_value),
+      .result_valid (result_valid),
+      .result_notify(result_notify),
+      .result_index (result_index),
+      .result_value (result_value)
+  );
+
+  sdf_solver_store #(
+      .CFG       (CFG),
+      .host_req_t(host_req_t),
+      .host_rsp_t(host_rsp_t)
+  ) u_store (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .host_req     (host_req),
+      .host_rsp     (host_rsp),
+      .engine_own   (engine_own),
+      .swap         (swap),
+      .rollback     (rollback),
+      .coef_state   (coef_state),
+      .claim        (store_claim),
+      .access       (op.store_read || op.store_write),
+      .access_write (op.store_write),
+      .access_addr  (op.store_addr),
+      .access_wdata (op.x_operand),
+      .access_rdata (store_rdata),
+      .event_branch (event_branch),
+      .clear_pending(clear_pending),
+      .commit       (commit),
+      .commit_half  (commit_half),
+      .commit_error (commit_error),
+      .op_rollback  (op_rollback)
+  );
+
+  // Workspace port: the solver while it runs, otherwise the accumulator or the builder
+  logic ws_enable;
+  logic ws_write;
+  ws_addr_t ws_addr;
+  cfp32_t ws_wdata;
+  logic accum_read;
+  logic build_read;
+
+  always_comb begin
+    if (busy) begin
+      ws_enable = op.read || op.write;
+      ws_write = op.write;
+      ws_addr = op.addr;
+      ws_wdata = op.x_operand;
+    end else if (accum_ws_req.valid) begin
+      ws_enable = 1'b1;
+      ws_write = accum_ws_req.write;
+      ws_addr = accum_ws_req.addr;
+      ws_wdata = accum_ws_req.wdata;
+    end else begin
+      ws_enable = build_ws_req.valid;
+      ws_write = build_ws_req.write;
+      ws_addr = build_ws_req.addr;
+      ws_wdata = build_ws_req.wdata;
+    end
+  end
+
+  sdf_ram_sp #(
+      .T    (cfp32_t),
+      .DEPTH(WS_DEPTH)
+  ) u_workspace (
+      .clk  (clk),
+      .en   (ws_enable),
+      .we   (ws_write),
+      .addr (ws_addr),
+      .wdata(ws_wdata),
+      .rdata(ws_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accum_read <= 1'b0;
+      build_read <= 1'b0;
+    end else begin
+      accum_read <= !busy && accum_ws_req.valid && !accum_ws_req.write;
+      build_read <= !busy && !accum_ws_req.valid && build_ws_req.valid && !build_ws_req.write;
+    end
+  end
+
+  assign accum_ws_rsp = '{valid: accum_read, rdata: accum_read ? ws_rdata : '0};
+  assign build_ws_rsp = '{valid: build_read, rdata: build_read ? ws_rdata : '0};
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> !accum_ws_req.valid && !build_ws_req.valid)
+  else $error("sdf_solver: workspace request while the solver runs");
+  assert property (@(posedge clk) disable iff (!rst_n) !(accum_ws_req.valid && build_ws_req.valid))
+  else $error("sdf_solver: accumulator and builder request the workspace together");
+  assert property (@(posedge clk) disable iff (!rst_n) NB <= MAX_BRANCHES)
+  else $error("sdf_solver: more branches than the coefficient store holds");
+  assert property (@(posedge clk) disable iff (!rst_n) CFG.max_basis <= MAX_BASIS_LIMIT)
+  else $error("sdf_solver: basis larger than the workspace holds");
+`endif
+
+endmodule

@@ -1,0 +1,1022 @@
+// Solver sequencer
+
+module sdf_solver_seq #(
+    parameter sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT,
+    localparam int unsigned NB = CFG.num_branches
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  sdf_pkg::eng_start_t                     start,
+    output sdf_pkg::eng_done_t                      done,
+    input  sdf_pkg::eng_cfg_t                       settings,
+    input  sdf_pkg::accum_result_t                  accum_result,
+    input  sdf_pkg::coef_state_t   [        NB-1:0] coef_state,
+    output logic                                    busy,
+    output logic                                    flush,
+    output sdf_solver_pkg::vector_op_t              op,
+    input  sdf_pkg::cfp32_t                         ws_rdata,
+    input  sdf_pkg::cfp32_t                         store_rdata,
+    output sdf_pkg::fp32_t                          lambda,
+    output sdf_solver_pkg::acc_index_t              peek_index,
+    input  sdf_pkg::cfp32_t                         peek_value,
+    input  logic                                    result_valid,
+    input  logic                                    result_notify,
+    input  sdf_solver_pkg::acc_index_t              result_index,
+    input  sdf_pkg::cfp32_t                         result_value,
+    output logic                                    store_claim,
+    output logic [sdf_pkg::BRANCH_INDEX_W-1:0]      event_branch,
+    output logic                                    clear_pending,
+    output logic                                    commit,
+    output logic                                    commit_half,
+    output sdf_pkg::fp32_t                          commit_error,
+    output logic                                    op_rollback,
+    output sdf_pkg::fp32_t                          normalized_error
+);
+
+  import sdf_pkg::*;
+  import sdf_solver_pkg::*;
+
+  localparam int unsigned INDEX_W = BASIS_COUNT_W;
+  localparam int unsigned K_W = FLOOR_LOG2_W - 1;
+
+  typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [K_W-1:0] k_t;
+
+  typedef enum logic [4:0] {
+    ST_IDLE,
+    ST_CHECK,
+    ST_CH_LOAD,
+    ST_CH_SWEEP,
+    ST_CH_PIVOT,
+    ST_CH_ROOT,
+    ST_CH_SCALE,
+    ST_FW_LOAD,
+    ST_FW_WAIT,
+    ST_FW_SWEEP,
+    ST_BW_LOAD,
+    ST_BW_WAIT,
+    ST_BW_SWEEP,
+    ST_UP_LOAD,
+    ST_UP_STEP,
+    ST_UP_CHECK,
+    ST_GN_SUM,
+    ST_GN_NORM,
+    ST_GN_RECIP,
+    ST_GN_BETA,
+    ST_GN_OUT,
+    ST_GN_STORE,
+    ST_LOAD_COPY,
+    ST_COMMIT_COPY,
+    ST_DRAIN
+  } state_e;
+
+  typedef enum logic [3:0] {
+    SK_LIMIT,
+    SK_EPS,
+    SK_PIVOT,
+    SK_STORE,
+    SK_CHAIN,
+    SK_MUMU,
+    SK_STEP,
+    SK_FACTOR,
+    SK_INVERSE
+  } scale_kind_e;
+
+  localparam cfp32_t ONE_PAIR = '{re: FP_ONE, im: FP_ONE};
+
+  // Address of U[k][i] in the packed upper triangle
+  function automatic ws_addr_t tri_addr(index_t basis, index_t row, index_t column);
+    logic [2*INDEX_W+1:0] product;
+    product = (2 * INDEX_W + 2)'(row) * (2 * INDEX_W + 2)'(2 * basis - row + 1);
+    return ws_addr_t'(product >> 1) + ws_addr_t'(column) - ws_addr_t'(row);
+  endfunction
+
+  function automatic logic [COEF_ADDR_W-1:0] coef_addr(logic [BRANCH_INDEX_W-1:0] branch, logic half,
+                                                       index_t term);
+    return COEF_ADDR_W'(branch) * COEF_ADDR_W'(2 * MAX_BASIS_LIMIT) +
+        (half ? COEF_ADDR_W'(MAX_BASIS_LIMIT) : COEF_ADDR_W'(0)) + COEF_ADDR_W'(term);
+  endfunction
+
+  function automatic logic fp_greater(fp32_t a, fp32_t b);
+    return fp_less(b, a);
+  endfunction
+
+  state_e state;
+  state_e after_drain;
+  eng_op_e operation;
+  logic [BRANCH_INDEX_W-1:0] branch;
+  eng_cfg_t cfg;
+  index_t basis;
+  logic [ENERGY_ACC_W-1:0] x_energy;
+  logic [ENERGY_ACC_W-1:0] e_energy;
+  k_t [MAX_BASIS_LIMIT-1:0] k_shift;
+  logic diag_low;
+  coef_state_t branch_state;
+
+  assign branch_state = 32'(branch) < NB ? coef_state[branch] : '0;
+  assign lambda = cfg.lambda;
+
+  // Loop counters: row j, sweep k, element i, plus pacing
+  index_t row;
+  index_t sweep;
+  index_t element;
+  logic [5:0] pace;
+  logic [7:0] count;
+
+  // Values captured along the solve
+  fp32_t x_energy_fp;
+  fp32_t e_energy_fp;
+  fp32_t eps;
+  logic eps_valid;
+  fp32_t limit;
+  logic limit_valid;
+  logic diag_zero;
+  fp32_t pivot_min;
+  logic pivot_valid;
+  fp32_t pivot;
+  logic pivot_seen;
+  logic notified;
+  fp32_t root;
+  fp32_t [MAX_BASIS_LIMIT-1:0] inverse_root;
+  cfp32_t chain;
+  logic chain_valid;
+  cfp32_t sweep_operand;
+  fp32_t mu_square;
+  logic diverging;
+  logic step_valid;
+  cfp32_t gain_sum;
+  logic gain_sum_valid;
+  fp32_t norm;
+  logic norm_valid;
+  fp32_t factor;
+  logic factor_valid;
+  cfp32_t beta;
+  logic beta_valid;
+  logic commit_ready;
+  logic [BRANCH_INDEX_W-1:0] commit_branch;
+  logic commit_target;
+
+  // Integer energies to FP32
+  fp32_t x_energy_conv;
+  fp32_t e_energy_conv;
+
+  sdf_fp_from_uint #(
+      .IN_W(ENERGY_ACC_W)
+  ) u_x_energy (
+      .clk  (clk),
+      .value(x_energy),
+      .y    (x_energy_conv)
+  );
+
+  sdf_fp_from_uint #(
+      .IN_W(ENERGY_ACC_W)
+  ) u_e_energy (
+      .clk  (clk),
+      .value(e_energy),
+      .y    (e_energy_conv)
+  );
+
+  // Reciprocal and reciprocal square root
+  logic recip_start;
+  fp32_t recip_in;
+  logic recip_valid;
+  fp32_t recip_out;
+  logic rsqrt_start;
+  logic rsqrt_valid;
+  fp32_t rsqrt_out;
+
+  sdf_fp_recip u_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .valid_in (recip_start),
+      .a        (recip_in),
+      .valid_out(recip_valid),
+      .y        (recip_out)
+  );
+
+  sdf_fp_rsqrt u_rsqrt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .valid_in (rsqrt_start),
+      .a        (pivot),
+      .valid_out(rsqrt_valid),
+      .y        (rsqrt_out)
+  );
+
+  // Scaler: both parts of a complex value times a real one
+  logic scale_start;
+  cfp32_t scale_a;
+  fp32_t scale_s;
+  scale_kind_e scale_kind;
+  ws_addr_t scale_tag;
+  logic [SCALE_LATENCY-2:0] scale_pipe;
+  scale_kind_e [SCALE_LATENCY-2:0] scale_kind_pipe;
+  ws_addr_t [SCALE_LATENCY-2:0] scale_tag_pipe;
+  logic scaled_valid;
+  scale_kind_e scaled_kind;
+  ws_addr_t scaled_tag;
+  cfp32_t scaled;
+
+  sdf_fp_mul u_scale_re (
+      .clk(clk),
+      .a  (scale_a.re),
+      .b  (scale_s),
+      .y  (scaled.re)
+  );
+
+  sdf_fp_mul u_scale_im (
+      .clk(clk),
+      .a  (scale_a.im),
+      .b  (scale_s),
+      .y  (scaled.im)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_pipe <= '0;
+    end else if (flush) begin
+      scale_pipe <= '0;
+    end else begin
+      scale_pipe <= {scale_pipe[SCALE_LATENCY-3:0], scale_start};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scale_kind_pipe <= {scale_kind_pipe[SCALE_LATENCY-3:0], scale_kind};
+    scale_tag_pipe <= {scale_tag_pipe[SCALE_LATENCY-3:0], scale_tag};
+  end
+
+  assign scaled_valid = scale_pipe[SCALE_LATENCY-2];
+  assign scaled_kind = scale_kind_pipe[SCALE_LATENCY-2];
+  assign scaled_tag = scale_tag_pipe[SCALE_LATENCY-2];
+
+  // Pipeline occupancy, for the drains between phases
+  logic [PIPE_LATENCY-1:0] in_flight;
+  logic pipe_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else if (flush) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= {in_flight[PIPE_LATENCY-2:0], op.valid};
+    end
+  end
+
+  assign pipe_empty = !op.valid && in_flight == '0 && !result_valid;
+
+  // Any diagonal sum below the floor
+  always_comb begin
+    diag_low = 1'b0;
+    for (int unsigned term = 0; term < MAX_BASIS_LIMIT; term++) begin
+      if (term < 32'(cfg.basis_count) &&
+          accum_result.diag_log2[term] < cfg.diag_floor_log2) begin
+        diag_low = 1'b1;
+      end
+    end
+  end
+
+  assign flush = start.cancel && busy;
+  // The last memory write of an operation issues in the first idle clock
+  assign busy = state != ST_IDLE || op.read || op.write || op.store_read || op.store_write;
+
+  // Peek at the accumulator that the current state scales or stores
+  assign peek_index = acc_index_t'(element);
+
+  // Main sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      after_drain <= ST_IDLE;
+      operation <= OP_SOLVE;
+      branch <= '0;
+      basis <= '0;
+      row <= '0;
+      sweep <= '0;
+      element <= '0;
+      pace <= '0;
+      count <= '0;
+      op <= '0;
+      done <= '0;
+      store_claim <= 1'b0;
+      event_branch <= '0;
+      clear_pending <= 1'b0;
+      commit <= 1'b0;
+      commit_half <= 1'b0;
+      commit_error <= '0;
+      op_rollback <= 1'b0;
+      normalized_error <= '0;
+      eps_valid <= 1'b0;
+      limit_valid <= 1'b0;
+      diag_zero <= 1'b0;
+      pivot_valid <= 1'b0;
+      pivot_seen <= 1'b0;
+      notified <= 1'b0;
+      chain_valid <= 1'b0;
+      diverging <= 1'b0;
+      step_valid <= 1'b0;
+      gain_sum_valid <= 1'b0;
+      norm_valid <= 1'b0;
+      factor_valid <= 1'b0;
+      beta_valid <= 1'b0;
+      commit_ready <= 1'b0;
+      commit_branch <= '0;
+      commit_target <= 1'b0;
+      recip_start <= 1'b0;
+      rsqrt_start <= 1'b0;
+      scale_start <= 1'b0;
+    end else begin
+      op <= '0;
+      done <= '0;
+      clear_pending <= 1'b0;
+      commit <= 1'b0;
+      op_rollback <= 1'b0;
+      recip_start <= 1'b0;
+      rsqrt_start <= 1'b0;
+      scale_start <= 1'b0;
+
+      // Capture scaled values
+      if (scaled_valid) begin
+        unique case (scaled_kind)
+          SK_LIMIT: begin
+            limit <= scaled.re;
+            limit_valid <= 1'b1;
+          end
+          SK_EPS: begin
+            eps <= scaled.re;
+            eps_valid <= 1'b1;
+            normalized_error <= scaled.re;
+          end
+          SK_PIVOT: begin
+            pivot_min <= scaled.re;
+            pivot_valid <= 1'b1;
+          end
+          SK_CHAIN: begin
+            chain <= scaled;
+            chain_valid <= 1'b1;
+          end
+          SK_MUMU: mu_square <= scaled.re;
+          SK_STEP: begin
+            step_valid <= 1'b1;
+            if (fp_greater(scaled.re, cfg.step_limit)) begin
+              diverging <= 1'b1;
+            end
+          end
+          SK_FACTOR: begin
+            factor <= scaled.re;
+            factor_valid <= 1'b1;
+          end
+          SK_INVERSE: begin
+            beta <= '{re: scaled.re, im: {!scaled.im[31], scaled.im[30:0]}};
+            beta_valid <= 1'b1;
+          end
+          default: ;
+        endcase
+      end
+
+      if (start.cancel && busy) begin
+        state <= ST_IDLE;
+        store_claim <= 1'b0;
+        commit_ready <= 1'b0;
+      end else begin
+        unique case (state)
+          ST_IDLE: begin
+            store_claim <= 1'b0;
+            if (start.start) begin
+              operation <= start.op;
+              branch <= start.branch;
+              cfg <= settings;
+              basis <= settings.basis_count;
+              x_energy <= accum_result.x_energy;
+              e_energy <= accum_result.e_energy;
+              for (int unsigned term = 0; term < MAX_BASIS_LIMIT; term++) begin
+                k_shift[term] <= k_t'(accum_result.diag_log2[term] >> 1);
+              end
+              element <= '0;
+              count <= '0;
+              eps_valid <= 1'b0;
+              limit_valid <= 1'b0;
+              diag_zero <= 1'b0;
+              diverging <= 1'b0;
+              chain_valid <= 1'b0;
+              commit_ready <= 1'b0;
+              event_branch <= start.branch;
+              unique case (start.op)
+                OP_SOLVE: begin
+                  normalized_error <= '0;
+                  state <= ST_CHECK;
+                end
+                OP_LOAD: begin
+                  store_claim <= 1'b1;
+                  state <= ST_LOAD_COPY;
+                end
+                OP_COMMIT: begin
+                  if (commit_ready && commit_branch == start.branch) begin
+                    commit_target <= !coef_state[start.branch].current_half;
+                    store_claim <= 1'b1;
+                    state <= ST_COMMIT_COPY;
+                  end else begin
+                    done <= '{done: 1'b1, outcome: OUTCOME_OK};
+                  end
+                end
+                default: begin
+                  op_rollback <= 1'b1;
+                  done <= '{done: 1'b1, outcome: OUTCOME_OK};
+                end
+              endcase
+            end
+          end
+
+          // Checks: energies, error growth and the diagonal
+          ST_CHECK: begin
+            count <= count + 1'b1;
+            if (count == 0) begin
+              if (x_energy == '0) begin
+                finish(OUTCOME_ILL_CONDITIONED);
+              end else begin
+                start_scale(SK_LIMIT, '{re: cfg.error_ratio, im: '0}, branch_state.error_ref, '0);
+              end
+            end
+            if (count == 2) begin
+              x_energy_fp <= x_energy_conv;
+              e_energy_fp <= e_energy_conv;
+              recip_in <= x_energy_conv;
+              recip_start <= 1'b1;
+            end
+            if (recip_valid) begin
+              start_scale(SK_EPS, '{re: e_energy_fp, im: '0}, recip_out, '0);
+            end
+            if (count != 0 && element < basis) begin
+              op <= pass_read(tri_addr(basis, element, element), '0, '0, 1'b0, 1'b1);
+              element <= element + 1'b1;
+            end
+            if (result_notify && fp_is_zero(result_value.re)) begin
+              diag_zero <= 1'b1;
+            end
+            if (eps_valid && (limit_valid || !branch_state.compare_pending) && element == basis &&
+                pipe_empty) begin
+              if (branch_state.compare_pending && fp_greater(eps, limit)) begin
+                finish(OUTCOME_ERROR_GREW);
+              end else begin
+                clear_pending <= branch_state.compare_pending;
+                if (diag_low || diag_zero) begin
+                  finish(OUTCOME_ILL_CONDITIONED);
+                end else begin
+                  row <= '0;
+                  start_row('0);
+                end
+              end
+            end
+          end
+
+          // Load row j of A, the diagonal with lambda added
+          ST_CH_LOAD: begin
+            pace <= pace + 1'b1;
+            if (element < basis) begin
+              op <= pass_read(tri_addr(basis, row, element), k_shift[row] + k_shift[element],
+                              acc_index_t'(element), 1'b1, element == row);
+              if (element == row) begin
+                op.acc_op <= ACC_ADD;
+                op.acc_base <= BASE_LAMBDA;
+                op.zero_im <= 1'b1;
+              end
+              element <= element + 1'b1;
+            end
+            if (pace >= 6'(ADD_LATENCY - 1) && element + 1'b1 >= basis) begin
+              if (row == 0) begin
+                state <= ST_CH_PIVOT;
+              end else begin
+                sweep <= '0;
+                element <= row;
+                pace <= '0;
+                state <= ST_CH_SWEEP;
+              end
+            end
+          end
+
+          // Subtract conj(U[k][j]) U[k][i] for every i of the row
+          ST_CH_SWEEP: begin
+            pace <= pace + 1'b1;
+            if (element < basis) begin
+              op <= '0;
+              op.valid <= 1'b1;
+              op.read <= 1'b1;
+              op.addr <= tri_addr(basis, sweep, element);
+              op.x_source <= X_RAM;
+              op.y_source <= element == row ? Y_LOAD_X : Y_HOLD;
+              op.product <= PROD_CONJ_Y;
+              op.acc_op <= ACC_SUB;
+              op.acc_base <= BASE_ACC;
+              op.acc_index <= acc_index_t'(element);
+              op.acc_write <= 1'b1;
+              op.zero_im <= element == row;
+              op.notify <= element == row && sweep + 1'b1 == row;
+              element <= element + 1'b1;
+            end
+            if (pace >= 6'(ADD_LATENCY - 1) && element + 1'b1 >= basis) begin
+              pace <= '0;
+              element <= row;
+              if (sweep + 1'b1 == row) begin
+                state <= ST_CH_PIVOT;
+              end else begin
+                sweep <= sweep + 1'b1;
+              end
+            end
+          end
+
+          // Check the pivot, then take its reciprocal square root
+          ST_CH_PIVOT: begin
+            if (pivot_seen && pivot_valid) begin
+              if (fp_is_finite(pivot) && fp_greater(pivot, '0) && !fp_less(pivot, pivot_min) &&
+                  !fp_is_nan(pivot_min)) begin
+                rsqrt_start <= 1'b1;
+                state <= ST_CH_ROOT;
+              end else begin
+                finish(OUTCOME_ILL_CONDITIONED);
+              end
+            end
+          end
+
+          ST_CH_ROOT: begin
+            if (rsqrt_valid) begin
+              root <= rsqrt_out;
+              inverse_root[row] <= rsqrt_out;
+              op <= write_op(tri_addr(basis, row, row), '{re: rsqrt_out, im: '0});
+              element <= row + 1'b1;
+              state <= ST_CH_SCALE;
+            end
+          end
+
+          // Scale the row by w and write it back as U
+          ST_CH_SCALE: begin
+            if (element < basis) begin
+              start_scale(SK_STORE, peek_value, root, tri_addr(basis, row, element));
+              element <= element + 1'b1;
+            end
+            if (scaled_valid && scaled_kind == SK_STORE) begin
+              op <= write_op(scaled_tag, scaled);
+            end
+            if (element == basis && !scale_start && scale_pipe == '0 && !scaled_valid) begin
+              if (row + 1'b1 == basis) begin
+                element <= '0;
+                pace <= '0;
+                state <= ST_FW_LOAD;
+              end else begin
+                row <= row + 1'b1;
+                start_row(row + 1'b1);
+              end
+            end
+          end
+
+          // Forward substitution: load b = S r
+          ST_FW_LOAD: begin
+            if (element < basis) begin
+              op <= pass_read(ws_addr_t'(WS_CORR_BASE) + ws_addr_t'(element), shift_t'(k_shift[element]),
+                              acc_index_t'(element), 1'b1, element == 0);
+              element <= element + 1'b1;
+            end else begin
+              sweep <= '0;
+              state <= ST_FW_WAIT;
+            end
+          end
+
+          // Write z[k] and use it for sweep k
+          ST_FW_WAIT: begin
+            if (chain_valid) begin
+              chain_valid <= 1'b0;
+              sweep_operand <= chain;
+              op <= write_op(ws_addr_t'(WS_FORWARD_BASE) + ws_addr_t'(sweep), chain);
+              element <= sweep + 1'b1;
+              if (sweep + 1'b1 == basis) begin
+                element <= basis - 1'b1;
+                state <= ST_BW_LOAD;
+              end else begin
+                state <= ST_FW_SWEEP;
+              end
+            end
+          end
+
+          ST_FW_SWEEP: begin
+            if (element < basis) begin
+              op <= '0;
+              op.valid <= 1'b1;
+              op.read <= 1'b1;
+              op.addr <= tri_addr(basis, sweep, element);
+              op.x_source <= X_RAM;
+              op.y_source <= Y_LOAD_OPERAND;
+              op.y_operand <= sweep_operand;
+              op.product <= PROD_CONJ_X;
+              op.acc_op <= ACC_SUB;
+              op.acc_base <= BASE_ACC;
+              op.acc_index <= acc_index_t'(element);
+              op.acc_write <= 1'b1;
+              op.notify <= element == sweep + 1'b1;
+              element <= element + 1'b1;
+            end else begin
+              sweep <= sweep + 1'b1;
+              state <= ST_FW_WAIT;
+            end
+          end
+
+          // Back substitution: load z, last term first
+          ST_BW_LOAD: begin
+            op <= pass_read(ws_addr_t'(WS_FORWARD_BASE) + ws_addr_t'(element), '0,
+                            acc_index_t'(element), 1'b1, element == basis - 1'b1);
+            if (element == 0) begin
+              sweep <= basis - 1'b1;
+              state <= ST_BW_WAIT;
+            end else begin
+              element <= element - 1'b1;
+            end
+          end
+
+          // Write delta[k] and use delta'[k] for sweep k
+          ST_BW_WAIT: begin
+            if (chain_valid) begin
+              chain_valid <= 1'b0;
+              sweep_operand <= chain;
+              op <= write_op(ws_addr_t'(WS_STEP_BASE) + ws_addr_t'(sweep),
+                             scale_down_complex(chain, shift_t'(k_shift[sweep])));
+              if (!fp_is_finite(chain.re) || !fp_is_finite(chain.im)) begin
+                diverging <= 1'b1;
+              end
+              if (sweep == 0) begin
+                element <= '0;
+                store_claim <= 1'b1;
+                start_scale(SK_MUMU, '{re: cfg.mu, im: '0}, cfg.mu, '0);
+                state <= ST_UP_LOAD;
+              end else begin
+                element <= sweep - 1'b1;
+                state <= ST_BW_SWEEP;
+              end
+            end
+          end
+
+          ST_BW_SWEEP: begin
+            op <= '0;
+            op.valid <= 1'b1;
+            op.read <= 1'b1;
+            op.addr <= tri_addr(basis, element, sweep);
+            op.x_source <= X_RAM;
+            op.y_source <= Y_LOAD_OPERAND;
+            op.y_operand <= sweep_operand;
+            op.product <= PROD_PLAIN;
+            op.acc_op <= ACC_SUB;
+            op.acc_base <= BASE_ACC;
+            op.acc_index <= acc_index_t'(element);
+            op.acc_write <= 1'b1;
+            op.notify <= element + 1'b1 == sweep;
+            if (element == 0) begin
+              sweep <= sweep - 1'b1;
+              state <= ST_BW_WAIT;
+            end else begin
+              element <= element - 1'b1;
+            end
+          end
+
+          // Update: load the current coefficients
+          ST_UP_LOAD: begin
+            if (element < basis) begin
+              op <= '0;
+              op.valid <= 1'b1;
+              op.store_read <= 1'b1;
+              op.store_addr <= coef_addr(branch, branch_state.current_half, element);
+              op.x_source <= X_STORE;
+              op.y_source <= Y_LOAD_OPERAND;
+              op.y_operand <= ONE_PAIR;
+              op.product <= PROD_SCALE;
+              op.acc_op <= ACC_NONE;
+              op.acc_index <= acc_index_t'(element);
+              op.acc_write <= 1'b1;
+              element <= element + 1'b1;
+            end else begin
+              store_claim <= 1'b0;
+              element <= '0;
+              pace <= '0;
+              step_valid <= 1'b0;
+              drain(ST_UP_STEP);
+            end
+          end
+
+          // Step norm and damped update, one term every four clocks
+          ST_UP_STEP: begin
+            pace <= pace + 1'b1;
+            if (pace[1:0] == 2'd0 && element < basis) begin
+              op <= '0;
+              op.valid <= 1'b1;
+              op.read <= 1'b1;
+              op.addr <= ws_addr_t'(WS_STEP_BASE) + ws_addr_t'(element);
+              op.x_source <= X_RAM;
+              op.y_source <= Y_SELF;
+              op.product <= PROD_CONJ_X;
+              op.acc_op <= ACC_ADD;
+              op.acc_base <= element == 0 ? BASE_ZERO : BASE_ACC;
+              op.acc_index <= acc_index_t'(ACC_NORM);
+              op.acc_write <= 1'b1;
+              op.zero_im <= 1'b1;
+              op.notify <= element + 1'b1 == basis;
+            end
+            if (pace[1:0] == 2'd1 && element < basis) begin
+              op <= '0;
+              op.valid <= 1'b1;
+              op.read <= 1'b1;
+              op.addr <= ws_addr_t'(WS_STEP_BASE) + ws_addr_t'(element);
+              op.x_source <= X_RAM;
+              op.y_source <= Y_LOAD_OPERAND;
+              op.y_operand <= '{re: cfg.mu, im: '0};
+              op.product <= PROD_SCALE;
+              op.acc_op <= ACC_ADD;
+              op.acc_base <= BASE_ACC;
+              op.acc_index <= acc_index_t'(element);
+              op.acc_write <= 1'b1;
+              op.notify <= 1'b1;
+              element <= element + 1'b1;
+            end
+            if (result_notify) begin
+              if (32'(result_index) == ACC_NORM) begin
+                start_scale(SK_STEP, '{re: mu_square, im: '0}, result_value.re, '0);
+              end else if (!fp_is_finite(result_value.re) || !fp_is_finite(result_value.im)) begin
+                diverging <= 1'b1;
+              end
+            end
+            if (element == basis && pipe_empty) begin
+              state <= ST_UP_CHECK;
+            end
+          end
+
+          ST_UP_CHECK: begin
+            if (step_valid) begin
+              if (diverging) begin
+                finish(OUTCOME_DIVERGING);
+              end else begin
+                element <= '0;
+                pace <= '0;
+                gain_sum_valid <= 1'b0;
+                state <= ST_GN_SUM;
+              end
+            end
+          end
+
+          // Gain hold: H = sum c_new[t] h[t]
+          ST_GN_SUM: begin
+            pace <= pace + 1'b1;
+            if (pace[1:0] == 2'd0 && element < basis) begin
+              op <= '0;
+              op.valid <= 1'b1;
+              op.read <= 1'b1;
+              op.addr <= ws_addr_t'(WS_GAIN_CORR_BASE) + ws_addr_t'(element);
+              op.x_source <= X_RAM;
+              op.x_index <= acc_index_t'(element);
+              op.y_source <= Y_LOAD_ACC;
+              op.product <= PROD_PLAIN;
+              op.acc_op <= ACC_ADD;
+              op.acc_base <= element == 0 ? BASE_ZERO : BASE_ACC;
+              op.acc_index <= acc_index_t'(ACC_GAIN);
+              op.acc_write <= 1'b1;
+              op.notify <= element + 1'b1 == basis;
+              element <= element + 1'b1;
+            end
+            if (result_notify) begin
+              gain_sum <= result_value;
+              gain_sum_valid <= 1'b1;
+            end
+            if (gain_sum_valid) begin
+              op <= '0;
+              op.valid <= 1'b1;
+              op.x_source <= X_OPERAND;
+              op.x_operand <= gain_sum;
+              op.y_source <= Y_SELF;
+              op.product <= PROD_CONJ_X;
+              op.acc_op <= ACC_NONE;
+              op.zero_im <= 1'b1;
+              op.notify <= 1'b1;
+              norm_valid <= 1'b0;
+              state <= ST_GN_NORM;
+            end
+          end
+
+          // m = |H|^2, then f = Ex / m
+          ST_GN_NORM: begin
+            if (result_notify) begin
+              norm <= result_value.re;
+              if (fp_is_zero(result_value.re) || !fp_is_finite(result_value.re)) begin
+                finish(OUTCOME_DIVERGING);
+              end else begin
+                recip_in <= result_value.re;
+                recip_start <= 1'b1;
+                factor_valid <= 1'b0;
+                beta_valid <= 1'b0;
+                state <= ST_GN_RECIP;
+              end
+            end
+          end
+
+          ST_GN_RECIP: begin
+            if (recip_valid) begin
+              start_scale(SK_FACTOR, '{re: x_energy_fp, im: '0}, recip_out, '0);
+            end
+            if (factor_valid) begin
+              factor_valid <= 1'b0;
+              start_scale(SK_INVERSE, gain_sum, factor, '0);
+            end
+            if (beta_valid) begin
+              beta_valid <= 1'b0;
+              op <= '0;
+              op.valid <= 1'b1;
+              op.x_source <= X_OPERAND;
+              op.x_operand <= beta;
+              op.y_source <= Y_LOAD_OPERAND;
+              op.y_operand <= cfg.gain_target;
+              op.product <= PROD_PLAIN;
+              op.acc_op <= ACC_NONE;
+              op.notify <= 1'b1;
+              state <= ST_GN_BETA;
+            end
+          end
+
+          // beta = T v, then c_out = beta c_new
+          ST_GN_BETA: begin
+            if (result_notify) begin
+              beta <= result_value;
+              if (!fp_is_finite(result_value.re) || !fp_is_finite(result_value.im)) begin
+                finish(OUTCOME_DIVERGING);
+              end else begin
+                element <= '0;
+                state <= ST_GN_OUT;
+              end
+            end
+          end
+
+          ST_GN_OUT: begin
+            if (element < basis) begin
+              op <= '0;
+              op.valid <= 1'b1;
+              op.x_source <= X_ACC;
+              op.x_index <= acc_index_t'(element);
+              op.y_source <= Y_LOAD_OPERAND;
+              op.y_operand <= beta;
+              op.product <= PROD_PLAIN;
+              op.acc_op <= ACC_NONE;
+              op.acc_index <= acc_index_t'(element);
+              op.acc_write <= 1'b1;
+              element <= element + 1'b1;
+            end else begin
+              element <= '0;
+              drain(ST_GN_STORE);
+            end
+          end
+
+          ST_GN_STORE: begin
+            op <= write_op(ws_addr_t'(WS_COEF_BASE) + ws_addr_t'(element), peek_value);
+            element <= element + 1'b1;
+            if (element + 1'b1 == basis) begin
+              commit_ready <= 1'b1;
+              commit_branch <= branch;
+              commit_error <= eps;
+              finish(OUTCOME_OK);
+            end
+          end
+
+          // Copy the current half into the workspace for a software build
+          ST_LOAD_COPY: begin
+            count <= count + 1'b1;
+            if (count < 8'(MAX_BASIS_LIMIT)) begin
+              op.store_read <= 1'b1;
+              op.store_addr <= coef_addr(branch, branch_state.current_half, index_t'(count));
+            end
+            if (count >= 8'd2) begin
+              op.write <= 1'b1;
+              op.addr <= ws_addr_t'(WS_COEF_BASE) + ws_addr_t'(count - 8'd2);
+              op.x_operand <= store_rdata;
+            end
+            if (count == 8'(MAX_BASIS_LIMIT + 1)) begin
+              finish(OUTCOME_OK);
+            end
+          end
+
+          // Copy c_out into the other half, zero past the basis
+          ST_COMMIT_COPY: begin
+            count <= count + 1'b1;
+            if (count < 8'(MAX_BASIS_LIMIT)) begin
+              op.read <= 32'(count) < 32'(basis);
+              op.addr <= ws_addr_t'(WS_COEF_BASE) + ws_addr_t'(count);
+            end
+            if (count >= 8'd2) begin
+              op.store_write <= 1'b1;
+              op.store_addr <= coef_addr(branch, commit_target, index_t'(count - 8'd2));
+              op.x_operand <= 32'(count - 8'd2) < 32'(basis) ? ws_rdata : '0;
+            end
+            if (count == 8'(MAX_BASIS_LIMIT + 1)) begin
+              commit <= 1'b1;
+              commit_half <= commit_target;
+              finish(OUTCOME_OK);
+            end
+          end
+
+          ST_DRAIN: begin
+            if (pipe_empty) begin
+              state <= after_drain;
+            end
+          end
+
+          default: state <= ST_IDLE;
+        endcase
+
+        // Chain values in the substitutions: scale the final sum by w
+        if ((state inside {ST_FW_LOAD, ST_FW_WAIT, ST_FW_SWEEP, ST_BW_LOAD, ST_BW_WAIT, ST_BW_SWEEP})
+            && result_notify) begin
+          start_scale(SK_CHAIN, result_value, inverse_root[result_index[INDEX_W-1:0]], '0);
+        end
+
+        // Pivot and its least value in the Cholesky rows
+        if ((state inside {ST_CH_LOAD, ST_CH_SWEEP, ST_CH_PIVOT}) && result_notify) begin
+          if (!notified) begin
+            start_scale(SK_PIVOT, '{re: cfg.pivot_fraction, im: '0}, result_value.re, '0);
+            notified <= 1'b1;
+          end
+          if (notified || row == 0) begin
+            pivot <= result_value.re;
+            pivot_seen <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Start the scaler
+  task automatic start_scale(scale_kind_e kind, cfp32_t value, fp32_t factor_value, ws_addr_t tag);
+    scale_start <= 1'b1;
+    scale_kind <= kind;
+    scale_a <= value;
+    scale_s <= factor_value;
+    scale_tag <= tag;
+  endtask
+
+  // Start Cholesky row j
+  task automatic start_row(index_t next_row);
+    element <= next_row;
+    pace <= '0;
+    notified <= 1'b0;
+    pivot_seen <= 1'b0;
+    pivot_valid <= 1'b0;
+    state <= ST_CH_LOAD;
+  endtask
+
+  task automatic finish(outcome_e outcome);
+    done <= '{done: 1'b1, outcome: outcome};
+    state <= ST_IDLE;
+  endtask
+
+  task automatic drain(state_e next);
+    after_drain <= next;
+    state <= ST_DRAIN;
+  endtask
+
+  // Read a workspace word into an accumulator unchanged, after scaling
+  function automatic vector_op_t pass_read(ws_addr_t addr, shift_t shift, acc_index_t index,
+                                           logic write_acc, logic notify);
+    vector_op_t result;
+    result = '0;
+    result.valid = 1'b1;
+    result.read = 1'b1;
+    result.addr = addr;
+    result.x_source = X_RAM;
+    result.shift = shift;
+    result.y_source = Y_LOAD_OPERAND;
+    result.y_operand = ONE_PAIR;
+    result.product = PROD_SCALE;
+    result.acc_op = ACC_NONE;
+    result.acc_base = BASE_ACC;
+    result.acc_index = index;
+    result.acc_write = write_acc;
+    result.notify = notify;
+    return result;
+  endfunction
+
+  function automatic vector_op_t write_op(ws_addr_t addr, cfp32_t value);
+    vector_op_t result;
+    result = '0;
+    result.write = 1'b1;
+    result.addr = addr;
+    result.x_operand = value;
+    return result;
+  endfunction
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) start.start |-> !busy)
+  else $error("sdf_solver_seq: start while busy");
+  assert property (@(posedge clk) disable iff (!rst_n) op.read |-> !op.write)
+  else $error("sdf_solver_seq: workspace read and write in one clock");
+  assert property (@(posedge clk) disable iff (!rst_n) (op.store_read || op.store_write) |-> store_claim)
+  else $error("sdf_solver_seq: coefficient store access without a claim");
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_IDLE && $past(state == ST_IDLE) |-> op == '0)
+  else $error("sdf_solver_seq: issue while idle");
+  assert property (@(posedge clk) disable iff (!rst_n) scaled_valid && scaled_kind == SK_STORE |->
+      !(scale_start && state != ST_CH_SCALE))
+  else $error("sdf_solver_seq: scaler used twice");
+`endif
+
+endmodule

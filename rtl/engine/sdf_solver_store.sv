@@ -1,0 +1,224 @@
+// Solver coefficient store
+
+module sdf_solver_store #(
+    parameter sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT,
+    parameter type host_req_t = sdf_pkg::mem_req_t,
+    parameter type host_rsp_t = sdf_pkg::mem_rsp_t,
+    localparam int unsigned NB = CFG.num_branches
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  host_req_t                             host_req,
+    output host_rsp_t                             host_rsp,
+    input  logic                 [        NB-1:0] engine_own,
+    input  logic                 [        NB-1:0] swap,
+    input  logic                 [        NB-1:0] rollback,
+    output sdf_pkg::coef_state_t [        NB-1:0] coef_state,
+    input  logic                                  claim,
+    input  logic                                  access,
+    input  logic                                  access_write,
+    input  logic [sdf_pkg::COEF_ADDR_W-1:0]       access_addr,
+    input  sdf_pkg::cfp32_t                       access_wdata,
+    output sdf_pkg::cfp32_t                       access_rdata,
+    input  logic [sdf_pkg::BRANCH_INDEX_W-1:0]    event_branch,
+    input  logic                                  clear_pending,
+    input  logic                                  commit,
+    input  logic                                  commit_half,
+    input  sdf_pkg::fp32_t                        commit_error,
+    input  logic                                  op_rollback
+);
+
+  import sdf_pkg::*;
+
+  localparam int unsigned TERM_W = 6;
+  localparam int unsigned HOST_ADDR_W = BRANCH_INDEX_W + 1 + TERM_W + 1;
+
+  typedef logic [COEF_ADDR_W-1:0] coef_addr_t;
+
+  function automatic coef_addr_t word_addr(logic [BRANCH_INDEX_W-1:0] branch, logic half,
+                                           logic [TERM_W-1:0] term);
+    return coef_addr_t'(branch) * coef_addr_t'(2 * MAX_BASIS_LIMIT) +
+        (half ? coef_addr_t'(MAX_BASIS_LIMIT) : coef_addr_t'(0)) + coef_addr_t'(term);
+  endfunction
+
+  // Decode a host access
+  logic [BRANCH_INDEX_W-1:0] host_branch;
+  logic host_half;
+  logic [TERM_W-1:0] host_term;
+  logic host_part;
+  logic host_error;
+  logic host_pending;
+  logic host_accept;
+  logic host_write;
+  coef_state_t host_state;
+
+  assign host_part = host_req.addr[0];
+  assign host_term = host_req.addr[TERM_W:1];
+  assign host_half = host_req.addr[TERM_W+1];
+  assign host_branch = host_req.addr[HOST_ADDR_W-1-:BRANCH_INDEX_W];
+  assign host_state = coef_state[host_branch];
+  assign host_accept = host_req.valid && !host_pending && !claim;
+
+  always_comb begin
+    host_error = 1'b0;
+    if (32'(host_branch) >= NB || 32'(host_term) >= CFG.max_basis) begin
+      host_error = 1'b1;
+    end else if (host_req.addr[MEM_ADDR_W-1:HOST_ADDR_W] != '0) begin
+      host_error = 1'b1;
+    end else if (host_req.write && (host_half || engine_own[host_branch])) begin
+      host_error = 1'b1;
+    end
+  end
+
+  assign host_write = host_accept && !host_error && host_req.write;
+
+  // Answer in the clock after acceptance
+  logic answer_part;
+  logic answer_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_pending <= 1'b0;
+      answer_error <= 1'b0;
+      answer_part <= 1'b0;
+    end else begin
+      host_pending <= host_accept;
+      answer_error <= host_accept && host_error;
+      if (host_accept) begin
+        answer_part <= host_part;
+      end
+    end
+  end
+
+  // Real and imaginary parts in separate RAMs
+  logic re_enable;
+  logic im_enable;
+  logic ram_write;
+  coef_addr_t ram_addr;
+  fp32_t re_wdata;
+  fp32_t im_wdata;
+  fp32_t re_rdata;
+  fp32_t im_rdata;
+
+  always_comb begin
+    if (claim) begin
+      re_enable = access;
+      im_enable = access;
+      ram_write = access_write;
+      ram_addr = access_addr;
+      re_wdata = access_wdata.re;
+      im_wdata = access_wdata.im;
+    end else begin
+      re_enable = host_accept && !host_error && !host_part;
+      im_enable = host_accept && !host_error && host_part;
+      ram_write = host_req.write;
+      ram_addr = word_addr(host_branch, host_half ^ host_state.current_half, host_term);
+      re_wdata = host_req.wdata;
+      im_wdata = host_req.wdata;
+    end
+  end
+
+  sdf_ram_sp #(
+      .T    (fp32_t),
+      .DEPTH(COEF_WORDS)
+  ) u_re (
+      .clk  (clk),
+      .en   (re_enable),
+      .we   (ram_write),
+      .addr (ram_addr),
+      .wdata(re_wdata),
+      .rdata(re_rdata)
+  );
+
+  sdf_ram_sp #(
+      .T    (fp32_t),
+      .DEPTH(COEF_WORDS)
+  ) u_im (
+      .clk  (clk),
+      .en   (im_enable),
+      .we   (ram_write),
+      .addr (ram_addr),
+      .wdata(im_wdata),
+      .rdata(im_rdata)
+  );
+
+  assign host_rsp.ready = host_pending;
+  assign host_rsp.error = answer_error;
+  assign host_rsp.rdata = host_pending && !answer_error ? (answer_part ? im_rdata : re_rdata) : '0;
+  assign access_rdata = '{re: re_rdata, im: im_rdata};
+
+  // Update the flags of each branch, operations first and strobes last
+  for (genvar branch = 0; branch < NB; branch++) begin : g_branch
+    coef_state_t state;
+    coef_state_t next;
+    logic selected;
+
+    assign selected = event_branch == BRANCH_INDEX_W'(branch);
+
+    always_comb begin
+      next = state;
+      if (selected && clear_pending) begin
+        next.compare_pending = 1'b0;
+      end
+      if (selected && commit) begin
+        next.current_half = commit_half;
+        next.previous_valid = next.coef_valid;
+        next.coef_valid = 1'b1;
+        next.compare_pending = 1'b1;
+        next.error_ref = commit_error;
+      end
+      if (selected && op_rollback) begin
+        if (next.previous_valid) begin
+          next.current_half = !next.current_half;
+          next.previous_valid = 1'b0;
+          next.compare_pending = 1'b0;
+        end else begin
+          next.coef_valid = 1'b0;
+        end
+      end
+      if (host_write && host_branch == BRANCH_INDEX_W'(branch)) begin
+        next.coef_valid = 1'b1;
+        next.previous_valid = 1'b0;
+        next.compare_pending = 1'b0;
+      end
+      if (rollback[branch]) begin
+        if (next.previous_valid) begin
+          next.current_half = !next.current_half;
+          next.previous_valid = 1'b0;
+          next.compare_pending = 1'b0;
+        end else begin
+          next.coef_valid = 1'b0;
+        end
+      end
+      if (swap[branch]) begin
+        next.coef_valid = 1'b0;
+        next.previous_valid = 1'b0;
+        next.compare_pending = 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state <= '0;
+      end else begin
+        state <= next;
+      end
+    end
+
+    assign coef_state[branch] = state;
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) host_rsp.ready |=> !host_req.valid)
+  else $error("sdf_solver_store: host request held after its answer");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_req.valid && !host_rsp.ready |=> host_req.valid && $stable(host_req.addr) && $stable(host_req.write))
+  else $error("sdf_solver_store: host request changed before its answer");
+  assert property (@(posedge clk) disable iff (!rst_n) !claim |-> !access)
+  else $error("sdf_solver_store: store access without a claim");
+  assert property (@(posedge clk) disable iff (!rst_n) (commit || op_rollback || clear_pending) |->
+      32'(event_branch) < NB)
+  else $error("sdf_solver_store: event for a branch outside the build");
+`endif
+
+endmodule
