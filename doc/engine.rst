@@ -143,6 +143,11 @@ file.
      - out
      - ``coef_state_t`` per branch, which the sequencer adds to the
        readback (``eng_branch_stat_t``)
+   * - ``sdf_solver``
+     - ``normalized_error``
+     - out
+     - ``fp32_t``, ``eps`` of the last ``OP_SOLVE``, held until the next
+       ``OP_SOLVE`` starts
    * - ``sdf_lut_builder``
      - ``ws_req``, ``ws_rsp``
      - out, in
@@ -602,6 +607,34 @@ the workspace for a software build. ``OP_COMMIT`` stores the built
 coefficients as the branch's current ones, and ``OP_ROLLBACK`` returns to
 the previous ones.
 
+The solver is a sequencer around one complex FP32 pipeline. Each issue
+reads one workspace or store word, scales it by its power of two, multiplies
+it with a second operand in four FP32 multipliers, combines the products in
+two adders and adds the result to one of 42 complex accumulators in two more
+adders. A separate pair of multipliers scales a complex value by a real one
+(the ``w`` of a row, ``mu`` and the gain factors), and the reciprocal and
+reciprocal square root units serve the scalar steps. Results reach the
+workspace only as writes issued by the sequencer.
+
+Floating-point rules
+~~~~~~~~~~~~~~~~~~~~
+
+Every FP32 operation of the solver follows *Conventions*, with these
+details, which a bit-true model must share:
+
+* A result is rounded as IEEE 754 rounds it with subnormals, and a result
+  whose magnitude is then below ``2^-126`` is replaced by zero of its sign.
+  A model can therefore compute in float32 and flush afterwards.
+* A subnormal operand, including a register value, acts as zero of its
+  sign.
+* An exact cancellation gives ``+0``, and ``-0 + -0`` gives ``-0``.
+* Every NaN result is ``0x7FC00000``.
+* Comparisons follow IEEE 754 after operands are flushed, so ``+0`` equals
+  ``-0`` and any comparison with a NaN is false.
+* Scaling by a power of two (``2^-k`` on reading ``R`` and ``r``, on
+  ``delta`` and at the end of ``recip``) changes only the exponent, and it
+  gives zero of the sign when the result would fall below ``2^-126``.
+
 Checks before the solve
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -620,6 +653,14 @@ In this order:
 
 ``eps_ref`` is the ``eps`` of the slot whose table is active, and it is
 stored when that slot commits.
+
+The solver decides check 3 from ``L_i < ENG_DIAG_FLOOR`` for ``i`` below
+``B``, and it also reads every diagonal word ``R[i][i]`` from the workspace
+and refuses a zero one. The second test matters only at a floor of 0,
+where ``L_i = 0`` cannot tell a zero sum from a sum of 1. The comparison
+of check 2 is no longer pending as soon as check 2 passes, so a solve that
+check 3 refuses has cleared ``COMPARE_PENDING``. ``normalized_error``
+reads zero after a solve that check 1 ended.
 
 Scaling and conversion
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -662,7 +703,8 @@ row by row. For ``j = 0 .. B - 1``:
    store w in place of U[j][j]
 
 A refusal ends the solve with ``OUTCOME_ILL_CONDITIONED``, which also
-covers a rank-deficient basis. Only the inverse ``w`` of each diagonal entry
+covers a rank-deficient basis. A pivot ``d`` that is infinite is refused
+too, which can happen only with an infinite or very large ``ENG_LAMBDA``. Only the inverse ``w`` of each diagonal entry
 is kept, because both substitutions multiply by it. The hardware may
 interleave the sums of different ``i`` to fill its pipeline, but each sum
 runs over ``k`` in ascending order as written.
@@ -690,6 +732,9 @@ Forward substitution solves ``U^H z = b`` and back substitution
 The order of ``k`` is part of the definition. Finally ``delta[i] =
 delta'[i] * 2^-k_i`` by exponent, with flush to zero.
 
+The solver keeps ``delta'[i]`` in a register and writes only ``delta[i]``
+to workspace address ``900 + i``, and ``z[i]`` goes to ``860 + i``.
+
 Update and step limit
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -704,7 +749,10 @@ With ``mu = ENG_MU`` and ``c`` the branch's current coefficients:
    c_new[t] = (fl(c[t].re + fl(mu * delta[t].re)), fl(c[t].im + fl(mu * delta[t].im)))
 
 The solve ends with ``OUTCOME_DIVERGING`` if ``step > ENG_STEP_LIMIT`` or if
-any ``delta`` or ``c_new`` value is infinite or NaN.
+any ``delta`` or ``c_new`` value is infinite or NaN. The solver checks all
+of them after the update and then skips the gain hold, so the outcome does
+not depend on which check failed first. ``c`` is read from the current half
+when the update starts.
 
 Linear gain hold
 ~~~~~~~~~~~~~~~~
@@ -727,7 +775,8 @@ without a divide:
    c_out[t] = beta * c_new[t]
 
 ``h`` and ``H`` are used unscaled, as stored. A zero ``m`` or a non-finite
-``beta`` ends the solve with ``OUTCOME_DIVERGING``. ``c_out`` is written to
+``beta`` ends the solve with ``OUTCOME_DIVERGING``, and so does an infinite
+or NaN ``m``, which ``recip`` cannot take. ``c_out`` is written to
 workspace addresses ``940 + t`` for the LUT builder.
 
 Reciprocal and reciprocal square root
@@ -749,6 +798,9 @@ the top 7 fraction bits of ``m``. The seed and steps are
        t = fl(2 - t)
        r = fl(r * t)
    recip(a) = r * 2^-e
+
+The final scaling flushes a result below ``2^-126`` to zero, which happens
+only for ``a`` of ``2^126`` or more.
 
 For ``rsqrt(d)``, write ``d = m * 2^(2e)`` with ``m`` in [1, 4). Let ``i`` be
 the top 6 fraction bits of ``m`` and ``v = 1`` if ``m >= 2``, else 0 (the
@@ -814,6 +866,50 @@ The sequencer issues ``OP_COMMIT`` in the clock in which it requests the
 slot-end swap, so the store and the bank change together. Terms from ``B``
 to 39 of a committed half are written with zero.
 
+The solver treats ``OP_COMMIT`` as a commit after a slot only when the last
+``OP_SOLVE`` or ``OP_LOAD`` it ran was an ``OP_SOLVE`` of the same branch
+that ended with ``OUTCOME_OK``, and no ``OP_ROLLBACK`` or ``cancel`` came
+between them. Otherwise the commit changes nothing. Either way it ends with
+``OUTCOME_OK``. The half that a commit writes is chosen at its start, and
+``CUR`` and the flags change in the clock before ``done``.
+
+The store takes these inputs for each branch:
+
+.. list-table:: Store inputs
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Input
+     - Meaning
+   * - ``engine_own``
+     - High while the engine owns the branch or its ``BUILD_BUSY`` is high.
+       The sequencer forms it, and a host write to the current half is
+       refused while it is high.
+   * - ``swap``
+     - The single-clock ``BR_CMD.SWAP`` strobe. Neither the slot-end swap
+       nor the swap of a software build is sent here.
+   * - ``rollback``
+     - The single-clock ``BR_CMD.ROLLBACK`` strobe.
+
+When several events meet on one branch in one clock, they apply in this
+order: the operation's own update, a host write, ``rollback`` and then
+``swap``.
+
+Host accesses
+~~~~~~~~~~~~~
+
+``host_req.addr`` is the word offset from the start of the coefficient
+windows (``0x0C000``), so bits 9:0 are ``{b[1:0], half, t[5:0], part}`` and
+the bits above them must be zero. The solver answers with ``error`` set,
+and changes nothing, for a branch that the build does not have, for a term
+at or above ``CFG.max_basis``, for set upper bits, for a write to the
+previous half and for a write while ``engine_own`` of the branch is high.
+It accepts a request only while no operation uses the store, and it answers
+with ``ready`` in the clock after it accepts. An access therefore completes
+in its second clock when the store is free. ``OP_LOAD`` and ``OP_COMMIT``
+hold the store for 43 clocks and ``OP_SOLVE`` for ``B + 2`` clocks at the
+start of the update.
+
 Timing
 ~~~~~~
 
@@ -822,6 +918,29 @@ about 4,800, the two substitutions about 800 and the update, step limit and
 gain hold about 250, so ``OP_SOLVE`` takes at most 6,000 clocks. At 40
 terms it takes at most 18,000. ``OP_LOAD`` and ``OP_COMMIT`` take at most
 100 clocks.
+
+The clock count of a solve depends only on ``B`` and on where it ends, not
+on the data. The smoke test (``make test TEST_ARGS="-k solver_smoke"``)
+measures these counts from ``start`` to ``done``:
+
+.. list-table:: Measured clock counts
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Operation
+     - Clocks
+   * - ``OP_SOLVE`` at 8 terms
+     - 1,109
+   * - ``OP_SOLVE`` at 24 terms
+     - 5,371
+   * - ``OP_SOLVE`` at 40 terms
+     - 16,691
+   * - Refusal by check 1
+     - 2
+   * - Refusal by check 3 at 8 terms
+     - 32
+   * - ``OP_LOAD``, ``OP_COMMIT``
+     - 43
 
 LUT builder
 -----------

@@ -43,7 +43,7 @@ module sdf_fp_from_uint #(
   logic [7:0] exponent;
   fp32_t result;
 
-  assign normal = PAD_W'(value_1 << zeros_1) << (PAD_W - IN_W);
+  assign normal = {value_1 << zeros_1, {(PAD_W - IN_W) {1'b0}}};
   assign mant = normal[PAD_W-1-:MANT_W];
   assign guard = normal[PAD_W-1-MANT_W];
   assign sticky = |normal[PAD_W-2-MANT_W:0];

@@ -14,7 +14,10 @@ module sdf_solver #(
     localparam int unsigned NB = CFG.num_branches
 ) (
     input  logic                     clk,
+    // Assertions sample rst_n in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
     input  logic                     rst_n,
+    /* verilator lint_on SYNCASYNCNET */
     input  start_t                   start,
     output done_t                    done,
     input  settings_t                settings,

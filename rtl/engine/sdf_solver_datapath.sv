@@ -4,7 +4,10 @@ module sdf_solver_datapath (
     input  logic                                   clk,
     input  logic                                   rst_n,
     input  logic                                   flush,
+    // The memory fields of an issue drive the workspace and the store in the solver top
+    /* verilator lint_off UNUSEDSIGNAL */
     input  sdf_solver_pkg::vector_op_t             op,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  sdf_pkg::cfp32_t                        ws_rdata,
     input  sdf_pkg::cfp32_t                        store_rdata,
     input  sdf_pkg::fp32_t                         lambda,
@@ -21,7 +24,10 @@ module sdf_solver_datapath (
 
   // Accumulators
   cfp32_t acc[ACC_COUNT];
+  // The product and accumulate fields are spent by the time a result leaves
+  /* verilator lint_off UNUSEDSIGNAL */
   vector_ctrl_t ctrl_result;
+  /* verilator lint_on UNUSEDSIGNAL */
   cfp32_t result;
 
   function automatic cfp32_t acc_read(acc_index_t index);

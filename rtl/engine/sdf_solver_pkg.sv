@@ -121,7 +121,8 @@ package sdf_solver_pkg;
     return result;
   endfunction
 
-  // IEEE comparisons with subnormals as zero, false when either is NaN
+  // Class tests read only the fields that decide the class
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic fp_is_nan(fp32_t value);
     return value[30:23] == 8'hFF && value[22:0] != '0;
   endfunction
@@ -134,6 +135,9 @@ package sdf_solver_pkg;
     return value[30:23] == 8'd0;
   endfunction
 
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // IEEE comparisons with subnormals as zero, false when either is NaN
   function automatic logic fp_less(fp32_t a, fp32_t b);
     logic a_zero;
     logic b_zero;

@@ -6,9 +6,13 @@ module sdf_solver_seq #(
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
+    // The capture fields of a start command and the alignment and basis
+    // settings belong to the other units
+    /* verilator lint_off UNUSEDSIGNAL */
     input  sdf_pkg::eng_start_t                     start,
     output sdf_pkg::eng_done_t                      done,
     input  sdf_pkg::eng_cfg_t                       settings,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  sdf_pkg::accum_result_t                  accum_result,
     input  sdf_pkg::coef_state_t   [        NB-1:0] coef_state,
     output logic                                    busy,
@@ -85,15 +89,17 @@ module sdf_solver_seq #(
   localparam cfp32_t ONE_PAIR = '{re: FP_ONE, im: FP_ONE};
 
   // Address of U[k][i] in the packed upper triangle
-  function automatic ws_addr_t tri_addr(index_t basis, index_t row, index_t column);
-    logic [2*INDEX_W+1:0] product;
-    product = (2 * INDEX_W + 2)'(row) * (2 * INDEX_W + 2)'(2 * basis - row + 1);
-    return ws_addr_t'(product >> 1) + ws_addr_t'(column) - ws_addr_t'(row);
+  localparam int unsigned TRI_W = 2 * INDEX_W + 2;
+
+  function automatic ws_addr_t tri_addr(index_t count_of_terms, index_t upper, index_t column);
+    logic [TRI_W-1:0] product;
+    product = TRI_W'(upper) * (TRI_W'(count_of_terms) * TRI_W'(2) - TRI_W'(upper) + TRI_W'(1));
+    return ws_addr_t'(product >> 1) + ws_addr_t'(column) - ws_addr_t'(upper);
   endfunction
 
-  function automatic logic [COEF_ADDR_W-1:0] coef_addr(logic [BRANCH_INDEX_W-1:0] branch, logic half,
+  function automatic logic [COEF_ADDR_W-1:0] coef_addr(logic [BRANCH_INDEX_W-1:0] owner, logic half,
                                                        index_t term);
-    return COEF_ADDR_W'(branch) * COEF_ADDR_W'(2 * MAX_BASIS_LIMIT) +
+    return COEF_ADDR_W'(owner) * COEF_ADDR_W'(2 * MAX_BASIS_LIMIT) +
         (half ? COEF_ADDR_W'(MAX_BASIS_LIMIT) : COEF_ADDR_W'(0)) + COEF_ADDR_W'(term);
   endfunction
 
@@ -103,17 +109,30 @@ module sdf_solver_seq #(
 
   state_e state;
   state_e after_drain;
-  eng_op_e operation;
   logic [BRANCH_INDEX_W-1:0] branch;
-  eng_cfg_t cfg;
+  typedef struct packed {
+    logic [FLOOR_LOG2_W-1:0] diag_floor_log2;
+    fp32_t lambda;
+    fp32_t mu;
+    fp32_t pivot_fraction;
+    fp32_t step_limit;
+    fp32_t error_ratio;
+    cfp32_t gain_target;
+  } solve_cfg_t;
+
+  solve_cfg_t cfg;
   index_t basis;
   logic [ENERGY_ACC_W-1:0] x_energy;
   logic [ENERGY_ACC_W-1:0] e_energy;
   k_t [MAX_BASIS_LIMIT-1:0] k_shift;
   logic diag_low;
-  coef_state_t branch_state;
+  logic branch_half;
+  logic branch_pending;
+  fp32_t branch_error_ref;
 
-  assign branch_state = 32'(branch) < NB ? coef_state[branch] : '0;
+  assign branch_half = 32'(branch) < NB ? coef_state[branch].current_half : 1'b0;
+  assign branch_pending = 32'(branch) < NB ? coef_state[branch].compare_pending : 1'b0;
+  assign branch_error_ref = 32'(branch) < NB ? coef_state[branch].error_ref : '0;
   assign lambda = cfg.lambda;
 
   // Loop counters: row j, sweep k, element i, plus pacing
@@ -146,8 +165,6 @@ module sdf_solver_seq #(
   logic step_valid;
   cfp32_t gain_sum;
   logic gain_sum_valid;
-  fp32_t norm;
-  logic norm_valid;
   fp32_t factor;
   logic factor_valid;
   cfp32_t beta;
@@ -272,7 +289,7 @@ module sdf_solver_seq #(
   always_comb begin
     diag_low = 1'b0;
     for (int unsigned term = 0; term < MAX_BASIS_LIMIT; term++) begin
-      if (term < 32'(cfg.basis_count) &&
+      if (term < 32'(basis) &&
           accum_result.diag_log2[term] < cfg.diag_floor_log2) begin
         diag_low = 1'b1;
       end
@@ -291,7 +308,6 @@ module sdf_solver_seq #(
     if (!rst_n) begin
       state <= ST_IDLE;
       after_drain <= ST_IDLE;
-      operation <= OP_SOLVE;
       branch <= '0;
       basis <= '0;
       row <= '0;
@@ -319,7 +335,6 @@ module sdf_solver_seq #(
       diverging <= 1'b0;
       step_valid <= 1'b0;
       gain_sum_valid <= 1'b0;
-      norm_valid <= 1'b0;
       factor_valid <= 1'b0;
       beta_valid <= 1'b0;
       commit_ready <= 1'b0;
@@ -386,9 +401,16 @@ module sdf_solver_seq #(
           ST_IDLE: begin
             store_claim <= 1'b0;
             if (start.start) begin
-              operation <= start.op;
               branch <= start.branch;
-              cfg <= settings;
+              cfg <= '{
+                  diag_floor_log2: settings.diag_floor_log2,
+                  lambda: settings.lambda,
+                  mu: settings.mu,
+                  pivot_fraction: settings.pivot_fraction,
+                  step_limit: settings.step_limit,
+                  error_ratio: settings.error_ratio,
+                  gain_target: settings.gain_target
+              };
               basis <= settings.basis_count;
               x_energy <= accum_result.x_energy;
               e_energy <= accum_result.e_energy;
@@ -437,7 +459,7 @@ module sdf_solver_seq #(
               if (x_energy == '0) begin
                 finish(OUTCOME_ILL_CONDITIONED);
               end else begin
-                start_scale(SK_LIMIT, '{re: cfg.error_ratio, im: '0}, branch_state.error_ref, '0);
+                start_scale(SK_LIMIT, '{re: cfg.error_ratio, im: '0}, branch_error_ref, '0);
               end
             end
             if (count == 2) begin
@@ -456,12 +478,12 @@ module sdf_solver_seq #(
             if (result_notify && fp_is_zero(result_value.re)) begin
               diag_zero <= 1'b1;
             end
-            if (eps_valid && (limit_valid || !branch_state.compare_pending) && element == basis &&
+            if (eps_valid && (limit_valid || !branch_pending) && element == basis &&
                 pipe_empty) begin
-              if (branch_state.compare_pending && fp_greater(eps, limit)) begin
+              if (branch_pending && fp_greater(eps, limit)) begin
                 finish(OUTCOME_ERROR_GREW);
               end else begin
-                clear_pending <= branch_state.compare_pending;
+                clear_pending <= branch_pending;
                 if (diag_low || diag_zero) begin
                   finish(OUTCOME_ILL_CONDITIONED);
                 end else begin
@@ -476,7 +498,7 @@ module sdf_solver_seq #(
           ST_CH_LOAD: begin
             pace <= pace + 1'b1;
             if (element < basis) begin
-              op <= pass_read(tri_addr(basis, row, element), k_shift[row] + k_shift[element],
+              op <= pass_read(tri_addr(basis, row, element), shift_t'(k_shift[row]) + shift_t'(k_shift[element]),
                               acc_index_t'(element), 1'b1, element == row);
               if (element == row) begin
                 op.acc_op <= ACC_ADD;
@@ -683,7 +705,7 @@ module sdf_solver_seq #(
               op <= '0;
               op.valid <= 1'b1;
               op.store_read <= 1'b1;
-              op.store_addr <= coef_addr(branch, branch_state.current_half, element);
+              op.store_addr <= coef_addr(branch, branch_half, element);
               op.x_source <= X_STORE;
               op.y_source <= Y_LOAD_OPERAND;
               op.y_operand <= ONE_PAIR;
@@ -793,7 +815,6 @@ module sdf_solver_seq #(
               op.acc_op <= ACC_NONE;
               op.zero_im <= 1'b1;
               op.notify <= 1'b1;
-              norm_valid <= 1'b0;
               state <= ST_GN_NORM;
             end
           end
@@ -801,7 +822,6 @@ module sdf_solver_seq #(
           // m = |H|^2, then f = Ex / m
           ST_GN_NORM: begin
             if (result_notify) begin
-              norm <= result_value.re;
               if (fp_is_zero(result_value.re) || !fp_is_finite(result_value.re)) begin
                 finish(OUTCOME_DIVERGING);
               end else begin
@@ -885,11 +905,11 @@ module sdf_solver_seq #(
             count <= count + 1'b1;
             if (count < 8'(MAX_BASIS_LIMIT)) begin
               op.store_read <= 1'b1;
-              op.store_addr <= coef_addr(branch, branch_state.current_half, index_t'(count));
+              op.store_addr <= coef_addr(branch, branch_half, index_t'(count));
             end
             if (count >= 8'd2) begin
               op.write <= 1'b1;
-              op.addr <= ws_addr_t'(WS_COEF_BASE) + ws_addr_t'(count - 8'd2);
+              op.addr <= ws_addr_t'(WS_COEF_BASE) + ws_addr_t'(count) - ws_addr_t'(2);
               op.x_operand <= store_rdata;
             end
             if (count == 8'(MAX_BASIS_LIMIT + 1)) begin

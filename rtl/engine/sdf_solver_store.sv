@@ -50,13 +50,13 @@ module sdf_solver_store #(
   logic host_pending;
   logic host_accept;
   logic host_write;
-  coef_state_t host_state;
+  logic host_current;
 
   assign host_part = host_req.addr[0];
   assign host_term = host_req.addr[TERM_W:1];
   assign host_half = host_req.addr[TERM_W+1];
   assign host_branch = host_req.addr[HOST_ADDR_W-1-:BRANCH_INDEX_W];
-  assign host_state = coef_state[host_branch];
+  assign host_current = 32'(host_branch) < NB ? coef_state[host_branch].current_half : 1'b0;
   assign host_accept = host_req.valid && !host_pending && !claim;
 
   always_comb begin
@@ -112,7 +112,7 @@ module sdf_solver_store #(
       re_enable = host_accept && !host_error && !host_part;
       im_enable = host_accept && !host_error && host_part;
       ram_write = host_req.write;
-      ram_addr = word_addr(host_branch, host_half ^ host_state.current_half, host_term);
+      ram_addr = word_addr(host_branch, host_half ^ host_current, host_term);
       re_wdata = host_req.wdata;
       im_wdata = host_req.wdata;
     end

@@ -118,9 +118,184 @@ def normal_equations(phi, error, x):
     return gram, corr, gain, x_energy, e_energy, diag_log2
 
 
+# Bit-true model of the solve, written from the specification
+TINY = 2.0 ** -126
+NAN = np.float32(np.nan)
+
+
+def flushed(x):
+    x = np.float32(x)
+    if np.isnan(x):
+        return NAN
+    if x != 0 and abs(x) < TINY:
+        return np.float32(math.copysign(0.0, x))
+    return x
+
+
+def fmul(a, b):
+    with np.errstate(all="ignore"):
+        return flushed(flushed(a) * flushed(b))
+
+
+def fadd(a, b):
+    with np.errstate(all="ignore"):
+        return flushed(flushed(a) + flushed(b))
+
+
+def fsub(a, b):
+    with np.errstate(all="ignore"):
+        return flushed(flushed(a) - flushed(b))
+
+
+def scale(x, k):
+    x = np.float32(x)
+    if np.isnan(x) or np.isinf(x):
+        return x
+    if x == 0 or abs(x) < TINY:
+        return np.float32(math.copysign(0.0, x))
+    r = math.ldexp(float(x), -k)
+    return np.float32(math.copysign(0.0, r)) if abs(r) < TINY else np.float32(r)
+
+
+def cmul(a, b):
+    return (fsub(fmul(a[0], b[0]), fmul(a[1], b[1])), fadd(fmul(a[0], b[1]), fmul(a[1], b[0])))
+
+
+def cconj_mul(a, b):
+    return (fadd(fmul(a[0], b[0]), fmul(a[1], b[1])), fsub(fmul(a[0], b[1]), fmul(a[1], b[0])))
+
+
+def csub(a, b):
+    return (fsub(a[0], b[0]), fsub(a[1], b[1]))
+
+
+def cadd(a, b):
+    return (fadd(a[0], b[0]), fadd(a[1], b[1]))
+
+
+def seed(value):
+    return np.float32(value / 4096)
+
+
+def recip_seed(index):
+    from fractions import Fraction
+    exact = Fraction(4096) / (1 + Fraction(2 * index + 1, 256))
+    floor = exact.numerator // exact.denominator
+    return floor + 1 if exact - floor >= Fraction(1, 2) else floor
+
+
+def rsqrt_seed(index):
+    from decimal import Decimal, getcontext, ROUND_HALF_UP
+    getcontext().prec = 60
+    c = Decimal((1 + (index >> 6)) * (128 + 2 * (index & 63) + 1)) / Decimal(128)
+    return int((Decimal(4096) / c.sqrt()).to_integral_value(rounding=ROUND_HALF_UP))
+
+
+def fields(x):
+    word = bits(x)
+    return (word >> 23) & 255, word & 0x7FFFFF
+
+
+def recip(a):
+    exponent, fraction = fields(a)
+    m = value((127 << 23) | fraction)
+    r = seed(recip_seed(fraction >> 16))
+    for _ in range(2):
+        t = fmul(m, r)
+        t = fsub(np.float32(2.0), t)
+        r = fmul(r, t)
+    return scale(r, exponent - 127)
+
+
+def rsqrt(d):
+    exponent, fraction = fields(d)
+    unbiased = exponent - 127
+    odd = unbiased & 1
+    half = value(((126 + odd) << 23) | fraction)
+    y = seed(rsqrt_seed((odd << 6) | (fraction >> 17)))
+    for _ in range(2):
+        t = fmul(y, y)
+        t = fmul(t, half)
+        t = fsub(np.float32(1.5), t)
+        y = fmul(y, t)
+    return scale(y, unbiased >> 1)
+
+
+def finite(x):
+    return bool(np.isfinite(x))
+
+
+def model_solve(basis, words, x_energy, e_energy, diag_log2, coefficients, lam=0.0, mu=0.5,
+                pivot=2.0 ** -16, step_limit=0.25, gain=1.0 + 0j, diag_floor=16):
+    """Return (outcome, delta, c_out) for one OP_SOLVE without a pending comparison."""
+    f32 = np.float32
+    pair = {addr: (f32(z.real), f32(z.imag)) for addr, z in words.items()}
+    if x_energy == 0:
+        return 1, None, None
+    if any(diag_log2[i] < diag_floor or pair[tri_index(basis, i, i)][0] == 0 for i in range(basis)):
+        return 1, None, None
+    k = [level >> 1 for level in diag_log2]
+    upper = {}
+    inverse = []
+    for j in range(basis):
+        a0 = fadd(scale(pair[tri_index(basis, j, j)][0], 2 * k[j]), f32(lam))
+        d = a0
+        for kk in range(j):
+            u = upper[kk, j]
+            d = fsub(d, fadd(fmul(u[0], u[0]), fmul(u[1], u[1])))
+        least = fmul(f32(pivot), a0)
+        if not (finite(d) and d > 0 and d >= least):
+            return 1, None, None
+        w = rsqrt(d)
+        inverse.append(w)
+        for i in range(j + 1, basis):
+            entry = pair[tri_index(basis, j, i)]
+            s_ = (scale(entry[0], k[i] + k[j]), scale(entry[1], k[i] + k[j]))
+            for kk in range(j):
+                s_ = csub(s_, cconj_mul(upper[kk, j], upper[kk, i]))
+            upper[j, i] = (fmul(s_[0], w), fmul(s_[1], w))
+    z = []
+    for i in range(basis):
+        entry = pair[WS_CORR + i]
+        s_ = (scale(entry[0], k[i]), scale(entry[1], k[i]))
+        for kk in range(i):
+            s_ = csub(s_, cconj_mul(upper[kk, i], z[kk]))
+        z.append((fmul(s_[0], inverse[i]), fmul(s_[1], inverse[i])))
+    step = [None] * basis
+    for i in reversed(range(basis)):
+        s_ = z[i]
+        for kk in reversed(range(i + 1, basis)):
+            s_ = csub(s_, cmul(upper[i, kk], step[kk]))
+        step[i] = (fmul(s_[0], inverse[i]), fmul(s_[1], inverse[i]))
+    delta = [(scale(v[0], k[i]), scale(v[1], k[i])) for i, v in enumerate(step)]
+    norm = f32(0.0)
+    for v in delta:
+        norm = fadd(norm, fadd(fmul(v[0], v[0]), fmul(v[1], v[1])))
+    mu32 = f32(mu)
+    size = fmul(fmul(mu32, mu32), norm)
+    c_new = [(fadd(f32(c.real), fmul(mu32, v[0])), fadd(f32(c.imag), fmul(mu32, v[1])))
+             for c, v in zip(coefficients, delta)]
+    values = [x for v in delta + c_new for x in v]
+    if size > f32(step_limit) or not all(finite(x) for x in values):
+        return 2, delta, None
+    total = (f32(0.0), f32(0.0))
+    for t in range(basis):
+        total = cadd(total, cmul(c_new[t], pair[WS_GAIN + t]))
+    m = fadd(fmul(total[0], total[0]), fmul(total[1], total[1]))
+    if m == 0 or not finite(m):
+        return 2, delta, None
+    factor = fmul(f32(fp32_of_int(x_energy)), recip(m))
+    inverse_gain = (fmul(total[0], factor), -fmul(total[1], factor))
+    beta = cmul((f32(gain.real), f32(gain.imag)), inverse_gain)
+    if not (finite(beta[0]) and finite(beta[1])):
+        return 2, delta, None
+    return 0, delta, [cmul(beta, c) for c in c_new]
+
+
 class Bench:
     def __init__(self, dut):
         self.dut = dut
+        self.build_basis = BUILD_BASIS if dut._name == "sdf_solver" else MAX_BASIS
 
     async def reset(self):
         dut = self.dut
@@ -186,15 +361,18 @@ class Bench:
     async def load_problem(self, basis, gram, corr, gain, x_energy, e_energy, diag_log2, **settings):
         self.dut.settings.value = pack_settings(basis, **settings)
         self.dut.accum_result.value = pack_accum(x_energy, e_energy, diag_log2)
+        self.words = {}
         for (i, j), (re, im) in gram.items():
-            await self.ws_write(tri_index(basis, i, j), complex(fp32_of_int(re), fp32_of_int(im)))
+            self.words[tri_index(basis, i, j)] = complex(fp32_of_int(re), fp32_of_int(im))
         for i, (re, im) in enumerate(corr):
-            await self.ws_write(WS_CORR + i, complex(fp32_of_int(re), fp32_of_int(im)))
+            self.words[WS_CORR + i] = complex(fp32_of_int(re), fp32_of_int(im))
         for t, (re, im) in enumerate(gain):
-            await self.ws_write(WS_GAIN + t, complex(fp32_of_int(re), fp32_of_int(im)))
+            self.words[WS_GAIN + t] = complex(fp32_of_int(re), fp32_of_int(im))
+        for addr, z in self.words.items():
+            await self.ws_write(addr, z)
 
     async def write_coefficients(self, branch, coefficients):
-        for t in range(BUILD_BASIS):
+        for t in range(self.build_basis):
             c = coefficients[t] if t < len(coefficients) else 0j
             for part, v in enumerate((c.real, c.imag)):
                 error, _, _ = await self.host(1, (branch << 8) | (t << 1) | part, bits(v))
@@ -237,6 +415,25 @@ async def solve_case(bench, name, phi, error, x, lam=0.0, coefficients=None):
     dut._log.info("%s: kappa %.3g, relative error %.3g, bound %.3g, ratio %.3f",
                   name, kappa, relative, bound, relative / bound)
     assert relative <= bound, f"{name}: relative error {relative:.3g} above bound {bound:.3g}"
+
+    # Compare every delta and c_out word with the bit-true model
+    expected_outcome, model_delta, model_out = model_solve(
+        basis, bench.words, x_energy, e_energy, diag_log2, coefficients[:basis], lam=lam)
+    assert expected_outcome == 0, f"{name}: model outcome {expected_outcome}"
+    mismatches = 0
+    for t in range(basis):
+        seen = await bench.ws_read(WS_STEP + t)
+        want = bits(model_delta[t][0]) | (bits(model_delta[t][1]) << 32)
+        if seen != want:
+            mismatches += 1
+            dut._log.error("%s: delta[%d] is %016x, model %016x", name, t, seen, want)
+        seen = await bench.ws_read(WS_COEF + t)
+        want = bits(model_out[t][0]) | (bits(model_out[t][1]) << 32)
+        if seen != want:
+            mismatches += 1
+            dut._log.error("%s: c_out[%d] is %016x, model %016x", name, t, seen, want)
+    dut._log.info("%s: %d of %d words differ from the bit-true model", name, mismatches, 4 * basis)
+    assert mismatches == 0, f"{name}: {mismatches} words differ from the bit-true model"
 
     # Check the gain hold on the written coefficients
     c_new = np.array(coefficients[:basis]) + 0.5 * delta
@@ -312,6 +509,22 @@ async def solves(dut):
 
 
 @cocotb.test()
+async def solve_40(dut):
+    """A random well-conditioned solve at 40 terms in a build with 40 basis terms."""
+    bench = Bench(dut)
+    await bench.reset()
+    rng = np.random.default_rng(7)
+    basis = 40
+    samples = 240
+    phi = rng.integers(-12000, 12000, (samples, basis)) + 1j * rng.integers(-12000, 12000, (samples, basis))
+    x = phi[:, 0].copy()
+    error = (rng.integers(-2000, 2000, samples) + 1j * rng.integers(-2000, 2000, samples))
+    clocks = await solve_case(bench, "random 40 terms", phi, error, x)
+    dut._log.info("random 40 terms: OP_SOLVE took %d clocks against the 18,000 of the specification", clocks)
+    assert clocks <= 18000, f"40-term solve took {clocks} clocks"
+
+
+@cocotb.test()
 async def refusals(dut):
     """A zero Gram matrix and a zero reference energy are refused as ill-conditioned."""
     bench = Bench(dut)
@@ -337,4 +550,13 @@ def test_solver_smoke():
     here = Path(__file__).parent
     run("sdf_solver", "test_solver_smoke", here,
         filelists=("rtl/common.f", "rtl/engine.f"),
-        build_name="solver-smoke")
+        build_name="solver-smoke", testcase=["solves", "refusals"])
+
+
+def test_solver_smoke_40():
+    from common.sim import run
+    here = Path(__file__).parent
+    run("sdf_solver_tb", "test_solver_smoke", here,
+        filelists=("rtl/common.f", "rtl/engine.f"),
+        extra_sources=(here / "sdf_solver_tb.sv",),
+        build_name="solver-smoke-40", testcase=["solve_40"])
