@@ -102,6 +102,88 @@ package sdf_solver_pkg;
     logic notify;
   } vector_ctrl_t;
 
+  // Users of the scaler beside the vector pipeline
+  typedef enum logic [3:0] {
+    SK_LIMIT,
+    SK_EPS,
+    SK_PIVOT,
+    SK_STORE,
+    SK_CHAIN,
+    SK_MUMU,
+    SK_STEP,
+    SK_FACTOR,
+    SK_INVERSE
+  } scale_kind_e;
+
+  localparam cfp32_t ONE_PAIR = '{re: FP_ONE, im: FP_ONE};
+
+  // Read a workspace word into an accumulator unchanged, after scaling
+  function automatic vector_op_t pass_read(ws_addr_t addr, shift_t shift, acc_index_t index,
+                                           logic write_acc, logic notify);
+    vector_op_t result;
+    result = '0;
+    result.valid = 1'b1;
+    result.read = 1'b1;
+    result.addr = addr;
+    result.x_source = X_RAM;
+    result.shift = shift;
+    result.y_source = Y_LOAD_OPERAND;
+    result.y_operand = ONE_PAIR;
+    result.product = PROD_SCALE;
+    result.acc_op = ACC_NONE;
+    result.acc_base = BASE_ACC;
+    result.acc_index = index;
+    result.acc_write = write_acc;
+    result.notify = notify;
+    return result;
+  endfunction
+
+  function automatic vector_op_t write_op(ws_addr_t addr, cfp32_t value);
+    vector_op_t result;
+    result = '0;
+    result.write = 1'b1;
+    result.addr = addr;
+    result.x_operand = value;
+    return result;
+  endfunction
+
+  // Read a workspace word and accumulate its product
+  function automatic vector_op_t read_issue(ws_addr_t addr, y_source_e y_source, cfp32_t y_operand,
+                                            product_e product, acc_op_e acc_op, acc_base_e acc_base,
+                                            acc_index_t index, logic notify);
+    vector_op_t result;
+    result = '0;
+    result.valid = 1'b1;
+    result.read = 1'b1;
+    result.addr = addr;
+    result.x_source = X_RAM;
+    result.y_source = y_source;
+    result.y_operand = y_operand;
+    result.product = product;
+    result.acc_op = acc_op;
+    result.acc_base = acc_base;
+    result.acc_index = index;
+    result.acc_write = 1'b1;
+    result.notify = notify;
+    return result;
+  endfunction
+
+  // Multiply two sequencer values and report the product
+  function automatic vector_op_t operand_issue(cfp32_t x_operand, y_source_e y_source, cfp32_t y_operand,
+                                               product_e product);
+    vector_op_t result;
+    result = '0;
+    result.valid = 1'b1;
+    result.x_source = X_OPERAND;
+    result.x_operand = x_operand;
+    result.y_source = y_source;
+    result.y_operand = y_operand;
+    result.product = product;
+    result.acc_op = ACC_NONE;
+    result.notify = 1'b1;
+    return result;
+  endfunction
+
   // Subtract a power of two from the exponent, flushing below the least normal
   function automatic fp32_t scale_down(fp32_t value, shift_t shift);
     logic signed [9:0] exponent;

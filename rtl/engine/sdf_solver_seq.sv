@@ -74,20 +74,6 @@ module sdf_solver_seq #(
     ST_DRAIN
   } state_e;
 
-  typedef enum logic [3:0] {
-    SK_LIMIT,
-    SK_EPS,
-    SK_PIVOT,
-    SK_STORE,
-    SK_CHAIN,
-    SK_MUMU,
-    SK_STEP,
-    SK_FACTOR,
-    SK_INVERSE
-  } scale_kind_e;
-
-  localparam cfp32_t ONE_PAIR = '{re: FP_ONE, im: FP_ONE};
-
   // Address of U[k][i] in the packed upper triangle
   localparam int unsigned TRI_W = 2 * INDEX_W + 2;
 
@@ -173,27 +159,9 @@ module sdf_solver_seq #(
   logic [BRANCH_INDEX_W-1:0] commit_branch;
   logic commit_target;
 
-  // Integer energies to FP32
+  // Scalar units
   fp32_t x_energy_conv;
   fp32_t e_energy_conv;
-
-  sdf_fp_from_uint #(
-      .IN_W(ENERGY_ACC_W)
-  ) u_x_energy (
-      .clk  (clk),
-      .value(x_energy),
-      .y    (x_energy_conv)
-  );
-
-  sdf_fp_from_uint #(
-      .IN_W(ENERGY_ACC_W)
-  ) u_e_energy (
-      .clk  (clk),
-      .value(e_energy),
-      .y    (e_energy_conv)
-  );
-
-  // Reciprocal and reciprocal square root
   logic recip_start;
   fp32_t recip_in;
   logic recip_valid;
@@ -201,73 +169,44 @@ module sdf_solver_seq #(
   logic rsqrt_start;
   logic rsqrt_valid;
   fp32_t rsqrt_out;
-
-  sdf_fp_recip u_recip (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .valid_in (recip_start),
-      .a        (recip_in),
-      .valid_out(recip_valid),
-      .y        (recip_out)
-  );
-
-  sdf_fp_rsqrt u_rsqrt (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .valid_in (rsqrt_start),
-      .a        (pivot),
-      .valid_out(rsqrt_valid),
-      .y        (rsqrt_out)
-  );
-
-  // Scaler: both parts of a complex value times a real one
   logic scale_start;
   cfp32_t scale_a;
   fp32_t scale_s;
   scale_kind_e scale_kind;
   ws_addr_t scale_tag;
-  logic [SCALE_LATENCY-2:0] scale_pipe;
-  scale_kind_e [SCALE_LATENCY-2:0] scale_kind_pipe;
-  ws_addr_t [SCALE_LATENCY-2:0] scale_tag_pipe;
+  logic scale_busy;
   logic scaled_valid;
   scale_kind_e scaled_kind;
   ws_addr_t scaled_tag;
   cfp32_t scaled;
 
-  sdf_fp_mul u_scale_re (
-      .clk(clk),
-      .a  (scale_a.re),
-      .b  (scale_s),
-      .y  (scaled.re)
+  sdf_solver_scalar u_scalar (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .x_energy     (x_energy),
+      .e_energy     (e_energy),
+      .x_energy_conv(x_energy_conv),
+      .e_energy_conv(e_energy_conv),
+      .recip_start  (recip_start),
+      .recip_in     (recip_in),
+      .recip_valid  (recip_valid),
+      .recip_out    (recip_out),
+      .rsqrt_start  (rsqrt_start),
+      .rsqrt_in     (pivot),
+      .rsqrt_valid  (rsqrt_valid),
+      .rsqrt_out    (rsqrt_out),
+      .scale_start  (scale_start),
+      .scale_a      (scale_a),
+      .scale_s      (scale_s),
+      .scale_kind   (scale_kind),
+      .scale_tag    (scale_tag),
+      .scale_busy   (scale_busy),
+      .scaled_valid (scaled_valid),
+      .scaled_kind  (scaled_kind),
+      .scaled_tag   (scaled_tag),
+      .scaled       (scaled)
   );
-
-  sdf_fp_mul u_scale_im (
-      .clk(clk),
-      .a  (scale_a.im),
-      .b  (scale_s),
-      .y  (scaled.im)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scale_pipe <= '0;
-    end else if (flush) begin
-      scale_pipe <= '0;
-    end else begin
-      scale_pipe <= {scale_pipe[SCALE_LATENCY-3:0], scale_start};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    scale_kind_pipe <= {scale_kind_pipe[SCALE_LATENCY-3:0], scale_kind};
-    scale_tag_pipe <= {scale_tag_pipe[SCALE_LATENCY-3:0], scale_tag};
-  end
-
-  assign scaled_valid = scale_pipe[SCALE_LATENCY-2];
-  assign scaled_kind = scale_kind_pipe[SCALE_LATENCY-2];
-  assign scaled_tag = scale_tag_pipe[SCALE_LATENCY-2];
 
   // Pipeline occupancy, for the drains between phases
   logic [PIPE_LATENCY-1:0] in_flight;
@@ -523,19 +462,10 @@ module sdf_solver_seq #(
           ST_CH_SWEEP: begin
             pace <= pace + 1'b1;
             if (element < basis) begin
-              op <= '0;
-              op.valid <= 1'b1;
-              op.read <= 1'b1;
-              op.addr <= tri_addr(basis, sweep, element);
-              op.x_source <= X_RAM;
-              op.y_source <= element == row ? Y_LOAD_X : Y_HOLD;
-              op.product <= PROD_CONJ_Y;
-              op.acc_op <= ACC_SUB;
-              op.acc_base <= BASE_ACC;
-              op.acc_index <= acc_index_t'(element);
-              op.acc_write <= 1'b1;
+              op <= read_issue(tri_addr(basis, sweep, element), element == row ? Y_LOAD_X : Y_HOLD, '0,
+                               PROD_CONJ_Y, ACC_SUB, BASE_ACC, acc_index_t'(element),
+                               element == row && sweep + 1'b1 == row);
               op.zero_im <= element == row;
-              op.notify <= element == row && sweep + 1'b1 == row;
               element <= element + 1'b1;
             end
             if (pace >= 6'(ADD_LATENCY - 1) && element + 1'b1 >= basis) begin
@@ -581,7 +511,7 @@ module sdf_solver_seq #(
             if (scaled_valid && scaled_kind == SK_STORE) begin
               op <= write_op(scaled_tag, scaled);
             end
-            if (element == basis && !scale_start && scale_pipe == '0 && !scaled_valid) begin
+            if (element == basis && !scale_start && !scale_busy) begin
               if (row + 1'b1 == basis) begin
                 element <= '0;
                 pace <= '0;
@@ -623,19 +553,8 @@ module sdf_solver_seq #(
 
           ST_FW_SWEEP: begin
             if (element < basis) begin
-              op <= '0;
-              op.valid <= 1'b1;
-              op.read <= 1'b1;
-              op.addr <= tri_addr(basis, sweep, element);
-              op.x_source <= X_RAM;
-              op.y_source <= Y_LOAD_OPERAND;
-              op.y_operand <= sweep_operand;
-              op.product <= PROD_CONJ_X;
-              op.acc_op <= ACC_SUB;
-              op.acc_base <= BASE_ACC;
-              op.acc_index <= acc_index_t'(element);
-              op.acc_write <= 1'b1;
-              op.notify <= element == sweep + 1'b1;
+              op <= read_issue(tri_addr(basis, sweep, element), Y_LOAD_OPERAND, sweep_operand, PROD_CONJ_X,
+                               ACC_SUB, BASE_ACC, acc_index_t'(element), element == sweep + 1'b1);
               element <= element + 1'b1;
             end else begin
               sweep <= sweep + 1'b1;
@@ -678,19 +597,8 @@ module sdf_solver_seq #(
           end
 
           ST_BW_SWEEP: begin
-            op <= '0;
-            op.valid <= 1'b1;
-            op.read <= 1'b1;
-            op.addr <= tri_addr(basis, element, sweep);
-            op.x_source <= X_RAM;
-            op.y_source <= Y_LOAD_OPERAND;
-            op.y_operand <= sweep_operand;
-            op.product <= PROD_PLAIN;
-            op.acc_op <= ACC_SUB;
-            op.acc_base <= BASE_ACC;
-            op.acc_index <= acc_index_t'(element);
-            op.acc_write <= 1'b1;
-            op.notify <= element + 1'b1 == sweep;
+            op <= read_issue(tri_addr(basis, element, sweep), Y_LOAD_OPERAND, sweep_operand, PROD_PLAIN,
+                             ACC_SUB, BASE_ACC, acc_index_t'(element), element + 1'b1 == sweep);
             if (element == 0) begin
               sweep <= sweep - 1'b1;
               state <= ST_BW_WAIT;
@@ -727,34 +635,15 @@ module sdf_solver_seq #(
           ST_UP_STEP: begin
             pace <= pace + 1'b1;
             if (pace[1:0] == 2'd0 && element < basis) begin
-              op <= '0;
-              op.valid <= 1'b1;
-              op.read <= 1'b1;
-              op.addr <= ws_addr_t'(WS_STEP_BASE) + ws_addr_t'(element);
-              op.x_source <= X_RAM;
-              op.y_source <= Y_SELF;
-              op.product <= PROD_CONJ_X;
-              op.acc_op <= ACC_ADD;
-              op.acc_base <= element == 0 ? BASE_ZERO : BASE_ACC;
-              op.acc_index <= acc_index_t'(ACC_NORM);
-              op.acc_write <= 1'b1;
+              op <= read_issue(ws_addr_t'(WS_STEP_BASE) + ws_addr_t'(element), Y_SELF, '0, PROD_CONJ_X,
+                               ACC_ADD, element == 0 ? BASE_ZERO : BASE_ACC, acc_index_t'(ACC_NORM),
+                               element + 1'b1 == basis);
               op.zero_im <= 1'b1;
-              op.notify <= element + 1'b1 == basis;
             end
             if (pace[1:0] == 2'd1 && element < basis) begin
-              op <= '0;
-              op.valid <= 1'b1;
-              op.read <= 1'b1;
-              op.addr <= ws_addr_t'(WS_STEP_BASE) + ws_addr_t'(element);
-              op.x_source <= X_RAM;
-              op.y_source <= Y_LOAD_OPERAND;
-              op.y_operand <= '{re: cfg.mu, im: '0};
-              op.product <= PROD_SCALE;
-              op.acc_op <= ACC_ADD;
-              op.acc_base <= BASE_ACC;
-              op.acc_index <= acc_index_t'(element);
-              op.acc_write <= 1'b1;
-              op.notify <= 1'b1;
+              op <= read_issue(ws_addr_t'(WS_STEP_BASE) + ws_addr_t'(element), Y_LOAD_OPERAND,
+                               '{re: cfg.mu, im: '0}, PROD_SCALE, ACC_ADD, BASE_ACC,
+                               acc_index_t'(element), 1'b1);
               element <= element + 1'b1;
             end
             if (result_notify) begin
@@ -786,19 +675,10 @@ module sdf_solver_seq #(
           ST_GN_SUM: begin
             pace <= pace + 1'b1;
             if (pace[1:0] == 2'd0 && element < basis) begin
-              op <= '0;
-              op.valid <= 1'b1;
-              op.read <= 1'b1;
-              op.addr <= ws_addr_t'(WS_GAIN_CORR_BASE) + ws_addr_t'(element);
-              op.x_source <= X_RAM;
+              op <= read_issue(ws_addr_t'(WS_GAIN_CORR_BASE) + ws_addr_t'(element), Y_LOAD_ACC, '0,
+                               PROD_PLAIN, ACC_ADD, element == 0 ? BASE_ZERO : BASE_ACC,
+                               acc_index_t'(ACC_GAIN), element + 1'b1 == basis);
               op.x_index <= acc_index_t'(element);
-              op.y_source <= Y_LOAD_ACC;
-              op.product <= PROD_PLAIN;
-              op.acc_op <= ACC_ADD;
-              op.acc_base <= element == 0 ? BASE_ZERO : BASE_ACC;
-              op.acc_index <= acc_index_t'(ACC_GAIN);
-              op.acc_write <= 1'b1;
-              op.notify <= element + 1'b1 == basis;
               element <= element + 1'b1;
             end
             if (result_notify) begin
@@ -806,15 +686,8 @@ module sdf_solver_seq #(
               gain_sum_valid <= 1'b1;
             end
             if (gain_sum_valid) begin
-              op <= '0;
-              op.valid <= 1'b1;
-              op.x_source <= X_OPERAND;
-              op.x_operand <= gain_sum;
-              op.y_source <= Y_SELF;
-              op.product <= PROD_CONJ_X;
-              op.acc_op <= ACC_NONE;
+              op <= operand_issue(gain_sum, Y_SELF, '0, PROD_CONJ_X);
               op.zero_im <= 1'b1;
-              op.notify <= 1'b1;
               state <= ST_GN_NORM;
             end
           end
@@ -844,15 +717,7 @@ module sdf_solver_seq #(
             end
             if (beta_valid) begin
               beta_valid <= 1'b0;
-              op <= '0;
-              op.valid <= 1'b1;
-              op.x_source <= X_OPERAND;
-              op.x_operand <= beta;
-              op.y_source <= Y_LOAD_OPERAND;
-              op.y_operand <= cfg.gain_target;
-              op.product <= PROD_PLAIN;
-              op.acc_op <= ACC_NONE;
-              op.notify <= 1'b1;
+              op <= operand_issue(beta, Y_LOAD_OPERAND, cfg.gain_target, PROD_PLAIN);
               state <= ST_GN_BETA;
             end
           end
@@ -994,36 +859,6 @@ module sdf_solver_seq #(
     after_drain <= next;
     state <= ST_DRAIN;
   endtask
-
-  // Read a workspace word into an accumulator unchanged, after scaling
-  function automatic vector_op_t pass_read(ws_addr_t addr, shift_t shift, acc_index_t index,
-                                           logic write_acc, logic notify);
-    vector_op_t result;
-    result = '0;
-    result.valid = 1'b1;
-    result.read = 1'b1;
-    result.addr = addr;
-    result.x_source = X_RAM;
-    result.shift = shift;
-    result.y_source = Y_LOAD_OPERAND;
-    result.y_operand = ONE_PAIR;
-    result.product = PROD_SCALE;
-    result.acc_op = ACC_NONE;
-    result.acc_base = BASE_ACC;
-    result.acc_index = index;
-    result.acc_write = write_acc;
-    result.notify = notify;
-    return result;
-  endfunction
-
-  function automatic vector_op_t write_op(ws_addr_t addr, cfp32_t value);
-    vector_op_t result;
-    result = '0;
-    result.write = 1'b1;
-    result.addr = addr;
-    result.x_operand = value;
-    return result;
-  endfunction
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) start.start |-> !busy)

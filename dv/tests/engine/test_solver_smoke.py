@@ -389,7 +389,7 @@ def accuracy_bound(phi, lam, diag_log2):
     return 4 * math.sqrt(basis) * 2.0 ** -24 * kappa + 2.0 ** -20, kappa, scale
 
 
-async def solve_case(bench, name, phi, error, x, lam=0.0, coefficients=None):
+async def solve_case(bench, name, phi, error, x, lam=0.0, coefficients=None, step_limit=0.25):
     """Run one OP_SOLVE and compare delta with lstsq, return the clock count."""
     dut = bench.dut
     basis = phi.shape[1]
@@ -397,7 +397,8 @@ async def solve_case(bench, name, phi, error, x, lam=0.0, coefficients=None):
     gram, corr, gain, x_energy, e_energy, diag_log2 = normal_equations(phi, error, x)
     coefficients = coefficients or [1.0 + 0j] + [0j] * (basis - 1)
     await bench.write_coefficients(0, coefficients)
-    await bench.load_problem(basis, gram, corr, gain, x_energy, e_energy, diag_log2, lam=lam)
+    await bench.load_problem(basis, gram, corr, gain, x_energy, e_energy, diag_log2, lam=lam,
+                             step_limit=step_limit)
     outcome, clocks = await bench.run(OP_SOLVE)
     dut._log.info("%s: outcome %s after %d clocks", name, OUTCOMES.get(outcome, outcome), clocks)
     assert outcome == 0, f"{name}: outcome {outcome}"
@@ -418,7 +419,8 @@ async def solve_case(bench, name, phi, error, x, lam=0.0, coefficients=None):
 
     # Compare every delta and c_out word with the bit-true model
     expected_outcome, model_delta, model_out = model_solve(
-        basis, bench.words, x_energy, e_energy, diag_log2, coefficients[:basis], lam=lam)
+        basis, bench.words, x_energy, e_energy, diag_log2, coefficients[:basis], lam=lam,
+        step_limit=step_limit)
     assert expected_outcome == 0, f"{name}: model outcome {expected_outcome}"
     mismatches = 0
     for t in range(basis):
@@ -477,6 +479,12 @@ async def solves(dut):
 
     # Regularized solve
     await solve_case(bench, "random 24 terms, lambda 0.01", phi, error, x, lam=0.01)
+
+    # Nearly collinear columns, as neighbouring memory lags of one narrow carrier give
+    base = rng.integers(-9000, 9000, (samples, 1)) + 1j * rng.integers(-9000, 9000, (samples, 1))
+    noise = rng.integers(-300, 300, (samples, basis)) + 1j * rng.integers(-300, 300, (samples, basis))
+    collinear = base + noise
+    await solve_case(bench, "collinear 24 terms", collinear, error, collinear[:, 0].copy(), step_limit=1e30)
 
     # Commit stores c_out in the other half and flips CUR
     state = unpack_state(int(dut.coef_state.value), 0)
