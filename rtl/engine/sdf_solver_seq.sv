@@ -863,6 +863,9 @@ module sdf_solver_seq #(
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) start.start |-> !busy)
   else $error("sdf_solver_seq: start while busy");
+  assert property (@(posedge clk) disable iff (!rst_n) start.start && start.op == OP_SOLVE |->
+      settings.basis_count != '0 && 32'(settings.basis_count) <= CFG.max_basis)
+  else $error("sdf_solver_seq: solve with a basis count that alignment refuses");
   assert property (@(posedge clk) disable iff (!rst_n) op.read |-> !op.write)
   else $error("sdf_solver_seq: workspace read and write in one clock");
   assert property (@(posedge clk) disable iff (!rst_n) (op.store_read || op.store_write) |-> store_claim)

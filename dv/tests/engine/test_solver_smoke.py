@@ -533,6 +533,52 @@ async def solve_40(dut):
 
 
 @cocotb.test()
+async def store_rules(dut):
+    """Host window refusals and the flag rules of host writes and the branch strobes."""
+    bench = Bench(dut)
+    await bench.reset()
+    state = unpack_state(int(dut.coef_state.value), 1)
+    assert not state["valid"] and not state["prev"] and not state["pending"] and not state["cur"]
+
+    dut._log.info("refused accesses")
+    for write, addr in ((1, (1 << 8) | (1 << 7) | (3 << 1)), (0, (1 << 8) | (24 << 1)),
+                        (1, (1 << 8) | (30 << 1)), (0, 1 << 10)):
+        error, rdata, clocks = await bench.host(write, addr, bits(2.0))
+        assert error and rdata == 0 and clocks == 1, f"access {addr:#x} not refused"
+    dut.engine_own.value = 0b0010
+    error, _, _ = await bench.host(1, (1 << 8) | (3 << 1), bits(2.0))
+    assert error, "write accepted while the engine owns the branch"
+    dut.engine_own.value = 0
+    assert not unpack_state(int(dut.coef_state.value), 1)["valid"], "refused write changed a flag"
+
+    dut._log.info("a host write sets C_VALID and reads back")
+    error, _, clocks = await bench.host(1, (1 << 8) | (3 << 1) | 1, bits(-0.75))
+    assert not error and clocks == 1
+    error, rdata, _ = await bench.host(0, (1 << 8) | (3 << 1) | 1)
+    assert not error and value(rdata) == -0.75
+    assert unpack_state(int(dut.coef_state.value), 1)["valid"]
+
+    dut._log.info("rollback without a previous half clears C_VALID, a swap clears every flag")
+    dut.rollback.value = 0b0010
+    await FallingEdge(dut.clk)
+    dut.rollback.value = 0
+    state = unpack_state(int(dut.coef_state.value), 1)
+    assert not state["valid"] and not state["cur"]
+    await bench.host(1, (1 << 8) | (3 << 1), bits(1.0))
+    dut.swap.value = 0b0010
+    await FallingEdge(dut.clk)
+    dut.swap.value = 0
+    state = unpack_state(int(dut.coef_state.value), 1)
+    assert not state["valid"] and not state["prev"] and not state["pending"]
+    assert not unpack_state(int(dut.coef_state.value), 0)["valid"], "strobe reached another branch"
+
+    dut._log.info("a commit without a solve before it changes nothing")
+    outcome, clocks = await bench.run(OP_COMMIT, branch=1)
+    assert outcome == 0 and clocks == 1
+    assert unpack_state(int(dut.coef_state.value), 1) == state
+
+
+@cocotb.test()
 async def refusals(dut):
     """A zero Gram matrix and a zero reference energy are refused as ill-conditioned."""
     bench = Bench(dut)
@@ -558,7 +604,7 @@ def test_solver_smoke():
     here = Path(__file__).parent
     run("sdf_solver", "test_solver_smoke", here,
         filelists=("rtl/common.f", "rtl/engine.f"),
-        build_name="solver-smoke", testcase=["solves", "refusals"])
+        build_name="solver-smoke", testcase=["solves", "store_rules", "refusals"])
 
 
 def test_solver_smoke_40():
