@@ -8,6 +8,7 @@ rtl/engine/sdf_fp_rsqrt.sv
 rtl/engine/sdf_solver_ctrl_delay.sv
 rtl/engine/sdf_solver_datapath.sv
 rtl/engine/sdf_solver_scalar.sv
+rtl/engine/sdf_solver_copy.sv
 rtl/engine/sdf_solver_store.sv
 rtl/engine/sdf_solver_seq.sv
 rtl/engine/sdf_solver.sv

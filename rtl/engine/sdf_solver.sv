@@ -39,8 +39,14 @@ module sdf_solver #(
   import sdf_solver_pkg::*;
 
   logic busy;
+  logic solve_busy;
+  logic copy_busy;
   logic flush;
   vector_op_t op;
+  vector_op_t solve_op;
+  vector_op_t copy_op;
+  done_t solve_done;
+  done_t copy_done;
   cfp32_t ws_rdata;
   cfp32_t store_rdata;
   fp32_t lambda;
@@ -51,8 +57,13 @@ module sdf_solver #(
   acc_index_t result_index;
   cfp32_t result_value;
   logic store_claim;
+  logic solve_claim;
+  logic copy_claim;
   logic [BRANCH_INDEX_W-1:0] event_branch;
+  logic [BRANCH_INDEX_W-1:0] solve_branch;
+  logic [BRANCH_INDEX_W-1:0] copy_branch;
   logic clear_pending;
+  logic solve_ok;
   logic commit;
   logic commit_half;
   fp32_t commit_error;
@@ -64,15 +75,13 @@ module sdf_solver #(
       .clk             (clk),
       .rst_n           (rst_n),
       .start           (start),
-      .done            (done),
+      .done            (solve_done),
       .settings        (settings),
       .accum_result    (accum_result),
       .coef_state      (coef_state),
-      .busy            (busy),
+      .busy            (solve_busy),
       .flush           (flush),
-      .op              (op),
-      .ws_rdata        (ws_rdata),
-      .store_rdata     (store_rdata),
+      .op              (solve_op),
       .lambda          (lambda),
       .peek_index      (peek_index),
       .peek_value      (peek_value),
@@ -80,15 +89,43 @@ module sdf_solver #(
       .result_notify   (result_notify),
       .result_index    (result_index),
       .result_value    (result_value),
-      .store_claim     (store_claim),
-      .event_branch    (event_branch),
+      .store_claim     (solve_claim),
+      .branch          (solve_branch),
       .clear_pending   (clear_pending),
-      .commit          (commit),
-      .commit_half     (commit_half),
-      .commit_error    (commit_error),
-      .op_rollback     (op_rollback),
+      .solve_ok        (solve_ok),
       .normalized_error(normalized_error)
   );
+
+  sdf_solver_copy #(
+      .CFG(CFG)
+  ) u_copy (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (start),
+      .done        (copy_done),
+      .basis_count (settings.basis_count),
+      .coef_state  (coef_state),
+      .solve_ok    (solve_ok),
+      .solve_branch(solve_branch),
+      .solve_error (normalized_error),
+      .busy        (copy_busy),
+      .op          (copy_op),
+      .ws_rdata    (ws_rdata),
+      .store_rdata (store_rdata),
+      .store_claim (copy_claim),
+      .event_branch(copy_branch),
+      .commit      (commit),
+      .commit_half (commit_half),
+      .commit_error(commit_error),
+      .op_rollback (op_rollback)
+  );
+
+  // Only one of the two runs at a time, so their outputs merge
+  assign busy = solve_busy || copy_busy;
+  assign op = solve_op | copy_op;
+  assign done = solve_done | copy_done;
+  assign store_claim = solve_claim || copy_claim;
+  assign event_branch = commit || op_rollback ? copy_branch : solve_branch;
 
   sdf_solver_datapath u_datapath (
       .clk          (clk),
@@ -194,6 +231,8 @@ module sdf_solver #(
   else $error("sdf_solver: more branches than the coefficient store holds");
   assert property (@(posedge clk) disable iff (!rst_n) CFG.max_basis <= MAX_BASIS_LIMIT)
   else $error("sdf_solver: basis larger than the workspace holds");
+  assert property (@(posedge clk) disable iff (!rst_n) !(solve_busy && copy_busy))
+  else $error("sdf_solver: a solve and a copy run together");
 `endif
 
 endmodule

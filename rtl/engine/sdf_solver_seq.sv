@@ -18,8 +18,6 @@ module sdf_solver_seq #(
     output logic                                    busy,
     output logic                                    flush,
     output sdf_solver_pkg::vector_op_t              op,
-    input  sdf_pkg::cfp32_t                         ws_rdata,
-    input  sdf_pkg::cfp32_t                         store_rdata,
     output sdf_pkg::fp32_t                          lambda,
     output sdf_solver_pkg::acc_index_t              peek_index,
     input  sdf_pkg::cfp32_t                         peek_value,
@@ -28,12 +26,9 @@ module sdf_solver_seq #(
     input  sdf_solver_pkg::acc_index_t              result_index,
     input  sdf_pkg::cfp32_t                         result_value,
     output logic                                    store_claim,
-    output logic [sdf_pkg::BRANCH_INDEX_W-1:0]      event_branch,
+    output logic [sdf_pkg::BRANCH_INDEX_W-1:0]      branch,
     output logic                                    clear_pending,
-    output logic                                    commit,
-    output logic                                    commit_half,
-    output sdf_pkg::fp32_t                          commit_error,
-    output logic                                    op_rollback,
+    output logic                                    solve_ok,
     output sdf_pkg::fp32_t                          normalized_error
 );
 
@@ -69,8 +64,6 @@ module sdf_solver_seq #(
     ST_GN_BETA,
     ST_GN_OUT,
     ST_GN_STORE,
-    ST_LOAD_COPY,
-    ST_COMMIT_COPY,
     ST_DRAIN
   } state_e;
 
@@ -95,7 +88,6 @@ module sdf_solver_seq #(
 
   state_e state;
   state_e after_drain;
-  logic [BRANCH_INDEX_W-1:0] branch;
   typedef struct packed {
     logic [FLOOR_LOG2_W-1:0] diag_floor_log2;
     fp32_t lambda;
@@ -126,7 +118,7 @@ module sdf_solver_seq #(
   index_t sweep;
   index_t element;
   logic [5:0] pace;
-  logic [7:0] count;
+  logic [1:0] count;
 
   // Values captured along the solve
   fp32_t x_energy_fp;
@@ -155,9 +147,6 @@ module sdf_solver_seq #(
   logic factor_valid;
   cfp32_t beta;
   logic beta_valid;
-  logic commit_ready;
-  logic [BRANCH_INDEX_W-1:0] commit_branch;
-  logic commit_target;
 
   // Scalar units
   fp32_t x_energy_conv;
@@ -257,12 +246,8 @@ module sdf_solver_seq #(
       op <= '0;
       done <= '0;
       store_claim <= 1'b0;
-      event_branch <= '0;
       clear_pending <= 1'b0;
-      commit <= 1'b0;
-      commit_half <= 1'b0;
-      commit_error <= '0;
-      op_rollback <= 1'b0;
+      solve_ok <= 1'b0;
       normalized_error <= '0;
       eps_valid <= 1'b0;
       limit_valid <= 1'b0;
@@ -276,9 +261,6 @@ module sdf_solver_seq #(
       gain_sum_valid <= 1'b0;
       factor_valid <= 1'b0;
       beta_valid <= 1'b0;
-      commit_ready <= 1'b0;
-      commit_branch <= '0;
-      commit_target <= 1'b0;
       recip_start <= 1'b0;
       rsqrt_start <= 1'b0;
       scale_start <= 1'b0;
@@ -286,8 +268,7 @@ module sdf_solver_seq #(
       op <= '0;
       done <= '0;
       clear_pending <= 1'b0;
-      commit <= 1'b0;
-      op_rollback <= 1'b0;
+      solve_ok <= 1'b0;
       recip_start <= 1'b0;
       rsqrt_start <= 1'b0;
       scale_start <= 1'b0;
@@ -334,12 +315,11 @@ module sdf_solver_seq #(
       if (start.cancel && busy) begin
         state <= ST_IDLE;
         store_claim <= 1'b0;
-        commit_ready <= 1'b0;
       end else begin
         unique case (state)
           ST_IDLE: begin
             store_claim <= 1'b0;
-            if (start.start) begin
+            if (start.start && start.op == OP_SOLVE) begin
               branch <= start.branch;
               cfg <= '{
                   diag_floor_log2: settings.diag_floor_log2,
@@ -363,37 +343,16 @@ module sdf_solver_seq #(
               diag_zero <= 1'b0;
               diverging <= 1'b0;
               chain_valid <= 1'b0;
-              commit_ready <= 1'b0;
-              event_branch <= start.branch;
-              unique case (start.op)
-                OP_SOLVE: begin
-                  normalized_error <= '0;
-                  state <= ST_CHECK;
-                end
-                OP_LOAD: begin
-                  store_claim <= 1'b1;
-                  state <= ST_LOAD_COPY;
-                end
-                OP_COMMIT: begin
-                  if (commit_ready && commit_branch == start.branch) begin
-                    commit_target <= !coef_state[start.branch].current_half;
-                    store_claim <= 1'b1;
-                    state <= ST_COMMIT_COPY;
-                  end else begin
-                    done <= '{done: 1'b1, outcome: OUTCOME_OK};
-                  end
-                end
-                default: begin
-                  op_rollback <= 1'b1;
-                  done <= '{done: 1'b1, outcome: OUTCOME_OK};
-                end
-              endcase
+              normalized_error <= '0;
+              state <= ST_CHECK;
             end
           end
 
           // Checks: energies, error growth and the diagonal
           ST_CHECK: begin
-            count <= count + 1'b1;
+            if (count != 2'd3) begin
+              count <= count + 1'b1;
+            end
             if (count == 0) begin
               if (x_energy == '0) begin
                 finish(OUTCOME_ILL_CONDITIONED);
@@ -758,45 +717,7 @@ module sdf_solver_seq #(
             op <= write_op(ws_addr_t'(WS_COEF_BASE) + ws_addr_t'(element), peek_value);
             element <= element + 1'b1;
             if (element + 1'b1 == basis) begin
-              commit_ready <= 1'b1;
-              commit_branch <= branch;
-              commit_error <= eps;
-              finish(OUTCOME_OK);
-            end
-          end
-
-          // Copy the current half into the workspace for a software build
-          ST_LOAD_COPY: begin
-            count <= count + 1'b1;
-            if (count < 8'(MAX_BASIS_LIMIT)) begin
-              op.store_read <= 1'b1;
-              op.store_addr <= coef_addr(branch, branch_half, index_t'(count));
-            end
-            if (count >= 8'd2) begin
-              op.write <= 1'b1;
-              op.addr <= ws_addr_t'(WS_COEF_BASE) + ws_addr_t'(count) - ws_addr_t'(2);
-              op.x_operand <= store_rdata;
-            end
-            if (count == 8'(MAX_BASIS_LIMIT + 1)) begin
-              finish(OUTCOME_OK);
-            end
-          end
-
-          // Copy c_out into the other half, zero past the basis
-          ST_COMMIT_COPY: begin
-            count <= count + 1'b1;
-            if (count < 8'(MAX_BASIS_LIMIT)) begin
-              op.read <= 32'(count) < 32'(basis);
-              op.addr <= ws_addr_t'(WS_COEF_BASE) + ws_addr_t'(count);
-            end
-            if (count >= 8'd2) begin
-              op.store_write <= 1'b1;
-              op.store_addr <= coef_addr(branch, commit_target, index_t'(count - 8'd2));
-              op.x_operand <= 32'(count - 8'd2) < 32'(basis) ? ws_rdata : '0;
-            end
-            if (count == 8'(MAX_BASIS_LIMIT + 1)) begin
-              commit <= 1'b1;
-              commit_half <= commit_target;
+              solve_ok <= 1'b1;
               finish(OUTCOME_OK);
             end
           end
@@ -861,7 +782,7 @@ module sdf_solver_seq #(
   endtask
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) start.start |-> !busy)
+  assert property (@(posedge clk) disable iff (!rst_n) start.start && start.op == OP_SOLVE |-> !busy)
   else $error("sdf_solver_seq: start while busy");
   assert property (@(posedge clk) disable iff (!rst_n) start.start && start.op == OP_SOLVE |->
       settings.basis_count != '0 && 32'(settings.basis_count) <= CFG.max_basis)
