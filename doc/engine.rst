@@ -870,8 +870,10 @@ The solver treats ``OP_COMMIT`` as a commit after a slot only when the last
 ``OP_SOLVE`` or ``OP_LOAD`` it ran was an ``OP_SOLVE`` of the same branch
 that ended with ``OUTCOME_OK``, and no ``OP_ROLLBACK`` or ``cancel`` came
 between them. Otherwise the commit changes nothing. Either way it ends with
-``OUTCOME_OK``. The half that a commit writes is chosen at its start, and
-``CUR`` and the flags change in the clock before ``done``.
+``OUTCOME_OK``. The half that a commit writes is chosen at its start.
+``CUR``, the flags and ``eps_ref`` take their new values in the clock after
+``done`` of ``OP_COMMIT`` or ``OP_ROLLBACK``. A solve that passes check 2
+clears ``COMPARE_PENDING`` before its ``done``.
 
 The store takes these inputs for each branch:
 
