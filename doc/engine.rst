@@ -922,8 +922,12 @@ terms it takes at most 18,000. ``OP_LOAD`` and ``OP_COMMIT`` take at most
 100 clocks.
 
 The clock count of a solve depends only on ``B`` and on where it ends, not
-on the data. The smoke test (``make test TEST_ARGS="-k solver_smoke"``)
-measures these counts from ``start`` to ``done``:
+on the data. The substitutions and the update take longer than the
+estimates above, because each step of their chains waits for the full
+pipeline, and the Cholesky decomposition takes less. The smoke test
+(``make test TEST_ARGS="-k solver_smoke"``) measures these counts from
+``start`` to ``done``, the 40-term case in a build with ``CFG.max_basis``
+of 40:
 
 .. list-table:: Measured clock counts
    :header-rows: 1
@@ -935,8 +939,12 @@ measures these counts from ``start`` to ``done``:
      - 1,109
    * - ``OP_SOLVE`` at 24 terms
      - 5,371
+   * - of which checks, Cholesky, substitutions, update and gain hold
+     - 41, 3,951, 996, 383
    * - ``OP_SOLVE`` at 40 terms
      - 16,691
+   * - of which checks, Cholesky, substitutions, update and gain hold
+     - 57, 13,991, 2,084, 559
    * - Refusal by check 1
      - 2
    * - Refusal by check 3 at 8 terms

@@ -20,6 +20,9 @@ OUTCOMES = {0: "ok", 1: "ill-conditioned", 2: "diverging", 5: "error grew"}
 OP_SOLVE, OP_LOAD, OP_COMMIT, OP_ROLLBACK = range(4)
 TIMEOUT = 40000
 
+# First sequencer state of each phase of a solve
+PHASES = {2: "Cholesky", 7: "substitutions", 13: "update and gain hold"}
+
 
 # FP32 bit patterns
 def bits(value):
@@ -347,13 +350,19 @@ class Bench:
     async def run(self, op, branch=0):
         """Start one operation and return (outcome, clocks from start to done)."""
         dut = self.dut
+        seq = dut.u_seq if hasattr(dut, "u_seq") else dut.u_dut.u_seq
         dut.start.value = pack_start(op, branch)
         await FallingEdge(dut.clk)
         dut.start.value = 0
+        self.phases = {"checks": 0}
         for clocks in range(1, TIMEOUT):
+            state = int(seq.state.value)
+            if state in PHASES and PHASES[state] not in self.phases:
+                self.phases[PHASES[state]] = clocks
             done = int(dut.done.value)
             if done >> 4 & 1:
                 await FallingEdge(dut.clk)
+                self.phases["done"] = clocks
                 return done & 15, clocks
             await FallingEdge(dut.clk)
         raise AssertionError(f"operation {op} did not finish in {TIMEOUT} clocks")
@@ -401,6 +410,9 @@ async def solve_case(bench, name, phi, error, x, lam=0.0, coefficients=None, ste
                              step_limit=step_limit)
     outcome, clocks = await bench.run(OP_SOLVE)
     dut._log.info("%s: outcome %s after %d clocks", name, OUTCOMES.get(outcome, outcome), clocks)
+    marks = sorted(bench.phases.items(), key=lambda item: item[1])
+    dut._log.info("%s: %s", name, ", ".join(f"{label} {end - start} clocks" for (label, start), (_, end)
+                                                in zip(marks, marks[1:])))
     assert outcome == 0, f"{name}: outcome {outcome}"
 
     # Compare delta with float64 least squares on the same integers
