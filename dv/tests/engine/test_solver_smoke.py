@@ -513,12 +513,40 @@ async def solves(dut):
         expected = c_out[t] if t < basis else 0j
         assert complex(value(re), value(im)) == expected, f"term {t} after commit"
 
+    # A grown error is refused while the comparison is pending, a small one clears it
+    gram, corr, gain, x_energy, e_energy, diag_log2 = normal_equations(phi, error, x)
+    await bench.load_problem(basis, gram, corr, gain, x_energy, 10 * x_energy, diag_log2)
+    outcome, clocks = await bench.run(OP_SOLVE)
+    dut._log.info("error ten times the reference energy: outcome %s after %d clocks",
+                  OUTCOMES.get(outcome, outcome), clocks)
+    assert outcome == 5 and unpack_state(int(dut.coef_state.value), 0)["pending"]
+    assert value(int(dut.normalized_error.value)) == 10.0
+    await bench.load_problem(basis, gram, corr, gain, x_energy, 0, diag_log2)
+    outcome, clocks = await bench.run(OP_SOLVE)
+    assert outcome == 0 and not unpack_state(int(dut.coef_state.value), 0)["pending"]
+    assert value(int(dut.normalized_error.value)) == 0.0
+
     # Rollback returns to the written coefficients
     outcome, _ = await bench.run(OP_ROLLBACK)
     after = unpack_state(int(dut.coef_state.value), 0)
     assert outcome == 0 and after["cur"] == state["cur"] and not after["prev"] and not after["pending"]
     _, re, _ = await bench.host(0, 0)
     assert value(re) == 1.0, "rollback did not restore term 0"
+
+    # A cancelled solve leaves no done, and the next solve is exact again
+    await bench.load_problem(basis, gram, corr, gain, x_energy, e_energy, diag_log2)
+    dut.start.value = pack_start(OP_SOLVE)
+    await FallingEdge(dut.clk)
+    dut.start.value = 0
+    await ClockCycles(dut.clk, 2000)
+    await FallingEdge(dut.clk)
+    dut.start.value = pack_start(OP_SOLVE, start=0, cancel=1)
+    await FallingEdge(dut.clk)
+    dut.start.value = 0
+    for _ in range(100):
+        assert not int(dut.done.value) >> 4 & 1, "done after a cancel"
+        await FallingEdge(dut.clk)
+    await solve_case(bench, "random 24 terms after a cancel", phi, error, x)
 
     # Load copies the current half into the workspace
     outcome, clocks = await bench.run(OP_LOAD)
