@@ -53,22 +53,22 @@ module sdf_fp_add (
     special = '0;
     if (a_nan || b_nan || (a_inf && b_inf && a[31] != b_sign)) begin
       sum_class = CLASS_NAN;
-      special = QUIET_NAN;
+      special   = QUIET_NAN;
     end else if (a_inf) begin
       sum_class = CLASS_INF;
-      special = {a[31], 8'hFF, 23'd0};
+      special   = {a[31], 8'hFF, 23'd0};
     end else if (b_inf) begin
       sum_class = CLASS_INF;
-      special = {b_sign, 8'hFF, 23'd0};
+      special   = {b_sign, 8'hFF, 23'd0};
     end else if (a_zero && b_zero) begin
       sum_class = CLASS_ZERO;
-      special = {a[31] && b_sign, 31'd0};
+      special   = {a[31] && b_sign, 31'd0};
     end else if (b_zero) begin
       sum_class = CLASS_ZERO;
-      special = a;
+      special   = a;
     end else if (a_zero) begin
       sum_class = CLASS_ZERO;
-      special = {b_sign, b[30:0]};
+      special   = {b_sign, b[30:0]};
     end else begin
       sum_class = CLASS_FINITE;
     end
@@ -129,7 +129,7 @@ module sdf_fp_add (
   localparam int unsigned ZEROS_W = $clog2(SUM_W + 1);
 
   logic [ZEROS_W-1:0] zeros;
-  logic [SUM_W-1:0] normal;
+  logic [  SUM_W-1:0] normal;
 
   always_comb begin
     zeros = ZEROS_W'(SUM_W);

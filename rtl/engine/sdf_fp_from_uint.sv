@@ -3,9 +3,9 @@
 module sdf_fp_from_uint #(
     parameter int unsigned IN_W = 50
 ) (
-    input  logic              clk,
-    input  logic [IN_W-1:0]   value,
-    output sdf_pkg::fp32_t    y
+    input  logic                      clk,
+    input  logic           [IN_W-1:0] value,
+    output sdf_pkg::fp32_t            y
 );
 
   import sdf_pkg::*;

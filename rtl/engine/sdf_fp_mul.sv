@@ -1,10 +1,10 @@
 // FP32 multiplier
 
 module sdf_fp_mul (
-    input  logic                clk,
-    input  sdf_pkg::fp32_t      a,
-    input  sdf_pkg::fp32_t      b,
-    output sdf_pkg::fp32_t      y
+    input  logic           clk,
+    input  sdf_pkg::fp32_t a,
+    input  sdf_pkg::fp32_t b,
+    output sdf_pkg::fp32_t y
 );
 
   import sdf_pkg::*;
@@ -39,10 +39,10 @@ module sdf_fp_mul (
 
   assign a_zero = a[30:23] == 8'd0;
   assign b_zero = b[30:23] == 8'd0;
-  assign a_inf = a[30:23] == 8'hFF && a[22:0] == '0;
-  assign b_inf = b[30:23] == 8'hFF && b[22:0] == '0;
-  assign a_nan = a[30:23] == 8'hFF && a[22:0] != '0;
-  assign b_nan = b[30:23] == 8'hFF && b[22:0] != '0;
+  assign a_inf  = a[30:23] == 8'hFF && a[22:0] == '0;
+  assign b_inf  = b[30:23] == 8'hFF && b[22:0] == '0;
+  assign a_nan  = a[30:23] == 8'hFF && a[22:0] != '0;
+  assign b_nan  = b[30:23] == 8'hFF && b[22:0] != '0;
   assign a_mant = {1'b1, a[22:0]};
   assign b_mant = {1'b1, b[22:0]};
 
@@ -66,11 +66,11 @@ module sdf_fp_mul (
   logic [PART_W-1:0] high_1;
 
   always_ff @(posedge clk) begin
-    sign_1 <= a[31] ^ b[31];
+    sign_1  <= a[31] ^ b[31];
     class_1 <= product_class;
-    exp_1 <= EXP_W'(a[30:23]) + EXP_W'(b[30:23]) - BIAS;
-    low_1 <= a_mant * PART_W'(b_mant[HALF_W-1:0]);
-    high_1 <= a_mant * PART_W'(b_mant[MANT_W-1:HALF_W]);
+    exp_1   <= EXP_W'(a[30:23]) + EXP_W'(b[30:23]) - BIAS;
+    low_1   <= a_mant * PART_W'(b_mant[HALF_W-1:0]);
+    high_1  <= a_mant * PART_W'(b_mant[MANT_W-1:HALF_W]);
   end
 
   // Add them
@@ -107,15 +107,15 @@ module sdf_fp_mul (
       sticky = |product_2[MANT_W-3:0];
       exp_norm = exp_2;
     end
-    rounded = {1'b0, mant} + (MANT_W + 1)'(guard && (sticky || mant[0]));
+    rounded   = {1'b0, mant} + (MANT_W + 1)'(guard && (sticky || mant[0]));
     exp_round = rounded[MANT_W] ? exp_norm + 1'b1 : exp_norm;
 
     // A value in the binade below the least normal becomes that normal only
     // if IEEE rounding onto the subnormal grid would reach it, and zero
     // otherwise, because subnormal results are flushed after rounding.
     unique case (class_2)
-      CLASS_NAN: result = QUIET_NAN;
-      CLASS_INF: result = {sign_2, 8'hFF, 23'd0};
+      CLASS_NAN:  result = QUIET_NAN;
+      CLASS_INF:  result = {sign_2, 8'hFF, 23'd0};
       CLASS_ZERO: result = {sign_2, 31'd0};
       default: begin
         if (exp_norm < 0) begin

@@ -22,12 +22,12 @@ module sdf_fp_recip (
   // Split into a mantissa in [1, 2) and an exponent, and read the seed
   fp32_t mant_0;
   fp32_t seed_0;
-  exp_t exp_0;
+  exp_t  exp_0;
 
   always_ff @(posedge clk) begin
     mant_0 <= {1'b0, 8'd127, a[22:0]};
     seed_0 <= sdf_fp_seed_pkg::RECIP_SEED[a[22:16]];
-    exp_0 <= exp_t'(a[30:23]) - exp_t'(127);
+    exp_0  <= exp_t'(a[30:23]) - exp_t'(127);
   end
 
   // Refine by r = r * (2 - m * r)
@@ -38,7 +38,7 @@ module sdf_fp_recip (
   assign root_step[0] = seed_0;
 
   for (genvar step = 0; step < STEPS; step++) begin : g_step
-    fp32_t product;
+    fp32_t estimate;
     fp32_t correction;
     fp32_t root_delayed;
 
@@ -46,13 +46,13 @@ module sdf_fp_recip (
         .clk(clk),
         .a  (mant_step[step]),
         .b  (root_step[step]),
-        .y  (product)
+        .y  (estimate)
     );
 
     sdf_fp_add u_correction (
         .clk     (clk),
         .a       (TWO),
-        .b       (product),
+        .b       (estimate),
         .subtract(1'b1),
         .y       (correction)
     );

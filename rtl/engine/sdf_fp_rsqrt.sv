@@ -28,12 +28,12 @@ module sdf_fp_rsqrt (
 
   fp32_t half_0;
   fp32_t seed_0;
-  exp_t exp_0;
+  exp_t  exp_0;
 
   always_ff @(posedge clk) begin
     half_0 <= {1'b0, odd ? 8'd127 : 8'd126, a[22:0]};
     seed_0 <= sdf_fp_seed_pkg::RSQRT_SEED[{odd, a[22:17]}];
-    exp_0 <= unbiased >>> 1;
+    exp_0  <= unbiased >>> 1;
   end
 
   // Refine by y = y * (1.5 - y * y * m / 2)

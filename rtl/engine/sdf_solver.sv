@@ -13,26 +13,26 @@ module sdf_solver #(
     parameter type coef_state_t = sdf_pkg::coef_state_t,
     localparam int unsigned NB = CFG.num_branches
 ) (
-    input  logic                     clk,
+    input  logic                    clk,
     // Assertions sample rst_n in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                     rst_n,
+    input  logic                    rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  start_t                   start,
-    output done_t                    done,
-    input  settings_t                settings,
-    input  accum_result_t            accum_result,
-    input  ws_req_t                  accum_ws_req,
-    output ws_rsp_t                  accum_ws_rsp,
-    input  ws_req_t                  build_ws_req,
-    output ws_rsp_t                  build_ws_rsp,
-    input  host_req_t                host_req,
-    output host_rsp_t                host_rsp,
-    input  logic        [NB-1:0]     engine_own,
-    input  logic        [NB-1:0]     swap,
-    input  logic        [NB-1:0]     rollback,
-    output coef_state_t [NB-1:0]     coef_state,
-    output sdf_pkg::fp32_t           normalized_error
+    input  start_t                  start,
+    output done_t                   done,
+    input  settings_t               settings,
+    input  accum_result_t           accum_result,
+    input  ws_req_t                 accum_ws_req,
+    output ws_rsp_t                 accum_ws_rsp,
+    input  ws_req_t                 build_ws_req,
+    output ws_rsp_t                 build_ws_rsp,
+    input  host_req_t               host_req,
+    output host_rsp_t               host_rsp,
+    input  logic           [NB-1:0] engine_own,
+    input  logic           [NB-1:0] swap,
+    input  logic           [NB-1:0] rollback,
+    output coef_state_t    [NB-1:0] coef_state,
+    output sdf_pkg::fp32_t          normalized_error
 );
 
   import sdf_pkg::*;
@@ -170,7 +170,7 @@ module sdf_solver #(
       .op_rollback  (op_rollback)
   );
 
-  // Workspace port: the solver while it runs, otherwise the accumulator or the builder
+  // Give the workspace to the solver while it runs, else to the accumulator or the builder
   logic ws_enable;
   logic ws_write;
   ws_addr_t ws_addr;
@@ -181,19 +181,19 @@ module sdf_solver #(
   always_comb begin
     if (busy) begin
       ws_enable = op.read || op.write;
-      ws_write = op.write;
-      ws_addr = op.addr;
-      ws_wdata = op.x_operand;
+      ws_write  = op.write;
+      ws_addr   = op.addr;
+      ws_wdata  = op.x_operand;
     end else if (accum_ws_req.valid) begin
       ws_enable = 1'b1;
-      ws_write = accum_ws_req.write;
-      ws_addr = accum_ws_req.addr;
-      ws_wdata = accum_ws_req.wdata;
+      ws_write  = accum_ws_req.write;
+      ws_addr   = accum_ws_req.addr;
+      ws_wdata  = accum_ws_req.wdata;
     end else begin
       ws_enable = build_ws_req.valid;
-      ws_write = build_ws_req.write;
-      ws_addr = build_ws_req.addr;
-      ws_wdata = build_ws_req.wdata;
+      ws_write  = build_ws_req.write;
+      ws_addr   = build_ws_req.addr;
+      ws_wdata  = build_ws_req.wdata;
     end
   end
 

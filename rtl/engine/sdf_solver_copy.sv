@@ -1,31 +1,31 @@
 // Solver coefficient copies
 
 module sdf_solver_copy #(
-    parameter sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT,
-    localparam int unsigned NB = CFG.num_branches
+    parameter  sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT,
+    localparam int unsigned   NB  = CFG.num_branches
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
     // The capture fields of a start command belong to the other units
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sdf_pkg::eng_start_t                   start,
+    input  sdf_pkg::eng_start_t                                      start,
     /* verilator lint_on UNUSEDSIGNAL */
-    output sdf_pkg::eng_done_t                    done,
-    input  logic [sdf_pkg::BASIS_COUNT_W-1:0]     basis_count,
-    input  sdf_pkg::coef_state_t [        NB-1:0] coef_state,
-    input  logic                                  solve_ok,
-    input  logic [sdf_pkg::BRANCH_INDEX_W-1:0]    solve_branch,
-    input  sdf_pkg::fp32_t                        solve_error,
-    output logic                                  busy,
-    output sdf_solver_pkg::vector_op_t            op,
-    input  sdf_pkg::cfp32_t                       ws_rdata,
-    input  sdf_pkg::cfp32_t                       store_rdata,
-    output logic                                  store_claim,
-    output logic [sdf_pkg::BRANCH_INDEX_W-1:0]    event_branch,
-    output logic                                  commit,
-    output logic                                  commit_half,
-    output sdf_pkg::fp32_t                        commit_error,
-    output logic                                  op_rollback
+    output sdf_pkg::eng_done_t                                       done,
+    input  logic                       [ sdf_pkg::BASIS_COUNT_W-1:0] basis_count,
+    input  sdf_pkg::coef_state_t       [                     NB-1:0] coef_state,
+    input  logic                                                     solve_ok,
+    input  logic                       [sdf_pkg::BRANCH_INDEX_W-1:0] solve_branch,
+    input  sdf_pkg::fp32_t                                           solve_error,
+    output logic                                                     busy,
+    output sdf_solver_pkg::vector_op_t                               op,
+    input  sdf_pkg::cfp32_t                                          ws_rdata,
+    input  sdf_pkg::cfp32_t                                          store_rdata,
+    output logic                                                     store_claim,
+    output logic                       [sdf_pkg::BRANCH_INDEX_W-1:0] event_branch,
+    output logic                                                     commit,
+    output logic                                                     commit_half,
+    output sdf_pkg::fp32_t                                           commit_error,
+    output logic                                                     op_rollback
 );
 
   import sdf_pkg::*;
@@ -92,9 +92,9 @@ module sdf_solver_copy #(
 
       // Remember the last solve that may be committed
       if (solve_ok) begin
-        commit_ready <= 1'b1;
+        commit_ready  <= 1'b1;
         commit_branch <= solve_branch;
-        ready_error <= solve_error;
+        ready_error   <= solve_error;
       end else if (start.start || (start.cancel && state == COPY_IDLE)) begin
         commit_ready <= 1'b0;
       end
@@ -146,7 +146,7 @@ module sdf_solver_copy #(
               op.x_operand <= store_rdata;
             end
             if (count == LAST_COUNT) begin
-              done <= '{done: 1'b1, outcome: OUTCOME_OK};
+              done  <= '{done: 1'b1, outcome: OUTCOME_OK};
               state <= COPY_IDLE;
             end
           end
@@ -160,8 +160,8 @@ module sdf_solver_copy #(
             end
             if (count >= READ_LATENCY) begin
               op.store_write <= 1'b1;
-              op.store_addr <= coef_addr(branch, commit_target, term);
-              op.x_operand <= 32'(term) < 32'(basis) ? ws_rdata : '0;
+              op.store_addr  <= coef_addr(branch, commit_target, term);
+              op.x_operand   <= 32'(term) < 32'(basis) ? ws_rdata : '0;
             end
             if (count == LAST_COUNT) begin
               commit <= 1'b1;

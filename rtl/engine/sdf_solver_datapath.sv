@@ -1,22 +1,22 @@
 // Solver vector pipeline
 
 module sdf_solver_datapath (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   flush,
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       flush,
     // The memory fields of an issue drive the workspace and the store in the solver top
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sdf_solver_pkg::vector_op_t             op,
+    input  sdf_solver_pkg::vector_op_t op,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  sdf_pkg::cfp32_t                        ws_rdata,
-    input  sdf_pkg::cfp32_t                        store_rdata,
-    input  sdf_pkg::fp32_t                         lambda,
-    input  sdf_solver_pkg::acc_index_t             peek_index,
-    output sdf_pkg::cfp32_t                        peek_value,
-    output logic                                   result_valid,
-    output logic                                   result_notify,
-    output sdf_solver_pkg::acc_index_t             result_index,
-    output sdf_pkg::cfp32_t                        result_value
+    input  sdf_pkg::cfp32_t            ws_rdata,
+    input  sdf_pkg::cfp32_t            store_rdata,
+    input  sdf_pkg::fp32_t             lambda,
+    input  sdf_solver_pkg::acc_index_t peek_index,
+    output sdf_pkg::cfp32_t            peek_value,
+    output logic                       result_valid,
+    output logic                       result_notify,
+    output sdf_solver_pkg::acc_index_t result_index,
+    output sdf_pkg::cfp32_t            result_value
 );
 
   import sdf_pkg::*;
@@ -74,7 +74,7 @@ module sdf_solver_datapath (
     y_operand_1 <= op.y_operand;
     ctrl_1 <= '{
         valid: 1'b1,
-        product: op.product,
+        combine: op.combine,
         acc_op: op.acc_op,
         acc_base: op.acc_base,
         acc_index: op.acc_index,
@@ -95,9 +95,9 @@ module sdf_solver_datapath (
 
   always_comb begin
     unique case (x_source_1)
-      X_RAM: x_raw = ws_rdata;
+      X_RAM:   x_raw = ws_rdata;
       X_STORE: x_raw = store_rdata;
-      X_ACC: x_raw = acc_operand;
+      X_ACC:   x_raw = acc_operand;
       default: x_raw = x_operand_1;
     endcase
     x_value = scale_down_complex(x_raw, shift_1);
@@ -182,12 +182,12 @@ module sdf_solver_datapath (
   );
 
   // Combine the products, adding -0 where a part passes unchanged
-  fp32_t combine_re_a;
-  fp32_t combine_re_b;
-  fp32_t combine_im_a;
-  fp32_t combine_im_b;
-  logic combine_re_subtract;
-  logic combine_im_subtract;
+  fp32_t  combine_re_a;
+  fp32_t  combine_re_b;
+  fp32_t  combine_im_a;
+  fp32_t  combine_im_b;
+  logic   combine_re_subtract;
+  logic   combine_im_subtract;
   cfp32_t combined;
 
   always_comb begin
@@ -197,7 +197,7 @@ module sdf_solver_datapath (
     combine_im_a = product_ri;
     combine_im_b = product_ir;
     combine_im_subtract = 1'b1;
-    unique case (ctrl_combine.product)
+    unique case (ctrl_combine.combine)
       PROD_CONJ_Y: begin
         combine_im_a = product_ir;
         combine_im_b = product_ri;

@@ -11,11 +11,11 @@ package sdf_solver_pkg;
   localparam int unsigned RSQRT_LATENCY = 2 * (3 * MUL_LATENCY + ADD_LATENCY) + 2;
   localparam int unsigned SCALE_LATENCY = MUL_LATENCY + 1;
 
-  // Issue to result in the vector pipeline: read, operand, product, combine, accumulate
+  // Issue to result in the vector pipeline
   localparam int unsigned PIPE_LATENCY = 2 + MUL_LATENCY + 2 * ADD_LATENCY;
   localparam int unsigned ACC_READ_STAGE = 2 + MUL_LATENCY + ADD_LATENCY;
 
-  // Accumulators: one per basis term, then the step norm and the gain sum
+  // One accumulator per basis term, then the step norm and the gain sum
   localparam int unsigned ACC_TERMS = MAX_BASIS_LIMIT;
   localparam int unsigned ACC_NORM = ACC_TERMS;
   localparam int unsigned ACC_GAIN = ACC_TERMS + 1;
@@ -81,7 +81,7 @@ package sdf_solver_pkg;
     shift_t shift;
     cfp32_t x_operand;
     cfp32_t y_operand;
-    product_e product;
+    product_e combine;
     acc_op_e acc_op;
     acc_base_e acc_base;
     acc_index_t acc_index;
@@ -93,7 +93,7 @@ package sdf_solver_pkg;
   // Control that travels down the pipeline with an issue
   typedef struct packed {
     logic valid;
-    product_e product;
+    product_e combine;
     acc_op_e acc_op;
     acc_base_e acc_base;
     acc_index_t acc_index;
@@ -129,7 +129,7 @@ package sdf_solver_pkg;
     result.shift = shift;
     result.y_source = Y_LOAD_OPERAND;
     result.y_operand = ONE_PAIR;
-    result.product = PROD_SCALE;
+    result.combine = PROD_SCALE;
     result.acc_op = ACC_NONE;
     result.acc_base = BASE_ACC;
     result.acc_index = index;
@@ -149,7 +149,7 @@ package sdf_solver_pkg;
 
   // Read a workspace word and accumulate its product
   function automatic vector_op_t read_issue(ws_addr_t addr, y_source_e y_source, cfp32_t y_operand,
-                                            product_e product, acc_op_e acc_op, acc_base_e acc_base,
+                                            product_e combine, acc_op_e acc_op, acc_base_e acc_base,
                                             acc_index_t index, logic notify);
     vector_op_t result;
     result = '0;
@@ -159,7 +159,7 @@ package sdf_solver_pkg;
     result.x_source = X_RAM;
     result.y_source = y_source;
     result.y_operand = y_operand;
-    result.product = product;
+    result.combine = combine;
     result.acc_op = acc_op;
     result.acc_base = acc_base;
     result.acc_index = index;
@@ -169,8 +169,8 @@ package sdf_solver_pkg;
   endfunction
 
   // Multiply two sequencer values and report the product
-  function automatic vector_op_t operand_issue(cfp32_t x_operand, y_source_e y_source, cfp32_t y_operand,
-                                               product_e product);
+  function automatic vector_op_t operand_issue(cfp32_t x_operand, y_source_e y_source,
+                                               cfp32_t y_operand, product_e combine);
     vector_op_t result;
     result = '0;
     result.valid = 1'b1;
@@ -178,7 +178,7 @@ package sdf_solver_pkg;
     result.x_operand = x_operand;
     result.y_source = y_source;
     result.y_operand = y_operand;
-    result.product = product;
+    result.combine = combine;
     result.acc_op = ACC_NONE;
     result.notify = 1'b1;
     return result;

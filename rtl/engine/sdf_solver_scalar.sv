@@ -1,31 +1,31 @@
 // Solver scalar units
 
 module sdf_solver_scalar (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     flush,
-    input  logic           [sdf_pkg::ENERGY_ACC_W-1:0] x_energy,
-    input  logic           [sdf_pkg::ENERGY_ACC_W-1:0] e_energy,
-    output sdf_pkg::fp32_t                           x_energy_conv,
-    output sdf_pkg::fp32_t                           e_energy_conv,
-    input  logic                                     recip_start,
-    input  sdf_pkg::fp32_t                           recip_in,
-    output logic                                     recip_valid,
-    output sdf_pkg::fp32_t                           recip_out,
-    input  logic                                     rsqrt_start,
-    input  sdf_pkg::fp32_t                           rsqrt_in,
-    output logic                                     rsqrt_valid,
-    output sdf_pkg::fp32_t                           rsqrt_out,
-    input  logic                                     scale_start,
-    input  sdf_pkg::cfp32_t                          scale_a,
-    input  sdf_pkg::fp32_t                           scale_s,
-    input  sdf_solver_pkg::scale_kind_e              scale_kind,
-    input  sdf_pkg::ws_addr_t                        scale_tag,
-    output logic                                     scale_busy,
-    output logic                                     scaled_valid,
-    output sdf_solver_pkg::scale_kind_e              scaled_kind,
-    output sdf_pkg::ws_addr_t                        scaled_tag,
-    output sdf_pkg::cfp32_t                          scaled
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic                                                    flush,
+    input  logic                        [sdf_pkg::ENERGY_ACC_W-1:0] x_energy,
+    input  logic                        [sdf_pkg::ENERGY_ACC_W-1:0] e_energy,
+    output sdf_pkg::fp32_t                                          x_energy_conv,
+    output sdf_pkg::fp32_t                                          e_energy_conv,
+    input  logic                                                    recip_start,
+    input  sdf_pkg::fp32_t                                          recip_in,
+    output logic                                                    recip_valid,
+    output sdf_pkg::fp32_t                                          recip_out,
+    input  logic                                                    rsqrt_start,
+    input  sdf_pkg::fp32_t                                          rsqrt_in,
+    output logic                                                    rsqrt_valid,
+    output sdf_pkg::fp32_t                                          rsqrt_out,
+    input  logic                                                    scale_start,
+    input  sdf_pkg::cfp32_t                                         scale_a,
+    input  sdf_pkg::fp32_t                                          scale_s,
+    input  sdf_solver_pkg::scale_kind_e                             scale_kind,
+    input  sdf_pkg::ws_addr_t                                       scale_tag,
+    output logic                                                    scale_busy,
+    output logic                                                    scaled_valid,
+    output sdf_solver_pkg::scale_kind_e                             scaled_kind,
+    output sdf_pkg::ws_addr_t                                       scaled_tag,
+    output sdf_pkg::cfp32_t                                         scaled
 );
 
   import sdf_pkg::*;
@@ -100,13 +100,13 @@ module sdf_solver_scalar (
 
   always_ff @(posedge clk) begin
     kind_pipe <= {kind_pipe[SCALE_LATENCY-3:0], scale_kind};
-    tag_pipe <= {tag_pipe[SCALE_LATENCY-3:0], scale_tag};
+    tag_pipe  <= {tag_pipe[SCALE_LATENCY-3:0], scale_tag};
   end
 
-  assign scale_busy = scale_pipe != '0;
+  assign scale_busy   = scale_pipe != '0;
   assign scaled_valid = scale_pipe[SCALE_LATENCY-2];
-  assign scaled_kind = kind_pipe[SCALE_LATENCY-2];
-  assign scaled_tag = tag_pipe[SCALE_LATENCY-2];
+  assign scaled_kind  = kind_pipe[SCALE_LATENCY-2];
+  assign scaled_tag   = tag_pipe[SCALE_LATENCY-2];
 
 `ifndef SYNTHESIS
   initial begin

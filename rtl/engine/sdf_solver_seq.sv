@@ -1,35 +1,35 @@
 // Solver sequencer
 
 module sdf_solver_seq #(
-    parameter sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT,
-    localparam int unsigned NB = CFG.num_branches
+    parameter  sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT,
+    localparam int unsigned   NB  = CFG.num_branches
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
     // The capture fields of a start command and the alignment and basis
     // settings belong to the other units
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sdf_pkg::eng_start_t                     start,
-    output sdf_pkg::eng_done_t                      done,
-    input  sdf_pkg::eng_cfg_t                       settings,
+    input  sdf_pkg::eng_start_t                                      start,
+    output sdf_pkg::eng_done_t                                       done,
+    input  sdf_pkg::eng_cfg_t                                        settings,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  sdf_pkg::accum_result_t                  accum_result,
-    input  sdf_pkg::coef_state_t   [        NB-1:0] coef_state,
-    output logic                                    busy,
-    output logic                                    flush,
-    output sdf_solver_pkg::vector_op_t              op,
-    output sdf_pkg::fp32_t                          lambda,
-    output sdf_solver_pkg::acc_index_t              peek_index,
-    input  sdf_pkg::cfp32_t                         peek_value,
-    input  logic                                    result_valid,
-    input  logic                                    result_notify,
-    input  sdf_solver_pkg::acc_index_t              result_index,
-    input  sdf_pkg::cfp32_t                         result_value,
-    output logic                                    store_claim,
-    output logic [sdf_pkg::BRANCH_INDEX_W-1:0]      branch,
-    output logic                                    clear_pending,
-    output logic                                    solve_ok,
-    output sdf_pkg::fp32_t                          normalized_error
+    input  sdf_pkg::accum_result_t                                   accum_result,
+    input  sdf_pkg::coef_state_t       [                     NB-1:0] coef_state,
+    output logic                                                     busy,
+    output logic                                                     flush,
+    output sdf_solver_pkg::vector_op_t                               op,
+    output sdf_pkg::fp32_t                                           lambda,
+    output sdf_solver_pkg::acc_index_t                               peek_index,
+    input  sdf_pkg::cfp32_t                                          peek_value,
+    input  logic                                                     result_valid,
+    input  logic                                                     result_notify,
+    input  sdf_solver_pkg::acc_index_t                               result_index,
+    input  sdf_pkg::cfp32_t                                          result_value,
+    output logic                                                     store_claim,
+    output logic                       [sdf_pkg::BRANCH_INDEX_W-1:0] branch,
+    output logic                                                     clear_pending,
+    output logic                                                     solve_ok,
+    output sdf_pkg::fp32_t                                           normalized_error
 );
 
   import sdf_pkg::*;
@@ -71,9 +71,9 @@ module sdf_solver_seq #(
   localparam int unsigned TRI_W = 2 * INDEX_W + 2;
 
   function automatic ws_addr_t tri_addr(index_t count_of_terms, index_t upper, index_t column);
-    logic [TRI_W-1:0] product;
-    product = TRI_W'(upper) * (TRI_W'(count_of_terms) * TRI_W'(2) - TRI_W'(upper) + TRI_W'(1));
-    return ws_addr_t'(product >> 1) + ws_addr_t'(column) - ws_addr_t'(upper);
+    logic [TRI_W-1:0] twice;
+    twice = TRI_W'(upper) * (TRI_W'(count_of_terms) * TRI_W'(2) - TRI_W'(upper) + TRI_W'(1));
+    return ws_addr_t'(twice >> 1) + ws_addr_t'(column) - ws_addr_t'(upper);
   endfunction
 
   function automatic logic [COEF_ADDR_W-1:0] coef_addr(logic [BRANCH_INDEX_W-1:0] owner, logic half,
@@ -113,14 +113,14 @@ module sdf_solver_seq #(
   assign branch_error_ref = 32'(branch) < NB ? coef_state[branch].error_ref : '0;
   assign lambda = cfg.lambda;
 
-  // Loop counters: row j, sweep k, element i, plus pacing
+  // Row j, sweep k, element i and pacing
   index_t row;
   index_t sweep;
   index_t element;
   logic [5:0] pace;
   logic [1:0] count;
 
-  // Values captured along the solve
+  // Values captured during the solve
   fp32_t x_energy_fp;
   fp32_t e_energy_fp;
   fp32_t eps;
@@ -217,8 +217,7 @@ module sdf_solver_seq #(
   always_comb begin
     diag_low = 1'b0;
     for (int unsigned term = 0; term < MAX_BASIS_LIMIT; term++) begin
-      if (term < 32'(basis) &&
-          accum_result.diag_log2[term] < cfg.diag_floor_log2) begin
+      if (term < 32'(basis) && accum_result.diag_log2[term] < cfg.diag_floor_log2) begin
         diag_low = 1'b1;
       end
     end
@@ -231,7 +230,7 @@ module sdf_solver_seq #(
   // Peek at the accumulator that the current state scales or stores
   assign peek_index = acc_index_t'(element);
 
-  // Main sequence
+  // Sequence the solve
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_IDLE;
@@ -286,7 +285,7 @@ module sdf_solver_seq #(
             normalized_error <= scaled.re;
           end
           SK_PIVOT: begin
-            pivot_min <= scaled.re;
+            pivot_min   <= scaled.re;
             pivot_valid <= 1'b1;
           end
           SK_CHAIN: begin
@@ -348,7 +347,7 @@ module sdf_solver_seq #(
             end
           end
 
-          // Checks: energies, error growth and the diagonal
+          // Check energies, error growth and the diagonal
           ST_CHECK: begin
             if (count != 2'd3) begin
               count <= count + 1'b1;
@@ -396,12 +395,19 @@ module sdf_solver_seq #(
           ST_CH_LOAD: begin
             pace <= pace + 1'b1;
             if (element < basis) begin
-              op <= pass_read(tri_addr(basis, row, element), shift_t'(k_shift[row]) + shift_t'(k_shift[element]),
-                              acc_index_t'(element), 1'b1, element == row);
+              op <= pass_read(
+                  tri_addr(
+                      basis, row, element
+                  ),
+                  shift_t'(k_shift[row]) + shift_t'(k_shift[element]),
+                  acc_index_t'(element),
+                  1'b1,
+                  element == row
+              );
               if (element == row) begin
-                op.acc_op <= ACC_ADD;
+                op.acc_op   <= ACC_ADD;
                 op.acc_base <= BASE_LAMBDA;
-                op.zero_im <= 1'b1;
+                op.zero_im  <= 1'b1;
               end
               element <= element + 1'b1;
             end
@@ -421,9 +427,18 @@ module sdf_solver_seq #(
           ST_CH_SWEEP: begin
             pace <= pace + 1'b1;
             if (element < basis) begin
-              op <= read_issue(tri_addr(basis, sweep, element), element == row ? Y_LOAD_X : Y_HOLD, '0,
-                               PROD_CONJ_Y, ACC_SUB, BASE_ACC, acc_index_t'(element),
-                               element == row && sweep + 1'b1 == row);
+              op <= read_issue(
+                  tri_addr(
+                      basis, sweep, element
+                  ),
+                  element == row ? Y_LOAD_X : Y_HOLD,
+                  '0,
+                  PROD_CONJ_Y,
+                  ACC_SUB,
+                  BASE_ACC,
+                  acc_index_t'(element),
+                  element == row && sweep + 1'b1 == row
+              );
               op.zero_im <= element == row;
               element <= element + 1'b1;
             end
@@ -441,8 +456,15 @@ module sdf_solver_seq #(
           // Check the pivot, then take its reciprocal square root
           ST_CH_PIVOT: begin
             if (pivot_seen && pivot_valid) begin
-              if (fp_is_finite(pivot) && fp_greater(pivot, '0) && !fp_less(pivot, pivot_min) &&
-                  !fp_is_nan(pivot_min)) begin
+              if (fp_is_finite(
+                      pivot
+                  ) && fp_greater(
+                      pivot, '0
+                  ) && !fp_less(
+                      pivot, pivot_min
+                  ) && !fp_is_nan(
+                      pivot_min
+                  )) begin
                 rsqrt_start <= 1'b1;
                 state <= ST_CH_ROOT;
               end else begin
@@ -482,11 +504,16 @@ module sdf_solver_seq #(
             end
           end
 
-          // Forward substitution: load b = S r
+          // Load b = S r for the forward substitution
           ST_FW_LOAD: begin
             if (element < basis) begin
-              op <= pass_read(ws_addr_t'(WS_CORR_BASE) + ws_addr_t'(element), shift_t'(k_shift[element]),
-                              acc_index_t'(element), 1'b1, element == 0);
+              op <= pass_read(
+                  ws_addr_t'(WS_CORR_BASE) + ws_addr_t'(element),
+                  shift_t'(k_shift[element]),
+                  acc_index_t'(element),
+                  1'b1,
+                  element == 0
+              );
               element <= element + 1'b1;
             end else begin
               sweep <= '0;
@@ -503,7 +530,7 @@ module sdf_solver_seq #(
               element <= sweep + 1'b1;
               if (sweep + 1'b1 == basis) begin
                 element <= basis - 1'b1;
-                state <= ST_BW_LOAD;
+                state   <= ST_BW_LOAD;
               end else begin
                 state <= ST_FW_SWEEP;
               end
@@ -512,8 +539,18 @@ module sdf_solver_seq #(
 
           ST_FW_SWEEP: begin
             if (element < basis) begin
-              op <= read_issue(tri_addr(basis, sweep, element), Y_LOAD_OPERAND, sweep_operand, PROD_CONJ_X,
-                               ACC_SUB, BASE_ACC, acc_index_t'(element), element == sweep + 1'b1);
+              op <= read_issue(
+                  tri_addr(
+                      basis, sweep, element
+                  ),
+                  Y_LOAD_OPERAND,
+                  sweep_operand,
+                  PROD_CONJ_X,
+                  ACC_SUB,
+                  BASE_ACC,
+                  acc_index_t'(element),
+                  element == sweep + 1'b1
+              );
               element <= element + 1'b1;
             end else begin
               sweep <= sweep + 1'b1;
@@ -521,10 +558,15 @@ module sdf_solver_seq #(
             end
           end
 
-          // Back substitution: load z, last term first
+          // Load z for the back substitution, last term first
           ST_BW_LOAD: begin
-            op <= pass_read(ws_addr_t'(WS_FORWARD_BASE) + ws_addr_t'(element), '0,
-                            acc_index_t'(element), 1'b1, element == basis - 1'b1);
+            op <= pass_read(
+                ws_addr_t'(WS_FORWARD_BASE) + ws_addr_t'(element),
+                '0,
+                acc_index_t'(element),
+                1'b1,
+                element == basis - 1'b1
+            );
             if (element == 0) begin
               sweep <= basis - 1'b1;
               state <= ST_BW_WAIT;
@@ -538,8 +580,11 @@ module sdf_solver_seq #(
             if (chain_valid) begin
               chain_valid <= 1'b0;
               sweep_operand <= chain;
-              op <= write_op(ws_addr_t'(WS_STEP_BASE) + ws_addr_t'(sweep),
-                             scale_down_complex(chain, shift_t'(k_shift[sweep])));
+              op <= write_op(
+                  ws_addr_t'(WS_STEP_BASE) + ws_addr_t'(sweep),
+                  scale_down_complex(
+                      chain, shift_t'(k_shift[sweep]))
+              );
               if (!fp_is_finite(chain.re) || !fp_is_finite(chain.im)) begin
                 diverging <= 1'b1;
               end
@@ -550,14 +595,24 @@ module sdf_solver_seq #(
                 state <= ST_UP_LOAD;
               end else begin
                 element <= sweep - 1'b1;
-                state <= ST_BW_SWEEP;
+                state   <= ST_BW_SWEEP;
               end
             end
           end
 
           ST_BW_SWEEP: begin
-            op <= read_issue(tri_addr(basis, element, sweep), Y_LOAD_OPERAND, sweep_operand, PROD_PLAIN,
-                             ACC_SUB, BASE_ACC, acc_index_t'(element), element + 1'b1 == sweep);
+            op <= read_issue(
+                tri_addr(
+                    basis, element, sweep
+                ),
+                Y_LOAD_OPERAND,
+                sweep_operand,
+                PROD_PLAIN,
+                ACC_SUB,
+                BASE_ACC,
+                acc_index_t'(element),
+                element + 1'b1 == sweep
+            );
             if (element == 0) begin
               sweep <= sweep - 1'b1;
               state <= ST_BW_WAIT;
@@ -566,7 +621,7 @@ module sdf_solver_seq #(
             end
           end
 
-          // Update: load the current coefficients
+          // Load the current coefficients
           ST_UP_LOAD: begin
             if (element < basis) begin
               op <= '0;
@@ -576,7 +631,7 @@ module sdf_solver_seq #(
               op.x_source <= X_STORE;
               op.y_source <= Y_LOAD_OPERAND;
               op.y_operand <= ONE_PAIR;
-              op.product <= PROD_SCALE;
+              op.combine <= PROD_SCALE;
               op.acc_op <= ACC_NONE;
               op.acc_index <= acc_index_t'(element);
               op.acc_write <= 1'b1;
@@ -594,15 +649,29 @@ module sdf_solver_seq #(
           ST_UP_STEP: begin
             pace <= pace + 1'b1;
             if (pace[1:0] == 2'd0 && element < basis) begin
-              op <= read_issue(ws_addr_t'(WS_STEP_BASE) + ws_addr_t'(element), Y_SELF, '0, PROD_CONJ_X,
-                               ACC_ADD, element == 0 ? BASE_ZERO : BASE_ACC, acc_index_t'(ACC_NORM),
-                               element + 1'b1 == basis);
+              op <= read_issue(
+                  ws_addr_t'(WS_STEP_BASE) + ws_addr_t'(element),
+                  Y_SELF,
+                  '0,
+                  PROD_CONJ_X,
+                  ACC_ADD,
+                  element == 0 ? BASE_ZERO : BASE_ACC,
+                  acc_index_t'(ACC_NORM),
+                  element + 1'b1 == basis
+              );
               op.zero_im <= 1'b1;
             end
             if (pace[1:0] == 2'd1 && element < basis) begin
-              op <= read_issue(ws_addr_t'(WS_STEP_BASE) + ws_addr_t'(element), Y_LOAD_OPERAND,
-                               '{re: cfg.mu, im: '0}, PROD_SCALE, ACC_ADD, BASE_ACC,
-                               acc_index_t'(element), 1'b1);
+              op <= read_issue(
+                  ws_addr_t'(WS_STEP_BASE) + ws_addr_t'(element),
+                  Y_LOAD_OPERAND,
+                  '{re: cfg.mu, im: '0},
+                  PROD_SCALE,
+                  ACC_ADD,
+                  BASE_ACC,
+                  acc_index_t'(element),
+                  1'b1
+              );
               element <= element + 1'b1;
             end
             if (result_notify) begin
@@ -630,13 +699,20 @@ module sdf_solver_seq #(
             end
           end
 
-          // Gain hold: H = sum c_new[t] h[t]
+          // Sum c_new[t] h[t] into H
           ST_GN_SUM: begin
             pace <= pace + 1'b1;
             if (pace[1:0] == 2'd0 && element < basis) begin
-              op <= read_issue(ws_addr_t'(WS_GAIN_CORR_BASE) + ws_addr_t'(element), Y_LOAD_ACC, '0,
-                               PROD_PLAIN, ACC_ADD, element == 0 ? BASE_ZERO : BASE_ACC,
-                               acc_index_t'(ACC_GAIN), element + 1'b1 == basis);
+              op <= read_issue(
+                  ws_addr_t'(WS_GAIN_CORR_BASE) + ws_addr_t'(element),
+                  Y_LOAD_ACC,
+                  '0,
+                  PROD_PLAIN,
+                  ACC_ADD,
+                  element == 0 ? BASE_ZERO : BASE_ACC,
+                  acc_index_t'(ACC_GAIN),
+                  element + 1'b1 == basis
+              );
               op.x_index <= acc_index_t'(element);
               element <= element + 1'b1;
             end
@@ -689,7 +765,7 @@ module sdf_solver_seq #(
                 finish(OUTCOME_DIVERGING);
               end else begin
                 element <= '0;
-                state <= ST_GN_OUT;
+                state   <= ST_GN_OUT;
               end
             end
           end
@@ -702,7 +778,7 @@ module sdf_solver_seq #(
               op.x_index <= acc_index_t'(element);
               op.y_source <= Y_LOAD_OPERAND;
               op.y_operand <= beta;
-              op.product <= PROD_PLAIN;
+              op.combine <= PROD_PLAIN;
               op.acc_op <= ACC_NONE;
               op.acc_index <= acc_index_t'(element);
               op.acc_write <= 1'b1;
@@ -731,7 +807,7 @@ module sdf_solver_seq #(
           default: state <= ST_IDLE;
         endcase
 
-        // Chain values in the substitutions: scale the final sum by w
+        // Scale each final substitution sum by its w
         if ((state inside {ST_FW_LOAD, ST_FW_WAIT, ST_FW_SWEEP, ST_BW_LOAD, ST_BW_WAIT, ST_BW_SWEEP})
             && result_notify) begin
           start_scale(SK_CHAIN, result_value, inverse_root[result_index[INDEX_W-1:0]], '0);
@@ -772,7 +848,7 @@ module sdf_solver_seq #(
   endtask
 
   task automatic finish(outcome_e outcome);
-    done <= '{done: 1'b1, outcome: outcome};
+    done  <= '{done: 1'b1, outcome: outcome};
     state <= ST_IDLE;
   endtask
 
@@ -791,7 +867,9 @@ module sdf_solver_seq #(
   else $error("sdf_solver_seq: workspace read and write in one clock");
   assert property (@(posedge clk) disable iff (!rst_n) (op.store_read || op.store_write) |-> store_claim)
   else $error("sdf_solver_seq: coefficient store access without a claim");
-  assert property (@(posedge clk) disable iff (!rst_n) state == ST_IDLE && $past(state == ST_IDLE) |-> op == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_IDLE && $past(
+      state == ST_IDLE
+  ) |-> op == '0)
   else $error("sdf_solver_seq: issue while idle");
   assert property (@(posedge clk) disable iff (!rst_n) scaled_valid && scaled_kind == SK_STORE |->
       !(scale_start && state != ST_CH_SCALE))

@@ -6,26 +6,26 @@ module sdf_solver_store #(
     parameter type host_rsp_t = sdf_pkg::mem_rsp_t,
     localparam int unsigned NB = CFG.num_branches
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  host_req_t                             host_req,
-    output host_rsp_t                             host_rsp,
-    input  logic                 [        NB-1:0] engine_own,
-    input  logic                 [        NB-1:0] swap,
-    input  logic                 [        NB-1:0] rollback,
-    output sdf_pkg::coef_state_t [        NB-1:0] coef_state,
-    input  logic                                  claim,
-    input  logic                                  access,
-    input  logic                                  access_write,
-    input  logic [sdf_pkg::COEF_ADDR_W-1:0]       access_addr,
-    input  sdf_pkg::cfp32_t                       access_wdata,
-    output sdf_pkg::cfp32_t                       access_rdata,
-    input  logic [sdf_pkg::BRANCH_INDEX_W-1:0]    event_branch,
-    input  logic                                  clear_pending,
-    input  logic                                  commit,
-    input  logic                                  commit_half,
-    input  sdf_pkg::fp32_t                        commit_error,
-    input  logic                                  op_rollback
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  host_req_t                                          host_req,
+    output host_rsp_t                                          host_rsp,
+    input  logic                 [                     NB-1:0] engine_own,
+    input  logic                 [                     NB-1:0] swap,
+    input  logic                 [                     NB-1:0] rollback,
+    output sdf_pkg::coef_state_t [                     NB-1:0] coef_state,
+    input  logic                                               claim,
+    input  logic                                               access,
+    input  logic                                               access_write,
+    input  logic                 [   sdf_pkg::COEF_ADDR_W-1:0] access_addr,
+    input  sdf_pkg::cfp32_t                                    access_wdata,
+    output sdf_pkg::cfp32_t                                    access_rdata,
+    input  logic                 [sdf_pkg::BRANCH_INDEX_W-1:0] event_branch,
+    input  logic                                               clear_pending,
+    input  logic                                               commit,
+    input  logic                                               commit_half,
+    input  sdf_pkg::fp32_t                                     commit_error,
+    input  logic                                               op_rollback
 );
 
   import sdf_pkg::*;
@@ -80,7 +80,7 @@ module sdf_solver_store #(
     if (!rst_n) begin
       host_pending <= 1'b0;
       answer_error <= 1'b0;
-      answer_part <= 1'b0;
+      answer_part  <= 1'b0;
     end else begin
       host_pending <= host_accept;
       answer_error <= host_accept && host_error;
@@ -105,16 +105,16 @@ module sdf_solver_store #(
       re_enable = access;
       im_enable = access;
       ram_write = access_write;
-      ram_addr = access_addr;
-      re_wdata = access_wdata.re;
-      im_wdata = access_wdata.im;
+      ram_addr  = access_addr;
+      re_wdata  = access_wdata.re;
+      im_wdata  = access_wdata.im;
     end else begin
       re_enable = host_accept && !host_error && !host_part;
       im_enable = host_accept && !host_error && host_part;
       ram_write = host_req.write;
-      ram_addr = word_addr(host_branch, host_half ^ host_current, host_term);
-      re_wdata = host_req.wdata;
-      im_wdata = host_req.wdata;
+      ram_addr  = word_addr(host_branch, host_half ^ host_current, host_term);
+      re_wdata  = host_req.wdata;
+      im_wdata  = host_req.wdata;
     end
   end
 
@@ -145,7 +145,7 @@ module sdf_solver_store #(
   assign host_rsp.ready = host_pending;
   assign host_rsp.error = answer_error;
   assign host_rsp.rdata = host_pending && !answer_error ? (answer_part ? im_rdata : re_rdata) : '0;
-  assign access_rdata = '{re: re_rdata, im: im_rdata};
+  assign access_rdata   = '{re: re_rdata, im: im_rdata};
 
   // Update the flags of each branch, operations first and strobes last
   for (genvar branch = 0; branch < NB; branch++) begin : g_branch
@@ -212,7 +212,11 @@ module sdf_solver_store #(
   assert property (@(posedge clk) disable iff (!rst_n) host_rsp.ready |=> !host_req.valid)
   else $error("sdf_solver_store: host request held after its answer");
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_req.valid && !host_rsp.ready |=> host_req.valid && $stable(host_req.addr) && $stable(host_req.write))
+      host_req.valid && !host_rsp.ready |=> host_req.valid && $stable(
+      host_req.addr
+  ) && $stable(
+      host_req.write
+  ))
   else $error("sdf_solver_store: host request changed before its answer");
   assert property (@(posedge clk) disable iff (!rst_n) !claim |-> !access)
   else $error("sdf_solver_store: store access without a claim");
