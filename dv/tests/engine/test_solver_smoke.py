@@ -1,13 +1,14 @@
-"""Solver smoke test: identity-like and random solves against numpy, refusals and the store."""
+"""Solver smoke test with identity-like and random solves against numpy, refusals and the store."""
 
 import math
-import random
+from decimal import Decimal, ROUND_HALF_UP, getcontext
+from fractions import Fraction
 from pathlib import Path
 
 import numpy as np
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 MAX_BASIS = 40
 BUILD_BASIS = 24
@@ -181,14 +182,12 @@ def seed(value):
 
 
 def recip_seed(index):
-    from fractions import Fraction
     exact = Fraction(4096) / (1 + Fraction(2 * index + 1, 256))
     floor = exact.numerator // exact.denominator
     return floor + 1 if exact - floor >= Fraction(1, 2) else floor
 
 
 def rsqrt_seed(index):
-    from decimal import Decimal, getcontext, ROUND_HALF_UP
     getcontext().prec = 60
     c = Decimal((1 + (index >> 6)) * (128 + 2 * (index & 63) + 1)) / Decimal(128)
     return int((Decimal(4096) / c.sqrt()).to_integral_value(rounding=ROUND_HALF_UP))
