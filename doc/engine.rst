@@ -951,6 +951,8 @@ of 40:
      - 32
    * - ``OP_LOAD``, ``OP_COMMIT``
      - 43
+   * - ``OP_ROLLBACK``, ``OP_COMMIT`` that changes nothing
+     - 1
 
 LUT builder
 -----------

@@ -526,7 +526,9 @@ async def solves(dut):
     assert value(int(dut.normalized_error.value)) == 0.0
 
     # Rollback returns to the written coefficients
-    outcome, _ = await bench.run(OP_ROLLBACK)
+    outcome, clocks = await bench.run(OP_ROLLBACK)
+    dut._log.info("rollback took %d clocks", clocks)
+    assert clocks == 1
     after = unpack_state(int(dut.coef_state.value), 0)
     assert outcome == 0 and after["cur"] == state["cur"] and not after["prev"] and not after["pending"]
     _, re, _ = await bench.host(0, 0)
