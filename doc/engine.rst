@@ -704,10 +704,11 @@ row by row. For ``j = 0 .. B - 1``:
 
 A refusal ends the solve with ``OUTCOME_ILL_CONDITIONED``, which also
 covers a rank-deficient basis. A pivot ``d`` that is infinite is refused
-too, which can happen only with an infinite or very large ``ENG_LAMBDA``. Only the inverse ``w`` of each diagonal entry
-is kept, because both substitutions multiply by it. The hardware may
-interleave the sums of different ``i`` to fill its pipeline, but each sum
-runs over ``k`` in ascending order as written.
+too, which can happen only with an infinite or very large ``ENG_LAMBDA``.
+Only the inverse ``w`` of each diagonal entry is kept, because both
+substitutions multiply by it. The hardware may interleave the sums of
+different ``i`` to fill its pipeline, but each sum runs over ``k`` in
+ascending order as written.
 
 Substitution
 ~~~~~~~~~~~~
