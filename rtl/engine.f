@@ -12,3 +12,5 @@ rtl/engine/sdf_solver_copy.sv
 rtl/engine/sdf_solver_store.sv
 rtl/engine/sdf_solver_seq.sv
 rtl/engine/sdf_solver.sv
+rtl/engine/sdf_lut_builder_round.sv
+rtl/engine/sdf_lut_builder.sv
