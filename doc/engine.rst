@@ -966,24 +966,70 @@ The builder evaluates, for each DPD branch term ``j`` and node ``i``,
    for t = 0 .. B - 1 with term j_t = j:
        acc = (fl(acc.re + fl(c[t].re * P[k_t])), fl(acc.im + fl(c[t].im * P[k_t])))
 
-with ``c`` read from workspace ``940 .. 979``. A term with no basis entry
-gives a LUT of zeros. Each part of ``acc`` is multiplied by ``2^16`` (an
-exponent change) and rounded to the nearest integer, ties to even, and a
-value above 131,071 or below -131,072 is clamped and marks saturation. A NaN
-also marks saturation and is written as zero.
+with ``c`` read from workspace ``940 .. 979``. Only terms below both ``B``
+and ``CFG.max_basis`` take part, and a basis entry with ``j`` above 11
+feeds no LUT. A term with no basis entry gives a LUT of zeros. Each part of
+``acc`` is multiplied by ``2^16`` (an exponent change, exact in a float64
+model) and rounded to the nearest integer, ties to even. The rounded value
+is then compared with the range, so a value above 131,071 or below
+-131,072 is clamped and marks saturation. Note that ``-2 - 2^-17`` rounds
+to -131,072 and fits, while ``2 - 2^-17`` rounds to 131,072 and saturates.
+An infinite part clamps and saturates. A NaN also marks saturation and is
+written as zero.
 
 The entries are written in the order ``j = 0 .. 11``, ``i = 0 .. 63``, I
 before Q, through the engine port of the branch's coefficient bank
 (``sdf_pkg::mem_req_t`` and ``mem_rsp_t``) at word address ``{1'b0, j[3:0],
 i[5:0], part}``, following the handshake of *DPD and PA protection*,
-section Coefficient bank. A response with ``error`` set stops the build
-with ``OUTCOME_DIVERGING``. After the last write the builder reports
-``OUTCOME_DIVERGING`` if any entry saturated, and ``OUTCOME_OK``
-otherwise, so a saturated table is written but never swapped in.
+section Coefficient bank. The builder presents the next write in the clock
+after ``ready``, and it never withdraws a request before its ``ready``.
+After the last write the builder reports ``OUTCOME_DIVERGING`` if any entry
+saturated, and ``OUTCOME_OK`` otherwise, so a saturated table is written
+but never swapped in. ``done`` is high in the clock after the ``ready`` of
+the last write.
 
-The 1,536 writes take three clocks each at the bank's present timing (a
-``ready`` in the second clock of ``valid`` and one idle clock after), so a
-build takes at most 4,800 clocks.
+A response with ``error`` set stops the build, and ``done`` follows in the
+next clock with ``OUTCOME_DIVERGING``. No further write is presented. On
+``cancel`` no new write is presented and no ``done`` is sent. A write that
+is already presented is held until its ``ready``, and the builder is idle
+in the clock after it.
+
+Pipeline
+~~~~~~~~
+
+One complex multiply and add lane evaluates the sums with the FP32 units
+of the solver. Four consecutive nodes form a group, and the lane issues
+term ``t`` for the four nodes of a group on four consecutive clocks, so the
+adder result of each node returns exactly when its next term issues. A
+group therefore takes four clocks per basis term of its LUT, and one step
+with a zero coefficient when the LUT has none. The powers ``P[k]`` are a
+constant table that the RTL derives from the recurrence above when it is
+elaborated. The finished entries wait in a queue of 16, and a group issues
+only when the queue has room for it.
+
+Timing
+~~~~~~
+
+A write takes two clocks when the bank does not hold it, ``ready`` in the
+second clock of ``valid`` and the next request in the clock after, so the
+1,536 writes take 3,072 clocks. The lane keeps up with the writes while no
+LUT has more than four basis terms. A build must take at most 4,800 clocks
+at default sizes when the bank never holds a write. The smoke test
+(``make test TEST_ARGS="-k lut_builder"``) measured these times from
+``start`` to ``done``:
+
+.. list-table:: Measured build times
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Basis table of 24 terms
+     - Clocks
+   * - Reset table
+     - 3,095
+   * - Eight powers on each of LUTs 0 to 2
+     - 3,867
+   * - All terms on LUT 0 (software build only)
+     - 4,379
 
 Workspace
 ---------
