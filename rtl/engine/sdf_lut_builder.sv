@@ -291,10 +291,10 @@ module sdf_lut_builder #(
   end
 
   // Look up the node power and register the coefficient
-  logic zero_1;
-  fp32_t power_1;
+  logic   zero_1;
+  fp32_t  power_1;
   cfp32_t coef_2;
-  fp32_t power_2;
+  fp32_t  power_2;
 
   always_ff @(posedge clk) begin
     zero_1  <= sched_zero;
@@ -371,10 +371,10 @@ module sdf_lut_builder #(
   logic [QUEUE_PTR_W:0] queue_count;
   queue_entry_t queue_head;
 
-  assign queue_push = ctrl[PUSH_STAGE].valid && ctrl[PUSH_STAGE].last;
+  assign queue_push  = ctrl[PUSH_STAGE].valid && ctrl[PUSH_STAGE].last;
   assign queue_empty = queue_write == queue_read;
-  assign queue_full = queue_write == {~queue_read[QUEUE_PTR_W], queue_read[QUEUE_PTR_W-1:0]};
-  assign queue_head = queue[queue_read[QUEUE_PTR_W-1:0]];
+  assign queue_full  = queue_write == {~queue_read[QUEUE_PTR_W], queue_read[QUEUE_PTR_W-1:0]};
+  assign queue_head  = queue[queue_read[QUEUE_PTR_W-1:0]];
   assign queue_count = queue_write - queue_read;
 
   always_ff @(posedge clk) begin
@@ -507,7 +507,9 @@ module sdf_lut_builder #(
 
   // Engine port handshake
   assert property (@(posedge clk) disable iff (!rst_n)
-      bank_req.valid && !bank_rsp.ready |=> bank_req.valid && $stable(bank_req))
+      bank_req.valid && !bank_rsp.ready |=> bank_req.valid && $stable(
+      bank_req
+  ))
   else $error("sdf_lut_builder: bank request changed before its response");
   assert property (@(posedge clk) disable iff (!rst_n) bank_rsp.ready |-> bank_req.valid)
   else $error("sdf_lut_builder: bank response without a request");
@@ -523,8 +525,9 @@ module sdf_lut_builder #(
   else $error("sdf_lut_builder: start while not idle");
   assert property (@(posedge clk) disable iff (!rst_n) ws_req.valid |-> running && !ws_req.write)
   else $error("sdf_lut_builder: workspace request outside a build");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      running && !stop && $past(running && ws_req.valid) |-> ws_rsp.valid)
+  assert property (@(posedge clk) disable iff (!rst_n) running && !stop && $past(
+      running && ws_req.valid
+  ) |-> ws_rsp.valid)
   else $error("sdf_lut_builder: workspace read not answered in one clock");
 
   // Entry queue

@@ -1,10 +1,10 @@
 // LUT entry rounding
 
 module sdf_lut_builder_round (
-    input  logic                                 clk,
-    input  sdf_pkg::fp32_t                       value,
+    input  logic                                clk,
+    input  sdf_pkg::fp32_t                      value,
     output logic signed    [sdf_pkg::LUT_W-1:0] entry,
-    output logic                                 saturated
+    output logic                                saturated
 );
 
   import sdf_pkg::*;
