@@ -992,7 +992,8 @@ A response with ``error`` set stops the build, and ``done`` follows in the
 next clock with ``OUTCOME_DIVERGING``. No further write is presented. On
 ``cancel`` no new write is presented and no ``done`` is sent. A write that
 is already presented is held until its ``ready``, and the builder is idle
-in the clock after it.
+in the clock after it. Without such a write the builder is idle in the
+clock after ``cancel``.
 
 Pipeline
 ~~~~~~~~
