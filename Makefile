@@ -30,8 +30,11 @@ TEST_ARGS ?=
 TEST_RESULTS := $(BUILD)/test/results.xml
 
 # Synthesis
-SYNTH_TOP := sdf_top_one_branch
-SYNTH_KEEP := sdf_branch sdf_carrier sdf_cfr_stage sdf_cfr_cpg
+SYNTH_TOP := sdf_top
+SYNTH_KEEP := sdf_ctrl sdf_branch sdf_combiner sdf_carrier sdf_cfr_stage sdf_cfr_peak_detect \
+  sdf_cfr_budget sdf_cfr_cpg sdf_dpd_actuator sdf_dpd_term sdf_coef_bank sdf_dpd_lut \
+  sdf_power_protect sdf_obs_sched sdf_capture sdf_align sdf_basis_accum sdf_solver sdf_lut_builder
+SYNTH_JOBS ?= 4
 SYNTH_DIR := $(BUILD)/synth
 
 # Mutants
@@ -49,7 +52,7 @@ help:
 	@echo "  lint     Verilator -Wall and slang on the four-branch and one-branch builds"
 	@echo "  test     every cocotb test under dv/tests"
 	@echo "  elab     Yosys elaboration check of both builds"
-	@echo "  synth    ASAP7 synthesis and static timing of the one-branch build"
+	@echo "  synth    ASAP7 synthesis and static timing of the four-branch build"
 	@echo "  mutants  mutation runs of $(MUTANT_TABLE)"
 
 # Lint both builds with both tools
@@ -92,10 +95,9 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab: Yosys on the $* build (top $(TOP_$*)), log in $(BUILD)/elab/$*.log"
 	ELAB_TOP=$(TOP_$*) ELAB_SOURCES="$(SOURCES_$*)" yosys -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
 
-# Synthesize and time the one-branch build
+# Synthesize and time the four-branch build, one run per kept module
 synth:
-	@mkdir -p $(SYNTH_DIR)
-	SYNTH_DIR=$(SYNTH_DIR) SYNTH_TOP=$(SYNTH_TOP) SYNTH_KEEP="$(SYNTH_KEEP)" bash syn/synth.sh
+	$(PYTHON) syn/synth.py --out $(SYNTH_DIR) --top $(SYNTH_TOP) --keep "$(SYNTH_KEEP)" --jobs $(SYNTH_JOBS)
 
 # Run the mutant table
 mutants:

@@ -19,4 +19,7 @@ set_load 2 [all_outputs]
 # The reset input is asynchronous and is released through the synchronizer, so
 # no path from it is timed. Before placement the synchronized reset is not yet
 # buffered, so its recovery and removal checks are left to the layout flow.
-set_false_path -from [get_ports rst_n]
+set reset_ports [get_ports -quiet rst_n]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}

@@ -1,17 +1,51 @@
-# Static timing at the slow corner
+# Static timing of one module at the slow corner
 
 set out $::env(SYNTH_DIR)
-set top $::env(SYNTH_TOP)
+set module $::env(SYNTH_MODULE)
+set work $out/modules/$module
 
-# Load the cells, macros and netlist
-foreach lib [lsort [glob $out/lib/asap7sc7p5t_*.lib]] {
+# Name a path end after its register, because mapped flip-flops have numbered names
+proc path_point {pin} {
+  set name [get_full_name $pin]
+  if {[string first / $name] < 0} {
+    return $name
+  }
+  set cell [get_cells -of_objects $pin]
+  if {![regexp {^_[0-9]+_$} [get_full_name $cell]]} {
+    return $name
+  }
+  foreach output [get_pins -of_objects $cell -filter "direction == output"] {
+    set net [get_nets -quiet -of_objects $output]
+    if {$net ne ""} {
+      return "[get_full_name $net]([lindex [split [get_full_name $pin] /] end])"
+    }
+  }
+  return $name
+}
+
+# Print the worst path of the current constraints on one line
+proc report_worst {kind path_delay} {
+  set path_ends [find_timing_paths -path_delay $path_delay -group_path_count 1 -sort_by_slack]
+  if {[llength $path_ends] == 0} {
+    puts "sta: $kind none"
+    return
+  }
+  set path_end [lindex $path_ends 0]
+  set slack [get_property $path_end slack]
+  set from [path_point [get_property $path_end startpoint]]
+  set to [path_point [get_property $path_end endpoint]]
+  puts "sta: $kind $slack $from $to"
+}
+
+# Load the cells, macros, child models and netlist
+foreach lib [lsort [glob $out/lib/*.lib]] {
   read_liberty $lib
 }
-foreach lib [lsort [glob $out/lib/fake*.lib]] {
-  read_liberty $lib
+foreach child $::env(SYNTH_CHILDREN) {
+  read_liberty $out/modules/$child/model.lib
 }
-read_verilog $out/netlist.v
-link_design $top
+read_verilog $work/netlist.v
+link_design $module
 read_sdc syn/constraints.sdc
 
 # Time data pins only
@@ -20,15 +54,29 @@ read_sdc syn/constraints.sdc
 set sta_recovery_removal_checks_enabled 0
 
 # Check the constraints
-puts "sta: constraint check"
-check_setup -verbose -no_clock -unconstrained_endpoints -loops -generated_clocks
+puts "sta: constraint check of $module"
+if {![check_setup -verbose -no_clock -unconstrained_endpoints -loops -generated_clocks]} {
+  puts "sta: constraint check failed"
+}
 
-# Report the worst paths
-puts "sta: worst setup paths"
+# Report the worst paths with the port budgets
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
-  -fields {slew cap fanout} -digits 1
-puts "sta: worst hold path, ideal clock"
-report_checks -path_delay min -group_path_count 1 -digits 1
-report_tns -digits 1
-puts "worst setup slack [sta::format_time [sta::worst_slack_cmd max] 1] ps"
-puts "worst hold slack [sta::format_time [sta::worst_slack_cmd min] 1] ps"
+  -fields {slew cap fanout} -digits 1 >$work/setup.rpt
+report_checks -path_delay min -group_path_count 1 -digits 1 >$work/hold.rpt
+report_worst "setup ports" max
+report_worst "hold ports" min
+
+# Extract the model that the parent is timed with
+write_timing_model -library_name $module -cell_name $module $work/model.lib
+puts "sta: model written to $work/model.lib"
+
+# Report the worst paths that start and end inside the module
+# The paths through the ports are timed again in the parent, through this
+# module's model, so the port budgets are dropped here.
+set_false_path -from [delete_from_list [all_inputs] [get_ports clk]]
+set_false_path -to [all_outputs]
+report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
+  -fields {slew cap fanout} -digits 1 >$work/setup_internal.rpt
+report_worst "setup internal" max
+report_worst "hold internal" min
+puts "sta: done"
