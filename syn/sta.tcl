@@ -4,6 +4,26 @@ set out $::env(SYNTH_DIR)
 set module $::env(SYNTH_MODULE)
 set work $out/modules/$module
 
+# Name a net, looking through inverters when it has a numbered name
+proc net_name {net depth} {
+  set name [get_full_name $net]
+  if {![regexp {^_[0-9]+_$} $name] || $depth == 0} {
+    return $name
+  }
+  foreach load [get_pins -quiet -of_objects $net -filter "direction == input"] {
+    set cell [get_cells -of_objects $load]
+    if {[string match INV* [get_property $cell ref_name]]} {
+      foreach output [get_pins -of_objects $cell -filter "direction == output"] {
+        set inverted [net_name [get_nets -of_objects $output] [expr {$depth - 1}]]
+        if {![regexp {^_[0-9]+_$} $inverted]} {
+          return "~$inverted"
+        }
+      }
+    }
+  }
+  return $name
+}
+
 # Name a path end after its register, because mapped flip-flops have numbered names
 proc path_point {pin} {
   set name [get_full_name $pin]
@@ -17,7 +37,7 @@ proc path_point {pin} {
   foreach output [get_pins -of_objects $cell -filter "direction == output"] {
     set net [get_nets -quiet -of_objects $output]
     if {$net ne ""} {
-      return "[get_full_name $net]([lindex [split [get_full_name $pin] /] end])"
+      return "[net_name $net 2]([lindex [split $name /] end])"
     }
   }
   return $name

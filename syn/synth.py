@@ -253,9 +253,13 @@ def main():
 
     # Run the steps that are not cached, children timed before parents
     pending = {(name, step) for name in modules for step in ("synth", "sta") if not cached(name, step)}
-    for name in modules:
-        if (name, "synth") in pending:
-            pending.add((name, "sta"))
+    changed = True
+    while changed:
+        size = len(pending)
+        for name, module in modules.items():
+            if (name, "synth") in pending or any((child, "sta") in pending for child in module["children"]):
+                pending.add((name, "sta"))
+        changed = len(pending) != size
     done = {(name, step) for name in modules for step in ("synth", "sta")} - pending
     for name in sorted(modules):
         if (name, "synth") in done:
@@ -327,6 +331,9 @@ def main():
     if not candidates:
         raise Failure("no timed path in the whole design")
     worst = min(candidates)
+    hold = min((timing[("hold", "ports") if name == args.top else ("hold", "internal")][0], name)
+               for name, _, _, _, timing in rows
+               if timing[("hold", "ports") if name == args.top else ("hold", "internal")] is not None)
 
     # Print the tables
     def slack_text(result):
@@ -362,6 +369,7 @@ def main():
 
     print()
     log(f"worst setup slack {worst[0]:+.1f} ps in {worst[1]}, from {worst[2]} to {worst[3]}")
+    log(f"worst hold slack {hold[0]:+.1f} ps in {hold[1]}, with an ideal clock, so it is not checked here")
     log(f"finished after {time.monotonic() - start:.0f} s")
     problems = (out / "memory_problems.txt").read_text().splitlines()
     if problems:
@@ -379,4 +387,7 @@ if __name__ == "__main__":
         main()
     except Failure as error:
         log(f"FAILED, {error}")
+        sys.exit(1)
+    except (OSError, KeyError, ValueError) as error:
+        log(f"FAILED, report missing or not understood: {error!r}")
         sys.exit(1)
