@@ -74,10 +74,13 @@ read_sdc syn/constraints.sdc
 set sta_recovery_removal_checks_enabled 0
 
 # Check the constraints
+# Unconstrained endpoints are allowed on child pins only, because an input that
+# the child leaves unused has no arc in its model. synth.py checks the list.
 puts "sta: constraint check of $module"
-if {![check_setup -verbose -no_clock -unconstrained_endpoints -loops -generated_clocks]} {
+if {![check_setup -verbose -no_clock -loops -generated_clocks]} {
   puts "sta: constraint check failed"
 }
+check_setup -verbose -unconstrained_endpoints
 
 # Report the worst paths with the port budgets
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \

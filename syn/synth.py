@@ -167,7 +167,17 @@ def read_cells(out, name, module):
 def read_timing(out, name):
     results = {}
     lines = (out / "modules" / name / "sta.log").read_text().splitlines()
+    listing = False
     for line in lines:
+        if re.fullmatch(r"Warning: There are \d+ unconstrained endpoints\.", line):
+            listing = True
+            continue
+        if listing and line.startswith("  "):
+            pin = line.strip()
+            if "/" not in pin or re.fullmatch(r"_\d+_", pin.split("/")[0]):
+                raise Failure(f"{name}: unconstrained endpoint {pin}")
+            continue
+        listing = False
         if line.startswith("Error"):
             raise Failure(f"{name}: OpenSTA reported: {line}")
         if not line.startswith("sta: "):
