@@ -79,7 +79,7 @@ def tool_version(command):
     return subprocess.run(command, capture_output=True, text=True).stdout.strip()
 
 
-def prepare(out, top):
+def prepare(out):
     platform = Path(os.environ.get("FLOW_HOME", "")) / "platforms" / "asap7" / "lib" / "NLDM"
     if not os.environ.get("FLOW_HOME") or not platform.is_dir():
         raise Failure(f"no ASAP7 platform at {platform} (set FLOW_HOME)")
@@ -213,7 +213,7 @@ def main():
     jobs = max(1, min(args.jobs, os.cpu_count() or 1))
 
     # Split the design into its kept modules
-    period = prepare(out, args.top)
+    period = prepare(out)
     env["SYNTH_PERIOD_PS"] = period
     log(f"splitting {args.top} at the kept modules, log in {out}/split.log")
     run(["yosys", "-q", "-l", str(out / "split.log"), "-c", str(SYN / "split.tcl")], out / "split.out", env)
