@@ -50,6 +50,10 @@ module sdf_basis_accum #(
   localparam int unsigned TAG_TRANSFER = TAG_ACC + 2;
   localparam int unsigned TAG_ENERGY = 2;
 
+  // The first pass is requested while its selects are still being filled,
+  // late enough that the fill ends before its first sample needs them.
+  localparam int unsigned REQUEST_FILL = (NL > TAG_PRE) ? NL - TAG_PRE : 0;
+
   localparam int unsigned X_SQUARE_W = 2 * SAMPLE_W;
   localparam int unsigned E_SQUARE_W = 2 * ERROR_W;
   localparam int unsigned ENERGY_HIGH_W = ENERGY_ACC_W - ENERGY_LOW_W;
@@ -398,7 +402,9 @@ module sdf_basis_accum #(
     end
   end
 
-  assign drain_last = drain_run && 32'(drain_count) == NL - 1;
+  // Stop at the first sum without a workspace word, because every later one
+  // of the accumulation is an energy or unused.
+  assign drain_last = drain_run && (32'(drain_count) == NL - 1 || !drain_meta.write);
 
   // Convert and write
   fp32_t result_re;
@@ -488,18 +494,17 @@ module sdf_basis_accum #(
             end
           end
           ST_PREPARE: begin
-            if (!fill_run) begin
+            if (!fill_run || 32'(fill_count) >= REQUEST_FILL) begin
               pass_request <= 1'b1;
               state <= ST_STREAM;
             end
           end
           ST_STREAM: begin
-            if (tag[0].last) begin
-              if (last_pass) begin
-                state <= ST_DRAIN;
-              end else begin
-                pass_request <= 1'b1;
-              end
+            if (stream.valid && stream.last && !last_pass) begin
+              pass_request <= 1'b1;
+            end
+            if (tag[0].last && last_pass) begin
+              state <= ST_DRAIN;
             end
           end
           ST_DRAIN: begin
@@ -523,18 +528,17 @@ module sdf_basis_accum #(
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) stream.valid |-> state == ST_STREAM)
   else $error("sdf_basis_accum: stream sample outside a pass");
-  assert property (@(posedge clk) disable iff (!rst_n) tag[0].last |=> ##1 !tag[0].first)
-  else $error("sdf_basis_accum: next pass began within two clocks of the last sample");
+  assert property (@(posedge clk) disable iff (!rst_n) tag[0].last |=> !tag[0].first)
+  else $error("sdf_basis_accum: next pass began in the clock after the last sample");
   assert property (@(posedge clk) disable iff (!rst_n) tag[0].last |=> !tag[0].valid)
   else $error("sdf_basis_accum: sample after the last one of a pass");
-  assert property (@(posedge clk) disable iff (!rst_n) tag[0].valid && !tag[0].last |=> tag[0].valid)
+  assert property (@(posedge clk) disable iff (!rst_n) tag[0].valid && !tag[0].last && !flush |=> tag[0].valid)
   else $error("sdf_basis_accum: gap in the stream");
   assert property (@(posedge clk) disable iff (!rst_n) select_load |-> !fill_run)
   else $error("sdf_basis_accum: selects loaded before the pass was filled");
   assert property (@(posedge clk) disable iff (!rst_n) transfer |-> !drain_run)
   else $error("sdf_basis_accum: pass ended before the previous one was written");
-  assert property (@(posedge clk) disable iff (!rst_n) tag[TAG_ACC].first |-> !tag[TAG_ACC + 1].last
-                   && !tag[TAG_ACC + 2].last)
+  assert property (@(posedge clk) disable iff (!rst_n) tag[TAG_ACC].first |-> !tag[TAG_ACC + 1].last)
   else $error("sdf_basis_accum: accumulators cleared before the sums were held");
   assert property (@(posedge clk) disable iff (!rst_n) ws_req.valid |-> running)
   else $error("sdf_basis_accum: workspace write while not running");

@@ -90,8 +90,8 @@ module sdf_basis_schedule (
   assign exhausted = kind == SUM_NONE;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) restart |-> basis_count != '0)
-  else $error("sdf_basis_schedule: restart with no basis term");
+  assert property (@(posedge clk) disable iff (!rst_n) step && !exhausted |-> basis_count != '0)
+  else $error("sdf_basis_schedule: step with no basis term");
   assert property (@(posedge clk) disable iff (!rst_n) kind == SUM_GRAM |-> row <= column)
   else $error("sdf_basis_schedule: Gram entry below the diagonal");
   assert property (@(posedge clk) disable iff (!rst_n) writes |-> 33'(addr) < 33'(WS_DEPTH))
