@@ -526,14 +526,26 @@ repeated rounded products:
    phi_t(n) = (x(n - m_j) * p_k + 65536) >> 17          I and Q separately
 
 ``p_k`` is the power ``(a / 32768)^k`` in Q1.17, and ``phi_t`` fits 16 bits.
-A term with ``k = 0`` is exactly ``x(n - m_j)``. A basis table that names
-one ``(j, k)`` pair twice, or ``j`` above 11, gives a singular matrix that
-the solver refuses.
+A term with ``k = 0`` is exactly ``x(n - m_j)``. A term with ``j`` above 11
+is zero for every sample, because the branch has no lags for it. A basis
+table that names one ``(j, k)`` pair twice, or ``j`` above 11, therefore
+gives a singular matrix that the solver refuses.
+
+Summed samples
+~~~~~~~~~~~~~~
+
+The aligned stream begins at sample 3, so ``x(0)`` to ``x(2)`` never reach
+the accumulator, and the lagged values of the first three stream samples
+are unknown to it. The accumulator uses the first three samples of every
+pass only to fill its lag lines. Every sum below, the energies included,
+runs over the ``Nu - 3`` samples ``n = 6 .. Nu + 2``, so every lag of every
+summed sample comes from the same pass. A reference model must leave out
+the same three samples.
 
 Sums
 ~~~~
 
-Every lane of the accumulator forms ``S = sum over the usable samples of
+Every lane of the accumulator forms ``S = sum over n = 6 .. Nu + 2 of
 conj(a(n)) * b(n)`` exactly, for one pair ``(a, b)``. The list of sums, in
 order of the sum index ``q``, is:
 
@@ -566,6 +578,10 @@ last sum are idle. The pass count is ``ceil((G + 2B + 2) / 32)``, which is
 normal equations ``Phi^H Phi delta = Phi^H e``. ``h`` is used only by the
 linear gain hold.
 
+``Ex`` and ``Ee`` are formed by two separate unsigned accumulators that run
+on every pass, so the lanes that the list gives them stay idle. They still
+count in the pass count above.
+
 Widths and overflow
 ~~~~~~~~~~~~~~~~~~~
 
@@ -577,6 +593,21 @@ most 8,192 samples adds at most ``2^13`` products, so the sums stay within
 sums and 50 bits unsigned for the energies, so no capture of any content can
 overflow them.
 
+Pass sequence
+~~~~~~~~~~~~~
+
+The accumulator raises ``pass_request`` for one clock and then takes the
+``Nu`` samples of the pass from ``sdf_align``. It raises the request for
+the next pass in the clock after the last sample of the current pass is on
+``stream``. Alignment must send the first sample of a pass at least one
+clock after the clock of its request, and at most 16 clocks after it.
+
+The lane selects of a pass are set up one lane per clock, so the first
+request goes out 9 clocks after ``start``, while the selects of the first
+pass are still being filled. A stream sample outside a pass, a gap inside
+a pass and a first sample in the clock after a last one are assertion
+failures.
+
 Results
 ~~~~~~~
 
@@ -587,11 +618,70 @@ write them into the workspace, ``R[i][j]`` at address ``q``, ``r[i]`` at
 leading one of every integer diagonal sum ``R[i][i]`` (0 for a zero sum).
 The solver's scaling exponent is ``k_i = floor(L_i / 2)``.
 
+The sums of a pass are written while the next pass streams, and those of
+the last pass after its final sample. They go out one word per clock in
+lane order, so the workspace sees the addresses in the order of ``q``.
+Every word of ``R``, ``r`` and ``h`` is written exactly once in an
+accumulation (``G + 2B`` writes), and no other address is written. The
+conversion rounds once to nearest even, and a zero sum is written as
+``+0`` in both parts. ``L_i`` for ``i`` from ``B`` to 39 is 0. ``result``
+changes only in the clock of ``done``.
+
+Start and cancel
+~~~~~~~~~~~~~~~~
+
+The accumulator takes ``B``, the basis table and the branch's lags in the
+clock of ``start``. A start with ``B`` of 0 or above ``CFG.max_basis`` ends
+in the next clock with ``OUTCOME_BAD_SETTINGS``, writes nothing and sets
+``result`` to zero. Every other accumulation ends with ``OUTCOME_OK``.
+After ``cancel`` the accumulator writes no further word, raises no further
+request and keeps the ``result`` of its last ``done``.
+
 Timing
 ~~~~~~
 
 A pass takes ``Nu + 40`` clocks, so accumulation takes ``passes * (Nu +
 40)`` clocks, 89,771 at default settings.
+
+With ``d`` the clocks from a pass request to the first sample of that pass
+and ``W`` the words written after the last pass (``G + 2B - 32 (passes -
+1)``, or 0 if that is negative), ``done`` comes exactly
+
+.. code-block:: text
+
+   passes * (Nu + d) + W + 46
+
+clocks after the clock of ``start``. At ``d = 16`` this is 89,581 clocks
+at default settings and stays within ``passes * (Nu + 40)`` for every ``B``
+except 1 to 5 and 7 to 8. There the fixed 46 clocks and ``W`` exceed the
+24 clocks per pass that the allowance leaves after ``d``, by up to 47
+clocks at 5 terms and 18 clocks at 8 terms. The smoke test (``make test TEST_ARGS="-k
+basis_accum"``) measures these counts:
+
+.. list-table:: Measured accumulation time
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Case
+     - ``Nu``
+     - ``d``
+     - Clocks
+     - ``passes * (Nu + 40)``
+   * - 8 terms, 2 passes
+     - 1,001
+     - 16
+     - 2,100
+     - 2,082
+   * - 24 terms, 11 passes
+     - 8,121
+     - 16
+     - 89,581
+     - 89,771
+   * - 12 terms, 4 passes
+     - 512
+     - 1
+     - 2,104
+     - 2,208
 
 Solver
 ------
