@@ -56,12 +56,9 @@ module sdf_basis_accum #(
 
   localparam int unsigned X_SQUARE_W = 2 * SAMPLE_W;
   localparam int unsigned E_SQUARE_W = 2 * ERROR_W;
-  localparam int unsigned ENERGY_HIGH_W = ENERGY_ACC_W - ENERGY_LOW_W;
 
   typedef logic [SEL_W-1:0] select_t;
   typedef logic [BASIS_INDEX_W-1:0] index_t;
-  typedef logic [ENERGY_LOW_W-1:0] energy_low_t;
-  typedef logic [ENERGY_HIGH_W-1:0] energy_high_t;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -81,6 +78,7 @@ module sdf_basis_accum #(
   logic running;
   logic cancel;
   logic settings_ok;
+  logic accept;
   logic flush;
 
   // Settings taken at start
@@ -93,6 +91,7 @@ module sdf_basis_accum #(
   assign running = state != ST_IDLE;
   assign cancel = start.cancel && running;
   assign settings_ok = settings.basis_count != '0 && 32'(settings.basis_count) <= NB;
+  assign accept = start.start && !running && settings_ok;
   assign flush = cancel || (start.start && !running);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -252,7 +251,7 @@ module sdf_basis_accum #(
   sdf_basis_schedule u_fill (
       .clk        (clk),
       .rst_n      (rst_n),
-      .restart    (start.start && !running && settings_ok),
+      .restart    (accept),
       .step       (fill_run),
       .basis_count(basis_count),
       .kind       (fill_kind),
@@ -313,7 +312,7 @@ module sdf_basis_accum #(
     end
   end
 
-  assign fill_start = (start.start && !running && settings_ok) || (select_load && !fill_exhausted);
+  assign fill_start = accept || (select_load && !fill_exhausted);
 
   always_ff @(posedge clk) begin
     if (fill_run) begin
@@ -360,7 +359,7 @@ module sdf_basis_accum #(
   sdf_basis_schedule u_drain (
       .clk        (clk),
       .rst_n      (rst_n),
-      .restart    (start.start && !running && settings_ok),
+      .restart    (accept),
       .step       (drain_run),
       .basis_count(basis_count),
       .kind       (),

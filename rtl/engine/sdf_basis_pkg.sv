@@ -26,7 +26,6 @@ package sdf_basis_pkg;
   localparam int unsigned TERM_SUM_W = PRODUCT_W + 1;
   localparam int unsigned ACC_W = sdf_pkg::GRAM_ACC_W;
   localparam int unsigned ACC_LOW_W = ACC_W / 2;
-  localparam int unsigned ENERGY_LOW_W = sdf_pkg::ENERGY_ACC_W / 2;
 
   typedef logic signed [ACC_W-1:0] acc_t;
 
