@@ -634,8 +634,8 @@ The accumulator takes ``B``, the basis table and the branch's lags in the
 clock of ``start``. A start with ``B`` of 0 or above ``CFG.max_basis`` ends
 in the next clock with ``OUTCOME_BAD_SETTINGS``, writes nothing and sets
 ``result`` to zero. Every other accumulation ends with ``OUTCOME_OK``.
-After ``cancel`` the accumulator writes no further word, raises no further
-request and keeps the ``result`` of its last ``done``.
+From the clock after ``cancel`` the accumulator writes no word and raises
+no request, and it keeps the ``result`` of its last ``done``.
 
 Timing
 ~~~~~~
