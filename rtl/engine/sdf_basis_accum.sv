@@ -81,7 +81,7 @@ module sdf_basis_accum #(
   logic accept;
   logic flush;
 
-  // Settings taken at start
+  // Take the settings at start
   logic [BASIS_COUNT_W-1:0] basis_count;
   logic [NB-1:0][LAG_W-1:0] mem_lag;
   logic [NB-1:0][LAG_W-1:0] env_lag;
@@ -154,7 +154,7 @@ module sdf_basis_accum #(
     e_sample <= stream.e;
   end
 
-  // Energies of x and e
+  // Sum the energies of x and e
   logic [X_SQUARE_W-1:0] x_square_i;
   logic [X_SQUARE_W-1:0] x_square_q;
   logic [E_SQUARE_W-1:0] e_square_i;
@@ -192,7 +192,7 @@ module sdf_basis_accum #(
       .energy(e_energy)
   );
 
-  // Basis terms, with x and e delayed to match
+  // Form the basis terms and delay x and e to match
   iq_t [NB-1:0] phi;
   iq_t x_phi;
   error_iq_t e_phi;
@@ -227,7 +227,7 @@ module sdf_basis_accum #(
       .dout(e_phi)
   );
 
-  // Lane selects, filled one lane per clock for the next pass
+  // Fill the lane selects of the next pass, one lane per clock
   sum_kind_e fill_kind;
   // The top row bit is unused when the basis is small
   /* verilator lint_off UNUSEDSIGNAL */
@@ -325,7 +325,7 @@ module sdf_basis_accum #(
     end
   end
 
-  // MAC lanes
+  // Run the MAC lanes
   acc_iq_t [NL-1:0] sum;
 
   for (genvar lane = 0; lane < NL; lane++) begin : g_lane
@@ -456,7 +456,7 @@ module sdf_basis_accum #(
     ws_req.wdata.im = result_im;
   end
 
-  // Leading one of every diagonal sum
+  // Record the leading one of every diagonal sum
   logic [MAX_BASIS_LIMIT-1:0][FLOOR_LOG2_W-1:0] diag_log2;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -469,7 +469,7 @@ module sdf_basis_accum #(
     end
   end
 
-  // Pass sequence
+  // Sequence the passes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_IDLE;

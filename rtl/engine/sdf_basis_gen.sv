@@ -39,7 +39,7 @@ module sdf_basis_gen #(
   typedef logic [AMP_W-1:0] amp_t;
   typedef logic signed [PHI_PRODUCT_W-1:0] phi_product_t;
 
-  // Squared magnitude
+  // Square and sum
   logic signed [RADICAND_W-1:0] square_i;
   logic signed [RADICAND_W-1:0] square_q;
   logic [RADICAND_W-1:0] radicand;
@@ -72,6 +72,8 @@ module sdf_basis_gen #(
   power_t [NP-1:1] power_raw;
   logic [NP-1:2][RAW_POWER_W-1:0] power_product;
 
+  // The first rounded product of 131072 and a leaves no remainder, so p_1 is
+  // 4a and needs no multiplier.
   assign amp_pipe[1] = amplitude;
   assign power_raw[1] = {1'b0, amplitude, 2'b00};
 
