@@ -1,0 +1,612 @@
+"""Adaptation engine"""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import fp32
+
+MAX_BASIS = 40
+DPD_TERMS = 12
+LANES = 32
+CAP_READ_LATENCY = 2
+
+WS_CORR = 820
+WS_FORWARD = 860
+WS_STEP = 900
+WS_COEF = 940
+WS_GAIN = 980
+
+OUTCOME_OK = 0
+OUTCOME_ILL_CONDITIONED = 1
+OUTCOME_DIVERGING = 2
+OUTCOME_ALIGN_WEAK = 3
+OUTCOME_ALIGN_EDGE = 4
+OUTCOME_ERROR_GREW = 5
+OUTCOME_BAD_SETTINGS = 6
+OUTCOME_NAMES = {0: "ok", 1: "ill-conditioned", 2: "diverging", 3: "align weak", 4: "align edge",
+                 5: "error grew", 6: "bad settings"}
+
+OP_SOLVE, OP_LOAD, OP_COMMIT, OP_ROLLBACK = range(4)
+
+INTERPOLATION_TAPS = (
+    (1955, -5312, 19994, 19995, -5312, 1955, -591, 84),
+    (1587, -4342, 14594, 25006, -5598, 2062, -651, 110),
+    (1065, -2948, 9168, 29073, -4913, 1798, -589, 114),
+    (503, -1417, 4174, 31763, -3069, 1107, -374, 81),
+    (0, 0, 0, 32768, 0, 0, 0, 0),
+    (-377, 1114, -3088, 31967, 4201, -1426, 506, -129),
+    (-596, 1821, -4975, 29436, 9282, -2985, 1078, -293),
+    (-662, 2098, -5697, 25447, 14850, -4418, 1615, -465),
+)
+
+
+@dataclass
+class Settings:
+    """Engine settings as the register file holds them, FP32 fields as floats."""
+    basis: list = field(default_factory=lambda: default_basis())
+    basis_count: int = 24
+    lag_first: int = 0
+    lag_blocks: int = 4
+    quality: int = 0x8000
+    diag_floor: int = 16
+    lam: float = 0.0
+    mu: float = 0.5
+    pivot: float = 2.0 ** -16
+    step_limit: float = 0.25
+    error_ratio: float = 2.0
+    gain: complex = 1.0 + 0j
+
+
+def default_basis():
+    """Reset value of the basis table, (term, power) per entry."""
+    return [(t, 0) if t < 4 else ((t - 4) % 12, 1 + (t - 4) // 12) for t in range(MAX_BASIS)]
+
+
+def default_lags():
+    """Reset lags of the DPD terms, (memory, envelope) per term."""
+    return [(j % 4, (j % 4 + j // 4) % 4) for j in range(DPD_TERMS)]
+
+
+def tri_index(basis_count, row, column):
+    return row * basis_count - row * (row - 1) // 2 + column - row
+
+
+def sum_count(basis_count):
+    return basis_count * (basis_count + 1) // 2 + 2 * basis_count + 2
+
+
+def pass_count(basis_count):
+    return -(-sum_count(basis_count) // LANES)
+
+
+def conj_dot(a_re, a_im, b_re, b_im):
+    """Exact integer conj(a) * b summed over samples, as Python ints."""
+    re = int(np.dot(a_re, b_re)) + int(np.dot(a_im, b_im))
+    im = int(np.dot(a_re, b_im)) - int(np.dot(a_im, b_re))
+    return re, im
+
+
+# Basis generation
+def amplitude(x):
+    magnitude = np.asarray(x.real, dtype=np.int64) ** 2 + np.asarray(x.imag, dtype=np.int64) ** 2
+    root = np.floor(np.sqrt(magnitude.astype(np.float64))).astype(np.int64)
+    root = np.where(root * root > magnitude, root - 1, root)
+    root = np.where((root + 1) * (root + 1) <= magnitude, root + 1, root)
+    return np.minimum(root, 32767)
+
+
+def power_q17(a, power):
+    p = np.full(a.shape, 131072, dtype=np.int64)
+    for _ in range(power):
+        p = (p * a + 16384) >> 15
+    return p
+
+
+def basis_terms(x, basis, basis_count, lags):
+    """Integer basis samples phi_t(n) for the usable samples.
+
+    x holds the reference from three samples before the first usable one, so
+    x[n + 3] is x(n) of the first usable sample n = 0 of the pass.
+    """
+    x = np.asarray(x)
+    x_re = np.asarray(x.real, dtype=np.int64)
+    x_im = np.asarray(x.imag, dtype=np.int64)
+    usable = len(x) - 3
+    phi_re = np.zeros((usable, basis_count), dtype=np.int64)
+    phi_im = np.zeros((usable, basis_count), dtype=np.int64)
+    for t in range(basis_count):
+        term, power = basis[t]
+        memory_lag, envelope_lag = lags[term] if term < DPD_TERMS else (0, 0)
+        envelope = x[3 - envelope_lag:3 - envelope_lag + usable]
+        p = power_q17(amplitude(envelope), power)
+        start = 3 - memory_lag
+        phi_re[:, t] = (x_re[start:start + usable] * p + 65536) >> 17
+        phi_im[:, t] = (x_im[start:start + usable] * p + 65536) >> 17
+    return phi_re, phi_im
+
+
+@dataclass
+class AccumResult:
+    gram: dict
+    corr: list
+    gain_corr: list
+    x_energy: int
+    e_energy: int
+    diag_log2: list
+    words: dict
+    passes: int
+
+
+def accumulate(x, e, basis, basis_count, lags, history=None):
+    """Fixed-point sums of one slot and the workspace words they become.
+
+    x and e are the streamed usable samples. The three reference samples
+    before the first one are not in the stream. They are taken as zero
+    unless history gives them, because the accumulator sees only the stream.
+    """
+    x = np.asarray(x)
+    e = np.asarray(e)
+    before = np.zeros(3, dtype=np.complex128) if history is None else np.asarray(history)
+    extended = np.concatenate([before, x])
+    phi_re, phi_im = basis_terms(extended, basis, basis_count, lags)
+    x_re = np.asarray(x.real, dtype=np.int64)
+    x_im = np.asarray(x.imag, dtype=np.int64)
+    e_re = np.asarray(e.real, dtype=np.int64)
+    e_im = np.asarray(e.imag, dtype=np.int64)
+
+    # Gram and correlations
+    gram = {}
+    for i in range(basis_count):
+        for j in range(i, basis_count):
+            gram[(i, j)] = conj_dot(phi_re[:, i], phi_im[:, i], phi_re[:, j], phi_im[:, j])
+    corr = [conj_dot(phi_re[:, i], phi_im[:, i], e_re, e_im) for i in range(basis_count)]
+    gain_corr = [conj_dot(x_re, x_im, phi_re[:, t], phi_im[:, t]) for t in range(basis_count)]
+    x_energy = conj_dot(x_re, x_im, x_re, x_im)[0]
+    e_energy = conj_dot(e_re, e_im, e_re, e_im)[0]
+    diag_log2 = [max(gram[(i, i)][0].bit_length() - 1, 0) for i in range(basis_count)]
+
+    # Workspace words
+    words = {}
+    for (i, j), value in gram.items():
+        words[tri_index(basis_count, i, j)] = fp32.cbits(fp32.cfrom_int(*value))
+    for i, value in enumerate(corr):
+        words[WS_CORR + i] = fp32.cbits(fp32.cfrom_int(*value))
+    for t, value in enumerate(gain_corr):
+        words[WS_GAIN + t] = fp32.cbits(fp32.cfrom_int(*value))
+    return AccumResult(gram, corr, gain_corr, x_energy, e_energy, diag_log2, words,
+                       pass_count(basis_count))
+
+
+def accumulate_clocks(basis_count, usable):
+    return pass_count(basis_count) * (usable + 40)
+
+
+# Alignment
+def _shift_round(value, shift):
+    return (value + ((1 << shift) >> 1)) >> shift
+
+
+def _round_even_scaled(value, shift):
+    """round_even(value * 2^shift) for a float32 value, exactly."""
+    numerator, denominator = float(value).as_integer_ratio()
+    if shift >= 0:
+        numerator <<= shift
+    else:
+        denominator <<= -shift
+    quotient, remainder = divmod(numerator, denominator)
+    if 2 * remainder > denominator or (2 * remainder == denominator and quotient & 1):
+        quotient += 1
+    return quotient
+
+
+@dataclass
+class AlignResult:
+    outcome: int
+    lag: int = 0
+    phase: int = 0
+    delay_eighths: int = 0
+    inv_gain: tuple = (np.float32(0), np.float32(0))
+    gi: int = 0
+    gq: int = 0
+    shift: int = 0
+    correlation: complex = 0j
+    x_energy: int = 0
+
+
+def usable_count(capture_length, settings):
+    last = settings.lag_first + 16 * settings.lag_blocks - 1
+    return capture_length - last - 8
+
+
+def interpolate(y, start, count, phase):
+    """yf_p(n) for n = start .. start + count - 1 of an integer complex capture."""
+    taps = INTERPOLATION_TAPS[phase]
+    y_re = np.asarray(y.real, dtype=np.int64)
+    y_im = np.asarray(y.imag, dtype=np.int64)
+    acc_re = np.zeros(count, dtype=np.int64)
+    acc_im = np.zeros(count, dtype=np.int64)
+    for k in range(-3, 5):
+        acc_re += taps[k + 3] * y_re[start + k:start + k + count]
+        acc_im += taps[k + 3] * y_im[start + k:start + k + count]
+    return (acc_re + 16384) >> 15, (acc_im + 16384) >> 15
+
+
+def _magnitude(value):
+    return (value[0] >> 20) ** 2 + (value[1] >> 20) ** 2
+
+
+def align(x, y, settings, capture_length=None):
+    """Integer lag, fractional phase and inverse gain of one capture."""
+    x = np.asarray(x)
+    y = np.asarray(y)
+    capture_length = len(x) if capture_length is None else capture_length
+    if not 1 <= settings.lag_blocks <= 8:
+        return AlignResult(OUTCOME_BAD_SETTINGS)
+    usable = usable_count(capture_length, settings)
+    if usable < 512 or not 1 <= settings.basis_count <= MAX_BASIS:
+        return AlignResult(OUTCOME_BAD_SETTINGS)
+    window = min(2048, usable)
+    first = settings.lag_first
+    last = first + 16 * settings.lag_blocks - 1
+    x_re = np.asarray(x.real[3:3 + window], dtype=np.int64)
+    x_im = np.asarray(x.imag[3:3 + window], dtype=np.int64)
+    y_re = np.asarray(y.real, dtype=np.int64)
+    y_im = np.asarray(y.imag, dtype=np.int64)
+
+    # Integer lag search
+    best_lag, best = first, -1
+    for lag in range(first, last + 1):
+        value = conj_dot(x_re, x_im, y_re[3 + lag:3 + lag + window], y_im[3 + lag:3 + lag + window])
+        magnitude = _magnitude(value)
+        if magnitude > best:
+            best_lag, best = lag, magnitude
+    if best_lag in (first, last):
+        return AlignResult(OUTCOME_ALIGN_EDGE, lag=best_lag)
+
+    # Fractional phase search
+    correlations = []
+    for phase in range(8):
+        f_re, f_im = interpolate(y, 3 + best_lag, window, phase)
+        correlations.append(conj_dot(x_re, x_im, f_re, f_im))
+    magnitudes = [_magnitude(value) for value in correlations]
+    phase = magnitudes.index(max(magnitudes))
+    x_energy = conj_dot(x_re, x_im, x_re, x_im)[0]
+    window_y_re = y_re[3 + best_lag:3 + best_lag + window]
+    window_y_im = y_im[3 + best_lag:3 + best_lag + window]
+    y_energy = conj_dot(window_y_re, window_y_im, window_y_re, window_y_im)[0]
+    result = AlignResult(OUTCOME_OK, lag=best_lag, phase=phase,
+                         delay_eighths=(8 * best_lag + phase - 4) & 0xFFF,
+                         correlation=complex(*correlations[phase]), x_energy=x_energy)
+
+    # Quality of the integer peak
+    if magnitudes[4] * 65536 < settings.quality * (x_energy >> 20) * (y_energy >> 20):
+        result.outcome = OUTCOME_ALIGN_WEAK
+        return result
+
+    # Inverse gain without a divide
+    cr, ci = fp32.cfrom_int(*correlations[phase])
+    m = fp32.add(fp32.mul(cr, cr), fp32.mul(ci, ci))
+    if float(m) == 0.0:
+        result.outcome = OUTCOME_ALIGN_WEAK
+        return result
+    f = fp32.mul(fp32.from_int(x_energy), fp32.recip(m))
+    g = (fp32.mul(cr, f), fp32.neg(fp32.mul(ci, f)))
+    result.inv_gain = g
+    larger = max(abs(float(g[0])), abs(float(g[1])))
+    if larger == 0.0 or not np.isfinite(larger):
+        result.outcome = OUTCOME_ALIGN_WEAK
+        return result
+    exponent = (fp32.to_bits(np.float32(larger)) >> 23 & 0xFF) - 127
+    shift = 16 - exponent
+    result.shift = shift
+    if not 0 <= shift <= 63:
+        result.outcome = OUTCOME_ALIGN_WEAK
+        return result
+    result.gi = int(np.clip(_round_even_scaled(g[0], shift), -131072, 131071))
+    result.gq = int(np.clip(_round_even_scaled(g[1], shift), -131072, 131071))
+    return result
+
+
+def aligned_error(x, y, result, usable):
+    """Aligned error e(n) for the usable samples n = 3 .. 3 + usable - 1."""
+    f_re, f_im = interpolate(np.asarray(y), 3 + result.lag, usable, result.phase)
+    t_re = f_re * result.gi - f_im * result.gq
+    t_im = f_re * result.gq + f_im * result.gi
+    ya_re = np.clip(_shift_round(t_re, result.shift), -131072, 131071)
+    ya_im = np.clip(_shift_round(t_im, result.shift), -131072, 131071)
+    x = np.asarray(x)[3:3 + usable]
+    e_re = np.clip(np.asarray(x.real, dtype=np.int64) - ya_re, -131072, 131071)
+    e_im = np.clip(np.asarray(x.imag, dtype=np.int64) - ya_im, -131072, 131071)
+    return e_re + 1j * e_im
+
+
+# Coefficient store
+@dataclass
+class BranchState:
+    halves: list = field(default_factory=lambda: [[None] * MAX_BASIS, [None] * MAX_BASIS])
+    current: int = 0
+    valid: bool = False
+    previous_valid: bool = False
+    compare_pending: bool = False
+    error_ref: int = 0
+
+    def coefficients(self, count):
+        return [fp32.from_cbits(self.halves[self.current][t] or 0) for t in range(count)]
+
+
+@dataclass
+class SolveResult:
+    outcome: int
+    normalized_error: int = 0
+    words: dict = field(default_factory=dict)
+    stage: str = ""
+    step: float = 0.0
+    delta: list = field(default_factory=list)
+
+
+class Solver:
+    """Solver operations and the coefficient store of every branch."""
+
+    def __init__(self, branches=4, max_basis=24):
+        self.branches = [BranchState() for _ in range(branches)]
+        self.max_basis = max_basis
+        self.normalized_error = 0
+        self.last = None
+
+    # Host window and strobes
+    def host_write(self, branch, half, term, part, word, engine_own=False):
+        """Returns True when the write is refused."""
+        if branch >= len(self.branches) or term >= self.max_basis or half == 1 or engine_own:
+            return True
+        state = self.branches[branch]
+        old = state.halves[state.current][term] or 0
+        shift = 32 * part
+        state.halves[state.current][term] = (old & ~(0xFFFFFFFF << shift)) | ((word & 0xFFFFFFFF) << shift)
+        state.valid = True
+        state.previous_valid = False
+        state.compare_pending = False
+        return False
+
+    def host_read(self, branch, half, term, part):
+        if branch >= len(self.branches) or term >= self.max_basis:
+            return True, 0
+        state = self.branches[branch]
+        word = state.halves[state.current ^ half][term]
+        return False, None if word is None else (word >> (32 * part)) & 0xFFFFFFFF
+
+    def rollback(self, branch):
+        state = self.branches[branch]
+        if state.previous_valid:
+            state.current ^= 1
+            state.previous_valid = False
+            state.compare_pending = False
+        else:
+            state.valid = False
+
+    def swap(self, branch):
+        state = self.branches[branch]
+        state.valid = False
+        state.previous_valid = False
+        state.compare_pending = False
+
+    # Operations
+    def load(self, branch, workspace):
+        state = self.branches[branch]
+        for t in range(MAX_BASIS):
+            workspace[WS_COEF + t] = state.halves[state.current][t]
+        self.last = None
+        return OUTCOME_OK
+
+    def commit(self, branch, settings, workspace):
+        """Commit after an accepted solve of the same branch, otherwise no change.
+
+        Terms from B to 39 are written with zero and the others from the
+        workspace, where the accepted solve left c_out.
+        """
+        if self.last is None or self.last[0] != branch:
+            self.last = None
+            return OUTCOME_OK
+        state = self.branches[branch]
+        other = state.current ^ 1
+        for t in range(MAX_BASIS):
+            state.halves[other][t] = workspace.get(WS_COEF + t, 0) if t < settings.basis_count else 0
+        state.current = other
+        state.previous_valid = state.valid
+        state.valid = True
+        state.compare_pending = True
+        state.error_ref = self.last[1]
+        self.last = None
+        return OUTCOME_OK
+
+    def rollback_op(self, branch):
+        self.rollback(branch)
+        self.last = None
+        return OUTCOME_OK
+
+    def cancel(self):
+        self.last = None
+
+    def solve(self, branch, settings, accum, workspace):
+        """OP_SOLVE on the workspace words and the accumulator result.
+
+        workspace maps addresses to cfp32_t words and receives the words the
+        solver writes. accum gives x_energy, e_energy and diag_log2.
+        """
+        self.last = None
+        result = solve(settings, accum.x_energy, accum.e_energy, accum.diag_log2, workspace,
+                       self.branches[branch])
+        self.normalized_error = result.normalized_error
+        workspace.update(result.words)
+        if result.outcome == OUTCOME_OK:
+            self.last = (branch, result.normalized_error)
+        return result
+
+
+def _register(value):
+    return fp32.from_bits(fp32.to_bits(np.float32(value)))
+
+
+def _ws_pair(workspace, address):
+    return fp32.from_cbits(workspace.get(address, 0))
+
+
+def solve(settings, x_energy, e_energy, diag_log2, workspace, state):
+    """Checks, scaled Cholesky solve, update, step limit and gain hold."""
+    basis_count = settings.basis_count
+    words = {}
+
+    # Reference energy
+    if x_energy == 0:
+        return SolveResult(OUTCOME_ILL_CONDITIONED, 0, stage="zero reference energy")
+
+    # Normalized error and comparison
+    ex = fp32.from_int(x_energy)
+    eps = fp32.mul(fp32.from_int(e_energy), fp32.recip(ex))
+    eps_bits = fp32.to_bits(eps)
+    if state.compare_pending:
+        limit = fp32.mul(_register(settings.error_ratio), fp32.from_bits(state.error_ref))
+        if float(eps) > float(limit):
+            return SolveResult(OUTCOME_ERROR_GREW, eps_bits, stage="error grew")
+        state.compare_pending = False
+
+    # Diagonal floor
+    for i in range(basis_count):
+        diagonal = _ws_pair(workspace, tri_index(basis_count, i, i))
+        if diag_log2[i] < settings.diag_floor or float(diagonal[0]) == 0.0:
+            return SolveResult(OUTCOME_ILL_CONDITIONED, eps_bits, stage=f"diagonal floor, term {i}")
+
+    # Scaled system
+    k = [level >> 1 for level in diag_log2[:basis_count]]
+    lam = _register(settings.lam)
+    a_re = np.zeros((basis_count, basis_count), dtype=np.float32)
+    a_im = np.zeros((basis_count, basis_count), dtype=np.float32)
+    for i in range(basis_count):
+        for j in range(i, basis_count):
+            re, im = _ws_pair(workspace, tri_index(basis_count, i, j))
+            a_re[i, j] = fp32.scale(re, k[i] + k[j])
+            a_im[i, j] = fp32.scale(im, k[i] + k[j])
+        a_re[i, i] = fp32.add(a_re[i, i], lam)
+        a_im[i, i] = 0.0
+    b = [tuple(fp32.scale(part, k[i]) for part in _ws_pair(workspace, WS_CORR + i))
+         for i in range(basis_count)]
+
+    # Cholesky, one row at a time, the columns to the right in parallel
+    pivot = _register(settings.pivot)
+    u_re = a_re.copy()
+    u_im = a_im.copy()
+    w = np.zeros(basis_count, dtype=np.float32)
+    for j in range(basis_count):
+        a0 = a_re[j, j]
+        d = a0
+        for kk in range(j):
+            d = fp32.sub(d, fp32.add(fp32.mul(u_re[kk, j], u_re[kk, j]), fp32.mul(u_im[kk, j], u_im[kk, j])))
+        d = np.float32(d)
+        if not (d > 0 and np.isfinite(d) and d >= fp32.mul(pivot, a0)):
+            return SolveResult(OUTCOME_ILL_CONDITIONED, eps_bits, words, stage=f"pivot {j}")
+        w[j] = fp32.rsqrt(d)
+        if j + 1 < basis_count:
+            s = (a_re[j, j + 1:].copy(), a_im[j, j + 1:].copy())
+            for kk in range(j):
+                product = fp32.cconj_mul((u_re[kk, j], u_im[kk, j]), (u_re[kk, j + 1:], u_im[kk, j + 1:]))
+                s = fp32.csub(s, product)
+            u_re[j, j + 1:], u_im[j, j + 1:] = fp32.cscale(s, w[j])
+        for i in range(j + 1, basis_count):
+            words[tri_index(basis_count, j, i)] = fp32.cbits((u_re[j, i], u_im[j, i]))
+        # The stored inverse pivot has a zero imaginary part
+        words[tri_index(basis_count, j, j)] = fp32.cbits((w[j], np.float32(0)))
+
+    # Forward substitution
+    z = []
+    for i in range(basis_count):
+        s = b[i]
+        for kk in range(i):
+            s = fp32.csub(s, fp32.cconj_mul((u_re[kk, i], u_im[kk, i]), z[kk]))
+        z.append(fp32.cscale(s, w[i]))
+        words[WS_FORWARD + i] = fp32.cbits(z[i])
+
+    # Back substitution
+    scaled = [None] * basis_count
+    for i in range(basis_count - 1, -1, -1):
+        s = z[i]
+        for kk in range(basis_count - 1, i, -1):
+            s = fp32.csub(s, fp32.cmul((u_re[i, kk], u_im[i, kk]), scaled[kk]))
+        scaled[i] = fp32.cscale(s, w[i])
+    delta = [tuple(fp32.scale(part, k[i]) for part in scaled[i]) for i in range(basis_count)]
+    for i in range(basis_count):
+        words[WS_STEP + i] = fp32.cbits(delta[i])
+
+    # Damped update and step limit
+    mu = _register(settings.mu)
+    coefficients = state.coefficients(basis_count)
+    n2 = np.float32(0)
+    updated = []
+    for t in range(basis_count):
+        n2 = fp32.add(n2, fp32.add(fp32.mul(delta[t][0], delta[t][0]), fp32.mul(delta[t][1], delta[t][1])))
+        updated.append((fp32.add(coefficients[t][0], fp32.mul(mu, delta[t][0])),
+                        fp32.add(coefficients[t][1], fp32.mul(mu, delta[t][1]))))
+    step = fp32.mul(fp32.mul(mu, mu), n2)
+    result = SolveResult(OUTCOME_OK, eps_bits, words, step=float(step),
+                         delta=[fp32.to_complex(value) for value in delta])
+    if (float(step) > float(_register(settings.step_limit))
+            or not all(fp32.cfinite(value) for value in delta + updated)):
+        result.outcome = OUTCOME_DIVERGING
+        result.stage = "step limit"
+        return result
+
+    # Linear gain hold
+    h = [_ws_pair(workspace, WS_GAIN + t) for t in range(basis_count)]
+    total = (np.float32(0), np.float32(0))
+    for t in range(basis_count):
+        total = fp32.cadd(total, fp32.cmul(updated[t], h[t]))
+    m = fp32.add(fp32.mul(total[0], total[0]), fp32.mul(total[1], total[1]))
+    if float(m) == 0.0 or not fp32.finite(m):
+        result.outcome = OUTCOME_DIVERGING
+        result.stage = "gain hold"
+        return result
+    f = fp32.mul(ex, fp32.recip(m))
+    v = (fp32.mul(total[0], f), fp32.neg(fp32.mul(total[1], f)))
+    target = (_register(settings.gain.real), _register(settings.gain.imag))
+    beta = fp32.cmul(target, v)
+    if not fp32.cfinite(beta):
+        result.outcome = OUTCOME_DIVERGING
+        result.stage = "gain hold"
+        return result
+    for t in range(basis_count):
+        words[WS_COEF + t] = fp32.cbits(fp32.cmul(beta, updated[t]))
+    return result
+
+
+def solve_clocks_bound(basis_count):
+    return 6000 if basis_count <= 24 else 18000
+
+
+# LUT builder
+def build_luts(coefficients, basis, basis_count):
+    """LUT entries (term, node, part) and whether any entry saturated."""
+    entries = np.zeros((DPD_TERMS, 64, 2), dtype=np.int64)
+    saturated = False
+    for node in range(64):
+        alpha = np.float32(node / 64)
+        powers = [np.float32(1.0)]
+        for _ in range(7):
+            powers.append(fp32.mul(powers[-1], alpha))
+        for term in range(DPD_TERMS):
+            acc = (np.float32(0), np.float32(0))
+            for t in range(basis_count):
+                if basis[t][0] == term:
+                    c = coefficients[t]
+                    acc = (fp32.add(acc[0], fp32.mul(c[0], powers[basis[t][1]])),
+                           fp32.add(acc[1], fp32.mul(c[1], powers[basis[t][1]])))
+            for part in range(2):
+                value = acc[part]
+                if np.isnan(value):
+                    saturated = True
+                    entries[term, node, part] = 0
+                    continue
+                rounded = _round_even_scaled(value, 16) if np.isfinite(value) else \
+                    (1 << 40 if value > 0 else -(1 << 40))
+                if rounded > 131071 or rounded < -131072:
+                    saturated = True
+                entries[term, node, part] = min(max(rounded, -131072), 131071)
+    return entries, saturated
