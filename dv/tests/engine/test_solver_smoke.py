@@ -20,6 +20,9 @@ OUTCOMES = {0: "ok", 1: "ill-conditioned", 2: "diverging", 5: "error grew"}
 OP_SOLVE, OP_LOAD, OP_COMMIT, OP_ROLLBACK = range(4)
 TIMEOUT = 40000
 
+# First sequencer state of each phase of a solve
+PHASES = {2: "Cholesky", 7: "substitutions", 13: "update and gain hold"}
+
 
 # FP32 bit patterns
 def bits(value):
@@ -347,13 +350,19 @@ class Bench:
     async def run(self, op, branch=0):
         """Start one operation and return (outcome, clocks from start to done)."""
         dut = self.dut
+        seq = dut.u_seq if hasattr(dut, "u_seq") else dut.u_dut.u_seq
         dut.start.value = pack_start(op, branch)
         await FallingEdge(dut.clk)
         dut.start.value = 0
+        self.phases = {"checks": 0}
         for clocks in range(1, TIMEOUT):
+            state = int(seq.state.value)
+            if state in PHASES and PHASES[state] not in self.phases:
+                self.phases[PHASES[state]] = clocks
             done = int(dut.done.value)
             if done >> 4 & 1:
                 await FallingEdge(dut.clk)
+                self.phases["done"] = clocks
                 return done & 15, clocks
             await FallingEdge(dut.clk)
         raise AssertionError(f"operation {op} did not finish in {TIMEOUT} clocks")
@@ -401,6 +410,9 @@ async def solve_case(bench, name, phi, error, x, lam=0.0, coefficients=None, ste
                              step_limit=step_limit)
     outcome, clocks = await bench.run(OP_SOLVE)
     dut._log.info("%s: outcome %s after %d clocks", name, OUTCOMES.get(outcome, outcome), clocks)
+    marks = sorted(bench.phases.items(), key=lambda item: item[1])
+    dut._log.info("%s: %s", name, ", ".join(f"{label} {end - start} clocks" for (label, start), (_, end)
+                                                in zip(marks, marks[1:])))
     assert outcome == 0, f"{name}: outcome {outcome}"
 
     # Compare delta with float64 least squares on the same integers
@@ -501,12 +513,40 @@ async def solves(dut):
         expected = c_out[t] if t < basis else 0j
         assert complex(value(re), value(im)) == expected, f"term {t} after commit"
 
+    # A grown error is refused while the comparison is pending, a small one clears it
+    gram, corr, gain, x_energy, e_energy, diag_log2 = normal_equations(phi, error, x)
+    await bench.load_problem(basis, gram, corr, gain, x_energy, 10 * x_energy, diag_log2)
+    outcome, clocks = await bench.run(OP_SOLVE)
+    dut._log.info("error ten times the reference energy: outcome %s after %d clocks",
+                  OUTCOMES.get(outcome, outcome), clocks)
+    assert outcome == 5 and unpack_state(int(dut.coef_state.value), 0)["pending"]
+    assert value(int(dut.normalized_error.value)) == 10.0
+    await bench.load_problem(basis, gram, corr, gain, x_energy, 0, diag_log2)
+    outcome, clocks = await bench.run(OP_SOLVE)
+    assert outcome == 0 and not unpack_state(int(dut.coef_state.value), 0)["pending"]
+    assert value(int(dut.normalized_error.value)) == 0.0
+
     # Rollback returns to the written coefficients
     outcome, _ = await bench.run(OP_ROLLBACK)
     after = unpack_state(int(dut.coef_state.value), 0)
     assert outcome == 0 and after["cur"] == state["cur"] and not after["prev"] and not after["pending"]
     _, re, _ = await bench.host(0, 0)
     assert value(re) == 1.0, "rollback did not restore term 0"
+
+    # A cancelled solve leaves no done, and the next solve is exact again
+    await bench.load_problem(basis, gram, corr, gain, x_energy, e_energy, diag_log2)
+    dut.start.value = pack_start(OP_SOLVE)
+    await FallingEdge(dut.clk)
+    dut.start.value = 0
+    await ClockCycles(dut.clk, 2000)
+    await FallingEdge(dut.clk)
+    dut.start.value = pack_start(OP_SOLVE, start=0, cancel=1)
+    await FallingEdge(dut.clk)
+    dut.start.value = 0
+    for _ in range(100):
+        assert not int(dut.done.value) >> 4 & 1, "done after a cancel"
+        await FallingEdge(dut.clk)
+    await solve_case(bench, "random 24 terms after a cancel", phi, error, x)
 
     # Load copies the current half into the workspace
     outcome, clocks = await bench.run(OP_LOAD)
