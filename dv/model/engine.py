@@ -138,18 +138,17 @@ class AccumResult:
     passes: int
 
 
-def accumulate(x, e, basis, basis_count, lags, history=None):
+def accumulate(x, e, basis, basis_count, lags):
     """Fixed-point sums of one slot and the workspace words they become.
 
-    x and e are the streamed usable samples. The three reference samples
-    before the first one are not in the stream. They are taken as zero
-    unless history gives them, because the accumulator sees only the stream.
+    x and e are the streamed usable samples. The first three of every pass
+    only fill the lag lines, so the sums run over the stream from its
+    fourth sample on.
     """
     x = np.asarray(x)
-    e = np.asarray(e)
-    before = np.zeros(3, dtype=np.complex128) if history is None else np.asarray(history)
-    extended = np.concatenate([before, x])
-    phi_re, phi_im = basis_terms(extended, basis, basis_count, lags)
+    e = np.asarray(e)[3:]
+    phi_re, phi_im = basis_terms(x, basis, basis_count, lags)
+    x = x[3:]
     x_re = np.asarray(x.real, dtype=np.int64)
     x_im = np.asarray(x.imag, dtype=np.int64)
     e_re = np.asarray(e.real, dtype=np.int64)
@@ -180,6 +179,13 @@ def accumulate(x, e, basis, basis_count, lags, history=None):
 
 def accumulate_clocks(basis_count, usable):
     return pass_count(basis_count) * (usable + 40)
+
+
+def accumulate_clocks_exact(basis_count, usable, delay):
+    """Clocks from start to done with the first sample delay clocks after each request."""
+    passes = pass_count(basis_count)
+    words = basis_count * (basis_count + 1) // 2 + 2 * basis_count
+    return passes * (usable + delay) + max(words - LANES * (passes - 1), 0) + 46
 
 
 # Alignment
