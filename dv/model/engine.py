@@ -87,7 +87,7 @@ def conj_dot(a_re, a_im, b_re, b_im):
     return re, im
 
 
-# Basis generation
+# Generate the basis
 def amplitude(x):
     magnitude = np.asarray(x.real, dtype=np.int64) ** 2 + np.asarray(x.imag, dtype=np.int64) ** 2
     root = np.floor(np.sqrt(magnitude.astype(np.float64))).astype(np.int64)
@@ -154,7 +154,7 @@ def accumulate(x, e, basis, basis_count, lags):
     e_re = np.asarray(e.real, dtype=np.int64)
     e_im = np.asarray(e.imag, dtype=np.int64)
 
-    # Gram and correlations
+    # Form the sums
     gram = {}
     for i in range(basis_count):
         for j in range(i, basis_count):
@@ -165,7 +165,7 @@ def accumulate(x, e, basis, basis_count, lags):
     e_energy = conj_dot(e_re, e_im, e_re, e_im)[0]
     diag_log2 = [max(gram[(i, i)][0].bit_length() - 1, 0) for i in range(basis_count)]
 
-    # Workspace words
+    # Convert the sums to workspace words
     words = {}
     for (i, j), value in gram.items():
         words[tri_index(basis_count, i, j)] = fp32.cbits(fp32.cfrom_int(*value))
@@ -188,7 +188,7 @@ def accumulate_clocks_exact(basis_count, usable, delay):
     return passes * (usable + delay) + max(words - LANES * (passes - 1), 0) + 46
 
 
-# Alignment
+# Align the observation
 def _shift_round(value, shift):
     return (value + ((1 << shift) >> 1)) >> shift
 
@@ -260,7 +260,7 @@ def align(x, y, settings, capture_length=None):
     y_re = np.asarray(y.real, dtype=np.int64)
     y_im = np.asarray(y.imag, dtype=np.int64)
 
-    # Integer lag search
+    # Search the integer lag
     best_lag, best = first, -1
     for lag in range(first, last + 1):
         value = conj_dot(x_re, x_im, y_re[3 + lag:3 + lag + window], y_im[3 + lag:3 + lag + window])
@@ -270,7 +270,7 @@ def align(x, y, settings, capture_length=None):
     if best_lag in (first, last):
         return AlignResult(OUTCOME_ALIGN_EDGE, lag=best_lag)
 
-    # Fractional phase search
+    # Search the fractional phase
     correlations = []
     for phase in range(8):
         f_re, f_im = interpolate(y, 3 + best_lag, window, phase)
@@ -285,12 +285,12 @@ def align(x, y, settings, capture_length=None):
                          delay_eighths=(8 * best_lag + phase - 4) & 0xFFF,
                          correlation=complex(*correlations[phase]), x_energy=x_energy)
 
-    # Quality of the integer peak
+    # Check the peak quality
     if magnitudes[4] * 65536 < settings.quality * (x_energy >> 20) * (y_energy >> 20):
         result.outcome = OUTCOME_ALIGN_WEAK
         return result
 
-    # Inverse gain without a divide
+    # Form the inverse gain without a divide
     cr, ci = fp32.cfrom_int(*correlations[phase])
     m = fp32.add(fp32.mul(cr, cr), fp32.mul(ci, ci))
     if float(m) == 0.0:
@@ -299,6 +299,7 @@ def align(x, y, settings, capture_length=None):
     f = fp32.mul(fp32.from_int(x_energy), fp32.recip(m))
     g = (fp32.mul(cr, f), fp32.neg(fp32.mul(ci, f)))
     result.inv_gain = g
+    # Refuse a zero or infinite inverse gain as weak, because it has no exponent E
     larger = max(abs(float(g[0])), abs(float(g[1])))
     if larger == 0.0 or not np.isfinite(larger):
         result.outcome = OUTCOME_ALIGN_WEAK
@@ -327,7 +328,7 @@ def aligned_error(x, y, result, usable):
     return e_re + 1j * e_im
 
 
-# Coefficient store
+# Keep the coefficient store
 @dataclass
 class BranchState:
     halves: list = field(default_factory=lambda: [[None] * MAX_BASIS, [None] * MAX_BASIS])
@@ -360,7 +361,7 @@ class Solver:
         self.normalized_error = 0
         self.last = None
 
-    # Host window and strobes
+    # Serve the host window and strobes
     def host_write(self, branch, half, term, part, word, engine_own=False):
         """Returns True when the write is refused."""
         if branch >= len(self.branches) or term >= self.max_basis or half == 1 or engine_own:
@@ -382,6 +383,8 @@ class Solver:
         return False, None if word is None else (word >> (32 * part)) & 0xFFFFFFFF
 
     def rollback(self, branch):
+        # Keep eps_ref. The specification names no value for it after a rollback, and
+        # the comparison that would use it is no longer pending.
         state = self.branches[branch]
         if state.previous_valid:
             state.current ^= 1
@@ -396,8 +399,9 @@ class Solver:
         state.previous_valid = False
         state.compare_pending = False
 
-    # Operations
+    # Run the operations
     def load(self, branch, workspace):
+        # Copy all 40 terms, because the store names no basis count for a load
         state = self.branches[branch]
         for t in range(MAX_BASIS):
             workspace[WS_COEF + t] = state.halves[state.current][t]
@@ -410,6 +414,8 @@ class Solver:
         Terms from B to 39 are written with zero and the others from the
         workspace, where the accepted solve left c_out.
         """
+        # A BR_CMD.ROLLBACK strobe between the solve and the commit is taken not to void
+        # the commit, because only OP_ROLLBACK and cancel are named for that.
         if self.last is None or self.last[0] != branch:
             self.last = None
             return OUTCOME_OK
@@ -462,11 +468,11 @@ def solve(settings, x_energy, e_energy, diag_log2, workspace, state):
     basis_count = settings.basis_count
     words = {}
 
-    # Reference energy
+    # Refuse a zero reference energy
     if x_energy == 0:
         return SolveResult(OUTCOME_ILL_CONDITIONED, 0, stage="zero reference energy")
 
-    # Normalized error and comparison
+    # Compare the normalized error
     ex = fp32.from_int(x_energy)
     eps = fp32.mul(fp32.from_int(e_energy), fp32.recip(ex))
     eps_bits = fp32.to_bits(eps)
@@ -476,13 +482,13 @@ def solve(settings, x_energy, e_energy, diag_log2, workspace, state):
             return SolveResult(OUTCOME_ERROR_GREW, eps_bits, stage="error grew")
         state.compare_pending = False
 
-    # Diagonal floor
+    # Check the diagonal floor
     for i in range(basis_count):
         diagonal = _ws_pair(workspace, tri_index(basis_count, i, i))
         if diag_log2[i] < settings.diag_floor or float(diagonal[0]) == 0.0:
             return SolveResult(OUTCOME_ILL_CONDITIONED, eps_bits, stage=f"diagonal floor, term {i}")
 
-    # Scaled system
+    # Scale and convert the system
     k = [level >> 1 for level in diag_log2[:basis_count]]
     lam = _register(settings.lam)
     a_re = np.zeros((basis_count, basis_count), dtype=np.float32)
@@ -497,7 +503,7 @@ def solve(settings, x_energy, e_energy, diag_log2, workspace, state):
     b = [tuple(fp32.scale(part, k[i]) for part in _ws_pair(workspace, WS_CORR + i))
          for i in range(basis_count)]
 
-    # Cholesky, one row at a time, the columns to the right in parallel
+    # Factor row by row, the columns to the right of the pivot as one vector
     pivot = _register(settings.pivot)
     u_re = a_re.copy()
     u_im = a_im.copy()
@@ -519,10 +525,11 @@ def solve(settings, x_energy, e_energy, diag_log2, workspace, state):
             u_re[j, j + 1:], u_im[j, j + 1:] = fp32.cscale(s, w[j])
         for i in range(j + 1, basis_count):
             words[tri_index(basis_count, j, i)] = fp32.cbits((u_re[j, i], u_im[j, i]))
-        # The stored inverse pivot has a zero imaginary part
+        # Store w with a zero imaginary part. The specification does not say what the
+        # imaginary part of this word holds, and +0 is the reading taken here.
         words[tri_index(basis_count, j, j)] = fp32.cbits((w[j], np.float32(0)))
 
-    # Forward substitution
+    # Solve forward
     z = []
     for i in range(basis_count):
         s = b[i]
@@ -531,7 +538,7 @@ def solve(settings, x_energy, e_energy, diag_log2, workspace, state):
         z.append(fp32.cscale(s, w[i]))
         words[WS_FORWARD + i] = fp32.cbits(z[i])
 
-    # Back substitution
+    # Solve backward
     scaled = [None] * basis_count
     for i in range(basis_count - 1, -1, -1):
         s = z[i]
@@ -542,7 +549,7 @@ def solve(settings, x_energy, e_energy, diag_log2, workspace, state):
     for i in range(basis_count):
         words[WS_STEP + i] = fp32.cbits(delta[i])
 
-    # Damped update and step limit
+    # Apply the damped update and the step limit
     mu = _register(settings.mu)
     coefficients = state.coefficients(basis_count)
     n2 = np.float32(0)
@@ -560,7 +567,7 @@ def solve(settings, x_energy, e_energy, diag_log2, workspace, state):
         result.stage = "step limit"
         return result
 
-    # Linear gain hold
+    # Hold the linear gain
     h = [_ws_pair(workspace, WS_GAIN + t) for t in range(basis_count)]
     total = (np.float32(0), np.float32(0))
     for t in range(basis_count):
@@ -578,6 +585,8 @@ def solve(settings, x_energy, e_energy, diag_log2, workspace, state):
         result.outcome = OUTCOME_DIVERGING
         result.stage = "gain hold"
         return result
+    # Write c_out without a finite check. Only m and beta are checked, so an
+    # overflowing c_out reaches the builder, which reports it as saturated.
     for t in range(basis_count):
         words[WS_COEF + t] = fp32.cbits(fp32.cmul(beta, updated[t]))
     return result
@@ -587,7 +596,7 @@ def solve_clocks_bound(basis_count):
     return 6000 if basis_count <= 24 else 18000
 
 
-# LUT builder
+# Build the LUTs
 def build_luts(coefficients, basis, basis_count):
     """LUT entries (term, node, part) and whether any entry saturated."""
     entries = np.zeros((DPD_TERMS, 64, 2), dtype=np.int64)

@@ -74,7 +74,7 @@ def finite(value):
     return bool(np.all(np.isfinite(flush(value))))
 
 
-# Complex values as (re, im) pairs of float32 arrays
+# Complex values are (re, im) pairs of float32 arrays
 def cadd(a, b):
     return add(a[0], b[0]), add(a[1], b[1])
 
@@ -118,7 +118,7 @@ def to_complex(a):
     return complex(float(a[0]), float(a[1]))
 
 
-# Seed tables
+# Build the seed tables
 def _round_away(value):
     return int(value + Fraction(1, 2)) if value >= 0 else -int(-value + Fraction(1, 2))
 

@@ -22,7 +22,7 @@ class PowerAmplifier:
     def __call__(self, x):
         u = np.asarray(x, dtype=np.complex128) / FULL_SCALE
 
-        # Memory polynomial
+        # Apply the memory polynomial
         out = np.zeros_like(u)
         for order_index, row in enumerate(self.taps):
             order = 2 * order_index + 1
@@ -32,7 +32,7 @@ class PowerAmplifier:
                 delayed = np.concatenate([np.zeros(lag, dtype=u.dtype), u[:len(u) - lag]])
                 out += coefficient * delayed * np.abs(delayed) ** (order - 1)
 
-        # Compression and AM/PM
+        # Compress and rotate
         r = np.abs(out)
         gain = 1.0 / (1.0 + (r / self.saturation) ** (2 * self.smoothness)) ** (1 / (2 * self.smoothness))
         phase = self.phase_alpha * r ** 2 / (1.0 + self.phase_beta * r ** 2)
@@ -51,7 +51,7 @@ def fractional_delay(signal, delay, half_width=16):
                              np.zeros(half_width, dtype=np.complex128)])
     out = np.zeros(len(signal), dtype=np.complex128)
     for lag, tap in zip(lags, taps):
-        # out(n) = sum of tap * signal(n - whole - lag)
+        # Add tap * signal(n - whole - lag)
         start = half_width - lag
         out += tap * padded[start:start + len(signal)]
     return out

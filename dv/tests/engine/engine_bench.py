@@ -197,6 +197,24 @@ class SolverBench:
             await FallingEdge(dut.clk)
         raise AssertionError(f"operation {op} gave no done in {WATCHDOG} clocks")
 
+    async def cancel_after(self, op, branch, clocks):
+        """Start one operation and cancel it after some clocks, returns True if done came."""
+        dut = self.dut
+        dut.start.value = pack_start(op, branch)
+        await FallingEdge(dut.clk)
+        dut.start.value = 0
+        finished = False
+        for _ in range(clocks):
+            await FallingEdge(dut.clk)
+            finished |= bool(int(dut.done.value) >> 4 & 1)
+        dut.start.value = pack_start(op, branch, start=0, cancel=1)
+        await FallingEdge(dut.clk)
+        dut.start.value = 0
+        for _ in range(50):
+            await FallingEdge(dut.clk)
+            finished |= bool(int(dut.done.value) >> 4 & 1)
+        return finished
+
     async def write_coefficients(self, branch, coefficients):
         for t in range(self.max_basis):
             value = coefficients[t] if t < len(coefficients) else 0j

@@ -13,6 +13,7 @@ from model import engine, fp32
 
 HERE = Path(__file__).parent
 HARNESS = HERE / "sdf_basis_accum_tb.sv"
+WIDE_HARNESS = HERE / "sdf_basis_accum_wide_tb.sv"
 ACCUM_FILES = ("rtl/common.f", "rtl/dpd.f", "rtl/engine.f")
 
 
@@ -23,7 +24,7 @@ def pack_lags(lags):
 class AccumBench:
     def __init__(self, dut):
         self.dut = dut
-        self.writes = None
+        self.harness = dut.u_harness if dut._name == "sdf_basis_accum_wide_tb" else dut
 
     async def reset(self, settings=None):
         dut = self.dut
@@ -70,7 +71,7 @@ class AccumBench:
         dut.start.value = 0
         order = []
         for clocks in range(1, watchdog):
-            request = int(dut.ws_req.value)
+            request = int(self.harness.ws_req.value)
             if request >> 75 & 1:
                 order.append((request >> 64 & 1023, request >> 74 & 1))
             done = int(dut.done.value)
@@ -120,7 +121,7 @@ async def accumulate_case(bench, label, basis_count, length, x_capture, e_stream
     if diag != expected.diag_log2 + [0] * (len(diag) - basis_count):
         failures.append(f"diagonal positions {diag[:basis_count]}, expected {expected.diag_log2}")
 
-    # Workspace writes, each address once in the order of q
+    # Check each workspace address written once, in the order of q
     addresses = [address for address, _ in order]
     wanted = sorted(expected.words, key=lambda a: (a if a < engine.WS_CORR else
                                                      len(expected.gram) + (a - engine.WS_CORR
@@ -227,13 +228,17 @@ async def idle_zero_count(dut):
     bench = AccumBench(dut)
     await bench.reset(engine.Settings(basis_count=0))
     await ClockCycles(dut.clk, 40)
-    assert int(dut.done.value) >> 4 & 1 == 0 and int(dut.pass_request.value) == 0
+    assert int(dut.done.value) >> 4 & 1 == 0 and int(bench.harness.pass_request.value) == 0
 
 
-def run_accum(testcase):
+def run_accum(testcase, wide=False):
     from common.sim import run
-    run("sdf_basis_accum_tb", "test_basis_accum", HERE, filelists=ACCUM_FILES, extra_sources=(HARNESS,),
-        build_name="accum", testcase=testcase)
+    if wide:
+        run("sdf_basis_accum_wide_tb", "test_basis_accum", HERE, filelists=ACCUM_FILES,
+            extra_sources=(HARNESS, WIDE_HARNESS), build_name="accum-40", testcase=testcase)
+    else:
+        run("sdf_basis_accum_tb", "test_basis_accum", HERE, filelists=ACCUM_FILES, extra_sources=(HARNESS,),
+            build_name="accum", testcase=testcase)
 
 
 def test_basis_accum_pa():
@@ -254,11 +259,8 @@ def test_basis_accum_timing_small():
     run_accum("timing_small")
 
 
-@pytest.mark.xfail(reason="known issue: the accumulator harness builds only the default configuration "
-                          "of 24 terms, so a 40-term accumulation is refused with bad settings",
-                   strict=True)
 def test_basis_accum_40():
-    run_accum("forty_terms")
+    run_accum("forty_terms", wide=True)
 
 
 def test_basis_accum_idle():

@@ -1,11 +1,4 @@
-"""Solver against the engine model and numpy.linalg.lstsq.
-
-The RTL cases run on the 40-term harness at 8, 24 and 40 terms, bit for bit
-against the engine model. The accuracy sweep over every basis count and
-capture length (8, 24 and 40 terms, 1,024, 2,048 and 8,192 samples) runs on
-the engine model alone to keep simulation time small. The model is shown bit
-for bit equal to the RTL by the RTL cases.
-"""
+"""Solver against the engine model and numpy.linalg.lstsq."""
 
 from pathlib import Path
 
@@ -21,7 +14,7 @@ HERE = Path(__file__).parent
 OUTCOME = engine.OUTCOME_NAMES
 
 
-# Problems built from integer basis samples
+# Build problems from integer basis samples
 def random_problem(rng, basis_count, length, kind="random", amplitude=4000, error_scale=0.02):
     """Integer basis samples, error and accumulator result of a synthetic problem."""
     phi = (np.round(rng.normal(0, amplitude, (length, basis_count)))
@@ -115,7 +108,7 @@ async def solve_case(bench, label, settings, accum, branch=0, coefficients=None,
     if seen_state != model_state(bench.model.branches[branch]):
         failures.append(f"state {seen_state}, expected {model_state(bench.model.branches[branch])}")
 
-    # Workspace words that the outcome defines
+    # Compare the workspace words that the outcome defines
     checked = 0
     if expected.outcome == engine.OUTCOME_OK or expected.stage == "step limit":
         addresses = sorted(expected.words)
@@ -195,19 +188,19 @@ async def refusals(dut):
     rng = np.random.default_rng(41)
     failures = []
 
-    # Silent capture
+    # Refuse a silent capture
     phi, e, accum = random_problem(rng, 8, 1024, "silent")
     found, _ = await solve_case(bench, "silent capture", engine.Settings(basis_count=8), accum, 0,
                                 identity(8))
     failures += [f"silent: {text}" for text in found]
 
-    # Very low power, every diagonal sum below 2^16
+    # Refuse very low power, every diagonal sum below 2^16
     phi, e, accum = random_problem(rng, 8, 1024, amplitude=3)
     found, _ = await solve_case(bench, "low power", engine.Settings(basis_count=8), accum, 0)
     failures += [f"low power: {text}" for text in found]
     assert max(accum.diag_log2) < 16
 
-    # Floor of zero still refuses a zero diagonal
+    # Refuse a zero diagonal at a floor of 0
     phi, e, accum = random_problem(rng, 8, 1024)
     phi[:, 3] = 0
     accum = sums_of(phi, e, phi[:, 0])
@@ -215,12 +208,12 @@ async def refusals(dut):
                                 accum, 0)
     failures += [f"zero term: {text}" for text in found]
 
-    # Rank deficient basis
+    # Refuse a rank-deficient basis
     phi, e, accum = random_problem(rng, 24, 1024, "rank deficient")
     found, _ = await solve_case(bench, "rank deficient", engine.Settings(basis_count=24), accum, 0)
     failures += [f"rank deficient: {text}" for text in found]
 
-    # Step limit
+    # Refuse a step above the limit
     phi, e, accum = random_problem(rng, 8, 1024, error_scale=2.0)
     found, _ = await solve_case(bench, "large step", engine.Settings(basis_count=8), accum, 0)
     failures += [f"step limit: {text}" for text in found]
@@ -242,7 +235,7 @@ async def store_operations(dut):
         if seen != expected:
             failures.append(f"{label}: state {seen}, expected {expected}")
 
-    # Refused window accesses
+    # Refuse window accesses
     dut._log.info("refused window accesses")
     for write, address, label in ((1, coef_address(2, 1, 0, 0), "write to the previous half"),
                                   (1, coef_address(2, 0, bench.max_basis, 0), "term above the build"),
@@ -253,7 +246,7 @@ async def store_operations(dut):
             failures.append(f"{label} accepted")
     check(2, "after refused writes")
 
-    # Writes and reads of the current half
+    # Write and read the current half
     dut._log.info("window writes and reads on branch 2")
     coefficients = list(rng.normal(0, 0.3, bench.max_basis) + 1j * rng.normal(0, 0.3, bench.max_basis))
     await bench.write_coefficients(2, coefficients)
@@ -265,7 +258,7 @@ async def store_operations(dut):
                 failures.append(f"read of term {t} part {part}: error {error}, {data:#x}, "
                                 f"expected {fbits(value):#x}")
 
-    # Write refused while the engine owns the branch
+    # Refuse a write while the engine owns the branch
     dut.engine_own.value = 1 << 2
     error, _ = await bench.host(1, coef_address(2, 0, 1, 0), fbits(9.0))
     dut.engine_own.value = 0
@@ -291,12 +284,12 @@ async def store_operations(dut):
     if wrong:
         failures.append(f"load: terms {wrong} differ")
 
-    # Commit after a software build changes nothing
+    # Commit after a software build
     outcome, clocks = await bench.run(engine.OP_COMMIT, 2)
     model.commit(2, settings, bench.workspace)
     check(2, "commit after a load")
 
-    # Solve and commit, then a solve whose error grew
+    # Solve and commit, then grow the error
     dut._log.info("solve, commit and an error that grew on branch 2")
     phi, e, accum = random_problem(rng, basis_count, 1024, error_scale=0.02)
     found, _ = await solve_case(bench, "first solve", settings, accum, 2)
@@ -322,7 +315,7 @@ async def store_operations(dut):
     found, _ = await solve_case(bench, "grown error", settings, grown, 2)
     failures += found
 
-    # Rollback with and without a previous half, and the strobes
+    # Roll back with and without a previous half, then strobe
     dut._log.info("rollbacks and swap on branch 2")
     outcome, _ = await bench.run(engine.OP_ROLLBACK, 2)
     model.rollback_op(2)
@@ -339,7 +332,7 @@ async def store_operations(dut):
     model.rollback(2)
     check(2, "rollback strobe")
 
-    # Commit after a solve of another branch changes nothing
+    # Commit after a solve of another branch
     await bench.write_coefficients(3, coefficients)
     found, _ = await solve_case(bench, "solve of branch 3", settings, accum, 3)
     failures += found
@@ -347,14 +340,29 @@ async def store_operations(dut):
     model.commit(2, settings, bench.workspace)
     check(2, "commit of another branch")
     check(3, "commit of another branch")
+
+    # Commit after a cancelled solve
+    dut._log.info("cancelled solve and commit on branch 3")
+    model.solve(3, settings, accum, dict(bench.workspace))
+    model.cancel()
+    if await bench.cancel_after(engine.OP_SOLVE, 3, 200):
+        failures.append("done of a cancelled solve")
+    outcome, _ = await bench.run(engine.OP_COMMIT, 3)
+    model.commit(3, settings, bench.workspace)
+    check(3, "commit after a cancelled solve")
     assert not failures, "; ".join(failures)
 
 
-# Accuracy sweep on the model alone
+# Sweep the accuracy on the model alone
 @pytest.mark.parametrize("basis_count", [8, 24, 40])
 @pytest.mark.parametrize("length", [1024, 2048, 8192])
 def test_solver_accuracy_pa_model(basis_count, length):
-    """PA-model captures, engine model against lstsq (no RTL)."""
+    """PA-model captures, engine model against lstsq.
+
+    This sweep runs on the engine model alone, not on the RTL, to keep the
+    simulation time small. The RTL cases above show the model bit-true to the
+    RTL at 8, 24 and 40 terms on captures of 1,024 and 2,048 samples.
+    """
     settings, accum, phi, e = pa_problem(length, basis_count, seed=100 + basis_count + length)
     settings.step_limit = 1.0e6
     workspace = dict(accum.words)
@@ -371,7 +379,11 @@ def test_solver_accuracy_pa_model(basis_count, length):
 @pytest.mark.parametrize("basis_count", [8, 24, 40])
 @pytest.mark.parametrize("kind,lam", [("random", 0.0), ("near singular", 0.0), ("near singular", 2.0 ** -6)])
 def test_solver_accuracy_random_model(basis_count, kind, lam):
-    """Random, near-singular and regularized problems, engine model against lstsq (no RTL)."""
+    """Random, near-singular and regularized problems, engine model against lstsq.
+
+    This sweep runs on the engine model alone, not on the RTL. The RTL cases
+    above cover the same kinds of problem bit for bit.
+    """
     rng = np.random.default_rng(basis_count * 7 + int(lam > 0))
     phi, e, accum = random_problem(rng, basis_count, 2048, kind)
     settings = engine.Settings(basis_count=basis_count, lam=lam, step_limit=1.0e6)
@@ -386,7 +398,7 @@ def test_solver_accuracy_random_model(basis_count, kind, lam):
     assert error <= bound
 
 
-# RTL runs on the 40-term harness
+# Run the RTL on the 40-term harness
 def run_solver(testcase):
     from common.sim import run
     run("sdf_solver_tb", "test_solver", HERE, filelists=("rtl/common.f", "rtl/engine.f"),
