@@ -117,7 +117,9 @@ def basis_terms(x, basis, basis_count, lags):
     phi_im = np.zeros((usable, basis_count), dtype=np.int64)
     for t in range(basis_count):
         term, power = basis[t]
-        memory_lag, envelope_lag = lags[term] if term < DPD_TERMS else (0, 0)
+        if term >= DPD_TERMS:
+            continue
+        memory_lag, envelope_lag = lags[term]
         envelope = x[3 - envelope_lag:3 - envelope_lag + usable]
         p = power_q17(amplitude(envelope), power)
         start = 3 - memory_lag

@@ -223,6 +223,73 @@ async def forty_terms(dut):
 
 
 @cocotb.test()
+async def random_tables(dut):
+    """Short streams with random basis counts, tables, lags and first-sample delays."""
+    bench = AccumBench(dut)
+    await bench.reset()
+    rng = np.random.default_rng(28)
+    failures = []
+    top = 40 if dut._name == "sdf_basis_accum_wide_tb" else 24
+    for index in range(6):
+        basis_count = int(rng.integers(1, top + 1))
+        basis = [(int(rng.integers(0, 16)), int(rng.integers(0, 8))) for _ in range(40)]
+        lags = [(int(rng.integers(0, 4)), int(rng.integers(0, 4))) for _ in range(12)]
+        length = 71 + 8 + 512 + int(rng.integers(0, 100))
+        x = rng.integers(-32768, 32768, length) + 1j * rng.integers(-32768, 32768, length)
+        e = rng.integers(-131072, 131072, length) + 1j * rng.integers(-131072, 131072, length)
+        failures += await accumulate_case(bench, f"random table {index}", basis_count, length, x, e, lags, basis,
+                                          delay=int(rng.integers(1, 17)))
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test()
+async def bad_settings_and_cancel(dut):
+    """A start with 0 or too many terms and a cancelled accumulation."""
+    bench = AccumBench(dut)
+    await bench.reset()
+    failures = []
+    top = 40 if dut._name == "sdf_basis_accum_wide_tb" else 24
+    x, e = pa_stream(1024, 29)
+    failures += await accumulate_case(bench, "before the refusals", 8, 1024, x, e, delay=3)
+    kept = unpack_accum(int(dut.result.value))
+
+    # Refuse a bad basis count
+    for count in (0, top + 1):
+        settings = engine.Settings(basis_count=count)
+        outcome, clocks, order, result = await bench.run(settings, engine.default_lags(), 1024, 3, 100)
+        dut._log.info("basis count %d: outcome %d after %d clocks, %d writes", count, outcome, clocks, len(order))
+        if outcome != engine.OUTCOME_BAD_SETTINGS or clocks != 1 or order or result != (0, 0, [0] * 40):
+            failures.append(f"basis count {count}: outcome {outcome} after {clocks} clocks, "
+                            f"{len(order)} writes, result energies {result[:2]}")
+
+    # Cancel in the middle of the second pass
+    failures += await accumulate_case(bench, "before the cancel", 8, 1024, x, e, delay=3)
+    kept = unpack_accum(int(dut.result.value))
+    settings = engine.Settings(basis_count=24)
+    dut.settings.value = pack_settings(settings)
+    dut.start.value = pack_start(words=512)
+    await FallingEdge(dut.clk)
+    dut.start.value = 0
+    await ClockCycles(dut.clk, 1500)
+    await FallingEdge(dut.clk)
+    dut.start.value = pack_start(start=0, cancel=1)
+    await FallingEdge(dut.clk)
+    dut.start.value = 0
+    writes = requests = done = 0
+    for _ in range(3000):
+        await FallingEdge(dut.clk)
+        writes += int(bench.harness.ws_req.value) >> 75 & 1
+        requests += int(bench.harness.pass_request.value)
+        done += int(dut.done.value) >> 4 & 1
+    result = unpack_accum(int(dut.result.value))
+    dut._log.info("after cancel: %d writes, %d requests, %d done", writes, requests, done)
+    if writes or requests or done or result != kept:
+        failures.append(f"after cancel: {writes} writes, {requests} requests, {done} done, "
+                        f"result kept {result == kept}")
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test()
 async def idle_zero_count(dut):
     """An idle accumulator with a basis count of 0 in its settings raises no assertion."""
     bench = AccumBench(dut)
@@ -261,6 +328,14 @@ def test_basis_accum_timing_small():
 
 def test_basis_accum_40():
     run_accum("forty_terms", wide=True)
+
+
+def test_basis_accum_random_tables():
+    run_accum("random_tables", wide=True)
+
+
+def test_basis_accum_bad_settings_and_cancel():
+    run_accum("bad_settings_and_cancel")
 
 
 def test_basis_accum_idle():

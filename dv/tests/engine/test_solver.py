@@ -221,6 +221,69 @@ async def refusals(dut):
 
 
 @cocotb.test()
+async def edge_solves(dut):
+    """Random settings, pivot fraction, gain hold and non-finite refusals, the error ratio edge."""
+    bench = start_bench(dut)
+    await bench.reset()
+    rng = np.random.default_rng(61)
+    failures = []
+
+    # Solve small problems with random settings
+    for index in range(8):
+        basis_count = int(rng.integers(1, 13))
+        phi, e, accum = random_problem(rng, basis_count, 256)
+        settings = engine.Settings(basis_count=basis_count, lam=float(rng.choice([0.0, 2.0 ** -12, 0.01])),
+                                   mu=float(rng.uniform(0.1, 1.0)), step_limit=1.0e6,
+                                   gain=complex(rng.normal(0, 1), rng.normal(0, 1)))
+        coefficients = list(rng.normal(0, 0.5, basis_count) + 1j * rng.normal(0, 0.5, basis_count))
+        found, _ = await solve_case(bench, f"random settings {index}", settings, accum, index % 4,
+                                    coefficients, phi, e)
+        failures += [f"random settings {index}: {text}" for text in found]
+
+    # Refuse a pivot below its fraction
+    phi, e, accum = random_problem(rng, 8, 512, "near singular")
+    found, _ = await solve_case(bench, "pivot fraction", engine.Settings(basis_count=8, pivot=2.0 ** -4),
+                                accum, 0)
+    failures += [f"pivot fraction: {text}" for text in found]
+
+    # Treat a subnormal lambda as zero
+    settings = engine.Settings(basis_count=8, lam=1.0e-40, step_limit=1.0e6)
+    found, _ = await solve_case(bench, "subnormal lambda", settings, accum, 0, phi=phi, e=e)
+    failures += [f"subnormal lambda: {text}" for text in found]
+
+    # Refuse a zero gain sum
+    phi, e, accum = random_problem(rng, 6, 512)
+    for t in range(6):
+        accum.words[engine.WS_GAIN + t] = 0
+    found, _ = await solve_case(bench, "zero gain sum", engine.Settings(basis_count=6, step_limit=1.0e6), accum, 0)
+    failures += [f"zero gain sum: {text}" for text in found]
+
+    # Refuse an infinite coefficient
+    phi, e, accum = random_problem(rng, 6, 512)
+    found, _ = await solve_case(bench, "infinite coefficient", engine.Settings(basis_count=6, step_limit=1.0e6),
+                                accum, 1, [complex(np.inf, 0)] + [0j] * 5)
+    failures += [f"infinite coefficient: {text}" for text in found]
+
+    # Compare an error of exactly the ratio, then one just above it
+    phi, e, accum = random_problem(rng, 6, 512)
+    settings = engine.Settings(basis_count=6, step_limit=1.0e6)
+    found, _ = await solve_case(bench, "reference error", settings, accum, 2, identity(6))
+    failures += found
+    for label, energy, intended in (
+            ("error at the ratio", 2 * accum.e_energy, engine.OUTCOME_OK),
+            ("error above the ratio", 4 * accum.e_energy + (accum.e_energy >> 20) + 1, engine.OUTCOME_ERROR_GREW)):
+        await bench.run(engine.OP_COMMIT, 2)
+        bench.model.commit(2, settings, bench.workspace)
+        grown = engine.AccumResult(accum.gram, accum.corr, accum.gain_corr, accum.x_energy, energy,
+                                   accum.diag_log2, accum.words, accum.passes)
+        assert bench.model.branches[2].compare_pending
+        found, _ = await solve_case(bench, label, settings, grown, 2)
+        failures += [f"{label}: {text}" for text in found]
+        assert bench.model.last is not None or intended != engine.OUTCOME_OK
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test()
 async def store_operations(dut):
     """Coefficient window, load, commit, rollback, swap and the error comparison."""
     bench = start_bench(dut)
@@ -415,6 +478,10 @@ def test_solver_random():
 
 def test_solver_refusals():
     run_solver("refusals")
+
+
+def test_solver_edges():
+    run_solver("edge_solves")
 
 
 def test_solver_store():
