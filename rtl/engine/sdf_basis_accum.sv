@@ -56,12 +56,9 @@ module sdf_basis_accum #(
 
   localparam int unsigned X_SQUARE_W = 2 * SAMPLE_W;
   localparam int unsigned E_SQUARE_W = 2 * ERROR_W;
-  localparam int unsigned ENERGY_HIGH_W = ENERGY_ACC_W - ENERGY_LOW_W;
 
   typedef logic [SEL_W-1:0] select_t;
   typedef logic [BASIS_INDEX_W-1:0] index_t;
-  typedef logic [ENERGY_LOW_W-1:0] energy_low_t;
-  typedef logic [ENERGY_HIGH_W-1:0] energy_high_t;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -81,9 +78,10 @@ module sdf_basis_accum #(
   logic running;
   logic cancel;
   logic settings_ok;
+  logic accept;
   logic flush;
 
-  // Settings taken at start
+  // Take the settings at start
   logic [BASIS_COUNT_W-1:0] basis_count;
   logic [NB-1:0][LAG_W-1:0] mem_lag;
   logic [NB-1:0][LAG_W-1:0] env_lag;
@@ -93,6 +91,7 @@ module sdf_basis_accum #(
   assign running = state != ST_IDLE;
   assign cancel = start.cancel && running;
   assign settings_ok = settings.basis_count != '0 && 32'(settings.basis_count) <= NB;
+  assign accept = start.start && !running && settings_ok;
   assign flush = cancel || (start.start && !running);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -155,7 +154,7 @@ module sdf_basis_accum #(
     e_sample <= stream.e;
   end
 
-  // Energies of x and e
+  // Sum the energies of x and e
   logic [X_SQUARE_W-1:0] x_square_i;
   logic [X_SQUARE_W-1:0] x_square_q;
   logic [E_SQUARE_W-1:0] e_square_i;
@@ -193,7 +192,7 @@ module sdf_basis_accum #(
       .energy(e_energy)
   );
 
-  // Basis terms, with x and e delayed to match
+  // Form the basis terms and delay x and e to match
   iq_t [NB-1:0] phi;
   iq_t x_phi;
   error_iq_t e_phi;
@@ -228,7 +227,7 @@ module sdf_basis_accum #(
       .dout(e_phi)
   );
 
-  // Lane selects, filled one lane per clock for the next pass
+  // Fill the lane selects of the next pass, one lane per clock
   sum_kind_e fill_kind;
   // The top row bit is unused when the basis is small
   /* verilator lint_off UNUSEDSIGNAL */
@@ -252,7 +251,7 @@ module sdf_basis_accum #(
   sdf_basis_schedule u_fill (
       .clk        (clk),
       .rst_n      (rst_n),
-      .restart    (start.start && !running && settings_ok),
+      .restart    (accept),
       .step       (fill_run),
       .basis_count(basis_count),
       .kind       (fill_kind),
@@ -313,7 +312,7 @@ module sdf_basis_accum #(
     end
   end
 
-  assign fill_start = (start.start && !running && settings_ok) || (select_load && !fill_exhausted);
+  assign fill_start = accept || (select_load && !fill_exhausted);
 
   always_ff @(posedge clk) begin
     if (fill_run) begin
@@ -326,7 +325,7 @@ module sdf_basis_accum #(
     end
   end
 
-  // MAC lanes
+  // Run the MAC lanes
   acc_iq_t [NL-1:0] sum;
 
   for (genvar lane = 0; lane < NL; lane++) begin : g_lane
@@ -360,7 +359,7 @@ module sdf_basis_accum #(
   sdf_basis_schedule u_drain (
       .clk        (clk),
       .rst_n      (rst_n),
-      .restart    (start.start && !running && settings_ok),
+      .restart    (accept),
       .step       (drain_run),
       .basis_count(basis_count),
       .kind       (),
@@ -457,7 +456,7 @@ module sdf_basis_accum #(
     ws_req.wdata.im = result_im;
   end
 
-  // Leading one of every diagonal sum
+  // Record the leading one of every diagonal sum
   logic [MAX_BASIS_LIMIT-1:0][FLOOR_LOG2_W-1:0] diag_log2;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -470,7 +469,7 @@ module sdf_basis_accum #(
     end
   end
 
-  // Pass sequence
+  // Sequence the passes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_IDLE;
