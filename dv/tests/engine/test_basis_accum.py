@@ -123,15 +123,14 @@ async def accumulate_case(bench, label, basis_count, length, x_capture, e_stream
 
     # Check each workspace address written once, in the order of q
     addresses = [address for address, _ in order]
-    wanted = sorted(expected.words, key=lambda a: (a if a < engine.WS_CORR else
-                                                     len(expected.gram) + (a - engine.WS_CORR
-                                                                           if a < engine.WS_GAIN else
-                                                                           basis_count + a - engine.WS_GAIN)))
+    wanted = sorted(expected.words)
     if any(not write for _, write in order):
         failures.append("workspace read issued")
     if addresses != wanted:
-        failures.append(f"write order differs: {len(addresses)} writes, expected {len(wanted)}, "
-                        f"first difference at {next((i for i, (a, b) in enumerate(zip(addresses, wanted)) if a != b), min(len(addresses), len(wanted)))}")
+        first = next((index for index, (a, b) in enumerate(zip(addresses, wanted)) if a != b),
+                     min(len(addresses), len(wanted)))
+        failures.append(f"write order differs from write {first} on: {len(addresses)} writes, "
+                        f"expected {len(wanted)}")
     seen = await bench.peek(sorted(expected.words))
     wrong = [address for address in sorted(expected.words) if seen[address] != expected.words[address]]
     for address in wrong[:4]:
