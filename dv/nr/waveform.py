@@ -14,7 +14,7 @@ INTERPOLATION = 6
 SCS_KHZ = 30
 NFFT = 4096
 FULL_SCALE = 32767
-CASES = Path(__file__).resolve().parents[1] / "cases"
+CASES = Path(__file__).resolve().parents[1] / "tests" / "cases"
 
 # Transmission bandwidth configuration at 30 kHz subcarrier spacing (TS 38.101-1)
 NRB_30KHZ = {10: 24, 15: 38, 20: 51, 25: 65, 30: 78, 40: 106, 50: 133, 60: 162,
