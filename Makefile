@@ -24,8 +24,9 @@ VERILATOR_FLAGS := --lint-only -Wall --quiet-stats
 SLANG_FLAGS := -Wextra -Wno-case-redundant-default -Werror --error-limit=0 -q
 
 # Tests
-# Half the cores as pytest workers, each compiling with two jobs
-TEST_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : 1 )))
+# One pytest worker per core, each compiling with two jobs, because most of the
+# time goes to single-threaded simulations and few builds run at once
+TEST_JOBS ?= $(shell nproc)
 TEST_ARGS ?=
 TEST_RESULTS := $(BUILD)/test/results.xml
 
@@ -36,7 +37,7 @@ SYNTH_DIR := $(BUILD)/synth
 
 # Mutants
 MUTANT_TABLE := dv/mutants/mutants.tsv
-MUTANT_JOBS ?= $(TEST_JOBS)
+MUTANT_JOBS ?= $(shell nproc)
 MUTANT_TIMEOUT ?= 900
 MUTANT_ARGS ?=
 
@@ -71,15 +72,15 @@ test:
 	@mkdir -p $(dir $(TEST_RESULTS))
 	@if $(PYTHON) -c "import xdist" 2>/dev/null && [ "$(TEST_JOBS)" -gt 1 ]; then \
 	  echo "test: pytest on dv/tests, $(TEST_JOBS) workers"; \
-	  parallel="-n $(TEST_JOBS) --dist loadfile"; \
+	  parallel="-n $(TEST_JOBS) --dist loadfile --no-loadscope-reorder"; \
 	  export SDF_SIM_JOBS=2; \
 	else \
 	  echo "test: pytest on dv/tests, sequential"; \
 	  parallel=""; \
 	fi; \
 	status=0; \
-	PYTHONPATH=dv $(PYTHON) -m pytest dv/tests $$parallel -ra -p no:cacheprovider \
-	  --junitxml=$(TEST_RESULTS) $(TEST_ARGS) || status=$$?; \
+	PYTHONPATH=dv $(PYTHON) -m pytest dv/tests $$parallel -ra -p no:cacheprovider -p common.sim \
+	  --durations=15 --junitxml=$(TEST_RESULTS) $(TEST_ARGS) || status=$$?; \
 	if [ $$status -eq 5 ]; then echo "test: FAILED, pytest collected no test"; fi; \
 	exit $$status
 

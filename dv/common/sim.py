@@ -3,6 +3,8 @@
 import fcntl
 import hashlib
 import os
+import resource
+import time
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
@@ -12,8 +14,25 @@ from cocotb_tools.runner import get_runner
 ROOT = Path(__file__).resolve().parents[2]
 JOBS = os.environ.get("SDF_SIM_JOBS", "2")
 
+# Branch count of sdf_pkg::CFG_DEFAULT
+DEFAULT_BRANCHES = 4
+
+CRASHES = ROOT / "build" / "sim" / "crashes"
+
 # Limit the C++ compile jobs too, because parallel test workers each build
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(JOBS)
+
+
+def child_seconds():
+    """Processor seconds of the finished child processes, which a busy machine does not inflate."""
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
+def note_crash(test_module, toplevel, seed, reason):
+    """Leave a note for CI, because an expected failure would otherwise hide a crash."""
+    CRASHES.mkdir(parents=True, exist_ok=True)
+    (CRASHES / f"{test_module}-{toplevel}-{seed}.txt").write_text(f"{reason}\n")
 
 
 def read_filelist(name):
@@ -61,38 +80,107 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
     runner = get_runner("verilator")
 
     # Build once per configuration
+    wait_start = time.monotonic()
     with open(build_dir.parent / f"{build_dir.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
+        build_start = time.monotonic()
+        build_cpu = child_seconds()
         print(f"building {toplevel} in {build_dir.name} for {build_name or test_module}", flush=True)
-        runner.build(
-            sources=sources,
-            hdl_toplevel=toplevel,
-            build_dir=build_dir,
-            parameters=parameters or {},
-            defines=defines or {},
-            build_args=[*build_args, "--build-jobs", JOBS],
-            always=False,
-        )
+        try:
+            runner.build(
+                sources=sources,
+                hdl_toplevel=toplevel,
+                build_dir=build_dir,
+                parameters=parameters or {},
+                defines=defines or {},
+                build_args=[*build_args, "--build-jobs", JOBS],
+                always=False,
+            )
+        except Exception as error:
+            note_crash(test_module, toplevel, seed, f"build failed: {error}")
+            raise
         fcntl.flock(lock, fcntl.LOCK_UN)
+    build_end = time.monotonic()
+    test_cpu = child_seconds()
+    print(f"built {build_dir.name} in {build_end - build_start:.0f} s ({test_cpu - build_cpu:.0f} s processor) "
+          f"after waiting {build_start - wait_start:.0f} s", flush=True)
 
     print(f"running {test_module} on {toplevel}, seed {seed}", flush=True)
     results_dir = ROOT / "build" / "sim" / "results"
     results_dir.mkdir(parents=True, exist_ok=True)
-    results = runner.test(
-        test_module=test_module,
-        hdl_toplevel=toplevel,
-        test_dir=test_dir,
-        build_dir=build_dir,
-        results_xml=str(results_dir / f"{test_module}-{toplevel}-{seed}-{os.getpid()}.xml"),
-        testcase=testcase,
-        seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir),
-                                                  os.environ.get("PYTHONPATH", "")])},
-    )
-    tree = ET.parse(results)
+    results_xml = results_dir / f"{test_module}-{toplevel}-{seed}-{os.getpid()}.xml"
+    results_xml.unlink(missing_ok=True)
+    try:
+        results = runner.test(
+            test_module=test_module,
+            hdl_toplevel=toplevel,
+            test_dir=test_dir,
+            build_dir=build_dir,
+            results_xml=str(results_xml),
+            testcase=testcase,
+            seed=seed,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+            extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir),
+                                                      os.environ.get("PYTHONPATH", "")])},
+        )
+        tree = ET.parse(results)
+    except Exception as error:
+        note_crash(test_module, toplevel, seed, f"simulation crashed: {error}")
+        raise
+    print(f"ran {test_module} on {toplevel} in {time.monotonic() - build_end:.0f} s "
+          f"({child_seconds() - test_cpu:.0f} s processor)", flush=True)
     failures = [case.get("name") for case in tree.iter("testcase")
                 if case.find("failure") is not None or case.find("error") is not None]
     total = len(list(tree.iter("testcase")))
+    if total == 0:
+        note_crash(test_module, toplevel, seed, "no test ran")
     assert total > 0, f"{test_module}: no test ran"
     assert not failures, f"{test_module}: failed {failures}"
+
+
+def run_top(test_module, test_dir, branches, **options):
+    """Run a top-level test on the given branch count.
+
+    The default branch count runs on sdf_top itself, so those tests share one
+    build with the other default-build tests instead of building the wrapper.
+    """
+    if branches == DEFAULT_BRANCHES:
+        run("sdf_top", test_module, test_dir, **options)
+    else:
+        run("sdf_tb_top", test_module, test_dir, extra_sources=(ROOT / "dv" / "tb" / "sdf_tb_top.sv",),
+            parameters={"NUM_BRANCHES": branches}, **options)
+
+
+# Long tests, started ahead of the others, with the builds they need spread over the first few
+LONG_TESTS = [
+    "dv/tests/top_bittrue/test_bittrue_four_branches_cfr.py",
+    "dv/tests/top_bittrue/test_bittrue_one_branch.py",
+    "dv/tests/dpd/test_dpd_reset.py",
+    "dv/tests/cfr/test_cfr.py",
+    "dv/tests/ctrl/test_regfile.py",
+    "dv/tests/cfr_peak/test_cfr_peak.py",
+    "dv/tests/combiner/test_combiner_spectrum.py",
+    "dv/tests/top_nr/test_nr_one_branch.py",
+    "dv/tests/top_bittrue/test_bittrue_four_branches.py",
+    "dv/tests/top_bittrue/test_bittrue_four_branches_retune.py",
+    "dv/tests/top_bittrue/test_bittrue_four_branches_limits.py",
+    "dv/tests/top_bittrue/test_bittrue_four_branches_dpd.py",
+    "dv/tests/top_corner/test_resets.py",
+    "dv/tests/top_nr/test_nr_four_branch.py",
+    "dv/tests/ctrl/test_header.py",
+    "dv/tests/top_corner/test_peak_overload.py",
+    "dv/tests/top_corner/test_random_init.py",
+    "dv/tests/top_corner/test_retune.py",
+    "dv/tests/top_corner/test_underflow.py",
+    "dv/tests/top_latency/test_latency_four_branches.py",
+    "dv/tests/cfr/test_cfr_detector.py",
+    "dv/tests/dpd/test_dpd_bank.py",
+    "dv/tests/ctrl/test_one_branch.py",
+    "dv/tests/combiner/test_sincos.py",
+]
+
+
+def pytest_collection_modifyitems(items):
+    """Sort the long tests to the front when this module is loaded as a pytest plugin."""
+    rank = {path: index for index, path in enumerate(LONG_TESTS)}
+    items.sort(key=lambda item: rank.get(item.nodeid.split("::")[0], len(LONG_TESTS)))

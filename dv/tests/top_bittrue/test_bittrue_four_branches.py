@@ -1,9 +1,9 @@
-"""Bit-true combiner and CFR on every branch of the default build"""
+"""Bit-true combiner on every branch of the default build"""
 
 from pathlib import Path
 
-TESTS = ["combiner_path", "combiner_saturation", "cfr_path", "group_power_limit", "underflow_gaps",
-         "retune_and_gain_step", "group_reassignment"]
+# The other tests of this build run from their own files, so that they can run in parallel.
+TESTS = ["combiner_path", "combiner_saturation"]
 
 
 def test_bittrue_four_branches():

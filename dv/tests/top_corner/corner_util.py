@@ -17,10 +17,8 @@ MAP = RegMap()
 
 
 def run_corner(module, branches, build_name, seed=1):
-    from common.sim import ROOT, run
-    run("sdf_tb_top", module, Path(__file__).parent,
-        extra_sources=(ROOT / "dv" / "tb" / "sdf_tb_top.sv",),
-        parameters={"NUM_BRANCHES": branches}, build_name=build_name, seed=seed)
+    from common.sim import run_top
+    run_top(module, Path(__file__).parent, branches, build_name=build_name, seed=seed)
 
 
 def value(name, *args):

@@ -50,7 +50,5 @@ async def four_branches_identical(dut):
 @pytest.mark.xfail(reason="known issue: PAPR above the 7.5 dB target over the two-symbol frame; "
                           "the branches are checked bit-identical first", strict=False)
 def test_nr_four_branch():
-    from common.sim import ROOT, run
-    run("sdf_tb_top", "test_nr_four_branch", Path(__file__).parent,
-        extra_sources=(ROOT / "dv" / "tb" / "sdf_tb_top.sv",), parameters={"NUM_BRANCHES": BRANCHES},
-        build_name="system-nr4")
+    from common.sim import run_top
+    run_top("test_nr_four_branch", Path(__file__).parent, BRANCHES, build_name="system-nr4")
