@@ -16,6 +16,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
 COPY_IGNORE = shutil.ignore_patterns("build", ".git", "__pycache__", ".pytest_cache", "*.result.xml")
+CORES = len(os.sched_getaffinity(0))
 
 
 def read_table(path):
@@ -45,15 +46,16 @@ def locate(row):
     return lines, min(matches, key=lambda index: abs(index - wanted))
 
 
-def run_test(copy, test, log_path, timeout, jobs):
-    """Run one pytest target in a copy; return (outcome, seconds)."""
-    results = copy / "mutant-results.xml"
-    environment = dict(os.environ, PYTHONPATH=str(copy / "dv"), SDF_SIM_JOBS=str(jobs))
+def run_test(tree, test, log_path, timeout, jobs):
+    """Run one pytest target in a tree; return (outcome, seconds)."""
+    results = log_path.with_suffix(".xml")
+    results.unlink(missing_ok=True)
+    environment = dict(os.environ, PYTHONPATH=str(tree / "dv"), SDF_SIM_JOBS=str(jobs))
     command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
                test, f"--junitxml={results}"]
     start = time.monotonic()
     with open(log_path, "w") as log:
-        process = subprocess.Popen(command, cwd=copy, env=environment, stdout=log,
+        process = subprocess.Popen(command, cwd=tree, env=environment, stdout=log,
                                    stderr=subprocess.STDOUT, start_new_session=True)
         try:
             status = process.wait(timeout=timeout)
@@ -80,11 +82,41 @@ def run_test(copy, test, log_path, timeout, jobs):
     return "failed", seconds
 
 
+def earlier_results(path, tests):
+    """Read the outcome and seconds of each table test from an earlier pytest run of this tree.
+
+    A test counts only if every test file under it appears in the run, so a
+    partial run falls back to a baseline run of its own.
+    """
+    cases = {}
+    for case in ET.parse(path).iter("testcase"):
+        outcome = "passed"
+        for tag in ("failure", "error", "skipped"):
+            element = case.find(tag)
+            if element is not None:
+                known = tag == "skipped" and element.get("type") == "pytest.xfail"
+                outcome = "passed" if known else tag
+        cases.setdefault(case.get("classname"), []).append((outcome, float(case.get("time") or 0)))
+    found = {}
+    for test in tests:
+        target = test.split("::")[0]
+        folder = ROOT / target
+        files = sorted(folder.rglob("test_*.py")) if folder.is_dir() else [folder]
+        modules = [".".join(file.relative_to(ROOT).with_suffix("").parts) for file in files]
+        if not modules or any(module not in cases for module in modules):
+            continue
+        results = [result for module in modules for result in cases[module]]
+        outcome = "passed" if all(result[0] == "passed" for result in results) else "failed"
+        found[test] = (outcome, sum(result[1] for result in results))
+    return found
+
+
 def run_row(row, args, baseline):
     """Plant one fault in a fresh copy and run its test."""
     name = row["id"]
     where = f"{row['file']}:{row['line']}"
-    if baseline.get(row["test"]) not in (None, "passed"):
+    if baseline.get(row["test"], "passed") != "passed":
+        print(f"mutants_run: {name} not run, {row['test']} fails without the fault", flush=True)
         return "baseline-failed", 0.0, f"test fails without the fault ({baseline[row['test']]})"
     lines, index = locate(row)
     if index is None:
@@ -104,22 +136,24 @@ def run_row(row, args, baseline):
     outcome = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
     if not args.keep:
         shutil.rmtree(copy, ignore_errors=True)
+    print(f"mutants_run: {name} {outcome} in {seconds:.0f} s {note}".rstrip(), flush=True)
     return outcome, seconds, note
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--jobs", type=int, default=2, help="mutants run at once")
+    parser.add_argument("--jobs", type=int, default=CORES, help="mutants run at once")
     parser.add_argument("--timeout", type=float, default=900, help="wall-clock limit per run in seconds")
     parser.add_argument("--only", nargs="*", help="row ids to run")
     parser.add_argument("--unit", nargs="*", help="units to run")
     parser.add_argument("--work", default="build/mutants", help="folder for the copies and logs")
     parser.add_argument("--no-baseline", action="store_true", help="skip the fault-free run of each test")
+    parser.add_argument("--baseline-results", help="pytest results of this tree to take the fault-free runs from")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
     args = parser.parse_args()
     args.work = ROOT / args.work
-    args.sim_jobs = 1 if args.jobs > 1 else 2
+    args.sim_jobs = 1 if args.jobs >= CORES else 2
 
     table = ROOT / args.table
     if not table.exists():
@@ -138,29 +172,36 @@ def main():
         print("0 killed, 0 survived", flush=True)
         return
 
-    # Run each test once without a fault
-    baseline = {}
-    if not args.no_baseline:
-        tests = sorted({row["test"] for row in rows})
-        copy = args.work / "baseline"
-        shutil.rmtree(copy, ignore_errors=True)
-        shutil.copytree(ROOT, copy, ignore=COPY_IGNORE)
-        for number, test in enumerate(tests):
-            print(f"mutants_run: baseline run of {test}", flush=True)
-            outcome, seconds = run_test(copy, test, args.work / f"baseline-{number}.log",
-                                        args.timeout, 2)
-            baseline[test] = outcome
-            print(f"mutants_run: baseline {test}: {outcome} in {seconds:.0f} s", flush=True)
-        shutil.rmtree(copy, ignore_errors=True)
+    # Take fault-free runs from an earlier run of this tree
+    tests = sorted({row["test"] for row in rows})
+    baseline, seconds_of = {}, {}
+    if args.baseline_results and not args.no_baseline:
+        args.baseline_results = ROOT / args.baseline_results
+        if not args.baseline_results.exists():
+            sys.exit(f"mutants_run: {args.baseline_results} not found")
+        for test, (outcome, seconds) in earlier_results(args.baseline_results, tests).items():
+            baseline[test], seconds_of[test] = outcome, seconds
+            print(f"mutants_run: baseline {test}: {outcome} in {args.baseline_results}", flush=True)
 
-    # Run the mutants
-    outcomes = {}
+    # Run the other tests without a fault in this tree, sharing its builds
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {row["id"]: pool.submit(run_row, row, args, baseline) for row in rows}
-        for row in rows:
-            outcome, seconds, note = futures[row["id"]].result()
-            outcomes[row["id"]] = (outcome, seconds, note)
-            print(f"mutants_run: {row['id']} {outcome} in {seconds:.0f} s {note}".rstrip(), flush=True)
+        if not args.no_baseline:
+            missing = [test for test in tests if test not in baseline]
+            futures = {}
+            for number, test in enumerate(missing):
+                print(f"mutants_run: baseline run of {test}", flush=True)
+                futures[test] = pool.submit(run_test, ROOT, test, args.work / f"baseline-{number}.log",
+                                            args.timeout, args.sim_jobs)
+            for test in missing:
+                baseline[test], seconds_of[test] = futures[test].result()
+                print(f"mutants_run: baseline {test}: {baseline[test]} in {seconds_of[test]:.0f} s",
+                      flush=True)
+
+        # Start the longest tests first
+        order = sorted(rows, key=lambda row: -seconds_of.get(row["test"], 0))
+        print(f"mutants_run: running {len(rows)} mutants, {args.jobs} at once", flush=True)
+        futures = {row["id"]: pool.submit(run_row, row, args, baseline) for row in order}
+        outcomes = {row["id"]: futures[row["id"]].result() for row in rows}
 
     # Report
     results_path.write_text("id\toutcome\n" + "".join(
