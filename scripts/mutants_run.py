@@ -86,7 +86,7 @@ def earlier_results(path, tests):
     """Read the outcome and seconds of each table test from an earlier pytest run of this tree.
 
     A test counts only if every test file under it appears in the run, so a
-    partial run falls back to a baseline run of its own.
+    run of a few files leaves the others to a baseline run of their own.
     """
     cases = {}
     for case in ET.parse(path).iter("testcase"):
@@ -96,16 +96,20 @@ def earlier_results(path, tests):
             if element is not None:
                 known = tag == "skipped" and element.get("type") == "pytest.xfail"
                 outcome = "passed" if known else tag
-        cases.setdefault(case.get("classname"), []).append((outcome, float(case.get("time") or 0)))
+        cases.setdefault(case.get("classname"), []).append(
+            (case.get("name"), outcome, float(case.get("time") or 0)))
     found = {}
     for test in tests:
-        target = test.split("::")[0]
+        target, _, function = test.partition("::")
         folder = ROOT / target
         files = sorted(folder.rglob("test_*.py")) if folder.is_dir() else [folder]
         modules = [".".join(file.relative_to(ROOT).with_suffix("").parts) for file in files]
         if not modules or any(module not in cases for module in modules):
             continue
-        results = [result for module in modules for result in cases[module]]
+        results = [(outcome, seconds) for module in modules for name, outcome, seconds in cases[module]
+                   if not function or name == function]
+        if not results:
+            continue
         outcome = "passed" if all(result[0] == "passed" for result in results) else "failed"
         found[test] = (outcome, sum(result[1] for result in results))
     return found
