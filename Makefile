@@ -10,11 +10,19 @@ BUILD := build/flow
 PYTHON ?= python3
 
 # Shipped builds
-BUILDS := default one-branch
+BUILDS := default one-branch solver accumulator lut-builder
 TOP_default := sdf_top
 SOURCES_default := -f rtl/sdf.f
 TOP_one-branch := sdf_top_one_branch
 SOURCES_one-branch := -f rtl/sdf.f syn/sdf_top_one_branch.sv
+
+# Engine units on their own until the job sequencer connects them at the top
+TOP_solver := sdf_solver
+SOURCES_solver := -f rtl/sdf.f
+TOP_accumulator := sdf_basis_accum
+SOURCES_accumulator := -f rtl/sdf.f
+TOP_lut-builder := sdf_lut_builder
+SOURCES_lut-builder := -f rtl/sdf.f
 
 LINT_WAIVERS := syn/lint.vlt
 VERILATOR_FLAGS := --lint-only -Wall --quiet-stats
@@ -50,9 +58,9 @@ MUTANT_ARGS ?=
 
 help:
 	@echo "targets: lint test elab synth mutants"
-	@echo "  lint     Verilator -Wall and slang on the four-branch and one-branch builds"
+	@echo "  lint     Verilator -Wall and slang on every shipped build and engine unit"
 	@echo "  test     every cocotb test under dv/tests"
-	@echo "  elab     Yosys elaboration check of both builds"
+	@echo "  elab     Yosys elaboration check of every shipped build and engine unit"
 	@echo "  synth    ASAP7 synthesis and static timing of the four-branch build"
 	@echo "  mutants  mutation runs of $(MUTANT_TABLE)"
 

@@ -74,10 +74,14 @@ which builds the stage input bus and the peak records that it injects.
 Running the tests
 -----------------
 
-Run every command from the repository root. The system tests build their
-simulators in ``build/sim`` (folders named ``system-*``) on first use. Test
-files that share a build wait for each other, so parallel pytest workers
-never compile one build twice.
+Run every command from the repository root. Each simulator is built on first
+use in ``build/sim/<top>-<digest>``, where the digest covers the sources,
+parameters and options. Every test of the default four-branch build (bit-true,
+latency, corner, NR, smoke and register header) shares the ``sdf_top`` build,
+and the four-branch bit-true tests run as four simulations from separate
+files. Test files that share a build wait for each other, so parallel pytest
+workers never compile one build twice. ``make test`` runs one worker per core
+and starts the long tests first (``LONG_TESTS`` in ``dv/common/sim.py``).
 
 .. list-table::
    :header-rows: 1
@@ -116,7 +120,7 @@ transform, which puts it directly at the 122.88 Msps carrier input rate with
 the normal cyclic prefix (352 samples for the first symbol of a half
 subframe, 288 otherwise). Each carrier is scaled to an RMS of 21 dB below
 full scale (2,920 LSB) and rounded to 16-bit I and Q. The carrier plans are
-kept in ``dv/cases/nr_frames.json``.
+kept in ``dv/tests/cases/nr_frames.json``.
 
 .. list-table:: Plan ``mixed``
    :header-rows: 1
