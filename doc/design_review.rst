@@ -109,16 +109,21 @@ exist yet and is listed as planned in the test plan.
      - medium
      - Capture buffers of 4,096 by 64 bits per stream and buffer, and a
        solver workspace of 1,024 complex words.
-     - Not built yet (memory list of ``make synth``, solver test at 40
-       terms).
+     - Solver test ``pa_solves`` and ``random_solves`` at 40 terms
+       (``dv/tests/engine/test_solver.py``) with the workspace of 1,024
+       words. The capture buffers are not built yet.
    * - R11
      - Normal equations in single precision lose the least-squares match
        when memory lags are nearly collinear.
      - medium
      - Exact power-of-two scaling to a unit diagonal before conversion, with
        the regularization on that scale. The relative error is measured.
-     - Not built yet (solves against ``numpy.linalg.lstsq`` at 8, 24 and 40
-       terms).
+     - Solver tests ``pa_solves``, ``random_solves`` (well-conditioned,
+       near-singular and regularized against the augmented system) on the
+       RTL, and ``test_solver_accuracy_pa_model`` and
+       ``test_solver_accuracy_random_model`` at 8, 24 and 40 terms and
+       1,024, 2,048 and 8,192 samples on the bit-true model, all against
+       ``numpy.linalg.lstsq`` (``dv/tests/engine/test_solver.py``).
    * - S1
      - One branch alone gets slots k and k + 1. The swap that ends slot k is
        still copying when slot k + 1 starts, so slot k + 1 builds into the

@@ -517,9 +517,10 @@ open.
 Planned tests for parts not built yet
 -------------------------------------
 
-The adaptation engine (scheduler, capture, alignment, accumulator, solver
-and LUT builder) is not built yet. Its rules are set in *Adaptation engine
-rules*, and these tests are planned for it.
+The observation scheduler, the capture unit, alignment and the job sequencer
+are not built yet, and the accumulator, solver and LUT builder are not yet
+connected at the top level. The rules of the engine are set in *Adaptation
+engine rules*, and these top-level tests are planned for it.
 
 .. list-table::
    :header-rows: 1
@@ -566,11 +567,11 @@ rules*, and these tests are planned for it.
        no coefficient, and every other branch stays bit-identical.
      - not built yet
 
-Planned tests of the adaptation engine core
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Tests of the adaptation engine core
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These tests are written from *Adaptation engine* and drive each unit
-through its ports, with the capture unit and the coefficient bank replaced
+through its ports (``dv/tests/engine``), with the capture unit and the coefficient bank replaced
 by testbench models. The reference model computes every fixed-point result
 exactly and every FP32 result with the same operations in the same order,
 so all results compare bit for bit unless a tolerance is named.
@@ -598,11 +599,13 @@ so all results compare bit for bit unless a tolerance is named.
        full-scale captures (every part at -32768) of 8,192 samples. Every
        sum, exponent and workspace word is bit-true, and no accumulator
        overflows.
-     - not built yet
+     - built, ``test_basis_accum.py`` (1 to 40 terms, full-scale 8,192-sample
+       capture)
    * - Reciprocal and reciprocal square root
      - Every seed table entry, both ends of every interval and random
        inputs. Results are bit-true and within 2 ulp of float64.
-     - not built yet
+     - exercised only inside the solves of ``test_solver.py``, no sweep of
+       every seed entry
    * - Solve against lstsq
      - Basis counts 8, 24 and 40 and capture lengths 1,024, 2,048 and
        8,192, a one-carrier branch with nearly collinear memory terms, and
@@ -610,33 +613,41 @@ so all results compare bit for bit unless a tolerance is named.
        Every FP32 word is bit-true against the model, and the relative
        error against ``numpy.linalg.lstsq`` is within the stated bound,
        with the ratio of error to bound reported.
-     - not built yet
+     - built, ``test_solver.py`` (on the RTL at 8, 24 and 40 terms with 1,024
+       and 2,048 samples, in the model at every listed size)
    * - Solver refusals
      - A silent term, a duplicated basis entry, a pivot just below and
        just above ``ENG_PIVOT``, a step just above ``ENG_STEP_LIMIT`` and
        a normalized error just above ``ENG_ERR_RATIO`` give their outcomes
        and change no coefficient.
-     - not built yet
+     - built, ``test_solver.py`` (``refusals``, ``edge_solves``)
    * - Linear gain hold
      - Coefficients scaled by 1.1 and rotated by 0.3 rad are brought back
        to the programmed gain in one solve, bit-true.
-     - not built yet
+     - partly: the gain hold is bit-true in every solve of ``test_solver.py``
+       and checked against float64 in ``test_solver_smoke.py``, the scaled
+       and rotated case is not run
    * - LUT build
      - Random coefficients with every power, bit-true entries in the
        write order, a saturating entry that gives the diverging outcome
        and no swap, and an engine port that answers with an error.
-     - not built yet
+     - built, ``test_lut_builder_smoke.py`` against a numpy float32
+       evaluation and a model of the engine port
    * - Coefficient store and window
      - Commit, rollback with and without a previous half, host writes
        while the engine owns the branch and during a build, terms beyond
        ``CFG.max_basis``, and a software build from identity.
-     - not built yet
+     - built, ``test_solver.py`` (``store_operations``), without a software
+       build at the top level
    * - Clock counts
      - Every unit meets its clock bound at 24 terms and 8,192 samples, and
        the slot time at 40 terms fits 280,000 clocks.
-     - not built yet
+     - measured at 24 and 40 terms in ``test_solver.py`` and
+       ``test_basis_accum.py``, the small-size accumulator bound fails as a
+       known issue
    * - Cancel in every state
      - ``cancel`` in each clock of a short run of every unit returns it to
        idle with no ``done``, no workspace or bank write after it, and a
        clean next run.
-     - not built yet
+     - partly: one cancel per unit in ``test_solver.py``,
+       ``test_basis_accum.py`` and ``test_lut_builder_smoke.py``
