@@ -1,10 +1,12 @@
 Adaptation engine rules
 =======================
 
-The adaptation engine (observation scheduler, capture, alignment, basis and
-correlation accumulator, solver and LUT builder) is not built yet. Until it
-is, ``obs_sw_sel`` and ``obs_sw_strobe`` stay at zero, the observation inputs
-are ignored, and the engine port of every coefficient bank is idle. The rules
+The accumulator, the solver and the LUT builder of the adaptation engine are
+built (see *Adaptation engine*), but the observation scheduler, the capture
+unit, alignment and the job sequencer are not, so the engine is not connected
+at the top level yet. Until it is, ``obs_sw_sel`` and ``obs_sw_strobe`` stay
+at zero, the observation inputs are ignored, ``ENGINE_OWN`` reads zero, and
+the engine port of every coefficient bank is idle. The rules
 below are settled now because they decide how the coefficient bank and the
 register file must behave once the engine exists. The tests that will show
 them are listed as planned in the test plan.
