@@ -161,6 +161,13 @@ is active and feeds the actuator, and the other is the shadow, which you
 write. Neither bank is reset. After reset bank 0 is active, so bank 1 is the
 shadow.
 
+An entry that has not been written since power-up reads back an undefined
+value. Because a write rewrites the whole entry, every term and both parts,
+in every replica, the value that such a term reads back can change when
+another term or part of the same entry is written. Once an entry has been
+written, every term of it reads back the same value until it is written
+again. Load every term of a table before you swap it in.
+
 Both banks are stored in RAMs behind the ``sdf_ram_1r1w`` and
 ``sdf_ram_sp`` wrappers. The point RAMs, which feed the actuator, and the
 write and read replicas, called the access replicas below, are replicas of

@@ -6,7 +6,9 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from dpd_harness import PathHarness, random_table
-from dpd_model import coef_address, to_signed, ENTRIES, LUT_BITS, TERMS
+from model.config import DPD_TERMS as TERMS, LUT_ENTRIES as ENTRIES
+from model.dpd import LUT_BITS, coef_address
+from model.fixed import to_signed
 
 ENTRY_BITS = 2 * LUT_BITS
 ENTRY_MASK = (1 << ENTRY_BITS) - 1

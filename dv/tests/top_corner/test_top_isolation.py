@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Time
 
 from corner_util import REGISTER_WAIT_STATES, reset, value
 from isolation_map import (HOST_PROT, HOST_PROT_ALLOWED, HOST_PROT_REFUSED, LUT_READ_WAIT_STATES, LUT_TERM_SLOTS,
-                           LUT_WRITE_WAIT_STATES, NUM_CARRIERS, OPERATOR_PROTS, PULSE_WAIT_STATES,
+                           LUT_WRITE_WAIT_STATES, NUM_CARRIERS, NUM_TERMS, OPERATOR_PROTS, PULSE_WAIT_STATES,
                            REFUSED_STROBES, REFUSED_WAIT_STATES, WORD_MASK, OutputWatch, Port, branch_words,
                            carrier_words, compare, decodes_to_carrier, global_words, lut_words, operator_alias,
                            sign_extend, whole_map)
@@ -17,6 +17,7 @@ from tb.bench import CLOCK_PS, Bench
 
 SYNC_STAGES = 2
 SWAP_CLOCKS = 80
+SERVED_LUT_ENTRY = 21
 UNDERFLOW_CLOCKS = 40
 
 COMMANDS = ("SWAP", "ROLLBACK", "TRIP_CLEAR", "GROUP_TRIP_CLEAR")
@@ -187,10 +188,10 @@ class Prepared:
         expected["b0.BR_EVT_PENDING"] &= ~1
         await port.write(base + value("SDF_BR_CNT_UNDERFLOW", 1), 0, prot=0b101)
         expected["b0.BR_CNT_UNDERFLOW[1]"] = 0
-        lut = value("SDF_LUT_BASE", 0) + value("SDF_LUT_OFFSET", 3, 21, 1)
+        lut = value("SDF_LUT_BASE", 0) + value("SDF_LUT_OFFSET", 3, SERVED_LUT_ENTRY, 1)
         await port.write(lut, 0x2_0001, prot=0b101, wait_states=LUT_WRITE_WAIT_STATES)
         assert await port.read(lut, wait_states=LUT_READ_WAIT_STATES) == sign_extend(0x2_0001, 18)
-        expected["b0.lut.shadow.t3.e21.Q"] = sign_extend(0x2_0001, 18)
+        expected[f"b0.lut.shadow.t3.e{SERVED_LUT_ENTRY}.Q"] = sign_extend(0x2_0001, 18)
         for carrier in range(NUM_CARRIERS):
             word = carrier_words(0, carrier)[1]
             pulse = carrier_words(0, carrier)[8 + carrier]
@@ -205,6 +206,21 @@ class Prepared:
         self.dut._log.info("%d accesses refused, %d served", self.port.refused, self.port.served)
 
 
+async def define_served_entry(port):
+    """Write every term of the shadow entry that the served LUT write reaches.
+
+    A LUT write rewrites the whole entry in every replica of the bank, so the
+    other terms of a never-written entry read back differently afterwards, as
+    the DPD specification allows. Writing them first keeps the map comparison
+    to words whose contents are defined.
+    """
+    base = value("SDF_LUT_BASE", 0)
+    for term in range(NUM_TERMS):
+        for part in (0, 1):
+            await port.write(base + value("SDF_LUT_OFFSET", term, SERVED_LUT_ENTRY, part),
+                             (0x1357 * (term + 1) + part) & 0x3FFFF, wait_states=LUT_WRITE_WAIT_STATES)
+
+
 async def prepare(dut):
     """Program the block, raise events and take the whole map through permitted masters."""
     num_branches = len(dut.dac_valid)
@@ -212,6 +228,7 @@ async def prepare(dut):
     port = await start(dut, groups)
     await program(dut, port, groups)
     await raise_events(dut, port, groups)
+    await define_served_entry(port)
     words = whole_map(num_branches)
     expected = await port.read_words(words, groups)
     dut._log.info("map copy taken: %d words", len(words))
