@@ -12,10 +12,13 @@ clock of 368.64 MHz with two samples per clock, targeting ASAP7.
 carrier AXIS x4 -> combiner -> CFR stage 1 -> CFR stage 2 -> DPD actuator -> power monitor -> DAC
                  |  gain, 2x, 3x,   peak detect, allocate,    12 LUT terms,   mean and peak,  |
                  |  NCO, sums,      8 pulse generators,       lags 0 to 3,    trip ramp       |
-                 |  group limit     EVM budget gate           bank swap                       |
+                 |  group limit     EVM budget gate           bank swap (RAM)                 |
                  +-------------------------------------------------------------------------------+
-APB4 -> sdf_ctrl (host window, two operator windows, counters, interrupts)
-obs ADC, switch select -> adaptation engine (not built yet)
+APB4 (pprot checked) -> sdf_ctrl (host window, two operator windows, counters, interrupts)
+
+adaptation engine, built and tested as units, not yet connected at the top:
+  basis and correlation accumulator -> solver (FP32 Cholesky, coefficient store) -> LUT builder
+  still to come: scheduler, capture, alignment, job sequencer
 ```
 
 ## Features
@@ -26,46 +29,55 @@ obs ADC, switch select -> adaptation engine (not built yet)
 | CFR peak detector | 4x interpolated peak search, threshold, merge within one pulse length, excess and split between operator groups |
 | CFR stage | Eight pulse generators per stage with guaranteed shares per operator group, per-carrier pulses from programmable tables, leaky-bucket EVM budget gate that also counts the earlier stage's cancellation, upconversion and subtraction |
 | DPD actuator | Twelve branch terms with memory and envelope lags from 0 to 3, 64-entry interpolated LUTs of 18-bit complex entries, two samples per clock, bypass after reset |
-| Coefficient bank | Active and shadow banks, atomic swap on a clock boundary with a rollback copy in SRAM, rollback to the previous table or to bypass |
+| Coefficient bank | Active and shadow banks in register-file RAMs, replicated per read port, atomic swap on a clock boundary with a rollback copy in SRAM, rollback to the previous table or to bypass |
 | Power monitor | Windowed mean and peak power, trip with a programmed ramp-down contained to the branch |
-| Control | APB4 register file with host and per-operator windows, sticky status, event counters, per-branch interrupts and soft reset |
+| Control | APB4 register file with host and per-operator windows, `pprot` checks on the host window, sticky status, event counters, per-branch interrupts and soft reset |
+| Basis and correlation accumulator | Up to 40 basis terms `x(n-m) * |x(n-l)|^k`, Gram matrix upper triangle, error correlation and energies on 32 complex MAC lanes, exact 48-bit sums |
+| Solver | Power-of-two scaling, FP32 conversion, regularized Cholesky with substitution, pipelined reciprocal and reciprocal square root, damped update with step limit, linear gain hold, current and previous coefficients per branch |
+| LUT builder | Expands the coefficients into twelve 64-entry LUTs in FP32, rounds to 18-bit entries, flags saturation, writes the shadow bank through the engine port |
 
 The register map is in `sw/sdf_regs.h` for software and in the Interface
 specification for hardware. The documents in `doc/` are the Interface
 specification, one specification per unit (Carrier combiner, CFR peak
-detection, CFR cancellation, DPD and PA protection), the Adaptation engine
-rules, the Design review and the Verification plan.
+detection, CFR cancellation, DPD and PA protection, Adaptation engine), the
+Adaptation engine rules, the Design review and the Verification plan.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, with `rtl/sdf.f` listing the whole design in compile order |
-| `dv/` | cocotb tests (`dv/tests`), reference model (`dv/model`), drivers (`dv/tb`), NR signal tools (`dv/nr`), mutant table (`dv/mutants`) |
+| `rtl/` | RTL, with `rtl/sdf.f` listing the whole design in compile order and one `.f` list per unit group (`rtl/engine.f` for the adaptation engine) |
+| `dv/` | cocotb tests (`dv/tests`), test inputs that the project writes (`dv/tests/cases`), reference model (`dv/model`), drivers (`dv/tb`), NR signal tools (`dv/nr`), mutant table and equivalence proofs (`dv/mutants`) |
 | `doc/` | Interface specification, unit specifications, design review, verification plan |
 | `syn/` | Lint waivers, synthesis and timing scripts, SDC, the one-branch build |
-| `scripts/` | Coefficient table generator and mutation tooling |
+| `scripts/` | Generators of the constant tables (combiner coefficients, reciprocal and square-root seeds) and mutation tooling |
 | `sw/` | C register header |
+
+No test input is taken from elsewhere, so there is no `dv/tests/fixtures`.
 
 ## Build and test
 
-The test command is `bash .ci/run`. It installs the Python packages it needs
-and runs the targets below, then prints one line `N passed, N failed`.
+The test command is `bash .ci/run`. It installs the Debian and Python
+packages it needs, runs the lint and elaboration checks beside `make test`,
+then `make mutants`, and prints one line `N passed, N failed`.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the four-branch and one-branch builds |
+| `make lint` | Verilator `-Wall` and slang on the four-branch and one-branch builds and on the solver, accumulator and LUT builder on their own |
 | `make test` | Every cocotb test under `dv/tests` on fixed seeds, assertions on, random initial state |
-| `make elab` | Yosys `read_slang` of both builds, failing on latches, loops, undriven or multiply driven nets |
-| `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree |
-| `make synth` | ASAP7 synthesis and static timing of the one-branch build (outside CI) |
+| `make elab` | Yosys `read_slang` of the same builds, failing on latches, loops, undriven or multiply driven nets |
+| `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of `dv/mutants/eqy` |
+| `make synth` | ASAP7 synthesis and static timing of the full four-branch build, each unique module once (outside CI) |
 
 Every target runs from the repository root, prints its progress and stops
 with an error when a check fails or cannot run. Scratch files, logs and
-netlists go to `build/`, which is not committed. `make test` runs half the
-cores as pytest-xdist workers. Set `TEST_ARGS` to pass options to pytest, for
-example `TEST_ARGS="-k combiner"`. `make synth SYNTH_TOP=sdf_carrier
-SYNTH_KEEP=` synthesizes one module on its own in minutes.
+netlists go to `build/`, which is not committed. `make test` runs one
+pytest-xdist worker per core (`TEST_JOBS`) and starts the long tests first
+(`LONG_TESTS` in `dv/common/sim.py`). Set `TEST_ARGS` to pass options to
+pytest, for example `TEST_ARGS="-k combiner"`. `make mutants` runs one mutant
+per core (`MUTANT_JOBS`), and `.ci/run` hands it the test results as the
+fault-free baseline. The engine units are linted and elaborated on their own
+because the job sequencer that connects them at the top does not exist yet.
 
 Verilator waivers sit next to their line with the reason. Two rules are waived
 for whole files in `syn/lint.vlt` (unused package constants, and the reset
@@ -75,11 +87,18 @@ with the reason in the Makefile.
 
 `make synth` reads `rtl/sdf.f` with the behavioral RAM models replaced by the
 synthesis wrappers in `syn/ram_asap7.f`, which tile every array over 4,096 bits
-from the platform's `fakeram7` and `fakeregfile` macros. It maps to the RVT
-cells of the slow corner and times with OpenSTA from `syn/constraints.sdc`
-before placement: ideal clock, wire delays not modelled, input and output
+from the platform's `fakeram7` and `fakeregfile` macros. `syn/synth.py` splits
+the design at the modules of `SYNTH_KEEP`, synthesizes each unique module once
+to the RVT cells of the slow corner (children as black boxes, `SYNTH_JOBS` at a
+time, results cached by a hash of the module's elaborated RTL), and times it
+with OpenSTA from `syn/constraints.sdc`. Each parent is timed through the
+extracted timing models of its children, up to `sdf_top`. Timing is before
+placement: ideal clock, no wire delays or fan-out buffering, input and output
 delays of 20% of the period with separate minimum delays, and the reset input
-as a false path because it is an unbuffered net before placement.
+as a false path because it is an unbuffered net before placement. The whole
+design's cell count is each module's cells times its instances.
+`make synth SYNTH_TOP=sdf_carrier SYNTH_KEEP=` synthesizes one module on its
+own.
 
 The mutant table `dv/mutants/mutants.tsv` holds deliberate test bugs. Each
 row is a one-line fault that `scripts/mutants_run.py` plants in a copy of the
@@ -87,7 +106,9 @@ tree under `build/mutants/` to check that the named test catches it. The
 product RTL never contains them. Rows are drawn per unit with
 `scripts/mutants_draw.py` (lines picked with `shuf`, half in control logic,
 faults from a fixed operator list) once the unit's own tests pass, and are
-only ever added.
+only ever added. A row whose fault no documented access can observe is
+proved equivalent with eqy (`dv/mutants/eqy/<id>.eqy`), and only a proof that
+eqy reports as passed counts.
 
 ## Measured results
 
@@ -100,39 +121,81 @@ only ever added.
 | PAPR at 0.01% CCDF, NR-like frame, one branch | 7.5 dB (raw composite 9.55 dB) | 7.95 dB, missed | `make test`, `dv/tests/top_nr/test_nr_one_branch.py` |
 | Carrier EVM on the same frame | budget 2.5% plus 0.3 points | 2.35, 2.06, 2.18, 2.22% | `make test`, `dv/tests/top_nr/test_nr_one_branch.py` |
 | Top-level bit-true comparison with the reference model | every stage, every branch | no mismatch | `make test`, `dv/tests/top_bittrue` |
-| Mutants killed | 30 of 30, at most two waived | 24 killed, 6 survived | `make mutants` |
-| CI run time on 8 cores | about ten minutes | 1,239 s (61 checks passed, 2 known-issue tests and 6 known survivors listed) | `bash .ci/run` |
+| Refused APB accesses (wrong `pprot`, other group's window, aliases) | `PSLVERR`, nothing changed | every access of the map walk refused, map read back unchanged | `make test`, `dv/tests/top_corner/test_top_isolation.py` |
+| Solver against the reference model | bit-true | every output word equal at 8, 24 and 40 terms | `make test`, `dv/tests/engine/test_solver.py` |
+| Solve against `numpy.linalg.lstsq`, relative error over the specification's bound | at most 1 | at most 0.125 on the RTL (8 to 40 terms), at most 0.123 in the model at 8, 24 and 40 terms and 1,024, 2,048 and 8,192 samples | `make test`, `dv/tests/engine/test_solver.py` |
+| Accumulator against the reference model | bit-true, no overflow at full scale | every sum equal, 1 to 40 terms, full-scale 8,192-sample capture | `make test`, `dv/tests/engine/test_basis_accum.py` |
+| Mutants killed or proved equivalent | all, at most two waived | 30 killed, 5 proved equivalent, 1 waived (m019) | `make mutants` |
+| CI run time, 8 cores | under 30 min | 1,150 s (126 checks passed, 4 known-issue tests and 1 waived mutant listed), with a two-core run sharing the machine | `bash .ci/run` |
+| CI run time, pinned to 2 cores | under 100 min | 3,620 s, on the tree before the last test fix (the DPD hazard test, about 2 minutes on one core, did not run), with 8-core runs sharing the machine | `taskset -c 6,7 bash .ci/run` |
 
 The PAPR and EVM figures come from 8 OFDM symbols (210,816 samples, about 21
-samples beyond the 0.01% point) of the plan `mixed` in `dv/cases/nr_frames.json`
-(100, 20, 50 and 100 MHz carriers, two per operator group) with both stage
-thresholds at 7.9 dB over the composite RMS, pulse length 8, leak shift 14 and
-a stage 0 share of 0.8. The settings search is tabulated in the test plan.
+samples beyond the 0.01% point) of the plan `mixed` in
+`dv/tests/cases/nr_frames.json` (100, 20, 50 and 100 MHz carriers, two per
+operator group) with both stage thresholds at 7.9 dB over the composite RMS,
+pulse length 8, leak shift 14 and a stage 0 share of 0.8. The settings search
+is tabulated in the test plan.
 
-Synthesis at the slow ASAP7 corner, 368.64 MHz, before placement, one module
-at a time (`make synth SYNTH_TOP=<module> SYNTH_KEEP=`):
+The steps of one adaptation slot at default sizes (24 basis terms, 8,192-sample
+capture) against the slot of 400 us (147,456 clocks). The accumulator, solver
+and LUT builder counts are measured in their unit tests. Settle and capture
+are programmed or fixed lengths, and the alignment figure is the
+specification's limit, because alignment is not built yet.
 
-| Module | Cells | Worst setup slack |
+| Step | Clocks | Source |
 |---|---|---|
-| `sdf_carrier` | 76,643 | +683 ps |
-| `sdf_cfr_peak_detect` | 103,484 | +888 ps |
-| `sdf_cfr_cpg` | 38,767 | +1,028 ps |
-| `sdf_cfr_budget` | 42,434 | +455 ps |
-| `sdf_dpd_actuator` | 276,961 | +792 ps |
-| `sdf_coef_bank` | 655,380 | +1,509 ps |
-| `sdf_power_protect` | 18,114 | +1,169 ps |
-| `sdf_ctrl` | 32,785 | +1,728 ps |
+| Settle (5 us) | 1,843 | programmed |
+| Capture, 8,192 samples | 4,096 | two samples per clock |
+| Alignment | 10,600 at most | Adaptation engine specification |
+| Accumulation, 11 passes | 89,581 | `dv/tests/engine/test_basis_accum.py` |
+| Solve, 24 terms | 5,371 | `dv/tests/engine/test_solver.py` |
+| LUT build and shadow write | 3,095 | `dv/tests/engine/test_lut_builder_smoke.py` |
+| Total | 114,586 | against 147,456 |
 
-Memory list of the one-branch build, from the memory step of `make synth`:
+A 40-term solve takes 16,691 clocks and its accumulation 29 passes, so a
+40-term build needs a slot of at least 280,000 clocks, as the specification
+states.
 
-| Instance | Size | Macros |
-|---|---|---|
-| `u_coef_bank.g_copy[0..1].u_ram` (rollback copy) | 2 x 64 x 216 bits | 1 `fakeram7_64x256` each |
-| `g_cfr[0..1].u_stage.u_delay_peak.u_ram` | 2 x 38 x 680 bits | 11 `fakeregfile_64x64` each |
-| `g_cfr[0..1].u_stage.u_delay_phase.u_ram` | 2 x 30 x 680 bits | 11 `fakeregfile_64x64` each |
+Synthesis of the full four-branch build at the slow ASAP7 corner, 368.64 MHz,
+before placement (`make synth`). It took 28 minutes with part of the module
+cache filled, and 86 minutes from an empty cache on a shared 8-core machine.
+"Setup slack" is each module's own logic and the paths through its children's
+timing models, and "with port budgets" adds input and output delays of 20% of
+the period at its ports.
 
-The synthesis of the whole one-branch build did not finish within the time
-available, so no whole-design cell count or slack is given.
+| Module | Instances | Cells each | Cells in total | Macros each | Setup slack | With port budgets |
+|---|---|---|---|---|---|---|
+| `sdf_top` | 1 | 15 | 15 | 0 | +660 ps | +660 ps |
+| `sdf_branch` | 4 | 10,859 | 43,436 | 0 | +599 ps | +262 ps |
+| `sdf_carrier` | 16 | 76,738 | 1,227,808 | 0 | +798 ps | +798 ps |
+| `sdf_cfr_budget` | 32 | 42,944 | 1,374,208 | 0 | +974 ps | +482 ps |
+| `sdf_cfr_cpg` | 64 | 39,646 | 2,537,344 | 0 | +1,018 ps | +1,018 ps |
+| `sdf_cfr_peak_detect` | 8 | 104,695 | 837,560 | 0 | +940 ps | +940 ps |
+| `sdf_cfr_stage`, stage 0 | 4 | 206,683 | 826,732 | 22 | +592 ps | +294 ps |
+| `sdf_cfr_stage`, stage 1 | 4 | 206,561 | 826,244 | 22 | +536 ps | +279 ps |
+| `sdf_coef_bank` | 4 | 7,296 | 29,184 | 64 | +1,984 ps | +1,561 ps |
+| `sdf_combiner` | 4 | 60,911 | 243,644 | 0 | +659 ps | +659 ps |
+| `sdf_ctrl` | 1 | 32,682 | 32,682 | 0 | +2,051 ps | +1,737 ps |
+| `sdf_dpd_actuator` | 4 | 29,865 | 119,460 | 0 | +1,213 ps | +1,213 ps |
+| `sdf_dpd_term` | 96 | 10,730 | 1,030,080 | 0 | +1,024 ps | +1,024 ps |
+| `sdf_power_protect` | 4 | 18,552 | 74,208 | 0 | +1,224 ps | +1,224 ps |
+| Whole design | | | 9,202,605 | 432 | +536 ps | |
+
+The worst path runs in CFR stage 1 from a pulse generator's product register
+to the upconversion. The macros are 248 `fakeregfile_128x64` (coefficient
+banks, 62 per branch), 176 `fakeregfile_64x64` (CFR main-path delays) and 8
+`fakeram7_64x256` (rollback copies). The engine units are not under `sdf_top`
+yet, so they were synthesized alone (`make synth SYNTH_TOP=<module>
+SYNTH_KEEP=`):
+
+| Module | Cells | Macros | Setup slack |
+|---|---|---|---|
+| `sdf_basis_accum` | 518,042 | none | +816 ps |
+| `sdf_solver` | 114,218 | 4 `fakeram7_2048x39` (workspace, coefficient store) | +1,198 ps |
+| `sdf_lut_builder` | 20,399 | none | +1,444 ps |
+
+The accumulator figure comes from a run before its last changes, which touched
+control logic and comments only.
 
 ## Known issues
 
@@ -141,13 +204,15 @@ available, so no whole-design cell count or slack is given.
 | PAPR target missed: 7.95 dB against 7.5 dB at 0.01% CCDF | Two attempts were made: all-or-nothing admission gave 7.97 dB and admission of the largest power-of-two fraction that fits gave 7.95 dB, with every carrier within its budget. With the gate opened, 7.5 dB needs about 3.6% EVM on the widest carrier with the present pulses, so the budgets, which take precedence, cannot also meet it. Tests `test_nr_one_branch_cfr` and `test_nr_four_branch` stay in and run as expected failures. |
 | Credit burst after a power drop | A carrier with no cancellation for a long time stores unused allowance in its leaky bucket and spends it after a power drop of 10 dB. A model run gave 3.4% EVM over 0.5 ms against the 2.8% limit. No test covers it yet. |
 | Next-stage split of a partly refused peak | When group 0 is at its limit in stage 1, stage 2 splits the residual again and charges part of it to group 1. |
-| Whole-design timing not closed | Only module-level synthesis has been timed, before placement and without wire delays or fan-out buffering. `make synth` of the whole one-branch build takes well over an hour. `make pnr` does not exist yet. |
-| Area | The default build is several million cells (about 655,000 per coefficient bank and over 100,000 per peak detector), far past what the layout flow can route whole. |
-| CI takes about 21 minutes | The four-branch bit-true tests and the mutant builds dominate. On a 2-core machine the run takes several times longer. |
-| Adaptation engine not built | Scheduler, capture, alignment, accumulator, solver and LUT builder do not exist. `obs_sw_sel` and `obs_sw_strobe` stay at zero and `obs_data` and `obs_valid` are ignored. The rules settled for the engine are in Adaptation engine rules. |
-| Per-operator register isolation relies on the address map | `pprot` is ignored, so separating host and operator software depends on the system interconnect. |
+| Adaptation engine incomplete | The accumulator, solver and LUT builder are built and pass their unit tests, but alignment, the observation scheduler, the capture unit and the job sequencer do not exist, so none of the engine is instantiated in `sdf_top`. `obs_sw_sel` and `obs_sw_strobe` stay at zero, `obs_data` and `obs_valid` are ignored, `ENGINE_OWN` reads zero, and the closed-loop targets (ACLR, slot time, scheduling shares) are not measured. The slot-step table above uses the specification's alignment limit. |
+| Accumulator clock allowance at small basis counts | The specification allows `passes * (Nu + 40)` clocks. At 1 to 5 and 7 to 8 terms the fixed 46 clocks of the last pass's write-out exceed that (2,004 against 1,986 clocks at 8 terms and 1,024 samples). Tests `test_basis_accum_timing_small` and `test_basis_accum_pass_budget` stay in as expected failures. Default and 40-term sizes are within the allowance. |
+| Fractional-delay taps of alignment | The specified 8-phase interpolation filter has up to 1.1% more gain on phases 5 to 7 than on phases 0 to 3 at low frequencies. A model run on narrowband NR-like carriers picked the phase an eighth of a sample late without noise and reached 0.139 samples of error at 30 dB SNR, outside the 1/8-sample tolerance. Found in the model before alignment is built, with no test yet. |
+| Whole-design timing not closed after placement | `make synth` times the whole design before placement only (ideal clock, no wire delays or fan-out buffering, slow corner). `make pnr` does not exist yet. |
+| Area | The default build is 9.2 million cells plus 432 macros, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The accumulator adds 518,000 cells (about 190 multipliers) and the solver 114,000 (16 FP32 multipliers, the reciprocal and square-root units share nothing with the main pipeline). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
+| Operator separation needs the interconnect | `pprot` separates the host from the operators, and the group assignment separates carriers, but APB4 carries no manager identity, so the SoC interconnect or MPU must keep each operator's software in its own window. |
 | No APB time-out | A memory window that never answers would hang the transfer. The units behind the windows always answer. |
 | Coverage and formal targets absent | `make coverage` and `make formal` join CI once every unit runs at the top level. The allocator and swap invariants are concurrent assertions in simulation only. |
 | Branch phase alignment | NCO phases start at the release of each branch's reset, and software cannot align the phases of two branches. |
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
-| Six of 30 mutants survive | m014, m015, m016 and m018 sit in the register file's tie-offs for absent branches, m019 in the peak detector's clear gating and m029 in a cast of the budget gate's allowance product. Each looks equivalent by reading, with the reason in `dv/mutants/known_survivors.tsv`, but none has been proved equivalent with eqy or mcy and no new test kills them. |
+| Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. eqy proved 731 of 732 partitions, and the last one needs a sequential proof of about 100 steps that did not finish in 21 minutes (`dv/mutants/eqy/unproved/m019.eqy`). The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
+| Expected failures catch any exception | The two PAPR tests are marked as expected failures without naming the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
