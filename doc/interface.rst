@@ -520,10 +520,12 @@ protection).
      - RO
      - ``SWAP_BUSY`` (0), ``ACTIVE_BANK`` (1), ``BYPASS`` (2),
        ``ROLLBACK_VALID`` (3), ``ROLLBACK_BYPASS`` (4), ``TRIPPED`` (5),
-       ``GROUP_TRIPPED`` (7:6, bit 6 is group 0), ``ENGINE_OWN`` (8)
+       ``GROUP_TRIPPED`` (7:6, bit 6 is group 0), ``ENGINE_OWN`` (8),
+       ``GAIN_UNITY`` (9)
      - live
      - Coefficient bank, protection and engine ownership state of the
-       branch.
+       branch. ``GAIN_UNITY`` is high while the protection gain of both
+       samples of a clock is exactly one.
    * - ``0x00C``
      - ``BR_GROUP``
      - RW

@@ -248,6 +248,7 @@ package sdf_pkg;
     logic bypass;
     logic rollback_valid;
     logic rollback_bypass;
+    logic gain_unity;
   } branch_stat_t;
 
   // Adaptation engine sizes
@@ -363,7 +364,9 @@ package sdf_pkg;
     OUTCOME_LOW_POWER = 4'd10,
     OUTCOME_TRIPPED = 4'd11,
     OUTCOME_CANCELLED = 4'd12,
-    OUTCOME_TIMEOUT = 4'd13
+    OUTCOME_TIMEOUT = 4'd13,
+    OUTCOME_OBS_INVALID = 4'd14,
+    OUTCOME_GAIN_CHANGED = 4'd15
   } outcome_e;
 
   // Solver operations
@@ -451,5 +454,110 @@ package sdf_pkg;
     logic build_busy;
     coef_state_t coef;
   } eng_branch_stat_t;
+
+
+  // Observation scheduler settings, taken at each slot boundary
+  localparam int unsigned WEIGHT_W = 4;
+  localparam int unsigned BOUND_W = 4;
+  localparam int unsigned SLOT_LEN_W = 20;
+  localparam int unsigned SETTLE_W = 16;
+
+  typedef struct packed {
+    logic [MAX_BRANCHES-1:0] enable;
+    logic [MAX_BRANCHES-1:0][WEIGHT_W-1:0] weight;
+    logic [BOUND_W-1:0] bound;
+    logic [SLOT_LEN_W-1:0] slot_len;
+    logic [SETTLE_W-1:0] settle;
+  } sched_cfg_t;
+
+  // Sequencer to scheduler: decide is a single-clock strobe at a slot boundary
+  typedef struct packed {
+    logic decide;
+    logic [MAX_BRANCHES-1:0] request;
+  } sched_req_t;
+
+  // Scheduler to sequencer: valid is a single-clock strobe answering one decide
+  typedef struct packed {
+    logic valid;
+    logic grant;
+    logic [BRANCH_INDEX_W-1:0] branch;
+  } sched_rsp_t;
+
+  // Capture settings
+  localparam int unsigned CLIP_COUNT_W = 16;
+  localparam int unsigned CAP_FLOOR_W = 32;
+
+  typedef struct packed {
+    logic [CAP_ADDR_W:0] capture_words;
+    logic [SAMPLE_W-1:0] clip_level;
+    logic [CLIP_COUNT_W-1:0] clip_limit;
+    logic [CAP_FLOOR_W-1:0] ref_floor;
+    logic [CAP_FLOOR_W-1:0] obs_floor;
+    logic hold;
+  } cap_cfg_t;
+
+  // Capture buffer states
+  typedef enum logic [2:0] {
+    CAP_FREE = 3'd0,
+    CAP_FILLING = 3'd1,
+    CAP_FULL = 3'd2,
+    CAP_CONSUMING = 3'd3,
+    CAP_HELD = 3'd4
+  } cap_state_e;
+
+  // Sequencer to capture: single-clock strobes on the named buffer
+  typedef struct packed {
+    logic consume;
+    logic retire;
+    logic buffer;
+  } cap_ctrl_t;
+
+  // Capture buffer state, live
+  typedef struct packed {
+    cap_state_e [1:0] state;
+    logic [1:0][BRANCH_INDEX_W-1:0] branch;
+  } cap_stat_t;
+
+  // Sequencer to the engine units
+  typedef struct packed {
+    sched_req_t sched;
+    eng_start_t capture;
+    cap_ctrl_t cap_ctrl;
+    eng_start_t align;
+    eng_start_t accum;
+    eng_start_t solver;
+    eng_start_t build;
+  } eng_cmd_t;
+
+  // Engine units to the sequencer
+  typedef struct packed {
+    sched_rsp_t sched;
+    eng_done_t capture;
+    cap_stat_t cap_stat;
+    eng_done_t align;
+    eng_done_t accum;
+    eng_done_t solver;
+    eng_done_t build;
+  } eng_evt_t;
+
+  // Sequencer to one branch's coefficient bank: single-clock strobes
+  typedef struct packed {
+    logic swap;
+    logic rollback;
+  } eng_bank_cmd_t;
+
+  // Single-clock engine events of one branch, made sticky in the register file
+  typedef struct packed {
+    logic outcome;
+    logic swap;
+    logic rollback;
+  } eng_branch_evt_t;
+
+  // Slot state read back over APB
+  typedef struct packed {
+    logic busy;
+    logic [BRANCH_INDEX_W-1:0] branch;
+    logic [15:0] slot_count;
+  } eng_slot_stat_t;
 
 endpackage

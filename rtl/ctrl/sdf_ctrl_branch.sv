@@ -105,6 +105,7 @@ module sdf_ctrl_branch (
               read_word[5] = stat.tripped;
               read_word[6+:NUM_GROUPS] = stat.group_tripped;
               read_word[8] = engine_own;
+              read_word[9] = stat.gain_unity;
             end
             BR_GROUP: begin
               for (int unsigned index = 0; index < NUM_CARRIERS; index++) begin

@@ -15,6 +15,7 @@ module sdf_power_protect #(
     output sdf_pkg::iq2_t                dac,
     output logic                         trip,
     output logic                         tripped,
+    output logic                         gain_unity,
     output logic                  [31:0] mean_power,
     output logic                  [31:0] peak_power
 );
@@ -296,6 +297,15 @@ module sdf_power_protect #(
           gain[slot] <= ramp_next[slot][GAIN_W-1:0];
         end
       end
+    end
+  end
+
+  // Flag a gain at unity on both samples
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_unity <= 1'b0;
+    end else begin
+      gain_unity <= gain[0] == GAIN_ONE && gain[1] == GAIN_ONE;
     end
   end
 

@@ -164,6 +164,7 @@ module sdf_branch #(
     .dac       (dac_data),
     .trip      (evt.trip),
     .tripped   (stat.tripped),
+    .gain_unity(stat.gain_unity),
     .mean_power(stat.mean_power),
     .peak_power(stat.peak_power)
   );

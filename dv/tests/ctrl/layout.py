@@ -67,7 +67,8 @@ BRANCH_STAT = Layout(_array("carrier_power", NUM_CARRIERS, 32)
                      + _array("group_tripped", NUM_GROUPS, 1)
                      + [("mean_power", 32), ("peak_power", 32), ("tripped", 1),
                         ("swap_busy", 1), ("active_bank", 1), ("bypass", 1),
-                        ("rollback_valid", 1), ("rollback_bypass", 1)])
+                        ("rollback_valid", 1), ("rollback_bypass", 1),
+                        ("gain_unity", 1)])
 
 MEM_REQ = Layout([("valid", 1), ("write", 1), ("addr", 16), ("wdata", 32)])
 MEM_RSP = Layout([("ready", 1), ("error", 1), ("rdata", 32)])

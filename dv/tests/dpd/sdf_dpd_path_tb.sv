@@ -105,6 +105,7 @@ module sdf_dpd_path_tb (
       .dac       (dac_out),
       .trip      (trip),
       .tripped   (tripped),
+      .gain_unity(),
       .mean_power(mean_power),
       .peak_power(peak_power)
   );
