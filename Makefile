@@ -52,7 +52,7 @@ MUTANT_JOBS ?= $(shell nproc)
 MUTANT_TIMEOUT ?= 900
 MUTANT_ARGS ?=
 
-.PHONY: help lint test elab synth mutants
+.PHONY: help lint test elab synth mutants builds
 .PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 .PHONY: $(addprefix elab-,$(BUILDS))
 
@@ -64,7 +64,11 @@ help:
 	@echo "  synth    ASAP7 synthesis and static timing of the four-branch build"
 	@echo "  mutants  mutation runs of $(MUTANT_TABLE)"
 
-# Lint both builds with both tools
+# List the shipped builds for CI
+builds:
+	@echo $(BUILDS)
+
+# Lint every build with both tools
 lint: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build))
 	@echo "lint: passed"
 
@@ -95,7 +99,7 @@ test:
 	if [ $$status -eq 5 ]; then echo "test: FAILED, pytest collected no test"; fi; \
 	exit $$status
 
-# Elaborate both builds in Yosys
+# Elaborate every build in Yosys
 elab: $(addprefix elab-,$(BUILDS))
 	@echo "elab: passed"
 

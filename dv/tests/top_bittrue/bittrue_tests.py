@@ -184,15 +184,20 @@ async def cfr_path(dut):
         ("CFR fast leak and group 1 guaranteed every generator",
          dict(thresholds=(10000, 9500), budget=0x3000, guarantee=(0, 9), pulse_len=3, leak_shift=4, share=0xE000)),
     ]
+    # Run a different case on each branch, so the cases take ceil(cases / branches) rounds
     shifts = set()
-    for case, (label, settings) in enumerate(cases):
-        configs, stimulus = [], []
+    rounds = -(-len(cases) // env.num_branches)
+    for round_index in range(rounds):
+        configs, stimulus, labels = [], [], []
         for b in range(env.num_branches):
+            case = (round_index * env.num_branches + b) % len(cases)
+            label, settings = cases[case]
             rng = np.random.default_rng(300 + 10 * case + b)
             config = cfr_config(rng, (0, 1, 2, 3), **settings)
             configs.append(config)
             stimulus.append(stimuli(rng, config, PERIODS, rms=3000))
-        result, results, _ = await run_case(env, label, configs, stimulus, counters=True)
+            labels.append(f"branch {b}: {label}")
+        result, results, _ = await run_case(env, "; ".join(labels), configs, stimulus, counters=True)
         failures += result
         for branch_result in results.values():
             if branch_result is not None:
