@@ -202,13 +202,13 @@ observation word ``k`` is ``obs_data`` at the same edge, so the two streams
 stay aligned sample for sample. The checks below also use ``obs_valid`` and
 ``gain_unity[branch]`` at edges ``t`` to ``t + W - 1``.
 
-``done`` is high for one clock after edge ``t + W + 3``, which the
-sequencer samples at edge ``t + W + 4``. The buffer leaves the filling
-state at edge ``t + W + 3``. Every capture takes this time whatever its
-outcome.
+``done`` is high for one clock after edge ``t + W + 3``, four edges after
+the last pair, and the sequencer samples it at edge ``t + W + 4``. The
+buffer leaves the filling state at edge ``t + W + 3``. Every capture takes
+this time whatever its outcome.
 
-A start that is not accepted is answered with ``done`` after the next edge
-and changes no buffer. It is refused with ``OUTCOME_NO_BUFFER`` when the
+A start that is not accepted is answered with ``done`` in the clock after
+edge ``t`` and changes no buffer. It is refused with ``OUTCOME_NO_BUFFER`` when the
 buffer is not free and with ``OUTCOME_BAD_SETTINGS`` when the branch or
 ``W`` is out of range. The sequencer checks both before it starts, so
 either case is also an assertion failure. A start while a capture is

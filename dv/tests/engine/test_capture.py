@@ -388,9 +388,18 @@ async def cancel_and_restart(dut):
     assert harness.states() == [FREE, FREE]
     dut._log.info("cancel freed the buffer without done")
 
-    # Cancel in the clock of the last word
-    outcome, _ = await harness.capture(stimulus, 1, 0, cancel_at=1023)
-    assert outcome is None and harness.states() == [FREE, FREE]
+    # Cancel with the start, in the clock of the last word and in the clock of done
+    for cancel_at in (0, 1023, 1024 + DONE_LATENCY - 1):
+        outcome, _ = await harness.capture(stimulus, 1, 0, cancel_at=cancel_at)
+        assert outcome is None, f"cancel in clock {cancel_at} answered with outcome {outcome}"
+        assert harness.states() == [FREE, FREE], f"cancel in clock {cancel_at} left {harness.states()}"
+    dut._log.info("cancel with the start, at the last word and at done left no done")
+
+    # A cancel after done leaves the full buffer alone
+    outcome, _ = await harness.capture(stimulus, 1, 0, cancel_at=1024 + DONE_LATENCY)
+    assert outcome == OUTCOME_OK and harness.states() == [FREE, FULL]
+    await harness.strobe(retire=1, buffer=1)
+    assert harness.states() == [FREE, FREE]
 
     # Restart into the same buffer and hold it
     stimulus = Stimulus(harness.rng, 1024)
