@@ -111,6 +111,20 @@ module sdf_capture #(
     end
   end
 
+  // Pad the branch inputs to the largest build
+  iq2_t [MAX_BRANCHES-1:0] branch_reference;
+  logic [MAX_BRANCHES-1:0] branch_unity;
+
+  for (genvar b = 0; b < MAX_BRANCHES; b++) begin : g_branch
+    if (b < NB) begin : g_present
+      assign branch_reference[b] = reference[b];
+      assign branch_unity[b] = gain_unity[b];
+    end else begin : g_absent
+      assign branch_reference[b] = '0;
+      assign branch_unity[b] = 1'b0;
+    end
+  end
+
   // Register both streams every clock
   logic in_valid;
   logic in_last;
@@ -131,10 +145,10 @@ module sdf_capture #(
   always_ff @(posedge clk) begin
     in_last <= take_last;
     in_index <= take_index;
-    in_ref <= 32'(branch_select) < NB ? reference[branch_select] : '0;
+    in_ref <= branch_reference[branch_select];
     in_obs <= obs_data;
     in_obs_bad <= !obs_valid;
-    in_gain_bad <= 32'(branch_select) < NB ? !gain_unity[branch_select] : 1'b1;
+    in_gain_bad <= !branch_unity[branch_select];
   end
 
   // Check the capture
@@ -420,6 +434,10 @@ module sdf_capture #(
     else $error("sdf_capture: buffer %0d took an illegal step", b);
   end
 
+  assert property (@(posedge clk) disable iff (!rst_n) NB <= MAX_BRANCHES)
+  else $error("sdf_capture: more branches than the capture selects from");
+  assert property (@(posedge clk) disable iff (!rst_n) CFG.max_capture <= MAX_CAPTURE_LIMIT)
+  else $error("sdf_capture: buffers longer than the read port addresses");
   assert property (@(posedge clk) disable iff (!rst_n) rd_req.valid |->
       state[rd_req.buffer] == CAP_CONSUMING && words_t'(rd_req.ref_addr) < buffer_words[rd_req.buffer] &&
       words_t'(rd_req.obs_addr) < buffer_words[rd_req.buffer])
