@@ -11,7 +11,7 @@ clipping, low power, an invalid observation and a change of the protection
 gain, and reports the result to the job sequencer with the outcome codes of
 *Adaptation engine*, section Sequencing and outcomes.
 
-You take a buffer through a fixed cycle. The sequencer starts a capture
+A buffer goes through a fixed cycle. The sequencer starts a capture
 into a free buffer, consumes the full buffer for alignment and retires it
 at the end of the slot. With ``ENG_CAP_HOLD`` set, a retired buffer is held
 instead of freed, so that you can read it over APB through the capture
@@ -208,9 +208,9 @@ buffer leaves the filling state at edge ``t + W + 3``. Every capture takes
 this time whatever its outcome.
 
 A start that is not accepted is answered with ``done`` in the clock after
-edge ``t`` and changes no buffer. It is refused with ``OUTCOME_NO_BUFFER`` when the
-buffer is not free and with ``OUTCOME_BAD_SETTINGS`` when the branch or
-``W`` is out of range. The sequencer checks both before it starts, so
+edge ``t`` and changes no buffer. It is refused with ``OUTCOME_NO_BUFFER``
+when the buffer is not free and with ``OUTCOME_BAD_SETTINGS`` when the
+branch or ``W`` is out of range. The sequencer checks both before it starts, so
 either case is also an assertion failure. A start while a capture is
 running is ignored and is an assertion failure.
 
