@@ -1,4 +1,4 @@
-"""Capture unit tests: fill and read back, refusals, cancel, hold and a capture beside a read."""
+"""Capture unit tests."""
 
 import random
 from pathlib import Path
