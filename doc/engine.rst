@@ -269,8 +269,7 @@ register write during a slot applies from the next slot.
    * - 10
      - ``OUTCOME_LOW_POWER``
      - capture
-     - Reference or observation power below the floor, ``obs_valid``
-       dropped, or the protection gain left unity.
+     - Reference or observation power below the floor.
    * - 11
      - ``OUTCOME_TRIPPED``
      - sequencer
@@ -283,10 +282,17 @@ register write during a slot applies from the next slot.
      - ``OUTCOME_TIMEOUT``
      - sequencer
      - The slot ended before its work.
+   * - 14
+     - ``OUTCOME_OBS_INVALID``
+     - capture
+     - ``obs_valid`` was low in a clock of the capture.
+   * - 15
+     - ``OUTCOME_GAIN_CHANGED``
+     - capture
+     - The branch's protection gain left unity during the capture.
 
-Codes 14 and 15 are unused. Codes 7 to 13 belong to the scheduler, capture
-and sequencer, and are listed here so that one enumeration serves the whole
-engine. Only code 0 leads to a swap. While ``COMPARE_PENDING`` of the
+Codes 7 to 15 belong to the scheduler, capture and sequencer, and are listed
+here so that one enumeration serves the whole engine. Only code 0 leads to a swap. While ``COMPARE_PENDING`` of the
 branch is set, the sequencer treats outcomes 3, 4, 9 and 11 as divergence
 and rolls the branch back, as *Adaptation engine rules* requires, and it
 leaves the comparison pending after outcome 10.
