@@ -1,53 +1,491 @@
-Adaptation engine rules
-=======================
+Job sequencing and adaptation rules
+===================================
 
-The accumulator, the solver and the LUT builder of the adaptation engine are
-built (see *Adaptation engine*), but the observation scheduler, the capture
-unit, alignment and the job sequencer are not, so the engine is not connected
-at the top level yet. Until it is, ``obs_sw_sel`` and ``obs_sw_strobe`` stay
-at zero, the observation inputs are ignored, ``ENGINE_OWN`` reads zero, and
-the engine port of every coefficient bank is idle. The rules
-below are settled now because they decide how the coefficient bank and the
-register file must behave once the engine exists. The tests that will show
-them are listed as planned in the test plan.
+The job sequencer ``sdf_job_seq`` runs the adaptation engine of *Adaptation
+engine*. It is placed in the register file and divides time into slots of
+one programmed length. In each slot it adapts the branch that the
+observation scheduler grants, runs one software build, or stays idle. In an
+adaptation slot it points the observation switch at the branch, waits for
+the switch to settle and then starts the capture unit, alignment, the
+accumulator, the solver and the LUT builder in turn on one capture buffer.
+If every unit reports ``OUTCOME_OK``, the coefficient bank of the branch
+swaps at the end of the slot. The sequencer records the outcome of every
+slot and build in the engine branch registers, raises the engine events of
+the branch, and owns the shadow bank of the branch while it works on it.
+
+The outputs come from registers, except the live coefficient state in
+``readback``, which passes straight through. "Clock ``n``" is one clock
+period, and a signal that is high in clock ``n`` is high for the whole
+period. An input is taken at the edge that ends its clock, so the sequencer
+answers the inputs of clock ``n`` in clock ``n + 1`` at the earliest.
+
+Ports
+-----
+
+``NB`` is ``CFG.num_branches``. Every struct is a type parameter with the
+``sdf_pkg`` type below as its default.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 26 44
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``clk``, ``rst_n``
+     - in
+     - ``logic``
+     - Clock and active-low asynchronous reset.
+   * - ``sched_cfg``
+     - in
+     - ``sched_cfg_t``
+     - ``ENABLE`` bits, ``ENG_SLOT_LEN`` and ``ENG_SETTLE``.
+   * - ``cap_cfg``
+     - in
+     - ``cap_cfg_t``
+     - ``capture_words``, the capture length in words.
+   * - ``eng_cfg``
+     - in
+     - ``eng_cfg_t``
+     - ``basis_count`` for the check before the switch.
+   * - ``cmd``
+     - out
+     - ``eng_cmd_t``
+     - Decide strobe to the scheduler, start and cancel of every unit,
+       buffer control.
+   * - ``evt``
+     - in
+     - ``eng_evt_t``
+     - Scheduler answer, done strobes, buffer states.
+   * - ``build_request``
+     - in
+     - ``[NB]``
+     - High for one clock when an ``ENG_BR_CMD.BUILD`` write is accepted.
+   * - ``swap_busy``, ``tripped``, ``soft_reset``
+     - in
+     - ``[NB]``
+     - ``SWAP_BUSY``, ``TRIPPED`` and ``SOFT_RESET`` of each branch.
+   * - ``coef_state``
+     - in
+     - ``coef_state_t [NB]``
+     - Coefficient state kept by the solver.
+   * - ``align_result``, ``accum_result``, ``normalized_error``
+     - in
+     - ``align_result_t``, ``accum_result_t``, ``fp32_t``
+     - Results of the last alignment, accumulation and solve.
+   * - ``engine_own``
+     - out
+     - ``[NB]``
+     - ``ENGINE_OWN`` of each branch, to the bank, the solver and the
+       register file.
+   * - ``bank_cmd``
+     - out
+     - ``eng_bank_cmd_t [NB]``
+     - Swap and rollback strobes to each coefficient bank.
+   * - ``readback``
+     - out
+     - ``eng_branch_stat_t [NB]``
+     - Engine branch registers.
+   * - ``branch_evt``
+     - out
+     - ``eng_branch_evt_t [NB]``
+     - ``ENG_OUTCOME``, ``ENG_SWAP`` and ``ENG_ROLLBACK`` strobes.
+   * - ``slot_stat``
+     - out
+     - ``eng_slot_stat_t``
+     - ``ENG_SLOT_STATUS``.
+   * - ``obs_sw_sel``, ``obs_sw_strobe``
+     - out
+     - ``SW`` bits, ``logic``
+     - Observation switch, as at ``sdf_top``.
+
+The register file passes ``ENG_CAP_LEN`` as ``capture_words``. It must pass
+half the length when the length is even and at most ``CFG.max_capture``,
+and 0 otherwise, so that every bad length reaches the sequencer as a short
+one.
+
+Slot grid
+---------
+
+The grid is off after reset. It starts when, in some clock while it is off,
+an ``ENABLE`` bit of a branch that the build has or the ``BUILD_BUSY`` bit
+of a branch is high. The next clock is then the first slot boundary. A slot
+lasts ``ENG_SLOT_LEN`` clocks from its boundary, and a value below 256 acts
+as 256. If the last clock of a slot is ``E``, the next boundary is clock
+``E + 1``.
+
+In clock ``E`` the sequencer takes the length of the next slot and chooses
+what the next slot does, in this order:
+
+#. If a build is waiting, the slot is a build slot for the lowest such
+   branch. The scheduler is not asked.
+#. Otherwise, if an ``ENABLE`` bit is high, ``cmd.sched.decide`` is high in
+   the boundary clock with ``request`` holding the ``ENABLE`` bits of clock
+   ``E``. The slot is an adaptation slot for the branch that the scheduler
+   grants, or an idle slot if the answer carries no grant.
+#. Otherwise the grid stops, and clock ``E + 1`` is not a boundary.
+
+``ENG_SLOT_STATUS.COUNT`` counts the boundaries and wraps at 65,536.
+``BUSY`` is high from the clock after the grant, or after the boundary of a
+build slot, to the stop clock, and ``BRANCH`` names the branch of the
+current or last slot.
+
+Slot sequence
+-------------
+
+An adaptation slot on branch ``b`` runs the steps below. The scheduler
+answers in clock ``G`` with ``valid`` and ``grant`` high. Clock ``W`` is
+the first clock, ``G + 3`` or later, in which ``swap_busy[b]`` is low, and
+``S`` is ``ENG_SETTLE`` as taken in clock ``W``. Every start command names
+branch ``b``, the buffer of the slot and the ``capture_words`` of clock
+``W``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 24 30 40
+
+   * - Step
+     - Action
+     - Clock
+     - Detail
+   * - 1
+     - Ownership
+     - ``G + 1``
+     - ``engine_own[b]`` rises.
+   * - 2
+     - Wait for the bank
+     - ``G + 1`` to ``W``
+     - Any swap or rollback pending on the branch completes.
+   * - 3
+     - Checks
+     - ``W``
+     - Capture length, basis count and ``C_VALID``, see `Outcomes`_.
+   * - 4
+     - Switch
+     - ``W + 1``
+     - ``obs_sw_sel`` becomes ``b`` and ``obs_sw_strobe`` is high.
+   * - 5
+     - Settle
+     - ``W + 2`` to ``W + 1 + S``
+     - ``obs_sw_sel`` holds until the capture has ended.
+   * - 6
+     - Capture
+     - ``capture.start`` in ``W + 2 + S``
+     - Into buffer 0 if ``cap_stat`` shows it free in ``W + 1 + S``, else
+       into buffer 1 if that one is free.
+   * - 7
+     - Alignment
+     - ``align.start`` in the clock after the capture's ``done``
+     - ``cap_ctrl.consume`` of the buffer in the same clock.
+   * - 8
+     - Accumulation
+     - ``accum.start`` in the clock after alignment's ``done``
+     -
+   * - 9
+     - Solve
+     - ``solver.start`` with ``OP_SOLVE`` in the clock after the
+       accumulator's ``done``
+     - Later if the solver is still running ``OP_COMMIT`` of the slot
+       before, then in the clock after that ``done``.
+   * - 10
+     - Build
+     - ``build.start`` in the clock after the solver's ``done``
+     - The builder writes the shadow bank of branch ``b``.
+   * - 11
+     - Slot end
+     - ``E``
+     - ``bank_cmd[b].swap``, ``solver.start`` with ``OP_COMMIT`` and
+       ``cap_ctrl.retire`` of the buffer, outcome ``OUTCOME_OK`` recorded.
+   * - 12
+     - Release
+     - ``E + 1``
+     - ``engine_own[b]`` falls unless ``BUILD_BUSY`` of the branch is high.
+
+Each step goes on only when the step before it ended with ``OUTCOME_OK``.
+The slot end of step 11 needs the builder's ``done`` with ``OUTCOME_OK`` in
+clock ``E - 1`` or earlier, and no trip, soft reset or cleared ``ENABLE`` of
+the branch from clock ``G + 1`` to ``E - 1``. The solve of step 9 is the
+only step that can wait for a unit, because the ``OP_COMMIT`` of a slot
+runs into the next one.
+
+The bank flips 65 clocks after the swap of clock ``E`` (see *DPD and PA
+protection*, section Swap and rollback), so ``swap_busy[b]`` is high from
+``E + 1`` to ``E + 65``. If the next slot goes to the same branch, it waits
+for that swap in step 2. Settle and capture therefore never see the old
+table.
+
+Outcomes
+--------
+
+From clock ``G + 1`` the sequencer checks in every clock for the events
+below, in this order of priority. The first event found in clock ``c``
+ends the slot.
+
+#. ``tripped[b]`` or ``soft_reset[b]`` high (``OUTCOME_TRIPPED``).
+#. ``ENABLE`` of the branch low (``OUTCOME_CANCELLED``).
+#. A ``done`` with an outcome other than ``OUTCOME_OK`` from the unit of
+   the running step, or a check of step 3 or 6 that fails.
+#. Clock ``E - 1`` without the builder's ``done`` with ``OUTCOME_OK`` in it
+   or before it (``OUTCOME_TIMEOUT``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 32 36
+
+   * - Code
+     - Outcome
+     - Cause
+     - Action
+   * - 0
+     - ``OUTCOME_OK``
+     - Every step succeeded.
+     - Swap and ``OP_COMMIT`` in clock ``E``.
+   * - 1
+     - ``OUTCOME_ILL_CONDITIONED``
+     - Solver.
+     - None.
+   * - 2
+     - ``OUTCOME_DIVERGING``
+     - Solver or builder.
+     - None.
+   * - 3, 4
+     - ``OUTCOME_ALIGN_WEAK``, ``OUTCOME_ALIGN_EDGE``
+     - Alignment.
+     - Rollback if ``COMPARE_PENDING`` is set.
+   * - 5
+     - ``OUTCOME_ERROR_GREW``
+     - Solver.
+     - Rollback.
+   * - 6
+     - ``OUTCOME_BAD_SETTINGS``
+     - Step 3, when ``capture_words`` is below 512 or above
+       ``CFG.max_capture / 2``, or ``basis_count`` is 0 or above
+       ``CFG.max_basis``. Also alignment and the accumulator.
+     - None.
+   * - 7
+     - ``OUTCOME_COEF_INVALID``
+     - Step 3, when ``C_VALID`` of the branch is low.
+     - None.
+   * - 8
+     - ``OUTCOME_NO_BUFFER``
+     - Step 6, when neither buffer is free.
+     - None.
+   * - 9
+     - ``OUTCOME_CLIPPED``
+     - Capture.
+     - Rollback if ``COMPARE_PENDING`` is set.
+   * - 10, 14, 15
+     - ``OUTCOME_LOW_POWER``, ``OUTCOME_OBS_INVALID``,
+       ``OUTCOME_GAIN_CHANGED``
+     - Capture.
+     - None. The comparison stays pending.
+   * - 11
+     - ``OUTCOME_TRIPPED``
+     - Trip or soft reset of the branch.
+     - Cancel, and rollback if ``COMPARE_PENDING`` is set.
+   * - 12
+     - ``OUTCOME_CANCELLED``
+     - ``ENABLE`` of the branch cleared.
+     - Cancel.
+   * - 13
+     - ``OUTCOME_TIMEOUT``
+     - Work not finished by clock ``E - 1``.
+     - Cancel.
+
+In clock ``c + 1`` the unit of the running step gets ``cancel``, unless it
+sent its ``done`` in clock ``c``. During accumulation the cancel goes to
+both alignment and the accumulator. Settle and the waits of steps 2 and 11
+have no unit to cancel.
+
+The slot stops in clock ``X``, which is ``c + 1`` for the outcomes that
+never roll back. In clock ``X`` the sequencer records the outcome, sends
+``cap_ctrl.retire`` for a buffer that it consumed in the slot and, for a
+rollback, raises ``bank_cmd[b].rollback`` and starts the solver with
+``OP_ROLLBACK``. ``engine_own[b]`` falls in clock ``X + 1`` unless
+``BUILD_BUSY`` is high. If the capture sent its ``done`` in clock ``c``,
+its buffer is full, so it is consumed in clock ``X`` and retired in clock
+``X + 1``. A capture that is cancelled is freed by the capture unit.
+
+A rollback needs the bank and the solver. For outcomes 3, 4, 5, 9 and 11,
+clock ``X`` is therefore the clock after the first clock, ``c`` or later,
+in which ``swap_busy[b]`` is low, the solver is idle and ``engine_own[b]``
+has been high for two clocks. The solver counts as idle from the clock of
+its ``cancel`` or the clock after its ``done``, so ``X`` is ``c + 2`` when
+the solver itself sent the outcome or was cancelled. ``COMPARE_PENDING`` is
+read in the clock before ``X``, so the result of a commit that was still
+running in clock ``c`` counts. The wait is at most 66 clocks. If it runs
+past the slot end, the next slot still starts at its boundary, and its
+steps begin after clock ``X``.
+
+A trip outside the slots of its branch ends nothing. The next slot on the
+branch stops with ``OUTCOME_TRIPPED`` only if ``TRIPPED`` is still high.
+
+Readback and events
+-------------------
+
+A slot records its outcome in clock ``X``, or ``E`` for a swap. In that
+clock the engine branch registers of the branch (see *Interface
+specification*, section Engine branch registers) show the values below, and
+``branch_evt[b].outcome`` is high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Register
+     - Value
+   * - ``ENG_BR_OUTCOME``
+     - ``CODE`` is the outcome, and ``COUNT`` is one more than before.
+   * - ``ENG_BR_DELAY``, ``ENG_BR_INV_GAIN_RE``, ``ENG_BR_INV_GAIN_IM``
+     - ``align_result`` if alignment sent its ``done`` in the slot, else 0.
+   * - ``ENG_BR_X_ENERGY_LO`` to ``ENG_BR_E_ENERGY_HI``
+     - ``Ex`` and ``Ee`` of ``accum_result`` if the accumulator sent its
+       ``done`` in the slot, else 0.
+   * - ``ENG_BR_NERR``
+     - ``normalized_error`` if the solver sent the ``done`` of
+       ``OP_SOLVE`` in the slot, else 0.
+   * - ``ENG_BR_STATUS``, ``ENG_BR_NERR_REF``
+     - Live from ``coef_state`` of the solver and the sequencer's
+       ``BUILD_BUSY``.
+
+A build records only ``CODE`` and ``COUNT``. The error power of a slot is
+``Ee`` of the accumulator, and the solver forms ``ENG_BR_NERR`` from it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Event
+     - High for one clock
+   * - ``ENG_OUTCOME``
+     - In the clock in which an outcome is recorded.
+   * - ``ENG_ROLLBACK``
+     - In clock ``X`` of a slot that rolls its branch back.
+   * - ``ENG_SWAP``
+     - In the clock after the first clock in which ``swap_busy`` is low
+       again after a slot-end or build swap, so ``E + 67`` after a slot
+       end.
+
+The bit positions of the events are set in *Interface specification*,
+section Events and interrupts.
+
+Ownership
+---------
+
+``engine_own[b]`` is high from clock ``G + 1`` of an adaptation slot to its
+stop clock, and whenever ``BUILD_BUSY`` of the branch is high. While it is
+high the bank accepts shadow writes only from the engine, the register file
+refuses ``SWAP``, ``ROLLBACK`` and ``BUILD``, and the solver refuses host
+writes to the current coefficients. The only commands that reach the bank
+in that time are the sequencer's own swap and rollback.
+
+Software build
+--------------
+
+An accepted ``ENG_BR_CMD.BUILD`` write raises ``build_request[b]`` for one
+clock, and ``BUILD_BUSY`` of the branch rises in the next clock. The build
+takes the next slot boundary ahead of the scheduler, or starts the grid.
+In the build slot starting at boundary ``B``:
+
+#. The sequencer waits for the bank as in step 2, from ``B`` to clock
+   ``W``.
+#. In clock ``W`` it checks ``C_VALID`` (``OUTCOME_COEF_INVALID``).
+#. ``solver.start`` with ``OP_LOAD`` follows in ``W + 1``, or once the
+   solver is idle.
+#. ``build.start`` follows in the clock after the ``done`` of
+   ``OP_LOAD``.
+#. In the clock after the builder's ``done`` with ``OUTCOME_OK`` the
+   sequencer raises ``bank_cmd[b].swap`` and records ``OUTCOME_OK``. No
+   ``OP_COMMIT`` is sent, because the current coefficients were built.
+
+A builder outcome other than ``OUTCOME_OK`` is recorded and nothing is
+swapped. A build that has not finished by clock ``E - 1`` is cancelled with
+``OUTCOME_TIMEOUT`` as a slot is. A trip, soft reset or cleared ``ENABLE``
+does not stop a build. ``BUILD_BUSY`` falls with ``ENG_SWAP`` when the
+build's swap has completed, or in the clock after the outcome when there
+was no swap.
+
+Adaptation engine rules
+-----------------------
+
+These rules tie the engine to the coefficient bank and the register file.
 
 Slot start and bank choice
---------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A swap takes effect a fixed number of clocks after its request, because the
 active bank is first copied into the rollback copy. When one branch is the
 only requester it gets consecutive slots, so slot k + 1 can start while the
 swap that ends slot k is still pending. The settle time of a slot therefore
-starts only after every pending swap or rollback on that branch has completed,
-and the LUT builder's target bank is chosen at that point, not at the slot
-boundary. The wait counts against the slot's own time.
+starts only after every pending swap or rollback on that branch has
+completed, and the LUT builder's target bank is chosen at that point, not at
+the slot boundary. The wait counts against the slot's own time.
 
 Divergence that blocks its own detection
-----------------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A table that overdrives the power amplifier can make the next capture clip,
 fail the alignment quality check, or trip the branch. Each of these refuses
-the capture, so no error is computed and the normal comparison never rolls the
-table back. Until a newly swapped table has passed its first comparison, a
-clipped capture, an alignment refusal or a trip on that branch is treated as
-divergence and rolls the branch back. A silent or low-power capture leaves the
-comparison pending.
+the capture, so no error is computed and the normal comparison never rolls
+the table back. Until a newly swapped table has passed its first comparison,
+a clipped capture, an alignment refusal or a trip on that branch is treated
+as divergence and rolls the branch back. A silent or low-power capture
+leaves the comparison pending.
 
 Linear gain hold
-----------------
+~~~~~~~~~~~~~~~~
 
 Scaling every coefficient by one complex factor changes the observation and
 the alignment gain together, so the error and the update do not see it, and
-the predistorter's gain and phase would drift from solve to solve. Before the
-LUTs are built, the new coefficients are scaled by one complex factor so that
-the correlation of the predistorter output with its input, divided by the
-input energy, equals a programmed constant.
+the predistorter's gain and phase would drift from solve to solve. Before
+the LUTs are built, the new coefficients are scaled by one complex factor so
+that the correlation of the predistorter output with its input, divided by
+the input energy, equals a programmed constant.
 
 Disabling adaptation in mid-slot
---------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Clearing a branch's adaptation enable while a slot runs on that branch
-cancels the slot's build and its end-of-slot swap. The engine keeps ownership
-of the shadow bank until that slot has stopped, which a status bit shows, and
-shadow writes and software swaps on that branch complete with ``PSLVERR``
-until then.
+cancels the slot's build and its end-of-slot swap. The engine keeps
+ownership of the shadow bank until that slot has stopped, which
+``ENGINE_OWN`` shows, and shadow writes and software swaps on that branch
+complete with ``PSLVERR`` until then.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - A software ``SWAP`` or ``ROLLBACK`` and the slot-end swap.
+     - They never meet. The register file refuses the command while
+       ``ENGINE_OWN`` or ``SWAP_BUSY`` is high. A command accepted just
+       before ownership rises reaches the bank by clock ``G + 1``, and step
+       2 waits for it.
+   * - ``BUILD`` and a slot on the same branch.
+     - ``BUILD`` is refused while the slot owns the branch. A build that
+       was accepted earlier runs at the next boundary, and a later slot on
+       the branch waits in step 2 for the build's swap.
+   * - Builds waiting on several branches.
+     - One build per slot, lowest branch first.
+   * - ``ENABLE`` cleared and the slot-end swap.
+     - Cleared in clock ``E - 1`` or earlier, the slot ends with
+       ``OUTCOME_CANCELLED`` and nothing is swapped. Cleared in clock
+       ``E``, the swap goes ahead and the outcome is ``OUTCOME_OK``.
+   * - A trip or soft reset and the slot-end swap.
+     - As for ``ENABLE``, with ``OUTCOME_TRIPPED``. A trip from clock
+       ``E`` on leaves the swap in place, and the protection ramps the
+       output down as usual.
+   * - A unit's ``done`` and a stopping event in the same clock.
+     - The event decides the outcome. The unit is not cancelled, and a
+       full buffer is consumed and retired.
+   * - ``ENABLE`` cleared and set again during one slot.
+     - The slot stays cancelled.
+   * - A register write during a slot.
+     - Each unit takes its settings at its own start, and the sequencer
+       takes ``capture_words``, ``basis_count`` and ``ENG_SETTLE`` in clock
+       ``W``.
