@@ -5,3 +5,4 @@ rtl/ctrl/sdf_ctrl_events.sv
 rtl/ctrl/sdf_ctrl_branch.sv
 rtl/ctrl/sdf_ctrl_mem_port.sv
 rtl/ctrl/sdf_ctrl.sv
+rtl/ctrl/sdf_job_seq.sv

@@ -1,0 +1,896 @@
+// Adaptation job sequencer
+
+module sdf_job_seq #(
+    parameter sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT,
+    parameter type sched_cfg_t = sdf_pkg::sched_cfg_t,
+    parameter type cap_cfg_t = sdf_pkg::cap_cfg_t,
+    parameter type eng_cfg_t = sdf_pkg::eng_cfg_t,
+    parameter type cmd_t = sdf_pkg::eng_cmd_t,
+    parameter type evt_t = sdf_pkg::eng_evt_t,
+    parameter type coef_state_t = sdf_pkg::coef_state_t,
+    parameter type align_result_t = sdf_pkg::align_result_t,
+    parameter type accum_result_t = sdf_pkg::accum_result_t,
+    parameter type bank_cmd_t = sdf_pkg::eng_bank_cmd_t,
+    parameter type readback_t = sdf_pkg::eng_branch_stat_t,
+    parameter type branch_evt_t = sdf_pkg::eng_branch_evt_t,
+    parameter type slot_stat_t = sdf_pkg::eng_slot_stat_t,
+    localparam int unsigned NB = CFG.num_branches,
+    localparam int unsigned SW = (CFG.num_branches > 1) ? $clog2(CFG.num_branches) : 1
+) (
+    input  logic                    clk,
+    // Assertions sample rst_n in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                    rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // Weights and bound belong to the scheduler, the capture limits to the
+    // capture unit and the rest of the settings to the engine units
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sched_cfg_t              sched_cfg,
+    input  cap_cfg_t                cap_cfg,
+    input  eng_cfg_t                eng_cfg,
+    output cmd_t                    cmd,
+    input  evt_t                    evt,
+    input  logic           [NB-1:0] build_request,
+    input  logic           [NB-1:0] swap_busy,
+    input  logic           [NB-1:0] tripped,
+    input  logic           [NB-1:0] soft_reset,
+    input  coef_state_t    [NB-1:0] coef_state,
+    input  align_result_t           align_result,
+    input  accum_result_t           accum_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  sdf_pkg::fp32_t          normalized_error,
+    output logic           [NB-1:0] engine_own,
+    output bank_cmd_t      [NB-1:0] bank_cmd,
+    output readback_t      [NB-1:0] readback,
+    output branch_evt_t    [NB-1:0] branch_evt,
+    output slot_stat_t              slot_stat,
+    output logic           [SW-1:0] obs_sw_sel,
+    output logic                    obs_sw_strobe
+);
+
+  import sdf_pkg::*;
+
+  localparam int unsigned MIN_SLOT_LEN = 256;
+  localparam int unsigned MIN_CAPTURE_WORDS = 512;
+  localparam int unsigned MAX_CAPTURE_WORDS = CFG.max_capture / SAMPLES_PER_CLK;
+  localparam int unsigned OWN_SETTLE = 2;
+  localparam int unsigned AGE_W = 2;
+  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned WORDS_W = CAP_ADDR_W + 1;
+  localparam logic [MAX_BRANCHES-1:0] BRANCH_MASK = MAX_BRANCHES'((1 << NB) - 1);
+
+  typedef logic [BRANCH_INDEX_W-1:0] branch_t;
+  typedef logic [WORDS_W-1:0] words_t;
+  typedef logic [AGE_W-1:0] age_t;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_WAIT_BANK,
+    ST_SETTLE,
+    ST_CAPTURE,
+    ST_ALIGN,
+    ST_ACCUM,
+    ST_SOLVE_WAIT,
+    ST_SOLVE,
+    ST_BUILD,
+    ST_READY,
+    ST_LOAD_WAIT,
+    ST_LOAD,
+    ST_ROLLBACK_WAIT,
+    ST_STOP
+  } state_e;
+
+  typedef enum logic [1:0] {
+    ROLLBACK_NEVER,
+    ROLLBACK_IF_PENDING,
+    ROLLBACK_ALWAYS
+  } rollback_e;
+
+  // Units in the order of a slot
+  typedef enum logic [2:0] {
+    UNIT_CAPTURE,
+    UNIT_ALIGN,
+    UNIT_ACCUM,
+    UNIT_SOLVER,
+    UNIT_BUILD
+  } unit_e;
+
+  localparam int unsigned NUM_UNITS = 5;
+
+  typedef logic [NUM_UNITS-1:0] unit_mask_t;
+
+  // Pick the lowest branch of a mask
+  function automatic branch_t lowest(logic [NB-1:0] mask);
+    branch_t index = '0;
+    for (int position = NB - 1; position >= 0; position--) begin
+      if (mask[position]) begin
+        index = BRANCH_INDEX_W'(position);
+      end
+    end
+    return index;
+  endfunction
+
+  // Outcomes that roll back a table still on trial
+  function automatic rollback_e rollback_rule(outcome_e code);
+    unique case (code)
+      OUTCOME_ERROR_GREW: return ROLLBACK_ALWAYS;
+      OUTCOME_ALIGN_WEAK, OUTCOME_ALIGN_EDGE, OUTCOME_CLIPPED, OUTCOME_TRIPPED:
+      return ROLLBACK_IF_PENDING;
+      default: return ROLLBACK_NEVER;
+    endcase
+  endfunction
+
+  state_e state;
+  branch_t branch;
+  logic build_mode;
+
+  // Slot grid
+  logic grid_on;
+  logic [SLOT_LEN_W-1:0] slot_left;
+  logic [COUNT_W-1:0] slot_count;
+  logic slot_last;
+  logic slot_second_last;
+  logic [MAX_BRANCHES-1:0] requests;
+  logic [NB-1:0] build_waiting;
+  logic [NB-1:0] build_busy;
+  logic boundary_next;
+  logic [SLOT_LEN_W-1:0] slot_len;
+
+  assign requests = sched_cfg.enable & BRANCH_MASK;
+  assign slot_last = grid_on && slot_left == '0;
+  assign slot_second_last = grid_on && slot_left == SLOT_LEN_W'(1);
+  assign boundary_next = (slot_last || !grid_on) && (build_waiting != '0 || requests != '0);
+  assign slot_len = (sched_cfg.slot_len < SLOT_LEN_W'(MIN_SLOT_LEN)) ?
+      SLOT_LEN_W'(MIN_SLOT_LEN) : sched_cfg.slot_len;
+
+  // Slots waiting to be taken up
+  logic build_slot_ready;
+  branch_t build_slot_branch;
+  logic grant_ready;
+  branch_t grant_branch;
+  logic grant_now;
+  logic pickup_adapt;
+  logic pickup_build;
+  branch_t pickup_branch;
+
+  assign grant_now = evt.sched.valid && evt.sched.grant && 32'(evt.sched.branch) < NB;
+  assign pickup_build = state == ST_IDLE && build_slot_ready;
+  assign pickup_adapt = state == ST_IDLE && !build_slot_ready && (grant_ready || grant_now);
+  assign pickup_branch = build_slot_ready ? build_slot_branch :
+      grant_ready ? grant_branch : evt.sched.branch;
+
+  // Ownership and its age
+  logic [NB-1:0] slot_own;
+  age_t [NB-1:0] own_age;
+
+  assign engine_own = slot_own | build_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_age <= '0;
+    end else begin
+      for (int unsigned index = 0; index < NB; index++) begin
+        if (!engine_own[index]) begin
+          own_age[index] <= '0;
+        end else if (own_age[index] != '1) begin
+          own_age[index] <= own_age[index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Units in use
+  unit_mask_t unit_busy;
+  unit_mask_t unit_done;
+  unit_mask_t unit_start;
+  unit_mask_t unit_cancel;
+
+  assign unit_done = {
+    evt.build.done, evt.solver.done, evt.accum.done, evt.align.done, evt.capture.done
+  };
+  assign unit_start = {
+    cmd.build.start, cmd.solver.start, cmd.accum.start, cmd.align.start, cmd.capture.start
+  };
+  assign unit_cancel = {
+    cmd.build.cancel, cmd.solver.cancel, cmd.accum.cancel, cmd.align.cancel, cmd.capture.cancel
+  };
+
+  // Slot state
+  logic buffer;
+  words_t words;
+  logic [SETTLE_W-1:0] settle_left;
+  logic align_seen;
+  logic accum_seen;
+  logic solve_seen;
+  logic consumed;
+  outcome_e stop_outcome;
+  rollback_e stop_rule;
+  logic stop_full;
+
+  // Step of the running state
+  logic step_done;
+  outcome_e step_outcome;
+  unit_mask_t step_units;
+  unit_mask_t step_done_unit;
+  logic working;
+
+  always_comb begin
+    step_done = 1'b0;
+    step_outcome = OUTCOME_OK;
+    step_units = '0;
+    step_done_unit = '0;
+    unique case (state)
+      ST_CAPTURE: begin
+        step_done = evt.capture.done;
+        step_outcome = evt.capture.outcome;
+        step_units[UNIT_CAPTURE] = 1'b1;
+        step_done_unit[UNIT_CAPTURE] = 1'b1;
+      end
+      ST_ALIGN: begin
+        step_done = evt.align.done;
+        step_outcome = evt.align.outcome;
+        step_units[UNIT_ALIGN] = 1'b1;
+        step_done_unit[UNIT_ALIGN] = 1'b1;
+      end
+      ST_ACCUM: begin
+        step_done = evt.accum.done;
+        step_outcome = evt.accum.outcome;
+        step_units[UNIT_ALIGN] = 1'b1;
+        step_units[UNIT_ACCUM] = 1'b1;
+        step_done_unit[UNIT_ACCUM] = 1'b1;
+      end
+      ST_SOLVE, ST_LOAD: begin
+        step_done = evt.solver.done;
+        step_outcome = evt.solver.outcome;
+        step_units[UNIT_SOLVER] = 1'b1;
+        step_done_unit[UNIT_SOLVER] = 1'b1;
+      end
+      ST_BUILD: begin
+        step_done = evt.build.done;
+        step_outcome = evt.build.outcome;
+        step_units[UNIT_BUILD] = 1'b1;
+        step_done_unit[UNIT_BUILD] = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  assign working = !(state inside {ST_IDLE, ST_ROLLBACK_WAIT, ST_STOP});
+
+  // Select the slot's branch
+  logic [NB-1:0] branch_hot;
+  logic [NB-1:0] pickup_hot;
+  logic [SW-1:0] switch_select;
+  logic tripped_selected;
+  logic enable_selected;
+  logic busy_selected;
+  age_t age_selected;
+  logic valid_selected;
+  logic pending_selected;
+
+  always_comb begin
+    tripped_selected = 1'b0;
+    enable_selected = 1'b0;
+    busy_selected = 1'b0;
+    age_selected = '0;
+    valid_selected = 1'b0;
+    pending_selected = 1'b0;
+    switch_select = '0;
+    for (int unsigned index = 0; index < NB; index++) begin
+      branch_hot[index] = branch == BRANCH_INDEX_W'(index);
+      pickup_hot[index] = pickup_branch == BRANCH_INDEX_W'(index);
+      if (branch_hot[index]) begin
+        switch_select = SW'(index);
+        tripped_selected = tripped[index] || soft_reset[index];
+        enable_selected = requests[index];
+        busy_selected = swap_busy[index];
+        age_selected = own_age[index];
+        valid_selected = coef_state[index].coef_valid;
+        pending_selected = coef_state[index].compare_pending;
+      end
+    end
+  end
+
+  // Conditions of the slot's branch
+  logic trip_event;
+  logic disable_event;
+  logic bank_free;
+  logic solver_idle;
+  logic settings_bad;
+  logic coef_invalid;
+  logic [1:0] buffer_free;
+
+  assign trip_event = !build_mode && tripped_selected;
+  assign disable_event = !build_mode && !enable_selected;
+  assign bank_free = !busy_selected && age_selected >= AGE_W'(OWN_SETTLE);
+  assign solver_idle = !unit_busy[UNIT_SOLVER];
+  assign settings_bad = cap_cfg.capture_words < WORDS_W'(MIN_CAPTURE_WORDS) ||
+      cap_cfg.capture_words > WORDS_W'(MAX_CAPTURE_WORDS) || eng_cfg.basis_count == '0 ||
+      32'(eng_cfg.basis_count) > CFG.max_basis;
+  assign coef_invalid = !valid_selected;
+
+  always_comb begin
+    for (int unsigned index = 0; index < 2; index++) begin
+      buffer_free[index] = evt.cap_stat.state[index] == CAP_FREE;
+    end
+  end
+
+  // Decide the next step
+  state_e state_next;
+  logic go_switch;
+  logic go_capture;
+  logic go_align;
+  logic go_accum;
+  logic go_solve;
+  logic go_load;
+  logic go_build;
+  logic go_stop;
+  logic go_wait;
+  logic end_now;
+  outcome_e end_outcome;
+  rollback_e end_rule;
+  logic end_full;
+  unit_mask_t cancel_units;
+  logic stop_rollback;
+  logic stop_swap;
+  logic stop_with_full;
+  logic finished;
+
+  always_comb begin
+    state_next = state;
+    go_switch = 1'b0;
+    go_capture = 1'b0;
+    go_align = 1'b0;
+    go_accum = 1'b0;
+    go_solve = 1'b0;
+    go_load = 1'b0;
+    go_build = 1'b0;
+    end_now = 1'b0;
+    end_outcome = OUTCOME_OK;
+    finished = 1'b0;
+
+    // Find the first event of the clock
+    if (working) begin
+      if (trip_event) begin
+        end_now = 1'b1;
+        end_outcome = OUTCOME_TRIPPED;
+      end else if (disable_event) begin
+        end_now = 1'b1;
+        end_outcome = OUTCOME_CANCELLED;
+      end else if (step_done && step_outcome != OUTCOME_OK) begin
+        end_now = 1'b1;
+        end_outcome = step_outcome;
+      end else if (state == ST_WAIT_BANK && bank_free && !build_mode && settings_bad) begin
+        end_now = 1'b1;
+        end_outcome = OUTCOME_BAD_SETTINGS;
+      end else if (state == ST_WAIT_BANK && bank_free && coef_invalid) begin
+        end_now = 1'b1;
+        end_outcome = OUTCOME_COEF_INVALID;
+      end else if (state == ST_SETTLE && settle_left == '0 && buffer_free == '0) begin
+        end_now = 1'b1;
+        end_outcome = OUTCOME_NO_BUFFER;
+      end else if (state == ST_BUILD && step_done && (build_mode || slot_second_last)) begin
+        finished = 1'b1;
+      end else if (state == ST_READY && slot_second_last) begin
+        finished = 1'b1;
+      end else if (slot_second_last) begin
+        end_now = 1'b1;
+        end_outcome = OUTCOME_TIMEOUT;
+      end
+    end
+
+    // Advance through the steps
+    if (working && !end_now && !finished) begin
+      unique case (state)
+        ST_WAIT_BANK: begin
+          if (bank_free && build_mode) begin
+            go_load = solver_idle;
+            state_next = solver_idle ? ST_LOAD : ST_LOAD_WAIT;
+          end else if (bank_free) begin
+            go_switch  = 1'b1;
+            state_next = ST_SETTLE;
+          end
+        end
+        ST_SETTLE: begin
+          if (settle_left == '0) begin
+            go_capture = 1'b1;
+            state_next = ST_CAPTURE;
+          end
+        end
+        ST_CAPTURE: begin
+          if (step_done) begin
+            go_align   = 1'b1;
+            state_next = ST_ALIGN;
+          end
+        end
+        ST_ALIGN: begin
+          if (step_done) begin
+            go_accum   = 1'b1;
+            state_next = ST_ACCUM;
+          end
+        end
+        ST_ACCUM, ST_SOLVE_WAIT: begin
+          if (state == ST_SOLVE_WAIT || step_done) begin
+            go_solve   = solver_idle;
+            state_next = solver_idle ? ST_SOLVE : ST_SOLVE_WAIT;
+          end
+        end
+        ST_LOAD_WAIT: begin
+          go_load = solver_idle;
+          state_next = solver_idle ? ST_LOAD : ST_LOAD_WAIT;
+        end
+        ST_SOLVE, ST_LOAD: begin
+          if (step_done) begin
+            go_build   = 1'b1;
+            state_next = ST_BUILD;
+          end
+        end
+        ST_BUILD: begin
+          if (step_done) begin
+            state_next = ST_READY;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Settle the stop and its rollback
+  always_comb begin
+    end_rule = rollback_rule(end_outcome);
+    end_full = state == ST_CAPTURE && step_done;
+    cancel_units = end_now ? step_units & ~(step_done ? step_done_unit : '0) : '0;
+    go_stop = 1'b0;
+    go_wait = 1'b0;
+    stop_rollback = 1'b0;
+    stop_swap = 1'b0;
+    stop_with_full = end_now ? end_full : state == ST_ROLLBACK_WAIT && stop_full;
+
+    if (finished) begin
+      go_stop   = 1'b1;
+      stop_swap = 1'b1;
+    end else if (end_now && end_rule == ROLLBACK_NEVER) begin
+      go_stop = 1'b1;
+    end else if (end_now) begin
+      go_wait = 1'b1;
+    end
+
+    // Roll back once the bank and the solver are free
+    if (end_now && end_rule != ROLLBACK_NEVER || state == ST_ROLLBACK_WAIT) begin
+      if (bank_free && solver_idle) begin
+        go_wait = 1'b0;
+        go_stop = 1'b1;
+        stop_rollback = (end_now ? end_rule : stop_rule) == ROLLBACK_ALWAYS || pending_selected;
+      end
+    end
+  end
+
+  // Advance the slot grid
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_on <= 1'b0;
+      slot_left <= '0;
+      slot_count <= '0;
+      build_slot_ready <= 1'b0;
+      build_slot_branch <= '0;
+      grant_ready <= 1'b0;
+      grant_branch <= '0;
+    end else begin
+      if (boundary_next) begin
+        grid_on <= 1'b1;
+        slot_left <= slot_len - 1'b1;
+        slot_count <= slot_count + 1'b1;
+      end else if (slot_last) begin
+        grid_on <= 1'b0;
+      end else if (grid_on) begin
+        slot_left <= slot_left - 1'b1;
+      end
+
+      if (boundary_next && build_waiting != '0) begin
+        build_slot_ready  <= 1'b1;
+        build_slot_branch <= lowest(build_waiting);
+      end else if (pickup_build) begin
+        build_slot_ready <= 1'b0;
+      end
+
+      if (grant_now && !pickup_adapt) begin
+        grant_ready  <= 1'b1;
+        grant_branch <= evt.sched.branch;
+      end else if (pickup_adapt) begin
+        grant_ready <= 1'b0;
+      end
+    end
+  end
+
+  // Track builds from request to swap
+  logic [NB-1:0] swap_watch;
+  logic [NB-1:0] swap_watch_build;
+  logic [NB-1:0] busy_before;
+  logic [NB-1:0] swap_complete;
+
+  assign swap_complete = swap_watch & busy_before & ~swap_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_waiting <= '0;
+      build_busy <= '0;
+      swap_watch <= '0;
+      swap_watch_build <= '0;
+      busy_before <= '0;
+    end else begin
+      busy_before <= swap_busy;
+      for (int unsigned index = 0; index < NB; index++) begin
+        if (build_request[index]) begin
+          build_waiting[index] <= 1'b1;
+          build_busy[index] <= 1'b1;
+        end else if (boundary_next && build_waiting != '0 && lowest(
+                build_waiting
+            ) == BRANCH_INDEX_W'(index)) begin
+          build_waiting[index] <= 1'b0;
+        end
+
+        if (swap_complete[index]) begin
+          swap_watch[index] <= 1'b0;
+          swap_watch_build[index] <= 1'b0;
+          if (swap_watch_build[index]) begin
+            build_busy[index] <= 1'b0;
+          end
+        end
+      end
+
+      for (int unsigned index = 0; index < NB; index++) begin
+        // Watch a swap from its request
+        if (go_stop && stop_swap && branch_hot[index]) begin
+          swap_watch[index] <= 1'b1;
+          swap_watch_build[index] <= build_mode;
+        end
+
+        // Drop a build that ends without a swap
+        if (state == ST_STOP && build_mode && branch_hot[index] && !bank_cmd[index].swap) begin
+          build_busy[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Run the slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      branch <= '0;
+      build_mode <= 1'b0;
+      slot_own <= '0;
+      buffer <= 1'b0;
+      words <= '0;
+      settle_left <= '0;
+      align_seen <= 1'b0;
+      accum_seen <= 1'b0;
+      solve_seen <= 1'b0;
+      consumed <= 1'b0;
+      stop_outcome <= OUTCOME_OK;
+      stop_rule <= ROLLBACK_NEVER;
+      stop_full <= 1'b0;
+    end else begin
+      // Take up a slot
+      if (pickup_build || pickup_adapt) begin
+        state <= ST_WAIT_BANK;
+        branch <= pickup_branch;
+        build_mode <= pickup_build;
+        slot_own <= slot_own | pickup_hot;
+        align_seen <= 1'b0;
+        accum_seen <= 1'b0;
+        solve_seen <= 1'b0;
+        consumed <= 1'b0;
+      end else if (state == ST_STOP) begin
+        state <= ST_IDLE;
+        slot_own <= slot_own & ~branch_hot;
+      end else if (go_stop) begin
+        state <= ST_STOP;
+      end else if (go_wait) begin
+        state <= ST_ROLLBACK_WAIT;
+      end else begin
+        state <= state_next;
+      end
+
+      // Keep the stop reason
+      if (end_now) begin
+        stop_outcome <= end_outcome;
+        stop_rule <= end_rule;
+        stop_full <= end_full;
+      end else if (finished) begin
+        stop_outcome <= OUTCOME_OK;
+        stop_rule <= ROLLBACK_NEVER;
+        stop_full <= 1'b0;
+      end
+
+      // Latch the settings of the slot
+      if (state == ST_WAIT_BANK && bank_free) begin
+        words <= cap_cfg.capture_words;
+        settle_left <= sched_cfg.settle;
+      end else if (state == ST_SETTLE && settle_left != '0) begin
+        settle_left <= settle_left - 1'b1;
+      end
+
+      if (go_capture) begin
+        buffer <= !buffer_free[0];
+      end
+
+      if (go_align) begin
+        consumed <= 1'b1;
+      end
+
+      // Note the results that the slot reached
+      if (state == ST_ALIGN && evt.align.done) begin
+        align_seen <= 1'b1;
+      end
+      if (state == ST_ACCUM && evt.accum.done) begin
+        accum_seen <= 1'b1;
+      end
+      if (state == ST_SOLVE && evt.solver.done) begin
+        solve_seen <= 1'b1;
+      end
+    end
+  end
+
+  // Follow the units
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_busy <= '0;
+    end else begin
+      unit_busy <= (unit_busy & ~unit_done & ~cancel_units) | {
+        go_build, go_solve || go_load || go_stop && (stop_swap && !build_mode || stop_rollback),
+        go_accum, go_align, go_capture
+      };
+    end
+  end
+
+  // Drive the units
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd <= '0;
+      bank_cmd <= '0;
+      obs_sw_sel <= '0;
+      obs_sw_strobe <= 1'b0;
+    end else begin
+      cmd.sched.decide <= 1'b0;
+      cmd.capture.start <= 1'b0;
+      cmd.align.start <= 1'b0;
+      cmd.accum.start <= 1'b0;
+      cmd.solver.start <= 1'b0;
+      cmd.build.start <= 1'b0;
+      cmd.capture.cancel <= cancel_units[UNIT_CAPTURE];
+      cmd.align.cancel <= cancel_units[UNIT_ALIGN];
+      cmd.accum.cancel <= cancel_units[UNIT_ACCUM];
+      cmd.solver.cancel <= cancel_units[UNIT_SOLVER];
+      cmd.build.cancel <= cancel_units[UNIT_BUILD];
+      cmd.cap_ctrl.consume <= 1'b0;
+      cmd.cap_ctrl.retire <= 1'b0;
+      obs_sw_strobe <= 1'b0;
+
+      // Ask the scheduler at a boundary
+      if (boundary_next && build_waiting == '0) begin
+        cmd.sched.decide  <= 1'b1;
+        cmd.sched.request <= requests;
+      end
+
+      // Point the switch at the branch
+      if (go_switch) begin
+        obs_sw_sel <= switch_select;
+        obs_sw_strobe <= 1'b1;
+      end
+
+      // Start the steps
+      if (go_capture) begin
+        cmd.capture.start <= 1'b1;
+        cmd.capture.branch <= branch;
+        cmd.capture.buffer <= !buffer_free[0];
+        cmd.capture.capture_words <= words;
+      end
+
+      if (go_align) begin
+        cmd.cap_ctrl.consume <= 1'b1;
+        cmd.cap_ctrl.buffer <= buffer;
+        cmd.align.start <= 1'b1;
+        cmd.align.branch <= branch;
+        cmd.align.buffer <= buffer;
+        cmd.align.capture_words <= words;
+      end
+
+      if (go_accum) begin
+        cmd.accum.start <= 1'b1;
+        cmd.accum.branch <= branch;
+        cmd.accum.buffer <= buffer;
+        cmd.accum.capture_words <= words;
+      end
+
+      if (go_solve || go_load) begin
+        cmd.solver.start <= 1'b1;
+        cmd.solver.op <= go_load ? OP_LOAD : OP_SOLVE;
+        cmd.solver.branch <= branch;
+        cmd.solver.buffer <= buffer;
+        cmd.solver.capture_words <= words;
+      end
+
+      if (go_build) begin
+        cmd.build.start <= 1'b1;
+        cmd.build.branch <= branch;
+        cmd.build.buffer <= buffer;
+        cmd.build.capture_words <= words;
+      end
+
+      // Swap or roll back at the stop
+      for (int unsigned index = 0; index < NB; index++) begin
+        bank_cmd[index].swap <= go_stop && stop_swap && branch_hot[index];
+        bank_cmd[index].rollback <= go_stop && stop_rollback && branch_hot[index];
+      end
+      if (go_stop && stop_swap && !build_mode) begin
+        cmd.solver.start <= 1'b1;
+        cmd.solver.op <= OP_COMMIT;
+        cmd.solver.branch <= branch;
+      end
+      if (go_stop && stop_rollback) begin
+        cmd.solver.start <= 1'b1;
+        cmd.solver.op <= OP_ROLLBACK;
+        cmd.solver.branch <= branch;
+      end
+
+      // Release the buffer at the stop
+      if (go_stop && (consumed || stop_with_full)) begin
+        cmd.cap_ctrl.buffer <= buffer;
+        if (consumed) begin
+          cmd.cap_ctrl.retire <= 1'b1;
+        end else begin
+          cmd.cap_ctrl.consume <= 1'b1;
+        end
+      end
+      if (state == ST_STOP && cmd.cap_ctrl.consume) begin
+        cmd.cap_ctrl.retire <= 1'b1;
+      end
+    end
+  end
+
+  // Record outcomes
+  outcome_e outcome[NB];
+  logic [COUNT_W-1:0] outcome_count[NB];
+  align_result_t align_record[NB];
+  logic [ENERGY_ACC_W-1:0] x_energy[NB];
+  logic [ENERGY_ACC_W-1:0] e_energy[NB];
+  fp32_t nerr[NB];
+  outcome_e record_outcome;
+  logic align_reached;
+  logic accum_reached;
+  logic solve_reached;
+
+  assign record_outcome = end_now ? end_outcome : finished ? OUTCOME_OK : stop_outcome;
+  assign align_reached  = align_seen || state == ST_ALIGN && evt.align.done;
+  assign accum_reached  = accum_seen || state == ST_ACCUM && evt.accum.done;
+  assign solve_reached  = solve_seen || state == ST_SOLVE && evt.solver.done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned index = 0; index < NB; index++) begin
+        outcome[index] <= OUTCOME_OK;
+        outcome_count[index] <= '0;
+        align_record[index] <= '0;
+        x_energy[index] <= '0;
+        e_energy[index] <= '0;
+        nerr[index] <= '0;
+      end
+      branch_evt <= '0;
+    end else begin
+      for (int unsigned index = 0; index < NB; index++) begin
+        branch_evt[index].outcome <= go_stop && branch_hot[index];
+        branch_evt[index].rollback <= go_stop && stop_rollback && branch_hot[index];
+        branch_evt[index].swap <= swap_complete[index];
+        if (go_stop && branch_hot[index]) begin
+          outcome[index] <= record_outcome;
+          outcome_count[index] <= outcome_count[index] + 1'b1;
+          if (!build_mode) begin
+            align_record[index] <= align_reached ? align_result : '0;
+            x_energy[index] <= accum_reached ? accum_result.x_energy : '0;
+            e_energy[index] <= accum_reached ? accum_result.e_energy : '0;
+            nerr[index] <= solve_reached ? normalized_error : '0;
+          end
+        end
+      end
+    end
+  end
+
+  // Assemble the readback
+  always_comb begin
+    for (int unsigned index = 0; index < NB; index++) begin
+      readback[index].outcome = outcome[index];
+      readback[index].outcome_count = outcome_count[index];
+      readback[index].align = align_record[index];
+      readback[index].x_energy = x_energy[index];
+      readback[index].e_energy = e_energy[index];
+      readback[index].normalized_error = nerr[index];
+      readback[index].build_busy = build_busy[index];
+      readback[index].coef = coef_state[index];
+    end
+  end
+
+  assign slot_stat.busy = state != ST_IDLE;
+  assign slot_stat.branch = branch;
+  assign slot_stat.slot_count = slot_count;
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (CFG.num_branches >= 1 && CFG.num_branches <= MAX_BRANCHES);
+    assert (CFG.max_capture <= MAX_CAPTURE_LIMIT && CFG.max_capture >= 2 * MIN_CAPTURE_WORDS);
+  end
+
+  // One start per unit until its done or cancel
+  for (genvar unit = 0; unit < NUM_UNITS; unit++) begin : g_unit_check
+    assert property (@(posedge clk) disable iff (!rst_n) unit_start[unit] |=> !unit_start[unit]
+        until (unit_done[unit] || unit_cancel[unit]))
+    else $error("sdf_job_seq: unit %0d started while running", unit);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(unit_start))
+  else $error("sdf_job_seq: two units started in one clock");
+
+  // Swaps only at a slot end with every step OK, or after a build
+  for (genvar index = 0; index < NB; index++) begin : g_branch_check
+    assert property (@(posedge clk) disable iff (!rst_n) bank_cmd[index].swap |->
+        branch_evt[index].outcome && outcome[index] == OUTCOME_OK && (build_mode || slot_last))
+    else $error("sdf_job_seq: swap outside a successful slot end");
+
+    assert property (@(posedge clk) disable iff (!rst_n) bank_cmd[index].swap && !build_mode |->
+        cmd.solver.start && cmd.solver.op == OP_COMMIT)
+    else $error("sdf_job_seq: slot-end swap without its commit");
+
+    assert property (@(posedge clk) disable iff (!rst_n) bank_cmd[index].rollback |->
+        cmd.solver.start && cmd.solver.op == OP_ROLLBACK && !bank_cmd[index].swap)
+    else $error("sdf_job_seq: rollback without its solver rollback");
+
+    assert property (@(posedge clk) disable iff (!rst_n) bank_cmd[index] != '0 |->
+        !swap_busy[index] && engine_own[index])
+    else $error("sdf_job_seq: bank command while busy or not owned");
+
+    assert property (@(posedge clk) disable iff (!rst_n) build_request[index] |->
+        !engine_own[index])
+    else $error("sdf_job_seq: build requested while the engine owns the branch");
+
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+        slot_own[index]
+    ) |-> $past(
+        state == ST_STOP
+    ))
+    else $error("sdf_job_seq: ownership dropped before the stop");
+  end
+
+  // Ownership through the slot
+  assert property (@(posedge clk) disable iff (!rst_n) state != ST_IDLE |->
+      (engine_own & branch_hot) != '0)
+  else $error("sdf_job_seq: slot running without ownership");
+
+  assert property (@(posedge clk) disable iff (!rst_n) cmd.build.start |->
+      (engine_own & branch_hot) != '0 && cmd.build.branch == branch)
+  else $error("sdf_job_seq: build started on a branch the engine does not own");
+
+  // Switch select from strobe to capture end
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(obs_sw_sel) |-> obs_sw_strobe)
+  else $error("sdf_job_seq: switch select changed without a strobe");
+
+  assert property (@(posedge clk) disable iff (!rst_n) state inside {ST_SETTLE, ST_CAPTURE} |->
+      obs_sw_sel == switch_select)
+  else $error("sdf_job_seq: switch select left the branch during capture");
+
+  // Slots taken up before the next boundary
+  assert property (@(posedge clk) disable iff (!rst_n) boundary_next |->
+      !build_slot_ready && !grant_ready)
+  else $error("sdf_job_seq: slot not taken up before the next boundary");
+
+  assert property (@(posedge clk) disable iff (!rst_n) evt.sched.valid |-> !grant_ready)
+  else $error("sdf_job_seq: scheduler answered twice");
+
+  assert property (@(posedge clk) disable iff (!rst_n) evt.sched.valid && evt.sched.grant |->
+      32'(evt.sched.branch) < NB)
+  else $error("sdf_job_seq: grant to a branch the build does not have");
+
+  assert property (@(posedge clk) disable iff (!rst_n) slot_last |-> !working)
+  else $error("sdf_job_seq: slot work past the slot end");
+`endif
+
+endmodule
