@@ -186,8 +186,8 @@ branch ``b``, the buffer of the slot and the ``capture_words`` of clock
      - Solve
      - ``solver.start`` with ``OP_SOLVE`` in the clock after the
        accumulator's ``done``
-     - Later if the solver is still running ``OP_COMMIT`` of the slot
-       before, then in the clock after that ``done``.
+     - If the solver is still running the ``OP_COMMIT`` of the slot
+       before, the start comes two clocks after that ``done``.
    * - 10
      - Build
      - ``build.start`` in the clock after the solver's ``done``
@@ -305,7 +305,8 @@ rollback, raises ``bank_cmd[b].rollback`` and starts the solver with
 ``OP_ROLLBACK``. ``engine_own[b]`` falls in clock ``X + 1`` unless
 ``BUILD_BUSY`` is high. If the capture sent its ``done`` in clock ``c``,
 its buffer is full, so it is consumed in clock ``X`` and retired in clock
-``X + 1``. A capture that is cancelled is freed by the capture unit.
+``X + 1``. A capture that is cancelled is freed by the capture unit, also
+when its ``done`` arrives in the clock of the ``cancel``.
 
 A rollback needs the bank and the solver. For outcomes 3, 4, 5, 9 and 11,
 clock ``X`` is therefore the clock after the first clock, ``c`` or later,
@@ -388,11 +389,12 @@ clock, and ``BUILD_BUSY`` of the branch rises in the next clock. The build
 takes the next slot boundary ahead of the scheduler, or starts the grid.
 In the build slot starting at boundary ``B``:
 
-#. The sequencer waits for the bank as in step 2, from ``B`` to clock
-   ``W``.
+#. The sequencer waits for the bank as in step 2. Clock ``W`` is the
+   first clock, ``B + 1`` or later, in which ``swap_busy[b]`` is low and
+   ``engine_own[b]`` has been high for two clocks.
 #. In clock ``W`` it checks ``C_VALID`` (``OUTCOME_COEF_INVALID``).
-#. ``solver.start`` with ``OP_LOAD`` follows in ``W + 1``, or once the
-   solver is idle.
+#. ``solver.start`` with ``OP_LOAD`` follows in ``W + 1``, or two clocks
+   after the ``done`` of an ``OP_COMMIT`` that is still running.
 #. ``build.start`` follows in the clock after the ``done`` of
    ``OP_LOAD``.
 #. In the clock after the builder's ``done`` with ``OUTCOME_OK`` the

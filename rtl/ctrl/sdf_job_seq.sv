@@ -50,12 +50,10 @@ module sdf_job_seq #(
 
   import sdf_pkg::*;
 
-  localparam int unsigned MIN_SLOT_LEN = 256;
   localparam int unsigned MIN_CAPTURE_WORDS = 512;
   localparam int unsigned MAX_CAPTURE_WORDS = CFG.max_capture / SAMPLES_PER_CLK;
   localparam int unsigned OWN_SETTLE = 2;
   localparam int unsigned AGE_W = 2;
-  localparam int unsigned COUNT_W = 16;
   localparam int unsigned WORDS_W = CAP_ADDR_W + 1;
   localparam logic [MAX_BRANCHES-1:0] BRANCH_MASK = MAX_BRANCHES'((1 << NB) - 1);
 
@@ -99,17 +97,6 @@ module sdf_job_seq #(
 
   typedef logic [NUM_UNITS-1:0] unit_mask_t;
 
-  // Pick the lowest branch of a mask
-  function automatic branch_t lowest(logic [NB-1:0] mask);
-    branch_t index = '0;
-    for (int position = NB - 1; position >= 0; position--) begin
-      if (mask[position]) begin
-        index = BRANCH_INDEX_W'(position);
-      end
-    end
-    return index;
-  endfunction
-
   // Outcomes that roll back a table still on trial
   function automatic rollback_e rollback_rule(outcome_e code);
     unique case (code)
@@ -124,40 +111,23 @@ module sdf_job_seq #(
   branch_t branch;
   logic build_mode;
 
-  // Slot grid
-  logic grid_on;
-  logic [SLOT_LEN_W-1:0] slot_left;
-  logic [COUNT_W-1:0] slot_count;
-  logic slot_last;
-  logic slot_second_last;
+  // Slot grid and builds
   logic [MAX_BRANCHES-1:0] requests;
-  logic [NB-1:0] build_waiting;
-  logic [NB-1:0] build_busy;
-  logic boundary_next;
-  logic [SLOT_LEN_W-1:0] slot_len;
-
-  assign requests = sched_cfg.enable & BRANCH_MASK;
-  assign slot_last = grid_on && slot_left == '0;
-  assign slot_second_last = grid_on && slot_left == SLOT_LEN_W'(1);
-  assign boundary_next = (slot_last || !grid_on) && (build_waiting != '0 || requests != '0);
-  assign slot_len = (sched_cfg.slot_len < SLOT_LEN_W'(MIN_SLOT_LEN)) ?
-      SLOT_LEN_W'(MIN_SLOT_LEN) : sched_cfg.slot_len;
-
-  // Slots waiting to be taken up
-  logic build_slot_ready;
-  branch_t build_slot_branch;
-  logic grant_ready;
-  branch_t grant_branch;
   logic grant_now;
   logic pickup_adapt;
   logic pickup_build;
   branch_t pickup_branch;
+  logic decide_next;
+  logic slot_last;
+  logic slot_second_last;
+  logic [15:0] slot_count;
+  logic swap_issue;
+  logic [NB-1:0] build_drop;
+  logic [NB-1:0] build_busy;
+  logic [NB-1:0] swap_complete;
 
+  assign requests  = sched_cfg.enable & BRANCH_MASK;
   assign grant_now = evt.sched.valid && evt.sched.grant && 32'(evt.sched.branch) < NB;
-  assign pickup_build = state == ST_IDLE && build_slot_ready;
-  assign pickup_adapt = state == ST_IDLE && !build_slot_ready && (grant_ready || grant_now);
-  assign pickup_branch = build_slot_ready ? build_slot_branch :
-      grant_ready ? grant_branch : evt.sched.branch;
 
   // Ownership and its age
   logic [NB-1:0] slot_own;
@@ -465,93 +435,47 @@ module sdf_job_seq #(
     end
   end
 
-  // Advance the slot grid
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grid_on <= 1'b0;
-      slot_left <= '0;
-      slot_count <= '0;
-      build_slot_ready <= 1'b0;
-      build_slot_branch <= '0;
-      grant_ready <= 1'b0;
-      grant_branch <= '0;
-    end else begin
-      if (boundary_next) begin
-        grid_on <= 1'b1;
-        slot_left <= slot_len - 1'b1;
-        slot_count <= slot_count + 1'b1;
-      end else if (slot_last) begin
-        grid_on <= 1'b0;
-      end else if (grid_on) begin
-        slot_left <= slot_left - 1'b1;
-      end
+  // Count slots and track builds
+  logic [NB-1:0] bank_swaps;
 
-      if (boundary_next && build_waiting != '0) begin
-        build_slot_ready  <= 1'b1;
-        build_slot_branch <= lowest(build_waiting);
-      end else if (pickup_build) begin
-        build_slot_ready <= 1'b0;
-      end
+  assign swap_issue = go_stop && stop_swap;
 
-      if (grant_now && !pickup_adapt) begin
-        grant_ready  <= 1'b1;
-        grant_branch <= evt.sched.branch;
-      end else if (pickup_adapt) begin
-        grant_ready <= 1'b0;
-      end
+  always_comb begin
+    for (int unsigned index = 0; index < NB; index++) begin
+      bank_swaps[index] = bank_cmd[index].swap;
     end
   end
 
-  // Track builds from request to swap
-  logic [NB-1:0] swap_watch;
-  logic [NB-1:0] swap_watch_build;
-  logic [NB-1:0] busy_before;
-  logic [NB-1:0] swap_complete;
+  // Drop a build that stops without a swap
+  assign build_drop = (state == ST_STOP && build_mode && (bank_swaps & branch_hot) == '0) ?
+      branch_hot : '0;
 
-  assign swap_complete = swap_watch & busy_before & ~swap_busy;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      build_waiting <= '0;
-      build_busy <= '0;
-      swap_watch <= '0;
-      swap_watch_build <= '0;
-      busy_before <= '0;
-    end else begin
-      busy_before <= swap_busy;
-      for (int unsigned index = 0; index < NB; index++) begin
-        if (build_request[index]) begin
-          build_waiting[index] <= 1'b1;
-          build_busy[index] <= 1'b1;
-        end else if (boundary_next && build_waiting != '0 && lowest(
-                build_waiting
-            ) == BRANCH_INDEX_W'(index)) begin
-          build_waiting[index] <= 1'b0;
-        end
-
-        if (swap_complete[index]) begin
-          swap_watch[index] <= 1'b0;
-          swap_watch_build[index] <= 1'b0;
-          if (swap_watch_build[index]) begin
-            build_busy[index] <= 1'b0;
-          end
-        end
-      end
-
-      for (int unsigned index = 0; index < NB; index++) begin
-        // Watch a swap from its request
-        if (go_stop && stop_swap && branch_hot[index]) begin
-          swap_watch[index] <= 1'b1;
-          swap_watch_build[index] <= build_mode;
-        end
-
-        // Drop a build that ends without a swap
-        if (state == ST_STOP && build_mode && branch_hot[index] && !bank_cmd[index].swap) begin
-          build_busy[index] <= 1'b0;
-        end
-      end
-    end
-  end
+  sdf_job_seq_grid #(
+      .CFG(CFG)
+  ) u_grid (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .requests        (requests),
+      .slot_len        (sched_cfg.slot_len),
+      .build_request   (build_request),
+      .swap_busy       (swap_busy),
+      .grant_now       (grant_now),
+      .grant_branch_now(evt.sched.branch),
+      .idle            (state == ST_IDLE),
+      .pickup_adapt    (pickup_adapt),
+      .pickup_build    (pickup_build),
+      .pickup_branch   (pickup_branch),
+      .decide_next     (decide_next),
+      .slot_last       (slot_last),
+      .slot_second_last(slot_second_last),
+      .slot_count      (slot_count),
+      .swap_issue      (swap_issue),
+      .swap_build      (build_mode),
+      .swap_hot        (branch_hot),
+      .build_drop      (build_drop),
+      .build_busy      (build_busy),
+      .swap_complete   (swap_complete)
+  );
 
   // Run the slot
   always_ff @(posedge clk or negedge rst_n) begin
@@ -668,7 +592,7 @@ module sdf_job_seq #(
       obs_sw_strobe <= 1'b0;
 
       // Ask the scheduler at a boundary
-      if (boundary_next && build_waiting == '0) begin
+      if (decide_next) begin
         cmd.sched.decide  <= 1'b1;
         cmd.sched.request <= requests;
       end
@@ -750,12 +674,6 @@ module sdf_job_seq #(
   end
 
   // Record outcomes
-  outcome_e outcome[NB];
-  logic [COUNT_W-1:0] outcome_count[NB];
-  align_result_t align_record[NB];
-  logic [ENERGY_ACC_W-1:0] x_energy[NB];
-  logic [ENERGY_ACC_W-1:0] e_energy[NB];
-  fp32_t nerr[NB];
   outcome_e record_outcome;
   logic align_reached;
   logic accum_reached;
@@ -766,49 +684,33 @@ module sdf_job_seq #(
   assign accum_reached  = accum_seen || state == ST_ACCUM && evt.accum.done;
   assign solve_reached  = solve_seen || state == ST_SOLVE && evt.solver.done;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned index = 0; index < NB; index++) begin
-        outcome[index] <= OUTCOME_OK;
-        outcome_count[index] <= '0;
-        align_record[index] <= '0;
-        x_energy[index] <= '0;
-        e_energy[index] <= '0;
-        nerr[index] <= '0;
-      end
-      branch_evt <= '0;
-    end else begin
-      for (int unsigned index = 0; index < NB; index++) begin
-        branch_evt[index].outcome <= go_stop && branch_hot[index];
-        branch_evt[index].rollback <= go_stop && stop_rollback && branch_hot[index];
-        branch_evt[index].swap <= swap_complete[index];
-        if (go_stop && branch_hot[index]) begin
-          outcome[index] <= record_outcome;
-          outcome_count[index] <= outcome_count[index] + 1'b1;
-          if (!build_mode) begin
-            align_record[index] <= align_reached ? align_result : '0;
-            x_energy[index] <= accum_reached ? accum_result.x_energy : '0;
-            e_energy[index] <= accum_reached ? accum_result.e_energy : '0;
-            nerr[index] <= solve_reached ? normalized_error : '0;
-          end
-        end
-      end
-    end
-  end
-
-  // Assemble the readback
-  always_comb begin
-    for (int unsigned index = 0; index < NB; index++) begin
-      readback[index].outcome = outcome[index];
-      readback[index].outcome_count = outcome_count[index];
-      readback[index].align = align_record[index];
-      readback[index].x_energy = x_energy[index];
-      readback[index].e_energy = e_energy[index];
-      readback[index].normalized_error = nerr[index];
-      readback[index].build_busy = build_busy[index];
-      readback[index].coef = coef_state[index];
-    end
-  end
+  sdf_job_seq_record #(
+      .CFG           (CFG),
+      .coef_state_t  (coef_state_t),
+      .align_result_t(align_result_t),
+      .accum_result_t(accum_result_t),
+      .readback_t    (readback_t),
+      .branch_evt_t  (branch_evt_t)
+  ) u_record (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .record          (go_stop),
+      .record_hot      (branch_hot),
+      .record_slot     (!build_mode),
+      .record_outcome  (record_outcome),
+      .record_rollback (stop_rollback),
+      .align_reached   (align_reached),
+      .accum_reached   (accum_reached),
+      .solve_reached   (solve_reached),
+      .align_result    (align_result),
+      .accum_result    (accum_result),
+      .normalized_error(normalized_error),
+      .swap_complete   (swap_complete),
+      .build_busy      (build_busy),
+      .coef_state      (coef_state),
+      .readback        (readback),
+      .branch_evt      (branch_evt)
+  );
 
   assign slot_stat.busy = state != ST_IDLE;
   assign slot_stat.branch = branch;
@@ -833,7 +735,7 @@ module sdf_job_seq #(
   // Swaps only at a slot end with every step OK, or after a build
   for (genvar index = 0; index < NB; index++) begin : g_branch_check
     assert property (@(posedge clk) disable iff (!rst_n) bank_cmd[index].swap |->
-        branch_evt[index].outcome && outcome[index] == OUTCOME_OK && (build_mode || slot_last))
+        branch_evt[index].outcome && readback[index].outcome == OUTCOME_OK && (build_mode || slot_last))
     else $error("sdf_job_seq: swap outside a successful slot end");
 
     assert property (@(posedge clk) disable iff (!rst_n) bank_cmd[index].swap && !build_mode |->
@@ -876,14 +778,6 @@ module sdf_job_seq #(
   assert property (@(posedge clk) disable iff (!rst_n) state inside {ST_SETTLE, ST_CAPTURE} |->
       obs_sw_sel == switch_select)
   else $error("sdf_job_seq: switch select left the branch during capture");
-
-  // Slots taken up before the next boundary
-  assert property (@(posedge clk) disable iff (!rst_n) boundary_next |->
-      !build_slot_ready && !grant_ready)
-  else $error("sdf_job_seq: slot not taken up before the next boundary");
-
-  assert property (@(posedge clk) disable iff (!rst_n) evt.sched.valid |-> !grant_ready)
-  else $error("sdf_job_seq: scheduler answered twice");
 
   assert property (@(posedge clk) disable iff (!rst_n) evt.sched.valid && evt.sched.grant |->
       32'(evt.sched.branch) < NB)

@@ -603,7 +603,9 @@ async def build_between_slots(dut):
     assert details["outcome"] == OK
     assert bench.find("decide") is None
     load, details = bench.find("start", unit="solver")
+    dut._log.info(f"build requested in clock {request}, load started in {load}")
     assert details["op"] == "load" and details["branch"] == 3
+    assert load == request + 4
     load_done, _ = bench.find("done", unit="solver")
     build, details = bench.find("start", unit="build")
     assert build == load_done + 1 and details["branch"] == 3
@@ -628,7 +630,7 @@ async def build_between_slots(dut):
     assert details["outcome"] == OK
     decides = bench.find_all("decide", after=after)
     assert all(not (slot_end < c <= cycle) for c, _ in decides)
-    assert bench.find("start", after=slot_end + 1, unit="solver", op="load")[0] > slot_end + 43
+    assert bench.find("start", after=slot_end + 1, unit="solver", op="load")[0] == slot_end + COMMIT_CLOCKS + 2
     await bench.until(lambda: bench.find("evt_swap", branch=2) is not None)
 
     dut._log.info("saturated build: no swap, BUILD_BUSY falls after the outcome")
