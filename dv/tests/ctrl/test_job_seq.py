@@ -3,7 +3,6 @@
 from pathlib import Path
 
 import cocotb
-import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
@@ -641,6 +640,29 @@ async def build_between_slots(dut):
     assert details["outcome"] == DIVERGING
     assert bench.find("swap", after=after) is None
     assert bench.find("own", after=cycle, value=0)[0] == cycle + 1
+    bench.check_clean()
+
+
+@cocotb.test()
+async def builds_on_two_branches(dut):
+    """Builds waiting on two branches take one slot each, lowest branch first, ahead of the scheduler."""
+    bench = await new_bench(dut)
+    bench.enable = 1 << 1
+    await bench.until(lambda: bench.find("start", unit="capture") is not None)
+    bench.build_pulse = 1 << 2
+    await ClockCycles(dut.clk, 5)
+    bench.build_pulse = 1 << 0
+    slot_end, _ = await bench.outcome(1, 1)
+    first, _ = await bench.outcome(0, 1)
+    second, _ = await bench.outcome(2, 1)
+    bench.enable = 0
+    loads = [(c, d["branch"]) for c, d in bench.find_all("start", unit="solver", op="load")]
+    decides = [c for c, _ in bench.find_all("decide")]
+    dut._log.info(f"slot end {slot_end}, loads {loads}, decides {decides}")
+    assert [branch for _, branch in loads] == [0, 2]
+    assert slot_end < loads[0][0] < slot_end + bench.slot_len < loads[1][0] < slot_end + 2 * bench.slot_len
+    assert not any(slot_end < c <= slot_end + 2 * bench.slot_len for c in decides)
+    assert first < second
     bench.check_clean()
 
 
