@@ -109,8 +109,9 @@ Slot grid
 ---------
 
 The grid is off after reset. It starts when, in some clock while it is off,
-an ``ENABLE`` bit of a branch that the build has or the ``BUILD_BUSY`` bit
-of a branch is high. The next clock is then the first slot boundary. A slot
+an ``ENABLE`` bit of a branch that the build has is high or a build is
+waiting. A build waits from the clock after its request until its build
+slot is chosen. The next clock is then the first slot boundary. A slot
 lasts ``ENG_SLOT_LEN`` clocks from its boundary, and a value below 256 acts
 as 256. If the last clock of a slot is ``E``, the next boundary is clock
 ``E + 1``.

@@ -591,6 +591,12 @@ module sdf_job_seq #(
       cmd.cap_ctrl.retire <= 1'b0;
       obs_sw_strobe <= 1'b0;
 
+      // Only the solver reads an operation
+      cmd.capture.op <= OP_SOLVE;
+      cmd.align.op <= OP_SOLVE;
+      cmd.accum.op <= OP_SOLVE;
+      cmd.build.op <= OP_SOLVE;
+
       // Ask the scheduler at a boundary
       if (decide_next) begin
         cmd.sched.decide  <= 1'b1;
