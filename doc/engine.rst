@@ -21,8 +21,8 @@ Four units then run in turn on that buffer:
 The sequencer swaps the banks at the end of the slot only if every unit
 reported ``OUTCOME_OK``. The engine is one shared instance, and every unit
 serves the branch named in its start command. The rules that tie the engine
-to the coefficient bank and the register file are set in *Adaptation engine
-rules*.
+to the coefficient bank and the register file are set in *Job sequencing
+and adaptation rules*, section Adaptation engine rules.
 
 Conventions
 -----------
@@ -294,7 +294,7 @@ register write during a slot applies from the next slot.
 Codes 7 to 15 belong to the scheduler, capture and sequencer, and are listed
 here so that one enumeration serves the whole engine. Only code 0 leads to a swap. While ``COMPARE_PENDING`` of the
 branch is set, the sequencer treats outcomes 3, 4, 9 and 11 as divergence
-and rolls the branch back, as *Adaptation engine rules* requires, and it
+and rolls the branch back, as *Job sequencing and adaptation rules* requires, and it
 leaves the comparison pending after outcome 10.
 
 Alignment
