@@ -10,7 +10,7 @@ BUILD := build/flow
 PYTHON ?= python3
 
 # Shipped builds
-BUILDS := default one-branch solver accumulator lut-builder
+BUILDS := default one-branch solver accumulator lut-builder align
 TOP_default := sdf_top
 SOURCES_default := -f rtl/sdf.f
 TOP_one-branch := sdf_top_one_branch
@@ -23,6 +23,8 @@ TOP_accumulator := sdf_basis_accum
 SOURCES_accumulator := -f rtl/sdf.f
 TOP_lut-builder := sdf_lut_builder
 SOURCES_lut-builder := -f rtl/sdf.f
+TOP_align := sdf_align
+SOURCES_align := -f rtl/sdf.f
 
 LINT_WAIVERS := syn/lint.vlt
 VERILATOR_FLAGS := --lint-only -Wall --quiet-stats

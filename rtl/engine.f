@@ -21,3 +21,10 @@ rtl/engine/sdf_basis_convert.sv
 rtl/engine/sdf_mac_energy.sv
 rtl/engine/sdf_mac_lane.sv
 rtl/engine/sdf_basis_accum.sv
+rtl/engine/sdf_align_reader.sv
+rtl/engine/sdf_align_lane.sv
+rtl/engine/sdf_align_interp.sv
+rtl/engine/sdf_align_peak.sv
+rtl/engine/sdf_align_gain.sv
+rtl/engine/sdf_align_error.sv
+rtl/engine/sdf_align.sv

@@ -1,0 +1,714 @@
+// Observation alignment
+
+module sdf_align #(
+    parameter sdf_pkg::cfg_t CFG        = sdf_pkg::CFG_DEFAULT,
+    parameter type           start_t    = sdf_pkg::eng_start_t,
+    parameter type           done_t     = sdf_pkg::eng_done_t,
+    parameter type           settings_t = sdf_pkg::eng_cfg_t,
+    parameter type           cap_req_t  = sdf_pkg::cap_rd_req_t,
+    parameter type           cap_rsp_t  = sdf_pkg::cap_rd_rsp_t,
+    parameter type           stream_t   = sdf_pkg::aligned_t,
+    parameter type           result_t   = sdf_pkg::align_result_t
+) (
+    input  logic      clk,
+    // Assertions sample rst_n in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic      rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only the fields that alignment uses are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  start_t    start,
+    input  settings_t settings,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output done_t     done,
+    output cap_req_t  cap_req,
+    input  cap_rsp_t  cap_rsp,
+    input  logic      pass_request,
+    output stream_t   stream,
+    output result_t   result
+);
+
+  import sdf_pkg::*;
+
+  localparam int unsigned LANES = ALIGN_LANES;
+  localparam int unsigned PHASES = ALIGN_PHASES;
+  localparam int unsigned TAPS = ALIGN_TAPS;
+  localparam int unsigned LINE = LANES;
+  localparam int unsigned INDEX_W = CAP_ADDR_W + 1;
+  localparam int unsigned SIGNED_W = INDEX_W + 2;
+  localparam int unsigned SEARCH_LAG_W = 9;
+  localparam int unsigned BLOCK_W = 3;
+  localparam int unsigned YF_W = SAMPLE_W + 1;
+  localparam int unsigned POWER_W = 49;
+  localparam int unsigned PHASE_W = $clog2(PHASES);
+  localparam int unsigned COUNT_W = $clog2(LANES + 1);
+  localparam int unsigned SQUARE_W = 2 * YF_W + 1;
+
+  // Pipeline depths, in clocks
+  localparam int unsigned INTERP_LATENCY = 3;
+  localparam int unsigned ERROR_LATENCY = 6;
+  localparam int unsigned LANE_LATENCY = 4;
+
+  // First usable sample and the samples that fill the lines ahead of it
+  localparam int unsigned FIRST_SAMPLE = 3;
+  localparam int unsigned FRACTION_FILL = TAPS - 1;
+  localparam int unsigned INTEGER_FILL = LINE - 1;
+  localparam int unsigned WINDOW = ALIGN_WINDOW;
+  localparam int unsigned MIN_USABLE = 512;
+  localparam int unsigned MAX_BLOCKS = 8;
+
+  typedef logic [INDEX_W-1:0] index_t;
+  typedef logic signed [SIGNED_W-1:0] signed_index_t;
+  typedef logic [SEARCH_LAG_W-1:0] lag_t;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_CHECK,
+    ST_LAUNCH,
+    ST_PASS,
+    ST_WALK,
+    ST_GAIN,
+    ST_PRIME,
+    ST_SERVE
+  } state_e;
+
+  typedef enum logic [1:0] {
+    MODE_INTEGER,
+    MODE_FRACTION,
+    MODE_SERVE
+  } mode_e;
+
+  typedef struct packed {
+    logic valid;
+    logic fill_integer;
+    logic fill_fraction;
+    logic first;
+    logic last;
+  } tag_t;
+
+  state_e state;
+  mode_e  mode;
+  logic   idle;
+  logic   accept;
+  logic   flush;
+
+  assign idle   = state == ST_IDLE || state == ST_SERVE;
+  assign accept = start.start && idle;
+  assign flush  = accept || (start.cancel && state != ST_IDLE);
+
+  // Take the settings at start
+  logic [LAG_FIRST_W-1:0] lag_first;
+  logic [LAG_BLOCKS_W-1:0] lag_blocks;
+  logic [QUALITY_W-1:0] quality;
+  logic [BASIS_COUNT_W-1:0] basis_count;
+  logic [CAP_ADDR_W:0] capture_words;
+  logic buffer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_first <= '0;
+      lag_blocks <= '0;
+      quality <= '0;
+      basis_count <= '0;
+      capture_words <= '0;
+      buffer <= 1'b0;
+    end else if (accept) begin
+      lag_first <= settings.lag_first;
+      lag_blocks <= settings.lag_blocks;
+      quality <= settings.quality;
+      basis_count <= settings.basis_count;
+      capture_words <= start.capture_words;
+      buffer <= start.buffer;
+    end
+  end
+
+  // Size the windows
+  lag_t lag_last;
+  signed_index_t usable_signed;
+  logic settings_bad;
+  index_t usable;
+  index_t window;
+
+  assign lag_last = lag_t'(lag_first) + (lag_t'(lag_blocks) << 4) - 1'b1;
+  assign usable_signed = signed_index_t'({capture_words, 1'b0}) - signed_index_t'(lag_last)
+      - signed_index_t'(8);
+  assign settings_bad = lag_blocks == '0 || 32'(lag_blocks) > MAX_BLOCKS
+      || usable_signed < signed_index_t'(MIN_USABLE)
+      || basis_count == '0 || 32'(basis_count) > CFG.max_basis
+      || 32'({capture_words, 1'b0}) > CFG.max_capture;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      usable <= '0;
+      window <= '0;
+    end else if (state == ST_CHECK) begin
+      usable <= index_t'(usable_signed);
+      window <= (usable_signed > signed_index_t'(WINDOW)) ? index_t'(WINDOW) : index_t'(usable_signed);
+    end
+  end
+
+  // Read the capture
+  logic reader_start;
+  logic reader_ready;
+  logic pop;
+  index_t reader_y_first;
+  index_t reader_count;
+  iq_t reader_x;
+  iq_t reader_y;
+  logic [BLOCK_W-1:0] block;
+  lag_t best_lag;
+  logic [PHASE_W-1:0] best_phase;
+  logic advance;
+
+  always_comb begin
+    unique case (mode)
+      MODE_INTEGER: begin
+        reader_y_first = index_t'(FIRST_SAMPLE) + index_t'(lag_first) + (index_t'(block) << 4);
+        reader_count   = window + index_t'(INTEGER_FILL);
+      end
+      MODE_FRACTION: begin
+        reader_y_first = index_t'(best_lag);
+        reader_count   = window + index_t'(FRACTION_FILL);
+      end
+      default: begin
+        reader_y_first = index_t'(best_lag);
+        reader_count   = usable + index_t'(FRACTION_FILL);
+      end
+    endcase
+  end
+
+  sdf_align_reader #(
+      .req_t(cap_req_t),
+      .rsp_t(cap_rsp_t)
+  ) u_reader (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .start        (reader_start),
+      .repeat_period(mode == MODE_SERVE),
+      .buffer       (buffer),
+      .x_first      (index_t'(FIRST_SAMPLE)),
+      .y_first      (reader_y_first),
+      .count        (reader_count),
+      .pop          (pop),
+      .ready        (reader_ready),
+      .x_sample     (reader_x),
+      .y_sample     (reader_y),
+      .cap_req      (cap_req),
+      .cap_rsp      (cap_rsp)
+  );
+
+  // Take one sample pair per clock and mark its place in the period
+  index_t position;
+  tag_t source_tag;
+  iq_t source_x;
+  iq_t source_y;
+
+  assign pop = advance && reader_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      position   <= '0;
+      source_tag <= '0;
+    end else if (flush || reader_start) begin
+      position   <= '0;
+      source_tag <= '0;
+    end else if (advance) begin
+      source_tag.valid <= reader_ready;
+      source_tag.fill_integer <= 32'(position) >= INTEGER_FILL;
+      source_tag.fill_fraction <= 32'(position) >= FRACTION_FILL;
+      source_tag.first <= 32'(position) == FRACTION_FILL;
+      source_tag.last <= position == reader_count - 1'b1;
+      if (reader_ready) begin
+        position <= (position == reader_count - 1'b1) ? '0 : position + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      source_x <= reader_x;
+      source_y <= reader_y;
+    end
+  end
+
+  // Shift the sample lines, newest sample at index 0
+  iq_t [LINE-1:0] x_line;
+  iq_t [LINE-1:0] y_line;
+  tag_t line_tag;
+
+  always_ff @(posedge clk) begin
+    if (advance && source_tag.valid) begin
+      x_line <= {x_line[LINE-2:0], source_x};
+      y_line <= {y_line[LINE-2:0], source_y};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_tag <= '0;
+    end else if (flush) begin
+      line_tag <= '0;
+    end else if (advance) begin
+      line_tag <= source_tag;
+    end
+  end
+
+  // Interpolate eight phases around the integer lag
+  logic signed [PHASES-1:0][YF_W-1:0] yf_i;
+  logic signed [PHASES-1:0][YF_W-1:0] yf_q;
+  iq_t [INTERP_LATENCY-1:0] x_interp;
+  tag_t [INTERP_LATENCY-1:0] interp_tag;
+  iq_t x_fraction;
+  tag_t fraction_tag;
+
+  sdf_align_interp u_interp (
+      .clk    (clk),
+      .advance(advance),
+      .taps   (y_line[TAPS-1:0]),
+      .yf_i   (yf_i),
+      .yf_q   (yf_q)
+  );
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      x_interp <= {x_interp[INTERP_LATENCY-2:0], x_line[FRACTION_FILL]};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      interp_tag <= '0;
+    end else if (flush) begin
+      interp_tag <= '0;
+    end else if (advance) begin
+      interp_tag <= {interp_tag[INTERP_LATENCY-2:0], line_tag};
+    end
+  end
+
+  assign x_fraction   = x_interp[INTERP_LATENCY-1];
+  assign fraction_tag = interp_tag[INTERP_LATENCY-1];
+
+  // Feed the correlation lanes, lags from the line or phases from the interpolator
+  iq_t lane_a;
+  logic signed [LANES-1:0][YF_W-1:0] lane_b_i;
+  logic signed [LANES-1:0][YF_W-1:0] lane_b_q;
+  logic lane_add;
+  logic lane_last;
+  logic lane_clear;
+
+  always_ff @(posedge clk) begin
+    if (mode == MODE_INTEGER) begin
+      lane_a <= x_line[INTEGER_FILL];
+      for (int unsigned l = 0; l < LANES; l++) begin
+        lane_b_i[l] <= YF_W'(y_line[LINE-1-l].i);
+        lane_b_q[l] <= YF_W'(y_line[LINE-1-l].q);
+      end
+    end else begin
+      lane_a <= x_fraction;
+      for (int unsigned l = 0; l < LANES; l++) begin
+        lane_b_i[l] <= (l < PHASES) ? yf_i[l%PHASES] : '0;
+        lane_b_q[l] <= (l < PHASES) ? yf_q[l%PHASES] : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_add  <= 1'b0;
+      lane_last <= 1'b0;
+    end else if (flush) begin
+      lane_add  <= 1'b0;
+      lane_last <= 1'b0;
+    end else if (state == ST_PASS && mode == MODE_INTEGER) begin
+      lane_add  <= line_tag.valid && line_tag.fill_integer;
+      lane_last <= line_tag.valid && line_tag.last;
+    end else if (state == ST_PASS && mode == MODE_FRACTION) begin
+      lane_add  <= fraction_tag.valid && fraction_tag.fill_fraction;
+      lane_last <= fraction_tag.valid && fraction_tag.last;
+    end else begin
+      lane_add  <= 1'b0;
+      lane_last <= 1'b0;
+    end
+  end
+
+  logic signed [LANES-1:0][ALIGN_ACC_W-1:0] sum_re;
+  logic signed [LANES-1:0][ALIGN_ACC_W-1:0] sum_im;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    sdf_align_lane #(
+        .B_W(YF_W)
+    ) u_lane (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .flush (flush),
+        .clear (lane_clear),
+        .add   (lane_add),
+        .a     (lane_a),
+        .b_i   (lane_b_i[l]),
+        .b_q   (lane_b_q[l]),
+        .sum_re(sum_re[l]),
+        .sum_im(sum_im[l])
+    );
+  end
+
+  // Sum the window energies of x and y(n + D*)
+  logic [1:0][SQUARE_W-1:0] x_square;
+  logic [1:0][SQUARE_W-1:0] y_square;
+  logic [ALIGN_ACC_W-1:0] x_power;
+  logic [ALIGN_ACC_W-1:0] y_power;
+  logic [1:0] energy_add;
+  logic [ALIGN_ACC_W-1:0] x_energy_sum;
+  logic [ALIGN_ACC_W-1:0] y_energy_sum;
+
+  always_ff @(posedge clk) begin
+    x_square[0] <= SQUARE_W'(lane_a.i * lane_a.i);
+    x_square[1] <= SQUARE_W'(lane_a.q * lane_a.q);
+    y_square[0] <= SQUARE_W'($signed(lane_b_i[PHASES/2]) * $signed(lane_b_i[PHASES/2]));
+    y_square[1] <= SQUARE_W'($signed(lane_b_q[PHASES/2]) * $signed(lane_b_q[PHASES/2]));
+  end
+
+  always_ff @(posedge clk) begin
+    x_power <= ALIGN_ACC_W'(x_square[0]) + ALIGN_ACC_W'(x_square[1]);
+    y_power <= ALIGN_ACC_W'(y_square[0]) + ALIGN_ACC_W'(y_square[1]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      energy_add <= '0;
+    end else if (flush) begin
+      energy_add <= '0;
+    end else begin
+      energy_add <= {energy_add[0], lane_add && mode == MODE_FRACTION};
+    end
+  end
+
+  sdf_mac_energy #(
+      .ACC_W(ALIGN_ACC_W)
+  ) u_x_energy (
+      .clk   (clk),
+      .clear (lane_clear),
+      .add   (energy_add[1]),
+      .power (x_power),
+      .energy(x_energy_sum)
+  );
+
+  sdf_mac_energy #(
+      .ACC_W(ALIGN_ACC_W)
+  ) u_y_energy (
+      .clk   (clk),
+      .clear (lane_clear),
+      .add   (energy_add[1]),
+      .power (y_power),
+      .energy(y_energy_sum)
+  );
+
+  // Mark the clock in which the sums of a pass are complete
+  logic [LANE_LATENCY-1:0] last_pipe;
+  logic pass_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_pipe <= '0;
+    end else if (flush) begin
+      last_pipe <= '0;
+    end else begin
+      last_pipe <= {last_pipe[LANE_LATENCY-2:0], lane_last};
+    end
+  end
+
+  assign pass_end = last_pipe[LANE_LATENCY-1];
+
+  // Search the peak, lag by lag or phase by phase
+  logic peak_finished;
+  lag_t peak_index;
+  logic [POWER_W-1:0] center_power;
+  logic signed [ALIGN_ACC_W-1:0] peak_re;
+  logic signed [ALIGN_ACC_W-1:0] peak_im;
+  lag_t block_base;
+
+  assign block_base = lag_t'(lag_first) + (lag_t'(block) << 4);
+
+  sdf_align_peak u_peak (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .load        (pass_end),
+      .restart     (mode == MODE_FRACTION || block == '0),
+      .count       ((mode == MODE_FRACTION) ? COUNT_W'(PHASES) : COUNT_W'(LANES)),
+      .base        ((mode == MODE_FRACTION) ? '0 : block_base),
+      .sum_re      (sum_re),
+      .sum_im      (sum_im),
+      .finished    (peak_finished),
+      .best_index  (peak_index),
+      .center_power(center_power),
+      .best_re     (peak_re),
+      .best_im     (peak_im)
+  );
+
+  logic [ALIGN_ACC_W-1:0] x_energy;
+  logic [ALIGN_ACC_W-1:0] y_energy;
+
+  always_ff @(posedge clk) begin
+    if (pass_end && mode == MODE_FRACTION) begin
+      x_energy <= x_energy_sum;
+      y_energy <= y_energy_sum;
+    end
+  end
+
+  // Check the quality and form the inverse gain
+  logic gain_start;
+  logic gain_finished;
+  logic gain_refused;
+  fp32_t inv_gain_re;
+  fp32_t inv_gain_im;
+  logic signed [INV_GAIN_W-1:0] inv_gain_i;
+  logic signed [INV_GAIN_W-1:0] inv_gain_q;
+  logic [INV_GAIN_SHIFT_W-1:0] inv_gain_shift;
+
+  sdf_align_gain u_gain (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .start         (gain_start),
+      .peak_re       (peak_re),
+      .peak_im       (peak_im),
+      .x_energy      (x_energy),
+      .y_energy      (y_energy),
+      .center_power  (center_power),
+      .quality       (quality),
+      .finished      (gain_finished),
+      .refused       (gain_refused),
+      .inv_gain_re   (inv_gain_re),
+      .inv_gain_im   (inv_gain_im),
+      .inv_gain_i    (inv_gain_i),
+      .inv_gain_q    (inv_gain_q),
+      .inv_gain_shift(inv_gain_shift)
+  );
+
+  // Correct the observation and subtract it from the reference
+  iq_t error_x;
+  error_iq_t error_e;
+  tag_t [ERROR_LATENCY-1:0] error_tag;
+  // The fill marks are not read after the error stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  tag_t out_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sdf_align_error u_error (
+      .clk       (clk),
+      .advance   (advance),
+      .phase     (best_phase),
+      .inv_gain_i(inv_gain_i),
+      .inv_gain_q(inv_gain_q),
+      .shift     (inv_gain_shift),
+      .x         (x_fraction),
+      .yf_i      (yf_i),
+      .yf_q      (yf_q),
+      .x_out     (error_x),
+      .e         (error_e)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_tag <= '0;
+    end else if (flush) begin
+      error_tag <= '0;
+    end else if (advance) begin
+      error_tag[0] <= '0;
+      if (state == ST_PRIME || state == ST_SERVE) begin
+        error_tag[0] <= fraction_tag;
+        error_tag[0].valid <= fraction_tag.valid && fraction_tag.fill_fraction;
+      end
+      for (int unsigned stage = 1; stage < ERROR_LATENCY; stage++) begin
+        error_tag[stage] <= error_tag[stage-1];
+      end
+    end
+  end
+
+  assign out_tag = error_tag[ERROR_LATENCY-1];
+
+  // Hold the first sample of a pass until the accumulator asks for it
+  logic pending;
+  logic streaming;
+  logic emit;
+
+  assign emit = out_tag.valid && (streaming || (out_tag.first && pending));
+  assign advance = !out_tag.valid || emit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending   <= 1'b0;
+      streaming <= 1'b0;
+    end else if (flush) begin
+      pending   <= 1'b0;
+      streaming <= 1'b0;
+    end else begin
+      if (pass_request) begin
+        pending <= 1'b1;
+      end else if (emit && out_tag.first) begin
+        pending <= 1'b0;
+      end
+      if (emit) begin
+        streaming <= !out_tag.last;
+      end
+    end
+  end
+
+  always_comb begin
+    stream = '0;
+    stream.valid = emit;
+    stream.first = emit && out_tag.first;
+    stream.last = emit && out_tag.last;
+    stream.x = error_x;
+    stream.e = error_e;
+  end
+
+  // Sequence the passes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      mode <= MODE_INTEGER;
+      block <= '0;
+      best_lag <= '0;
+      best_phase <= '0;
+      reader_start <= 1'b0;
+      lane_clear <= 1'b0;
+      gain_start <= 1'b0;
+      done <= '0;
+      result <= '0;
+    end else begin
+      reader_start <= 1'b0;
+      lane_clear <= 1'b0;
+      gain_start <= 1'b0;
+      done <= '0;
+      if (accept) begin
+        state <= ST_CHECK;
+        mode  <= MODE_INTEGER;
+        block <= '0;
+      end else if (flush) begin
+        state <= ST_IDLE;
+      end else begin
+        unique case (state)
+          ST_CHECK: begin
+            if (settings_bad) begin
+              state <= ST_IDLE;
+              done.done <= 1'b1;
+              done.outcome <= OUTCOME_BAD_SETTINGS;
+              result <= '0;
+            end else begin
+              state <= ST_LAUNCH;
+            end
+          end
+          ST_LAUNCH: begin
+            state <= ST_PASS;
+            reader_start <= 1'b1;
+            lane_clear <= 1'b1;
+          end
+          ST_PASS: begin
+            if (pass_end) begin
+              if (mode == MODE_INTEGER && 32'(block) + 1 < 32'(lag_blocks)) begin
+                state <= ST_LAUNCH;
+                block <= block + 1'b1;
+              end else begin
+                state <= ST_WALK;
+              end
+            end
+          end
+          ST_WALK: begin
+            if (peak_finished && mode == MODE_INTEGER) begin
+              best_lag <= peak_index;
+              if (peak_index == lag_t'(lag_first) || peak_index == lag_last) begin
+                state <= ST_IDLE;
+                done.done <= 1'b1;
+                done.outcome <= OUTCOME_ALIGN_EDGE;
+                result <= '0;
+                result.delay_eighths <= {peak_index, 3'b000};
+              end else begin
+                state <= ST_LAUNCH;
+                mode  <= MODE_FRACTION;
+              end
+            end else if (peak_finished) begin
+              best_phase <= PHASE_W'(peak_index);
+              state <= ST_GAIN;
+              gain_start <= 1'b1;
+            end
+          end
+          ST_GAIN: begin
+            if (gain_finished && gain_refused) begin
+              state <= ST_IDLE;
+              done.done <= 1'b1;
+              done.outcome <= OUTCOME_ALIGN_WEAK;
+              result.delay_eighths <= {best_lag, best_phase} - DELAY_W'(PHASES / 2);
+              result.inv_gain_re <= inv_gain_re;
+              result.inv_gain_im <= inv_gain_im;
+              result.inv_gain_i <= '0;
+              result.inv_gain_q <= '0;
+              result.inv_gain_shift <= '0;
+            end else if (gain_finished) begin
+              state <= ST_PRIME;
+              mode <= MODE_SERVE;
+              reader_start <= 1'b1;
+            end
+          end
+          ST_PRIME: begin
+            // Report done once the first aligned sample waits at the output,
+            // so that the first pass request is answered in one clock.
+            if (out_tag.valid && out_tag.first) begin
+              state <= ST_SERVE;
+              done.done <= 1'b1;
+              done.outcome <= OUTCOME_OK;
+              result.delay_eighths <= {best_lag, best_phase} - DELAY_W'(PHASES / 2);
+              result.inv_gain_re <= inv_gain_re;
+              result.inv_gain_im <= inv_gain_im;
+              result.inv_gain_i <= inv_gain_i;
+              result.inv_gain_q <= inv_gain_q;
+              result.inv_gain_shift <= inv_gain_shift;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Count the clocks from a pass request to its first sample
+  int request_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_wait <= 0;
+    end else if (flush || stream.first) begin
+      request_wait <= 0;
+    end else if (pass_request || request_wait != 0) begin
+      request_wait <= request_wait + 1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_req.valid |-> {1'b0, cap_req.ref_addr} < capture_words
+      && {1'b0, cap_req.obs_addr} < capture_words)
+  else $error("sdf_align: capture read at or beyond N / 2");
+  assert property (@(posedge clk) disable iff (!rst_n) start.start |-> idle)
+  else $error("sdf_align: start while busy");
+  assert property (@(posedge clk) disable iff (!rst_n) pass_request |-> state == ST_SERVE
+      && !pending && !streaming)
+  else $error("sdf_align: pass request outside the aligned stream or during a pass");
+  assert property (@(posedge clk) disable iff (!rst_n) stream.valid && !stream.last && !flush
+      |=> stream.valid)
+  else $error("sdf_align: gap in the aligned stream");
+  assert property (@(posedge clk) disable iff (!rst_n) request_wait <= 16)
+  else $error("sdf_align: first sample more than 16 clocks after the pass request");
+  assert property (@(posedge clk) disable iff (!rst_n) pass_request |-> !stream.valid)
+  else $error("sdf_align: first sample in the clock of its pass request");
+  assert property (@(posedge clk) disable iff (!rst_n) done.done |=> !done.done)
+  else $error("sdf_align: done held for two clocks");
+  assert property (@(posedge clk) disable iff (!rst_n) pass_end |-> state == ST_PASS)
+  else $error("sdf_align: pass ended outside a pass");
+  assert property (@(posedge clk) disable iff (!rst_n) mode != MODE_SERVE |-> advance)
+  else $error("sdf_align: pipeline held during a search pass");
+`endif
+
+endmodule
