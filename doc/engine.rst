@@ -503,6 +503,70 @@ one. For each sample
 for each part, so ``e`` is an 18-bit value on the scale of ``x``. The first
 sample of a pass follows the pass request by at most 16 clocks.
 
+The unit reports ``done`` with ``OUTCOME_OK`` only when the first sample of
+the stream is waiting at its output, so a request right after ``done`` is
+answered in the next clock. From then on it serves pass requests until the
+next ``start`` or ``cancel``, and it accepts a ``start`` in that time as if
+it were idle. Between passes it reads the capture again from sample 3 and
+holds the first sample of the next pass at the output. A pass request
+while a pass is streaming is an assertion failure.
+
+Refusals and the result
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Besides the settings of `Usable samples`_, the start command refuses a
+capture longer than ``CFG.max_capture``. A refusal of the settings comes 2
+clocks after ``start`` and reads nothing from the capture.
+
+``result`` changes only in the clock of ``done``. Its fields after each
+outcome are:
+
+.. list-table:: Alignment result after each outcome
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Outcome
+     - ``delay_eighths``
+     - ``inv_gain_re``, ``inv_gain_im``
+     - ``inv_gain_i``, ``inv_gain_q``, ``inv_gain_shift``
+   * - ``OUTCOME_OK``
+     - ``8 * D* + p* - 4``
+     - ``g``
+     - ``gi``, ``gq``, ``S``
+   * - ``OUTCOME_ALIGN_WEAK``
+     - ``8 * D* + p* - 4``
+     - ``g`` if the quality check passed and ``m`` is not zero, else zero
+     - zero
+   * - ``OUTCOME_ALIGN_EDGE``
+     - ``8 * D*``
+     - zero
+     - zero
+   * - ``OUTCOME_BAD_SETTINGS``
+     - zero
+     - zero
+     - zero
+
+A ``cancel`` leaves the result of the last ``done``.
+
+Implementation
+~~~~~~~~~~~~~~
+
+Every pass reads the reference from sample 3 and the observation from the
+first sample it needs, one word of each stream per request, and queues up
+to 16 samples of each stream. The queues feed one sample pair per clock
+into two 16-sample lines. In an integer pass each lane multiplies the
+oldest reference sample with one tap of the observation line. In the
+fractional pass the interpolator forms all eight phases from eight taps of
+the line, the first eight lanes correlate them, and two energy
+accumulators run beside them. The peak search walks the sums of a pass one
+lane per clock while the next pass runs. The inverse gain is formed in one
+pipeline of the FP32 units, about 40 clocks long.
+
+The aligned stream runs through the same line and interpolator, then the
+gain, rounding and subtraction. While no pass is requested, the whole
+pipeline from the queues to the output stops with the first sample of the
+next pass at the output.
+
 Timing
 ~~~~~~
 
@@ -510,6 +574,54 @@ Each pass takes ``Na + 32`` clocks, and the gain, inverse gain and checks
 take at most 200 clocks after the fractional pass. Alignment therefore
 takes at most ``(BLOCKS + 1) * (Na + 32) + 200`` clocks, 10,600 at default
 settings.
+
+The smoke test (``make test TEST_ARGS="-k align_smoke"``) measured these
+times from ``start`` to ``done`` on PA-model captures:
+
+.. list-table:: Measured alignment times
+   :header-rows: 1
+   :widths: 40 12 12 12 12 12
+
+   * - Case
+     - ``N``
+     - ``BLOCKS``
+     - ``Na``
+     - Clocks
+     - Bound
+   * - Default settings, lags 0 to 63
+     - 8,192
+     - 4
+     - 2,048
+     - 10,477
+     - 10,600
+   * - Lags 0 to 63
+     - 2,048
+     - 4
+     - 1,977
+     - 10,122
+     - 10,245
+   * - Lags 8 to 39
+     - 2,048
+     - 2
+     - 2,001
+     - 6,184
+     - 6,299
+   * - Lags 0 to 47
+     - 2,048
+     - 3
+     - 1,993
+     - 8,181
+     - 8,300
+   * - Edge refusal, lags 13 to 28
+     - 2,048
+     - 1
+     - 2,012
+     - 2,063
+     - 4,288
+
+A refusal by the quality check or the inverse gain takes 24 clocks less
+than a successful alignment, because ``done`` does not wait for the first
+aligned sample.
 
 Basis and correlation accumulator
 ---------------------------------
