@@ -28,3 +28,4 @@ rtl/engine/sdf_align_peak.sv
 rtl/engine/sdf_align_gain.sv
 rtl/engine/sdf_align_error.sv
 rtl/engine/sdf_align.sv
+rtl/engine/sdf_engine.sv

@@ -20,7 +20,15 @@ module sdf_branch #(
   input  pulse_req_t                                            pulse_req,
   output pulse_rsp_t                                            pulse_rsp,
   input  sdf_pkg::mem_req_t                                     lut_req,
-  output sdf_pkg::mem_rsp_t                                     lut_rsp
+  output sdf_pkg::mem_rsp_t                                     lut_rsp,
+  // The DPD input is the engine's reference stream
+  /* verilator lint_off SYMRSVDWORD */
+  output sdf_pkg::iq2_t                                         reference,
+  /* verilator lint_on SYMRSVDWORD */
+  input  logic                                                  engine_own,
+  input  sdf_pkg::eng_bank_cmd_t                                engine_cmd,
+  input  sdf_pkg::mem_req_t                                     engine_req,
+  output sdf_pkg::mem_rsp_t                                     engine_rsp
 );
 
   import sdf_pkg::*;
@@ -32,10 +40,6 @@ module sdf_branch #(
   lut_rd_req_t lut_rd_req;
   lut_rd_rsp_t lut_rd_rsp;
   iq2_t dpd_out;
-  // Engine port idle until the adaptation engine is built
-  /* verilator lint_off UNUSEDSIGNAL */
-  mem_rsp_t engine_rsp;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Hold the datapath in soft reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -109,6 +113,9 @@ module sdf_branch #(
     );
   end
 
+  // Tap the DPD input for the engine
+  assign reference = cfr_bus[NUM_CFR_STAGES].main.x;
+
   // DPD actuator and its coefficient bank
   sdf_dpd_actuator #(
     .CFG(CFG)
@@ -124,7 +131,9 @@ module sdf_branch #(
     .saturation(evt.dpd_saturation)
   );
 
-  // The adaptation engine port is idle until the engine is built
+  // Merge the engine strobes into the bank
+  // The register file refuses a software swap or rollback while the engine
+  // owns the branch, which keeps the two sources apart.
   sdf_coef_bank #(
     .CFG         (CFG),
     .access_req_t(mem_req_t),
@@ -136,10 +145,10 @@ module sdf_branch #(
     .rst_n          (rst_n),
     .host_req       (lut_req),
     .host_rsp       (lut_rsp),
-    .swap           (cmd.swap),
-    .rollback       (cmd.rollback),
-    .engine_own     (1'b0),
-    .engine_req     ('0),
+    .swap           (cmd.swap || engine_cmd.swap),
+    .rollback       (cmd.rollback || engine_cmd.rollback),
+    .engine_own     (engine_own),
+    .engine_req     (engine_req),
     .engine_rsp     (engine_rsp),
     .lut_req        (lut_rd_req),
     .lut_rsp        (lut_rd_rsp),

@@ -15,11 +15,9 @@ module sdf_top #(
   // DAC outputs
   output logic [NB-1:0][1:0][sdf_pkg::DATA_W-1:0]    dac_data,
   output logic [NB-1:0]                              dac_valid,
-  // Observation path, idle until the adaptation engine is built
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Observation path
   input  logic [1:0][sdf_pkg::DATA_W-1:0]            obs_data,
   input  logic                                       obs_valid,
-  /* verilator lint_on UNUSEDSIGNAL */
   output logic [SW-1:0]                              obs_sw_sel,
   output logic                                       obs_sw_strobe,
   // APB4 slave
@@ -49,6 +47,28 @@ module sdf_top #(
   mem_rsp_t [NB-1:0] pulse_rsp;
   mem_req_t [NB-1:0] lut_req;
   mem_rsp_t [NB-1:0] lut_rsp;
+  logic [NB-1:0] engine_own;
+  eng_cmd_t eng_cmd;
+  eng_evt_t eng_evt;
+  eng_cfg_t eng_cfg;
+  sched_cfg_t sched_cfg;
+  cap_cfg_t cap_cfg;
+  coef_state_t [NB-1:0] coef_state;
+  align_result_t align_result;
+  accum_result_t accum_result;
+  fp32_t normalized_error;
+  mem_req_t coef_host_req;
+  mem_rsp_t coef_host_rsp;
+  mem_req_t cap_host_req;
+  mem_rsp_t cap_host_rsp;
+  eng_bank_cmd_t [NB-1:0] bank_cmd;
+  iq2_t [NB-1:0] reference;
+  logic [NB-1:0] gain_unity;
+  logic [NB-1:0] software_swap;
+  logic [NB-1:0] software_rollback;
+  dpd_term_cfg_t [NB-1:0][DPD_TERMS-1:0] term_cfg;
+  mem_req_t [NB-1:0] bank_req;
+  mem_rsp_t [NB-1:0] bank_rsp;
 
   // Synchronized reset release
   sdf_reset_sync u_reset_sync (
@@ -68,29 +88,87 @@ module sdf_top #(
   sdf_ctrl #(
     .CFG(CFG)
   ) u_ctrl (
-    .clk        (clk),
-    .rst_n      (rst_sync_n),
-    .paddr      (paddr),
-    .psel       (psel),
-    .penable    (penable),
-    .pwrite     (pwrite),
-    .pwdata     (pwdata),
-    .pstrb      (pstrb),
-    .pprot      (pprot),
-    .pready     (pready),
-    .prdata     (prdata),
-    .pslverr    (pslverr),
-    .branch_cfg (branch_cfg),
-    .branch_cmd (branch_cmd),
-    .branch_evt (branch_evt),
-    .branch_stat(branch_stat),
-    .pulse_req  (pulse_req),
-    .pulse_rsp  (pulse_rsp),
-    .lut_req    (lut_req),
-    .lut_rsp    (lut_rsp),
-    .irq        (irq),
-    // No branch is owned until the job sequencer drives ownership
-    .engine_own ('0)
+    .clk             (clk),
+    .rst_n           (rst_sync_n),
+    .paddr           (paddr),
+    .psel            (psel),
+    .penable         (penable),
+    .pwrite          (pwrite),
+    .pwdata          (pwdata),
+    .pstrb           (pstrb),
+    .pprot           (pprot),
+    .pready          (pready),
+    .prdata          (prdata),
+    .pslverr         (pslverr),
+    .branch_cfg      (branch_cfg),
+    .branch_cmd      (branch_cmd),
+    .branch_evt      (branch_evt),
+    .branch_stat     (branch_stat),
+    .pulse_req       (pulse_req),
+    .pulse_rsp       (pulse_rsp),
+    .lut_req         (lut_req),
+    .lut_rsp         (lut_rsp),
+    .irq             (irq),
+    .engine_own      (engine_own),
+    .eng_cmd         (eng_cmd),
+    .eng_evt         (eng_evt),
+    .eng_cfg         (eng_cfg),
+    .sched_cfg       (sched_cfg),
+    .cap_cfg         (cap_cfg),
+    .coef_state      (coef_state),
+    .align_result    (align_result),
+    .accum_result    (accum_result),
+    .normalized_error(normalized_error),
+    .coef_host_req   (coef_host_req),
+    .coef_host_rsp   (coef_host_rsp),
+    .cap_host_req    (cap_host_req),
+    .cap_host_rsp    (cap_host_rsp),
+    .bank_cmd        (bank_cmd),
+    .obs_sw_sel      (obs_sw_sel),
+    .obs_sw_strobe   (obs_sw_strobe)
+  );
+
+  // Gather the branch signals that the engine reads
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
+      gain_unity[b] = branch_stat[b].gain_unity;
+      software_swap[b] = branch_cmd[b].swap;
+      software_rollback[b] = branch_cmd[b].rollback;
+      term_cfg[b] = branch_cfg[b].dpd_term;
+    end
+  end
+
+  // Adaptation engine
+  // The coefficient store hears only the software swaps and rollbacks,
+  // because the sequencer sends its own to the solver as operations.
+  sdf_engine #(
+    .CFG(CFG)
+  ) u_engine (
+    .clk             (clk),
+    .rst_n           (rst_sync_n),
+    .cmd             (eng_cmd),
+    .evt             (eng_evt),
+    .eng_cfg         (eng_cfg),
+    .sched_cfg       (sched_cfg),
+    .cap_cfg         (cap_cfg),
+    .term_cfg        (term_cfg),
+    .reference       (reference),
+    .gain_unity      (gain_unity),
+    .obs_data        (obs_data),
+    .obs_valid       (obs_valid),
+    .engine_own      (engine_own),
+    .bank_swap       (software_swap),
+    .bank_rollback   (software_rollback),
+    .coef_state      (coef_state),
+    .normalized_error(normalized_error),
+    .align_result    (align_result),
+    .accum_result    (accum_result),
+    .coef_host_req   (coef_host_req),
+    .coef_host_rsp   (coef_host_rsp),
+    .cap_host_req    (cap_host_req),
+    .cap_host_rsp    (cap_host_rsp),
+    .bank_req        (bank_req),
+    .bank_rsp        (bank_rsp)
   );
 
   // Branches
@@ -113,13 +191,14 @@ module sdf_top #(
       .pulse_req    (pulse_req[branch]),
       .pulse_rsp    (pulse_rsp[branch]),
       .lut_req      (lut_req[branch]),
-      .lut_rsp      (lut_rsp[branch])
+      .lut_rsp      (lut_rsp[branch]),
+      .reference    (reference[branch]),
+      .engine_own   (engine_own[branch]),
+      .engine_cmd   (bank_cmd[branch]),
+      .engine_req   (bank_req[branch]),
+      .engine_rsp   (bank_rsp[branch])
     );
   end
-
-  // Observation switch idles on branch 0 until the adaptation engine is built
-  assign obs_sw_sel = '0;
-  assign obs_sw_strobe = 1'b0;
 
 `ifndef SYNTHESIS
   initial begin
