@@ -5,37 +5,37 @@ module sdf_engine #(
     localparam int unsigned   NB  = CFG.num_branches,
     localparam int unsigned   NT  = sdf_pkg::DPD_TERMS
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  sdf_pkg::eng_cmd_t                           cmd,
-    output sdf_pkg::eng_evt_t                           evt,
-    input  sdf_pkg::eng_cfg_t                           eng_cfg,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  sdf_pkg::eng_cmd_t                       cmd,
+    output sdf_pkg::eng_evt_t                       evt,
+    input  sdf_pkg::eng_cfg_t                       eng_cfg,
     // The scheduler uses the weights and the bound, the sequencer the rest
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sdf_pkg::sched_cfg_t                         sched_cfg,
+    input  sdf_pkg::sched_cfg_t                     sched_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  sdf_pkg::cap_cfg_t                           cap_cfg,
-    input  sdf_pkg::dpd_term_cfg_t [NB-1:0][NT-1:0]     term_cfg,
-    // The plan names the DPD input tap reference
+    input  sdf_pkg::cap_cfg_t                       cap_cfg,
+    input  sdf_pkg::dpd_term_cfg_t [NB-1:0][NT-1:0] term_cfg,
+    // Keep the engine's name for the DPD input tap, a reserved word in some tools
     /* verilator lint_off SYMRSVDWORD */
-    input  sdf_pkg::iq2_t          [NB-1:0]             reference,
+    input  sdf_pkg::iq2_t          [NB-1:0]         reference,
     /* verilator lint_on SYMRSVDWORD */
-    input  logic                   [NB-1:0]             gain_unity,
-    input  logic                   [   1:0][31:0]       obs_data,
-    input  logic                                        obs_valid,
-    input  logic                   [NB-1:0]             engine_own,
-    input  logic                   [NB-1:0]             bank_swap,
-    input  logic                   [NB-1:0]             bank_rollback,
-    output sdf_pkg::coef_state_t   [NB-1:0]             coef_state,
-    output sdf_pkg::fp32_t                              normalized_error,
-    output sdf_pkg::align_result_t                      align_result,
-    output sdf_pkg::accum_result_t                      accum_result,
-    input  sdf_pkg::mem_req_t                           coef_host_req,
-    output sdf_pkg::mem_rsp_t                           coef_host_rsp,
-    input  sdf_pkg::mem_req_t                           cap_host_req,
-    output sdf_pkg::mem_rsp_t                           cap_host_rsp,
-    output sdf_pkg::mem_req_t      [NB-1:0]             bank_req,
-    input  sdf_pkg::mem_rsp_t      [NB-1:0]             bank_rsp
+    input  logic                   [NB-1:0]         gain_unity,
+    input  logic                   [   1:0][  31:0] obs_data,
+    input  logic                                    obs_valid,
+    input  logic                   [NB-1:0]         engine_own,
+    input  logic                   [NB-1:0]         bank_swap,
+    input  logic                   [NB-1:0]         bank_rollback,
+    output sdf_pkg::coef_state_t   [NB-1:0]         coef_state,
+    output sdf_pkg::fp32_t                          normalized_error,
+    output sdf_pkg::align_result_t                  align_result,
+    output sdf_pkg::accum_result_t                  accum_result,
+    input  sdf_pkg::mem_req_t                       coef_host_req,
+    output sdf_pkg::mem_rsp_t                       coef_host_rsp,
+    input  sdf_pkg::mem_req_t                       cap_host_req,
+    output sdf_pkg::mem_rsp_t                       cap_host_rsp,
+    output sdf_pkg::mem_req_t      [NB-1:0]         bank_req,
+    input  sdf_pkg::mem_rsp_t      [NB-1:0]         bank_rsp
 );
 
   import sdf_pkg::*;
