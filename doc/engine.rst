@@ -1273,6 +1273,64 @@ Row ``i`` of ``R`` starts at ``i B - i (i - 1) / 2``, so the layout depends
 on ``B``. Nothing in the workspace is reset, and every word is written
 before it is read in a slot.
 
+Engine wrapper
+--------------
+
+``sdf_engine`` holds one instance each of the observation scheduler, the
+capture unit, ``sdf_align``, ``sdf_basis_accum``, ``sdf_solver`` and
+``sdf_lut_builder``, and connects them as the sections above describe. The
+top level places it beside the register file, which holds the job
+sequencer.
+
+.. list-table:: Ports of ``sdf_engine``
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Port
+     - Dir
+     - Type and use
+   * - ``cmd``, ``evt``
+     - in, out
+     - ``eng_cmd_t`` from the sequencer, ``eng_evt_t`` to it
+   * - ``eng_cfg``, ``sched_cfg``, ``cap_cfg``
+     - in
+     - settings of the engine units, the scheduler (weights and bound) and
+       the capture unit
+   * - ``term_cfg``
+     - in
+     - DPD lags of every branch, the accumulator taking those of
+       ``cmd.accum.branch`` at its start
+   * - ``reference``, ``gain_unity``
+     - in
+     - DPD input and unity-gain status of every branch, for the capture
+   * - ``obs_data``, ``obs_valid``
+     - in
+     - observation samples, two ``{Q, I}`` words per clock
+   * - ``engine_own``, ``bank_swap``, ``bank_rollback``
+     - in
+     - per branch, for the coefficient store
+   * - ``coef_state``, ``normalized_error``, ``align_result``,
+       ``accum_result``
+     - out
+     - readback, which the sequencer collects per branch
+   * - ``coef_host_req``, ``coef_host_rsp``
+     - in, out
+     - coefficient window
+   * - ``cap_host_req``, ``cap_host_rsp``
+     - in, out
+     - capture window
+   * - ``bank_req``, ``bank_rsp``
+     - out, in
+     - engine port of every branch's coefficient bank
+
+The LUT builder's writes go to the bank of the branch named in its last
+``start``, and the other banks see no request. The top level drives
+``bank_swap`` and ``bank_rollback`` from the software strobes
+``BR_CMD.SWAP`` and ``BR_CMD.ROLLBACK`` alone, as `Coefficient store`_
+requires. The sequencer's own swaps and rollbacks reach the banks through
+``sdf_branch``, ORed with the software strobes, and reach the store as
+solver operations.
+
 Slot time at default sizes
 --------------------------
 
