@@ -509,6 +509,70 @@ one. For each sample
 for each part, so ``e`` is an 18-bit value on the scale of ``x``. The first
 sample of a pass follows the pass request by at most 16 clocks.
 
+The unit reports ``done`` with ``OUTCOME_OK`` only when the first sample of
+the stream is waiting at its output, so a request right after ``done`` is
+answered in the next clock. From then on it serves pass requests until the
+next ``start`` or ``cancel``, and it accepts a ``start`` in that time as if
+it were idle. Between passes it reads the capture again from sample 3 and
+holds the first sample of the next pass at the output. A pass request
+while a pass is streaming is an assertion failure.
+
+Refusals and the result
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Besides the settings of `Usable samples`_, the start command refuses a
+capture longer than ``CFG.max_capture``. A refusal of the settings comes 2
+clocks after ``start`` and reads nothing from the capture.
+
+``result`` changes only in the clock of ``done``. Its fields after each
+outcome are:
+
+.. list-table:: Alignment result after each outcome
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Outcome
+     - ``delay_eighths``
+     - ``inv_gain_re``, ``inv_gain_im``
+     - ``inv_gain_i``, ``inv_gain_q``, ``inv_gain_shift``
+   * - ``OUTCOME_OK``
+     - ``8 * D* + p* - 4``
+     - ``g``
+     - ``gi``, ``gq``, ``S``
+   * - ``OUTCOME_ALIGN_WEAK``
+     - ``8 * D* + p* - 4``
+     - ``g`` if the quality check passed and ``m`` is not zero, else zero
+     - zero
+   * - ``OUTCOME_ALIGN_EDGE``
+     - ``8 * D*``
+     - zero
+     - zero
+   * - ``OUTCOME_BAD_SETTINGS``
+     - zero
+     - zero
+     - zero
+
+A ``cancel`` leaves the result of the last ``done``.
+
+Implementation
+~~~~~~~~~~~~~~
+
+Every pass reads the reference from sample 3 and the observation from the
+first sample it needs, one word of each stream per request, and queues up
+to 16 samples of each stream. The queues feed one sample pair per clock
+into two 16-sample lines. In an integer pass each lane multiplies the
+oldest reference sample with one tap of the observation line. In the
+fractional pass the interpolator forms all eight phases from eight taps of
+the line, the first eight lanes correlate them, and two energy
+accumulators run beside them. The peak search walks the sums of a pass one
+lane per clock while the next pass runs. The inverse gain is formed in one
+pipeline of the FP32 units, about 40 clocks long.
+
+The aligned stream runs through the same line and interpolator, then the
+gain, rounding and subtraction. While no pass is requested, the whole
+pipeline from the queues to the output stops with the first sample of the
+next pass at the output.
+
 Timing
 ~~~~~~
 
@@ -516,6 +580,54 @@ Each pass takes ``Na + 32`` clocks, and the gain, inverse gain and checks
 take at most 200 clocks after the fractional pass. Alignment therefore
 takes at most ``(BLOCKS + 1) * (Na + 32) + 200`` clocks, 10,600 at default
 settings.
+
+The smoke test (``make test TEST_ARGS="-k align_smoke"``) measured these
+times from ``start`` to ``done`` on PA-model captures:
+
+.. list-table:: Measured alignment times
+   :header-rows: 1
+   :widths: 40 12 12 12 12 12
+
+   * - Case
+     - ``N``
+     - ``BLOCKS``
+     - ``Na``
+     - Clocks
+     - Bound
+   * - Default settings, lags 0 to 63
+     - 8,192
+     - 4
+     - 2,048
+     - 10,477
+     - 10,600
+   * - Lags 0 to 63
+     - 2,048
+     - 4
+     - 1,977
+     - 10,122
+     - 10,245
+   * - Lags 8 to 39
+     - 2,048
+     - 2
+     - 2,001
+     - 6,184
+     - 6,299
+   * - Lags 0 to 47
+     - 2,048
+     - 3
+     - 1,993
+     - 8,181
+     - 8,300
+   * - Edge refusal, lags 13 to 28
+     - 2,048
+     - 1
+     - 2,012
+     - 2,063
+     - 4,288
+
+A refusal by the quality check or the inverse gain takes 24 clocks less
+than a successful alignment, because ``done`` does not wait for the first
+aligned sample.
 
 Basis and correlation accumulator
 ---------------------------------
@@ -1166,6 +1278,64 @@ assertion failure.
 Row ``i`` of ``R`` starts at ``i B - i (i - 1) / 2``, so the layout depends
 on ``B``. Nothing in the workspace is reset, and every word is written
 before it is read in a slot.
+
+Engine wrapper
+--------------
+
+``sdf_engine`` holds one instance each of the observation scheduler, the
+capture unit, ``sdf_align``, ``sdf_basis_accum``, ``sdf_solver`` and
+``sdf_lut_builder``, and connects them as the sections above describe. The
+top level places it beside the register file, which holds the job
+sequencer.
+
+.. list-table:: Ports of ``sdf_engine``
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Port
+     - Dir
+     - Type and use
+   * - ``cmd``, ``evt``
+     - in, out
+     - ``eng_cmd_t`` from the sequencer, ``eng_evt_t`` to it
+   * - ``eng_cfg``, ``sched_cfg``, ``cap_cfg``
+     - in
+     - settings of the engine units, the scheduler (weights and bound) and
+       the capture unit
+   * - ``term_cfg``
+     - in
+     - DPD lags of every branch, the accumulator taking those of
+       ``cmd.accum.branch`` at its start
+   * - ``reference``, ``gain_unity``
+     - in
+     - DPD input and unity-gain status of every branch, for the capture
+   * - ``obs_data``, ``obs_valid``
+     - in
+     - observation samples, two ``{Q, I}`` words per clock
+   * - ``engine_own``, ``bank_swap``, ``bank_rollback``
+     - in
+     - per branch, for the coefficient store
+   * - ``coef_state``, ``normalized_error``, ``align_result``,
+       ``accum_result``
+     - out
+     - readback, which the sequencer collects per branch
+   * - ``coef_host_req``, ``coef_host_rsp``
+     - in, out
+     - coefficient window
+   * - ``cap_host_req``, ``cap_host_rsp``
+     - in, out
+     - capture window
+   * - ``bank_req``, ``bank_rsp``
+     - out, in
+     - engine port of every branch's coefficient bank
+
+The LUT builder's writes go to the bank of the branch named in its last
+``start``, and the other banks see no request. The top level drives
+``bank_swap`` and ``bank_rollback`` from the software strobes
+``BR_CMD.SWAP`` and ``BR_CMD.ROLLBACK`` alone, as `Coefficient store`_
+requires. The sequencer's own swaps and rollbacks reach the banks through
+``sdf_branch``, ORed with the software strobes, and reach the store as
+solver operations.
 
 Slot time at default sizes
 --------------------------
