@@ -107,9 +107,9 @@ bits 15:0 and Q in bits 31:16, both two's complement.
      - NB
      - Level interrupt of each branch.
 
-The observation inputs are ignored and ``obs_sw_sel`` and ``obs_sw_strobe``
-stay at zero until the adaptation engine is present (see *Adaptation engine
-rules*).
+The job sequencer of the adaptation engine drives ``obs_sw_sel`` and
+``obs_sw_strobe``, and the capture unit takes ``obs_data`` while
+``obs_valid`` is high (see *Job sequencing and adaptation rules*).
 
 Timing
 ------
@@ -223,15 +223,20 @@ counted from the first clock of its access phase (the first clock in which
    * - ``pready`` of a DPD LUT write, and of a DPD LUT access that the
        coefficient bank answers with an error
      - 7
+   * - ``pready`` of a coefficient window access while the solver's
+       coefficient store is free
+     - 7
    * - ``pready`` of a DPD LUT read
      - 9
 
 The pulse table answers in the first clock of a request. The coefficient
-bank never does. It answers a write or an error one clock after the request
-is presented and a read three clocks after, so ``pready`` follows two clocks
-after its answer. An access that waits in the bank, for example a shadow
-write during a swap, ends later by the number of clocks it waits (see *DPD
-and PA protection*, section Coefficient bank). ``pready`` is high for one
+bank answers a write or an error one clock after the request is presented
+and a read three clocks after. The solver answers in the clock after it
+accepts a request (see `Coefficient window`_), and the capture unit answers
+as set in *Capture*. ``pready`` follows two clocks after the answer of every
+memory. An access that waits in the bank, for example a shadow write during
+a swap, ends later by the number of clocks it waits (see *DPD and PA
+protection*, section Coefficient bank). ``pready`` is high for one
 clock per transfer. ``prdata`` is valid in that clock for a read and is zero
 for a write and for an error response.
 
@@ -285,8 +290,8 @@ bit and its byte strobe are both 1. A write to a counter clears it if any
 strobe bit is set. A register write with ``pstrb`` at zero therefore sets no
 bit, changes nothing and completes without error.
 
-A write to a memory window (pulse table or DPD LUT) must have ``pstrb`` at
-``4'b1111``. Any other strobe, zero included, completes with ``PSLVERR`` and
+A write to a memory window (pulse table, DPD LUT or coefficient window)
+must have ``pstrb`` at ``4'b1111``. Any other strobe, zero included, completes with ``PSLVERR`` and
 nothing is written. ``pstrb`` is ignored on reads.
 
 The register file makes the protection, address, group and strobe checks on
@@ -303,7 +308,7 @@ Error responses
 ~~~~~~~~~~~~~~~
 
 A transfer completes with ``pslverr`` high and changes nothing in these
-cases. The register file refuses the first five itself, and the memory
+cases. The register file refuses all but the last itself, and the memory
 behind a window answers the last.
 
 * A host-window access is not privileged and secure, as given in `Byte
@@ -319,10 +324,15 @@ behind a window answers the last.
   while ``ROLLBACK_VALID`` of that branch is low in access clock 3, or sets
   both ``SWAP`` and ``ROLLBACK`` in one write. No bit of that write acts,
   including ``TRIP_CLEAR`` and ``GROUP_TRIP_CLEAR``.
+* A write to ``ENG_BR_CMD`` sets ``BUILD`` while the build is refused, as
+  given in `Engine branch registers`_.
+* A write to the capture window.
 * The memory behind a window answers with an error. The DPD LUT window
   answers with an error for a term beyond the last (12 to 15), for a write
   to the active-bank view and for a shadow write while the engine owns the
-  branch, as given in `DPD LUT window`_.
+  branch, as given in `DPD LUT window`_. The coefficient window and the
+  capture window answer with an error in the cases given in `Coefficient
+  window`_ and `Capture window`_.
 
 A write to a read-only register, or to reserved bits of any register, is
 ignored and completes without error. Reserved bits and write-only registers
@@ -391,6 +401,9 @@ can use any protection type (see `Byte strobes and protection`_).
    * - ``0x0C000 + 0x400 * b``
      - host
      - Coefficient window of branch ``b``, 256 words each.
+   * - ``0x0E000`` to ``0x0FFFF``
+     - host
+     - Capture window, 2,048 words.
    * - ``0x20000 + 0x10000 * g``
      - operator ``g``
      - Carrier registers and pulse tables of the carriers of group ``g``.
@@ -675,9 +688,8 @@ protection).
      - Pulse parts of carrier ``c`` that the budget gate of stage ``s``
        refused or admitted only as a fraction.
 
-``ENGINE_OWN`` is high while the adaptation engine owns the branch (see
-*Adaptation engine rules*). It reads as zero until the adaptation engine is
-present.
+``ENGINE_OWN`` is high while the adaptation engine owns the branch, which
+the job sequencer decides (see *Job sequencing and adaptation rules*).
 
 Every other offset of the branch block is unmapped. The reset lags of DPD
 term ``j`` are ``MEM = j mod 4`` and ``ENV = (j mod 4 + floor(j / 4)) mod
@@ -765,10 +777,14 @@ section Settings.
 Adaptation engine registers
 ---------------------------
 
-The engine settings apply to every branch. A slot takes them when each
-unit starts, so a write during a slot applies from the next slot. The
-arithmetic behind each field is set in *Adaptation engine*. Registers in
-the FP32 format hold the bits of an IEEE 754 single-precision value, and a
+The engine settings apply to every branch. The job sequencer and the
+scheduler take the slot settings (``ENG_SLOT_LEN``, ``ENG_SETTLE``,
+``ENG_BOUND`` and ``ENG_BR_CTRL``) at each slot boundary, and every other
+unit takes its settings when it starts, so a write during a slot applies
+from the next slot. The arithmetic behind each field is set in *Adaptation
+engine*, the slot sequence and the outcomes in *Job sequencing and
+adaptation rules*, and the capture checks in *Capture*. Registers in the
+FP32 format hold the bits of an IEEE 754 single-precision value, and a
 subnormal value acts as zero.
 
 Engine settings
@@ -859,6 +875,88 @@ above ``CFG.max_basis``.
      - FP32 (31:0)
      - 0
      - Imaginary part of the linear gain that the engine holds.
+   * - ``0x030``
+     - ``ENG_SLOT_LEN``
+     - RW
+     - ``LEN`` (19:0)
+     - ``0x24000``
+     - Slot length in clocks, 400 us (147,456 clocks) after reset.
+   * - ``0x034``
+     - ``ENG_SETTLE``
+     - RW
+     - ``LEN`` (15:0)
+     - ``0x733``
+     - Settle time of the observation switch in clocks, 5 us (1,843
+       clocks) after reset.
+   * - ``0x038``
+     - ``ENG_BOUND``
+     - RW
+     - ``BOUND`` (3:0)
+     - 4
+     - Scheduling bound in slots. 0 acts as 1.
+   * - ``0x03C``
+     - ``ENG_CAP_LEN``
+     - RW
+     - ``LENGTH`` (13:0)
+     - ``CFG.max_capture``
+     - Capture length ``N`` in samples. An odd length, or one below 1,024
+       or above ``CFG.max_capture``, ends the slot with the bad-settings
+       outcome before the switch.
+   * - ``0x040``
+     - ``ENG_CLIP``
+     - RW
+     - ``LEVEL`` (15:0), ``LIMIT`` (31:16)
+     - ``0x00007FFF``
+     - An observation sample clips when its ``|I|`` or ``|Q|`` is at or
+       above ``LEVEL``. More than ``LIMIT`` clipped samples refuse the
+       capture with the clipped outcome.
+   * - ``0x044``
+     - ``ENG_REF_FLOOR``
+     - RW
+     - ``VALUE`` (31:0)
+     - ``0x10000``
+     - A capture whose sum of ``|x|^2`` is below ``VALUE * N`` is refused
+       with the low-power outcome.
+   * - ``0x048``
+     - ``ENG_OBS_FLOOR``
+     - RW
+     - ``VALUE`` (31:0)
+     - ``0x10000``
+     - The same floor for the sum of ``|y|^2``.
+   * - ``0x04C``
+     - ``ENG_CAP_HOLD``
+     - RW
+     - ``HOLD`` (0)
+     - 0
+     - A retired capture buffer becomes held instead of free.
+   * - ``0x050``
+     - ``ENG_CAP_PAGE``
+     - RW
+     - ``BUFFER`` (0), ``STREAM`` (1), ``PAGE`` (3:2)
+     - 0
+     - Buffer, stream (0 reference, 1 observation) and page of 2,048
+       samples that the capture window shows.
+   * - ``0x054``
+     - ``ENG_CAP_CMD``
+     - WO
+     - ``FREE`` (1:0)
+     - 0
+     - A one frees capture buffer 0 (bit 0) or 1 (bit 1) if it is held.
+   * - ``0x058``
+     - ``ENG_CAP_STATUS``
+     - RO
+     - ``STATE0`` (2:0), ``STATE1`` (6:4), ``BRANCH0`` (9:8),
+       ``BRANCH1`` (13:12)
+     - live
+     - State of each capture buffer and the branch it was last filled
+       from.
+   * - ``0x060``
+     - ``ENG_SLOT_STATUS``
+     - RO
+     - ``BUSY`` (0), ``BRANCH`` (5:4), ``COUNT`` (31:16)
+     - live
+     - ``BUSY`` is high while a slot runs on ``BRANCH``. ``COUNT`` is the
+       slot count of the job sequencer, wrapping at 65,536.
    * - ``0x100 + 0x4 * t``
      - ``ENG_BASIS[t]``
      - RW
@@ -874,13 +972,49 @@ of every DPD term. A change of the basis table changes the meaning of every
 branch's coefficients, so you must write the coefficients of each branch
 again and build them before you enable adaptation.
 
+``ENG_CAP_STATUS`` shows each buffer's state with these codes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Code
+     - State
+     - Meaning
+   * - 0
+     - free
+     - The buffer can take the next capture.
+   * - 1
+     - filling
+     - A capture is being written into it.
+   * - 2
+     - full
+     - The capture is complete and waits for alignment.
+   * - 3
+     - consuming
+     - The engine units of the slot read it.
+   * - 4
+     - held
+     - The slot has ended and ``ENG_CAP_HOLD`` kept the buffer for you.
+
+A capture starts only into a free buffer, and a buffer is never written
+again before the slot that filled it retires it. With ``HOLD`` set, each
+buffer stays held after its slot, so you can read both of its streams
+through the capture window. A held buffer takes no capture, so once both
+are held every slot ends with the no-buffer outcome until you free one with
+``ENG_CAP_CMD``. ``HOLD`` is taken when a buffer is retired, and clearing it
+frees no buffer that is already held.
+
 Engine branch registers
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Offsets are from ``0x08400 + 0x100 * b``. Every other offset of the block,
 and the blocks of branches that the build does not have, are unmapped. The
-readback registers are written at the end of every slot on the branch, and
-a value that the slot did not reach reads as zero.
+readback registers from ``ENG_BR_OUTCOME`` to ``ENG_BR_NERR`` are written at
+the end of every slot or build on the branch, and a value that the slot did
+not reach reads as zero. ``ENG_BR_STATUS`` and ``ENG_BR_NERR_REF`` are live
+and follow the solver's coefficient store (see *Adaptation engine*, section
+Coefficient store).
 
 .. list-table::
    :header-rows: 1
@@ -966,6 +1100,13 @@ a value that the slot did not reach reads as zero.
      - FP32 (31:0)
      - 0
      - Normalized error of the slot whose table is active.
+   * - ``0x30``
+     - ``ENG_BR_CTRL``
+     - RW
+     - ``ENABLE`` (0), ``WEIGHT`` (7:4)
+     - ``0x10``
+     - ``ENABLE`` lets the scheduler give slots to the branch, and
+       ``WEIGHT`` is its scheduling weight (see *Observation scheduler*).
 
 Read ``ENG_BR_OUTCOME`` first. Its ``COUNT`` changes in the same clock as
 the other readback registers, so if it reads the same before and after you
@@ -973,9 +1114,11 @@ read them, they belong to one slot.
 
 ``BUILD`` completes with ``PSLVERR``, and nothing starts, when the engine
 owns the branch, when ``C_VALID`` is low, when ``BUILD_BUSY`` is high or
-when ``SWAP_BUSY`` of the branch is high, each in access clock 3.
-Otherwise ``BUILD_BUSY`` rises and the job sequencer runs the build when
-the engine is next free between slots. The build expands the current
+when ``SWAP_BUSY`` of the branch is high, each in access clock 3. A write
+with ``BUILD`` clear, or without its byte strobe, does nothing and completes
+without error. An accepted ``BUILD`` reaches the job sequencer in access
+clock 4 and ``BUILD_BUSY`` is high from the next transfer on. The sequencer
+runs the build when the engine is next free between slots. The build expands the current
 coefficients with the basis table and ``ENG_BASIS_COUNT`` present at its
 start. If every entry fits, it swaps the banks as a software swap would,
 except that ``C_VALID`` stays set. The outcome (ok or diverging) is
@@ -1006,6 +1149,18 @@ commit of a slot returns the value from before or after the commit, and
 the order is free. Identity coefficients are ``1.0`` (``0x3F800000``) for
 the basis term with ``TERM`` 0 and ``POWER`` 0, when the lags of DPD term 0
 are both 0, and zero for every other term.
+
+Capture window
+~~~~~~~~~~~~~~
+
+The capture window holds 2,048 words from ``0x0E000`` to ``0x0FFFF``. Word
+``w`` reads sample ``PAGE * 2048 + w`` of the buffer and stream that
+``ENG_CAP_PAGE`` selects, as ``{Q, I}`` with I in bits 15:0. A read is
+forwarded to the capture unit with the 15-bit word address ``{BUFFER,
+STREAM, PAGE, w[10:0]}``. The capture unit answers a read with ``PSLVERR``
+unless that buffer is held, so the samples you read never change under you.
+Samples at and beyond the capture length of the held buffer are left from
+earlier captures. The register file refuses every write to the window.
 
 Memory windows
 --------------
@@ -1148,13 +1303,27 @@ counter. The bit positions are the same in ``BR_EVT_FLAG``,
      - ``BR_CNT_BUDGET_REFUSAL[s][c]``
      - The budget gate of stage ``s`` refused a pulse part of carrier
        ``c`` or admitted only a fraction of it (bit ``16 + 4 * s + c``).
+   * - 24
+     - ``ENG_OUTCOME``
+     - none
+     - The job sequencer recorded a slot or build outcome in
+       ``ENG_BR_OUTCOME``.
+   * - 25
+     - ``ENG_SWAP``
+     - none
+     - The swap that ends a slot or a build completed.
+   * - 26
+     - ``ENG_ROLLBACK``
+     - none
+     - The job sequencer rolled the branch back on divergence.
 
-Bits 11:10 and 31:24 are reserved. A flag stays set until you write a one
+Bits 11:10 and 31:27 are reserved. A flag stays set until you write a one
 to it. A counter counts each strobe, holds at 65,535 and returns to zero
 when you write to it. ``irq[b]`` is high while any bit of ``BR_EVT_PENDING``
 of branch ``b`` is set.
 
-The register file registers the strobes where they arrive from the branch.
+The register file registers the strobes where they arrive from the branch
+or the job sequencer.
 A strobe in clock ``n`` sets its flag and increments its counter at the end
 of clock ``n + 1``, and ``irq`` follows the flags and enables one clock
 later. A strobe in access clock 2 of a write to ``BR_EVT_FLAG`` or to a
@@ -1218,6 +1387,37 @@ where two requests meet on one resource.
    * - A pulse table write while a pulse of that carrier is in flight.
      - The pulse uses the new entry from its next count on (see *CFR
        cancellation*, section Pulse generators).
+   * - An ``ENG_BR_CTRL`` write that clears ``ENABLE`` while a slot runs
+       on that branch.
+     - The register takes the write. The slot's build and swap are
+       cancelled with the cancelled outcome, and ``ENGINE_OWN`` stays high
+       until the slot has stopped.
+   * - An ``ENG_BR_CTRL`` write that sets ``ENABLE`` or changes ``WEIGHT``
+       during a slot.
+     - The scheduler takes the new value at the next slot boundary.
+   * - ``BUILD`` while a slot runs on that branch.
+     - ``PSLVERR``, because the engine owns the branch from the start of
+       its slot.
+   * - ``BUILD`` while a slot runs on another branch, or before the slot
+       of this branch has taken ownership.
+     - The build is accepted and runs when the engine is next free between
+       slots.
+   * - A coefficient window write while ``BUILD_BUSY`` is high or the
+       engine owns the branch.
+     - ``PSLVERR`` from the solver, and nothing is written.
+   * - ``ENG_CAP_CMD.FREE`` of a buffer that the job sequencer retires in
+       the same clock.
+     - ``FREE`` acts only on a buffer that is held in access clock 3. A
+       buffer that the sequencer retires with ``HOLD`` set in that clock
+       becomes held and stays held, so you write ``FREE`` again.
+   * - ``ENG_CAP_CMD.FREE`` in a clock where the job sequencer moves a
+       capture buffer.
+     - The free reaches the capture unit in the first clock from access
+       clock 4 on in which the sequencer sends it no buffer command. Only
+       a free moves a held buffer, so the buffer stays held until then.
+   * - A write to an engine setting during a slot.
+     - The register takes the write, and the units take it when they next
+       start (see `Adaptation engine registers`_).
 
 Register header
 ---------------
