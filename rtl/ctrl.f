@@ -4,4 +4,6 @@ rtl/ctrl/sdf_event_counter.sv
 rtl/ctrl/sdf_ctrl_events.sv
 rtl/ctrl/sdf_ctrl_branch.sv
 rtl/ctrl/sdf_ctrl_mem_port.sv
+rtl/ctrl/sdf_ctrl_engine.sv
+rtl/ctrl/sdf_ctrl_regs.sv
 rtl/ctrl/sdf_ctrl.sv

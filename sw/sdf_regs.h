@@ -21,6 +21,12 @@
 #define SDF_OPER_BRANCH_STRIDE          0x1000u
 #define SDF_OPER_CARRIER_STRIDE         0x100u
 #define SDF_CARRIER_BASE(g, b, c)       (SDF_OPER_BASE(g) + 0x1000u * (b) + 0x100u * (c))
+#define SDF_ENG_BASE                    0x08000u
+#define SDF_ENG_BRANCH_BASE(b)          (0x08400u + 0x100u * (b))
+#define SDF_ENG_BRANCH_STRIDE           0x100u
+#define SDF_COEF_BASE(b)                (0x0c000u + 0x400u * (b))
+#define SDF_COEF_STRIDE                 0x400u
+#define SDF_CAP_WINDOW_BASE             0x0e000u
 
 #define SDF_MAX_BRANCHES                4u
 #define SDF_NUM_CARRIERS                4u
@@ -147,7 +153,13 @@
 #define SDF_EVT_PEAK_DROP_MASK          0x0000f000u
 #define SDF_EVT_BUDGET_REFUSAL_SHIFT    16u
 #define SDF_EVT_BUDGET_REFUSAL_MASK     0x00ff0000u
-#define SDF_EVT_ALL_MASK                0x00fff3ffu
+#define SDF_EVT_ENG_OUTCOME_SHIFT       24u
+#define SDF_EVT_ENG_OUTCOME_MASK        0x01000000u
+#define SDF_EVT_ENG_SWAP_SHIFT          25u
+#define SDF_EVT_ENG_SWAP_MASK           0x02000000u
+#define SDF_EVT_ENG_ROLLBACK_SHIFT      26u
+#define SDF_EVT_ENG_ROLLBACK_MASK       0x04000000u
+#define SDF_EVT_ALL_MASK                0x07fff3ffu
 /* Bit of the peak drop of stage s and group g, and of the refusal of stage s and carrier c */
 #define SDF_EVT_PEAK_DROP_BIT(s, g)     (12u + 2u * (s) + (g))
 #define SDF_EVT_BUDGET_REFUSAL_BIT(s, c) (16u + 4u * (s) + (c))
@@ -237,6 +249,216 @@
 #define SDF_LUT_PART_Q                  1u
 #define SDF_LUT_VALUE_SHIFT             0u
 #define SDF_LUT_VALUE_MASK              0x0003ffffu
+
+/* Engine settings, offsets from SDF_ENG_BASE. ENG_BASIS_COUNT and ENG_CAP_LEN reset to CFG.max_basis
+   and CFG.max_capture, given here for the default build. */
+#define SDF_ENG_BASIS_COUNT             0x000u /* RW */
+#define SDF_ENG_BASIS_COUNT_RESET       0x00000018u
+#define SDF_ENG_BASIS_COUNT_COUNT_SHIFT 0u
+#define SDF_ENG_BASIS_COUNT_COUNT_MASK  0x0000003fu
+#define SDF_ENG_LAG                     0x004u /* RW */
+#define SDF_ENG_LAG_RESET               0x00000400u
+#define SDF_ENG_LAG_FIRST_SHIFT         0u
+#define SDF_ENG_LAG_FIRST_MASK          0x000000ffu
+#define SDF_ENG_LAG_BLOCKS_SHIFT        8u
+#define SDF_ENG_LAG_BLOCKS_MASK         0x00000f00u
+#define SDF_ENG_QUALITY                 0x008u /* RW */
+#define SDF_ENG_QUALITY_RESET           0x00008000u
+#define SDF_ENG_QUALITY_VALUE_SHIFT     0u
+#define SDF_ENG_QUALITY_VALUE_MASK      0x0000ffffu
+#define SDF_ENG_DIAG_FLOOR              0x00cu /* RW */
+#define SDF_ENG_DIAG_FLOOR_RESET        0x00000010u
+#define SDF_ENG_DIAG_FLOOR_LOG2_SHIFT   0u
+#define SDF_ENG_DIAG_FLOOR_LOG2_MASK    0x0000003fu
+#define SDF_ENG_LAMBDA                  0x010u /* RW */
+#define SDF_ENG_LAMBDA_RESET            0x00000000u
+#define SDF_ENG_LAMBDA_VALUE_SHIFT      0u
+#define SDF_ENG_LAMBDA_VALUE_MASK       0xffffffffu
+#define SDF_ENG_MU                      0x014u /* RW */
+#define SDF_ENG_MU_RESET                0x3f000000u
+#define SDF_ENG_MU_VALUE_SHIFT          0u
+#define SDF_ENG_MU_VALUE_MASK           0xffffffffu
+#define SDF_ENG_PIVOT                   0x018u /* RW */
+#define SDF_ENG_PIVOT_RESET             0x37800000u
+#define SDF_ENG_PIVOT_VALUE_SHIFT       0u
+#define SDF_ENG_PIVOT_VALUE_MASK        0xffffffffu
+#define SDF_ENG_STEP_LIMIT              0x01cu /* RW */
+#define SDF_ENG_STEP_LIMIT_RESET        0x3e800000u
+#define SDF_ENG_STEP_LIMIT_VALUE_SHIFT  0u
+#define SDF_ENG_STEP_LIMIT_VALUE_MASK   0xffffffffu
+#define SDF_ENG_ERR_RATIO               0x020u /* RW */
+#define SDF_ENG_ERR_RATIO_RESET         0x40000000u
+#define SDF_ENG_ERR_RATIO_VALUE_SHIFT   0u
+#define SDF_ENG_ERR_RATIO_VALUE_MASK    0xffffffffu
+#define SDF_ENG_GAIN_RE                 0x024u /* RW */
+#define SDF_ENG_GAIN_RE_RESET           0x3f800000u
+#define SDF_ENG_GAIN_RE_VALUE_SHIFT     0u
+#define SDF_ENG_GAIN_RE_VALUE_MASK      0xffffffffu
+#define SDF_ENG_GAIN_IM                 0x028u /* RW */
+#define SDF_ENG_GAIN_IM_RESET           0x00000000u
+#define SDF_ENG_GAIN_IM_VALUE_SHIFT     0u
+#define SDF_ENG_GAIN_IM_VALUE_MASK      0xffffffffu
+#define SDF_ENG_SLOT_LEN                0x030u /* RW */
+#define SDF_ENG_SLOT_LEN_RESET          0x00024000u
+#define SDF_ENG_SLOT_LEN_LEN_SHIFT      0u
+#define SDF_ENG_SLOT_LEN_LEN_MASK       0x000fffffu
+#define SDF_ENG_SETTLE                  0x034u /* RW */
+#define SDF_ENG_SETTLE_RESET            0x00000733u
+#define SDF_ENG_SETTLE_LEN_SHIFT        0u
+#define SDF_ENG_SETTLE_LEN_MASK         0x0000ffffu
+#define SDF_ENG_BOUND                   0x038u /* RW */
+#define SDF_ENG_BOUND_RESET             0x00000004u
+#define SDF_ENG_BOUND_BOUND_SHIFT       0u
+#define SDF_ENG_BOUND_BOUND_MASK        0x0000000fu
+#define SDF_ENG_CAP_LEN                 0x03cu /* RW */
+#define SDF_ENG_CAP_LEN_RESET           0x00002000u
+#define SDF_ENG_CAP_LEN_LENGTH_SHIFT    0u
+#define SDF_ENG_CAP_LEN_LENGTH_MASK     0x00003fffu
+#define SDF_ENG_CAP_LEN_MIN             1024u
+#define SDF_ENG_CLIP                    0x040u /* RW */
+#define SDF_ENG_CLIP_RESET              0x00007fffu
+#define SDF_ENG_CLIP_LEVEL_SHIFT        0u
+#define SDF_ENG_CLIP_LEVEL_MASK         0x0000ffffu
+#define SDF_ENG_CLIP_LIMIT_SHIFT        16u
+#define SDF_ENG_CLIP_LIMIT_MASK         0xffff0000u
+#define SDF_ENG_REF_FLOOR               0x044u /* RW */
+#define SDF_ENG_REF_FLOOR_RESET         0x00010000u
+#define SDF_ENG_REF_FLOOR_VALUE_SHIFT   0u
+#define SDF_ENG_REF_FLOOR_VALUE_MASK    0xffffffffu
+#define SDF_ENG_OBS_FLOOR               0x048u /* RW */
+#define SDF_ENG_OBS_FLOOR_RESET         0x00010000u
+#define SDF_ENG_OBS_FLOOR_VALUE_SHIFT   0u
+#define SDF_ENG_OBS_FLOOR_VALUE_MASK    0xffffffffu
+#define SDF_ENG_CAP_HOLD                0x04cu /* RW */
+#define SDF_ENG_CAP_HOLD_RESET          0x00000000u
+#define SDF_ENG_CAP_HOLD_HOLD_SHIFT     0u
+#define SDF_ENG_CAP_HOLD_HOLD_MASK      0x00000001u
+#define SDF_ENG_CAP_PAGE                0x050u /* RW */
+#define SDF_ENG_CAP_PAGE_RESET          0x00000000u
+#define SDF_ENG_CAP_PAGE_BUFFER_SHIFT   0u
+#define SDF_ENG_CAP_PAGE_BUFFER_MASK    0x00000001u
+#define SDF_ENG_CAP_PAGE_STREAM_SHIFT   1u
+#define SDF_ENG_CAP_PAGE_STREAM_MASK    0x00000002u
+#define SDF_ENG_CAP_PAGE_PAGE_SHIFT     2u
+#define SDF_ENG_CAP_PAGE_PAGE_MASK      0x0000000cu
+#define SDF_ENG_CAP_CMD                 0x054u /* WO */
+#define SDF_ENG_CAP_CMD_RESET           0x00000000u
+#define SDF_ENG_CAP_CMD_FREE_SHIFT      0u
+#define SDF_ENG_CAP_CMD_FREE_MASK       0x00000003u
+#define SDF_ENG_CAP_STATUS              0x058u /* RO */
+#define SDF_ENG_CAP_STATUS_STATE0_SHIFT 0u
+#define SDF_ENG_CAP_STATUS_STATE0_MASK  0x00000007u
+#define SDF_ENG_CAP_STATUS_STATE1_SHIFT 4u
+#define SDF_ENG_CAP_STATUS_STATE1_MASK  0x00000070u
+#define SDF_ENG_CAP_STATUS_BRANCH0_SHIFT 8u
+#define SDF_ENG_CAP_STATUS_BRANCH0_MASK 0x00000300u
+#define SDF_ENG_CAP_STATUS_BRANCH1_SHIFT 12u
+#define SDF_ENG_CAP_STATUS_BRANCH1_MASK 0x00003000u
+#define SDF_CAP_FREE                    0u
+#define SDF_CAP_FILLING                 1u
+#define SDF_CAP_FULL                    2u
+#define SDF_CAP_CONSUMING               3u
+#define SDF_CAP_HELD                    4u
+#define SDF_ENG_SLOT_STATUS             0x060u /* RO */
+#define SDF_ENG_SLOT_STATUS_BUSY_SHIFT  0u
+#define SDF_ENG_SLOT_STATUS_BUSY_MASK   0x00000001u
+#define SDF_ENG_SLOT_STATUS_BRANCH_SHIFT 4u
+#define SDF_ENG_SLOT_STATUS_BRANCH_MASK 0x00000030u
+#define SDF_ENG_SLOT_STATUS_COUNT_SHIFT 16u
+#define SDF_ENG_SLOT_STATUS_COUNT_MASK  0xffff0000u
+
+/* Basis term t, below CFG.max_basis: terms 0 to 3 at power 0, then every DPD term at powers 1 to 3 */
+#define SDF_ENG_BASIS(t)                (0x100u + 0x004u * (t)) /* RW */
+#define SDF_ENG_BASIS_RESET(t)          ((((t) + 8u * ((t) >= 4u)) % 12u) | ((((t) + 8u) / 12u) << 4))
+#define SDF_ENG_BASIS_TERM_SHIFT        0u
+#define SDF_ENG_BASIS_TERM_MASK         0x0000000fu
+#define SDF_ENG_BASIS_POWER_SHIFT       4u
+#define SDF_ENG_BASIS_POWER_MASK        0x00000070u
+
+/* Engine branch registers, offsets from SDF_ENG_BRANCH_BASE(b) */
+#define SDF_ENG_BR_CMD                  0x000u /* WO */
+#define SDF_ENG_BR_CMD_RESET            0x00000000u
+#define SDF_ENG_BR_CMD_BUILD_SHIFT      0u
+#define SDF_ENG_BR_CMD_BUILD_MASK       0x00000001u
+#define SDF_ENG_BR_STATUS               0x004u /* RO */
+#define SDF_ENG_BR_STATUS_RESET         0x00000000u
+#define SDF_ENG_BR_STATUS_C_VALID_SHIFT 0u
+#define SDF_ENG_BR_STATUS_C_VALID_MASK  0x00000001u
+#define SDF_ENG_BR_STATUS_PREV_VALID_SHIFT 1u
+#define SDF_ENG_BR_STATUS_PREV_VALID_MASK 0x00000002u
+#define SDF_ENG_BR_STATUS_COMPARE_PENDING_SHIFT 2u
+#define SDF_ENG_BR_STATUS_COMPARE_PENDING_MASK 0x00000004u
+#define SDF_ENG_BR_STATUS_BUILD_BUSY_SHIFT 3u
+#define SDF_ENG_BR_STATUS_BUILD_BUSY_MASK 0x00000008u
+#define SDF_ENG_BR_STATUS_CUR_SHIFT     4u
+#define SDF_ENG_BR_STATUS_CUR_MASK      0x00000010u
+#define SDF_ENG_BR_OUTCOME              0x008u /* RO */
+#define SDF_ENG_BR_OUTCOME_RESET        0x00000000u
+#define SDF_ENG_BR_OUTCOME_CODE_SHIFT   0u
+#define SDF_ENG_BR_OUTCOME_CODE_MASK    0x0000000fu
+#define SDF_ENG_BR_OUTCOME_COUNT_SHIFT  16u
+#define SDF_ENG_BR_OUTCOME_COUNT_MASK   0xffff0000u
+#define SDF_ENG_BR_DELAY                0x00cu /* RO */
+#define SDF_ENG_BR_DELAY_RESET          0x00000000u
+#define SDF_ENG_BR_DELAY_EIGHTHS_SHIFT  0u
+#define SDF_ENG_BR_DELAY_EIGHTHS_MASK   0x00000fffu
+#define SDF_ENG_BR_INV_GAIN_RE          0x010u /* RO */
+#define SDF_ENG_BR_INV_GAIN_RE_RESET    0x00000000u
+#define SDF_ENG_BR_INV_GAIN_IM          0x014u /* RO */
+#define SDF_ENG_BR_INV_GAIN_IM_RESET    0x00000000u
+#define SDF_ENG_BR_X_ENERGY_LO          0x018u /* RO */
+#define SDF_ENG_BR_X_ENERGY_LO_RESET    0x00000000u
+#define SDF_ENG_BR_X_ENERGY_HI          0x01cu /* RO */
+#define SDF_ENG_BR_X_ENERGY_HI_RESET    0x00000000u
+#define SDF_ENG_BR_X_ENERGY_HI_VALUE_SHIFT 0u
+#define SDF_ENG_BR_X_ENERGY_HI_VALUE_MASK 0x0003ffffu
+#define SDF_ENG_BR_E_ENERGY_LO          0x020u /* RO */
+#define SDF_ENG_BR_E_ENERGY_LO_RESET    0x00000000u
+#define SDF_ENG_BR_E_ENERGY_HI          0x024u /* RO */
+#define SDF_ENG_BR_E_ENERGY_HI_RESET    0x00000000u
+#define SDF_ENG_BR_E_ENERGY_HI_VALUE_SHIFT 0u
+#define SDF_ENG_BR_E_ENERGY_HI_VALUE_MASK 0x0003ffffu
+#define SDF_ENG_BR_NERR                 0x028u /* RO */
+#define SDF_ENG_BR_NERR_RESET           0x00000000u
+#define SDF_ENG_BR_NERR_REF             0x02cu /* RO */
+#define SDF_ENG_BR_NERR_REF_RESET       0x00000000u
+#define SDF_ENG_BR_CTRL                 0x030u /* RW */
+#define SDF_ENG_BR_CTRL_RESET           0x00000010u
+#define SDF_ENG_BR_CTRL_ENABLE_SHIFT    0u
+#define SDF_ENG_BR_CTRL_ENABLE_MASK     0x00000001u
+#define SDF_ENG_BR_CTRL_WEIGHT_SHIFT    4u
+#define SDF_ENG_BR_CTRL_WEIGHT_MASK     0x000000f0u
+
+/* Outcome codes of ENG_BR_OUTCOME */
+#define SDF_OUTCOME_OK                  0u
+#define SDF_OUTCOME_ILL_CONDITIONED     1u
+#define SDF_OUTCOME_DIVERGING           2u
+#define SDF_OUTCOME_ALIGN_WEAK          3u
+#define SDF_OUTCOME_ALIGN_EDGE          4u
+#define SDF_OUTCOME_ERROR_GREW          5u
+#define SDF_OUTCOME_BAD_SETTINGS        6u
+#define SDF_OUTCOME_COEF_INVALID        7u
+#define SDF_OUTCOME_NO_BUFFER           8u
+#define SDF_OUTCOME_CLIPPED             9u
+#define SDF_OUTCOME_LOW_POWER           10u
+#define SDF_OUTCOME_TRIPPED             11u
+#define SDF_OUTCOME_CANCELLED           12u
+#define SDF_OUTCOME_TIMEOUT             13u
+#define SDF_OUTCOME_OBS_INVALID         14u
+#define SDF_OUTCOME_GAIN_CHANGED        15u
+
+/* Coefficient window, offsets from SDF_COEF_BASE(b), one FP32 word each */
+#define SDF_COEF_CURRENT                0x000u /* RW */
+#define SDF_COEF_PREVIOUS               0x200u /* RO */
+#define SDF_COEF_OFFSET(t, part)        (0x004u * (((t) << 1) | (part)))
+#define SDF_COEF_PART_RE                0u
+#define SDF_COEF_PART_IM                1u
+
+/* Capture window, offsets from SDF_CAP_WINDOW_BASE: sample PAGE * 2048 + w of the page that ENG_CAP_PAGE selects */
+#define SDF_CAP_WINDOW_OFFSET(w)        (0x004u * (w)) /* RO */
+#define SDF_CAP_WINDOW_WORDS            2048u
+#define SDF_CAP_STREAM_REFERENCE        0u
+#define SDF_CAP_STREAM_OBSERVATION      1u
 
 /* Carrier registers, offsets from SDF_CARRIER_BASE(g, b, c) */
 #define SDF_CAR_CTRL                    0x000u /* RW */

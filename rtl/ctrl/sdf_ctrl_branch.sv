@@ -15,6 +15,7 @@ module sdf_ctrl_branch (
     output sdf_pkg::branch_cfg_t                                    cfg,
     output sdf_pkg::branch_cmd_t                                    cmd,
     input  sdf_pkg::branch_evt_t                                    evt,
+    input  sdf_pkg::eng_branch_evt_t                                eng_evt,
     input  sdf_pkg::branch_stat_t                                   stat,
     input  logic                                                    engine_own,
     output logic                                                    irq
@@ -319,6 +320,7 @@ module sdf_ctrl_branch (
       .clk        (clk),
       .rst_n      (rst_n),
       .evt        (evt),
+      .eng_evt    (eng_evt),
       .flag_clear (flag_clear),
       .enable     (enable),
       .count_clear(count_clear),

@@ -4,6 +4,7 @@ module sdf_ctrl_events (
     input  logic                                                       clk,
     input  logic                                                       rst_n,
     input  sdf_pkg::branch_evt_t                                       evt,
+    input  sdf_pkg::eng_branch_evt_t                                   eng_evt,
     input  sdf_ctrl_pkg::evt_vector_t                                  flag_clear,
     input  sdf_ctrl_pkg::evt_vector_t                                  enable,
     input  logic                      [sdf_ctrl_pkg::NUM_COUNTERS-1:0] count_clear,
@@ -18,12 +19,12 @@ module sdf_ctrl_events (
   evt_vector_t event_q;
   logic [NUM_COUNTERS-1:0] counted;
 
-  // Register the strobes where they arrive from the branch
+  // Register the strobes where they arrive from the branch and the sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_q <= '0;
     end else begin
-      event_q <= evt_vector(evt);
+      event_q <= evt_vector(evt, eng_evt);
     end
   end
 

@@ -93,7 +93,7 @@ package sdf_ctrl_pkg;
   localparam int unsigned CMD_GROUP_TRIP_CLEAR = 3;
 
   // Event bits
-  localparam int unsigned EVT_W = 24;
+  localparam int unsigned EVT_W = 27;
   localparam int unsigned EVT_UNDERFLOW = 0;
   localparam int unsigned EVT_SUM_SAT = 4;
   localparam int unsigned EVT_DPD_SAT = 5;
@@ -102,9 +102,97 @@ package sdf_ctrl_pkg;
   localparam int unsigned EVT_GROUP_TRIP = 8;
   localparam int unsigned EVT_PEAK_DROP = 12;
   localparam int unsigned EVT_BUDGET_REFUSAL = 16;
-  localparam logic [EVT_W-1:0] EVT_DEFINED = 24'hff_f3ff;
+  localparam int unsigned EVT_ENG_OUTCOME = 24;
+  localparam int unsigned EVT_ENG_SWAP = 25;
+  localparam int unsigned EVT_ENG_ROLLBACK = 26;
+  localparam logic [EVT_W-1:0] EVT_DEFINED = 27'h7ff_f3ff;
 
   typedef logic [EVT_W-1:0] evt_vector_t;
+
+  // Engine blocks
+  localparam int unsigned ENG_WORD_W = 8;
+  localparam int unsigned ENG_BR_WORD_W = 6;
+  localparam int unsigned COEF_WORD_W = 10;
+  localparam int unsigned CAP_WINDOW_W = 11;
+  localparam int unsigned CAP_PAGE_W = 2;
+
+  typedef logic [ENG_WORD_W-1:0] eng_word_t;
+
+  // Engine settings, as word offsets from 0x08000
+  localparam eng_word_t ENG_BASIS_COUNT = 'h00;
+  localparam eng_word_t ENG_LAG = 'h01;
+  localparam eng_word_t ENG_QUALITY = 'h02;
+  localparam eng_word_t ENG_DIAG_FLOOR = 'h03;
+  localparam eng_word_t ENG_LAMBDA = 'h04;
+  localparam eng_word_t ENG_MU = 'h05;
+  localparam eng_word_t ENG_PIVOT = 'h06;
+  localparam eng_word_t ENG_STEP_LIMIT = 'h07;
+  localparam eng_word_t ENG_ERR_RATIO = 'h08;
+  localparam eng_word_t ENG_GAIN_RE = 'h09;
+  localparam eng_word_t ENG_GAIN_IM = 'h0a;
+  localparam eng_word_t ENG_SLOT_LEN = 'h0c;
+  localparam eng_word_t ENG_SETTLE = 'h0d;
+  localparam eng_word_t ENG_BOUND = 'h0e;
+  localparam eng_word_t ENG_CAP_LEN = 'h0f;
+  localparam eng_word_t ENG_CLIP = 'h10;
+  localparam eng_word_t ENG_REF_FLOOR = 'h11;
+  localparam eng_word_t ENG_OBS_FLOOR = 'h12;
+  localparam eng_word_t ENG_CAP_HOLD = 'h13;
+  localparam eng_word_t ENG_CAP_PAGE = 'h14;
+  localparam eng_word_t ENG_CAP_CMD = 'h15;
+  localparam eng_word_t ENG_CAP_STATUS = 'h16;
+  localparam eng_word_t ENG_SLOT_STATUS = 'h18;
+  localparam eng_word_t ENG_BASIS = 'h40;
+
+  // Engine branch registers, as word offsets from 0x08400 + 0x100 * b
+  localparam eng_word_t ENG_BR_CMD = 'h00;
+  localparam eng_word_t ENG_BR_STATUS = 'h01;
+  localparam eng_word_t ENG_BR_OUTCOME = 'h02;
+  localparam eng_word_t ENG_BR_DELAY = 'h03;
+  localparam eng_word_t ENG_BR_INV_GAIN_RE = 'h04;
+  localparam eng_word_t ENG_BR_INV_GAIN_IM = 'h05;
+  localparam eng_word_t ENG_BR_X_ENERGY_LO = 'h06;
+  localparam eng_word_t ENG_BR_X_ENERGY_HI = 'h07;
+  localparam eng_word_t ENG_BR_E_ENERGY_LO = 'h08;
+  localparam eng_word_t ENG_BR_E_ENERGY_HI = 'h09;
+  localparam eng_word_t ENG_BR_NERR = 'h0a;
+  localparam eng_word_t ENG_BR_NERR_REF = 'h0b;
+  localparam eng_word_t ENG_BR_CTRL = 'h0c;
+
+  // Engine reset values
+  localparam logic [LAG_FIRST_W-1:0] LAG_FIRST_RESET = '0;
+  localparam logic [LAG_BLOCKS_W-1:0] LAG_BLOCKS_RESET = 4'd4;
+  localparam logic [QUALITY_W-1:0] QUALITY_RESET = 16'h8000;
+  localparam logic [FLOOR_LOG2_W-1:0] DIAG_FLOOR_RESET = 6'h10;
+  localparam fp32_t LAMBDA_RESET = 32'h0000_0000;
+  localparam fp32_t MU_RESET = 32'h3f00_0000;
+  localparam fp32_t PIVOT_RESET = 32'h3780_0000;
+  localparam fp32_t STEP_LIMIT_RESET = 32'h3e80_0000;
+  localparam fp32_t ERR_RATIO_RESET = 32'h4000_0000;
+  localparam fp32_t GAIN_RE_RESET = 32'h3f80_0000;
+  localparam fp32_t GAIN_IM_RESET = 32'h0000_0000;
+  localparam logic [SLOT_LEN_W-1:0] SLOT_LEN_RESET = 20'h2_4000;
+  localparam logic [SETTLE_W-1:0] SETTLE_RESET = 16'h0733;
+  localparam logic [BOUND_W-1:0] BOUND_RESET = 4'd4;
+  localparam logic [SAMPLE_W-1:0] CLIP_LEVEL_RESET = 16'h7fff;
+  localparam logic [CLIP_COUNT_W-1:0] CLIP_LIMIT_RESET = '0;
+  localparam logic [CAP_FLOOR_W-1:0] FLOOR_RESET = 32'h0001_0000;
+  localparam logic [WEIGHT_W-1:0] WEIGHT_RESET = 4'd1;
+  localparam int unsigned CAP_LEN_W = 14;
+  localparam int unsigned CAP_LEN_MIN = 1024;
+
+  // Default basis: a memory polynomial of depth four, then every DPD term at powers 1 to 3
+  function automatic basis_term_t basis_reset(int unsigned index);
+    basis_term_t entry;
+    if (index < MEM_DEPTH) begin
+      entry.term  = TERM_INDEX_W'(index);
+      entry.power = '0;
+    end else begin
+      entry.term  = TERM_INDEX_W'((index - MEM_DEPTH) % DPD_TERMS);
+      entry.power = BASIS_POWER_W'(1 + (index - MEM_DEPTH) / DPD_TERMS);
+    end
+    return entry;
+  endfunction
 
   // Event counters
   localparam int unsigned COUNT_W = 16;
@@ -130,8 +218,8 @@ package sdf_ctrl_pkg;
   localparam logic [4:0] WINDOW_LOG2_RESET = 5'd10;
   localparam logic [15:0] RAMP_LEN_RESET = 16'd64;
 
-  // Flatten the branch events into register bit order
-  function automatic evt_vector_t evt_vector(branch_evt_t evt);
+  // Flatten the branch and engine events into register bit order
+  function automatic evt_vector_t evt_vector(branch_evt_t evt, eng_branch_evt_t eng_evt);
     evt_vector_t vector;
     vector = '0;
     vector[EVT_UNDERFLOW+:NUM_CARRIERS] = evt.underflow;
@@ -142,6 +230,9 @@ package sdf_ctrl_pkg;
     vector[EVT_GROUP_TRIP+:NUM_GROUPS] = evt.group_trip;
     vector[EVT_PEAK_DROP+:NUM_CFR_STAGES*NUM_GROUPS] = evt.peak_drop;
     vector[EVT_BUDGET_REFUSAL+:NUM_CFR_STAGES*NUM_CARRIERS] = evt.budget_refusal;
+    vector[EVT_ENG_OUTCOME] = eng_evt.outcome;
+    vector[EVT_ENG_SWAP] = eng_evt.swap;
+    vector[EVT_ENG_ROLLBACK] = eng_evt.rollback;
     return vector;
   endfunction
 

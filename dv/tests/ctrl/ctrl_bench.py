@@ -1,4 +1,4 @@
-"""Register file testbench: APB master, memory models and event drivers around sdf_ctrl."""
+"""Register file testbench: APB master, memory models and event drivers around sdf_ctrl_regs."""
 
 import cocotb
 from cocotb.clock import Clock
@@ -56,19 +56,36 @@ class MemoryModel:
             self.rsp.value = response
 
 
+# Sequencer-side inputs of sdf_ctrl_regs, with the layout of one element
+ENGINE_INPUTS = {"sequencer_cmd": L.ENG_CMD, "slot_stat": L.ENG_SLOT_STAT, "cap_stat": L.CAP_STAT,
+                 "readback": L.ENG_BRANCH_STAT, "eng_branch_evt": L.ENG_BRANCH_EVT,
+                 "coef_state": L.COEF_STATE}
+
+
 class Bench:
-    def __init__(self, dut, branches=4):
+    """With sequencer set, the job sequencer inside drives engine_own and most engine inputs."""
+
+    def __init__(self, dut, branches=4, sequencer=False):
         self.dut = dut
         self.branches = branches
         self.apb = ApbMaster(dut)
         self.evt = 0
         self.stat = 0
+        self.engine = {}
         dut.branch_evt.value = 0
         dut.branch_stat.value = 0
-        if hasattr(dut, "engine_own"):
+        if not sequencer:
             dut.engine_own.value = 0
+        for name in ENGINE_INPUTS:
+            if hasattr(dut, name) and (not sequencer or name == "coef_state"):
+                self.engine[name] = 0
+                getattr(dut, name).value = 0
         self.pulse = MemoryModel(dut, "pulse_req", "pulse_rsp", branches)
         self.lut = MemoryModel(dut, "lut_req", "lut_rsp", branches)
+        self.coef = MemoryModel(dut, "coef_host_req", "coef_host_rsp", 1) \
+            if hasattr(dut, "coef_host_req") else None
+        self.capture = MemoryModel(dut, "cap_host_req", "cap_host_rsp", 1) \
+            if hasattr(dut, "cap_host_req") else None
 
     async def start(self):
         self.dut.rst_n.value = 0
@@ -88,6 +105,16 @@ class Bench:
         stat = L.BRANCH_STAT.put(L.element(self.stat, branch, L.BRANCH_STAT), name, value)
         self.stat = L.with_element(self.stat, branch, L.BRANCH_STAT, stat)
         self.dut.branch_stat.value = self.stat
+
+    def set_engine(self, name, field, value, branch=None):
+        """Set one field of a sequencer-side input, of one branch for the arrays."""
+        layout = ENGINE_INPUTS[name]
+        if branch is None:
+            self.engine[name] = layout.put(self.engine[name], field, value)
+        else:
+            element = layout.put(L.element(self.engine[name], branch, layout), field, value)
+            self.engine[name] = L.with_element(self.engine[name], branch, layout, element)
+        getattr(self.dut, name).value = self.engine[name]
 
     def event_value(self, branch, names):
         evt = 0

@@ -7,7 +7,14 @@ from pathlib import Path
 
 HEADER = Path(__file__).resolve().parents[3] / "sw" / "sdf_regs.h"
 
-INDEX_RANGES = {"c": range(4), "g": range(2), "s": range(2), "j": range(12), "k": range(32)}
+# Basis terms of the default build (CFG.max_basis)
+MAX_BASIS = 24
+
+INDEX_RANGES = {"c": range(4), "g": range(2), "s": range(2), "j": range(12), "k": range(32),
+                "t": range(MAX_BASIS)}
+
+# Memory windows, which hold no registers
+WINDOWS = ("SDF_LUT_", "SDF_COEF_", "SDF_CAP_WINDOW_", "SDF_CAR_PULSE")
 
 DEFINE = re.compile(r"^#define\s+(\w+)(\(([^)]*)\))?\s+(.*?)\s*(/\*\s*(\w+)\s*\*/)?\s*$")
 
@@ -49,10 +56,13 @@ class Header:
         return name in self.namespace
 
     def fields(self, register):
-        """Field masks of a register, by field name."""
+        """Field masks of a register, by field name, leaving out those of longer register names."""
+        longer = [name for name in self.access if name != register and name.startswith(register + "_")]
         masks = {}
         for name, value in self.namespace.items():
             if name.startswith(register + "_") and name.endswith("_MASK"):
+                if any(name.startswith(other + "_") for other in longer):
+                    continue
                 field = name[len(register) + 1:-len("_MASK")]
                 if register + "_" + field + "_SHIFT" in self.namespace:
                     masks[field] = value
@@ -73,6 +83,10 @@ class Register:
     def address(self, header, group=0):
         if self.scope == "branch":
             return header.SDF_BRANCH_BASE(self.branch) + self.offset
+        if self.scope == "engine":
+            return header.SDF_ENG_BASE + self.offset
+        if self.scope == "engine_branch":
+            return header.SDF_ENG_BRANCH_BASE(self.branch) + self.offset
         if self.scope == "carrier":
             return header.SDF_CARRIER_BASE(group, self.branch, self.carrier) + self.offset
         return header.SDF_GLOBAL_BASE + self.offset
@@ -82,7 +96,7 @@ def register_instances(header, branches):
     """Every register instance that the header describes, memory windows left out."""
     found = []
     for name, access in header.access.items():
-        if name.startswith("SDF_LUT_") or name == "SDF_CAR_PULSE":
+        if name.startswith(WINDOWS):
             continue
         args = header.sources[name][0]
         params = [arg.strip() for arg in args.split(",")] if args else []
@@ -102,10 +116,13 @@ def register_instances(header, branches):
             for mask in fields.values():
                 writable |= mask
             label = name + (str(values) if params else "")
-            if name.startswith("SDF_BR_"):
+            if name.startswith("SDF_BR_") or name.startswith("SDF_ENG_BR_"):
+                scope = "branch" if name.startswith("SDF_BR_") else "engine_branch"
                 for branch in range(branches):
-                    found.append(Register(f"{label} branch {branch}", "branch", branch, 0, offset,
+                    found.append(Register(f"{label} branch {branch}", scope, branch, 0, offset,
                                           access, reset, writable))
+            elif name.startswith("SDF_ENG_"):
+                found.append(Register(label, "engine", 0, 0, offset, access, reset, writable))
             elif name.startswith("SDF_CAR_"):
                 for branch, carrier in itertools.product(range(branches), range(4)):
                     found.append(Register(f"{label} branch {branch} carrier {carrier}", "carrier",

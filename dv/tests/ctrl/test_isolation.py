@@ -145,7 +145,7 @@ async def host_window_pprot(dut):
 
     dut._log.info("unmapped host addresses are refused under every pprot")
     for prot in range(8):
-        for addr in (0x00FFC, 0x0101C, 0x01400, 0x05000, 0x0F000):
+        for addr in (0x00FFC, 0x0101C, 0x01400, 0x05000, 0x0D000):
             await refused(bench, addr, True, ALL_ONES, 0xF, prot)
             await refused(bench, addr, False, 0, 0, prot)
 
@@ -342,5 +342,5 @@ async def random_refusals(dut):
 
 def test_isolation():
     from common.sim import run
-    run("sdf_ctrl", "test_isolation", Path(__file__).parent, filelists=("rtl/common.f", "rtl/ctrl.f"),
-        build_name="ctrl-isolation")
+    run("sdf_ctrl_regs", "test_isolation", Path(__file__).parent,
+        filelists=("rtl/common.f", "rtl/ctrl.f"), build_name="ctrl-isolation")

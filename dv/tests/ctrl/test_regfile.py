@@ -402,8 +402,8 @@ async def error_responses(dut):
     cfgs = [bench.cfg(b) for b in range(NB)]
     scratch = await bench.read(H.SDF_GLOBAL_BASE + H.SDF_SCRATCH)
     unmapped = [0x00018, 0x0001C, 0x00028, 0x00FFC, 0x0101C, 0x01040 + 4 * 12, 0x0107C,
-                0x0109C, 0x010C0, 0x01118, 0x01130, 0x01160, 0x01FFC, 0x05000, 0x0F000,
-                0x0FFFC, 0x20020, 0x2007C, 0x20400, 0x20FFC, 0x24000, 0x2F000,
+                0x0109C, 0x010C0, 0x01118, 0x01130, 0x01160, 0x01FFC, 0x05000, 0x0D000,
+                0x0BFFC, 0x20020, 0x2007C, 0x20400, 0x20FFC, 0x24000, 0x2F000,
                 0x34000, 0x3FFFC]
     for addr in unmapped:
         for write in (False, True):
@@ -531,7 +531,7 @@ async def random_access(dut):
     registers = [reg for reg in register_instances(H, NB) if reg.access == "RW"]
     values = {(reg.scope, reg.branch, reg.carrier, reg.offset): reg.reset for reg in registers}
     groups = [0] * NB
-    unmapped = [0x00018, 0x00FFC, 0x0101C, 0x0107C, 0x010C0, 0x01160, 0x05000, 0x0F000,
+    unmapped = [0x00018, 0x00FFC, 0x0101C, 0x0107C, 0x010C0, 0x01160, 0x05000, 0x0D000,
                 0x20020, 0x20400, 0x2F000, 0x3FFFC]
     mismatches = 0
     for index in range(1500):
@@ -572,5 +572,5 @@ async def random_access(dut):
 
 def test_regfile():
     from common.sim import run
-    run("sdf_ctrl", "test_regfile", Path(__file__).parent, filelists=("rtl/common.f", "rtl/ctrl.f"),
-        build_name="ctrl-regfile")
+    run("sdf_ctrl_regs", "test_regfile", Path(__file__).parent,
+        filelists=("rtl/common.f", "rtl/ctrl.f"), build_name="ctrl-regfile")

@@ -1,0 +1,368 @@
+// Engine registers
+
+module sdf_ctrl_engine #(
+    parameter  sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT,
+    localparam int unsigned   NB  = CFG.num_branches
+) (
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    input  logic                                                     access,
+    input  logic                                                     write,
+    input  logic                                                     branch_block,
+    input  logic                      [  sdf_ctrl_pkg::BRANCH_W-1:0] branch,
+    input  sdf_ctrl_pkg::eng_word_t                                  word,
+    input  logic                      [         sdf_pkg::DATA_W-1:0] wdata,
+    input  logic                      [    sdf_ctrl_pkg::STRB_W-1:0] strb,
+    output logic                      [         sdf_pkg::DATA_W-1:0] rdata,
+    output logic                                                     error,
+    output sdf_pkg::eng_cfg_t                                        eng_cfg,
+    output sdf_pkg::sched_cfg_t                                      sched_cfg,
+    output sdf_pkg::cap_cfg_t                                        cap_cfg,
+    output logic                      [sdf_ctrl_pkg::CAP_PAGE_W+1:0] cap_page,
+    output logic                      [                      NB-1:0] build_request,
+    input  sdf_pkg::cap_ctrl_t                                       sequencer_cap_ctrl,
+    output sdf_pkg::cap_ctrl_t                                       cap_ctrl,
+    input  sdf_pkg::cap_stat_t                                       cap_stat,
+    input  sdf_pkg::eng_slot_stat_t                                  slot_stat,
+    input  sdf_pkg::eng_branch_stat_t [                      NB-1:0] readback,
+    input  sdf_pkg::coef_state_t      [                      NB-1:0] coef_state,
+    input  logic                      [                      NB-1:0] engine_own,
+    input  logic                      [                      NB-1:0] swap_busy
+);
+
+  import sdf_pkg::*;
+  import sdf_ctrl_pkg::*;
+
+  localparam logic [CAP_LEN_W-1:0] CAP_LEN_RESET = CAP_LEN_W'(CFG.max_capture);
+  localparam logic [BASIS_COUNT_W-1:0] BASIS_COUNT_RESET = BASIS_COUNT_W'(CFG.max_basis);
+
+  basis_term_t [MAX_BASIS_LIMIT-1:0] basis;
+  logic [BASIS_COUNT_W-1:0] basis_count;
+  logic [LAG_FIRST_W-1:0] lag_first;
+  logic [LAG_BLOCKS_W-1:0] lag_blocks;
+  logic [QUALITY_W-1:0] quality;
+  logic [FLOOR_LOG2_W-1:0] diag_floor_log2;
+  fp32_t lambda;
+  fp32_t mu;
+  fp32_t pivot_fraction;
+  fp32_t step_limit;
+  fp32_t error_ratio;
+  cfp32_t gain_target;
+  logic [SLOT_LEN_W-1:0] slot_len;
+  logic [SETTLE_W-1:0] settle;
+  logic [BOUND_W-1:0] bound;
+  logic [CAP_LEN_W-1:0] capture_length;
+  logic [SAMPLE_W-1:0] clip_level;
+  logic [CLIP_COUNT_W-1:0] clip_limit;
+  logic [CAP_FLOOR_W-1:0] ref_floor;
+  logic [CAP_FLOOR_W-1:0] obs_floor;
+  logic hold;
+  logic [MAX_BRANCHES-1:0] enable;
+  logic [MAX_BRANCHES-1:0][WEIGHT_W-1:0] weight;
+  logic [CAP_ADDR_W:0] capture_words;
+
+  eng_branch_stat_t [MAX_BRANCHES-1:0] branch_readback;
+  coef_state_t [MAX_BRANCHES-1:0] branch_coef;
+  logic [MAX_BRANCHES-1:0] branch_owned;
+  logic [MAX_BRANCHES-1:0] branch_swap_busy;
+
+  logic [DATA_W-1:0] read_word;
+  logic [DATA_W-1:0] merged;
+  logic mapped;
+  logic basis_word;
+  logic [BASIS_INDEX_W-1:0] basis_index;
+  logic settings_write;
+  logic branch_write;
+  logic build_write;
+  logic build_error;
+  logic [1:0] held;
+  logic [1:0] free_pending;
+  logic [1:0] free_issued;
+  logic free_issue;
+  logic free_buffer;
+
+  // Pad the branch inputs to the largest build
+  for (genvar index = 0; index < MAX_BRANCHES; index++) begin : g_branch
+    if (index < NB) begin : g_built
+      assign branch_readback[index] = readback[index];
+      assign branch_coef[index] = coef_state[index];
+      assign branch_owned[index] = engine_own[index];
+      assign branch_swap_busy[index] = swap_busy[index];
+    end else begin : g_absent
+      assign branch_readback[index] = '0;
+      assign branch_coef[index] = '0;
+      assign branch_owned[index] = 1'b0;
+      assign branch_swap_busy[index] = 1'b0;
+    end
+  end
+
+  assign basis_word = !branch_block && word >= ENG_BASIS && word < ENG_BASIS + eng_word_t'(CFG.max_basis);
+  assign basis_index = BASIS_INDEX_W'(word - ENG_BASIS);
+
+  // Read every engine register
+  always_comb begin
+    read_word = '0;
+    mapped = 1'b1;
+    if (branch_block) begin
+      unique case (word)
+        ENG_BR_CMD: ;
+        ENG_BR_STATUS: begin
+          read_word[0] = branch_coef[branch].coef_valid;
+          read_word[1] = branch_coef[branch].previous_valid;
+          read_word[2] = branch_coef[branch].compare_pending;
+          read_word[3] = branch_readback[branch].build_busy;
+          read_word[4] = branch_coef[branch].current_half;
+        end
+        ENG_BR_OUTCOME: begin
+          read_word[3:0]   = branch_readback[branch].outcome;
+          read_word[31:16] = branch_readback[branch].outcome_count;
+        end
+        ENG_BR_DELAY: read_word[DELAY_W-1:0] = branch_readback[branch].align.delay_eighths;
+        ENG_BR_INV_GAIN_RE: read_word = branch_readback[branch].align.inv_gain_re;
+        ENG_BR_INV_GAIN_IM: read_word = branch_readback[branch].align.inv_gain_im;
+        ENG_BR_X_ENERGY_LO: read_word = branch_readback[branch].x_energy[31:0];
+        ENG_BR_X_ENERGY_HI:
+        read_word[ENERGY_ACC_W-33:0] = branch_readback[branch].x_energy[ENERGY_ACC_W-1:32];
+        ENG_BR_E_ENERGY_LO: read_word = branch_readback[branch].e_energy[31:0];
+        ENG_BR_E_ENERGY_HI:
+        read_word[ENERGY_ACC_W-33:0] = branch_readback[branch].e_energy[ENERGY_ACC_W-1:32];
+        ENG_BR_NERR: read_word = branch_readback[branch].normalized_error;
+        ENG_BR_NERR_REF: read_word = branch_coef[branch].error_ref;
+        ENG_BR_CTRL: begin
+          read_word[0]   = enable[branch];
+          read_word[7:4] = weight[branch];
+        end
+        default: mapped = 1'b0;
+      endcase
+    end else if (basis_word) begin
+      read_word[TERM_INDEX_W-1:0] = basis[basis_index].term;
+      read_word[4+:BASIS_POWER_W] = basis[basis_index].power;
+    end else begin
+      unique case (word)
+        ENG_BASIS_COUNT: read_word[BASIS_COUNT_W-1:0] = basis_count;
+        ENG_LAG: begin
+          read_word[7:0]  = lag_first;
+          read_word[11:8] = lag_blocks;
+        end
+        ENG_QUALITY: read_word[QUALITY_W-1:0] = quality;
+        ENG_DIAG_FLOOR: read_word[FLOOR_LOG2_W-1:0] = diag_floor_log2;
+        ENG_LAMBDA: read_word = lambda;
+        ENG_MU: read_word = mu;
+        ENG_PIVOT: read_word = pivot_fraction;
+        ENG_STEP_LIMIT: read_word = step_limit;
+        ENG_ERR_RATIO: read_word = error_ratio;
+        ENG_GAIN_RE: read_word = gain_target.re;
+        ENG_GAIN_IM: read_word = gain_target.im;
+        ENG_SLOT_LEN: read_word[SLOT_LEN_W-1:0] = slot_len;
+        ENG_SETTLE: read_word[SETTLE_W-1:0] = settle;
+        ENG_BOUND: read_word[BOUND_W-1:0] = bound;
+        ENG_CAP_LEN: read_word[CAP_LEN_W-1:0] = capture_length;
+        ENG_CLIP: begin
+          read_word[15:0]  = clip_level;
+          read_word[31:16] = clip_limit;
+        end
+        ENG_REF_FLOOR: read_word = ref_floor;
+        ENG_OBS_FLOOR: read_word = obs_floor;
+        ENG_CAP_HOLD: read_word[0] = hold;
+        ENG_CAP_PAGE: read_word[CAP_PAGE_W+1:0] = cap_page;
+        ENG_CAP_CMD: ;
+        ENG_CAP_STATUS: begin
+          read_word[2:0]   = cap_stat.state[0];
+          read_word[6:4]   = cap_stat.state[1];
+          read_word[9:8]   = cap_stat.branch[0];
+          read_word[13:12] = cap_stat.branch[1];
+        end
+        ENG_SLOT_STATUS: begin
+          read_word[0] = slot_stat.busy;
+          read_word[4+:BRANCH_INDEX_W] = slot_stat.branch;
+          read_word[31:16] = slot_stat.slot_count;
+        end
+        default: mapped = 1'b0;
+      endcase
+    end
+  end
+
+  // Merge the strobed bytes into the addressed register
+  assign merged = merge_bytes(read_word, wdata, strb);
+
+  // Refuse a build that cannot start
+  assign build_write = access && write && branch_block && word == ENG_BR_CMD && strb[0] && wdata[0];
+  assign build_error = build_write && (branch_owned[branch] || !branch_coef[branch].coef_valid ||
+      branch_readback[branch].build_busy || branch_swap_busy[branch]);
+
+  assign settings_write = access && write && mapped && !branch_block;
+  assign branch_write = access && write && mapped && branch_block;
+
+  // Write the settings
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned index = 0; index < MAX_BASIS_LIMIT; index++) begin
+        basis[index] <= index < CFG.max_basis ? basis_reset(index) : '0;
+      end
+      basis_count <= BASIS_COUNT_RESET;
+      lag_first <= LAG_FIRST_RESET;
+      lag_blocks <= LAG_BLOCKS_RESET;
+      quality <= QUALITY_RESET;
+      diag_floor_log2 <= DIAG_FLOOR_RESET;
+      lambda <= LAMBDA_RESET;
+      mu <= MU_RESET;
+      pivot_fraction <= PIVOT_RESET;
+      step_limit <= STEP_LIMIT_RESET;
+      error_ratio <= ERR_RATIO_RESET;
+      gain_target.re <= GAIN_RE_RESET;
+      gain_target.im <= GAIN_IM_RESET;
+      slot_len <= SLOT_LEN_RESET;
+      settle <= SETTLE_RESET;
+      bound <= BOUND_RESET;
+      capture_length <= CAP_LEN_RESET;
+      clip_level <= CLIP_LEVEL_RESET;
+      clip_limit <= CLIP_LIMIT_RESET;
+      ref_floor <= FLOOR_RESET;
+      obs_floor <= FLOOR_RESET;
+      hold <= 1'b0;
+      cap_page <= '0;
+    end else if (settings_write && basis_word) begin
+      basis[basis_index].term  <= merged[TERM_INDEX_W-1:0];
+      basis[basis_index].power <= merged[4+:BASIS_POWER_W];
+    end else if (settings_write) begin
+      unique case (word)
+        ENG_BASIS_COUNT: basis_count <= merged[BASIS_COUNT_W-1:0];
+        ENG_LAG: begin
+          lag_first  <= merged[7:0];
+          lag_blocks <= merged[11:8];
+        end
+        ENG_QUALITY: quality <= merged[QUALITY_W-1:0];
+        ENG_DIAG_FLOOR: diag_floor_log2 <= merged[FLOOR_LOG2_W-1:0];
+        ENG_LAMBDA: lambda <= merged;
+        ENG_MU: mu <= merged;
+        ENG_PIVOT: pivot_fraction <= merged;
+        ENG_STEP_LIMIT: step_limit <= merged;
+        ENG_ERR_RATIO: error_ratio <= merged;
+        ENG_GAIN_RE: gain_target.re <= merged;
+        ENG_GAIN_IM: gain_target.im <= merged;
+        ENG_SLOT_LEN: slot_len <= merged[SLOT_LEN_W-1:0];
+        ENG_SETTLE: settle <= merged[SETTLE_W-1:0];
+        ENG_BOUND: bound <= merged[BOUND_W-1:0];
+        ENG_CAP_LEN: capture_length <= merged[CAP_LEN_W-1:0];
+        ENG_CLIP: begin
+          clip_level <= merged[15:0];
+          clip_limit <= merged[31:16];
+        end
+        ENG_REF_FLOOR: ref_floor <= merged;
+        ENG_OBS_FLOOR: obs_floor <= merged;
+        ENG_CAP_HOLD: hold <= merged[0];
+        ENG_CAP_PAGE: cap_page <= merged[CAP_PAGE_W+1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // Write the branch controls
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable <= '0;
+      for (int unsigned index = 0; index < MAX_BRANCHES; index++) begin
+        weight[index] <= index < NB ? WEIGHT_RESET : '0;
+      end
+    end else if (branch_write && word == ENG_BR_CTRL) begin
+      enable[branch] <= merged[0];
+      weight[branch] <= merged[7:4];
+    end
+  end
+
+  // Send an accepted build to the sequencer for one clock
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_request <= '0;
+    end else begin
+      for (int unsigned index = 0; index < NB; index++) begin
+        build_request[index] <= build_write && !build_error && branch == BRANCH_W'(index);
+      end
+    end
+  end
+
+  // Queue frees of held buffers
+  for (genvar buffer = 0; buffer < 2; buffer++) begin : g_held
+    assign held[buffer] = cap_stat.state[buffer] == CAP_HELD;
+  end
+
+  assign free_issue  = free_pending != '0 && !sequencer_cap_ctrl.consume && !sequencer_cap_ctrl.retire;
+  assign free_buffer = !free_pending[0];
+  assign free_issued = free_issue ? 2'(1 << free_buffer) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_pending <= '0;
+    end else if (settings_write && word == ENG_CAP_CMD) begin
+      free_pending <= (free_pending & ~free_issued) | (merged[1:0] & held);
+    end else begin
+      free_pending <= free_pending & ~free_issued;
+    end
+  end
+
+  // A free travels to the capture unit as a retire of the held buffer, in a clock the sequencer leaves idle
+  always_comb begin
+    cap_ctrl = sequencer_cap_ctrl;
+    if (free_issue) begin
+      cap_ctrl.consume = 1'b0;
+      cap_ctrl.retire  = 1'b1;
+      cap_ctrl.buffer  = free_buffer;
+    end
+  end
+
+  // Answer the access
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdata <= '0;
+      error <= 1'b0;
+    end else if (access) begin
+      rdata <= write ? '0 : read_word;
+      error <= !mapped || build_error;
+    end
+  end
+
+  // Drive the unit settings
+  always_comb begin
+    eng_cfg = '0;
+    eng_cfg.basis = basis;
+    eng_cfg.basis_count = basis_count;
+    eng_cfg.lag_first = lag_first;
+    eng_cfg.lag_blocks = lag_blocks;
+    eng_cfg.quality = quality;
+    eng_cfg.diag_floor_log2 = diag_floor_log2;
+    eng_cfg.lambda = lambda;
+    eng_cfg.mu = mu;
+    eng_cfg.pivot_fraction = pivot_fraction;
+    eng_cfg.step_limit = step_limit;
+    eng_cfg.error_ratio = error_ratio;
+    eng_cfg.gain_target = gain_target;
+
+    sched_cfg = '0;
+    sched_cfg.enable = enable;
+    sched_cfg.weight = weight;
+    sched_cfg.bound = bound;
+    sched_cfg.slot_len = slot_len;
+    sched_cfg.settle = settle;
+
+    cap_cfg = '0;
+    cap_cfg.capture_words = capture_words;
+    cap_cfg.clip_level = clip_level;
+    cap_cfg.clip_limit = clip_limit;
+    cap_cfg.ref_floor = ref_floor;
+    cap_cfg.obs_floor = obs_floor;
+    cap_cfg.hold = hold;
+  end
+
+  // Pass a length that the capture cannot take as zero words, which every slot refuses as bad settings
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_words <= CAP_LEN_RESET[CAP_LEN_W-1:1];
+    end else if (!capture_length[0] && capture_length >= CAP_LEN_W'(CAP_LEN_MIN) &&
+                 capture_length <= CAP_LEN_W'(CFG.max_capture)) begin
+      capture_words <= capture_length[CAP_LEN_W-1:1];
+    end else begin
+      capture_words <= '0;
+    end
+  end
+
+endmodule
