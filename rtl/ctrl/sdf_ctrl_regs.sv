@@ -459,24 +459,26 @@ module sdf_ctrl_regs #(
       .rsp  (coef_host_rsp)
   );
 
-  // Capture window, addressed through ENG_CAP_PAGE
+  // Capture window, addressed {buffer, stream, sample} through ENG_CAP_PAGE
   assign cap_start = state == EXEC && decode_q.target == TARGET_CAPTURE;
 
   sdf_ctrl_mem_port #(
       .req_t(cap_req_t),
       .rsp_t(cap_rsp_t)
   ) u_cap_port (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
       .start(cap_start),
       .write(1'b0),
-      .addr (MEM_ADDR_W'({cap_page, decode_q.offset[CAP_WINDOW_W-1:0]})),
+      .addr(MEM_ADDR_W'({
+        cap_page[0], cap_page[1], cap_page[CAP_PAGE_W+1:2], decode_q.offset[CAP_WINDOW_W-1:0]
+      })),
       .wdata('0),
-      .done (cap_done),
+      .done(cap_done),
       .error(cap_error),
       .rdata(cap_rdata),
-      .req  (cap_host_req),
-      .rsp  (cap_host_rsp)
+      .req(cap_host_req),
+      .rsp(cap_host_rsp)
   );
 
   assign irq = irq_level;
