@@ -290,9 +290,9 @@ bit and its byte strobe are both 1. A write to a counter clears it if any
 strobe bit is set. A register write with ``pstrb`` at zero therefore sets no
 bit, changes nothing and completes without error.
 
-A write to a memory window (pulse table, DPD LUT or coefficient window)
-must have ``pstrb`` at ``4'b1111``. Any other strobe, zero included, completes with ``PSLVERR`` and
-nothing is written. ``pstrb`` is ignored on reads.
+A write to a memory window (pulse table, DPD LUT or coefficient window) must
+have ``pstrb`` at ``4'b1111``. Any other strobe, zero included, completes
+with ``PSLVERR`` and nothing is written. ``pstrb`` is ignored on reads.
 
 The register file makes the protection, address, group and strobe checks on
 ``pprot``, ``paddr`` and ``pstrb`` as the master holds them through the

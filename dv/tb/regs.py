@@ -163,6 +163,19 @@ class Registers:
             group = (self.groups[branch] >> carrier) & 1
         return self.const("CARRIER_BASE", group, branch, carrier) + self.const(name, *args)
 
+    def engine_address(self, name, *args):
+        return self.const("ENG_BASE") + self.const(name, *args)
+
+    def engine_branch_address(self, branch, name, *args):
+        return self.const("ENG_BRANCH_BASE", branch) + self.const(name, *args)
+
+    def coef_address(self, branch, term, part, previous=False):
+        half = self.const("COEF_PREVIOUS") if previous else self.const("COEF_CURRENT")
+        return self.const("COEF_BASE", branch) + half + self.const("COEF_OFFSET", term, part)
+
+    def capture_address(self, word):
+        return self.const("CAP_WINDOW_BASE") + self.const("CAP_WINDOW_OFFSET", word)
+
     def lut_address(self, branch, term, entry, part, active=False):
         view = self.const("LUT_ACTIVE") if active else self.const("LUT_SHADOW")
         return self.const("LUT_BASE", branch) + view + self.const("LUT_OFFSET", term, entry, part)
@@ -212,6 +225,37 @@ class Registers:
         address = self.lut_address(branch, term, entry, part, active)
         result = await self._read(address, f"LUT {term}.{entry}.{part} of branch {branch}", check)
         return result
+
+    async def write_engine(self, name, data, *args, check=True):
+        return await self._write(self.engine_address(name, *args), data, name, check)
+
+    async def read_engine(self, name, *args, check=True):
+        return await self._read(self.engine_address(name, *args), name, check)
+
+    async def write_engine_branch(self, branch, name, data, *args, check=True):
+        return await self._write(self.engine_branch_address(branch, name, *args), data,
+                                 f"{name}{args} of branch {branch}", check)
+
+    async def read_engine_branch(self, branch, name, *args, check=True):
+        return await self._read(self.engine_branch_address(branch, name, *args),
+                                f"{name}{args} of branch {branch}", check)
+
+    async def write_coef(self, branch, term, part, bits, check=True):
+        """Write the FP32 bits of one part of a current coefficient."""
+        return await self._write(self.coef_address(branch, term, part), bits,
+                                 f"coefficient {term}.{part} of branch {branch}", check)
+
+    async def read_coef(self, branch, term, part, previous=False, check=True):
+        return await self._read(self.coef_address(branch, term, part, previous),
+                                f"coefficient {term}.{part} of branch {branch}", check)
+
+    async def read_capture(self, buffer, stream, sample, check=True):
+        """Read one {Q, I} sample of a held capture buffer, moving ENG_CAP_PAGE first."""
+        words = self.const("CAP_WINDOW_WORDS")
+        page = self.pack("ENG_CAP_PAGE", BUFFER=buffer, STREAM=stream, PAGE=sample // words)
+        await self.write_engine("ENG_CAP_PAGE", page)
+        return await self._read(self.capture_address(sample % words),
+                                f"capture sample {sample} of buffer {buffer} stream {stream}", check)
 
     async def write_pulse(self, branch, carrier, index, value, group=None, check=True):
         return await self.write_carrier(branch, carrier, "CAR_PULSE", int(value) & 0xFFFF,

@@ -365,4 +365,37 @@ module sdf_ctrl_engine #(
     end
   end
 
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(build_request))
+  else $error("sdf_ctrl_engine: builds on two branches at once");
+  assert property (@(posedge clk) disable iff (!rst_n) build_request != '0 |=> build_request == '0)
+  else $error("sdf_ctrl_engine: build request longer than one clock");
+  assert property (@(posedge clk) disable iff (!rst_n) free_issue |-> held[free_buffer])
+  else $error("sdf_ctrl_engine: free of a buffer that is not held");
+  assert property (@(posedge clk) disable iff (!rst_n) free_issue |->
+      !sequencer_cap_ctrl.consume && !sequencer_cap_ctrl.retire)
+  else $error("sdf_ctrl_engine: free sent over a sequencer command");
+
+  for (genvar index = 0; index < NB; index++) begin : g_build_check
+    assert property (@(posedge clk) disable iff (!rst_n) build_request[index] |-> $past(
+        !branch_owned[index] && branch_coef[index].coef_valid &&
+        !branch_readback[index].build_busy && !branch_swap_busy[index]
+    ))
+    else $error("sdf_ctrl_engine: build sent while it had to be refused");
+  end
+
+  // Refused accesses change nothing
+  assert property (@(posedge clk) disable iff (!rst_n) access && (!mapped || build_error) |=>
+      build_request == '0 && $stable(
+      eng_cfg
+  ) && $stable(
+      sched_cfg
+  ) && $stable(
+      cap_page
+  ) && (free_pending & ~$past(
+      free_pending
+  )) == '0)
+  else $error("sdf_ctrl_engine: refused access wrote a register or issued a command");
+`endif
+
 endmodule

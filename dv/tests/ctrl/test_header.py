@@ -113,8 +113,11 @@ async def header_against_design(dut):
 
     dut._log.info("unmapped addresses")
     unmapped = [0x00018, 0x00028, 0x00FFC, 0x0101C, 0x01070, 0x0109C, 0x010C0, 0x01118,
-                0x01160, 0x01FFC, H.SDF_BRANCH_BASE(NB), 0x0F000, 0x20020, 0x2007C, 0x20400,
-                H.SDF_OPER_BASE(0) + NB * H.SDF_OPER_BRANCH_STRIDE, H.SDF_OPER_BASE(1) + 0xFFFC]
+                0x01160, 0x01FFC, H.SDF_BRANCH_BASE(NB), 0x0D000, 0x20020, 0x2007C, 0x20400,
+                H.SDF_OPER_BASE(0) + NB * H.SDF_OPER_BRANCH_STRIDE, H.SDF_OPER_BASE(1) + 0xFFFC,
+                H.SDF_ENG_BASE + 0x02C, H.SDF_ENG_BASE + 0x05C, H.SDF_ENG_BASE + 0x064,
+                H.SDF_ENG_BASE + H.SDF_ENG_BASIS(24), H.SDF_ENG_BASE + 0x200,
+                H.SDF_ENG_BRANCH_BASE(0) + 0x034, H.SDF_ENG_BRANCH_BASE(NB), 0x09000, 0x0BFFC]
     for addr in unmapped:
         for write in (False, True):
             result = await apb.transfer(addr, write, ALL_ONES)

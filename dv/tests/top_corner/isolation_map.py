@@ -32,6 +32,27 @@ GLOBAL_REGISTERS = [
     ("SCRATCH", "RW", WORD_MASK),
 ]
 
+# Engine settings with their fields; ENG_BASIS[t] is added for each basis term of the build
+ENGINE_REGISTERS = [
+    ("ENG_BASIS_COUNT", "RW", ("COUNT",)), ("ENG_LAG", "RW", ("FIRST", "BLOCKS")),
+    ("ENG_QUALITY", "RW", ("VALUE",)), ("ENG_DIAG_FLOOR", "RW", ("LOG2",)), ("ENG_LAMBDA", "RW", ("VALUE",)),
+    ("ENG_MU", "RW", ("VALUE",)), ("ENG_PIVOT", "RW", ("VALUE",)), ("ENG_STEP_LIMIT", "RW", ("VALUE",)),
+    ("ENG_ERR_RATIO", "RW", ("VALUE",)), ("ENG_GAIN_RE", "RW", ("VALUE",)), ("ENG_GAIN_IM", "RW", ("VALUE",)),
+    ("ENG_SLOT_LEN", "RW", ("LEN",)), ("ENG_SETTLE", "RW", ("LEN",)), ("ENG_BOUND", "RW", ("BOUND",)),
+    ("ENG_CAP_LEN", "RW", ("LENGTH",)), ("ENG_CLIP", "RW", ("LEVEL", "LIMIT")),
+    ("ENG_REF_FLOOR", "RW", ("VALUE",)), ("ENG_OBS_FLOOR", "RW", ("VALUE",)), ("ENG_CAP_HOLD", "RW", ("HOLD",)),
+    ("ENG_CAP_PAGE", "RW", ("BUFFER", "STREAM", "PAGE")), ("ENG_CAP_CMD", "WO", ()),
+    ("ENG_CAP_STATUS", "RO", ()), ("ENG_SLOT_STATUS", "RO", ()),
+]
+
+ENGINE_BRANCH_REGISTERS = [
+    ("ENG_BR_CMD", "WO", ()), ("ENG_BR_STATUS", "RO", ()), ("ENG_BR_OUTCOME", "RO", ()),
+    ("ENG_BR_DELAY", "RO", ()), ("ENG_BR_INV_GAIN_RE", "RO", ()), ("ENG_BR_INV_GAIN_IM", "RO", ()),
+    ("ENG_BR_X_ENERGY_LO", "RO", ()), ("ENG_BR_X_ENERGY_HI", "RO", ()), ("ENG_BR_E_ENERGY_LO", "RO", ()),
+    ("ENG_BR_E_ENERGY_HI", "RO", ()), ("ENG_BR_NERR", "RO", ()), ("ENG_BR_NERR_REF", "RO", ()),
+    ("ENG_BR_CTRL", "RW", ("ENABLE", "WEIGHT")),
+]
+
 CARRIER_REGISTERS = [
     ("CAR_CTRL", "RW", "SDF_CAR_CTRL_ENABLE_MASK"),
     ("CAR_GAIN", "RW", "SDF_CAR_GAIN_VALUE_MASK"),
@@ -166,13 +187,51 @@ def lut_words(branch, terms=range(NUM_TERMS), entries=range(LUT_ENTRIES), views=
     return words
 
 
-def whole_map(num_branches):
+def engine_words(num_branches, max_basis):
+    """Engine settings, basis table and engine branch registers, the windows left out."""
+    def field_mask(name, fields):
+        mask = 0
+        for field in fields:
+            mask |= value(f"SDF_{name}_{field}_MASK")
+        return mask
+
+    base = value("SDF_ENG_BASE")
+    words = [Word(name, access, field_mask(name, fields), offset=base + value(f"SDF_{name}"))
+             for name, access, fields in ENGINE_REGISTERS]
+    words += [Word(f"ENG_BASIS[{term}]", "RW", field_mask("ENG_BASIS", ("TERM", "POWER")),
+                   offset=base + value("SDF_ENG_BASIS", term)) for term in range(max_basis)]
+    for branch in range(num_branches):
+        branch_base = value("SDF_ENG_BRANCH_BASE", branch)
+        words += [Word(f"b{branch}.{name}", access, field_mask(name, fields), offset=branch_base + value(f"SDF_{name}"),
+                       branch=branch) for name, access, fields in ENGINE_BRANCH_REGISTERS]
+    return words
+
+
+def engine_window_words(num_branches, max_basis):
+    """Samples of the coefficient and capture windows for the refusal sweeps."""
+    words = []
+    for branch in range(num_branches):
+        for view in ("CURRENT", "PREVIOUS"):
+            for term in (0, max_basis - 1):
+                for part in (0, 1):
+                    offset = (value("SDF_COEF_BASE", branch) + value(f"SDF_COEF_{view}")
+                              + value("SDF_COEF_OFFSET", term, part))
+                    words.append(Word(f"b{branch}.coef.{view.lower()}.t{term}.{'RI'[part]}", "MEM",
+                                      offset=offset, branch=branch))
+    for word in (0, 1023, 2047):
+        words.append(Word(f"capture.w{word}", "MEM",
+                          offset=value("SDF_CAP_WINDOW_BASE") + value("SDF_CAP_WINDOW_OFFSET", word)))
+    return words
+
+
+def whole_map(num_branches, max_basis):
     words = global_words()
     for branch in range(num_branches):
         words += branch_words(branch)
         for carrier in range(NUM_CARRIERS):
             words += carrier_words(branch, carrier)
         words += lut_words(branch)
+    words += engine_words(num_branches, max_basis)
     return words
 
 

@@ -89,7 +89,7 @@ async def unmapped_addresses(dut):
         0x00028, 0x00FFC, 0x00800,
         branch + 0x01C, branch + 0x070, branch + 0x09C, branch + 0x0C0,
         branch + 0x118, branch + 0x130, branch + 0x160, branch + 0xFFC,
-        value("SDF_BRANCH_BASE", 1), value("SDF_BRANCH_BASE", 3) + 0x20, 0x05000, 0x0F000,
+        value("SDF_BRANCH_BASE", 1), value("SDF_BRANCH_BASE", 3) + 0x20, 0x05000, 0x0D000,
         lut + value("SDF_LUT_OFFSET", 12, 0, 0), lut + value("SDF_LUT_OFFSET", 15, 63, 1),
         value("SDF_LUT_BASE", 1), value("SDF_LUT_BASE", 3) + 0x100,
         carrier + 0x20, carrier + 0x7C, carrier + 0x400, carrier + 0xFFC,

@@ -11,8 +11,8 @@ from corner_util import REGISTER_WAIT_STATES, reset, value
 from isolation_map import (HOST_PROT, HOST_PROT_ALLOWED, HOST_PROT_REFUSED, LUT_READ_WAIT_STATES, LUT_TERM_SLOTS,
                            LUT_WRITE_WAIT_STATES, NUM_CARRIERS, NUM_TERMS, OPERATOR_PROTS, PULSE_WAIT_STATES,
                            REFUSED_STROBES, REFUSED_WAIT_STATES, WORD_MASK, OutputWatch, Port, branch_words,
-                           carrier_words, compare, decodes_to_carrier, global_words, lut_words, operator_alias,
-                           sign_extend, whole_map)
+                           carrier_words, compare, decodes_to_carrier, engine_window_words, engine_words,
+                           global_words, lut_words, operator_alias, sign_extend, whole_map)
 from tb.bench import CLOCK_PS, Bench
 
 SYNC_STAGES = 2
@@ -50,6 +50,19 @@ def branch_pattern(word, branch, groups):
         term = int(name[len("BR_DPD_LAG["):-1])
         return ((term + 1) % 4) | (((term + 2) % 4) << 4)
     return patterns[name]
+
+
+def engine_pattern(word):
+    """Value programmed into a writable engine register. Adaptation stays disabled."""
+    data = (0x5A3C_96E1 ^ (word.offset * 0x0101_0101)) & word.mask
+    if word.key.endswith("ENG_BR_CTRL"):
+        data &= ~value("SDF_ENG_BR_CTRL_ENABLE_MASK")
+    return data
+
+
+async def read_max_basis(port):
+    build2 = await port.read(value("SDF_BUILD2"))
+    return (build2 & value("SDF_BUILD2_MAX_BASIS_MASK")) >> value("SDF_BUILD2_MAX_BASIS_SHIFT")
 
 
 def carrier_pattern(word):
@@ -97,6 +110,17 @@ async def program(dut, port, groups):
             assert seen == word.readback(data), f"{word.key}: wrote 0x{data:x}, read 0x{seen:x}"
     await port.write(value("SDF_SCRATCH"), 0xA5C3_0F96)
     dut._log.info("branch registers of %d branch(es) programmed through the host window", num_branches)
+
+    # Program the engine registers with adaptation left disabled
+    for index, word in enumerate(engine_words(num_branches, await read_max_basis(port))):
+        if word.access != "RW":
+            continue
+        data = engine_pattern(word)
+        prot = HOST_PROT_ALLOWED[index % 2]
+        await port.write(word.address(), data, prot=prot, wait_states=REGISTER_WAIT_STATES)
+        seen = await port.read(word.address(), prot=prot, wait_states=REGISTER_WAIT_STATES)
+        assert seen == word.readback(data), f"{word.key}: wrote 0x{data:x}, read 0x{seen:x}"
+    dut._log.info("engine registers programmed through the host window")
 
     # Program the carriers through their own windows with every pprot value
     for branch in range(num_branches):
@@ -229,7 +253,7 @@ async def prepare(dut):
     await program(dut, port, groups)
     await raise_events(dut, port, groups)
     await define_served_entry(port)
-    words = whole_map(num_branches)
+    words = whole_map(num_branches, await read_max_basis(port))
     expected = await port.read_words(words, groups)
     dut._log.info("map copy taken: %d words", len(words))
     return Prepared(dut, port, groups, words, expected)
@@ -260,7 +284,8 @@ async def operator_refusals(dut):
     block.watch.check("after the cross-group accesses")
 
     # Reach host words through their aliases in both operator windows
-    aliases = global_words()
+    basis = await read_max_basis(port)
+    aliases = global_words() + engine_words(num_branches, basis) + engine_window_words(num_branches, basis)
     for branch in range(num_branches):
         aliases += branch_words(branch)
         aliases += lut_words(branch, terms=range(LUT_TERM_SLOTS), entries=(0, 63))
@@ -306,8 +331,9 @@ async def host_refusals(dut):
     port, expected = block.port, block.expected
     num_branches = len(block.groups)
 
-    # Reach every host register and a LUT sample with the refused pprot values in turn
-    host = global_words()
+    # Reach every host register and a LUT, coefficient and capture sample with the refused pprot values in turn
+    basis = await read_max_basis(port)
+    host = global_words() + engine_words(num_branches, basis) + engine_window_words(num_branches, basis)
     for branch in range(num_branches):
         host += branch_words(branch)
         host += lut_words(branch, terms=range(LUT_TERM_SLOTS), entries=(0, 21, 42, 63))
@@ -319,10 +345,11 @@ async def host_refusals(dut):
 
     # Run every refused pprot against the registers with side effects
     keyed = {word.key: word for word in host}
-    sensitive = ["SCRATCH"]
+    sensitive = ["SCRATCH", "ENG_SLOT_LEN", "ENG_CAP_CMD", "ENG_CAP_PAGE"]
     for branch in range(num_branches):
         sensitive += [f"b{branch}.{name}" for name in ("BR_CTRL", "BR_CMD", "BR_GROUP", "BR_EVT_FLAG",
-                                                      "BR_CNT_UNDERFLOW[0]", "lut.shadow.t3.e21.Q")]
+                                                      "BR_CNT_UNDERFLOW[0]", "lut.shadow.t3.e21.Q",
+                                                      "ENG_BR_CMD", "ENG_BR_CTRL")]
     for key in sensitive:
         word = keyed[key]
         for index, prot in enumerate(HOST_PROT_REFUSED):
