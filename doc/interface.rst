@@ -1428,3 +1428,48 @@ The header test of the register file reads it and checks the reset values,
 writable bits and access types of every register instance, and the error
 responses on unmapped addresses and cross-group accesses, against the design
 at ``sdf_top``.
+
+Verification
+------------
+
+The tests in ``dv/tests/ctrl`` check the register file against this
+document. Most of them drive ``sdf_ctrl_regs``, the register file without
+its job sequencer, so that the testbench can set engine ownership, the
+readback and the capture states directly. Memory models answer every
+window with a programmable delay and error list.
+
+.. list-table:: Register file tests
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Test
+     - Design
+     - What it checks
+   * - ``test_regfile.py``
+     - ``sdf_ctrl_regs``
+     - Wait states, byte strobes, flags, counters, interrupts, commands,
+       error responses, the configuration outputs, the memory windows, and
+       1,500 random transfers over every RW register of the header.
+   * - ``test_isolation.py``
+     - ``sdf_ctrl_regs``
+     - Host-window ``pprot``, operator windows, swaps refused under engine
+       ownership, the order of the strobe and address checks, and 600
+       random refusals.
+   * - ``test_engine_regs.py``
+     - ``sdf_ctrl_regs``
+     - Reset value, access type and writable bits of every engine register,
+       the unmapped words around them, each setting at its unit port, the
+       capture length in words, the readback fields, ``BUILD`` and its four
+       refusals in access clock 3, ``FREE`` against the sequencer's buffer
+       commands, the engine event bits, both windows' addresses, strobes
+       and errors, and ``pprot`` on every engine block.
+   * - ``test_one_branch.py``
+     - ``sdf_ctrl``, one branch
+     - The map of a one-branch build with the job sequencer inside, the
+       engine blocks and coefficient windows of absent branches, and a
+       refused ``BUILD``.
+   * - ``test_header.py``
+     - ``sdf_top``
+     - Every register instance of ``sw/sdf_regs.h`` against the design,
+       the unmapped addresses, cross-group accesses, the pulse table and
+       LUT windows and soft reset.
