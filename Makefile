@@ -10,7 +10,7 @@ BUILD := build/flow
 PYTHON ?= python3
 
 # Shipped builds
-BUILDS := default one-branch solver accumulator lut-builder
+BUILDS := default one-branch solver accumulator lut-builder scheduler
 TOP_default := sdf_top
 SOURCES_default := -f rtl/sdf.f
 TOP_one-branch := sdf_top_one_branch
@@ -23,6 +23,8 @@ TOP_accumulator := sdf_basis_accum
 SOURCES_accumulator := -f rtl/sdf.f
 TOP_lut-builder := sdf_lut_builder
 SOURCES_lut-builder := -f rtl/sdf.f
+TOP_scheduler := sdf_obs_sched
+SOURCES_scheduler := -f rtl/sdf.f
 
 LINT_WAIVERS := syn/lint.vlt
 VERILATOR_FLAGS := --lint-only -Wall --quiet-stats
@@ -46,22 +48,28 @@ SYNTH_KEEP := sdf_ctrl sdf_branch sdf_combiner sdf_carrier sdf_cfr_stage sdf_cfr
 SYNTH_JOBS ?= 4
 SYNTH_DIR := $(BUILD)/synth
 
+# Formal proofs, each with a time limit in seconds
+FORMAL_PROOFS := dv/formal/sched/sdf_obs_sched.sby
+FORMAL_TIMEOUT ?= 1200
+FORMAL_DIR := $(BUILD)/formal
+
 # Mutants
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_TIMEOUT ?= 900
 MUTANT_ARGS ?=
 
-.PHONY: help lint test elab synth mutants
+.PHONY: help lint test elab synth formal mutants
 .PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 .PHONY: $(addprefix elab-,$(BUILDS))
 
 help:
-	@echo "targets: lint test elab synth mutants"
+	@echo "targets: lint test elab synth formal mutants"
 	@echo "  lint     Verilator -Wall and slang on every shipped build and engine unit"
 	@echo "  test     every cocotb test under dv/tests"
 	@echo "  elab     Yosys elaboration check of every shipped build and engine unit"
 	@echo "  synth    ASAP7 synthesis and static timing of the four-branch build"
+	@echo "  formal   SymbiYosys proofs of $(FORMAL_PROOFS)"
 	@echo "  mutants  mutation runs of $(MUTANT_TABLE)"
 
 # Lint both builds with both tools
@@ -107,6 +115,22 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # Synthesize and time the four-branch build, one run per kept module
 synth:
 	$(PYTHON) syn/synth.py --out $(SYNTH_DIR) --top $(SYNTH_TOP) --keep "$(SYNTH_KEEP)" --jobs $(SYNTH_JOBS)
+
+# Prove every property of each proof, and fail on anything short of a pass
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@for proof in $(FORMAL_PROOFS); do \
+	  name=$$(basename $$proof .sby); \
+	  echo "formal: $$proof, limit $(FORMAL_TIMEOUT) s, run folder $(FORMAL_DIR)/$$name"; \
+	  status=0; \
+	  timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$name $$proof 2>&1 | tee $(FORMAL_DIR)/$$name.log || status=$$?; \
+	  if [ $$status -eq 124 ]; then echo "formal: $$name FAILED, no result within $(FORMAL_TIMEOUT) s"; exit 1; fi; \
+	  if [ $$status -ne 0 ] || ! grep -q '^PASS' $(FORMAL_DIR)/$$name/status 2>/dev/null; then \
+	    echo "formal: $$name FAILED, see $(FORMAL_DIR)/$$name.log"; exit 1; \
+	  fi; \
+	  echo "formal: $$name proved"; \
+	done
+	@echo "formal: passed"
 
 # Run the mutant table
 mutants:

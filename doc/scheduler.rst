@@ -233,3 +233,40 @@ in every four decisions whatever the weights.
      - ``n`` or more
      - ``100 / n`` each
      - none
+
+Checks
+------
+
+The module asserts in simulation that a decide never follows a decide in
+the next clock, that a decision grants at most one branch and only a
+requesting one, that requesting branches always get a grant, and that no
+requesting branch waits past the bound while the count of requesting
+branches stays within it.
+
+.. list-table:: Results
+   :header-rows: 1
+   :widths: 44 34 22
+
+   * - Check
+     - Result
+     - Make target or test
+   * - A requesting branch is granted by its ``B``-th requesting decision,
+       four branches, bound 4, free weights, requests and resets, decides
+       two clocks apart or more
+     - proved by PDR for every depth in 61 s
+     - ``make formal`` (``dv/formal/sched``)
+   * - Every answer against a model of this specification, with random
+       request sets, weights and bounds 0 to 15, in the four-branch and
+       one-branch builds
+     - no mismatch
+     - ``dv/tests/engine/test_obs_sched.py``
+   * - Shares of the weight sets of the table above (weights 7, 7, 7 and
+       3, 3 added), where the weights can be met, over 64 decisions
+     - at most 3.1% from the long-run share (weights 7, 7, 7)
+     - ``dv/tests/engine/test_obs_sched.py``
+   * - Shares of the same sets over 512 decisions
+     - at most 1.6% from the long-run share (weights 4, 0, 0, 12)
+     - ``dv/tests/engine/test_obs_sched.py``
+   * - Synthesis alone, slow ASAP7 corner, 368.64 MHz, before placement
+     - 1,876 cells, setup slack +1,831 ps
+     - ``make synth SYNTH_TOP=sdf_obs_sched SYNTH_KEEP=``

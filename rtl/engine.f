@@ -21,3 +21,4 @@ rtl/engine/sdf_basis_convert.sv
 rtl/engine/sdf_mac_energy.sv
 rtl/engine/sdf_mac_lane.sv
 rtl/engine/sdf_basis_accum.sv
+rtl/engine/sdf_obs_sched.sv
