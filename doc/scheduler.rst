@@ -143,16 +143,16 @@ granted within the bound. It falls ``B`` decisions after its last grant,
 or at the ``B``-th decision of its request when it has not been granted
 since the request started. At a decision the deadline of branch ``i`` lies
 ``B - a[i]`` decisions ahead, counting the present one as the first. The
-override condition of step 3 is therefore the earliest-deadline-first rule:
-the override is on when, for some ``s``, at least ``s`` requesting branches
-have their deadlines within the next ``s`` decisions. The deadline
+override of step 3 is therefore the earliest-deadline-first rule, which
+takes over when, for some ``s``, at least ``s`` requesting branches have
+their deadlines within the next ``s`` decisions. The deadline
 candidate has the earliest deadline.
 
-When at most ``B`` branches request at every decision, every requesting
-branch is granted within ``B`` consecutive decisions of its request, which
-means ``a[i]`` never reaches ``B`` at a decision. With the four branches of
-the default build this holds for any request pattern and any weights at
-bounds of 4 and above, including the reset value 4.
+When at most ``B`` branches request at every decision and the bound is not
+lowered, every requesting branch is granted by its deadline, which means
+that ``a[i]`` never reaches ``B`` at a decision. With the four branches of
+the default build this holds for any request pattern and any weights at a
+bound of 4 or more, including the reset value of 4.
 
 A bound lowered while branches wait can leave a branch past its new
 deadline. Such a branch keeps the override on and is granted first, the
