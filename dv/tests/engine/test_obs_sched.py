@@ -301,7 +301,9 @@ async def fast_decides(dut):
         waits.check(masked, bound, granted)
         expected.append(granted)
     await ClockCycles(dut.clk, 4)
-    assert answers == expected, f"first mismatch at decision {next(i for i, (a, b) in enumerate(zip(answers, expected)) if a != b) if len(answers) == len(expected) else len(answers)}"
+    assert len(answers) == len(expected), f"{len(answers)} answers to {len(expected)} decides"
+    for decision, (answer, model) in enumerate(zip(answers, expected)):
+        assert answer == model, f"decision {decision}: granted {answer}, model {model}"
     dut._log.info("%d decisions two clocks apart matched the model", len(answers))
 
 
