@@ -23,3 +23,4 @@ rtl/engine/sdf_mac_lane.sv
 rtl/engine/sdf_basis_accum.sv
 rtl/engine/sdf_capture_check.sv
 rtl/engine/sdf_capture.sv
+rtl/engine/sdf_obs_sched.sv
