@@ -23,6 +23,7 @@ rtl/engine/sdf_mac_lane.sv
 rtl/engine/sdf_basis_accum.sv
 rtl/engine/sdf_capture_check.sv
 rtl/engine/sdf_capture.sv
+rtl/engine/sdf_obs_sched.sv
 rtl/engine/sdf_align_reader.sv
 rtl/engine/sdf_align_lane.sv
 rtl/engine/sdf_align_interp.sv
