@@ -11,7 +11,10 @@ module sdf_obs_sched #(
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                                    rst_n,
     /* verilator lint_on SYNCASYNCNET */
+    // A build with fewer branches leaves the upper weights unused
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [sdf_pkg::MAX_BRANCHES-1:0][sdf_pkg::WEIGHT_W-1:0] weight,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [     sdf_pkg::BOUND_W-1:0]                        bound,
     input  req_t                                                    req,
     output rsp_t                                                    rsp

@@ -51,7 +51,9 @@ module sdf_solver_store #(
   logic host_accept;
   logic host_write;
   logic host_current;
+  logic [MAX_BRANCHES-1:0] owned;
 
+  assign owned = MAX_BRANCHES'(engine_own);
   assign host_part = host_req.addr[0];
   assign host_term = host_req.addr[TERM_W:1];
   assign host_half = host_req.addr[TERM_W+1];
@@ -65,7 +67,7 @@ module sdf_solver_store #(
       host_error = 1'b1;
     end else if (host_req.addr[MEM_ADDR_W-1:HOST_ADDR_W] != '0) begin
       host_error = 1'b1;
-    end else if (host_req.write && (host_half || engine_own[host_branch])) begin
+    end else if (host_req.write && (host_half || owned[host_branch])) begin
       host_error = 1'b1;
     end
   end
