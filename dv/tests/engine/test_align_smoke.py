@@ -254,6 +254,32 @@ async def weak(dut):
 
 
 @cocotb.test()
+async def saturation(dut):
+    """Quality 0 on an unrelated observation, so the inverse gain is large and the stream saturates."""
+    bench = Bench(dut)
+    await bench.reset()
+    rng = np.random.default_rng(9)
+    x, _ = pa_capture(SMALL, 9)
+    noise = np.round(rng.standard_normal(SMALL) * 3000) + 1j * np.round(rng.standard_normal(SMALL) * 3000)
+    settings = engine.Settings(quality=0)
+    expected = engine.align(x, noise, settings)
+    outcome, clocks, seen = await bench.align(settings, x, noise)
+    dut._log.info("quality 0: outcome %d in %d clocks, S = %d, gi = %d, gq = %d", outcome, clocks,
+                  seen["shift"], seen["gi"], seen["gq"])
+    bench.check_result("quality 0", outcome, seen, expected)
+    assert outcome == engine.OUTCOME_OK
+    usable = engine.usable_count(SMALL, settings)
+    stream_x, stream_e, _ = await bench.passes(1, 4, usable)
+    want_e = engine.aligned_error(x, noise, expected, usable)
+    bad = np.flatnonzero((stream_x != x[3:3 + usable]) | (stream_e != want_e))
+    clamped = np.count_nonzero((np.abs(want_e.real) == 131072) | (want_e.real == 131071)
+                               | (np.abs(want_e.imag) == 131072) | (want_e.imag == 131071))
+    dut._log.info("%d of %d error samples at a limit, %d differ from the model", clamped, usable, len(bad))
+    assert clamped > 0, "no sample reached a limit"
+    assert len(bad) == 0, f"first differing samples {bad[:5]}"
+
+
+@cocotb.test()
 async def bad_settings(dut):
     """Lag blocks 0 and 9, too few usable samples, basis count 0 and above the build."""
     bench = Bench(dut)
