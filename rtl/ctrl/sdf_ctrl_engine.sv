@@ -9,7 +9,7 @@ module sdf_ctrl_engine #(
     input  logic                                                     access,
     input  logic                                                     write,
     input  logic                                                     branch_block,
-    input  logic                      [  sdf_ctrl_pkg::BRANCH_W-1:0] branch,
+    input  logic                      [                      NB-1:0] branch_select,
     input  sdf_ctrl_pkg::eng_word_t                                  word,
     input  logic                      [         sdf_pkg::DATA_W-1:0] wdata,
     input  logic                      [    sdf_ctrl_pkg::STRB_W-1:0] strb,
@@ -57,14 +57,19 @@ module sdf_ctrl_engine #(
   logic [CAP_FLOOR_W-1:0] ref_floor;
   logic [CAP_FLOOR_W-1:0] obs_floor;
   logic hold;
-  logic [MAX_BRANCHES-1:0] enable;
-  logic [MAX_BRANCHES-1:0][WEIGHT_W-1:0] weight;
+  logic [NB-1:0] enable;
+  logic [NB-1:0][WEIGHT_W-1:0] weight;
   logic [CAP_ADDR_W:0] capture_words;
 
-  eng_branch_stat_t [MAX_BRANCHES-1:0] branch_readback;
-  coef_state_t [MAX_BRANCHES-1:0] branch_coef;
-  logic [MAX_BRANCHES-1:0] branch_owned;
-  logic [MAX_BRANCHES-1:0] branch_swap_busy;
+  // The coefficient state comes live from coef_state, so the readback's copy stays unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  eng_branch_stat_t selected_readback;
+  /* verilator lint_on UNUSEDSIGNAL */
+  coef_state_t selected_coef;
+  logic selected_owned;
+  logic selected_swap_busy;
+  logic selected_enable;
+  logic [WEIGHT_W-1:0] selected_weight;
 
   logic [DATA_W-1:0] read_word;
   logic [DATA_W-1:0] merged;
@@ -81,18 +86,23 @@ module sdf_ctrl_engine #(
   logic free_issue;
   logic free_buffer;
 
-  // Pad the branch inputs to the largest build
-  for (genvar index = 0; index < MAX_BRANCHES; index++) begin : g_branch
-    if (index < NB) begin : g_built
-      assign branch_readback[index] = readback[index];
-      assign branch_coef[index] = coef_state[index];
-      assign branch_owned[index] = engine_own[index];
-      assign branch_swap_busy[index] = swap_busy[index];
-    end else begin : g_absent
-      assign branch_readback[index] = '0;
-      assign branch_coef[index] = '0;
-      assign branch_owned[index] = 1'b0;
-      assign branch_swap_busy[index] = 1'b0;
+  // Pick the addressed branch
+  always_comb begin
+    selected_readback = '0;
+    selected_coef = '0;
+    selected_owned = 1'b0;
+    selected_swap_busy = 1'b0;
+    selected_enable = 1'b0;
+    selected_weight = '0;
+    for (int unsigned index = 0; index < NB; index++) begin
+      if (branch_select[index]) begin
+        selected_readback = readback[index];
+        selected_coef = coef_state[index];
+        selected_owned = engine_own[index];
+        selected_swap_busy = swap_busy[index];
+        selected_enable = enable[index];
+        selected_weight = weight[index];
+      end
     end
   end
 
@@ -107,30 +117,30 @@ module sdf_ctrl_engine #(
       unique case (word)
         ENG_BR_CMD: ;
         ENG_BR_STATUS: begin
-          read_word[0] = branch_coef[branch].coef_valid;
-          read_word[1] = branch_coef[branch].previous_valid;
-          read_word[2] = branch_coef[branch].compare_pending;
-          read_word[3] = branch_readback[branch].build_busy;
-          read_word[4] = branch_coef[branch].current_half;
+          read_word[0] = selected_coef.coef_valid;
+          read_word[1] = selected_coef.previous_valid;
+          read_word[2] = selected_coef.compare_pending;
+          read_word[3] = selected_readback.build_busy;
+          read_word[4] = selected_coef.current_half;
         end
         ENG_BR_OUTCOME: begin
-          read_word[3:0]   = branch_readback[branch].outcome;
-          read_word[31:16] = branch_readback[branch].outcome_count;
+          read_word[3:0]   = selected_readback.outcome;
+          read_word[31:16] = selected_readback.outcome_count;
         end
-        ENG_BR_DELAY: read_word[DELAY_W-1:0] = branch_readback[branch].align.delay_eighths;
-        ENG_BR_INV_GAIN_RE: read_word = branch_readback[branch].align.inv_gain_re;
-        ENG_BR_INV_GAIN_IM: read_word = branch_readback[branch].align.inv_gain_im;
-        ENG_BR_X_ENERGY_LO: read_word = branch_readback[branch].x_energy[31:0];
+        ENG_BR_DELAY: read_word[DELAY_W-1:0] = selected_readback.align.delay_eighths;
+        ENG_BR_INV_GAIN_RE: read_word = selected_readback.align.inv_gain_re;
+        ENG_BR_INV_GAIN_IM: read_word = selected_readback.align.inv_gain_im;
+        ENG_BR_X_ENERGY_LO: read_word = selected_readback.x_energy[31:0];
         ENG_BR_X_ENERGY_HI:
-        read_word[ENERGY_ACC_W-33:0] = branch_readback[branch].x_energy[ENERGY_ACC_W-1:32];
-        ENG_BR_E_ENERGY_LO: read_word = branch_readback[branch].e_energy[31:0];
+        read_word[ENERGY_ACC_W-33:0] = selected_readback.x_energy[ENERGY_ACC_W-1:32];
+        ENG_BR_E_ENERGY_LO: read_word = selected_readback.e_energy[31:0];
         ENG_BR_E_ENERGY_HI:
-        read_word[ENERGY_ACC_W-33:0] = branch_readback[branch].e_energy[ENERGY_ACC_W-1:32];
-        ENG_BR_NERR: read_word = branch_readback[branch].normalized_error;
-        ENG_BR_NERR_REF: read_word = branch_coef[branch].error_ref;
+        read_word[ENERGY_ACC_W-33:0] = selected_readback.e_energy[ENERGY_ACC_W-1:32];
+        ENG_BR_NERR: read_word = selected_readback.normalized_error;
+        ENG_BR_NERR_REF: read_word = selected_coef.error_ref;
         ENG_BR_CTRL: begin
-          read_word[0]   = enable[branch];
-          read_word[7:4] = weight[branch];
+          read_word[0]   = selected_enable;
+          read_word[7:4] = selected_weight;
         end
         default: mapped = 1'b0;
       endcase
@@ -187,8 +197,8 @@ module sdf_ctrl_engine #(
 
   // Refuse a build that cannot start
   assign build_write = access && write && branch_block && word == ENG_BR_CMD && strb[0] && wdata[0];
-  assign build_error = build_write && (branch_owned[branch] || !branch_coef[branch].coef_valid ||
-      branch_readback[branch].build_busy || branch_swap_busy[branch]);
+  assign build_error = build_write && (selected_owned || !selected_coef.coef_valid ||
+      selected_readback.build_busy || selected_swap_busy);
 
   assign settings_write = access && write && mapped && !branch_block;
   assign branch_write = access && write && mapped && branch_block;
@@ -261,12 +271,16 @@ module sdf_ctrl_engine #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enable <= '0;
-      for (int unsigned index = 0; index < MAX_BRANCHES; index++) begin
-        weight[index] <= index < NB ? WEIGHT_RESET : '0;
+      for (int unsigned index = 0; index < NB; index++) begin
+        weight[index] <= WEIGHT_RESET;
       end
     end else if (branch_write && word == ENG_BR_CTRL) begin
-      enable[branch] <= merged[0];
-      weight[branch] <= merged[7:4];
+      for (int unsigned index = 0; index < NB; index++) begin
+        if (branch_select[index]) begin
+          enable[index] <= merged[0];
+          weight[index] <= merged[7:4];
+        end
+      end
     end
   end
 
@@ -276,7 +290,7 @@ module sdf_ctrl_engine #(
       build_request <= '0;
     end else begin
       for (int unsigned index = 0; index < NB; index++) begin
-        build_request[index] <= build_write && !build_error && branch == BRANCH_W'(index);
+        build_request[index] <= build_write && !build_error && branch_select[index];
       end
     end
   end
@@ -338,8 +352,10 @@ module sdf_ctrl_engine #(
     eng_cfg.gain_target = gain_target;
 
     sched_cfg = '0;
-    sched_cfg.enable = enable;
-    sched_cfg.weight = weight;
+    for (int unsigned index = 0; index < NB; index++) begin
+      sched_cfg.enable[index] = enable[index];
+      sched_cfg.weight[index] = weight[index];
+    end
     sched_cfg.bound = bound;
     sched_cfg.slot_len = slot_len;
     sched_cfg.settle = settle;
@@ -378,8 +394,8 @@ module sdf_ctrl_engine #(
 
   for (genvar index = 0; index < NB; index++) begin : g_build_check
     assert property (@(posedge clk) disable iff (!rst_n) build_request[index] |-> $past(
-        !branch_owned[index] && branch_coef[index].coef_valid &&
-        !branch_readback[index].build_busy && !branch_swap_busy[index]
+        !engine_own[index] && coef_state[index].coef_valid &&
+        !readback[index].build_busy && !swap_busy[index]
     ))
     else $error("sdf_ctrl_engine: build sent while it had to be refused");
   end

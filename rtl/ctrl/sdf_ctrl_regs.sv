@@ -1,4 +1,4 @@
-// Register file registers and windows
+// Registers and memory windows
 
 module sdf_ctrl_regs #(
     parameter  sdf_pkg::cfg_t CFG         = sdf_pkg::CFG_DEFAULT,
@@ -123,6 +123,7 @@ module sdf_ctrl_regs #(
   logic cap_error;
   logic [DATA_W-1:0] cap_rdata;
   logic [NB-1:0] swap_busy;
+  logic [NB-1:0] engine_select;
   cap_ctrl_t cap_ctrl;
 
   // APB4 protocol
@@ -400,8 +401,9 @@ module sdf_ctrl_regs #(
   // Engine registers
   assign engine_access = state == EXEC && decode_q.target == TARGET_ENGINE;
 
-  for (genvar branch = 0; branch < NB; branch++) begin : g_swap_busy
+  for (genvar branch = 0; branch < NB; branch++) begin : g_engine_branch
     assign swap_busy[branch] = branch_stat[branch].swap_busy;
+    assign engine_select[branch] = decode_q.engine_branch && decode_q.branch == BRANCH_W'(branch);
   end
 
   sdf_ctrl_engine #(
@@ -412,7 +414,7 @@ module sdf_ctrl_regs #(
       .access            (engine_access),
       .write             (decode_q.write),
       .branch_block      (decode_q.engine_branch),
-      .branch            (decode_q.branch),
+      .branch_select     (engine_select),
       .word              (decode_q.offset[ENG_WORD_W-1:0]),
       .wdata             (decode_q.wdata),
       .strb              (decode_q.strb),

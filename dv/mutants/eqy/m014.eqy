@@ -6,16 +6,16 @@
 # The submodules are the same in both trees and stand in as black boxes. Every
 # register starts at its reset value, so the proof begins after reset.
 [gold]
-read_slang --keep-hierarchy --dir-prefix gold/ -f gold/rtl/common.f -f gold/rtl/ctrl.f gold/dv/tests/ctrl/sdf_ctrl_one_branch_tb.sv --top sdf_ctrl_one_branch_tb
-prep -top sdf_ctrl_one_branch_tb
+read_slang --keep-hierarchy --dir-prefix gold/ -f gold/rtl/common.f -f gold/rtl/ctrl.f --top sdf_ctrl_regs -G CFG=sdf_pkg::CFG_ONE_BRANCH
+prep -top sdf_ctrl_regs
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
-blackbox sdf_ctrl_branch* sdf_ctrl_mem_port* sdf_apb_slave*
+blackbox sdf_ctrl_branch* sdf_ctrl_mem_port* sdf_apb_slave* sdf_ctrl_engine*
 
 [gate]
-read_slang --keep-hierarchy --dir-prefix gate/ -f gate/rtl/common.f -f gate/rtl/ctrl.f gate/dv/tests/ctrl/sdf_ctrl_one_branch_tb.sv --top sdf_ctrl_one_branch_tb
-prep -top sdf_ctrl_one_branch_tb
+read_slang --keep-hierarchy --dir-prefix gate/ -f gate/rtl/common.f -f gate/rtl/ctrl.f --top sdf_ctrl_regs -G CFG=sdf_pkg::CFG_ONE_BRANCH
+prep -top sdf_ctrl_regs
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
-blackbox sdf_ctrl_branch* sdf_ctrl_mem_port* sdf_apb_slave*
+blackbox sdf_ctrl_branch* sdf_ctrl_mem_port* sdf_apb_slave* sdf_ctrl_engine*
 
 # Leave the tie-off, the decode and the access state unmatched
 # Only a stored decode of an absent branch reaches the tie-off, and the decode
