@@ -1118,12 +1118,12 @@ when ``SWAP_BUSY`` of the branch is high, each in access clock 3. A write
 with ``BUILD`` clear, or without its byte strobe, does nothing and completes
 without error. An accepted ``BUILD`` reaches the job sequencer in access
 clock 4 and ``BUILD_BUSY`` is high from the next transfer on. The sequencer
-runs the build when the engine is next free between slots. The build expands the current
-coefficients with the basis table and ``ENG_BASIS_COUNT`` present at its
-start. If every entry fits, it swaps the banks as a software swap would,
-except that ``C_VALID`` stays set. The outcome (ok or diverging) is
-recorded, and ``BUILD_BUSY`` falls when the swap has completed or the build
-has been refused.
+runs the build when the engine is next free between slots. The build expands
+the current coefficients with the basis table and ``ENG_BASIS_COUNT``
+present at its start. If every entry fits, it swaps the banks as a software
+swap would, except that ``C_VALID`` stays set. The outcome (ok or diverging)
+is recorded, and ``BUILD_BUSY`` falls when the swap has completed or the
+build has been refused.
 
 Coefficient window
 ~~~~~~~~~~~~~~~~~~
