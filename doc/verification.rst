@@ -587,6 +587,9 @@ same frame (part ``bittrue``):
      - 7.12
      - 4.82, 4.51, 4.38, 4.35
 
+On a frame of 3 symbols, with only 8 samples beyond the 0.01% point, the
+two models differed by 0.09 dB in PAPR and 0.01 points in EVM.
+
 Each design is run with both stage thresholds equal. Three figures are
 taken from the runs:
 
@@ -603,14 +606,14 @@ All figures of the study are float unless the table says bit-true.
 Where the error goes
 ~~~~~~~~~~~~~~~~~~~~
 
-With the gate open at 7.4 dB on plan ``mixed``, each carrier's own pulses
-leave 3.8%, 4.2%, 3.6% and 3.4% of error in-band, before the gain that the
+With the gate open at 7.4 dB on plan ``mixed`` (part ``designs``), each
+carrier's own pulses leave 3.8%, 4.2%, 3.6% and 3.4% of error in-band, before the gain that the
 EVM measurement removes, and no carrier's pulses leave more than 0.002% in
 another carrier. The present pulses also put -39.2 dBc between the
 carriers, where no budget charges it. The error is the cancellation itself
 and not a leak into other carriers. Every pulse candidate needs 3.5% to
 4.5% EVM for 7.5 dB on this plan, and clip-and-filter needs 3.2% to 3.7%
-(below). On plan ``adjacent`` the leak is real. The 20 MHz pulses of
+(below). On plan ``adjacent`` (part ``extra``) the leak is real. The 20 MHz pulses of
 carrier 1 leave 1.9% in carrier 0 and 2.0% in carrier 2, 2 MHz away, and a
 longer span makes it slightly larger (2.2% and 2.3% at 256 samples). That
 points at the transition band that a sinc cut at the band edge has just
