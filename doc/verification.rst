@@ -587,8 +587,9 @@ same frame (part ``bittrue``):
      - 7.12
      - 4.82, 4.51, 4.38, 4.35
 
-On a frame of 3 symbols, with only 8 samples beyond the 0.01% point, the
-two models differed by 0.09 dB in PAPR and 0.01 points in EVM.
+On a frame of 3 symbols (``--symbols 3``), with only 8 samples beyond the
+0.01% point, the two models differed at 7.9 dB by 0.09 dB in PAPR and 0.01
+points in EVM.
 
 Each design is run with both stage thresholds equal. Three figures are
 taken from the runs:
