@@ -746,18 +746,18 @@ No candidate reaches 7.5 dB within the budgets on plan ``mixed``. The
 present design reaches 8.03 dB, but only at the one threshold (8.0 dB) where
 its budget just suffices. Below that its gate refuses the largest peaks and
 the PAPR rises to 9.3 dB at 6.6 dB. Quarter-sample placement is the only
-change that lowers the EVM at 7.5 dB (by 0.15 points), and it also cuts
-the peaks that stage 1 finds to about a third (1,501 against 4,223 at 7.4
-dB). Finer fractions, the longer leak alone and the
-shorter stage 1 merge change nothing. The raised level keeps the PAPR
-within 0.1 dB from 6.6 to 7.8 dB, so lowering a threshold no longer raises
-it, at a cost of 0.1 to 0.3 dB against the present design at its best
-threshold. With a 1 dB raise the level rule no longer holds the PAPR at
-6.6 dB (8.48 dB), and the EVM reaches 2.76%, the highest of all gated runs
-and above the 2.5% budget. The cause of that excess was not isolated. A longer span raises the EVM at 7.5 dB by 0.5 to
-0.8 points on plan ``mixed`` and by 0.14 on ``single100``, because the
-present short pulses put 24% of a 20 MHz pulse's energy between the
-carriers (-39.2 dBc in total), which costs no EVM but is unwanted emission.
+change that lowers the EVM at 7.5 dB (by 0.15 points), and it also cuts the
+peaks that stage 1 finds to about a third (1,501 against 4,223 at 7.4 dB).
+Finer fractions, the longer leak alone and the shorter stage 1 merge change
+nothing. The raised level keeps the PAPR within 0.1 dB from 6.6 to 7.8 dB,
+so lowering a threshold no longer raises it, at a cost of 0.1 to 0.3 dB
+against the present design at its best threshold. With a 1 dB raise the
+level rule no longer holds the PAPR at 6.6 dB (8.48 dB), and the EVM reaches
+2.76%, the highest of all gated runs and above the 2.5% budget. The cause of
+that excess was not isolated. A longer span raises the EVM at 7.5 dB by 0.5
+to 0.8 points on plan ``mixed`` and by 0.14 on ``single100``, because the
+present short pulses put 24% of a 20 MHz pulse's energy between the carriers
+(-39.2 dBc in total), which costs no EVM but is unwanted emission.
 
 .. list-table:: Share of a pulse's energy inside its carrier's occupied band (part ``pulses``)
    :header-rows: 1
