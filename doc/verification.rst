@@ -743,7 +743,7 @@ of 6.6, 7.4 and 7.8 dB only, and a dash marks a figure that was not run.
      - -43.4
 
 No candidate reaches 7.5 dB within the budgets on plan ``mixed``. The
-present design reaches 8.03 dB, but only at the one threshold (8.0 dB) where
+present design reaches 8.03 dB, but only near the threshold (8.0 dB) where
 its budget just suffices. Below that its gate refuses the largest peaks and
 the PAPR rises to 9.3 dB at 6.6 dB. Quarter-sample placement is the only
 change that lowers the EVM at 7.5 dB (by 0.15 points), and it also cuts the
