@@ -9,14 +9,10 @@ stage contains the pulse allocator, eight cancellation pulse generators, the
 EVM budget gate, the per-carrier sums, the upconversion and the subtractor.
 The per-branch pulse table holds the pulse shapes of both stages.
 
-Every pulse is built per carrier. A peak's part for operator group ``g`` is
-cancelled only in the carriers of group ``g``, each carrier with its own
-pulse shape and at its own frequency, and each pulse is placed at the
-peak's quarter-sample position. The pulse spans ``PULSE_SPAN`` samples
-(``CFG.pulse_span``, 128 by default), which holds the main lobe of the
-pulse of a 20 MHz carrier, the narrowest that the test plans use, so most
-of the noise that a pulse injects falls inside the carrier that pays for
-it.
+Every pulse is built per carrier. A peak's excess ``alpha_g`` of operator
+group ``g`` is cancelled only in the carriers of group ``g``, each carrier
+with its own pulse shape and at its own frequency, so the noise that a pulse
+injects falls inside the carriers that pay for it.
 
 Ports
 -----
@@ -56,16 +52,12 @@ Ports
    * - ``budget_refusal[c]``
      - out
      - One-clock strobe, the budget gate admitted less than the full
-       pulse part of carrier ``c`` (at a raised level, a fraction or
-       nothing).
+       pulse part of carrier ``c`` (a fraction or nothing).
 
 Apart from ``x`` and ``x0`` (and ``cancel``), every field of ``in.main``
-(``xr``, ``xr0``, ``phase``, ``energy``, ``enable``, ``group``) leaves on
-``out.main`` unchanged and with the same delay as ``x``, so the next stage
-sees the phase words, energies and carrier state of the samples it
-receives. ``xr`` and ``xr0`` are the composite and its group 0 part before
-any cancellation. ``sdf_branch`` drives them from the combiner's ``x`` and
-``x0``, and the peak detector uses them for the group split.
+(``phase``, ``energy``, ``enable``, ``group``) leaves on ``out.main``
+unchanged and with the same delay as ``x``, so the next stage sees the
+phase words, energies and carrier state of the samples it receives.
 
 Latency
 -------
@@ -73,15 +65,13 @@ Latency
 A sample that enters the stage in clock ``u`` leaves in clock ``u + L``, with
 the stage latency
 
-``L = STAGE_LATENCY = PEAK_LATENCY + 25 + PULSE_SPAN / 4``
+``L = STAGE_LATENCY = PEAK_LATENCY + 38``
 
-clocks (``sdf_cfr_stage_pkg::STAGE_LATENCY``), which is 96 clocks with a
-``PEAK_LATENCY`` of 39 and the default span. The constant 25 is the grant
-delay (14), the generator (5), the sums (2) and the output (4). ``L``
-does not depend on any setting. It is the latency from a
+clocks (``sdf_cfr_stage_pkg::STAGE_LATENCY``, 76 clocks with the present peak
+detector). ``L`` does not depend on any setting. It is the latency from a
 peak's sample at the stage input to the first sample of its pulse at the
 subtractor, plus half of the pulse span, so the centre of every pulse lands
-on the sample of its peak, shifted by the peak's quarter offset.
+on the sample of its peak.
 
 Every field of ``in`` travels through the same delay. The two long
 segments of this delay, up to the peak record and from there to the
@@ -102,84 +92,37 @@ clocks in the stage are named as follows.
    * - ``P``
      - The peak record is valid. The stage picks each carrier's group,
        enable bit and phase word of the peak sample.
-   * - ``P + 1``
-     - The stage reads each carrier's weight.
-   * - ``P + 2``
-     - The budget gate chooses each carrier's level step.
-   * - ``P + 13``
+   * - ``P + 11``
      - The allocator decides.
-   * - ``A = P + 14``
+   * - ``A = P + 12``
      - The grant (or ``peak_drop``) is valid and the budget gate decides
-       the fraction of every carrier's part.
+       every carrier's part.
    * - ``A + 1``
      - ``budget_refusal`` is valid. The generator runs its first count.
 
 Coefficients
 ------------
 
-For every valid record the stage forms one coefficient per carrier ``c``
-from the record's group parts ``q_g`` and carry ``K_g``, its ratio ``t``
-(see *CFR peak detection*, section Peak record), and the carrier's level
-step ``s_c`` from the budget gate (see `EVM budget gate`_). ``g`` is the
-carrier's group bit and ``w_c`` its CFR weight, both taken from the peak
-sample. ``theta_c`` is the carrier's phase at the interpolated peak point,
+For every valid record the stage forms one coefficient per carrier ``c``:
 
-``theta_c = (phase[c][slot] + floor(k * F_c / 2**18)) mod 2**16``
+``gamma_c = alpha_g * w_c * conj(e^(j theta_c))``
 
-where ``phase[c][slot]`` is the phase word of the peak sample (of the clock
-that entered the stage ``PEAK_LATENCY`` clocks before the record), ``k``
-the record's quarter offset and ``F_c`` the carrier's frequency word read
-as a signed 32-bit number. Without this correction a pulse placed half a
-sample away from its sample would cancel the peak with the carrier's phase
-of that sample, which is 0.8 rad wrong for a carrier at 180 MHz. With
-``>>`` an arithmetic shift (floor), ``sat18`` a clamp to the signed 18-bit
-range, and ``cos``, ``sin`` the outputs of ``sdf_sincos`` for ``theta_c``
-(see *Carrier combiner*, *Sine and cosine generator*), the steps are:
+where ``g`` is the carrier's group bit, ``w_c`` its CFR weight and
+``theta_c`` its phase word, all taken from the peak sample (phase word
+``phase[c][s]`` of the clock that entered the stage ``PEAK_LATENCY`` clocks
+before the record). The weight is read in clock ``P + 1``. With ``>>`` an
+arithmetic shift (floor), ``sat18`` a clamp to the signed 18-bit range and
+``cos``, ``sin`` the outputs of ``sdf_sincos`` for ``theta_c``
+(see *Carrier combiner*, *Sine and cosine generator*)::
 
-#. Level factor. ``h_c = max(0, 2**18 - ((R[s_c] * t + 2**13) >> 14))``,
-   where ``R`` is the level table below. ``h_c`` approximates ``2**18 * (1
-   - R[s_c] * T / (16384 * |p|))``, the fraction of the peak value that
-   lies above the raised level.
-#. Group excess, for I and Q separately. ``a = ((q_g * h_c + 2**17) >> 18)
-   + K_g``. If ``a.i * p.i + a.q * p.q <= 0``, with ``p = q_0 + q_1``,
-   then ``a = 0``, because the group has already cancelled its share.
-#. Weight and rotation::
+   v_i = sat18((alpha_g.i * w_c + 2**14) >> 15)
+   v_q = sat18((alpha_g.q * w_c + 2**14) >> 15)
+   gamma_c.i = sat18((v_i * cos + v_q * sin + 2**14) >> 15)
+   gamma_c.q = sat18((v_q * cos - v_i * sin + 2**14) >> 15)
 
-      v_i = sat18((a.i * w_c + 2**14) >> 15)
-      v_q = sat18((a.q * w_c + 2**14) >> 15)
-      gamma_c.i = sat18((v_i * cos + v_q * sin + 2**14) >> 15)
-      gamma_c.q = sat18((v_q * cos - v_i * sin + 2**14) >> 15)
-
-In stage 0 the carries are zero, and at step 0 ``a`` is the group's part of
-``alpha = p * (1 - T / |p|)``. The weights of a group's enabled carriers
-should sum to one (32768), so the pulses of a group add up to the group's
-excess at the peak. Each level step raises the level by 0.25 dB, and step 8
-refuses the part.
-
-.. list-table:: Level table ``R`` (Q2.14)
-   :header-rows: 1
-   :widths: 12 11 11 11 11 11 11 11 11
-
-   * - Step
-     - 0
-     - 1
-     - 2
-     - 3
-     - 4
-     - 5
-     - 6
-     - 7
-   * - ``R``
-     - 16384
-     - 16862
-     - 17355
-     - 17862
-     - 18383
-     - 18920
-     - 19472
-     - 20041
-
-``R[s]`` is ``round(16384 * 10**(s / 80))``.
+``alpha`` has the scale of the composite samples. The weights of a group's
+enabled carriers should sum to one (32768), so the pulses of a group add up
+to ``alpha_g`` at the peak sample.
 
 Pulse allocator
 ---------------
@@ -197,35 +140,30 @@ group. It then takes the lowest-numbered free generator and owns it.
 Otherwise the peak is dropped and ``peak_drop[o]`` is asserted in clock
 ``A``. A dropped peak stays in the signal for the next stage.
 
-With ``N = PULSE_SPAN / 2``, the pulse length in clocks (64 by default), a
-generator granted in clock ``A`` for a peak in slot ``s`` is busy in clocks
-``A`` to ``A + N - 2 + s`` and can be granted again from clock ``A + N +
-s``. Its last pulse sample leaves the generator in clock ``A + N + s``, and
+A generator granted in clock ``A`` for a peak in slot ``s`` is busy in clocks
+``A`` to ``A + 30 + s`` and can be granted again from clock ``A + 32 + s``.
+Its last pulse sample leaves the generator in clock ``A + 32 + s``, and
 the next peak's first sample follows in the clock after. The allocator never
 grants a busy generator. The stage checks this, and that no generator is
-granted twice within ``N - 1`` clocks, with concurrent assertions.
+granted twice within 31 clocks, with concurrent assertions.
 
 Pulse generators
 ----------------
 
-A generator granted in clock ``A`` runs counts ``j = 0`` to ``N - 1 + s`` in
-clocks ``A + 1`` to ``A + N + s``. Count ``j`` covers the two samples at
-offsets ``d = 2 j + m - N - s`` from the peak sample, for slot ``m`` of the
-clock. A peak in slot 0 thus spans offsets ``-N`` to ``N - 1`` and a peak in
-slot 1 offsets ``-N - 1`` to ``N``. With ``k`` the record's quarter offset
-(``quarter - 2``, from -2 to 1), the pulse of carrier ``c`` is
+A generator granted in clock ``A`` runs counts ``j = 0`` to ``31 + s`` in
+clocks ``A + 1`` to ``A + 32 + s``. Count ``j`` covers the two samples at
+offsets ``d = 2 j + m - 32 - s`` from the peak sample, for slot ``m`` of the
+clock. A peak in slot 0 thus spans offsets -32 to +31 and a peak in slot 1
+offsets -33 to +32. The pulse of carrier ``c`` is
 
-``g_c(d) = G_c[|4 d - k|]`` for ``|4 d - k| < 2 * PULSE_SPAN``, and 0
-otherwise,
+``g_c(d) = T_c[|d|]`` for ``|d| <= 31``, and 0 otherwise,
 
-where ``G_c[i]`` is entry ``i`` of the carrier's pulse table, the pulse
-``i / 4`` samples from its centre, read in clock ``A + 2 + j``. The
-pulse is therefore centred on the interpolated peak point ``4 n + k`` rather
-than on the sample. The generator's contribution to carrier ``c`` at offset
-``d`` is the full product ``gamma_c * g_c(d)``, with 34-bit real and
-imaginary parts. ``gamma_c`` is the coefficient that the EVM budget gate lets
-through, which can be a fraction of the one above. A refused or disabled
-part has ``gamma_c = 0``.
+where ``T_c[k]`` is entry ``k`` of the carrier's pulse table, read in clock
+``A + 2 + j``. The generator's contribution to carrier ``c`` at offset ``d``
+is the full product ``gamma_c * g_c(d)``, with 34-bit real and imaginary
+parts. ``gamma_c`` is the coefficient that the EVM budget gate lets through,
+which can be a fraction of the one above. A refused or disabled part has
+``gamma_c = 0``.
 
 The pulse table is read in every count, so a table write takes effect on
 pulses in flight from the next count on. Write the table while the stage is
@@ -269,19 +207,15 @@ stages so far::
 EVM budget gate
 ---------------
 
-The gate keeps, per carrier and stage, two power meters and two energy
-registers. ``P_c`` and ``Q_c`` accumulate the carrier's energy with a slow
-and a fast leak, ``B_c`` the measured energy of the cancellation that the
-carrier receives, and ``F_c`` the predicted energy of admitted parts still
-in flight. All four are 48-bit unsigned registers. With ``lambda =
-stage_cfg.leak_shift`` and ``mu = max(lambda - 4, 0)``, a sample entering
-in clock ``u`` feeds the meters and ``B_c`` in clock ``u + TAP``, with
-``TAP = STAGE_LATENCY - 1``::
+The gate keeps, per carrier and stage, two leaky buckets that leak at the
+same rate, ``lambda = stage_cfg.leak_shift``. ``P_c`` accumulates the
+carrier's energy and ``B_c`` the measured energy of the cancellation that the
+carrier receives. Both are 48-bit unsigned registers that saturate at
+2\ :sup:`48` - 1. A sample entering in clock ``u`` feeds both in clock
+``u + TAP``, with ``TAP = PEAK_LATENCY + 37``::
 
    P_c <= sat48(P_c - (P_c >> lambda) + e_c(u))
-   Q_c <= sat48(Q_c - (Q_c >> mu) + e_c(u))
-   W   =  sat48(B_c - (B_c >> lambda) + m_c(u))
-   B_c <= min(max(W, Z_c - (Z_c >> 2)), Z_c)
+   B_c <= sat48(B_c - (B_c >> lambda) + m_c(u))
 
 ``e_c(u)`` is ``in.main.energy[c]`` of clock ``u``, which holds a quarter
 of the energy of the carrier's two samples (see *Carrier combiner*, *Sums
@@ -291,87 +225,58 @@ energy of the cancellation ``t_c`` over both samples of clock ``u``,
 ``t_c = in.cancel[c] + c_c`` without saturation, the total that the carrier
 receives from all stages up to this one.
 
-The allowance follows the lower of the two meters, with the fast one scaled
-to the slow one's time constant::
-
-   Z_c = min(2**48 - 1, (min(P_c, Q_c << (lambda - mu)) * k_c) >> 30)
-
-with ``k_c = (beta_c**2 * f) >> 16``, where ``beta_c`` is the EVM budget and
-``f`` the stage's share, ``stage_cfg.budget_share`` in stage 0 and 65536
-(one) in later stages. ``Z_c`` in a clock uses ``P_c``, ``Q_c`` and ``k_c``
-of three clocks earlier, and ``k_c`` in a clock uses the settings of three
-clocks earlier. The clamp of ``B_c`` uses ``Z_c`` of the same clock.
-
-The clamp keeps the unspent allowance ``Z_c - B_c`` at or below a quarter
-of ``Z_c``. A carrier that receives no cancellation for a long time
-therefore cannot save more than a quarter of its allowance, and it cannot
-spend a larger saving in a burst later. A burst of a quarter of the
-allowance adds at most 18% to the error energy of a 0.5 ms slot at the
-default leak (2\ :sup:`15` of 184,320 clocks), which raises the slot's EVM
-by 8.5%, so a slot stays within the budget plus 0.3 points for budgets up
-to 3.5%. After a drop of the carrier's power, the fast meter lowers ``Z_c`` within about 2\ :sup:`mu` clocks, and the
-clamp from above lowers ``B_c`` with it, so the carrier spends at the rate
-its new power allows instead of waiting for the slow meter. The clamp from
-above also forgets cancellation beyond the allowance, for example when
-the measured energy of overlapping pulses exceeds their prediction. The
-slow meter sets the allowance in steady operation, so its time constant
-(2\ :sup:`lambda` clocks, 0.36 ms at the default 17) is close to the
-0.5 ms slot over which EVM is measured.
-
-A part admitted in clock ``A`` with predicted energy ``E`` is part of ``F_c``
-in clocks ``A + 1`` to ``A + N + 11``. By then its last sample has been
-measured into ``B_c``::
+A third register ``F_c`` holds the predicted energy of the admitted parts
+still in flight. A part admitted in clock ``A`` with predicted energy ``E``
+is part of ``F_c`` in clocks ``A + 1`` to ``A + 42``. By then its last
+sample has been measured into ``B_c``::
 
    E_c = ((gamma_c.i**2 + gamma_c.q**2) * eps_c) >> 10
 
-Each part is admitted in two steps. The level step is chosen first, from
-how much allowance is left. In clock ``P + 2`` the gate sets ``s_c`` to the
-number of ``j`` from 1 to 8 for which
+The allowance is ``Z_c = min(2**48 - 1, (P_c * k_c) >> 30)`` with
+``k_c = (beta_c**2 * f) >> 16``, where ``beta_c`` is the EVM budget and
+``f`` the stage's share, ``stage_cfg.budget_share`` in stage 0 and 65536
+(one) in later stages. ``Z_c`` in clock ``A`` uses ``P_c`` and ``k_c``
+of clock ``A - 3``, and ``k_c`` in a clock uses the settings of three clocks
+earlier.
 
-``32 * (B_c(P + 1) + F_c(P + 2)) >= (24 + j) * Z_c(P + 2)``
+In clock ``A`` the gate tries the part of carrier ``c`` of a granted peak at
+the full size and at a half, a quarter and an eighth of it. For the shift
+``r`` from 0 to 3 it charges ``E_c >> 2r`` and tests
 
-The clamp keeps ``B_c`` at or above 24/32 of ``Z_c``, so ``s_c`` is 0
-while more than 7/32 of the allowance is left, rises by one for every 1/32
-less, and is 8 (refused) when nothing is left. The coefficient is then
-formed at the raised level, as set in `Coefficients`_. A peak whose
-magnitude is below the raised level gets no part from the carrier, and a
-larger peak is still cancelled down to the raised level. The budget is
-therefore spent on the largest peaks when it runs short, and a lower
-threshold spends less of it on small peaks. In the study the PAPR stayed
-within 0.1 dB for thresholds from 6.6 to 7.8 dB (see *Verification plan*,
-section CFR study).
+``B_c(A - 1) + (E_c >> 2r) + F_c(A) <= Z_c(A)``
 
-In clock ``A`` the gate then tries the part in sixteenths. It admits the
-largest ``r`` from 16 down to 1 that passes
+where ``B_c(A - 1)`` is the bucket's value one clock earlier. The smallest
+``r`` that passes is admitted. The generator then gets ``gamma_c`` divided by
+``2**r``, with the real and imaginary parts each rounded toward zero::
 
-``B_c(A - 1) + ((E_c * r**2) >> 8) + F_c(A) <= Z_c(A)``
+   gamma_c.i <= sign(gamma_c.i) * (|gamma_c.i| >> r)
+   gamma_c.q <= sign(gamma_c.q) * (|gamma_c.q| >> r)
 
-where ``B_c(A - 1)`` is the bucket's value one clock earlier. The generator
-gets ``gamma_c`` scaled by ``r / 16``, with the real and imaginary parts
-each rounded toward zero::
+and ``E_c >> 2r`` enters ``F_c``. Rounding toward zero keeps the charge at
+or above the predicted energy of the coefficient that goes in, because
+``|gamma_c|**2`` falls by at least ``4**r``. For example, ``gamma_c = (-9,
+-3)`` with ``eps_c = 7680`` has ``E_c = 675``. At ``r = 2`` the generator
+gets ``(-2, 0)`` and ``F_c`` is charged 42, where ``(-2, 0)`` alone predicts 30.
+With a floor shift the generator would get ``(-3, -1)``, which predicts 75.
 
-   gamma_c.i <= sign(gamma_c.i) * ((|gamma_c.i| * r) >> 4)
-   gamma_c.q <= sign(gamma_c.q) * ((|gamma_c.q| * r) >> 4)
+If no shift passes, ``gamma_c`` is set to zero. ``budget_refusal[c]`` is
+asserted in clock ``A + 1`` whenever less than the full part goes in, so it
+counts the fractions as well as the parts set to zero. The enable bit and
+``gamma_c = 0`` are tested first. Parts of a carrier whose ``enable`` bit at
+the peak sample is low, and parts with ``gamma_c = 0``, are neither admitted
+nor refused, and they carry no pulse. A dropped peak does not reach the
+gate. A peak whose parts are all refused still holds its generator.
 
-and ``(E_c * r**2) >> 8`` enters ``F_c``. Rounding toward zero keeps the
-charge at or above the predicted energy of the coefficient that goes in,
-because ``|gamma_c|**2`` falls by at least ``r**2 / 256``. For example,
-``gamma_c = (-9, -3)`` with ``eps_c = 7680`` has ``E_c = 675``. At ``r =
-8`` the generator gets ``(-4, -1)`` and ``F_c`` is charged 168, where ``(-4,
--1)`` alone predicts 127. If no ``r`` passes, ``gamma_c`` is set to zero.
-
-``budget_refusal[c]`` is asserted in clock ``A + 1`` whenever less than the
-full part at step 0 goes in (``s_c > 0``, ``r < 16`` or a refusal), so it
-counts the raised levels and fractions as well as the parts set to zero.
-The enable bit and ``gamma_c = 0`` are tested first. Parts of a carrier
-whose ``enable`` bit at the peak sample is low, and parts with ``gamma_c =
-0``, are neither admitted nor refused, and they carry no pulse. A dropped
-peak does not reach the gate. A peak whose parts are all refused still
-holds its generator.
+The fractions matter for the largest peaks. A carrier that runs near its
+allowance has little room left when a large peak arrives, and a part that
+does not fit whole still cancels a half, a quarter or an eighth of its
+excess instead of none.
 
 The measured energy charges the coherent overlap of pulses that a sum of
 per-pulse energies would miss, and the prediction charges the pulses that
-have been admitted but not yet measured.
+have been admitted but not yet measured. Because ``P_c`` and ``B_c`` leak
+at the same rate, a carrier whose power drops loses its allowance with the
+bucket's time constant (2\ :sup:`lambda` clocks).
 
 Stage 0 checks its own cancellation against its share ``f =
 stage_cfg.budget_share``. Every later stage measures the total cancellation
@@ -383,10 +288,7 @@ position and cancels it with a pulse of the same phase and shape, so the two
 pulses add in amplitude. If each stage checked only its own pulses against
 its own share, two pulses charged at 0.2\ :sup:`2` each would put 0.4\
 :sup:`2` into the carrier and its EVM would pass the budget unnoticed.
-Measuring the sum charges that coherent addition. The carry of the peak
-record (see *CFR peak detection*, section Group split) makes sure that a
-later stage asks each group only for the part of a peak that it has not
-cancelled yet, so a part refused to one group is not charged to the other.
+Measuring the sum charges that coherent addition.
 
 Settings
 --------
@@ -407,16 +309,15 @@ Settings
        2.5%).
    * - ``carrier_cfg[c].pulse_energy``
      - unsigned Q6.10
-     - ``eps_c``, the energy of the carrier's pulse on the sample grid,
-       ``round(1024 * sum over d from -N + 1 to N - 1 of (G_c[4 |d|] /
-       16384)**2)``.
+     - ``eps_c``, the energy of the carrier's pulse, ``round(1024 * sum over
+       d from -31 to 31 of (g_c(d) / 16384)**2)``.
    * - ``stage_cfg.budget_share``
      - unsigned Q0.16
      - ``f`` of stage 0 (``0x8000`` is one half). Stage 1 ignores it.
    * - ``stage_cfg.leak_shift``
      - 0 to 31
-     - ``lambda``, 17 after reset. Values above 17 can saturate ``P_c``
-       at full-scale power.
+     - ``lambda``. A value of 48 or more would stop the leak, and values
+       from 16 up can saturate the buckets at full-scale power.
    * - ``stage_cfg.guaranteed[g]``
      - 0 to 15
      - ``G_g``, generators guaranteed to group ``g``.
@@ -427,166 +328,43 @@ Settings
 A change of ``evm_budget`` or ``budget_share`` reaches the gate 6 clocks
 later. Every other field acts in the clock given above.
 
-Choosing the weights
-~~~~~~~~~~~~~~~~~~~~
-
-Set each enabled carrier's weight in proportion to its budget times the
-square root of its power over its pulse energy,
-
-``w_c ~ beta_c * sqrt(P_c / eps_c)``,
-
-and scale the weights of each group to sum to one. Take ``P_c`` from the
-carrier's power meter (``CAR_POWER``, see *Carrier combiner*, section
-Power meters). Because a carrier's pulse energy is close to the sample rate
-over its occupied bandwidth, ``P_c / eps_c`` is proportional to the
-carrier's power times its bandwidth. Every carrier of a group then reaches
-the same fraction of its own budget, and no carrier runs out of allowance
-while the others still have room. Rewrite the weights after a change of a
-carrier's power or budget. A new weight acts from the next peak record, and
-the gate protects every carrier's budget in the meantime.
-
 Pulse table
 -----------
 
-``sdf_pulse_table`` holds one table of ``2 * PULSE_SPAN`` entries of 16 bits
-per carrier (256 entries by default) and serves both stages. Entry ``i`` of
-carrier ``c`` is ``G_c[i]``, the pulse ``i / 4`` samples from its centre on
-either side, in signed Q2.14, so 16384 is unity. A pulse normally has
-``G_c[0] = 16384`` and fills the carrier's occupied band. A Kaiser-windowed
-sinc (beta 6) whose main lobe matches the occupied bandwidth, windowed over
-``+-(N - 1)`` samples, keeps 92% of its energy inside the band of a 20 MHz
-carrier at the default span, against 76% at 64 samples. Narrower carriers
-need a longer span (see *Verification plan*, section CFR study).
+``sdf_pulse_table`` holds 4 carriers by 32 entries of 16 bits in flip-flops
+and drives the whole table to both stages. Entry ``k`` of carrier ``c`` is
+``T_c[k]``, the pulse at offsets ``+k`` and ``-k``, in signed Q2.14, so
+16384 is unity. A pulse normally has ``T_c[0] = 16384`` and fills the
+carrier's occupied band.
 
-The table answers a request of type ``mem_req_t``, a write in the clock
-where ``valid`` is high and a read in the clock after. The word address is
-``{c[1:0], i[7:0]}`` at the default span. A write takes bits 15:0 of
-``wdata`` and changes the entry for both stages at the end of its clock. A
-read returns the entry sign-extended to 32 bits. An address at or above
-``8 * PULSE_SPAN`` completes with ``error`` high, changes nothing and reads
-zero. Reset does not clear the table, so you must load it before you enable
-the stage.
+The table answers a request of type ``mem_req_t`` in the clock where
+``valid`` is high (``ready = valid``). The word address is ``{c[1:0],
+k[4:0]}``. A write takes bits 15:0 of ``wdata`` and changes the entry at the
+end of that clock. A read returns the entry sign-extended to 32 bits, the
+value before a write in the same clock. An address of 128 or more completes
+with ``error`` high, changes nothing and reads zero. Reset does not clear the
+table, so you must load it before you enable the stage.
 
 Reset and soft reset
 --------------------
 
-``rst_n`` resets the allocator, the generators, the meters, the buckets and
-the in-flight energies. The delay lines are not reset. The stage therefore
+``rst_n`` resets the allocator, the generators, the buckets and the
+in-flight energies. The delay lines are not reset. The stage therefore
 drives ``out`` to zero until a sample taken after reset reaches it, ``L``
 clocks after reset is released, and ignores peak records and bucket inputs
 that refer to samples from before the release.
 
 While ``clear`` is asserted the stage takes zeros instead of ``in``,
-ignores peak records, and holds the allocator, the generators, the meters,
-the buckets, the in-flight energies and the peak pipeline at their reset
-state. ``out``
+ignores peak records, and holds the allocator, the generators, the buckets,
+the in-flight energies and the peak pipeline at their reset state. ``out``
 is zero from the clock after ``clear`` is first asserted until the first
 sample taken after its release, ``L`` clocks after the release. Peak
 records that refer to samples taken during ``clear`` are ignored, and such
-samples feed zero into the meters and buckets, which keep leaking. A peak record is
+samples feed zero into the buckets, which keep leaking. A peak record is
 lost if ``clear`` is asserted in any clock from ``P`` to ``A``.
-
-Implementation
---------------
-
-The figures below are expectations for the RTL, taken from the present
-design and its synthesis at 368.64 MHz, not measurements.
-
-.. list-table:: Changes against the previous revision
-   :header-rows: 1
-   :widths: 24 38 38
-
-   * - Item
-     - Previous revision
-     - This revision
-   * - Pulse span and length
-     - 64 samples, generator busy 32 clocks
-     - 128 samples, busy 64 clocks, eight generators per stage
-   * - Pulse table
-     - 4 x 32 entries in flip-flops, 32:1 read multiplexers
-     - 4 x 256 entries, 2 entries per carrier and generator each clock
-   * - Coefficient path, per carrier and stage
-     - 9 multipliers (weight, rotation, energy)
-     - 14 (adds the level factor, the scaled part and the sign test)
-   * - Fit test, per carrier and stage
-     - 4 shifted comparisons
-     - 16 comparisons against ``(E_c * r**2) >> 8``
-   * - Meters, per carrier and stage
-     - ``P_c``, ``B_c``, ``F_c``
-     - adds ``Q_c``, a minimum and the clamp of ``B_c``
-   * - Peak detector
-     - excess and split
-     - adds the quarter offset, the ratio and the carry (one multiplier
-       per component)
-   * - Stage latency
-     - 76 clocks
-     - 96 clocks, so the branch latency grows by 40 clocks
-   * - Stage bus
-     - ``x``, ``x0``, carrier fields
-     - adds ``xr`` and ``xr0`` (64 bits per clock each) through stage 0
-
-The generators keep their 16 multipliers each, because a longer pulse
-keeps each generator busy longer but does not add products per clock. In
-the study of the *Verification plan*, section CFR study, no run at the
-128-sample span found all eight generators busy, at thresholds from 6.6 to
-8.2 dB. Its allocator does not model the guaranteed shares, so the peak
-overload test must confirm the drop counts on the RTL.
-
-The pulse table is the main cost. Served from flip-flops, its 128 read
-ports per stage (eight generators, four carriers, two samples) become
-256:1 multiplexers, about eight times the present ones. The alternative is
-a copy of the table per generator in ``sdf_ram_1r1w`` register files, two
-words of four carriers per clock, written together through the table
-port. The products of the level factor and the scaled part each end in a
-register, and every ``E_c * r**2`` is a sum of at most four signed, shifted
-copies of ``E_c`` (two adder levels), registered before the comparison, so
-no path is longer than those of the present gate.
-The longer delay lines of the stage add register-file depth in the same
-proportion as the latency.
 
 Verification
 ------------
-
-The RTL, the reference model and the tests below still implement the
-previous revision of this document (64-sample pulses on the nearest sample,
-power-of-two fractions, a single meter and no clamp, and the in-phase
-split of the residual). The figures of this revision come from the
-floating-point study in the *Verification plan*, section CFR study, whose
-model differs from this document in three details. It chooses the level
-step and the fraction from the same bucket values, rounds the raised-level
-fraction down to a sixteenth before the fit, and clamps the bucket only
-when a part is decided.
-
-These tests are to be added with the RTL of this revision, each against
-the reference model once it follows this document.
-
-.. list-table:: Planned stage tests
-   :header-rows: 1
-   :widths: 26 74
-
-   * - Test
-     - Stimulus and check
-   * - ``quarter_placement``
-     - Isolated peaks at every quarter offset in both slots and on
-       carriers at -180, 0 and 180 MHz. The largest change of ``x`` lies
-       on the sample nearest the interpolated point, and the phase of the
-       cancellation there matches the peak's within 0.05 rad.
-   * - ``level_steps``
-     - Bucket fills on both sides of every step boundary, with peaks just
-       below and above each raised level. The step, the part and the
-       refusal strobe match the model.
-   * - ``meter_and_clamp``
-     - A carrier silent for 2\ :sup:`20` clocks, then a 10 dB power drop
-       under dense peaks. ``B_c`` stays within the clamp in every clock,
-       and the carrier's EVM over every 0.5 ms after the drop stays within
-       its budget plus 0.3 points.
-   * - ``carried_split``
-     - Stage 0 with group 0 at a 1% budget and group 1 open. Stage 1 asks
-       group 1 only for its share of each peak less what it cancelled in
-       stage 0, and the sign test zeroes a group that cancelled more.
-   * - ``table_window``
-     - Writes and reads of all 256 entries of every carrier, the read
-       latency, and errors at and above ``8 * PULSE_SPAN``.
 
 The testbench in ``dv/tests/cfr`` compares both stages bit for bit against
 a Python model written from this document, on every output field and every

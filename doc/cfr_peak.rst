@@ -4,13 +4,11 @@ CFR peak detection
 Each CFR stage finds its peaks with one peak detector (``sdf_cfr_peak_detect``).
 The detector interpolates the stage's composite ``x`` by four, finds the local
 maxima of the squared magnitude above the stage threshold, merges peaks that
-lie within one pulse length of each other, and reports for every remaining
-peak its quarter-sample position, the ratio of the threshold to its
-magnitude, and the parts of its value that each operator group must answer
-for. The stage scales these parts to the level it cancels the peak down to
-(see *CFR cancellation*, section Coefficients). At most one peak record
-leaves the detector per clock, and every record leaves a fixed number of
-clocks after its sample entered.
+lie within one pulse length of each other, and computes for every remaining
+peak the excess ``alpha`` that the stage must cancel and its split between
+the two operator groups. At most one peak record leaves the detector per
+clock, and every record leaves a fixed number of clocks after its sample
+entered.
 
 All arithmetic below is on integers. ``>>`` is an arithmetic shift right,
 which rounds toward minus infinity, and ``floor`` is the integer part toward
@@ -40,11 +38,6 @@ Ports
    * - ``x0``
      - in
      - ``iq2_t``, the part of ``x`` that belongs to operator group 0.
-   * - ``xr``, ``xr0``
-     - in
-     - ``iq2_t``, the composite and its group 0 part as the combiner
-       produced them, before any cancellation. In stage 0 they equal ``x``
-       and ``x0``.
    * - ``threshold``
      - in
      - Threshold ``T``, an unsigned magnitude in sample LSBs.
@@ -56,8 +49,8 @@ Ports
      - ``peak_t``, one peak record per clock, see `Peak record`_.
 
 Sample ``n`` of the input is slot ``n mod 2`` of clock ``floor(n / 2)``.
-Below, ``x[n]``, ``x0[n]``, ``xr[n]`` and ``xr0[n]`` are the complex input
-samples with 16-bit signed I and Q parts.
+Below, ``x[n]`` and ``x0[n]`` are the complex input samples with 16-bit
+signed I and Q parts.
 
 Interpolation
 -------------
@@ -134,10 +127,9 @@ Every point belongs to the input sample nearest to it. A point halfway
 between two samples belongs to the later one, so sample ``n`` owns the points
 ``4 n - 2``, ``4 n - 1``, ``4 n`` and ``4 n + 1``. Among the qualifying
 maxima that sample ``n`` owns, the one with the largest ``P`` is the
-sample's *candidate*, and the earliest one on a tie. ``M(n)`` is its ``P``,
-``p(n)`` its interpolated value ``u`` and ``k(n)`` its quarter offset, so
-the candidate lies at point ``4 n + k(n)`` with ``k(n)`` from -2 to 1. A
-sample without a qualifying maximum has no candidate, and ``M(n) = 0``.
+sample's *candidate*, and the earliest one on a tie. ``M(n)`` is its ``P``
+and ``p(n)`` its interpolated value ``u``. A sample without a qualifying
+maximum has no candidate, and ``M(n) = 0``.
 
 Merging
 -------
@@ -178,7 +170,7 @@ no divider. The steps are exactly:
       c = (3 * 2**18 - b) mod 2**20
       y = ((y * c) >> 19) mod 2**19
 
-4. Scale. ``t = min((T * y) >> (16 - e), 2**18)`` and ``g = 2**18 - t``.
+4. Scale. ``t = (T * y) >> (16 - e)`` and ``g = 2**18 - min(t, 2**18)``.
    ``t`` approximates ``2**18 * T / |p|`` and ``g`` approximates
    ``2**18 * (1 - T / |p|)``.
 5. Apply, to I and Q separately, ``alpha = (p * g + 2**17) >> 18``.
@@ -191,60 +183,30 @@ over every value of ``m``. Because ``P > T**2 >= 1``,
 
 A peak whose ``alpha`` is zero in both I and Q produces no record. This
 happens when ``|p|`` exceeds ``T`` by less than about half an LSB.
-``alpha`` is used for this test only. The record carries ``t``, and the
-stage forms the excess at its own level from ``t`` and the group parts
-below.
 
 Group split
 -----------
 
-The peak value is split between the groups by their in-phase contributions
-to the composite before any cancellation, at the peak's sample ``n`` and
-using input samples (not interpolated values)::
+The excess is split by the in-phase contributions of the two groups at the
+peak's sample ``n``, using the input samples ``x[n]`` and ``x0[n]`` (not
+interpolated values)::
 
-   D = xr_i[n]**2 + xr_q[n]**2
-   S = xr0_i[n] * xr_i[n] + xr0_q[n] * xr_q[n]
+   D = x_i[n]**2 + x_q[n]**2
+   S = x0_i[n] * x_i[n] + x0_q[n] * x_q[n]
 
 The share of group 0, ``s0``, is an unsigned value with 18 fraction bits. It
-is 0 when ``S <= 0`` (this includes ``xr[n] = 0``), ``2**18`` when ``S >= D``
+is 0 when ``S <= 0`` (this includes ``x[n] = 0``), ``2**18`` when ``S >= D``
 and ``S > 0``, and ``floor(S * 2**18 / D)`` otherwise. The detector forms
 the quotient by restoring division, two bits per clock. Then, for I and Q
 separately::
 
-   q_0 = (p * s0 + 2**17) >> 18
-   q_1 = p - q_0
-
-Each group answers for its share of the whole cancellation that the peak
-needs, counted from the composite before any cancellation. What the earlier
-stages have already cancelled at the sample is
-
-``C = xr[n] - x[n]`` and ``C_0 = xr0[n] - x0[n]``
-
-in total and for group 0. The carry of group 0 is the part of ``C`` that
-group 0 should have cancelled less what it did cancel, and group 1 carries
-the opposite, again for I and Q separately::
-
-   K_0 = ((C * s0 + 2**17) >> 18) - C_0
-   K_1 = -K_0
-
-In stage 0, ``C``, ``C_0`` and both carries are zero. In a later stage a
-group whose parts were refused earlier has a positive carry along the peak,
-and the group that cancelled its own share has none, so the refused
-cancellation is not charged to the other group. For example, a peak of
-``p = 20,000`` in stage 0 with ``s0 = 0.5`` and a threshold of 16,000 needs
-2,000 from each group. If group 0 is refused and group 1 cancels its 2,000,
-stage 1 sees 18,000 with ``C = C_0 + 2,000`` and ``C_0 = 0``, so ``K_0 =
-1,000`` and ``K_1 = -1,000``. At a stage 1 threshold of 15,000 the stage
-asks group 0 for ``0.5 * 3,000 + 1,000 = 2,500`` and group 1 for ``0.5 *
-3,000 - 1,000 = 500``, which are the shares of 5,000 less what each group
-has already cancelled. The in-phase split of the residual alone would have
-charged group 1 with 1,333.
+   alpha_0 = (alpha * s0 + 2**17) >> 18
+   alpha_1 = alpha - alpha_0
 
 The owner is group 1 when ``s0 < 2**17`` and group 0 otherwise, so group 0
-owns a peak that both groups share equally. ``q_0`` and ``q_1`` lie
-between 0 and ``p`` along ``p``. ``C`` and ``C_0`` are below ``2**17`` in
-magnitude in I and Q, because ``xr``, ``x``, ``xr0`` and ``x0`` are 16-bit
-values, so ``K_0`` fits in 19 signed bits.
+owns a peak that both groups share equally. ``alpha_0`` and ``alpha_1`` lie
+between 0 and ``alpha``, and neither is more than one LSB larger than the
+owner's part.
 
 Peak record
 -----------
@@ -261,20 +223,12 @@ Peak record
      - Slot of the peak sample ``n`` in its input clock.
    * - ``owner``
      - Group that owns the peak.
-   * - ``quarter``
-     - ``k(n) + 2``, the candidate's quarter offset from the peak sample,
-       unsigned 2 bits (0 is half a sample early, 2 is on the sample).
-   * - ``ratio``
-     - ``t``, unsigned 19 bits, ``2**18`` at most.
-   * - ``part[0]``, ``part[1]``
-     - ``q_0`` and ``q_1``, signed 18-bit I and Q in sample LSBs
+   * - ``alpha[0]``, ``alpha[1]``
+     - ``alpha_0`` and ``alpha_1``, signed 18-bit I and Q in sample LSBs
        (``CANCEL_W`` bits, no fraction bits).
-   * - ``carry``
-     - ``K_0``, signed 19-bit I and Q in sample LSBs. ``K_1`` is its
-       negation.
 
 The record of a peak whose sample entered in clock ``t`` leaves in clock
-``t + PEAK_LATENCY``, with ``PEAK_LATENCY = 39`` (``sdf_cfr_pkg``). The
+``t + PEAK_LATENCY``, with ``PEAK_LATENCY = 38`` (``sdf_cfr_pkg``). The
 latency does not depend on the threshold, the pulse length or the signal.
 All fields are zero when ``valid`` is low.
 
@@ -364,10 +318,9 @@ backpressure.
        it, and the comparisons are kept until the window of the sample
        under decision is complete.
    * - ``sdf_cfr_excess``
-     - 18
-     - Excess, split and carry, using ``sdf_rsqrt`` (11 clocks) and
-       ``sdf_fraction`` (9 clocks). The carry adds one multiplier per
-       component and one clock.
+     - 17
+     - Excess and split, using ``sdf_rsqrt`` (11 clocks) and
+       ``sdf_fraction`` (9 clocks).
 
 ``sdf_rsqrt`` and ``sdf_fraction`` are generic and can be reused. With its
 default parameters, ``sdf_rsqrt`` implements steps 1 to 3 of `Excess`_ for
@@ -376,11 +329,6 @@ any even input width of at least 20 bits, and returns ``y`` and ``e``.
 
 Verification
 ------------
-
-The RTL, the reference model and the tests below still implement the
-previous revision of this document, in which the record carries the excess
-split by the in-phase rule on ``x`` and ``x0``, ``PEAK_LATENCY`` is 38 and
-there is no quarter offset, ratio or carry.
 
 The unit tests in ``dv/tests/cfr_peak`` drive ``sdf_cfr_peak_detect``
 through a wrapper and compare every clock of its output with a Python

@@ -150,10 +150,10 @@ number of clocks that depends on no register and is the same on every branch.
      - Source
    * - Accepting handshake on ``s_axis_tready`` and ``s_axis_tvalid`` to
        the first DAC sample that contains it
-     - 241
-     - The sum of the unit latencies: carrier combiner 19, two CFR stages
-       of 96, DPD actuator 21 and power monitor 9. The top-level latency
-       test measured 201 with the previous CFR stages of 76 clocks.
+     - 201
+     - Measured by the top-level latency test. It is the sum of the unit
+       latencies: carrier combiner 19, two CFR stages of 76, DPD actuator
+       21 and power monitor 9.
 
 The count runs from the clock of the accepting handshake to the clock in
 which the first output pair that depends on that sample is on ``dac_data``.
@@ -218,21 +218,18 @@ counted from the first clock of its access phase (the first clock in which
    * - ``pready`` of a register transfer, and of every access that the
        register file refuses (four wait states)
      - 5
-   * - ``pready`` of a pulse table write
+   * - ``pready`` of a pulse table read or write
      - 6
-   * - ``pready`` of a pulse table read
-     - 7
    * - ``pready`` of a DPD LUT write, and of a DPD LUT access that the
        coefficient bank answers with an error
      - 7
    * - ``pready`` of a DPD LUT read
      - 9
 
-The pulse table answers a write in the first clock of a request and a read
-one clock after. The coefficient bank never answers in the first clock. It
-answers a write or an error one clock after the request is presented and a
-read three clocks after, so ``pready`` follows two clocks after its
-answer. An access that waits in the bank, for example a shadow
+The pulse table answers in the first clock of a request. The coefficient
+bank never does. It answers a write or an error one clock after the request
+is presented and a read three clocks after, so ``pready`` follows two clocks
+after its answer. An access that waits in the bank, for example a shadow
 write during a swap, ends later by the number of clocks it waits (see *DPD
 and PA protection*, section Coefficient bank). ``pready`` is high for one
 clock per transfer. ``prdata`` is valid in that clock for a read and is zero
@@ -400,14 +397,12 @@ can use any protection type (see `Byte strobes and protection`_).
 
 Addresses of branches that the build does not have, and every other address
 up to ``0x1FFFF``, are unmapped. In an operator window the carrier ``c`` of
-branch ``b`` starts at ``0x20000 + 0x10000 * g + 0x1000 * b + 0x100 * c``
-and takes offsets ``0x00`` to ``0x1F`` from that base. Its pulse table
-takes 256 words from ``0x28000 + 0x10000 * g + 0x1000 * b + 0x400 * c``.
-Offsets ``0x20`` to ``0xFF`` of every carrier, offsets ``0x400`` to
-``0xFFF`` of every branch, and every other offset of an operator window
-from ``0x4000`` up that is not a pulse table, are unmapped. The same
-carrier appears at the same offset in both operator windows, and only the
-window of its assigned group answers.
+branch ``b`` starts at ``0x20000 + 0x10000 * g + 0x1000 * b + 0x100 * c``.
+Its registers take offsets ``0x00`` to ``0x1F`` and its pulse table offsets
+``0x80`` to ``0xFF`` from that base. Offsets ``0x20`` to ``0x7F`` of every
+carrier, and offsets ``0x400`` to ``0xFFF`` of every branch, are unmapped. The same carrier appears at the same
+offset in both operator windows, and only the window of its assigned group
+answers.
 
 The access types are RW (read and write), RO (read only), WO (write only,
 reads as zero), W1C (reads the flag, a written one clears it) and WC (reads
@@ -566,9 +561,8 @@ protection).
      - ``BR_CFR_PULSE[s]``
      - RW
      - ``LEN`` (4:0), ``LEAK_SHIFT`` (12:8)
-     - ``0x1108``
+     - ``0x0A08``
      - Pulse main-lobe length and leak rate of the EVM budget accounting.
-       The reset leak shift of 17 gives a time constant of 0.36 ms.
    * - ``0x028 + 0x10 * s``
      - ``BR_CFR_SHARE[s]``
      - RW
@@ -740,8 +734,7 @@ section Settings.
      - ``VALUE`` (15:0)
      - ``0x2000``
      - CFR weight, Q1.15. The reset value is 0.25, an equal share of
-       four carriers. Set it as *CFR cancellation*, section Choosing the
-       weights, describes.
+       four carriers.
    * - ``0x14``
      - ``CAR_PULSE_ENERGY``
      - RW
@@ -761,8 +754,13 @@ section Settings.
      - ``VALUE`` (31:0)
      - live
      - Power meter result of the last window.
-
-The carrier's pulse table has its own window, see `Pulse table window`_.
+   * - ``0x80 + 0x4 * k``
+     - ``CAR_PULSE[k]``
+     - RW
+     - ``VALUE`` (15:0)
+     - not reset
+     - Entry ``k`` (0 to 31) of the carrier's pulse table, see `Pulse
+       table window`_.
 
 Adaptation engine registers
 ---------------------------
@@ -1041,15 +1039,12 @@ protection*, section Coefficient bank.
 Pulse table window
 ~~~~~~~~~~~~~~~~~~
 
-Entry ``i`` (0 to 255) of the pulse table of carrier ``c`` in branch ``b``
-sits at ``0x28000 + 0x10000 * g + 0x1000 * b + 0x400 * c + 0x4 * i`` in the
-window of the carrier's group ``g``. The entries are not reset. The access
-is forwarded to the pulse table of the branch at word address ``{c[1:0],
-i[7:0]}``, which the table answers as *CFR cancellation*, section Pulse
-table, sets. An entry is a 16-bit two's complement value in bits 15:0. A
-write takes bits 15:0 of ``pwdata``, and a read returns the value
-sign-extended to 32 bits. The shape and its scale are set in *CFR
-cancellation*, section Pulse table.
+Entry ``k`` of the pulse table of carrier ``c`` in branch ``b`` sits at
+offset ``0x80 + 0x4 * k`` of the carrier base. The access is forwarded to
+the pulse table of the branch at word address ``{c[1:0], k[4:0]}``. An entry
+is a 16-bit two's complement value in bits 15:0. A write takes bits 15:0 of
+``pwdata``, and a read returns the value sign-extended to 32 bits. The
+shape and its scale are set in *CFR cancellation*, section Pulse table.
 
 Memory handshake
 ~~~~~~~~~~~~~~~~
