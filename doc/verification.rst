@@ -517,20 +517,19 @@ open.
 CFR study
 ---------
 
-The present stages miss the PAPR target (see `Results`_), so candidate
-changes were tried in the model before any RTL change. The study script
-``dv/nr/cfr_study.py`` runs outside CI and prints each run as it finishes.
-``PYTHONPATH=dv python3 dv/nr/cfr_study.py <part>`` runs one part of the
-study in three processes and writes its runs to ``build/cfr_study``, and the
-part ``summary`` reduces every stored run to the figures of the tables
-below. Each table names the part that produced it.
+The present stages miss the PAPR target on plan ``mixed`` (see `Results`_),
+so changes to them were compared in the Python model. None of the candidates
+is built, and the RTL is the one described in *CFR cancellation* and *CFR
+peak detection*. Outside CI, ``PYTHONPATH=dv python3 dv/nr/cfr_study.py
+<part>`` runs one part of the study, prints each run and stores it in
+``build/cfr_study``, and part ``summary`` reduces the stored runs.
 
 Method
 ~~~~~~
 
-Every run takes 40 symbols of one plan, 175,552 samples per carrier and
-1,053,312 samples at 737.28 Msps, so about 105 samples lie beyond the 0.01%
-point. The bit-true combiner model builds the stage input.
+Every run takes 40 symbols of one plan (1,053,312 samples at 737.28 Msps),
+so about 105 samples lie beyond the 0.01% point. The bit-true combiner model
+builds the stage input, with the carriers programmed as in the NR tests.
 
 .. list-table:: Plans of the study
    :header-rows: 1
@@ -539,449 +538,181 @@ point. The bit-true combiner model builds the stage input.
    * - Plan
      - Carriers
    * - ``mixed``
-     - As in ``dv/tests/cases/nr_frames.json``, 100, 20, 50 and 100 MHz at
-       -180, -70, 40 and 170 MHz.
+     - 100, 20, 50 and 100 MHz at -180, -70, 40 and 170 MHz, as in
+       ``dv/tests/cases/nr_frames.json``
    * - ``single100``
-     - One 100 MHz 256QAM carrier at 0 Hz, group 0.
+     - One 100 MHz 256QAM carrier at 0 Hz in group 0
    * - ``adjacent``
-     - 100, 20, 50 and 100 MHz at -50, 10.5, 45.5 and 121 MHz, about 2 MHz
-       apart at their edges, groups 0, 0, 1 and 1.
+     - 100, 20, 50 and 100 MHz at -50, 10.5, 45.5 and 121 MHz (about 2 MHz
+       apart at their edges) in groups 0, 0, 1 and 1
    * - ``uneven``
-     - ``mixed`` with carrier 1 at -6 dB and carrier 2 at -3 dB.
+     - ``mixed`` with carrier 1 at -6 dB and carrier 2 at -3 dB
    * - ``drop``
-     - ``mixed`` with carrier 1 10 dB lower from symbol 20 on. Both stages
-       are off before symbol 20 and at 7.4 dB after it.
+     - ``mixed`` with carrier 1 10 dB lower from symbol 20 on, with both
+       stages off before symbol 20
 
-The candidates are modelled in floating point on the structure of the
-reference model. The detector's interpolation, candidates and merge are the
-model's own functions. The excess, split, allocator, generators and gate
-follow the stage with real numbers, and the gate measures the cancellation
-up to a tap before each pulse and adds the predicted energy of the parts
-still in flight, as the stage does. Pulses are Kaiser-windowed sincs (beta
-6), unquantized, moved to each carrier's frequency from the peak point. The
-float model of the present design gives the bit-true model's figures on the
-same frame (part ``bittrue``):
+Both stage thresholds are set equal and are given in dB above the RMS
+amplitude of the composite, which is computed from the carriers' own input
+samples as the NR tests program ``BR_CFR_THRESHOLD``. PAPR and EVM are
+measured as in the NR tests, and three figures are taken from the runs:
 
-.. list-table:: Float against bit-true model, present design, plan ``mixed``
-   :header-rows: 1
-   :widths: 30 14 28 28
+* EVM at 7.5 dB. The worst EVM with the gate open at 7.0, 7.4 and 7.8 dB,
+  interpolated linearly in PAPR at 7.5 dB.
+* PAPR within the budgets. The lowest PAPR at 6.6, 7.4, 7.8, 8.0 or 8.2 dB
+  whose worst EVM is at most 2.8%, with every budget 2.5% and a stage 0
+  share of 0.8.
+* Between carriers. The cancellation power outside every occupied band,
+  relative to the composite, with the gate open at 7.4 dB.
 
-   * - Run
-     - Model
-     - PAPR (dB)
-     - EVM of carriers 0 to 3 (%)
-   * - Thresholds 7.9 dB, budgets 2.5%
-     - bit-true
-     - 8.06
-     - 2.37, 2.07, 2.31, 2.33
-   * - Thresholds 7.9 dB, budgets 2.5%
-     - float
-     - 8.06
-     - 2.37, 2.07, 2.31, 2.33
-   * - Thresholds 7.0 dB, gate open
-     - bit-true
-     - 7.12
-     - 4.82, 4.51, 4.38, 4.35
-   * - Thresholds 7.0 dB, gate open
-     - float
-     - 7.12
-     - 4.82, 4.51, 4.38, 4.35
-
-On a frame of 3 symbols (``--symbols 3``), with only 8 samples beyond the
-0.01% point, the two models differed at 7.9 dB by 0.09 dB in PAPR and 0.01
-points in EVM.
-
-Each design is run with both stage thresholds equal. Three figures are
-taken from the runs:
-
-* EVM at 7.5 dB. The gate is open and the thresholds are 7.0, 7.4 and 7.8
-  dB. The worst carrier's EVM is interpolated linearly in PAPR at 7.5 dB.
-* PAPR within the budgets. Every budget is 2.5%, the stage 0 share 0.8,
-  and the thresholds 6.6, 7.4, 7.8, 8.0 and 8.2 dB. The figure is the
-  lowest PAPR whose worst EVM is at most 2.8%, with its threshold.
-* Between carriers. The power of the cancellation outside every occupied
-  band, relative to the composite, with the gate open at 7.4 dB.
-
-All figures of the study are float unless the table says bit-true.
-
-Where the error goes
-~~~~~~~~~~~~~~~~~~~~
-
-With the gate open at 7.4 dB on plan ``mixed`` (part ``designs``), each
-carrier's own pulses leave 3.8%, 4.2%, 3.6% and 3.4% of error in-band, before the gain that the
-EVM measurement removes, and no carrier's pulses leave more than 0.002% in
-another carrier. The present pulses also put -39.2 dBc between the
-carriers, where no budget charges it. The error is the cancellation itself
-and not a leak into other carriers. Every pulse candidate needs 3.5% to
-4.5% EVM for 7.5 dB on this plan, and clip-and-filter needs 3.2% to 3.7%
-(below). On plan ``adjacent`` (part ``extra``) the leak is real. The 20 MHz pulses of
-carrier 1 leave 1.9% in carrier 0 and 2.0% in carrier 2, 2 MHz away, and a
-longer span makes it slightly larger (2.2% and 2.3% at 256 samples). That
-points at the transition band that a sinc cut at the band edge has just
-outside the band rather than at truncation. The gate does not charge this
-error to the neighbours.
+The candidates are modelled in floating point with the reference model's
+detection and merge and unquantized Kaiser-windowed sinc pulses (beta 6).
+Every figure below is float. The only bit-true runs are part ``bittrue``,
+where the float model of the present design gave the bit-true model's
+figures on plan ``mixed`` to the printed digit (8.06 dB and a worst EVM of
+2.37% at 7.9 dB within the budgets, 7.12 dB and 4.82% at 7.0 dB with the
+gate open).
 
 Candidates
 ~~~~~~~~~~
 
-Each design changes the present one as its row says, and the rows marked
-as combinations add several changes (parts ``designs``, ``extra`` and
-``tune``, reduced with ``summary``). The tuning rows were run at thresholds
-of 6.6, 7.4 and 7.8 dB only, and a dash marks a figure that was not run.
+Each row comes from parts ``designs``, ``extra`` and ``clip``.
+Clip-and-filter clips the composite, keeps the clipping noise inside the
+occupied bands with an ideal FFT mask and subtracts it, four or eight times.
+Its PAPR within the budgets is taken at the clip level whose worst EVM is at
+most 2.8%.
 
-.. list-table:: Candidates, worst EVM at 7.5 dB with the gate open and PAPR within the budgets
+.. list-table:: Candidates (float, 40 symbols)
    :header-rows: 1
-   :widths: 22 13 16 11 13 14 11
+   :widths: 30 14 16 12 16 12
 
    * - Design
      - ``mixed`` EVM at 7.5 dB (%)
      - ``mixed`` PAPR within budgets (dB, at threshold)
-     - ``mixed`` PAPR at 6.6 dB threshold (dB)
-     - ``single100`` EVM at 7.5 dB (%)
+     - ``mixed`` PAPR at thresholds of 6.6 dB (dB)
      - ``single100`` PAPR within budgets (dB, at threshold)
-     - Between carriers, ``mixed`` (dBc)
+     - Between carriers (dBc)
    * - Present (``present``)
      - 3.69
      - 8.03 at 8.0
      - 9.28
-     - 2.61
      - 7.82 at 7.8
      - -39.2
-   * - Span 128 samples (``span128``)
-     - 4.18
-     - 8.08 at 8.0
-     - \-
-     - \-
-     - \-
-     - -42.8
-   * - Span 256 samples, 16 generators (``span256``)
-     - 4.45
-     - 8.13 at 8.0
-     - 9.36
-     - 2.75
-     - 7.83 at 7.8
-     - -46.2
-   * - Quarter-sample placement (``frac``)
-     - 3.54
-     - 8.03 at 8.0
-     - 9.30
-     - 2.60
-     - 7.83 at 7.8
-     - -39.7
-   * - Sixteenths instead of powers of two (``fine``)
-     - \-
-     - 8.04 at 8.0
-     - 9.35
-     - \-
-     - \-
-     - \-
-   * - Raised level, 2 dB in 8 steps above 7/8 of the allowance
-       (``level``)
-     - 3.69
-     - 8.23 at 8.2
-     - 8.45
-     - 2.61
-     - 8.07 at 7.8
-     - -39.2
-   * - Leak shift 17 (``leak17``)
-     - 3.69
-     - 8.04 at 8.0
-     - 9.30
-     - \-
-     - \-
-     - -39.2
-   * - Stage 1 merge length 3 (``merge3``)
-     - 3.71
-     - 8.03 at 8.0
-     - 9.28
-     - \-
-     - \-
-     - -39.1
-   * - Placement, raised level, leak 17, meters and clamp to an eighth
-       (``frac-level-17``)
-     - 3.55
-     - 8.17 at 6.6
-     - 8.17
-     - 2.60
-     - 8.14 at 7.8
-     - -39.7
-   * - As above, 1 dB raise (``tune-1db``)
-     - \-
-     - 8.11 at 7.4
-     - 8.48
-     - \-
-     - 7.97 at 7.4
-     - \-
-   * - As above, clamp to a quarter (``tune-room4``)
-     - \-
-     - 8.15 at 6.6
-     - 8.15
-     - \-
-     - 7.95 at 6.6
-     - \-
-   * - As above, clamp to a quarter, 1 dB raise (``tune-room4-1db``)
-     - \-
-     - 8.09 at 7.4
-     - 8.46
-     - \-
-     - 7.91 at 7.4
-     - \-
-   * - ``frac-level-17`` at span 128 with the carried split
-       (``proposed-room8``)
-     - 3.91
-     - 8.21 at 6.6
-     - 8.21
-     - 2.70
-     - 8.15 at 6.6
-     - -43.4
-   * - ``tune-room4`` at span 128 with the carried split (``proposed``)
+   * - Candidate (``proposed``)
      - 3.91
      - 8.19 at 6.6
      - 8.19
-     - 2.70
      - 8.02 at 6.6
      - -43.4
-
-No candidate reaches 7.5 dB within the budgets on plan ``mixed``. The
-present design reaches 8.03 dB, but only near the threshold (8.0 dB) where
-its budget just suffices. Below that its gate refuses the largest peaks and
-the PAPR rises to 9.3 dB at 6.6 dB. Quarter-sample placement is the only
-change that lowers the EVM at 7.5 dB (by 0.15 points), and it also cuts the
-peaks that stage 1 finds to about a third (1,501 against 4,223 at 7.4 dB).
-Finer fractions, the longer leak alone and the shorter stage 1 merge change
-nothing. The raised level keeps the PAPR within 0.1 dB from 6.6 to 7.8 dB,
-so lowering a threshold no longer raises it, at a cost of 0.1 to 0.3 dB
-against the present design at its best threshold. With a 1 dB raise the
-level rule no longer holds the PAPR at 6.6 dB (8.48 dB), and the EVM reaches
-2.76%, the highest of all gated runs and above the 2.5% budget. The cause of
-that excess was not isolated. A longer span raises the EVM at 7.5 dB by 0.5
-to 0.8 points on plan ``mixed`` and by 0.14 on ``single100``, because the
-present short pulses put 24% of a 20 MHz pulse's energy between the carriers
-(-39.2 dBc in total), which costs no EVM but is unwanted emission.
-
-.. list-table:: Share of a pulse's energy inside its carrier's occupied band (part ``pulses``)
-   :header-rows: 1
-   :widths: 25 15 15 15 15 15
-
-   * - Span (samples)
-     - 10 MHz
-     - 20 MHz
-     - 50 MHz
-     - 80 MHz
-     - 100 MHz
-   * - 64
-     - 45.7%
-     - 76.4%
-     - 94.2%
-     - 96.8%
-     - 97.5%
-   * - 128
-     - 74.8%
-     - 92.0%
-     - 97.5%
-     - 98.5%
-     - 98.9%
-   * - 256
-     - 91.4%
-     - 96.7%
-     - 98.8%
-     - 99.3%
-     - 99.4%
-
-.. list-table:: Plan ``adjacent``, gate open at 7.4 dB and gated at 8.0 dB (part ``extra``)
-   :header-rows: 1
-   :widths: 22 18 22 20 18
-
-   * - Span (samples)
-     - EVM at 7.5 dB (%)
-     - Carrier 1's error in carriers 0 and 2 (%)
-     - PAPR and worst EVM at 8.0 dB
-     - Between carriers (dBc)
-   * - 64
-     - 3.07
-     - 1.94, 1.97
-     - 8.02 dB, 2.31%
-     - -44.3
-   * - 128
-     - 3.13
-     - 2.14, 2.20
-     - 8.02 dB, 2.34%
-     - -45.8
-   * - 256
-     - 3.18
-     - 2.22, 2.28
-     - 8.02 dB, 2.37%
-     - -48.0
-
-Clip-and-filter
-~~~~~~~~~~~~~~~
-
-The reference clips the composite at a level, keeps the clipping noise only
-inside the occupied bands (an ideal FFT mask over the whole frame) and
-subtracts it, one, four or eight times (part ``clip``). It places the
-noise by bandwidth, not by budget, so its narrow carriers end well below
-their budgets (1.09% on the 20 MHz carrier where the 100 MHz carriers
-reach 2.38%).
-
-.. list-table:: Clip-and-filter on the same frames
-   :header-rows: 1
-   :widths: 16 21 21 21 21
-
-   * - Iterations
-     - ``mixed`` EVM at 7.5 dB (%)
-     - ``mixed`` PAPR within budgets (dB)
-     - ``single100`` EVM at 7.5 dB (%)
-     - ``single100`` PAPR within budgets (dB)
-   * - 1
-     - \-
-     - 8.50
-     - \-
-     - 7.95
-   * - 4
-     - 3.72
-     - 7.98
-     - 2.90
-     - 7.64
-   * - 8
+   * - Clip-and-filter, 8 times (``clip8``)
      - 3.24
      - 7.69
-     - 2.81
+     - \-
      - 7.79
+     - \-
 
-Four iterations cost the same EVM as the present pulses (3.72% against
-3.69% at 7.5 dB on ``mixed``), and eight iterations 0.45 points less, which
-suggests that a third stage would gain a little. Even eight iterations
-need 3.2% for 7.5 dB on ``mixed``, so the target and the budgets cannot
-both be met on this plan by cancellation inside the carriers. On
-``single100`` the present pulses need less EVM than clip-and-filter.
+No candidate reaches 7.5 dB within the budgets on plan ``mixed``. The
+present design reaches 8.03 dB with thresholds of 8.0 dB, where its budget
+just suffices. At lower thresholds its gate spends the budget on the many
+small peaks and refuses the largest ones, which set the CCDF at 10\ :sup:`-4`,
+so the PAPR rises to 9.28 dB at 6.6 dB. Clip-and-filter with eight
+iterations reaches 7.69 dB and still needs 3.24% EVM for 7.5 dB (four
+iterations reach 7.98 dB and need 3.72%).
 
-Weights, split and power drop
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+The cost is the cancellation itself. With the gate open at 7.4 dB the
+present design's pulses leave 3.4% to 4.2% of error in their own carrier's
+band and at most 0.002% in any other. Every pulse candidate needs 3.5% to
+4.5% EVM for 7.5 dB on ``mixed``, so the target and the 2.5% budgets cannot
+both be met on this plan by cancellation inside the carriers.
 
-The weights were run on plan ``uneven`` with design ``proposed`` (part
-``weights``). ``assumed`` weights follow the square root of pulse energy
-alone, as if every carrier had the same power, and ``meter`` weights also
-follow each carrier's measured power, as *CFR cancellation* sets.
+Quarter-sample placement (``frac``) is the only change that lowers the EVM
+at 7.5 dB (3.54%), and it cuts the peaks that stage 1 finds at 7.4 dB from
+4,223 to 1,501. The raised level alone (``level``) holds the PAPR at 8.45 dB
+at a threshold of 6.6 dB but reaches only 8.23 dB within the budgets.
+Sixteenths in place of powers of two (``fine``), a leak shift of 17 alone
+(``leak17``) and a stage 1 merge length of 3 (``merge3``) moved the
+``mixed`` PAPR within the budgets by at most 0.01 dB. A span of 256 samples
+with 16 generators (``span256``) needs 4.45% EVM for 7.5 dB and reaches 8.13
+dB within the budgets, but cuts the cancellation between the carriers, where
+no budget charges it, to -46.2 dBc. A 20 MHz pulse keeps 76.4% of its energy
+inside its band at 64 samples and 92.0% at 128 (part ``pulses``).
 
-.. list-table:: Weights on plan ``uneven``
+.. list-table:: Scenarios (float, 40 symbols, thresholds 7.4 dB unless given)
    :header-rows: 1
-   :widths: 16 16 16 52
+   :widths: 24 40 36
 
-   * - Weights
-     - Thresholds (dB)
-     - PAPR (dB)
-     - EVM of carriers 0 to 3 (%)
-   * - assumed
-     - 7.8
-     - 8.35
-     - 2.19, 2.17, 2.20, 2.19
-   * - meter
-     - 7.8
-     - 8.35
-     - 2.21, 2.12, 2.19, 2.20
-   * - assumed
-     - 8.2
-     - 8.38
-     - 1.97, 2.12, 2.11, 1.97
-   * - meter
-     - 8.2
-     - 8.38
-     - 2.03, 1.94, 1.99, 2.02
-
-The weights do not change the PAPR. Where the gate limits every carrier
-(7.8 dB) the EVMs end at the budget either way. Below the budget (8.2 dB)
-the meter weights bring the four carriers within 0.09 points of each
-other, against 0.15 with the assumed weights.
-
-.. list-table:: Group 0 at a 1% budget, thresholds 7.4 dB, design ``proposed`` (part ``split``)
-   :header-rows: 1
-   :widths: 22 22 14 42
-
-   * - Group 1 budget
-     - Split in stage 1
-     - PAPR (dB)
-     - EVM of carriers 0 to 3 (%)
-   * - 2.5%
-     - in-phase, present
-     - 8.54
-     - 1.00, 0.96, 2.28, 2.31
-   * - 2.5%
-     - carried
-     - 8.53
-     - 1.02, 0.97, 2.26, 2.29
-   * - 5%
-     - in-phase, present
-     - 8.17
-     - 0.99, 0.94, 4.21, 4.28
-   * - 5%
-     - carried
-     - 8.35
-     - 1.00, 0.96, 3.41, 3.45
-
-With group 1 below its budget, the in-phase split makes group 1 cancel
-what group 0 was refused, 0.8 points of EVM more, and the carried split
-stops it. The PAPR is then 0.18 dB higher, because group 0's peaks stay.
-With group 1 at its budget both splits end at the budget.
-
-.. list-table:: Carrier 1 drops by 10 dB after a quiet time, thresholds 7.4 dB (part ``drop``)
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Gate
+   * - Scenario (part)
+     - Runs
+     - Result
+   * - Adjacent carriers (``extra``)
+     - Plan ``adjacent``, carrier 1's error in carriers 0 and 2, gate open,
+       spans 64 and 128
+     - 1.94% and 1.97% at span 64, 2.14% and 2.20% at span 128
+   * - Power drop (``drop``)
      - Carrier 1's EVM over the 14 symbols after the drop
-   * - Present, leak shift 14
-     - 2.62%
-   * - Leak shift 17, one meter
-     - 4.31%
-   * - Leak shift 17, fast meter and clamp to an eighth
-     - 2.48%
-   * - ``proposed`` (clamp to a quarter)
-     - 1.76%
+     - 2.62% present, 4.31% with leak shift 17 alone, 1.76% candidate
+   * - Refused group (``split``)
+     - Group 0 budget 1%, group 1 budget 5%, EVM of carriers 2 and 3
+     - 4.21% and 4.28% with the present split at 8.17 dB, 3.41% and 3.45%
+       with the carried split at 8.35 dB
+   * - Weights (``weights``)
+     - Plan ``uneven`` at 8.2 dB, spread of the four EVMs
+     - 0.15 points assumed, 0.09 from the meters, both at 8.38 dB
 
-A longer leak alone makes the credit burst worse, as the slow meter holds
-the old power longer. The fast meter and the clamp keep the carrier within
-its budget after the drop.
+Candidate for the next build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Chosen design
-~~~~~~~~~~~~~
+The candidate (``proposed``) keeps the two stages, allocator, merge and
+guaranteed shares of the present design and changes the following:
 
-The specifications *CFR cancellation* and *CFR peak detection* take the
-``proposed`` design: 128-sample pulses at the quarter-sample peak position,
-the raised level with a clamp to a quarter of the allowance, a leak shift of
-17 with the fast meter, weights set from the meters and budgets, the carry
-of earlier cancellation in the group split, and the same two stages,
-allocator, merge and guaranteed shares. Its float figures on the study's
-frames are:
+* Span and placement. Pulses are 128 samples long, placed at the peak's
+  quarter-sample position.
+* Admission. Above 3/4 of the allowance the cancellation level is raised in
+  eight steps up to 2 dB above the threshold, in sixteenths of a pulse.
+* Bucket and fast meter. The allowance follows the lower of the slow meter
+  (leak shift 17) and a fast meter (shift 13), and the bucket is clamped to
+  at least 3/4 of the allowance.
+* Carried split. The group 0 share of the raw composite is applied to the
+  excess plus the cancellation already made, less group 0's own.
+* Weights. These follow the meters and budgets. The rows above use assumed
+  weights, which leave the PAPR unchanged (``weights`` scenario).
 
-.. list-table:: Design ``proposed``
-   :header-rows: 1
-   :widths: 14 18 26 24 18
+Its float figures lose 0.16 dB on ``mixed`` and 0.20 dB on ``single100``
+against the present design at its best threshold. In return the PAPR stays
+within 0.1 dB from 6.6 to 7.8 dB, 4 dB less cancellation falls between the
+carriers on ``mixed``, carrier 1 stays within its budget after the power
+drop, and group 1 no longer cancels what group 0 was refused.
 
-   * - Plan
-     - EVM at 7.5 dB, gate open
-     - PAPR within the budgets
-     - PAPR at thresholds of 6.6, 7.4 and 7.8 dB
-     - Between carriers at 7.4 dB
-   * - ``mixed``
-     - 3.91%
-     - 8.19 dB at 6.6 dB, worst EVM 2.41%
-     - 8.19, 8.24, 8.28 dB
-     - -43.4 dBc
-   * - ``single100``
-     - 2.70%
-     - 8.02 dB at 6.6 dB, worst EVM 2.33%
-     - 8.02, 8.12, 8.08 dB
-     - -50.4 dBc
+A review of the candidate as first written found the problems below. Its
+specification must solve them before its RTL is written. Their figures come
+from the review's analysis and were not run in the study.
 
-Against the present design at its best threshold (8.03 and 7.82 dB) the
-chosen design loses 0.16 and 0.20 dB. In return the PAPR no longer depends
-on the threshold (it stays within 0.1 dB from 6.6 to 7.8 dB), the
-cancellation between carriers falls by 4 dB on ``mixed`` and 3 dB on
-``single100``, a power drop no longer lets a carrier exceed its budget, and
-a refused group's peaks are no longer charged to the other group.
-
-The target of 7.5 dB at 0.01% CCDF is not reached within the budgets on
-plan ``mixed``, by this design or by any other candidate.
+* Saved credit after a power step (high). The clamp holds the bucket at 3/4
+  of the slow meter's allowance, which follows the old power for hundreds of
+  clocks after a 10 dB drop, so the unspent quarter can be spent at once
+  (about 4.2% EVM at a 2.5% budget). The ``drop`` run does not reach this
+  case. The unspent allowance must be tied to the fast meter, for example
+  capped at the fast meter's allowance less the bucket.
+* Threshold monotonicity (medium). With a quarter of the allowance left, a
+  0.25 dB lower threshold can leave a peak at 1.3 times the threshold 0.11
+  dB above the old one, and small peaks between the thresholds raise the
+  step. The step must be chosen from the peak against the remaining
+  allowance, and the admitted part rounded up to the reachable level.
+* Carried split (medium). The owner is still taken from the stage 0 split,
+  so a group 1 generator can be held by a pulse with all parts zero, a group
+  with room can cancel more than the excess, and a zero coefficient still
+  requests its carried part.
+* Merge window (medium). A merge length of at most 16 cannot cover the main
+  lobe of a 128-sample pulse (about 77 samples at 20 MHz), so two peaks 17
+  to 38 samples apart can each be over-cancelled by up to 1.7 times.
+* Consistency (medium and low). The allocator decision was given at both 11
+  and 13 clocks after the peak. The budget refusal, the charge bound (short
+  by 1 LSB\ :sup:`2` at gamma (1, 12), eps 127, r 12), the slot 0 pulse at
+  k = 1, the 64 table read ports, the reset value of ``PULSE_SPAN`` and the
+  flush length after a clear or reset must each be stated once and agree. A
+  group 0 guaranteed share of 8 or more starves group 1.
+* Open definitions. When the weights are read, whether a zero coefficient
+  strobes a refusal, whether the meters leak during a clear, and the pulse
+  table window at a span other than the default.
 
 Planned tests for parts not built yet
 -------------------------------------
