@@ -28,6 +28,7 @@ module sdf_job_seq #(
     input  sched_cfg_t              sched_cfg,
     input  cap_cfg_t                cap_cfg,
     input  eng_cfg_t                eng_cfg,
+    output eng_cfg_t                slot_cfg,
     output cmd_t                    cmd,
     input  evt_t                    evt,
     input  logic           [NB-1:0] build_request,
@@ -149,6 +150,19 @@ module sdf_job_seq #(
     end
   end
 
+  // Trips while a table is on trial
+  logic [NB-1:0] commit_flight;
+  logic [NB-1:0] on_trial;
+  logic [NB-1:0] trip_latch;
+  logic [NB-1:0] trip_taken;
+  logic [NB-1:0] trip_spent;
+
+  always_comb begin
+    for (int unsigned index = 0; index < NB; index++) begin
+      on_trial[index] = coef_state[index].compare_pending || commit_flight[index];
+    end
+  end
+
   // Units in use
   unit_mask_t unit_busy;
   unit_mask_t unit_done;
@@ -172,10 +186,12 @@ module sdf_job_seq #(
   logic align_seen;
   logic accum_seen;
   logic solve_seen;
+  logic captured;
   logic consumed;
+  logic release_wait;
+  logic release_check;
   outcome_e stop_outcome;
   rollback_e stop_rule;
-  logic stop_full;
 
   // Step of the running state
   logic step_done;
@@ -232,6 +248,7 @@ module sdf_job_seq #(
   logic [NB-1:0] pickup_hot;
   logic [SW-1:0] switch_select;
   logic tripped_selected;
+  logic latched_selected;
   logic enable_selected;
   logic busy_selected;
   age_t age_selected;
@@ -240,6 +257,7 @@ module sdf_job_seq #(
 
   always_comb begin
     tripped_selected = 1'b0;
+    latched_selected = 1'b0;
     enable_selected = 1'b0;
     busy_selected = 1'b0;
     age_selected = '0;
@@ -252,6 +270,7 @@ module sdf_job_seq #(
       if (branch_hot[index]) begin
         switch_select = SW'(index);
         tripped_selected = tripped[index] || soft_reset[index];
+        latched_selected = trip_latch[index];
         enable_selected = requests[index];
         busy_selected = swap_busy[index];
         age_selected = own_age[index];
@@ -270,7 +289,7 @@ module sdf_job_seq #(
   logic coef_invalid;
   logic [1:0] buffer_free;
 
-  assign trip_event = !build_mode && tripped_selected;
+  assign trip_event = !build_mode && (tripped_selected || latched_selected);
   assign disable_event = !build_mode && !enable_selected;
   assign bank_free = !busy_selected && age_selected >= AGE_W'(OWN_SETTLE);
   assign solver_idle = !unit_busy[UNIT_SOLVER];
@@ -299,11 +318,9 @@ module sdf_job_seq #(
   logic end_now;
   outcome_e end_outcome;
   rollback_e end_rule;
-  logic end_full;
   unit_mask_t cancel_units;
   logic stop_rollback;
   logic stop_swap;
-  logic stop_with_full;
   logic finished;
 
   always_comb begin
@@ -408,13 +425,11 @@ module sdf_job_seq #(
   // Settle the stop and its rollback
   always_comb begin
     end_rule = rollback_rule(end_outcome);
-    end_full = state == ST_CAPTURE && step_done;
     cancel_units = end_now ? step_units & ~(step_done ? step_done_unit : '0) : '0;
     go_stop = 1'b0;
     go_wait = 1'b0;
     stop_rollback = 1'b0;
     stop_swap = 1'b0;
-    stop_with_full = end_now ? end_full : state == ST_ROLLBACK_WAIT && stop_full;
 
     if (finished) begin
       go_stop   = 1'b1;
@@ -490,10 +505,13 @@ module sdf_job_seq #(
       align_seen <= 1'b0;
       accum_seen <= 1'b0;
       solve_seen <= 1'b0;
+      captured <= 1'b0;
       consumed <= 1'b0;
+      release_wait <= 1'b0;
+      release_check <= 1'b0;
       stop_outcome <= OUTCOME_OK;
       stop_rule <= ROLLBACK_NEVER;
-      stop_full <= 1'b0;
+      slot_cfg <= '0;
     end else begin
       // Take up a slot
       if (pickup_build || pickup_adapt) begin
@@ -504,6 +522,7 @@ module sdf_job_seq #(
         align_seen <= 1'b0;
         accum_seen <= 1'b0;
         solve_seen <= 1'b0;
+        captured <= 1'b0;
         consumed <= 1'b0;
       end else if (state == ST_STOP) begin
         state <= ST_IDLE;
@@ -520,28 +539,34 @@ module sdf_job_seq #(
       if (end_now) begin
         stop_outcome <= end_outcome;
         stop_rule <= end_rule;
-        stop_full <= end_full;
       end else if (finished) begin
         stop_outcome <= OUTCOME_OK;
         stop_rule <= ROLLBACK_NEVER;
-        stop_full <= 1'b0;
       end
 
       // Latch the settings of the slot
       if (state == ST_WAIT_BANK && bank_free) begin
         words <= cap_cfg.capture_words;
         settle_left <= sched_cfg.settle;
+        slot_cfg <= eng_cfg;
       end else if (state == ST_SETTLE && settle_left != '0) begin
         settle_left <= settle_left - 1'b1;
       end
 
       if (go_capture) begin
-        buffer <= !buffer_free[0];
+        buffer   <= !buffer_free[0];
+        captured <= 1'b1;
       end
 
       if (go_align) begin
         consumed <= 1'b1;
       end
+
+      // Look at an unconsumed buffer once the capture's cancel has acted.
+      // A done that meets the cancel leaves the buffer full, and the capture
+      // unit frees only a buffer that is still filling.
+      release_wait  <= go_stop && captured && !consumed;
+      release_check <= release_wait;
 
       // Note the results that the slot reached
       if (state == ST_ALIGN && evt.align.done) begin
@@ -562,7 +587,7 @@ module sdf_job_seq #(
       unit_busy <= '0;
     end else begin
       unit_busy <= (unit_busy & ~unit_done & ~cancel_units) | {
-        go_build, go_solve || go_load || go_stop && (stop_swap && !build_mode || stop_rollback),
+        go_build, go_solve || go_load || go_stop && (stop_swap || stop_rollback),
         go_accum, go_align, go_capture
       };
     end
@@ -653,7 +678,7 @@ module sdf_job_seq #(
         bank_cmd[index].swap <= go_stop && stop_swap && branch_hot[index];
         bank_cmd[index].rollback <= go_stop && stop_rollback && branch_hot[index];
       end
-      if (go_stop && stop_swap && !build_mode) begin
+      if (go_stop && stop_swap) begin
         cmd.solver.start <= 1'b1;
         cmd.solver.op <= OP_COMMIT;
         cmd.solver.branch <= branch;
@@ -665,16 +690,13 @@ module sdf_job_seq #(
       end
 
       // Release the buffer at the stop
-      if (go_stop && (consumed || stop_with_full)) begin
-        cmd.cap_ctrl.buffer <= buffer;
-        if (consumed) begin
-          cmd.cap_ctrl.retire <= 1'b1;
-        end else begin
-          cmd.cap_ctrl.consume <= 1'b1;
-        end
-      end
-      if (state == ST_STOP && cmd.cap_ctrl.consume) begin
+      if (go_stop && consumed) begin
         cmd.cap_ctrl.retire <= 1'b1;
+        cmd.cap_ctrl.buffer <= buffer;
+      end
+      if (release_check && evt.cap_stat.state[buffer] inside {CAP_FULL, CAP_CONSUMING}) begin
+        cmd.cap_ctrl.retire <= 1'b1;
+        cmd.cap_ctrl.buffer <= buffer;
       end
     end
   end
@@ -718,6 +740,35 @@ module sdf_job_seq #(
       .branch_evt      (branch_evt)
   );
 
+  // Latch trips of a branch whose table is on trial
+  always_comb begin
+    for (int unsigned index = 0; index < NB; index++) begin
+      trip_taken[index] = go_stop && !build_mode && branch_hot[index] &&
+          record_outcome == OUTCOME_TRIPPED;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_flight <= '0;
+      trip_latch <= '0;
+      trip_spent <= '0;
+    end else begin
+      for (int unsigned index = 0; index < NB; index++) begin
+        if (go_stop && stop_swap && !build_mode && branch_hot[index]) begin
+          commit_flight[index] <= 1'b1;
+        end else if (swap_complete[index]) begin
+          commit_flight[index] <= 1'b0;
+        end
+
+        // Ignore the trip that stopped a slot until its rollback has ended the trial
+        trip_spent[index] <= on_trial[index] && (trip_spent[index] || trip_taken[index]);
+        trip_latch[index] <= on_trial[index] && !trip_taken[index] && !trip_spent[index] &&
+            (trip_latch[index] || tripped[index] || soft_reset[index]);
+      end
+    end
+  end
+
   assign slot_stat.busy = state != ST_IDLE;
   assign slot_stat.branch = branch;
   assign slot_stat.slot_count = slot_count;
@@ -744,9 +795,9 @@ module sdf_job_seq #(
         branch_evt[index].outcome && readback[index].outcome == OUTCOME_OK && (build_mode || slot_last))
     else $error("sdf_job_seq: swap outside a successful slot end");
 
-    assert property (@(posedge clk) disable iff (!rst_n) bank_cmd[index].swap && !build_mode |->
+    assert property (@(posedge clk) disable iff (!rst_n) bank_cmd[index].swap |->
         cmd.solver.start && cmd.solver.op == OP_COMMIT)
-    else $error("sdf_job_seq: slot-end swap without its commit");
+    else $error("sdf_job_seq: swap without its commit");
 
     assert property (@(posedge clk) disable iff (!rst_n) bank_cmd[index].rollback |->
         cmd.solver.start && cmd.solver.op == OP_ROLLBACK && !bank_cmd[index].swap)

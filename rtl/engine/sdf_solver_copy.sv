@@ -59,6 +59,8 @@ module sdf_solver_copy #(
   logic [BRANCH_INDEX_W-1:0] commit_branch;
   logic commit_target;
   fp32_t ready_error;
+  logic load_ready;
+  logic [BRANCH_INDEX_W-1:0] load_branch;
 
   assign branch_half = 32'(branch) < NB ? coef_state[branch].current_half : 1'b0;
   assign term = count - READ_LATENCY;
@@ -84,6 +86,8 @@ module sdf_solver_copy #(
       commit_branch <= '0;
       commit_target <= 1'b0;
       ready_error <= '0;
+      load_ready <= 1'b0;
+      load_branch <= '0;
     end else begin
       op <= '0;
       done <= '0;
@@ -97,6 +101,11 @@ module sdf_solver_copy #(
         ready_error   <= solve_error;
       end else if (start.start || (start.cancel && state == COPY_IDLE)) begin
         commit_ready <= 1'b0;
+      end
+
+      // Remember the last load that a build swap may follow
+      if (start.start || start.cancel || solve_ok) begin
+        load_ready <= 1'b0;
       end
 
       if (start.cancel && state != COPY_IDLE) begin
@@ -122,6 +131,8 @@ module sdf_solver_copy #(
                     store_claim <= 1'b1;
                     state <= COPY_COMMIT;
                   end else begin
+                    commit <= load_ready && load_branch == start.branch;
+                    commit_half <= 32'(start.branch) < NB ? coef_state[start.branch].current_half : 1'b0;
                     done <= '{done: 1'b1, outcome: OUTCOME_OK};
                   end
                 end
@@ -146,7 +157,9 @@ module sdf_solver_copy #(
               op.x_operand <= store_rdata;
             end
             if (count == LAST_COUNT) begin
-              done  <= '{done: 1'b1, outcome: OUTCOME_OK};
+              done <= '{done: 1'b1, outcome: OUTCOME_OK};
+              load_ready <= 1'b1;
+              load_branch <= branch;
               state <= COPY_IDLE;
             end
           end

@@ -162,7 +162,12 @@ module sdf_solver_store #(
       if (selected && clear_pending) begin
         next.compare_pending = 1'b0;
       end
-      if (selected && commit) begin
+      // A commit into the current half follows a software build, which
+      // swapped the bank without keeping a usable rollback copy
+      if (selected && commit && commit_half == next.current_half) begin
+        next.previous_valid  = 1'b0;
+        next.compare_pending = 1'b0;
+      end else if (selected && commit) begin
         next.current_half = commit_half;
         next.previous_valid = next.coef_valid;
         next.coef_valid = 1'b1;

@@ -20,6 +20,7 @@ module sdf_job_seq_tb #(
     input  logic                sched_grant,
     input  logic [   1:0]       sched_branch,
     // Units, in the order capture, align, accum, solver, build
+    output logic [   5:0]       slot_basis_count,
     output logic [   4:0]       unit_start,
     output logic [   4:0]       unit_cancel,
     output logic [   4:0][ 1:0] start_branch,
@@ -71,6 +72,7 @@ module sdf_job_seq_tb #(
   sched_cfg_t sched_cfg;
   cap_cfg_t cap_cfg;
   eng_cfg_t eng_cfg;
+  eng_cfg_t slot_cfg;
   eng_cmd_t cmd;
   eng_evt_t evt;
   coef_state_t [NB-1:0] coef_state;
@@ -128,6 +130,7 @@ module sdf_job_seq_tb #(
       .sched_cfg       (sched_cfg),
       .cap_cfg         (cap_cfg),
       .eng_cfg         (eng_cfg),
+      .slot_cfg        (slot_cfg),
       .cmd             (cmd),
       .evt             (evt),
       .build_request   (build_request),
@@ -152,6 +155,7 @@ module sdf_job_seq_tb #(
   assign decide = cmd.sched.decide;
   assign request = cmd.sched.request;
   assign solver_op = cmd.solver.op;
+  assign slot_basis_count = slot_cfg.basis_count;
   assign consume = cmd.cap_ctrl.consume;
   assign retire = cmd.cap_ctrl.retire;
   assign cap_buffer = cmd.cap_ctrl.buffer;

@@ -74,6 +74,7 @@ class Bench:
         self.coef_valid = [1] * BRANCHES
         self.compare_pending = [0] * BRANCHES
         self.build_pulse = 0
+        self.last_solver = None
         self.changes = {}
         self.last_own = None
         self.delay_eighths = 0x123
@@ -131,10 +132,14 @@ class Bench:
                 branch = next((b for b in range(BRANCHES) if request >> b & 1), None)
             self.answers[cycle + self.sched_latency] = branch
 
-        # Units start, finish or stop
+        # Units start, finish or stop. A capture whose done is due in the clock
+        # of its cancel has already finished, so its done still comes and its
+        # buffer stays full, as in the capture unit.
         for unit in range(5):
             if cancels >> unit & 1:
                 self.note("cancel", unit=UNIT_NAMES[unit])
+                if unit == CAPTURE and self.running.get(CAPTURE, (None,))[0] == cycle:
+                    continue
                 self.running.pop(unit, None)
                 if unit == CAPTURE and self.cap_state.count(FILLING):
                     self.cap_state[self.cap_state.index(FILLING)] = FREE
@@ -148,6 +153,8 @@ class Bench:
                 self.note("start", **details)
                 if unit in self.running:
                     self.errors.append(f"clock {cycle}: {UNIT_NAMES[unit]} started while running")
+                if unit == SOLVER and op in (OP_SOLVE, OP_LOAD):
+                    self.last_solver = (op, branch)
                 if unit == SOLVER and op in (OP_COMMIT, OP_ROLLBACK):
                     clocks, outcome = (COMMIT_CLOCKS if op == OP_COMMIT else 1), OK
                 elif self.plan[unit]:
@@ -169,7 +176,7 @@ class Bench:
             self.cap_state[buffer] = CONSUMING
         if int(dut.retire.value):
             self.note("retire", buffer=buffer)
-            if self.cap_state[buffer] != CONSUMING:
+            if self.cap_state[buffer] not in (FULL, CONSUMING):
                 self.errors.append(f"clock {cycle}: retire of buffer {buffer} in state {self.cap_state[buffer]}")
             self.cap_state[buffer] = HELD if self.cap_hold else FREE
 
@@ -235,9 +242,11 @@ class Bench:
                 del self.running[unit]
                 self.note("done", unit=UNIT_NAMES[unit], outcome=outcome)
                 if unit == CAPTURE:
-                    self.cap_state[self.cap_state.index(FILLING)] = FULL
+                    released = HELD if self.cap_hold else FREE
+                    self.cap_state[self.cap_state.index(FILLING)] = FULL if outcome == OK else released
                 if unit == SOLVER and op == OP_COMMIT:
-                    self.dones[cycle + 1] = ("commit", branch)
+                    built = self.last_solver == (OP_LOAD, branch)
+                    self.dones[cycle + 1] = ("build commit" if built else "commit", branch)
                 if unit == SOLVER and op == OP_ROLLBACK:
                     self.dones[cycle + 1] = ("rollback", branch)
         dut.unit_done.value = done_bits
@@ -384,7 +393,7 @@ REFUSALS = [
 
 @cocotb.test()
 async def refusals(dut):
-    """Each refusal is recorded in the clock after its cause, with no swap and its buffer released."""
+    """Each refusal is recorded in the clock after its cause, with no swap and its buffer free again."""
     bench = await new_bench(dut)
     bench.enable = 1 << 1
     after = 0
@@ -404,12 +413,14 @@ async def refusals(dut):
             assert cycle == done + 1, name
         else:
             assert bench.find("strobe", after=after) is None, name
-        if captured:
+        if captured and unit_fault[0] == CAPTURE:
+            assert bench.find("consume", after=after) is None, name
+            assert bench.find("retire", after=after) is None, name
+        elif captured:
             consume = bench.find("consume", after=after)[0]
             retire = bench.find("retire", after=after)[0]
-            expected_retire = cycle + 1 if unit_fault[0] == CAPTURE else cycle
-            assert retire == expected_retire, name
-            assert consume < retire
+            assert retire == cycle and consume < retire, name
+        assert bench.cap_state == [FREE, FREE], name
         assert bench.find("swap", after=after) is None and bench.find("rollback", after=after) is None
         assert bench.find("own", after=cycle, value=0)[0] == cycle + 1, name
         bench.coef_valid[1] = 1
@@ -610,7 +621,7 @@ async def build_between_slots(dut):
     assert build == load_done + 1 and details["branch"] == 3
     build_done, _ = bench.find("done", unit="build")
     assert bench.find("swap", branch=3)[0] == build_done + 1 == cycle
-    assert bench.find("start", unit="solver", op="commit") is None
+    assert bench.find("start", unit="solver", op="commit")[0] == cycle
     assert bench.find("own", value=1 << 3)[0] == request + 1
     await bench.until(lambda: bench.find("evt_swap", branch=3) is not None)
     swap_event, _ = bench.find("evt_swap", branch=3)
@@ -684,6 +695,132 @@ async def idle_slot_and_grid_stop(dut):
     await ClockCycles(dut.clk, 3 * bench.slot_len)
     assert len(bench.find_all("decide")) == 2
     assert int(dut.slot_count.value) == 2
+    bench.check_clean()
+
+
+@cocotb.test()
+async def capture_done_meets_cancel(dut):
+    """A capture that finishes in the clock of its cancel leaves a full buffer, which the stop retires."""
+    bench = await new_bench(dut)
+    bench.enable = 1
+
+    dut._log.info("timeout found in the next-to-last clock, capture done in the last")
+    await bench.until(lambda: bench.find("start", unit="capture") is not None)
+    capture, _ = bench.find("start", unit="capture")
+    decide, _ = bench.find("decide")
+    _, last, _ = slot_clocks(bench, decide)
+    _, outcome, branch, op = bench.running[CAPTURE]
+    bench.running[CAPTURE] = (last, outcome, branch, op)
+    cycle, details = await bench.outcome(0, 1)
+    dut._log.info(f"outcome {details['outcome']} in clock {cycle}, capture started in {capture}")
+    assert details["outcome"] == TIMEOUT and cycle == last
+    assert bench.find("cancel", unit="capture")[0] == last
+    assert bench.find("done", unit="capture")[0] == last
+    await ClockCycles(dut.clk, 2)
+    retire = bench.find("retire", buffer=0)
+    dut._log.info(f"buffer 0 retired in clock {retire and retire[0]}")
+    assert retire is not None and retire[0] == last + 2
+    assert bench.cap_state == [FREE, FREE]
+
+    dut._log.info("trip in the clock before the capture's done")
+    after = bench.cycle
+    await bench.until(lambda: bench.find("start", after=after, unit="capture") is not None)
+    done_due = bench.running[CAPTURE][0]
+    bench.at(done_due - 1, ("tripped", 0), 1)
+    bench.at(done_due + 1, ("tripped", 0), 0)
+    cycle, details = await bench.outcome(0, 2)
+    dut._log.info(f"outcome {details['outcome']} in clock {cycle}, capture done in {done_due}")
+    assert details["outcome"] == TRIPPED and cycle == done_due
+    assert bench.find("done", after=after, unit="capture")[0] == done_due
+    await ClockCycles(dut.clk, 2)
+    assert bench.find("retire", after=after) is not None
+    assert bench.cap_state == [FREE, FREE]
+
+    dut._log.info("later slots still find a free buffer")
+    await bench.outcome(0, 4)
+    bench.enable = 0
+    outcomes = [d["outcome"] for _, d in bench.find_all("evt_outcome", branch=0)]
+    dut._log.info(f"outcomes {outcomes}")
+    assert NO_BUFFER not in outcomes
+    bench.check_clean()
+
+
+@cocotb.test()
+async def build_while_pending(dut):
+    """A build swap during a pending comparison carries OP_COMMIT, and the comparison ends."""
+    bench = await new_bench(dut)
+    bench.enable = 1
+    await bench.outcome(0, 1)
+    bench.enable = 0
+    await bench.until(lambda: bench.compare_pending[0] == 1)
+    await bench.until(lambda: not bench.busy(0, bench.cycle) and not int(dut.engine_own.value))
+    after = bench.cycle
+    count = field(int(dut.rb_count.value), 0, 16) + 1
+    bench.build_pulse = 1
+    cycle, details = await bench.outcome(0, count)
+    swap, _ = bench.find("swap", after=after)
+    commit = bench.find("start", after=after, unit="solver", op="commit")
+    dut._log.info(f"build swap in clock {swap}, commit {commit}")
+    assert details["outcome"] == OK and commit is not None and commit[0] == swap
+    await ClockCycles(dut.clk, COMMIT_CLOCKS + 4)
+    assert bench.compare_pending[0] == 0
+    bench.check_clean()
+
+
+@cocotb.test()
+async def settings_held_for_the_slot(dut):
+    """slot_cfg takes eng_cfg in clock W and holds it through a register write in the slot."""
+    bench = await new_bench(dut)
+    bench.enable = 1 << 1
+    await bench.until(lambda: bench.find("strobe") is not None)
+    strobe, _ = bench.find("strobe")
+    assert int(dut.slot_basis_count.value) == 24
+    bench.basis_count = 8
+    await bench.until(lambda: bench.find("start", unit="build") is not None)
+    dut._log.info(f"basis count 8 written after the strobe in {strobe}, slot copy {int(dut.slot_basis_count.value)}")
+    assert int(dut.slot_basis_count.value) == 24
+    await bench.outcome(1, 1)
+    after = bench.cycle
+    await bench.until(lambda: bench.find("strobe", after=after) is not None)
+    assert int(dut.slot_basis_count.value) == 8
+    bench.enable = 0
+    bench.check_clean()
+
+
+@cocotb.test()
+async def trip_on_trial(dut):
+    """A trip in the last clock, or outside the branch's slots while its table is on trial, rolls back the next slot."""
+    bench = await new_bench(dut)
+    bench.enable = 1
+    await bench.until(lambda: bench.find("decide") is not None)
+    decide, _ = bench.find("decide")
+    _, last, _ = slot_clocks(bench, decide)
+    bench.at(last, ("tripped", 0), 1)
+    bench.at(last + 1, ("tripped", 0), 0)
+    cycle, details = await bench.outcome(0, 1)
+    assert details["outcome"] == OK and bench.find("swap")[0] == last
+    cycle, details = await bench.outcome(0, 2)
+    rollback = bench.find("rollback")
+    dut._log.info(f"trip in the last clock {last}: next outcome {details['outcome']} in {cycle}, rollback {rollback}")
+    assert details["outcome"] == TRIPPED and rollback is not None and rollback[0] == cycle
+    bench.enable = 0
+    await bench.until(lambda: not bench.busy(0, bench.cycle) and SOLVER not in bench.running)
+
+    dut._log.info("trip between slots while the comparison is pending")
+    bench.grant_plan = [0, 1, 0]
+    bench.enable = 0b11
+    await bench.outcome(0, 3)
+    await bench.until(lambda: bench.compare_pending[0] == 1)
+    await bench.until(lambda: bench.find("own", after=bench.cycle - 1, value=0b10) is not None or
+                      int(dut.engine_own.value) == 0b10)
+    after = bench.cycle
+    bench.at(after + 5, ("soft_reset", 0), 1)
+    bench.at(after + 8, ("soft_reset", 0), 0)
+    cycle, details = await bench.outcome(0, 4)
+    bench.enable = 0
+    dut._log.info(f"soft reset from {after + 5} to {after + 7}: outcome {details['outcome']} in {cycle}")
+    assert details["outcome"] == TRIPPED
+    assert bench.find("rollback", after=after)[0] == cycle
     bench.check_clean()
 
 

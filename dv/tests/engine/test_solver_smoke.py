@@ -620,6 +620,47 @@ async def store_rules(dut):
 
 
 @cocotb.test()
+async def build_commit(dut):
+    """OP_COMMIT after OP_LOAD keeps the current half and ends the comparison and the rollback copy."""
+    bench = Bench(dut)
+    await bench.reset()
+    rng = np.random.default_rng(11)
+    basis = 8
+    samples = 64
+    phi = np.zeros((samples, basis), dtype=complex)
+    for t in range(basis):
+        phi[8 * t:8 * t + 8, t] = rng.integers(-20000, 20000, 8) + 1j * rng.integers(-20000, 20000, 8)
+    error = (rng.integers(-3000, 3000, samples) + 1j * rng.integers(-3000, 3000, samples))
+    await solve_case(bench, "slot solve", phi, error, phi[:, 0].copy())
+    outcome, _ = await bench.run(OP_COMMIT)
+    committed = unpack_state(int(dut.coef_state.value), 0)
+    dut._log.info("after the slot commit: %s", committed)
+    assert outcome == 0 and committed["valid"] and committed["prev"] and committed["pending"]
+
+    dut._log.info("software build: load, then the commit that goes with its swap")
+    outcome, _ = await bench.run(OP_LOAD)
+    assert outcome == 0
+    outcome, clocks = await bench.run(OP_COMMIT)
+    built = unpack_state(int(dut.coef_state.value), 0)
+    dut._log.info("build commit took %d clocks, state %s", clocks, built)
+    assert outcome == 0 and clocks == 1
+    assert built["valid"] and not built["prev"] and not built["pending"]
+    assert built["cur"] == committed["cur"] and built["eps_ref"] == committed["eps_ref"]
+
+    dut._log.info("a later rollback finds no previous half and clears C_VALID")
+    outcome, _ = await bench.run(OP_ROLLBACK)
+    after = unpack_state(int(dut.coef_state.value), 0)
+    assert outcome == 0 and not after["valid"] and after["cur"] == committed["cur"]
+
+    dut._log.info("a load of another branch does not turn a commit into a build commit")
+    await bench.write_coefficients(0, [1.0 + 0j])
+    outcome, _ = await bench.run(OP_LOAD, branch=1)
+    before = unpack_state(int(dut.coef_state.value), 0)
+    outcome, _ = await bench.run(OP_COMMIT, branch=0)
+    assert unpack_state(int(dut.coef_state.value), 0) == before
+
+
+@cocotb.test()
 async def refusals(dut):
     """A zero Gram matrix and a zero reference energy are refused as ill-conditioned."""
     bench = Bench(dut)
@@ -645,7 +686,7 @@ def test_solver_smoke():
     here = Path(__file__).parent
     run("sdf_solver", "test_solver_smoke", here,
         filelists=("rtl/common.f", "rtl/engine.f"),
-        build_name="solver-smoke", testcase=["solves", "store_rules", "refusals"])
+        build_name="solver-smoke", testcase=["solves", "store_rules", "build_commit", "refusals"])
 
 
 def test_solver_smoke_40():
