@@ -63,6 +63,7 @@ module sdf_ctrl #(
   eng_slot_stat_t slot_stat;
   eng_branch_stat_t [NB-1:0] readback;
   eng_branch_evt_t [NB-1:0] eng_branch_evt;
+  eng_cfg_t live_cfg;
 
   // Registers and windows
   sdf_ctrl_regs #(
@@ -98,7 +99,7 @@ module sdf_ctrl #(
       .lut_rsp       (lut_rsp),
       .irq           (irq),
       .engine_own    (engine_own),
-      .eng_cfg       (eng_cfg),
+      .eng_cfg       (live_cfg),
       .sched_cfg     (sched_cfg),
       .cap_cfg       (cap_cfg),
       .build_request (build_request),
@@ -130,7 +131,8 @@ module sdf_ctrl #(
       .rst_n           (rst_n),
       .sched_cfg       (sched_cfg),
       .cap_cfg         (cap_cfg),
-      .eng_cfg         (eng_cfg),
+      .eng_cfg         (live_cfg),
+      .slot_cfg        (eng_cfg),
       .cmd             (sequencer_cmd),
       .evt             (eng_evt),
       .build_request   (build_request),

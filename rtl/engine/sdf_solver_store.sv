@@ -53,7 +53,10 @@ module sdf_solver_store #(
   logic host_current;
   logic [MAX_BRANCHES-1:0] owned;
 
-  assign owned = MAX_BRANCHES'(engine_own);
+  always_comb begin
+    owned = '0;
+    owned[NB-1:0] = engine_own;
+  end
   assign host_part = host_req.addr[0];
   assign host_term = host_req.addr[TERM_W:1];
   assign host_half = host_req.addr[TERM_W+1];
