@@ -48,7 +48,12 @@ Ports
    * - ``eng_cfg``
      - in
      - ``eng_cfg_t``
-     - ``basis_count`` for the check before the switch.
+     - Engine settings from the register file.
+   * - ``slot_cfg``
+     - out
+     - ``eng_cfg_t``
+     - Copy of ``eng_cfg`` taken in clock ``W`` of the last adaptation or
+       build slot. Every engine unit takes its settings from it.
    * - ``cmd``
      - out
      - ``eng_cmd_t``
@@ -111,13 +116,14 @@ Slot grid
 The grid is off after reset. It starts when, in some clock while it is off,
 an ``ENABLE`` bit of a branch that the build has is high or a build is
 waiting. A build waits from the clock after its request until its build
-slot is chosen. The next clock is then the first slot boundary. A slot
-lasts ``ENG_SLOT_LEN`` clocks from its boundary, and a value below 256 acts
-as 256. If the last clock of a slot is ``E``, the next boundary is clock
+slot is chosen. The next clock is then the first slot boundary, and the
+clock in which the grid starts acts as clock ``E`` below. A slot lasts
+``ENG_SLOT_LEN`` clocks from its boundary, and a value below 256 acts as
+256. If the last clock of a slot is ``E``, the next boundary is clock
 ``E + 1``.
 
-In clock ``E`` the sequencer takes the length of the next slot and chooses
-what the next slot does, in this order:
+In clock ``E`` the sequencer takes ``ENG_SLOT_LEN`` and the ``ENABLE`` bits
+for the next slot and chooses what that slot does, in this order:
 
 #. If a build is waiting, the slot is a build slot for the lowest such
    branch. The scheduler is not asked.
@@ -127,10 +133,22 @@ what the next slot does, in this order:
    grants, or an idle slot if the answer carries no grant.
 #. Otherwise the grid stops, and clock ``E + 1`` is not a boundary.
 
+The scheduler takes ``WEIGHT`` and ``ENG_BOUND`` in the boundary clock,
+with ``decide``. The settings of the slot's work (``ENG_SETTLE``,
+``ENG_CAP_LEN`` and every field of ``eng_cfg``) are taken in clock ``W`` of
+`Slot sequence`_. A write in any other clock applies from the next clock
+in which its setting is taken.
+
 ``ENG_SLOT_STATUS.COUNT`` counts the boundaries and wraps at 65,536.
 ``BUSY`` is high from the clock after the grant, or after the boundary of a
 build slot, to the stop clock, and ``BRANCH`` names the branch of the
 current or last slot.
+
+The bound of the scheduler counts adaptation slots, that is scheduler
+decisions. A build slot takes its boundary without a decision, so every
+build delays every requesting branch by one slot, and a branch can then
+wait longer than the bound in slots of the grid. Repeated builds can starve
+adaptation, so builds are meant for start-up and reconfiguration.
 
 Slot sequence
 -------------
@@ -140,7 +158,9 @@ answers in clock ``G`` with ``valid`` and ``grant`` high. Clock ``W`` is
 the first clock, ``G + 3`` or later, in which ``swap_busy[b]`` is low, and
 ``S`` is ``ENG_SETTLE`` as taken in clock ``W``. Every start command names
 branch ``b``, the buffer of the slot and the ``capture_words`` of clock
-``W``.
+``W``. In clock ``W`` the sequencer also copies ``eng_cfg`` into
+``slot_cfg``, so every unit of the slot works with the settings of that
+clock.
 
 .. list-table::
    :header-rows: 1
@@ -162,6 +182,7 @@ branch ``b``, the buffer of the slot and the ``capture_words`` of clock
      - Checks
      - ``W``
      - Capture length, basis count and ``C_VALID``, see `Outcomes`_.
+       ``slot_cfg`` takes ``eng_cfg``.
    * - 4
      - Switch
      - ``W + 1``
@@ -223,7 +244,8 @@ From clock ``G + 1`` the sequencer checks in every clock for the events
 below, in this order of priority. The first event found in clock ``c``
 ends the slot.
 
-#. ``tripped[b]`` or ``soft_reset[b]`` high (``OUTCOME_TRIPPED``).
+#. ``tripped[b]`` or ``soft_reset[b]`` high, or a trip remembered from the
+   trial of the branch's table (``OUTCOME_TRIPPED``).
 #. ``ENABLE`` of the branch low (``OUTCOME_CANCELLED``).
 #. A ``done`` with an outcome other than ``OUTCOME_OK`` from the unit of
    the running step, or a check of step 3 or 6 that fails.
@@ -304,10 +326,17 @@ never roll back. In clock ``X`` the sequencer records the outcome, sends
 ``cap_ctrl.retire`` for a buffer that it consumed in the slot and, for a
 rollback, raises ``bank_cmd[b].rollback`` and starts the solver with
 ``OP_ROLLBACK``. ``engine_own[b]`` falls in clock ``X + 1`` unless
-``BUILD_BUSY`` is high. If the capture sent its ``done`` in clock ``c``,
-its buffer is full, so it is consumed in clock ``X`` and retired in clock
-``X + 1``. A capture that is cancelled is freed by the capture unit, also
-when its ``done`` arrives in the clock of the ``cancel``.
+``BUILD_BUSY`` is high.
+
+A buffer that the slot captured into but did not consume is looked at in
+clock ``X + 1``, after the capture's ``cancel`` has acted. If ``cap_stat``
+shows it full or consuming, the sequencer retires it in clock ``X + 2``.
+This catches the capture whose ``done`` arrives in clock ``c`` or in the
+clock of its ``cancel``, because the capture unit frees only a buffer that
+is still filling (see *Capture*, section Cancel). A capture that refuses
+its data releases the buffer itself, so nothing is retired after outcomes
+9, 10, 14 and 15. Every buffer of a stopped slot is therefore free or held
+from clock ``X + 3`` on.
 
 A rollback needs the bank and the solver. For outcomes 3, 4, 5, 9 and 11,
 clock ``X`` is therefore the clock after the first clock, ``c`` or later,
@@ -316,12 +345,23 @@ has been high for two clocks. The solver counts as idle from the clock of
 its ``cancel`` or the clock after its ``done``, so ``X`` is ``c + 2`` when
 the solver itself sent the outcome or was cancelled. ``COMPARE_PENDING`` is
 read in the clock before ``X``, so the result of a commit that was still
-running in clock ``c`` counts. The wait is at most 66 clocks. If it runs
-past the slot end, the next slot still starts at its boundary, and its
-steps begin after clock ``X``.
+running in clock ``c`` counts. The wait is at most 66 clocks.
 
-A trip outside the slots of its branch ends nothing. The next slot on the
-branch stops with ``OUTCOME_TRIPPED`` only if ``TRIPPED`` is still high.
+If the wait runs past the slot end, the next boundary, its ``decide`` and
+``COUNT`` come on time, but the next slot starts late. Its steps run as if
+its grant had come in clock ``X + 1``, so its ``engine_own`` rises in clock
+``X + 2`` at the earliest, and the lost clocks count against that slot.
+Up to clock ``X``, ``ENG_SLOT_STATUS`` shows ``BUSY`` and the ``BRANCH`` of
+the stopping slot.
+
+A table is on trial from the clock ``E`` of the slot that swapped it in
+until its ``COMPARE_PENDING`` clears. The sequencer remembers a trip or soft
+reset of the branch in any clock of the trial, also outside the branch's
+own slots, and the next adaptation slot on the branch then stops with
+``OUTCOME_TRIPPED`` from clock ``G + 1`` and rolls the table back, even if
+``TRIPPED`` has been cleared meanwhile. Outside a trial a trip ends
+nothing, and the next slot stops with ``OUTCOME_TRIPPED`` only if
+``TRIPPED`` is still high.
 
 Readback and events
 -------------------
@@ -351,8 +391,10 @@ specification*, section Engine branch registers) show the values below, and
      - Live from ``coef_state`` of the solver and the sequencer's
        ``BUILD_BUSY``.
 
-A build records only ``CODE`` and ``COUNT``. The error power of a slot is
-``Ee`` of the accumulator, and the solver forms ``ENG_BR_NERR`` from it.
+A build records only ``CODE`` and ``COUNT``, and the other readback
+registers keep the values of the last adaptation slot. The error power of a
+slot is ``Ee`` of the accumulator, and the solver forms ``ENG_BR_NERR``
+from it.
 
 .. list-table::
    :header-rows: 1
@@ -393,21 +435,33 @@ In the build slot starting at boundary ``B``:
 #. The sequencer waits for the bank as in step 2. Clock ``W`` is the
    first clock, ``B + 1`` or later, in which ``swap_busy[b]`` is low and
    ``engine_own[b]`` has been high for two clocks.
-#. In clock ``W`` it checks ``C_VALID`` (``OUTCOME_COEF_INVALID``).
+#. In clock ``W`` it checks ``C_VALID`` (``OUTCOME_COEF_INVALID``) and
+   copies ``eng_cfg`` into ``slot_cfg``.
 #. ``solver.start`` with ``OP_LOAD`` follows in ``W + 1``, or two clocks
    after the ``done`` of an ``OP_COMMIT`` that is still running.
 #. ``build.start`` follows in the clock after the ``done`` of
    ``OP_LOAD``.
 #. In the clock after the builder's ``done`` with ``OUTCOME_OK`` the
-   sequencer raises ``bank_cmd[b].swap`` and records ``OUTCOME_OK``. No
-   ``OP_COMMIT`` is sent, because the current coefficients were built.
+   sequencer raises ``bank_cmd[b].swap``, starts the solver with
+   ``OP_COMMIT`` and records ``OUTCOME_OK``.
+
+The ``OP_COMMIT`` of a build writes no coefficients, because the current
+coefficients were built. It clears ``PREV_VALID`` and ``COMPARE_PENDING``
+(see *Adaptation engine*, section Coefficient store). The swap copies the
+table in use into the rollback copy of the bank, so the previous
+coefficients no longer match that copy, and a comparison that was pending
+would judge a table the build has replaced. The build therefore ends any
+trial, like a software swap, and a later rollback finds no previous
+coefficients and clears ``C_VALID``.
 
 A builder outcome other than ``OUTCOME_OK`` is recorded and nothing is
 swapped. A build that has not finished by clock ``E - 1`` is cancelled with
 ``OUTCOME_TIMEOUT`` as a slot is. A trip, soft reset or cleared ``ENABLE``
-does not stop a build. ``BUILD_BUSY`` falls with ``ENG_SWAP`` when the
-build's swap has completed, or in the clock after the outcome when there
-was no swap.
+does not stop a build, and the build's swap goes ahead while the branch is
+tripped. Because the build ends the trial, a trip remembered during the
+trial is dropped. ``BUILD_BUSY`` falls with ``ENG_SWAP`` when the build's
+swap has completed, or in the clock after the outcome when there was no
+swap.
 
 Adaptation engine rules
 -----------------------
@@ -433,8 +487,10 @@ fail the alignment quality check, or trip the branch. Each of these refuses
 the capture, so no error is computed and the normal comparison never rolls
 the table back. Until a newly swapped table has passed its first comparison,
 a clipped capture, an alignment refusal or a trip on that branch is treated
-as divergence and rolls the branch back. A silent or low-power capture
-leaves the comparison pending.
+as divergence and rolls the branch back. A trip counts whenever it happens
+in that time, also between the branch's slots and when software clears it
+before the next slot. A silent or low-power capture leaves the comparison
+pending.
 
 Linear gain hold
 ~~~~~~~~~~~~~~~~
@@ -480,15 +536,22 @@ Concurrent requests
        ``OUTCOME_CANCELLED`` and nothing is swapped. Cleared in clock
        ``E``, the swap goes ahead and the outcome is ``OUTCOME_OK``.
    * - A trip or soft reset and the slot-end swap.
-     - As for ``ENABLE``, with ``OUTCOME_TRIPPED``. A trip from clock
-       ``E`` on leaves the swap in place, and the protection ramps the
-       output down as usual.
+     - As for ``ENABLE``, with ``OUTCOME_TRIPPED``. A trip in clock ``E``
+       leaves the swap in place, because the swap of clock ``E`` is a
+       register decided in clock ``E - 1``. The new table is on trial from
+       clock ``E``, so the trip is remembered and the next slot on the
+       branch rolls it back. The protection ramps the output down as usual.
    * - A unit's ``done`` and a stopping event in the same clock.
      - The event decides the outcome. The unit is not cancelled, and a
-       full buffer is consumed and retired.
+       full buffer is retired in clock ``X + 2``.
+   * - The capture's ``done`` in the clock of its ``cancel``.
+     - The buffer is full and the cancel leaves it alone. It is retired in
+       clock ``X + 2``.
    * - ``ENABLE`` cleared and set again during one slot.
      - The slot stays cancelled.
    * - A register write during a slot.
-     - Each unit takes its settings at its own start, and the sequencer
-       takes ``capture_words``, ``basis_count`` and ``ENG_SETTLE`` in clock
-       ``W``.
+     - The sequencer takes ``capture_words``, ``ENG_SETTLE`` and
+       ``eng_cfg`` in clock ``W``, and every unit uses the copy in
+       ``slot_cfg``, so the write applies from clock ``W`` of the next
+       adaptation or build slot. The accumulator takes the DPD lags of the
+       branch at its own start.

@@ -209,9 +209,16 @@ solver, the operation. The unit answers with ``sdf_pkg::eng_done_t``,
 while it is idle. ``cancel`` high for one clock stops the unit at once, and
 it then returns to idle without a ``done``. ``cancel`` is used for a
 timeout, a trip or soft reset of the branch, and a cleared adaptation
-enable. A unit takes its settings (``sdf_pkg::eng_cfg_t`` and the branch's
-DPD lags) in the clock of ``start`` and holds them until ``done``, so a
-register write during a slot applies from the next slot.
+enable.
+
+Every unit reads ``sdf_pkg::eng_cfg_t`` from the sequencer's ``slot_cfg``,
+a copy of the engine settings made in clock ``W`` of each adaptation or
+build slot (see *Job sequencing and adaptation rules*, section Slot
+sequence). The units of one slot therefore see the same basis table and
+basis count, and a register write applies from clock ``W`` of the next
+adaptation or build slot. A unit takes its settings, and the accumulator
+the DPD lags of the branch, in the clock of ``start`` and holds them until
+``done``.
 
 .. list-table:: Outcome codes (``sdf_pkg::outcome_e``)
    :header-rows: 1
@@ -1061,7 +1068,8 @@ holds term ``t`` of half ``h`` of branch ``b``, and a per-branch bit
        sets ``PREV_VALID`` to the old ``C_VALID``, sets ``C_VALID`` and
        ``COMPARE_PENDING`` and stores ``eps_ref``
    * - ``OP_COMMIT`` after a software build
-     - changes nothing, because the current half was built
+     - keeps ``CUR``, the coefficients, ``C_VALID`` and ``eps_ref``, and
+       clears ``PREV_VALID`` and ``COMPARE_PENDING``
    * - ``OP_ROLLBACK`` (engine or ``BR_CMD.ROLLBACK``)
      - flips ``CUR`` and clears ``PREV_VALID`` and ``COMPARE_PENDING`` if
        ``PREV_VALID`` is set, and clears ``C_VALID`` otherwise
@@ -1072,14 +1080,20 @@ holds term ``t`` of half ``h`` of branch ``b``, and a per-branch bit
      - clears ``C_VALID``, ``PREV_VALID`` and ``COMPARE_PENDING``
 
 The sequencer issues ``OP_COMMIT`` in the clock in which it requests the
-slot-end swap, so the store and the bank change together. Terms from ``B``
-to 39 of a committed half are written with zero.
+slot-end swap or the swap of a software build, so the store and the bank
+change together. Terms from ``B`` to 39 of a committed half are written
+with zero. The build's swap puts the table it replaces into the bank's
+rollback copy, so the store must forget its previous half and the pending
+comparison at the same time, as it does for a software swap.
 
 The solver treats ``OP_COMMIT`` as a commit after a slot only when the last
 ``OP_SOLVE`` or ``OP_LOAD`` it ran was an ``OP_SOLVE`` of the same branch
 that ended with ``OUTCOME_OK``, and no ``OP_ROLLBACK`` or ``cancel`` came
-between them. Otherwise the commit changes nothing. Either way it ends with
-``OUTCOME_OK``. The half that a commit writes is chosen at its start.
+between them. It treats it as a commit after a software build when the last
+of them was an ``OP_LOAD`` of the same branch that completed, with no other
+start or ``cancel`` between. Any other commit changes nothing. Every commit
+ends with ``OUTCOME_OK``. A commit after a build reaches the store as a
+commit into the current half, which is how the store tells it apart. The half that a commit writes is chosen at its start.
 ``CUR``, the flags and ``eps_ref`` take their new values in the clock after
 ``done`` of ``OP_COMMIT`` or ``OP_ROLLBACK``. A solve that passes check 2
 clears ``COMPARE_PENDING`` before its ``done``.
@@ -1160,7 +1174,8 @@ of 40:
      - 32
    * - ``OP_LOAD``, ``OP_COMMIT``
      - 43
-   * - ``OP_ROLLBACK``, ``OP_COMMIT`` that changes nothing
+   * - ``OP_ROLLBACK``, ``OP_COMMIT`` after a build or that changes
+       nothing
      - 1
 
 LUT builder

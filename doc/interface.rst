@@ -777,11 +777,14 @@ section Settings.
 Adaptation engine registers
 ---------------------------
 
-The engine settings apply to every branch. The job sequencer and the
-scheduler take the slot settings (``ENG_SLOT_LEN``, ``ENG_SETTLE``,
-``ENG_BOUND`` and ``ENG_BR_CTRL``) at each slot boundary, and every other
-unit takes its settings when it starts, so a write during a slot applies
-from the next slot. The arithmetic behind each field is set in *Adaptation
+The engine settings apply to every branch. The job sequencer takes
+``ENG_SLOT_LEN`` and the ``ENABLE`` bits in the last clock of a slot, and
+the scheduler takes ``WEIGHT`` and ``ENG_BOUND`` at the next boundary. Once
+a slot has waited for its bank, the sequencer takes ``ENG_SETTLE``,
+``ENG_CAP_LEN`` and every other engine setting in one clock and holds a
+copy for the whole slot, so a write during a slot applies from the next
+slot. *Job sequencing and adaptation rules*, section Slot grid, gives the
+exact clocks. The arithmetic behind each field is set in *Adaptation
 engine*, the slot sequence and the outcomes in *Job sequencing and
 adaptation rules*, and the capture checks in *Capture*. Registers in the
 FP32 format hold the bits of an IEEE 754 single-precision value, and a
@@ -1011,8 +1014,9 @@ Engine branch registers
 Offsets are from ``0x08400 + 0x100 * b``. Every other offset of the block,
 and the blocks of branches that the build does not have, are unmapped. The
 readback registers from ``ENG_BR_OUTCOME`` to ``ENG_BR_NERR`` are written at
-the end of every slot or build on the branch, and a value that the slot did
-not reach reads as zero. ``ENG_BR_STATUS`` and ``ENG_BR_NERR_REF`` are live
+the end of every adaptation slot on the branch, and a value that the slot
+did not reach reads as zero. A build writes only ``ENG_BR_OUTCOME``, and
+the other readback registers keep the values of the last slot. ``ENG_BR_STATUS`` and ``ENG_BR_NERR_REF`` are live
 and follow the solver's coefficient store (see *Adaptation engine*, section
 Coefficient store).
 
@@ -1119,9 +1123,10 @@ with ``BUILD`` clear, or without its byte strobe, does nothing and completes
 without error. An accepted ``BUILD`` reaches the job sequencer in access
 clock 4 and ``BUILD_BUSY`` is high from the next transfer on. The sequencer
 runs the build when the engine is next free between slots. The build expands the current
-coefficients with the basis table and ``ENG_BASIS_COUNT`` present at its
-start. If every entry fits, it swaps the banks as a software swap would,
-except that ``C_VALID`` stays set. The outcome (ok or diverging) is
+coefficients with the basis table and ``ENG_BASIS_COUNT`` that the
+sequencer takes once the bank is free. If every entry fits, it swaps the
+banks as a software swap would, except that ``C_VALID`` stays set, so
+``PREV_VALID`` and ``COMPARE_PENDING`` clear. The outcome (ok or diverging) is
 recorded, and ``BUILD_BUSY`` falls when the swap has completed or the build
 has been refused.
 
@@ -1391,10 +1396,13 @@ where two requests meet on one resource.
        on that branch.
      - The register takes the write. The slot's build and swap are
        cancelled with the cancelled outcome, and ``ENGINE_OWN`` stays high
-       until the slot has stopped.
+       until the slot has stopped. A write that takes effect in the slot's
+       last clock is too late, and the swap goes ahead with the ok
+       outcome.
    * - An ``ENG_BR_CTRL`` write that sets ``ENABLE`` or changes ``WEIGHT``
        during a slot.
-     - The scheduler takes the new value at the next slot boundary.
+     - ``ENABLE`` is taken in the last clock of the slot and ``WEIGHT`` at
+       the next boundary, so both count from the next slot.
    * - ``BUILD`` while a slot runs on that branch.
      - ``PSLVERR``, because the engine owns the branch from the start of
        its slot.

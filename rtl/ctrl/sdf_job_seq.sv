@@ -819,6 +819,14 @@ module sdf_job_seq #(
     else $error("sdf_job_seq: ownership dropped before the stop");
   end
 
+  // Settings copy only in clock W
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      slot_cfg
+  ) |-> $past(
+      state == ST_WAIT_BANK && bank_free
+  ))
+  else $error("sdf_job_seq: slot settings changed outside clock W");
+
   // Ownership through the slot
   assert property (@(posedge clk) disable iff (!rst_n) state != ST_IDLE |->
       (engine_own & branch_hot) != '0)
