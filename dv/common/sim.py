@@ -19,6 +19,12 @@ DEFAULT_BRANCHES = 4
 
 CRASHES = ROOT / "build" / "sim" / "crashes"
 
+# Builds whose tests touch only the signals of the top module
+# Making every internal signal visible to cocotb keeps Verilator from optimizing
+# across the hierarchy, and the top level simulated at half the speed with it.
+# A test that reads an internal signal of these builds passes hierarchy=True.
+PORTS_ONLY = ("sdf_top", "sdf_tb_top")
+
 # Limit the C++ compile jobs too, because parallel test workers each build
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(JOBS)
 
@@ -49,19 +55,47 @@ def read_filelist(name):
     return sources
 
 
+def ports_control(toplevel):
+    """Verilator control file that makes the signals of the top module alone visible to cocotb."""
+    path = ROOT / "build" / "sim" / f"{toplevel}-ports.vlt"
+    text = f'`verilator_config\npublic_flat_rw -module "{toplevel}" -var "*"\n'
+    path.parent.mkdir(parents=True, exist_ok=True)
+
+    # Write through a private file, because parallel workers may write it at once
+    if not path.exists() or path.read_text() != text:
+        scratch = path.with_name(f"{path.name}.{os.getpid()}")
+        scratch.write_text(text)
+        os.replace(scratch, path)
+    return path
+
+
+class PortsVerilator(cocotb_runner.Verilator):
+    """Verilator runner without the blanket --public-flat-rw, for builds that pass a control file."""
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[0] = [argument for argument in commands[0] if argument != "--public-flat-rw"]
+        return commands
+
+
 def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources=(),
         build_name=None, parameters=None, testcase=None, seed=1, defines=None,
-        extra_args=()):
+        extra_args=(), hierarchy=None):
     """Compile with assertions on and random initial state, run, and fail on any failed test.
 
     Tests with the same top level, sources, parameters, defines and arguments
     share one build, whatever build_name they give, and a file lock keeps
-    parallel workers from building the same folder at once.
+    parallel workers from building the same folder at once. hierarchy=True
+    makes every signal visible to cocotb, the default outside PORTS_ONLY.
     """
     sources = []
     for filelist in filelists:
         sources += read_filelist(filelist)
     sources += [Path(source) for source in extra_sources]
+    if hierarchy is None:
+        hierarchy = toplevel not in PORTS_ONLY
+    if not hierarchy:
+        sources.insert(0, ports_control(toplevel))
     build_args = [
         "--assert",
         "--x-assign", "unique",
@@ -77,7 +111,7 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
     digest = hashlib.sha1(key.encode()).hexdigest()[:12]
     build_dir = ROOT / "build" / "sim" / f"{toplevel}-{digest}"
     build_dir.parent.mkdir(parents=True, exist_ok=True)
-    runner = get_runner("verilator")
+    runner = get_runner("verilator") if hierarchy else PortsVerilator()
 
     # Build once per configuration
     wait_start = time.monotonic()

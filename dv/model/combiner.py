@@ -1,10 +1,12 @@
 """Carrier combiner: acceptance, gain, interpolation, NCO, mixer, sums and meters"""
 
+from operator import add, mul
+
 import numpy as np
 
 from .config import NUM_CARRIERS, NUM_GROUPS
 from .fixed import saturate, to_signed
-from .sincos import sincos
+from .sincos import cos_sin, sincos
 
 # Accepting handshake to the first output clock of the period
 LATENCY = 19
@@ -268,19 +270,50 @@ class CarrierFilter:
         if period not in self.periods:
             # Outputs of period m reach back to input m - 24
             first = max(self.zero_below, period - 24, 0)
-            part = np.array(self.samples[first:period + 1], dtype=np.int64)
+            part = self.samples[first:period + 1]
             self.periods = {m: v for m, v in self.periods.items() if m >= period - 2}
-            if len(part):
-                self.periods[period] = polyphase(halfband(part))[6 * (period - first):].tolist()
-            else:
-                self.periods[period] = [0] * 6
+            self.periods[period] = last_period(part) if part else [0] * 6
         return self.periods[period][n - 6 * period]
+
+
+_HALFBAND_TAPS = HALFBAND.tolist()
+_POLYPHASE_TAPS = POLYPHASE.tolist()
+
+
+def last_period(part):
+    """polyphase(halfband(part))[-6:] in Python ints, the only outputs the clock model asks for.
+
+    A numpy call per carrier, part and period made the clock model the slowest part
+    of the combiner tests, so the last period is summed term by term here instead.
+    """
+    length = len(part)
+    padded = [0] * 21 + list(part)
+
+    # Half-band outputs u[2k] and u[2k + 1] of the last four inputs, zeros before the first
+    u = []
+    for k in range(length - 4, length):
+        if k < 0:
+            u += [0, 0]
+            continue
+        even = sum(map(mul, _HALFBAND_TAPS, map(add, padded[k + 21:k + 10:-1], padded[k:k + 11])))
+        u += [(even + (1 << 16)) >> 17, padded[k + 11]]
+
+    # Polyphase outputs y[3p + j] of the last two half-band samples
+    out = []
+    for last in (6, 7):
+        history = u[last::-1][:7]
+        for j in range(3):
+            total = sum(map(mul, _POLYPHASE_TAPS[j::3], history))
+            out.append((total + (1 << 16)) >> 17)
+    return out
 
 
 def gained(data, gain):
     """a = the accepted I and Q words through the gain stage, as ints."""
-    real, imag = gain_stage(np.array([complex(to_signed(data, 16), to_signed(data >> 16, 16))]), gain)
-    return int(real[0]), int(imag[0])
+    gain = int(gain)
+    real = saturate((to_signed(data, 16) * gain + (1 << 13)) >> 14, 16)
+    imag = saturate((to_signed(data >> 16, 16) * gain + (1 << 13)) >> 14, 16)
+    return real, imag
 
 
 class CombinerModel:
@@ -415,14 +448,14 @@ class CombinerModel:
                 tripped[g] = 0
         power = list(self.group_power)
         if meter["publish"]:
-            power = [int(group_mean(meter["total"][g], meter["total_shift"])) for g in range(NUM_GROUPS)]
+            power = [min(meter["total"][g] >> meter["total_shift"], MASK32) for g in range(NUM_GROUPS)]
         meter["compare"] = meter["publish"]
         meter["publish"] = False
         out, live = self.out_hist.get(t - 2, (None, False))
         if live and not self.flush_hist.get(t - 1, True) and not self.flush_hist.get(t - 2, True):
-            x = np.array([complex(*sample) for sample in out["x"]])
-            x0 = np.array([complex(*sample) for sample in out["x0"]])
-            clock_power = [int(p[0]) for p in group_clock_powers(x, x0)]
+            power0 = sum(i * i + q * q for i, q in out["x0"])
+            power1 = sum((i - i0) ** 2 + (q - q0) ** 2 for (i, q), (i0, q0) in zip(out["x"], out["x0"]))
+            clock_power = [power0, power1]
             if meter["count"] == (1 << (meter["shift"] - 1)) - 1:
                 meter["total"] = [meter["acc"][g] + clock_power[g] for g in range(NUM_GROUPS)]
                 meter["total_shift"] = meter["shift"]
@@ -452,35 +485,45 @@ class CombinerModel:
         tripped = self.tripped_hist.get(clock - GATE_LEAD, [0, 0])
 
         # Advance every NCO by one clock
-        phase16 = np.zeros((NUM_CARRIERS, 2), dtype=np.int64)
+        phase16 = []
         for c in range(NUM_CARRIERS):
             if not prev_live:
                 self.phase0[c] = 0
-            phases = nco_phases(freq[c], self.phase0[c], 2)
-            self.phase0[c] = int(phases[1][0])
-            phase16[c] = phases[0] >> 16
+            step = int(freq[c]) % (1 << 32)
+            start = self.phase0[c] % (1 << 32)
+            phase16.append([start >> 16, ((start + step) % (1 << 32)) >> 16])
+            self.phase0[c] = (start + 2 * step) % (1 << 32)
 
         # Interpolate, mix and gate every carrier
         infos = [self.meta[c].get(period, dict(enable=0, group=0)) for c in range(NUM_CARRIERS)]
         samples = [6 * period + 2 * pair + s for s in range(2)]
-        y_i = np.array([[self.filters[c][0].y(n) for n in samples] for c in range(NUM_CARRIERS)], dtype=np.int64)
-        y_q = np.array([[self.filters[c][1].y(n) for n in samples] for c in range(NUM_CARRIERS)], dtype=np.int64)
-        z_i, z_q = mix(y_i, y_q, phase16)
-        gate = np.array([bool(info["enable"]) and not tripped[info["group"]] for info in infos])
-        group_zero = np.array([info["group"] == 0 for info in infos])
-        z_i = np.where(gate[:, None], z_i, 0)
-        z_q = np.where(gate[:, None], z_q, 0)
-        result = dict(phase=phase16.tolist(), energy=clock_energy(z_i, z_q).tolist(),
-                      enable=[int(g) for g in gate], group=[info["group"] for info in infos])
+        gate = [bool(info["enable"]) and not tripped[info["group"]] for info in infos]
+        energy = []
+        sums = [[0, 0], [0, 0], [0, 0], [0, 0]]
+        for c in range(NUM_CARRIERS):
+            pair_energy = 0
+            for s, n in enumerate(samples):
+                # Read the filters of a gated carrier too, because a read fills their period cache
+                y_i = self.filters[c][0].y(n)
+                y_q = self.filters[c][1].y(n)
+                if not gate[c]:
+                    continue
+                cos, sin = cos_sin(phase16[c][s])
+                z_i = (y_i * cos - y_q * sin + (1 << 14)) >> 15
+                z_q = (y_i * sin + y_q * cos + (1 << 14)) >> 15
+                pair_energy += z_i * z_i + z_q * z_q
+                sums[0][s] += z_i
+                sums[1][s] += z_q
+                if infos[c]["group"] == 0:
+                    sums[2][s] += z_i
+                    sums[3][s] += z_q
+            energy.append(min(pair_energy >> 2, MASK32))
+        result = dict(phase=phase16, energy=energy, enable=[int(g) for g in gate],
+                      group=[info["group"] for info in infos])
 
         # Sum all carriers and those of group 0
-        sum_i = z_i.sum(axis=0)
-        sum_q = z_q.sum(axis=0)
-        sum0_i = np.where(group_zero[:, None], z_i, 0).sum(axis=0)
-        sum0_q = np.where(group_zero[:, None], z_q, 0).sum(axis=0)
-        sums = (sum_i, sum_q, sum0_i, sum0_q)
-        self.sum_saturation = int(any((saturate(values, 16) != values).any() for values in sums))
-        x_i, x_q, x0_i, x0_q = (saturate(values, 16).tolist() for values in sums)
+        x_i, x_q, x0_i, x0_q = ([saturate(value, 16) for value in values] for values in sums)
+        self.sum_saturation = int(any(saturate(value, 16) != value for values in sums for value in values))
         result["x"] = [(x_i[s], x_q[s]) for s in range(2)]
         result["x0"] = [(x0_i[s], x0_q[s]) for s in range(2)]
         return result

@@ -2,6 +2,8 @@
 
 from cocotb.triggers import FallingEdge, ReadOnly
 
+from .bench import resolved
+
 
 # Privileged and secure, as the host window requires
 HOST_PROT = 0b001
@@ -54,7 +56,7 @@ class ApbMaster:
         waited = 0
         while True:
             await ReadOnly()
-            if dut.pready.value.is_resolvable and int(dut.pready.value) == 1:
+            if resolved(dut.pready.value) == 1:
                 break
             waited += 1
             if waited > self.timeout:
@@ -65,10 +67,9 @@ class ApbMaster:
         # The transfer completes in this clock
         if self.counter is not None:
             self.completed = self.counter()
-        rdata_value = dut.prdata.value
-        error_value = dut.pslverr.value
-        rdata = int(rdata_value) if rdata_value.is_resolvable else None
-        error = bool(int(error_value)) if error_value.is_resolvable else None
+        rdata = resolved(dut.prdata.value)
+        error = resolved(dut.pslverr.value)
+        error = None if error is None else bool(error)
 
         # Return to idle after the completing edge
         await FallingEdge(self.clock)

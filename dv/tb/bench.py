@@ -9,6 +9,17 @@ from cocotb.triggers import ClockCycles, FallingEdge, Timer
 CLOCK_PS = 2712
 NUM_CARRIERS = 4
 SAMPLE_BITS = 32
+RESOLVABLE = frozenset("01LH")
+
+
+def resolved(value):
+    """Unsigned value of a signal value, or None when a bit is not 0, 1, L or H.
+
+    LogicArray.is_resolvable builds one Logic object per bit, which made the
+    256-bit DAC bus the largest cost of the top-level tests, so the bits are
+    checked on the value's string instead.
+    """
+    return int(value) if set(str(value)) <= RESOLVABLE else None
 
 
 def pack_iq(i, q):
@@ -119,15 +130,12 @@ class Bench:
             self.clock += 1
 
             # Record the DAC word launched by the last rising edge
-            valid_value = dut.dac_valid.value
-            data_value = dut.dac_data.value
-            if not (valid_value.is_resolvable and data_value.is_resolvable):
-                if valid_value.is_resolvable and int(valid_value) == 0:
-                    pass
-                else:
+            valid = resolved(dut.dac_valid.value)
+            data = resolved(dut.dac_data.value)
+            if valid is None or data is None:
+                if valid != 0:
                     self.unresolved.append(self.clock)
             else:
-                valid = int(valid_value)
                 rises = valid & ~self.last_valid
                 falls = self.last_valid & ~valid
                 self.last_valid = valid
@@ -139,11 +147,10 @@ class Bench:
                 if valid and self.recording:
                     self.dac_clocks.append(self.clock)
                     self.dac_valid.append(valid)
-                    self.dac_words.append(int(data_value))
+                    self.dac_words.append(data)
 
             # Offer the next sample of every lane and note the handshakes
-            ready_value = dut.s_axis_tready.value
-            ready = int(ready_value) if ready_value.is_resolvable else 0
+            ready = resolved(dut.s_axis_tready.value) or 0
             tdata = self.tdata
             tvalid = 0
             for b in range(nb):

@@ -676,10 +676,9 @@ async def branch_protection(dut):
 
 
 def run_isolation(testcase, branches):
-    from common.sim import ROOT, run
-    run("sdf_tb_top", "test_top_isolation", Path(__file__).parent,
-        extra_sources=(ROOT / "dv" / "tb" / "sdf_tb_top.sv",), parameters={"NUM_BRANCHES": branches},
-        build_name=f"system-corner{branches}", testcase=testcase)
+    from common.sim import run_top
+    run_top("test_top_isolation", Path(__file__).parent, branches, build_name=f"system-corner{branches}",
+            testcase=testcase)
 
 
 def test_isolation_operators():
