@@ -60,9 +60,12 @@ and both the unit testbenches and the top-level tests follow it.
 The one exception is the gating and group limit of the combiner. They exist
 in a frame form (``combine()``) for the top level and in a clock form
 (``CombinerModel``) for the unit testbench, which needs flush and trip clear
-in any clock. Both forms call the same arithmetic functions, and
+in any clock. The clock form repeats the interpolator, gain and mixer
+arithmetic of the frame form on Python integers, because a numpy call per
+carrier and clock made it the slowest part of the combiner tests.
 ``dv/tests/combiner/test_combiner_model_forms.py`` checks without a simulator
-that they give the same bus and the same group trips.
+that these steps equal the frame-form functions and that both forms give the
+same bus and the same group trips.
 
 A unit testbench keeps only a clock-level adapter in its own folder. The
 adapter packs and unpacks the harness ports, aligns the model to the clock
@@ -82,6 +85,13 @@ and the four-branch bit-true tests run as four simulations from separate
 files. Test files that share a build wait for each other, so parallel pytest
 workers never compile one build twice. ``make test`` runs one worker per core
 and starts the long tests first (``LONG_TESTS`` in ``dv/common/sim.py``).
+
+The top-level builds (``sdf_top`` and ``sdf_tb_top``) make only the signals of
+the top module visible to cocotb, because every visible internal signal keeps
+Verilator from optimizing. With the whole hierarchy visible, the simulation of
+``test_bittrue_four_branches_dpd.py`` took 294 processor seconds instead of
+128. A test that reads an internal signal of these builds must pass
+``hierarchy=True`` to ``run()``, which gives it a build of its own.
 
 .. list-table::
    :header-rows: 1

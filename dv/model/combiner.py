@@ -93,6 +93,12 @@ def mix(y_i, y_q, phase16):
     return z_i, z_q
 
 
+def mix_sample(y_i, y_q, phase16):
+    """mix() of one sample in Python ints."""
+    cos, sin = cos_sin(phase16)
+    return (y_i * cos - y_q * sin + (1 << 14)) >> 15, (y_i * sin + y_q * cos + (1 << 14)) >> 15
+
+
 def carrier_chain(samples, gain):
     """Interpolated 737.28 Msps samples y (I, Q) of one carrier from its accepted samples."""
     a_i, a_q = gain_stage(samples, gain)
@@ -508,9 +514,7 @@ class CombinerModel:
                 y_q = self.filters[c][1].y(n)
                 if not gate[c]:
                     continue
-                cos, sin = cos_sin(phase16[c][s])
-                z_i = (y_i * cos - y_q * sin + (1 << 14)) >> 15
-                z_q = (y_i * sin + y_q * cos + (1 << 14)) >> 15
+                z_i, z_q = mix_sample(y_i, y_q, phase16[c][s])
                 pair_energy += z_i * z_i + z_q * z_q
                 sums[0][s] += z_i
                 sums[1][s] += z_q

@@ -5,8 +5,10 @@ import random
 import numpy as np
 import pytest
 
-from model.combiner import LATENCY, CombinerModel, combine
+from model.combiner import (LATENCY, CombinerModel, combine, gain_stage, gained, halfband, last_period, mix,
+                            mix_sample, polyphase)
 from model.config import NUM_CARRIERS, BranchConfig
+from model.fixed import to_signed
 
 PERIODS = 400
 
@@ -80,3 +82,29 @@ def test_combiner_model_forms(seed, limits, window_log2):
     assert not mismatches, f"first mismatches {mismatches[:4]}"
     assert trips == bus["group_trips"]
     assert trips, "no group tripped, so the group limit is not compared"
+
+
+def test_combiner_clock_arithmetic():
+    rng = np.random.default_rng(9)
+
+    # Last period of the interpolators, from one input to a full history
+    for length in list(range(1, 26)) * 40:
+        part = rng.integers(-32768, 32768, length)
+        expected = polyphase(halfband(part))[-6:].tolist()
+        assert last_period(part.tolist()) == expected, f"last period of {length} inputs"
+
+    # Gain stage on full-scale words and gains
+    words = rng.integers(0, 1 << 32, 4000)
+    gains = rng.integers(0, 1 << 16, 4000)
+    for word, gain in zip(words.tolist(), gains.tolist()):
+        real, imag = gain_stage(np.array([complex(to_signed(word, 16), to_signed(word >> 16, 16))]), gain)
+        assert gained(word, gain) == (int(real[0]), int(imag[0])), f"gain 0x{gain:04x} of 0x{word:08x}"
+
+    # Mixer over every phase
+    phases = np.arange(1 << 16)
+    y_i = rng.integers(-(1 << 17), 1 << 17, len(phases))
+    y_q = rng.integers(-(1 << 17), 1 << 17, len(phases))
+    z_i, z_q = mix(y_i, y_q, phases)
+    seen = [mix_sample(i, q, phase) for i, q, phase in zip(y_i.tolist(), y_q.tolist(), phases.tolist())]
+    assert seen == list(zip(z_i.tolist(), z_q.tolist())), "mixer of one sample"
+    print("last period, gain stage and mixer of the clock form equal the frame form", flush=True)
