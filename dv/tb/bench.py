@@ -15,9 +15,9 @@ RESOLVABLE = frozenset("01LH")
 def resolved(value):
     """Unsigned value of a signal value, or None when a bit is not 0, 1, L or H.
 
-    LogicArray.is_resolvable builds one Logic object per bit, which made the
-    256-bit DAC bus the largest cost of the top-level tests, so the bits are
-    checked on the value's string instead.
+    LogicArray.is_resolvable builds one Logic object per bit, which is slow for
+    the 256-bit DAC bus read in every clock, so the bits are checked on the
+    value's string instead.
     """
     return int(value) if set(str(value)) <= RESOLVABLE else None
 
