@@ -327,8 +327,14 @@ which keeps ``x(n - 3)`` and every observation sample that the
 interpolation filter reads at any lag inside the capture. The start
 command refuses with ``OUTCOME_BAD_SETTINGS`` when ``BLOCKS`` is 0 or above
 8, when ``Nu < 512``, or when ``B`` is 0 or above ``CFG.max_basis``.
-At default settings (``N = 8192``, ``D_first = 0``, 64 lags) ``Nu`` is
-8,121 and ``Na`` is 2,048.
+With ``N = 8192``, ``D_first = 0`` and 64 lags, the settings that the
+figures below use, ``Nu`` is 8,121 and ``Na`` is 2,048. The reset value of
+``ENG_LAG`` gives lags 48 to 111, because the observation trails the
+reference by the block's own 60 samples from the DPD input to the DAC (see
+*DPD and PA protection*) plus the delay of the DAC, the power amplifier and
+the feedback receiver. It covers up to 50 samples outside the block and gives
+``Nu = 8,073``. You must set ``FIRST`` so that the loop delay lies inside
+the range and off its edges.
 
 Integer delay
 ~~~~~~~~~~~~~
@@ -1357,7 +1363,8 @@ Slot time at default sizes
 
 The table gives the upper bound of each step at 24 terms and 8,192-sample
 captures with the default lag range, against a slot of 147,456 clocks
-(400 us). They are bounds that the units must meet, not measurements.
+(400 us). They are bounds that the units must meet, not measurements. Lags
+0 to 63 give the largest ``Nu``, so the table takes them.
 
 .. list-table:: Clocks per step
    :header-rows: 1

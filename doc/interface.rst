@@ -818,9 +818,10 @@ above ``CFG.max_basis``.
      - ``ENG_LAG``
      - RW
      - ``FIRST`` (7:0), ``BLOCKS`` (11:8)
-     - ``0x400``
+     - ``0x430``
      - First lag of the alignment search and its length in blocks of 16
-       lags, 1 to 8. The reset value gives lags 0 to 63.
+       lags, 1 to 8. The reset value gives lags 48 to 111 (see *Adaptation
+       engine*, section Usable samples).
    * - ``0x008``
      - ``ENG_QUALITY``
      - RW

@@ -257,7 +257,7 @@
 #define SDF_ENG_BASIS_COUNT_COUNT_SHIFT 0u
 #define SDF_ENG_BASIS_COUNT_COUNT_MASK  0x0000003fu
 #define SDF_ENG_LAG                     0x004u /* RW */
-#define SDF_ENG_LAG_RESET               0x00000400u
+#define SDF_ENG_LAG_RESET               0x00000430u
 #define SDF_ENG_LAG_FIRST_SHIFT         0u
 #define SDF_ENG_LAG_FIRST_MASK          0x000000ffu
 #define SDF_ENG_LAG_BLOCKS_SHIFT        8u

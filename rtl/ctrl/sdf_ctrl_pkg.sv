@@ -160,7 +160,7 @@ package sdf_ctrl_pkg;
   localparam eng_word_t ENG_BR_CTRL = 'h0c;
 
   // Engine reset values
-  localparam logic [LAG_FIRST_W-1:0] LAG_FIRST_RESET = '0;
+  localparam logic [LAG_FIRST_W-1:0] LAG_FIRST_RESET = 8'd48;
   localparam logic [LAG_BLOCKS_W-1:0] LAG_BLOCKS_RESET = 4'd4;
   localparam logic [QUALITY_W-1:0] QUALITY_RESET = 16'h8000;
   localparam logic [FLOOR_LOG2_W-1:0] DIAG_FLOOR_RESET = 6'h10;
