@@ -8,6 +8,12 @@ the EVM budget gate to partial admission was reviewed the same way (G1 to G8).
 The move of the coefficient bank into register-file RAMs and the protection
 checks on the APB port were reviewed together before their RTL, by a reviewer
 who got only the requirements and the two changed specifications (C1 to C10).
+The specifications of the observation scheduler, the capture unit, the job
+sequencer and their registers were reviewed before their integration at the
+top level, by a reviewer who got only the requirements and those documents
+(E1 to E7). A candidate rework of the CFR stages was reviewed the same way
+(P1 to P6). It is not built, and its findings are open problems that its
+specification must solve first (see the test plan, section CFR study).
 Each row gives the failing case, its severity, the fix or the reason for none,
 and the test or run that covers it. A test marked "not built yet" belongs to a unit that does not
 exist yet and is listed as planned in the test plan.
@@ -309,3 +315,113 @@ exist yet and is listed as planned in the test plan.
        the known issues.
      - Module synthesis of ``sdf_coef_bank`` (``make synth``), 62
        register-file macros per branch.
+   * - E1
+     - A stop (timeout, trip, soft reset or cleared enable) found in the
+       clock before the capture's ``done`` cancels a capture that has just
+       filled its buffer. Nobody retires the full buffer, so both buffers
+       stay full and every later slot ends with no buffer.
+     - high
+     - At the stop of a slot the sequencer retires every buffer that the
+       slot captured into and that is not free, after the capture's cancel
+       has acted.
+     - Sequencer unit test ``capture_done_meets_cancel``
+       (``dv/tests/ctrl/test_job_seq.py``).
+   * - E2
+     - A software build while a comparison is pending saves the diverging
+       table as the rollback copy and leaves the comparison pending, so a
+       later divergence rollback restores the diverging table while the
+       coefficient store returns to older coefficients.
+     - high
+     - The build's swap comes with a commit that clears ``PREV_VALID`` and
+       ``COMPARE_PENDING``, as a software swap does.
+     - Sequencer unit test ``build_while_pending`` and solver smoke test
+       ``build_commit``.
+   * - E3
+     - A basis-count or basis-table write between the accumulator's start
+       and the solver's or builder's start makes the solver read the Gram
+       matrix in the wrong layout or the builder fill the wrong LUTs.
+     - medium
+     - The sequencer takes one copy of the engine settings in the clock in
+       which the slot's bank wait ends, and every unit uses that copy.
+     - Sequencer unit test ``settings_held_for_the_slot``.
+   * - E4
+     - A build slot takes a boundary without a scheduler decision, so
+       builds delay every requesting branch and repeated builds starve
+       adaptation.
+     - medium
+     - The bound counts adaptation slots, each build slot delays every
+       requesting branch by one slot, and builds are meant for start-up and
+       reconfiguration (*Job sequencing and adaptation rules*).
+     - None. The scheduling tests run without builds.
+   * - E5
+     - Weights 15, 1, 1, 1 at a bound of 4 cannot give each branch its
+       weight share and serve every branch within four slots, and the
+       specification did not state the shares that result.
+     - medium
+     - The bound takes precedence, and *Observation scheduler* states the
+       resulting shares as a rule with a table.
+     - Scheduler unit test (``dv/tests/engine/test_obs_sched.py``) and the
+       top-level scheduling tests against the stated shares.
+   * - E6
+     - The reset lag range of 0 to 63 cannot hold the block's own 60 samples
+       from the DPD input to the DAC plus any outside delay, so every slot
+       after reset ends on the range edge.
+     - medium
+     - The reset range is 48 to 111, and the document tells you to set the
+       range around the loop delay.
+     - Register reset test ``test_engine_regs`` and the closed-loop tests,
+       which program the range for their loop.
+   * - E7
+     - A trip in the slot's last clock lets the swap go ahead, and a trip
+       outside the branch's slot is forgotten if software clears it before
+       the branch's next slot.
+     - low
+     - A trip or soft reset at any time while a new table is on trial is
+       latched per branch, and the branch's next slot rolls back. The swap
+       of the last clock is decided a clock earlier, so a trip in that clock
+       is caught by the latch instead.
+     - Sequencer unit test ``trip_on_trial``.
+   * - P1
+     - A carrier quiet for a long time saves a quarter of its allowance,
+       then drops 10 dB and spends it at once, reaching about 1.67 times its
+       EVM budget.
+     - high
+     - Open. The saving must follow the fast meter.
+     - None, the candidate is not built.
+   * - P2
+     - With the allowance nearly spent, a 0.25 dB lower threshold admits a
+       smaller fraction of a larger excess and leaves the peak 0.11 dB
+       higher.
+     - medium
+     - Open. The cancelled amount must be rounded towards the reachable
+       level, with the level step chosen from the peak against the
+       remaining allowance.
+     - None, the candidate is not built.
+   * - P3
+     - The carried group split keeps the owner from the first stage, so a
+       group-1 generator can hold a pulse whose parts are all zero, and a
+       carried part can cancel more than the excess.
+     - medium
+     - Open. The owner must come from the carried parts and each part be
+       capped at the excess.
+     - None, the candidate is not built.
+   * - P4
+     - The allocator's decision clock is given two different values.
+     - medium
+     - Open.
+     - None, the candidate is not built.
+   * - P5
+     - The merge window of at most 16 samples cannot cover the main lobe of
+       a 128-sample pulse for a 20 MHz carrier, so two peaks 17 to 38
+       samples apart are both cancelled in full.
+     - medium
+     - Open. The merge distance must grow with the pulse.
+     - None, the candidate is not built.
+   * - P6
+     - Eight low findings: a stale build register value, two definitions of
+       a budget refusal, a charge one step low, a truncated table end, a
+       wrong port count, a stale figure in a test, a guaranteed share that
+       can starve the other group, and unequal flush lengths after a clear.
+     - low
+     - Open.
+     - None, the candidate is not built.
