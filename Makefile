@@ -10,7 +10,7 @@ BUILD := build/flow
 PYTHON ?= python3
 
 # Shipped builds
-BUILDS := default one-branch solver accumulator lut-builder capture scheduler
+BUILDS := default one-branch solver accumulator lut-builder capture scheduler align
 TOP_default := sdf_top
 SOURCES_default := -f rtl/sdf.f
 TOP_one-branch := sdf_top_one_branch
@@ -25,6 +25,8 @@ TOP_lut-builder := sdf_lut_builder
 SOURCES_lut-builder := -f rtl/sdf.f
 TOP_capture := sdf_capture
 SOURCES_capture := -f rtl/sdf.f
+TOP_align := sdf_align
+SOURCES_align := -f rtl/sdf.f
 TOP_scheduler := sdf_obs_sched
 SOURCES_scheduler := -f rtl/sdf.f
 
