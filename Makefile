@@ -10,25 +10,11 @@ BUILD := build/flow
 PYTHON ?= python3
 
 # Shipped builds
-BUILDS := default one-branch solver accumulator lut-builder capture scheduler align
+BUILDS := default one-branch
 TOP_default := sdf_top
 SOURCES_default := -f rtl/sdf.f
 TOP_one-branch := sdf_top_one_branch
 SOURCES_one-branch := -f rtl/sdf.f syn/sdf_top_one_branch.sv
-
-# Engine units on their own until the job sequencer connects them at the top
-TOP_solver := sdf_solver
-SOURCES_solver := -f rtl/sdf.f
-TOP_accumulator := sdf_basis_accum
-SOURCES_accumulator := -f rtl/sdf.f
-TOP_lut-builder := sdf_lut_builder
-SOURCES_lut-builder := -f rtl/sdf.f
-TOP_capture := sdf_capture
-SOURCES_capture := -f rtl/sdf.f
-TOP_align := sdf_align
-SOURCES_align := -f rtl/sdf.f
-TOP_scheduler := sdf_obs_sched
-SOURCES_scheduler := -f rtl/sdf.f
 
 LINT_WAIVERS := syn/lint.vlt
 VERILATOR_FLAGS := --lint-only -Wall --quiet-stats
@@ -69,9 +55,9 @@ MUTANT_ARGS ?=
 
 help:
 	@echo "targets: lint test elab synth formal mutants"
-	@echo "  lint     Verilator -Wall and slang on every shipped build and engine unit"
+	@echo "  lint     Verilator -Wall and slang on every shipped build"
 	@echo "  test     every cocotb test under dv/tests"
-	@echo "  elab     Yosys elaboration check of every shipped build and engine unit"
+	@echo "  elab     Yosys elaboration check of every shipped build"
 	@echo "  synth    ASAP7 synthesis and static timing of the four-branch build"
 	@echo "  formal   SymbiYosys proofs of $(FORMAL_PROOFS)"
 	@echo "  mutants  mutation runs of $(MUTANT_TABLE)"
