@@ -33,7 +33,7 @@ TEST_RESULTS := $(BUILD)/test/results.xml
 # Synthesis
 SYNTH_TOP := sdf_top
 SYNTH_KEEP := sdf_ctrl sdf_branch sdf_combiner sdf_carrier sdf_cfr_stage sdf_cfr_peak_detect \
-  sdf_cfr_budget sdf_cfr_cpg sdf_dpd_actuator sdf_dpd_term sdf_coef_bank sdf_dpd_lut \
+  sdf_cfr_budget sdf_cfr_cpg sdf_dpd_actuator sdf_dpd_term sdf_coef_bank \
   sdf_power_protect sdf_obs_sched sdf_capture sdf_align sdf_basis_accum sdf_solver sdf_lut_builder
 SYNTH_JOBS ?= 4
 SYNTH_DIR := $(BUILD)/synth
