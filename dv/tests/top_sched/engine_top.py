@@ -1,0 +1,432 @@
+# Engine access and observation loop of the top-level engine tests
+
+import math
+import struct
+from collections import deque
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.utils import get_sim_time
+
+from nr.waveform import load_plan
+from tb.bench import CLOCK_PS, Bench
+from tests.top_corner.corner_util import (Adapter, TimedApb, branch_address, enable_carriers,
+                                          load_lanes, power_on, value)
+
+BRANCHES = 4
+HERE = Path(__file__).parent
+
+# Engine settings, offsets from 0x08000 (Interface, Adaptation engine registers)
+SETTINGS_BASE = 0x08000
+SETTINGS = {
+    "ENG_BASIS_COUNT": 0x000,
+    "ENG_LAG": 0x004,
+    "ENG_QUALITY": 0x008,
+    "ENG_DIAG_FLOOR": 0x00C,
+    "ENG_LAMBDA": 0x010,
+    "ENG_MU": 0x014,
+    "ENG_PIVOT": 0x018,
+    "ENG_STEP_LIMIT": 0x01C,
+    "ENG_ERR_RATIO": 0x020,
+    "ENG_GAIN_RE": 0x024,
+    "ENG_GAIN_IM": 0x028,
+    "ENG_SLOT_LEN": 0x030,
+    "ENG_SETTLE": 0x034,
+    "ENG_BOUND": 0x038,
+    "ENG_CAP_LEN": 0x03C,
+    "ENG_CLIP": 0x040,
+    "ENG_REF_FLOOR": 0x044,
+    "ENG_OBS_FLOOR": 0x048,
+    "ENG_CAP_HOLD": 0x04C,
+    "ENG_CAP_PAGE": 0x050,
+    "ENG_CAP_CMD": 0x054,
+    "ENG_CAP_STATUS": 0x058,
+    "ENG_SLOT_STATUS": 0x060,
+}
+
+# Engine branch registers, offsets from 0x08400 + 0x100 * b
+ENGINE_BRANCH_BASE = 0x08400
+ENGINE_BRANCH_STRIDE = 0x100
+BRANCH_REGS = {
+    "ENG_BR_CMD": 0x00,
+    "ENG_BR_STATUS": 0x04,
+    "ENG_BR_OUTCOME": 0x08,
+    "ENG_BR_DELAY": 0x0C,
+    "ENG_BR_X_ENERGY_LO": 0x18,
+    "ENG_BR_X_ENERGY_HI": 0x1C,
+    "ENG_BR_NERR": 0x28,
+    "ENG_BR_NERR_REF": 0x2C,
+    "ENG_BR_CTRL": 0x30,
+}
+COEF_BASE = 0x0C000
+COEF_STRIDE = 0x400
+
+# Status bits
+C_VALID = 1 << 0
+PREV_VALID = 1 << 1
+COMPARE_PENDING = 1 << 2
+BUILD_BUSY = 1 << 3
+
+# Outcome codes (Adaptation engine, Sequencing and outcomes)
+OK = 0
+ILL_CONDITIONED = 1
+DIVERGING = 2
+ALIGN_WEAK = 3
+ALIGN_EDGE = 4
+ERROR_GROW = 5
+BAD_SETTINGS = 6
+COEF_INVALID = 7
+NO_BUFFER = 8
+CLIPPED = 9
+LOW_POWER = 10
+TRIPPED = 11
+CANCELLED = 12
+TIMEOUT = 13
+OBS_INVALID = 14
+GAIN_CHANGED = 15
+OUTCOME_NAMES = {
+    OK: "ok", ILL_CONDITIONED: "ill-conditioned", DIVERGING: "diverging", ALIGN_WEAK: "align weak",
+    ALIGN_EDGE: "align edge", ERROR_GROW: "error grew", BAD_SETTINGS: "bad settings",
+    COEF_INVALID: "coefficients invalid", NO_BUFFER: "no buffer", CLIPPED: "clipped",
+    LOW_POWER: "low power", TRIPPED: "tripped", CANCELLED: "cancelled", TIMEOUT: "timeout",
+    OBS_INVALID: "observation invalid", GAIN_CHANGED: "gain changed",
+}
+
+FP32_ONE = 0x3F800000
+FP32_INF = 0x7F800000
+
+# Observation loop: DAC to obs_data, in clocks, and the lag range that covers it
+LOOP_DELAY = 4
+LAG_FIRST = 32
+LAG_BLOCKS = 4
+
+# Slot sizes of the adapting tests
+CAPTURE = 1024
+SETTLE = 16
+BASIS = 8
+SLOT_SHORT = 1024
+SLOT_FULL = 16384
+
+SWAP_CLOCKS = 65
+SWAP_DONE_EVENT = 1 << 6
+TRIP_EVENT = 1 << 7
+
+
+def run_tests(module, build_name, testcase):
+    from common.sim import run_top
+    run_top(module, HERE, BRANCHES, build_name=build_name, testcase=testcase)
+
+
+def now_clock():
+    return get_sim_time("ps") // CLOCK_PS
+
+
+def fp32_bits(number):
+    return struct.unpack("<I", struct.pack("<f", number))[0]
+
+
+def outcome_text(code):
+    return f"{code} ({OUTCOME_NAMES.get(code, 'unknown')})"
+
+
+class Engine:
+    """Named access to the engine registers, checking PSLVERR on every access."""
+
+    def __init__(self, apb):
+        self.apb = apb
+        self.port = Adapter(apb)
+
+    async def write(self, address, data, expect_error=False, label=""):
+        error = await self.port.write(address, int(data) & 0xFFFFFFFF)
+        assert error == expect_error, f"write of {label or hex(address)}: PSLVERR {error}, expected {expect_error}"
+        return error
+
+    async def read(self, address, expect_error=False, label=""):
+        data, error = await self.port.read(address)
+        assert error == expect_error, f"read of {label or hex(address)}: PSLVERR {error}, expected {expect_error}"
+        return data
+
+    async def set(self, name, data, expect_error=False):
+        return await self.write(SETTINGS_BASE + SETTINGS[name], data, expect_error, name)
+
+    async def get(self, name):
+        return await self.read(SETTINGS_BASE + SETTINGS[name], label=name)
+
+    def branch_reg(self, branch, name):
+        return ENGINE_BRANCH_BASE + ENGINE_BRANCH_STRIDE * branch + BRANCH_REGS[name]
+
+    async def set_branch(self, branch, name, data, expect_error=False):
+        return await self.write(self.branch_reg(branch, name), data, expect_error, f"{name} of branch {branch}")
+
+    async def get_branch(self, branch, name):
+        return await self.read(self.branch_reg(branch, name), label=f"{name} of branch {branch}")
+
+    async def control(self, branch, enable, weight=1):
+        await self.set_branch(branch, "ENG_BR_CTRL", (int(enable) & 1) | ((weight & 0xF) << 4))
+
+    async def outcome(self, branch):
+        """(code, count) of the last recorded outcome."""
+        word = await self.get_branch(branch, "ENG_BR_OUTCOME")
+        return word & 0xF, word >> 16
+
+    async def status(self, branch):
+        return await self.get_branch(branch, "ENG_BR_STATUS")
+
+    def coef_address(self, branch, term, part, half=0):
+        return COEF_BASE + COEF_STRIDE * branch + 4 * ((half << 7) | (term << 1) | part)
+
+    async def write_coef(self, branch, term, part, bits, expect_error=False):
+        return await self.write(self.coef_address(branch, term, part), bits, expect_error,
+                                f"coefficient {term}.{part} of branch {branch}")
+
+    async def read_coefs(self, branch, count, half=0):
+        words = []
+        for term in range(count):
+            for part in range(2):
+                words.append(await self.read(self.coef_address(branch, term, part, half),
+                                             label=f"coefficient {term}.{part} of branch {branch}"))
+        return words
+
+    async def identity(self, branch, max_basis):
+        """Identity coefficients over every term the build has (basis table at reset)."""
+        for term in range(max_basis):
+            await self.write_coef(branch, term, 0, FP32_ONE if term == 0 else 0)
+            await self.write_coef(branch, term, 1, 0)
+
+    async def max_basis(self):
+        word = await self.read(value("SDF_BUILD2"), label="BUILD2")
+        return (word & value("SDF_BUILD2_MAX_BASIS_MASK")) >> value("SDF_BUILD2_MAX_BASIS_SHIFT")
+
+    async def bank_status(self, branch):
+        return await self.read(branch_address(branch, "SDF_BR_STATUS"), label=f"BR_STATUS of branch {branch}")
+
+    async def active_bank(self, branch):
+        status = await self.bank_status(branch)
+        return (status & value("SDF_BR_STATUS_ACTIVE_BANK_MASK")) >> value("SDF_BR_STATUS_ACTIVE_BANK_SHIFT")
+
+    async def engine_own(self, branch):
+        return bool(await self.bank_status(branch) & value("SDF_BR_STATUS_ENGINE_OWN_MASK"))
+
+    def lut_address(self, branch, term, entry, part, active):
+        view = value("SDF_LUT_ACTIVE") if active else value("SDF_LUT_SHADOW")
+        return value("SDF_LUT_BASE", branch) + view + value("SDF_LUT_OFFSET", term, entry, part)
+
+    async def read_lut(self, branch, terms, active=True):
+        """(terms, 64) complex integer table read over the LUT window."""
+        table = np.zeros((len(terms), 64), dtype=np.complex128)
+        for row, term in enumerate(terms):
+            for entry in range(64):
+                parts = []
+                for part in range(2):
+                    word = await self.read(self.lut_address(branch, term, entry, part, active))
+                    parts.append(word - (1 << 32) if word >> 31 else word)
+                table[row, entry] = parts[0] + 1j * parts[1]
+        return table
+
+
+class SlotMonitor:
+    """Clock and obs_sw_sel of every obs_sw_strobe."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.strobes = []
+        self.task = None
+
+    def start(self):
+        self.task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        if self.task is not None:
+            self.task.cancel()
+            self.task = None
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.obs_sw_strobe)
+            await ReadOnly()
+            if int(dut.obs_sw_strobe.value) != 1:
+                continue
+            self.strobes.append((now_clock(), int(dut.obs_sw_sel.value)))
+            dut._log.info(f"obs_sw_strobe for branch {self.strobes[-1][1]} in clock {self.strobes[-1][0]}")
+
+    def branches(self):
+        return [branch for _, branch in self.strobes]
+
+    def since(self, clock):
+        return [(c, b) for c, b in self.strobes if c >= clock]
+
+
+class ObservationLoop:
+    """The selected branch's DAC output, delayed, compressed, scaled and saturated to 16 bits.
+
+    obs_sw_sel is taken at each obs_sw_strobe. gain holds a complex gain per branch, so a
+    zero gain gives a silent observation and a large one clips.
+    """
+
+    def __init__(self, dut, delay=LOOP_DELAY, compression=0.1, gain=0.5):
+        self.dut = dut
+        self.delay = delay
+        self.compression = compression
+        self.gain = [complex(gain)] * BRANCHES
+        self.valid = True
+        self.selected = 0
+        self.line = deque([0] * delay)
+        self.task = None
+
+    def start(self):
+        self.dut.obs_valid.value = 1
+        self.task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        if self.task is not None:
+            self.task.cancel()
+            self.task = None
+
+    def _sample(self, part, gain):
+        i = ((part & 0xFFFF) ^ 0x8000) - 0x8000
+        q = (((part >> 16) & 0xFFFF) ^ 0x8000) - 0x8000
+        x = complex(i, q)
+        y = gain * x * (1.0 - self.compression * (i * i + q * q) / 2.0 ** 30)
+        real = min(32767, max(-32768, int(math.floor(y.real + 0.5))))
+        imag = min(32767, max(-32768, int(math.floor(y.imag + 0.5))))
+        return ((imag & 0xFFFF) << 16) | (real & 0xFFFF)
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+
+            # Follow the switch
+            strobe = dut.obs_sw_strobe.value
+            if strobe.is_resolvable and int(strobe):
+                self.selected = int(dut.obs_sw_sel.value)
+
+            # Delay the selected branch's DAC pair
+            data = dut.dac_data.value
+            word = (int(data) >> (64 * self.selected)) & ((1 << 64) - 1) if data.is_resolvable else 0
+            self.line.append(word)
+            word = self.line.popleft()
+
+            # Distort, scale and saturate both samples
+            gain = self.gain[self.selected]
+            out = self._sample(word & 0xFFFFFFFF, gain) | (self._sample(word >> 32, gain) << 32)
+            dut.obs_data.value = out
+            dut.obs_valid.value = int(self.valid)
+
+
+def carrier_plan(clocks):
+    """Carriers of the narrow plan, long enough to feed the given clocks."""
+    carriers = load_plan("narrow", symbols=2)
+    periods = clocks // 3 + 64
+    for carrier in carriers:
+        repeats = periods // len(carrier.samples) + 1
+        carrier.samples = np.tile(carrier.samples, repeats)[:periods]
+    return carriers
+
+
+class TopRun:
+    """One run from reset: APB, engine access, carriers, observation loop and slot monitor."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.log = dut._log
+        self.apb = None
+        self.engine = None
+        self.bench = None
+        self.loop = None
+        self.monitor = None
+
+    async def start(self, first=True, carriers=None, loop=True, carrier_branches=range(BRANCHES)):
+        """Reset, program the carriers and start the sources, the loop and the monitor."""
+        dut = self.dut
+        if first:
+            await power_on(dut)
+        else:
+            await FallingEdge(dut.clk)
+            dut.rst_n.value = 0
+            dut.psel.value = 0
+            dut.penable.value = 0
+            dut.s_axis_tvalid.value = 0
+            await ClockCycles(dut.clk, 8)
+            await FallingEdge(dut.clk)
+            dut.rst_n.value = 1
+        await ClockCycles(dut.clk, 4)
+        self.apb = TimedApb(dut)
+        self.engine = Engine(self.apb)
+        self.monitor = SlotMonitor(dut)
+        self.monitor.start()
+
+        # Start the carriers
+        self.bench = Bench(dut, BRANCHES)
+        if carriers is not None:
+            for branch in carrier_branches:
+                await enable_carriers(self.apb, branch, carriers)
+            await FallingEdge(dut.clk)
+            load_lanes(self.bench, carrier_branches, carriers)
+        self.bench.start()
+        if loop:
+            self.loop = ObservationLoop(dut)
+            self.loop.start()
+        else:
+            dut.obs_valid.value = 1
+            dut.obs_data.value = 0
+        self.log.info(f"run started in clock {now_clock()}")
+
+    def stop(self):
+        for part in (self.bench, self.loop, self.monitor):
+            if part is not None:
+                part.stop()
+
+    async def program(self, slot_len, bound=4, basis=BASIS, capture=CAPTURE, settle=SETTLE,
+                      valid=range(BRANCHES)):
+        """Slot, capture and alignment settings, and identity coefficients on the valid branches."""
+        engine = self.engine
+        await engine.set("ENG_SLOT_LEN", slot_len)
+        await engine.set("ENG_SETTLE", settle)
+        await engine.set("ENG_BOUND", bound)
+        await engine.set("ENG_CAP_LEN", capture)
+        await engine.set("ENG_BASIS_COUNT", basis)
+        await engine.set("ENG_LAG", LAG_FIRST | (LAG_BLOCKS << 8))
+        self.max_basis = await engine.max_basis()
+        for branch in valid:
+            await engine.identity(branch, self.max_basis)
+            status = await engine.status(branch)
+            assert status & C_VALID, f"branch {branch}: C_VALID low after writing the coefficients"
+        self.log.info(f"engine programmed: slot {slot_len} clocks, bound {bound}, {basis} basis terms, "
+                      f"{capture}-sample captures, identity coefficients on branches {list(valid)}")
+
+    async def next_strobe(self, branch=None, timeout=None):
+        """Wait for the next obs_sw_strobe (of one branch) and return its clock."""
+        count = len(self.monitor.strobes)
+        limit = now_clock() + (timeout or 4 * SLOT_FULL)
+        while now_clock() < limit:
+            await ClockCycles(self.dut.clk, 16)
+            for clock, selected in self.monitor.strobes[count:]:
+                if branch is None or selected == branch:
+                    return clock
+            count = len(self.monitor.strobes)
+        raise AssertionError(f"no obs_sw_strobe{'' if branch is None else f' for branch {branch}'} "
+                             f"by clock {limit}")
+
+    async def wait_until(self, clock):
+        remaining = clock - now_clock()
+        if remaining > 0:
+            await ClockCycles(self.dut.clk, remaining)
+
+    async def wait_outcome(self, branch, count, timeout=4 * SLOT_FULL):
+        """Poll until the branch has recorded more than count outcomes, and return (code, count)."""
+        limit = now_clock() + timeout
+        while now_clock() < limit:
+            code, seen = await self.engine.outcome(branch)
+            if seen != count:
+                return code, seen
+            await ClockCycles(self.dut.clk, 64)
+        raise AssertionError(f"branch {branch}: no outcome recorded after outcome {count} by clock {limit}")
+
+    def dac(self, branch):
+        """Clocks and packed DAC words of one branch since the bench started."""
+        clocks, samples = self.bench.dac(branch)
+        return clocks, samples
