@@ -1,7 +1,6 @@
 # Engine access and observation loop of the top-level engine tests
 
 import math
-import struct
 from collections import deque
 from pathlib import Path
 
@@ -109,6 +108,9 @@ BASIS = 8
 SLOT_SHORT = 1024
 SLOT_FULL = 16384
 
+# BR_STATUS.GAIN_UNITY, which the register header does not list yet
+GAIN_UNITY = 1 << 9
+
 SWAP_CLOCKS = 65
 SWAP_DONE_EVENT = 1 << 6
 TRIP_EVENT = 1 << 7
@@ -121,10 +123,6 @@ def run_tests(module, build_name, testcase):
 
 def now_clock():
     return get_sim_time("ps") // CLOCK_PS
-
-
-def fp32_bits(number):
-    return struct.unpack("<I", struct.pack("<f", number))[0]
 
 
 def outcome_text(code):
@@ -329,6 +327,7 @@ def carrier_plan(clocks):
 
 class TopRun:
     """One run from reset: APB, engine access, carriers, observation loop and slot monitor."""
+    powered = False
 
     def __init__(self, dut):
         self.dut = dut
@@ -339,10 +338,11 @@ class TopRun:
         self.loop = None
         self.monitor = None
 
-    async def start(self, first=True, carriers=None, loop=True, carrier_branches=range(BRANCHES)):
+    async def start(self, carriers=None, loop=True, carrier_branches=range(BRANCHES)):
         """Reset, program the carriers and start the sources, the loop and the monitor."""
         dut = self.dut
-        if first:
+        if not TopRun.powered:
+            TopRun.powered = True
             await power_on(dut)
         else:
             await FallingEdge(dut.clk)

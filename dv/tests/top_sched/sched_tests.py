@@ -36,7 +36,7 @@ async def schedule_case(dut, weights, bound, enabled, invalid=()):
     strobe, but still take their place in the sequence.
     """
     run = TopRun(dut)
-    await run.start(first=True, carriers=None, loop=False)
+    await run.start(carriers=None, loop=False)
     engine = run.engine
     log = run.log
     await run.program(SLOT_SHORT, bound=bound, valid=[b for b in range(BRANCHES) if b not in invalid])
