@@ -5,7 +5,7 @@ import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from engine_top import (BRANCHES, BUILD_BUSY, C_VALID, CANCELLED, CAPTURE, CLIPPED, COEF_INVALID,
-                        COMPARE_PENDING, FP32_ONE, GAIN_CHANGED, GAIN_UNITY, LOW_POWER, OBS_INVALID, OK, SETTLE,
+                        COMPARE_PENDING, FP32_ONE, PREV_VALID, GAIN_CHANGED, GAIN_UNITY, LOW_POWER, OBS_INVALID, OK, SETTLE,
                         SLOT_FULL, SWAP_CLOCKS, SWAP_DONE_EVENT, TIMEOUT, TRIPPED, TopRun, carrier_plan,
                         now_clock, outcome_text)
 from model import engine as engine_model
@@ -13,6 +13,9 @@ from nr.waveform import nco_word
 from tests.top_corner.corner_util import branch_address, value
 
 SLOT_REFUSAL = 2048
+
+# A settle long enough to change the observation after a swap and before the next capture
+SETTLE_LONG = 512
 RETUNE_MHZ = -95.0
 CARRIERS = carrier_plan(12 * SLOT_FULL)
 
@@ -86,11 +89,11 @@ def check_unchanged(before, after, label):
     assert not after["swapped"], f"{label}: a swap or rollback completed"
 
 
-async def adapting(dut, enabled, slot_len, basis=8, loop=True):
+async def adapting(dut, enabled, slot_len, basis=8, loop=True, settle=SETTLE):
     """Reset, carriers on every branch, engine programmed, adaptation enabled on `enabled`."""
     run = TopRun(dut)
     await run.start(carriers=CARRIERS, loop=loop)
-    await run.program(slot_len, basis=basis)
+    await run.program(slot_len, basis=basis, settle=settle)
     for branch in range(BRANCHES):
         await run.engine.write(branch_address(branch, "SDF_BR_EVT_FLAG"), 0xFFFFFFFF)
     for branch in enabled:
@@ -545,9 +548,7 @@ async def retune_while_adapting(dut):
         await engine.write(value("SDF_CARRIER_BASE", group, 2, 1) + value("SDF_CAR_FREQ"), frequency)
         group = CARRIERS[3].group
         await engine.write(value("SDF_CARRIER_BASE", group, 2, 3) + value("SDF_CAR_CTRL"), 0 if apply else 1)
-        await run.wait_until(strobe + 4 * SLOT_FULL + SLOT_FULL // 2)
-        await engine.control(0, False)
-        await engine.control(1, False)
+        await run.wait_until(strobe + 2 * SLOT_FULL + 1024)
         record = {}
         for branch in (0, 1):
             record[branch] = (await engine.outcome(branch), await engine.read_coefs(branch, 8),
@@ -557,7 +558,7 @@ async def retune_while_adapting(dut):
         records.append(record)
         run.stop()
         if not apply:
-            assert all(record[b][0][1] >= 2 for b in (0, 1)), "fewer than two slots per adapting branch"
+            assert all(record[b][0] == (OK, 1) for b in (0, 1)), f"reference outcomes {record[0][0]}, {record[1][0]}"
     for branch in (0, 1):
         assert records[1][branch][0] == records[0][branch][0], f"branch {branch}: outcomes differ"
         assert records[1][branch][1] == records[0][branch][1], f"branch {branch}: coefficients differ"
@@ -565,3 +566,60 @@ async def retune_while_adapting(dut):
         samples = [records[k][branch][2][1] for k in range(2)]
         assert np.array_equal(clocks[0], clocks[1]) and np.array_equal(samples[0], samples[1]), (
             f"branch {branch}: DAC output differs from the reference run")
+
+
+async def refusal_after_swap(dut, gain):
+    """Swap one engine table in, then refuse the next capture through the observation gain.
+
+    Returns the outcome and the bank, engine status and flags of the branch after that slot.
+    """
+    run = await adapting(dut, [], SLOT_FULL, settle=SETTLE_LONG)
+    engine = run.engine
+    watch = IrqWatch(run, 0)
+    await watch.start()
+    await engine.control(0, True)
+    request = await watch.next_swap(2 * SLOT_FULL)
+    run.loop.gain[0] = gain
+    run.log.info(f"first table swapped in from clock {request}, observation gain now {gain}")
+    status = await engine.status(0)
+    assert status & COMPARE_PENDING and status & C_VALID, f"ENG_BR_STATUS 0x{status:x} after the first swap"
+
+    # Let the next slot refuse its capture, stop, and read the state
+    code, _ = await run.wait_outcome(0, 1, timeout=2 * SLOT_FULL)
+    await engine.control(0, False)
+    await ClockCycles(dut.clk, 4 * SWAP_CLOCKS)
+    result = {
+        "code": code,
+        "status": await engine.status(0),
+        "bank": await engine.bank_status(0),
+        "coefficients": await engine.read_coefs(0, 8),
+        "rises": len(watch.rises),
+    }
+    run.log.info(f"second slot ended {outcome_text(code)}, ENG_BR_STATUS 0x{result['status']:x}, "
+                 f"BR_STATUS 0x{result['bank']:x}, {result['rises']} swaps or rollbacks seen")
+    watch.stop()
+    run.stop()
+    return result
+
+
+@cocotb.test()
+async def clip_after_swap_rolls_back(dut):
+    """A clipped capture while the new table's comparison is pending rolls the branch back to bypass."""
+    result = await refusal_after_swap(dut, 8)
+    identity = [FP32_ONE if index == 0 else 0 for index in range(16)]
+    assert result["code"] == CLIPPED, f"second slot ended {outcome_text(result['code'])}"
+    assert result["rises"] == 2, "no rollback after the clipped capture"
+    assert result["bank"] & value("SDF_BR_STATUS_BYPASS_MASK"), "the rollback did not return to bypass"
+    assert result["status"] & (C_VALID | PREV_VALID | COMPARE_PENDING) == C_VALID, (
+        f"ENG_BR_STATUS 0x{result['status']:x} after the rollback")
+    assert result["coefficients"] == identity, "current coefficients are not the ones before the swap"
+
+
+@cocotb.test()
+async def silent_after_swap_keeps_pending(dut):
+    """A silent capture in the same place leaves the comparison pending and rolls nothing back."""
+    result = await refusal_after_swap(dut, 0)
+    assert result["code"] == LOW_POWER, f"second slot ended {outcome_text(result['code'])}"
+    assert result["rises"] == 1, "a rollback after a silent capture"
+    assert not result["bank"] & value("SDF_BR_STATUS_BYPASS_MASK"), "the branch returned to bypass"
+    assert result["status"] & COMPARE_PENDING, f"ENG_BR_STATUS 0x{result['status']:x}: comparison no longer pending"

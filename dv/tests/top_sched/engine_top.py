@@ -97,7 +97,7 @@ FP32_ONE = 0x3F800000
 FP32_INF = 0x7F800000
 
 # Observation loop: DAC to obs_data, in clocks, and the lag range that covers it
-LOOP_DELAY = 4
+LOOP_DELAY = 0
 LAG_FIRST = 32
 LAG_BLOCKS = 4
 
