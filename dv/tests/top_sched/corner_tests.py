@@ -27,6 +27,9 @@ MID_CAPTURE = SETTLE + CAPTURE // 4
 MID_SOLVE = SETTLE + CAPTURE // 2 + 5 * (921 + 32) + 200 + 11 * (921 + 16) + 74 + 2700
 SLOT_SOLVE = 32768
 
+# The first slot can start up to a slot after the enable, and it swaps at its end
+FIRST_SWAP_TIMEOUT = 3 * SLOT_FULL
+
 
 class IrqWatch:
     """Clock of every rise of one branch's irq, with SWAP_DONE as its only enabled event."""
@@ -384,7 +387,7 @@ async def back_to_back_slots(dut):
     basis = engine_model.default_basis()
     await engine.control(0, True)
     for slot in range(3):
-        request = await watch.next_swap(2 * SLOT_FULL)
+        request = await watch.next_swap(FIRST_SWAP_TIMEOUT)
         code, count = await engine.outcome(0)
         words = await engine.read_coefs(0, 8)
         coefficients = [(np.frombuffer(np.uint32(words[2 * t]).tobytes(), dtype=np.float32)[0],
@@ -466,7 +469,7 @@ async def hard_reset_in_swap(dut):
     watch = IrqWatch(run, 0)
     await watch.start()
     await engine.control(0, True)
-    request = await watch.next_swap(2 * SLOT_FULL)
+    request = await watch.next_swap(FIRST_SWAP_TIMEOUT)
 
     # Catch the next slot-end swap while it copies
     await run.wait_until(request + SLOT_FULL + 8)
@@ -513,7 +516,7 @@ async def soft_reset_in_swap(dut):
     watch = IrqWatch(run, 0)
     await watch.start()
     await engine.control(0, True)
-    request = await watch.next_swap(2 * SLOT_FULL)
+    request = await watch.next_swap(FIRST_SWAP_TIMEOUT)
     active = await engine.active_bank(0)
 
     # Set SOFT_RESET so that it takes effect 20 clocks into the next swap
@@ -578,7 +581,7 @@ async def refusal_after_swap(dut, gain):
     watch = IrqWatch(run, 0)
     await watch.start()
     await engine.control(0, True)
-    request = await watch.next_swap(2 * SLOT_FULL)
+    request = await watch.next_swap(FIRST_SWAP_TIMEOUT)
     run.loop.gain[0] = gain
     run.log.info(f"first table swapped in from clock {request}, observation gain now {gain}")
     status = await engine.status(0)
