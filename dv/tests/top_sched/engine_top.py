@@ -96,17 +96,18 @@ OUTCOME_NAMES = {
 FP32_ONE = 0x3F800000
 FP32_INF = 0x7F800000
 
-# Observation loop: DAC to obs_data, in clocks, and the lag range that covers it
+# Observation loop delay in clocks. The capture sees the DAC pair one clock late and
+# the DAC trails the reference by 30 clocks, so the lag is 62 samples, inside lags 48 to 79.
 LOOP_DELAY = 0
-LAG_FIRST = 32
-LAG_BLOCKS = 4
+LAG_FIRST = 48
+LAG_BLOCKS = 2
 
 # Slot sizes of the adapting tests
 CAPTURE = 1024
 SETTLE = 16
 BASIS = 8
 SLOT_SHORT = 1024
-SLOT_FULL = 16384
+SLOT_FULL = 13312
 
 # BR_STATUS.GAIN_UNITY, which the register header does not list yet
 GAIN_UNITY = 1 << 9
