@@ -5,9 +5,9 @@ import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from engine_top import (BRANCHES, BUILD_BUSY, C_VALID, CANCELLED, CAPTURE, CLIPPED, COEF_INVALID,
-                        COMPARE_PENDING, FP32_ONE, PREV_VALID, GAIN_CHANGED, GAIN_UNITY, LOW_POWER, OBS_INVALID, OK, SETTLE,
-                        SLOT_FULL, SWAP_CLOCKS, SWAP_DONE_EVENT, TIMEOUT, TRIPPED, TopRun, carrier_plan,
-                        now_clock, outcome_text)
+                        COMPARE_PENDING, FP32_ONE, GAIN_UNITY, LOW_POWER, OBS_INVALID, OK, PREV_VALID,
+                        SETTLE, SLOT_FULL, SWAP_CLOCKS, SWAP_DONE_EVENT, TIMEOUT, TRIPPED, TopRun,
+                        carrier_plan, now_clock, outcome_text)
 from model import engine as engine_model
 from nr.waveform import nco_word
 from tests.top_corner.corner_util import branch_address, value
@@ -217,7 +217,7 @@ async def trip_in_capture(dut):
     code, seen = await engine.outcome(0)
     run.log.info(f"slot with a trip in its capture ended {outcome_text(code)}")
     assert seen == count + 1, f"{seen - count} outcomes for one slot"
-    assert code in (TRIPPED, GAIN_CHANGED), f"outcome {outcome_text(code)} after a trip in mid-capture"
+    assert code == TRIPPED, f"outcome {outcome_text(code)} after a trip in mid-capture"
     check_unchanged(before, await snapshot(run, 0, 8), "trip in capture")
     flags = await engine.read(branch_address(0, "SDF_BR_EVT_FLAG"))
     assert flags & (1 << 7), "no TRIP event on branch 0"
@@ -242,6 +242,7 @@ async def trip_in_solve(dut):
     run.log.info(f"slot ended {outcome_text(code)}, Ex {energy}, normalized error 0x{error:08x}")
     assert code == TRIPPED, f"outcome {outcome_text(code)} after a trip in mid-solve"
     assert energy != 0, "the slot ended before its accumulation, so the trip did not fall in the solve"
+    assert error == 0, "the solve finished before the trip"
     check_unchanged(before, await snapshot(run, 0, run.max_basis), "trip in solve")
     run.stop()
 
@@ -273,14 +274,15 @@ async def entry_loaded_refused(dut):
     assert count >= 2 and code == COEF_INVALID, f"branch 0 ended {outcome_text(code)} after {count} slots"
     assert 0 not in strobes, "the switch turned to a branch with invalid coefficients"
 
-    # Write coefficients and build them, which validates the branch again
+    # Write coefficients and build them in a slot long enough for the build
     await engine.control(0, False)
     await engine.control(1, False)
     await ClockCycles(dut.clk, 2 * SLOT_REFUSAL)
+    await engine.set("ENG_SLOT_LEN", SLOT_FULL)
     await engine.identity(0, run.max_basis)
     active = await engine.active_bank(0)
     await engine.set_branch(0, "ENG_BR_CMD", 1)
-    for _ in range(200):
+    for _ in range(SLOT_FULL // 32):
         status = await engine.status(0)
         if not status & BUILD_BUSY:
             break
@@ -294,7 +296,7 @@ async def entry_loaded_refused(dut):
 
     # The next slot of the branch reaches the switch
     await engine.control(0, True)
-    await run.next_strobe(0, timeout=4 * SLOT_REFUSAL)
+    await run.next_strobe(0, timeout=2 * SLOT_FULL)
     run.stop()
 
 
@@ -510,17 +512,21 @@ async def soft_reset_in_slot(dut):
 
 @cocotb.test()
 async def soft_reset_in_swap(dut):
-    """SOFT_RESET during the slot-end swap lets the swap complete, and an access right after the release is served."""
+    """SOFT_RESET during the slot-end swap lets the swap complete, and an access right after the release is served.
+
+    Branch 1 takes every other slot, so the slot after the swap is not on the branch in soft reset.
+    """
     run = await adapting(dut, [], SLOT_FULL)
     engine = run.engine
     watch = IrqWatch(run, 0)
     await watch.start()
     await engine.control(0, True)
+    await engine.control(1, True)
     request = await watch.next_swap(FIRST_SWAP_TIMEOUT)
     active = await engine.active_bank(0)
 
-    # Set SOFT_RESET so that it takes effect 20 clocks into the next swap
-    await run.wait_until(request + SLOT_FULL + 20 - 4)
+    # Set SOFT_RESET so that it takes effect 20 clocks into the next swap of branch 0
+    await run.wait_until(request + 2 * SLOT_FULL + 20 - 4)
     await engine.write(branch_address(0, "SDF_BR_CTRL"), 1)
     await engine.control(0, False)
     await ClockCycles(dut.clk, 2 * SWAP_CLOCKS)

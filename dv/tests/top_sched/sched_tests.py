@@ -87,6 +87,13 @@ async def schedule_case(dut, weights, bound, enabled, invalid=()):
         assert abs(shares[branch] - target[branch]) <= 0.05, (
             f"branch {branch} share {shares[branch]:.3f} against {target[branch]:.3f}")
 
+    # Check the slot count and the last branch, with the grid stopped
+    status = await engine.get("ENG_SLOT_STATUS")
+    busy, last, count = status & 1, (status >> 4) & 3, status >> 16
+    log.info(f"ENG_SLOT_STATUS: BUSY {busy}, BRANCH {last}, COUNT {count}")
+    assert not busy and count == SLOTS + 1 and last == expected[-1], (
+        f"ENG_SLOT_STATUS 0x{status:08x} after {SLOTS + 1} slots ending on branch {expected[-1]}")
+
     # Check that every granted slot, refused or not, left one outcome record
     for branch in range(BRANCHES):
         code, count = await engine.outcome(branch)
