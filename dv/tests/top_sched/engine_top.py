@@ -246,7 +246,8 @@ class SlotMonitor:
         while True:
             await RisingEdge(dut.obs_sw_strobe)
             await ReadOnly()
-            if int(dut.obs_sw_strobe.value) != 1:
+            strobe = dut.obs_sw_strobe.value
+            if not strobe.is_resolvable or int(strobe) != 1:
                 continue
             self.strobes.append((now_clock(), int(dut.obs_sw_sel.value)))
             dut._log.info(f"obs_sw_strobe for branch {self.strobes[-1][1]} in clock {self.strobes[-1][0]}")
