@@ -76,8 +76,7 @@ async def schedule_case(dut, weights, bound, enabled, invalid=()):
                           f"({len(mismatch)} slots differ)")
 
     # Check the waits and shares of the model's sequence, which the design has matched
-    waits = sched.waits(expected, requests, bound)
-    longest = max(max(w) for w in waits.values() if w)
+    longest = sched.longest_wait(expected, requests)
     assert longest <= max(1, bound), f"a branch waited {longest} slots against a bound of {bound}"
     shares = sched.shares(expected[1:])
     target = sched.expected_shares(weights, enabled, bound)
