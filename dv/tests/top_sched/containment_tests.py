@@ -7,15 +7,18 @@ from engine_top import (BRANCHES, CLIPPED, DIVERGING, FP32_INF, OK, SLOT_FULL, T
                         carrier_plan, outcome_text)
 from tests.top_corner.corner_util import branch_address
 
-CARRIERS = carrier_plan(4 * SLOT_FULL)
+CARRIERS = carrier_plan(5 * SLOT_FULL)
 FAULTY = 0
-ADAPTING = (0, 1)
+ADAPTING = (1, 0)
 EXPECTED = {"clip": CLIPPED, "diverge": DIVERGING, "trip": TRIPPED}
 runs = {}
 
 
 async def containment_run(dut, fault):
-    """Adapt branches 0 and 1 for one slot each with carriers on every branch, with or without a fault on branch 0.
+    """Adapt branches 1 and 0 in turn with carriers on every branch, with or without a fault on branch 0.
+
+    Branch 1 opens the grid, so the slots go to branches 1, 0, 1 and 0, and the results are read
+    early in the fourth slot.
 
     Every fault is set up with the same APB accesses as the run without it, so both runs
     keep the same clock timing.
@@ -36,7 +39,7 @@ async def containment_run(dut, fault):
     await run.wait_until(start + SLOT_FULL // 2)
     await engine.write(branch_address(FAULTY, "SDF_BR_PROT_PEAK_LIMIT"), 1 if fault == "trip" else 0)
 
-    # Read the results early in the third slot, whose outcome is not recorded yet
+    # Read the results early in the next slot of branch 0
     await run.wait_until(start + 2 * SLOT_FULL + 1024)
     record = {"outcome": {}, "coefficients": {}, "dac": {}}
     for branch in ADAPTING:

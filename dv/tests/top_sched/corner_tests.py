@@ -93,7 +93,11 @@ def check_unchanged(before, after, label):
 
 
 async def adapting(dut, enabled, slot_len, basis=8, loop=True, settle=SETTLE):
-    """Reset, carriers on every branch, engine programmed, adaptation enabled on `enabled`."""
+    """Reset, carriers on every branch, engine programmed, adaptation enabled on `enabled` in order.
+
+    The first branch enabled opens the slot grid alone, so it gets slot 0, and with two branches
+    the other one gets slot 1 and they alternate from there.
+    """
     run = TopRun(dut)
     await run.start(carriers=CARRIERS, loop=loop)
     await run.program(slot_len, basis=basis, settle=settle)
@@ -514,14 +518,15 @@ async def soft_reset_in_slot(dut):
 async def soft_reset_in_swap(dut):
     """SOFT_RESET during the slot-end swap lets the swap complete, and an access right after the release is served.
 
-    Branch 1 takes every other slot, so the slot after the swap is not on the branch in soft reset.
+    Branch 1 opens the grid and then takes every other slot, so the slot after the swap is not on the
+    branch in soft reset.
     """
     run = await adapting(dut, [], SLOT_FULL)
     engine = run.engine
     watch = IrqWatch(run, 0)
     await watch.start()
-    await engine.control(0, True)
     await engine.control(1, True)
+    await engine.control(0, True)
     request = await watch.next_swap(FIRST_SWAP_TIMEOUT)
     active = await engine.active_bank(0)
 
@@ -546,7 +551,7 @@ async def retune_while_adapting(dut):
     """A carrier retuned and another disabled on branch 2 leave the adaptation of branches 0 and 1 unchanged."""
     records = []
     for apply in (False, True):
-        run = await adapting(dut, [0, 1], SLOT_FULL)
+        run = await adapting(dut, [1, 0], SLOT_FULL)
         engine = run.engine
         strobe = await run.next_strobe(0)
 
@@ -567,7 +572,8 @@ async def retune_while_adapting(dut):
         records.append(record)
         run.stop()
         if not apply:
-            assert all(record[b][0] == (OK, 1) for b in (0, 1)), f"reference outcomes {record[0][0]}, {record[1][0]}"
+            assert record[0][0] == (OK, 1) and record[1][0] == (OK, 2), (
+                f"reference outcomes {record[0][0]}, {record[1][0]}")
     for branch in (0, 1):
         assert records[1][branch][0] == records[0][branch][0], f"branch {branch}: outcomes differ"
         assert records[1][branch][1] == records[0][branch][1], f"branch {branch}: coefficients differ"
