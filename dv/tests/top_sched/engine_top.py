@@ -288,33 +288,44 @@ class ObservationLoop:
     def _sample(self, part, gain):
         i = ((part & 0xFFFF) ^ 0x8000) - 0x8000
         q = (((part >> 16) & 0xFFFF) ^ 0x8000) - 0x8000
-        x = complex(i, q)
-        y = gain * x * (1.0 - self.compression * (i * i + q * q) / 2.0 ** 30)
-        real = min(32767, max(-32768, int(math.floor(y.real + 0.5))))
-        imag = min(32767, max(-32768, int(math.floor(y.imag + 0.5))))
+        scale = 1.0 - self.compression * (i * i + q * q) / 2.0 ** 30
+        real = i * scale * gain.real - q * scale * gain.imag
+        imag = i * scale * gain.imag + q * scale * gain.real
+        real = min(32767, max(-32768, math.floor(real + 0.5)))
+        imag = min(32767, max(-32768, math.floor(imag + 0.5)))
         return ((imag & 0xFFFF) << 16) | (real & 0xFFFF)
 
     async def _run(self):
-        dut = self.dut
+        clock = self.dut.clk
+        strobe_port = self.dut.obs_sw_strobe
+        select_port = self.dut.obs_sw_sel
+        dac_port = self.dut.dac_data
+        data_port = self.dut.obs_data
+        valid_port = self.dut.obs_valid
+        edge = FallingEdge(clock)
+        line = self.line
         while True:
-            await FallingEdge(dut.clk)
+            await edge
 
             # Follow the switch
-            strobe = dut.obs_sw_strobe.value
+            strobe = strobe_port.value
             if strobe.is_resolvable and int(strobe):
-                self.selected = int(dut.obs_sw_sel.value)
+                self.selected = int(select_port.value)
 
             # Delay the selected branch's DAC pair
-            data = dut.dac_data.value
+            data = dac_port.value
             word = (int(data) >> (64 * self.selected)) & ((1 << 64) - 1) if data.is_resolvable else 0
-            self.line.append(word)
-            word = self.line.popleft()
+            line.append(word)
+            word = line.popleft()
 
             # Distort, scale and saturate both samples
             gain = self.gain[self.selected]
-            out = self._sample(word & 0xFFFFFFFF, gain) | (self._sample(word >> 32, gain) << 32)
-            dut.obs_data.value = out
-            dut.obs_valid.value = int(self.valid)
+            if word == 0 or gain == 0:
+                out = 0
+            else:
+                out = self._sample(word & 0xFFFFFFFF, gain) | (self._sample(word >> 32, gain) << 32)
+            data_port.value = out
+            valid_port.value = int(self.valid)
 
 
 def carrier_plan(clocks):
