@@ -10,6 +10,7 @@ from engine_top import (BRANCHES, BUILD_BUSY, C_VALID, CANCELLED, CAPTURE, CLIPP
                         carrier_plan, now_clock, outcome_text)
 from model import engine as engine_model
 from nr.waveform import nco_word
+from tb.bench import resolved
 from tests.top_corner.corner_util import branch_address, value
 
 SLOT_REFUSAL = 2048
@@ -50,7 +51,7 @@ class IrqWatch:
         last = 0
         while True:
             await FallingEdge(dut.clk)
-            level = int(dut.irq.value) >> self.branch & 1 if dut.irq.value.is_resolvable else 0
+            level = (resolved(dut.irq.value) or 0) >> self.branch & 1
             if level and not last:
                 self.rises.append(now_clock())
             last = level

@@ -10,7 +10,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
 
 from nr.waveform import load_plan
-from tb.bench import CLOCK_PS, Bench
+from tb.bench import CLOCK_PS, Bench, resolved
 from tests.top_corner.corner_util import (Adapter, TimedApb, branch_address, enable_carriers,
                                           load_lanes, power_on, value)
 
@@ -246,8 +246,7 @@ class SlotMonitor:
         while True:
             await RisingEdge(dut.obs_sw_strobe)
             await ReadOnly()
-            strobe = dut.obs_sw_strobe.value
-            if not strobe.is_resolvable or int(strobe) != 1:
+            if resolved(dut.obs_sw_strobe.value) != 1:
                 continue
             self.strobes.append((now_clock(), int(dut.obs_sw_sel.value)))
             dut._log.info(f"obs_sw_strobe for branch {self.strobes[-1][1]} in clock {self.strobes[-1][0]}")
@@ -308,13 +307,12 @@ class ObservationLoop:
             await edge
 
             # Follow the switch
-            strobe = strobe_port.value
-            if strobe.is_resolvable and int(strobe):
+            if resolved(strobe_port.value) == 1:
                 self.selected = int(select_port.value)
 
             # Delay the selected branch's DAC pair
-            data = dac_port.value
-            word = (int(data) >> (64 * self.selected)) & ((1 << 64) - 1) if data.is_resolvable else 0
+            data = resolved(dac_port.value)
+            word = (data >> (64 * self.selected)) & ((1 << 64) - 1) if data is not None else 0
             line.append(word)
             word = line.popleft()
 
