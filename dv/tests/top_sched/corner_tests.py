@@ -6,7 +6,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 
 from engine_top import (BRANCHES, BUILD_BUSY, C_VALID, CANCELLED, CAPTURE, CLIPPED, COEF_INVALID,
                         COMPARE_PENDING, FP32_ONE, GAIN_UNITY, LOW_POWER, OBS_INVALID, OK, PREV_VALID,
-                        SETTLE, SLOT_FULL, SWAP_CLOCKS, SWAP_DONE_EVENT, TIMEOUT, TRIPPED, TopRun,
+                        SETTLE, SLOT_FULL, SWAP_CLOCKS, SWAP_DONE_EVENT, TIMEOUT, TRIP_EVENT, TRIPPED, TopRun,
                         carrier_plan, now_clock, outcome_text)
 from model import engine as engine_model
 from nr.waveform import nco_word
@@ -225,7 +225,7 @@ async def trip_in_capture(dut):
     assert code == TRIPPED, f"outcome {outcome_text(code)} after a trip in mid-capture"
     check_unchanged(before, await snapshot(run, 0, 8), "trip in capture")
     flags = await engine.read(branch_address(0, "SDF_BR_EVT_FLAG"))
-    assert flags & (1 << 7), "no TRIP event on branch 0"
+    assert flags & TRIP_EVENT, "no TRIP event on branch 0"
     run.stop()
 
 
