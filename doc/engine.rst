@@ -209,9 +209,16 @@ solver, the operation. The unit answers with ``sdf_pkg::eng_done_t``,
 while it is idle. ``cancel`` high for one clock stops the unit at once, and
 it then returns to idle without a ``done``. ``cancel`` is used for a
 timeout, a trip or soft reset of the branch, and a cleared adaptation
-enable. A unit takes its settings (``sdf_pkg::eng_cfg_t`` and the branch's
-DPD lags) in the clock of ``start`` and holds them until ``done``, so a
-register write during a slot applies from the next slot.
+enable.
+
+Every unit reads ``sdf_pkg::eng_cfg_t`` from the sequencer's ``slot_cfg``,
+a copy of the engine settings made in clock ``W`` of each adaptation or
+build slot (see *Job sequencing and adaptation rules*, section Slot
+sequence). The units of one slot therefore see the same basis table and
+basis count, and a register write applies from clock ``W`` of the next
+adaptation or build slot. A unit takes its settings, and the accumulator
+the DPD lags of the branch, in the clock of ``start`` and holds them until
+``done``.
 
 .. list-table:: Outcome codes (``sdf_pkg::outcome_e``)
    :header-rows: 1
@@ -320,8 +327,14 @@ which keeps ``x(n - 3)`` and every observation sample that the
 interpolation filter reads at any lag inside the capture. The start
 command refuses with ``OUTCOME_BAD_SETTINGS`` when ``BLOCKS`` is 0 or above
 8, when ``Nu < 512``, or when ``B`` is 0 or above ``CFG.max_basis``.
-At default settings (``N = 8192``, ``D_first = 0``, 64 lags) ``Nu`` is
-8,121 and ``Na`` is 2,048.
+With ``N = 8192``, ``D_first = 0`` and 64 lags, the settings that the
+figures below use, ``Nu`` is 8,121 and ``Na`` is 2,048. The reset value of
+``ENG_LAG`` gives lags 48 to 111, because the observation trails the
+reference by the block's own 60 samples from the DPD input to the DAC (see
+*DPD and PA protection*) plus the delay of the DAC, the power amplifier and
+the feedback receiver. It covers up to 50 samples outside the block and gives
+``Nu = 8,073``. You must set ``FIRST`` so that the loop delay lies inside
+the range and off its edges.
 
 Integer delay
 ~~~~~~~~~~~~~
@@ -509,6 +522,70 @@ one. For each sample
 for each part, so ``e`` is an 18-bit value on the scale of ``x``. The first
 sample of a pass follows the pass request by at most 16 clocks.
 
+The unit reports ``done`` with ``OUTCOME_OK`` only when the first sample of
+the stream is waiting at its output, so a request right after ``done`` is
+answered in the next clock. From then on it serves pass requests until the
+next ``start`` or ``cancel``, and it accepts a ``start`` in that time as if
+it were idle. Between passes it reads the capture again from sample 3 and
+holds the first sample of the next pass at the output. A pass request
+while a pass is streaming is an assertion failure.
+
+Refusals and the result
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Besides the settings of `Usable samples`_, the start command refuses a
+capture longer than ``CFG.max_capture``. A refusal of the settings comes 2
+clocks after ``start`` and reads nothing from the capture.
+
+``result`` changes only in the clock of ``done``. Its fields after each
+outcome are:
+
+.. list-table:: Alignment result after each outcome
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Outcome
+     - ``delay_eighths``
+     - ``inv_gain_re``, ``inv_gain_im``
+     - ``inv_gain_i``, ``inv_gain_q``, ``inv_gain_shift``
+   * - ``OUTCOME_OK``
+     - ``8 * D* + p* - 4``
+     - ``g``
+     - ``gi``, ``gq``, ``S``
+   * - ``OUTCOME_ALIGN_WEAK``
+     - ``8 * D* + p* - 4``
+     - ``g`` if the quality check passed and ``m`` is not zero, else zero
+     - zero
+   * - ``OUTCOME_ALIGN_EDGE``
+     - ``8 * D*``
+     - zero
+     - zero
+   * - ``OUTCOME_BAD_SETTINGS``
+     - zero
+     - zero
+     - zero
+
+A ``cancel`` leaves the result of the last ``done``.
+
+Implementation
+~~~~~~~~~~~~~~
+
+Every pass reads the reference from sample 3 and the observation from the
+first sample it needs, one word of each stream per request, and queues up
+to 16 samples of each stream. The queues feed one sample pair per clock
+into two 16-sample lines. In an integer pass each lane multiplies the
+oldest reference sample with one tap of the observation line. In the
+fractional pass the interpolator forms all eight phases from eight taps of
+the line, the first eight lanes correlate them, and two energy
+accumulators run beside them. The peak search walks the sums of a pass one
+lane per clock while the next pass runs. The inverse gain is formed in one
+pipeline of the FP32 units, about 40 clocks long.
+
+The aligned stream runs through the same line and interpolator, then the
+gain, rounding and subtraction. While no pass is requested, the whole
+pipeline from the queues to the output stops with the first sample of the
+next pass at the output.
+
 Timing
 ~~~~~~
 
@@ -516,6 +593,54 @@ Each pass takes ``Na + 32`` clocks, and the gain, inverse gain and checks
 take at most 200 clocks after the fractional pass. Alignment therefore
 takes at most ``(BLOCKS + 1) * (Na + 32) + 200`` clocks, 10,600 at default
 settings.
+
+The smoke test (``make test TEST_ARGS="-k align_smoke"``) measured these
+times from ``start`` to ``done`` on PA-model captures:
+
+.. list-table:: Measured alignment times
+   :header-rows: 1
+   :widths: 40 12 12 12 12 12
+
+   * - Case
+     - ``N``
+     - ``BLOCKS``
+     - ``Na``
+     - Clocks
+     - Bound
+   * - Default settings, lags 0 to 63
+     - 8,192
+     - 4
+     - 2,048
+     - 10,477
+     - 10,600
+   * - Lags 0 to 63
+     - 2,048
+     - 4
+     - 1,977
+     - 10,122
+     - 10,245
+   * - Lags 8 to 39
+     - 2,048
+     - 2
+     - 2,001
+     - 6,184
+     - 6,299
+   * - Lags 0 to 47
+     - 2,048
+     - 3
+     - 1,993
+     - 8,181
+     - 8,300
+   * - Edge refusal, lags 13 to 28
+     - 2,048
+     - 1
+     - 2,012
+     - 2,063
+     - 4,288
+
+A refusal by the quality check or the inverse gain takes 24 clocks less
+than a successful alignment, because ``done`` does not wait for the first
+aligned sample.
 
 Basis and correlation accumulator
 ---------------------------------
@@ -949,7 +1074,8 @@ holds term ``t`` of half ``h`` of branch ``b``, and a per-branch bit
        sets ``PREV_VALID`` to the old ``C_VALID``, sets ``C_VALID`` and
        ``COMPARE_PENDING`` and stores ``eps_ref``
    * - ``OP_COMMIT`` after a software build
-     - changes nothing, because the current half was built
+     - keeps ``CUR``, the coefficients, ``C_VALID`` and ``eps_ref``, and
+       clears ``PREV_VALID`` and ``COMPARE_PENDING``
    * - ``OP_ROLLBACK`` (engine or ``BR_CMD.ROLLBACK``)
      - flips ``CUR`` and clears ``PREV_VALID`` and ``COMPARE_PENDING`` if
        ``PREV_VALID`` is set, and clears ``C_VALID`` otherwise
@@ -960,14 +1086,20 @@ holds term ``t`` of half ``h`` of branch ``b``, and a per-branch bit
      - clears ``C_VALID``, ``PREV_VALID`` and ``COMPARE_PENDING``
 
 The sequencer issues ``OP_COMMIT`` in the clock in which it requests the
-slot-end swap, so the store and the bank change together. Terms from ``B``
-to 39 of a committed half are written with zero.
+slot-end swap or the swap of a software build, so the store and the bank
+change together. Terms from ``B`` to 39 of a committed half are written
+with zero. The build's swap puts the table it replaces into the bank's
+rollback copy, so the store must forget its previous half and the pending
+comparison at the same time, as it does for a software swap.
 
 The solver treats ``OP_COMMIT`` as a commit after a slot only when the last
 ``OP_SOLVE`` or ``OP_LOAD`` it ran was an ``OP_SOLVE`` of the same branch
 that ended with ``OUTCOME_OK``, and no ``OP_ROLLBACK`` or ``cancel`` came
-between them. Otherwise the commit changes nothing. Either way it ends with
-``OUTCOME_OK``. The half that a commit writes is chosen at its start.
+between them. It treats it as a commit after a software build when the last
+of them was an ``OP_LOAD`` of the same branch that completed, with no other
+start or ``cancel`` between. Any other commit changes nothing. Every commit
+ends with ``OUTCOME_OK``. A commit after a build reaches the store as a
+commit into the current half, which is how the store tells it apart. The half that a commit writes is chosen at its start.
 ``CUR``, the flags and ``eps_ref`` take their new values in the clock after
 ``done`` of ``OP_COMMIT`` or ``OP_ROLLBACK``. A solve that passes check 2
 clears ``COMPARE_PENDING`` before its ``done``.
@@ -1048,7 +1180,8 @@ of 40:
      - 32
    * - ``OP_LOAD``, ``OP_COMMIT``
      - 43
-   * - ``OP_ROLLBACK``, ``OP_COMMIT`` that changes nothing
+   * - ``OP_ROLLBACK``, ``OP_COMMIT`` after a build or that changes
+       nothing
      - 1
 
 LUT builder
@@ -1167,12 +1300,71 @@ Row ``i`` of ``R`` starts at ``i B - i (i - 1) / 2``, so the layout depends
 on ``B``. Nothing in the workspace is reset, and every word is written
 before it is read in a slot.
 
+Engine wrapper
+--------------
+
+``sdf_engine`` holds one instance each of the observation scheduler, the
+capture unit, ``sdf_align``, ``sdf_basis_accum``, ``sdf_solver`` and
+``sdf_lut_builder``, and connects them as the sections above describe. The
+top level places it beside the register file, which holds the job
+sequencer.
+
+.. list-table:: Ports of ``sdf_engine``
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Port
+     - Dir
+     - Type and use
+   * - ``cmd``, ``evt``
+     - in, out
+     - ``eng_cmd_t`` from the sequencer, ``eng_evt_t`` to it
+   * - ``eng_cfg``, ``sched_cfg``, ``cap_cfg``
+     - in
+     - settings of the engine units, the scheduler (weights and bound) and
+       the capture unit
+   * - ``term_cfg``
+     - in
+     - DPD lags of every branch, the accumulator taking those of
+       ``cmd.accum.branch`` at its start
+   * - ``reference``, ``gain_unity``
+     - in
+     - DPD input and unity-gain status of every branch, for the capture
+   * - ``obs_data``, ``obs_valid``
+     - in
+     - observation samples, two ``{Q, I}`` words per clock
+   * - ``engine_own``, ``bank_swap``, ``bank_rollback``
+     - in
+     - per branch, for the coefficient store
+   * - ``coef_state``, ``normalized_error``, ``align_result``,
+       ``accum_result``
+     - out
+     - readback, which the sequencer collects per branch
+   * - ``coef_host_req``, ``coef_host_rsp``
+     - in, out
+     - coefficient window
+   * - ``cap_host_req``, ``cap_host_rsp``
+     - in, out
+     - capture window
+   * - ``bank_req``, ``bank_rsp``
+     - out, in
+     - engine port of every branch's coefficient bank
+
+The LUT builder's writes go to the bank of the branch named in its last
+``start``, and the other banks see no request. The top level drives
+``bank_swap`` and ``bank_rollback`` from the software strobes
+``BR_CMD.SWAP`` and ``BR_CMD.ROLLBACK`` alone, as `Coefficient store`_
+requires. The sequencer's own swaps and rollbacks reach the banks through
+``sdf_branch``, ORed with the software strobes, and reach the store as
+solver operations.
+
 Slot time at default sizes
 --------------------------
 
 The table gives the upper bound of each step at 24 terms and 8,192-sample
 captures with the default lag range, against a slot of 147,456 clocks
-(400 us). They are bounds that the units must meet, not measurements.
+(400 us). They are bounds that the units must meet, not measurements. Lags
+0 to 63 give the largest ``Nu``, so the table takes them.
 
 .. list-table:: Clocks per step
    :header-rows: 1

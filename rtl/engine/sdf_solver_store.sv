@@ -51,6 +51,12 @@ module sdf_solver_store #(
   logic host_accept;
   logic host_write;
   logic host_current;
+  logic [MAX_BRANCHES-1:0] owned;
+
+  always_comb begin
+    owned = '0;
+    owned[NB-1:0] = engine_own;
+  end
 
   assign host_part = host_req.addr[0];
   assign host_term = host_req.addr[TERM_W:1];
@@ -65,7 +71,7 @@ module sdf_solver_store #(
       host_error = 1'b1;
     end else if (host_req.addr[MEM_ADDR_W-1:HOST_ADDR_W] != '0) begin
       host_error = 1'b1;
-    end else if (host_req.write && (host_half || engine_own[host_branch])) begin
+    end else if (host_req.write && (host_half || owned[host_branch])) begin
       host_error = 1'b1;
     end
   end
@@ -160,7 +166,12 @@ module sdf_solver_store #(
       if (selected && clear_pending) begin
         next.compare_pending = 1'b0;
       end
-      if (selected && commit) begin
+      // A commit into the current half follows a software build, which
+      // swapped the bank without keeping a usable rollback copy
+      if (selected && commit && commit_half == next.current_half) begin
+        next.previous_valid  = 1'b0;
+        next.compare_pending = 1'b0;
+      end else if (selected && commit) begin
         next.current_half = commit_half;
         next.previous_valid = next.coef_valid;
         next.coef_valid = 1'b1;
