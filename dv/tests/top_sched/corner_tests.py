@@ -5,7 +5,7 @@ import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from engine_top import (BRANCHES, BUILD_BUSY, C_VALID, CANCELLED, CAPTURE, CLIPPED, COEF_INVALID,
-                        COMPARE_PENDING, FP32_ONE, GAIN_UNITY, LOW_POWER, OBS_INVALID, OK, PREV_VALID,
+                        COMPARE_PENDING, FP32_ONE, LOW_POWER, OBS_INVALID, OK, PREV_VALID,
                         SETTLE, SLOT_FULL, SWAP_CLOCKS, SWAP_DONE_EVENT, TIMEOUT, TRIP_EVENT, TRIPPED, TopRun,
                         carrier_plan, now_clock, outcome_text)
 from model import engine as engine_model
@@ -461,7 +461,7 @@ async def hard_reset_in_slot(dut):
     strobe = await run.next_strobe(0)
     await run.wait_until(strobe + MID_CAPTURE)
     await hard_reset(run)
-    await reset_check(run, (0x08400 + 0x30, 0x10), "reset in slot")
+    await reset_check(run, (run.engine.branch_reg(0, "ENG_BR_CTRL"), value("SDF_ENG_BR_CTRL_RESET")), "reset in slot")
     strobes = len(run.monitor.strobes)
     await ClockCycles(dut.clk, 4 * SLOT_REFUSAL)
     assert len(run.monitor.strobes) == strobes, "a strobe after reset without an enabled branch"
@@ -485,7 +485,7 @@ async def hard_reset_in_swap(dut):
     run.log.info(f"BR_STATUS 0x{status:x} in clock {now_clock()}, next swap expected from clock {request + SLOT_FULL}")
     assert busy, "no swap pending one slot after the first swap"
     await hard_reset(run)
-    expected = value("SDF_BR_STATUS_BYPASS_MASK") | GAIN_UNITY
+    expected = value("SDF_BR_STATUS_BYPASS_MASK") | value("SDF_BR_STATUS_GAIN_UNITY_MASK")
     await reset_check(run, (branch_address(0, "SDF_BR_STATUS"), expected), "reset in swap")
     watch.stop()
     run.stop()

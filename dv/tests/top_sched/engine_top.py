@@ -17,51 +17,6 @@ from tests.top_corner.corner_util import (Adapter, TimedApb, branch_address, ena
 BRANCHES = 4
 HERE = Path(__file__).parent
 
-# Engine settings, offsets from 0x08000 (Interface, Adaptation engine registers)
-SETTINGS_BASE = 0x08000
-SETTINGS = {
-    "ENG_BASIS_COUNT": 0x000,
-    "ENG_LAG": 0x004,
-    "ENG_QUALITY": 0x008,
-    "ENG_DIAG_FLOOR": 0x00C,
-    "ENG_LAMBDA": 0x010,
-    "ENG_MU": 0x014,
-    "ENG_PIVOT": 0x018,
-    "ENG_STEP_LIMIT": 0x01C,
-    "ENG_ERR_RATIO": 0x020,
-    "ENG_GAIN_RE": 0x024,
-    "ENG_GAIN_IM": 0x028,
-    "ENG_SLOT_LEN": 0x030,
-    "ENG_SETTLE": 0x034,
-    "ENG_BOUND": 0x038,
-    "ENG_CAP_LEN": 0x03C,
-    "ENG_CLIP": 0x040,
-    "ENG_REF_FLOOR": 0x044,
-    "ENG_OBS_FLOOR": 0x048,
-    "ENG_CAP_HOLD": 0x04C,
-    "ENG_CAP_PAGE": 0x050,
-    "ENG_CAP_CMD": 0x054,
-    "ENG_CAP_STATUS": 0x058,
-    "ENG_SLOT_STATUS": 0x060,
-}
-
-# Engine branch registers, offsets from 0x08400 + 0x100 * b
-ENGINE_BRANCH_BASE = 0x08400
-ENGINE_BRANCH_STRIDE = 0x100
-BRANCH_REGS = {
-    "ENG_BR_CMD": 0x00,
-    "ENG_BR_STATUS": 0x04,
-    "ENG_BR_OUTCOME": 0x08,
-    "ENG_BR_DELAY": 0x0C,
-    "ENG_BR_X_ENERGY_LO": 0x18,
-    "ENG_BR_X_ENERGY_HI": 0x1C,
-    "ENG_BR_NERR": 0x28,
-    "ENG_BR_NERR_REF": 0x2C,
-    "ENG_BR_CTRL": 0x30,
-}
-COEF_BASE = 0x0C000
-COEF_STRIDE = 0x400
-
 # Status bits
 C_VALID = 1 << 0
 PREV_VALID = 1 << 1
@@ -109,9 +64,6 @@ BASIS = 8
 SLOT_SHORT = 1024
 SLOT_FULL = 13312
 
-# BR_STATUS.GAIN_UNITY, which the register header does not list yet
-GAIN_UNITY = 1 << 9
-
 SWAP_CLOCKS = 65
 SWAP_DONE_EVENT = 1 << 6
 TRIP_EVENT = 1 << 7
@@ -148,13 +100,13 @@ class Engine:
         return data
 
     async def set(self, name, data, expect_error=False):
-        return await self.write(SETTINGS_BASE + SETTINGS[name], data, expect_error, name)
+        return await self.write(value("SDF_ENG_BASE") + value(f"SDF_{name}"), data, expect_error, name)
 
     async def get(self, name):
-        return await self.read(SETTINGS_BASE + SETTINGS[name], label=name)
+        return await self.read(value("SDF_ENG_BASE") + value(f"SDF_{name}"), label=name)
 
     def branch_reg(self, branch, name):
-        return ENGINE_BRANCH_BASE + ENGINE_BRANCH_STRIDE * branch + BRANCH_REGS[name]
+        return value("SDF_ENG_BRANCH_BASE", branch) + value(f"SDF_{name}")
 
     async def set_branch(self, branch, name, data, expect_error=False):
         return await self.write(self.branch_reg(branch, name), data, expect_error, f"{name} of branch {branch}")
@@ -174,7 +126,8 @@ class Engine:
         return await self.get_branch(branch, "ENG_BR_STATUS")
 
     def coef_address(self, branch, term, part, half=0):
-        return COEF_BASE + COEF_STRIDE * branch + 4 * ((half << 7) | (term << 1) | part)
+        view = value("SDF_COEF_PREVIOUS") if half else value("SDF_COEF_CURRENT")
+        return value("SDF_COEF_BASE", branch) + view + value("SDF_COEF_OFFSET", term, part)
 
     async def write_coef(self, branch, term, part, bits, expect_error=False):
         return await self.write(self.coef_address(branch, term, part), bits, expect_error,
