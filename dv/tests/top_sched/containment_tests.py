@@ -14,7 +14,7 @@ EXPECTED = {"clip": CLIPPED, "diverge": DIVERGING, "trip": TRIPPED}
 runs = {}
 
 
-async def containment_run(dut, fault):
+async def containment_run(dut, fault, first):
     """Adapt branches 1 and 0 in turn with carriers on every branch, with or without a fault on branch 0.
 
     Branch 1 opens the grid, so the slots go to branches 1, 0, 1 and 0, and the results are read
@@ -24,7 +24,7 @@ async def containment_run(dut, fault):
     keep the same clock timing.
     """
     run = TopRun(dut)
-    await run.start(carriers=CARRIERS)
+    await run.start(first=first, carriers=CARRIERS)
     await run.program(SLOT_FULL)
     engine = run.engine
     log = run.log
@@ -54,15 +54,16 @@ async def containment_run(dut, fault):
 
 
 async def compare_fault(dut, fault):
-    if None not in runs:
-        runs[None] = await containment_run(dut, None)
+    first = None not in runs
+    if first:
+        runs[None] = await containment_run(dut, None, True)
         reference = runs[None]
         for branch in ADAPTING:
             code, count = reference["outcome"][branch]
             assert count >= 1, f"fault-free run: branch {branch} recorded no outcome"
             assert code == OK, f"fault-free run: branch {branch} ended {outcome_text(code)}"
     reference = runs[None]
-    faulty = await containment_run(dut, fault)
+    faulty = await containment_run(dut, fault, not first)
 
     # The faulty branch is refused with the fault's outcome
     code, _ = faulty["outcome"][FAULTY]

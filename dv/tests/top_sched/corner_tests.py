@@ -93,14 +93,14 @@ def check_unchanged(before, after, label):
     assert not after["swapped"], f"{label}: a swap or rollback completed"
 
 
-async def adapting(dut, enabled, slot_len, basis=8, loop=True, settle=SETTLE, carrier_branches=(0, 1)):
+async def adapting(dut, enabled, slot_len, basis=8, loop=True, settle=SETTLE, carrier_branches=(0, 1), first=True):
     """Reset, carriers on the given branches, engine programmed, adaptation enabled on `enabled` in order.
 
     The first branch enabled opens the slot grid alone, so it gets slot 0, and with two branches
     the other one gets slot 1 and they alternate from there.
     """
     run = TopRun(dut)
-    await run.start(carriers=CARRIERS, loop=loop, carrier_branches=carrier_branches)
+    await run.start(first=first, carriers=CARRIERS, loop=loop, carrier_branches=carrier_branches)
     await run.program(slot_len, basis=basis, settle=settle)
     for branch in range(BRANCHES):
         await run.engine.write(branch_address(branch, "SDF_BR_EVT_FLAG"), 0xFFFFFFFF)
@@ -552,7 +552,7 @@ async def retune_while_adapting(dut):
     """A carrier retuned and another disabled on branch 2 leave the adaptation of branches 0 and 1 unchanged."""
     records = []
     for apply in (False, True):
-        run = await adapting(dut, [1, 0], SLOT_FULL, carrier_branches=(0, 1, 2))
+        run = await adapting(dut, [1, 0], SLOT_FULL, carrier_branches=(0, 1, 2), first=not apply)
         engine = run.engine
         strobe = await run.next_strobe(0)
 

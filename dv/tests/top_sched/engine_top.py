@@ -75,7 +75,7 @@ def run_tests(module, build_name, testcase):
 
 
 def now_clock():
-    return get_sim_time("ps") // CLOCK_PS
+    return int(get_sim_time("ps")) // CLOCK_PS
 
 
 def outcome_text(code):
@@ -291,7 +291,6 @@ def carrier_plan(clocks):
 
 class TopRun:
     """One run from reset: APB, engine access, carriers, observation loop and slot monitor."""
-    powered = False
 
     def __init__(self, dut):
         self.dut = dut
@@ -302,11 +301,13 @@ class TopRun:
         self.loop = None
         self.monitor = None
 
-    async def start(self, carriers=None, loop=True, carrier_branches=range(BRANCHES)):
-        """Reset, program the carriers and start the sources, the loop and the monitor."""
+    async def start(self, first=True, carriers=None, loop=True, carrier_branches=range(BRANCHES)):
+        """Reset, program the carriers and start the sources, the loop and the monitor.
+
+        The first run of a test starts the clock, because cocotb ends every task of a test with it.
+        """
         dut = self.dut
-        if not TopRun.powered:
-            TopRun.powered = True
+        if first:
             await power_on(dut)
         else:
             await FallingEdge(dut.clk)
