@@ -395,6 +395,9 @@ async def back_to_back_slots(dut):
     await engine.control(0, True)
     for slot in range(3):
         request = await watch.next_swap(FIRST_SWAP_TIMEOUT)
+
+        # Read the status before the next slot's solve clears COMPARE_PENDING
+        status = await engine.status(0)
         code, count = await engine.outcome(0)
         words = await engine.read_coefs(0, 8)
         coefficients = [(np.frombuffer(np.uint32(words[2 * t]).tobytes(), dtype=np.float32)[0],
@@ -403,7 +406,6 @@ async def back_to_back_slots(dut):
         entries, saturated = engine_model.build_luts(coefficients, basis, 8)
         expected = entries[:4, :, 0] + 1j * entries[:4, :, 1]
         live = await engine.read_lut(0, range(4), active=True)
-        status = await engine.status(0)
         run.log.info(f"slot {slot}: swap requested in clock {request}, outcome {outcome_text(code)}, "
                      f"ENG_BR_STATUS 0x{status:x}, table read by clock {now_clock()}")
         assert code == OK, f"slot {slot} ended {outcome_text(code)}"
