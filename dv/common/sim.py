@@ -153,6 +153,9 @@ def run_top(test_module, test_dir, branches, **options):
 
 # Long tests, started ahead of the others, with the builds they need spread over the first few
 LONG_TESTS = [
+    "dv/tests/top_loop/test_loop_closed.py",
+    "dv/tests/top_loop/test_loop_sweep.py",
+    "dv/tests/top_loop/test_loop_slot_time.py",
     "dv/tests/top_bittrue/test_bittrue_four_branches_cfr.py",
     "dv/tests/top_bittrue/test_bittrue_one_branch.py",
     "dv/tests/dpd/test_dpd_reset.py",
@@ -177,6 +180,7 @@ LONG_TESTS = [
     "dv/tests/dpd/test_dpd_bank.py",
     "dv/tests/ctrl/test_one_branch.py",
     "dv/tests/combiner/test_sincos.py",
+    "dv/tests/top_loop/test_loop_model.py",
 ]
 
 

@@ -6,10 +6,10 @@ import numpy as np
 from scipy import signal
 
 import cocotb
-from cocotb.triggers import Event, FallingEdge
+from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge
 
 from model.pa import FULL_SCALE, PowerAmplifier
-from .bench import pack_iq, unpack_words
+from .bench import NUM_CARRIERS, pack_iq, unpack_words
 
 SAMPLE_RATE = 737.28e6
 SAMPLES_PER_CLOCK = 2
@@ -121,39 +121,48 @@ class RfSwitch:
         return np.where(settled, chosen, other)
 
 
-class ObservationLoop:
-    """Drives obs_data from dac_data of the selected branch through PA, switch and receiver.
+class LoopBench:
+    """Carrier source and observation loop in one falling-edge coroutine.
 
-    The DAC words of CHUNK_CLOCKS clocks are gathered, run through the models
-    as one block and played out over the next CHUNK_CLOCKS clocks. The loop
-    therefore adds 2 * CHUNK_CLOCKS samples to the receiver's own delay, and
-    loop_delay() gives the total from dac_data to obs_data.
+    Carrier 0 of every branch plays its own periodic waveform at the common
+    cadence, which is found once from s_axis_tready and then counted, because
+    reading the ready vector every clock costs more than the simulation.
+
+    The DAC words of CHUNK_CLOCKS clocks are gathered, run through the PA of
+    each branch, the switch and the receiver as one block and played out on
+    obs_data over the next CHUNK_CLOCKS clocks. The loop therefore adds
+    2 * CHUNK_CLOCKS samples to the receiver's own delay, and loop_delay()
+    gives the total from dac_data to obs_data.
     """
 
-    def __init__(self, dut, num_branches, amplifiers=None, receiver=None, switch=None):
+    def __init__(self, dut, num_branches, waveforms, amplifiers=None, receiver=None, switch=None):
         self.dut = dut
         self.num_branches = num_branches
+        self.waveforms = [np.asarray(w) for w in waveforms]
+        self.words_per_branch = [[pack_iq(v.real, v.imag) for v in w] for w in self.waveforms]
         self.amplifiers = [StreamingAmplifier(pa) for pa in (amplifiers or loop_amplifiers(num_branches))]
         self.receiver = receiver or Receiver()
         self.switch = switch or RfSwitch(settle_clocks=1500)
         self.clock = 0
         self.valid = True
+        self.cadence = None
+        self.positions = [0] * num_branches
         self.words = []
         self.queue = []
         self.recordings = []
-        self.task = None
+        self.tasks = []
 
     def loop_delay(self):
         """Samples from a sample on dac_data to the same sample on obs_data."""
         return self.receiver.delay + SAMPLES_PER_CLOCK * CHUNK_CLOCKS
 
     def start(self):
-        self.task = cocotb.start_soon(self._run())
+        self.tasks = [cocotb.start_soon(self._run()), cocotb.start_soon(self._follow_switch())]
 
     def stop(self):
-        if self.task is not None:
-            self.task.cancel()
-            self.task = None
+        for task in self.tasks:
+            task.cancel()
+        self.tasks = []
 
     async def record(self, branch, samples):
         """DAC samples of one branch from the next chunk on."""
@@ -162,6 +171,22 @@ class ObservationLoop:
         self.recordings.append(entry)
         await done.wait()
         return np.concatenate(entry["parts"])[:samples]
+
+    async def _follow_switch(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.obs_sw_strobe)
+            await ReadOnly()
+            select = dut.obs_sw_sel.value
+            self.switch.strobe(self.clock, int(select) if select.is_resolvable else 0)
+
+    def _carrier_word(self):
+        word = 0
+        for branch in range(self.num_branches):
+            words = self.words_per_branch[branch]
+            word |= words[self.positions[branch] % len(words)] << (branch * NUM_CARRIERS * 32)
+            self.positions[branch] += 1
+        return word
 
     def _process(self, first_clock):
         nb = self.num_branches
@@ -187,17 +212,20 @@ class ObservationLoop:
     async def _run(self):
         dut = self.dut
         dut.obs_valid.value = 0
+        dut.s_axis_tvalid.value = sum(1 << (branch * NUM_CARRIERS) for branch in range(self.num_branches))
         position = 0
         first_clock = 1
         while True:
             await FallingEdge(dut.clk)
             self.clock += 1
 
-            # Follow the switch
-            strobe = dut.obs_sw_strobe.value
-            if strobe.is_resolvable and int(strobe):
-                select = dut.obs_sw_sel.value
-                self.switch.strobe(self.clock, int(select) if select.is_resolvable else 0)
+            # Offer the next carrier samples at the cadence
+            if self.cadence is None:
+                ready = dut.s_axis_tready.value
+                if ready.is_resolvable and int(ready):
+                    self.cadence = self.clock % 3
+            if self.cadence == self.clock % 3:
+                dut.s_axis_tdata.value = self._carrier_word()
 
             # Gather the DAC words, zero while unresolved
             data = dut.dac_data.value

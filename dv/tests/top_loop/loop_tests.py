@@ -1,0 +1,240 @@
+"""Closed-loop tests of the top level"""
+
+import time
+
+import numpy as np
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from model import engine, fp32
+from loop_model import CHECK_LAMBDA, LOOP_BASIS_COUNT, check_step, rebuild
+from loop_run import EXPECTED_LAG, OUTCOMES, LoopTop, slot_clocks
+
+ADAPTATIONS = 10
+MAX_SLOTS = 16
+ACLR_GAIN_DB = 20.0
+SLOT_LIMIT = 147456
+OUTCOME_TO_IRQ = 3
+
+
+def branch_count(dut):
+    return len(dut.dac_valid)
+
+
+async def check_accepted_slot(top, branch, readback, previous, current):
+    """Rebuild an accepted slot from its held capture and compare it with the readback and lstsq."""
+    failures = []
+    buffer = await top.held_buffer(branch)
+    if buffer is None:
+        return [f"branch {branch}: no held buffer after an accepted slot"], None
+    x, y = await top.read_capture(buffer, top.capture_length)
+    await top.free(buffer)
+    rebuilt = rebuild(x, y, top.settings, engine.default_lags(), previous)
+    aligned = rebuilt.aligned
+    if aligned.outcome != engine.OUTCOME_OK or rebuilt.result.outcome != engine.OUTCOME_OK:
+        return [f"branch {branch}: the model refuses the captured slot (alignment "
+                f"{OUTCOMES[aligned.outcome]}, solve {rebuilt.result and OUTCOMES[rebuilt.result.outcome]})"], None
+
+    # Compare the readback with the model
+    top.log.info(f"branch {branch}: delay {aligned.delay_eighths / 8} samples (expected about "
+                 f"{EXPECTED_LAG}), shift {aligned.shift}, Ex {rebuilt.accum.x_energy}, "
+                 f"Ee {rebuilt.accum.e_energy}")
+    expected = {"delay": aligned.delay_eighths, "inverse gain": tuple(fp32.to_bits(g) for g in aligned.inv_gain),
+                "Ex": rebuilt.accum.x_energy, "Ee": rebuilt.accum.e_energy,
+                "normalized error": rebuilt.result.normalized_error}
+    seen = {"delay": readback.delay_eighths, "inverse gain": readback.inv_gain, "Ex": readback.x_energy,
+            "Ee": readback.e_energy, "normalized error": readback.nerr}
+    for name in expected:
+        if expected[name] != seen[name]:
+            failures.append(f"branch {branch}: {name} reads {seen[name]}, model {expected[name]}")
+
+    # Compare the committed coefficients bit for bit
+    words = [fp32.cbits(value) for value in current]
+    model = [rebuilt.workspace[engine.WS_COEF + t] for t in range(len(current))]
+    wrong = [t for t in range(len(current)) if words[t] != model[t]]
+    if wrong:
+        failures.append(f"branch {branch}: {len(wrong)} of {len(current)} coefficients differ from the "
+                        f"model, first term {wrong[0]}: 0x{words[wrong[0]]:016x} against 0x{model[wrong[0]]:016x}")
+
+    check = check_step(current, previous, rebuilt, top.settings)
+    top.log.info(f"branch {branch}: {check}")
+    if check.ratio > 1.0:
+        failures.append(f"branch {branch}: {check}")
+    return failures, check
+
+
+async def adapt_once(top, branch, basis_count, max_slots=6):
+    """Enable adaptation until one slot is accepted, check it against lstsq and return the failures."""
+    slot_length = top.slot_length
+    cur = await top.current_half(branch)
+    previous = await top.read_coefficients(branch, basis_count)
+    _, count = await top.outcome(branch)
+    await top.enable(branch)
+    for _ in range(max_slots):
+        readback = await top.wait_outcome(branch, count, timeout=2 * slot_length + 20000)
+        count = readback.count
+        top.log.info(f"branch {branch}: slot outcome {OUTCOMES[readback.code]}")
+        if readback.code == engine.OUTCOME_OK:
+            break
+        buffer = await top.held_buffer(branch)
+        if buffer is not None:
+            await top.free(buffer)
+    else:
+        await top.enable(branch, False)
+        return [f"branch {branch}: no accepted slot in {max_slots} slots"], None
+    await top.enable(branch, False)
+    await top.wait_current_half(branch, cur)
+    current = await top.read_coefficients(branch, basis_count)
+    kept = await top.read_coefficients(branch, basis_count, previous=True)
+    failures = []
+    if [fp32.cbits(v) for v in kept] != [fp32.cbits(v) for v in previous]:
+        failures.append(f"branch {branch}: the previous half does not hold the coefficients before the slot")
+    more, check = await check_accepted_slot(top, branch, readback, previous, current)
+    return failures + more, check
+
+
+def sweep_test(basis_count, capture_length):
+    async def run(dut):
+        started = time.monotonic()
+        branches = branch_count(dut)
+        branch = branches - 1
+        top = LoopTop(dut, branches)
+        await top.start()
+        top.slot_length = await top.program(basis_count=basis_count, capture_length=capture_length,
+                                            lam=CHECK_LAMBDA, hold=True)
+        await top.load_identity(branch)
+        await top.build(branch)
+        failures, check = await adapt_once(top, branch, basis_count)
+        dut._log.info(f"{branches} branch(es), {basis_count} terms, {capture_length} samples: "
+                      f"{check if check else 'no step'}, {top.bench.clock} clocks in "
+                      f"{time.monotonic() - started:.0f} s")
+        assert not failures, "; ".join(failures)
+    run.__name__ = f"sweep_{basis_count}_terms_{capture_length}_samples"
+    run.__doc__ = f"One accepted adaptation at {basis_count} terms and {capture_length} samples against lstsq."
+    return run.__name__, cocotb.test()(run)
+
+
+for _terms, _length in ((8, 2048), (24, 2048), (40, 2048), (24, 1024), (24, 8192)):
+    _name, _test = sweep_test(_terms, _length)
+    globals()[_name] = _test
+
+
+def closed_loop_test(branch):
+    async def run(dut):
+        started = time.monotonic()
+        branches = branch_count(dut)
+        top = LoopTop(dut, branches)
+        await top.start()
+        slot_length = await top.program(basis_count=LOOP_BASIS_COUNT, capture_length=2048, lam=0.0)
+        await top.load_identity(branch)
+        await top.build(branch)
+        await ClockCycles(dut.clk, 300)
+        first = await top.aclr(branch)
+        dut._log.info(f"branch {branch}: identity coefficients, {first}")
+
+        # Adapt until ten slots are accepted
+        _, count = await top.outcome(branch)
+        await top.enable(branch)
+        results = []
+        slots = 0
+        while len(results) < ADAPTATIONS and slots < MAX_SLOTS:
+            readback = await top.wait_outcome(branch, count, timeout=2 * slot_length + 20000)
+            count = readback.count
+            slots += 1
+            nerr = float(fp32.from_bits(readback.nerr))
+            if readback.code != engine.OUTCOME_OK:
+                dut._log.info(f"branch {branch} slot {slots}: {OUTCOMES[readback.code]}, "
+                              f"normalized error {nerr:.3g}")
+                continue
+            await ClockCycles(dut.clk, 200)
+            measured = await top.aclr(branch)
+            results.append(measured)
+            dut._log.info(f"branch {branch} slot {slots}: adaptation {len(results)}, delay "
+                          f"{readback.delay_eighths / 8} samples, normalized error {nerr:.3g}, {measured}")
+        await top.enable(branch, False)
+
+        # Report the ACLR per adaptation
+        table = ", ".join(f"{a.worst_db:.1f}" for a in results)
+        dut._log.info(f"branch {branch}: ACLR {first.worst_db:.1f} dBc before, then {table} dBc, "
+                      f"{slots} slots, {top.bench.clock} clocks in {time.monotonic() - started:.0f} s")
+        assert len(results) == ADAPTATIONS, f"branch {branch}: {len(results)} adaptations in {slots} slots"
+        gain = first.worst_db - results[-1].worst_db
+        assert gain >= ACLR_GAIN_DB, f"branch {branch}: ACLR lowered by {gain:.1f} dB"
+    run.__name__ = f"closed_loop_branch_{branch}"
+    run.__doc__ = f"Ten adaptations lower the ACLR of branch {branch} by at least 20 dB."
+    return run.__name__, cocotb.test()(run)
+
+
+for _branch in range(4):
+    _name, _test = closed_loop_test(_branch)
+    globals()[_name] = _test
+
+
+@cocotb.test()
+async def slot_time_default(dut):
+    """One slot at 24 terms and 8,192-sample captures ends its work within 147,456 clocks.
+
+    A slot that is accepted records its outcome at the slot end whatever its
+    work took, so the linear gain target is set to 4.0. The LUT builder then
+    saturates, writes every entry and reports the diverging outcome, which
+    ends the slot in the clock after its done. The slot starts at the
+    pready clock of the ENG_BR_CTRL write that starts the grid.
+    """
+    branches = branch_count(dut)
+    top = LoopTop(dut, branches)
+    await top.start()
+    await top.program(basis_count=24, capture_length=8192, blocks=4, lam=CHECK_LAMBDA, gain=4.0,
+                      settle=1843, slot_length=SLOT_LIMIT)
+    await top.load_identity(0)
+    await top.write_engine("ENG_SLOT_LEN", 8192)
+    await top.build(0)
+    await ClockCycles(dut.clk, 8192)
+    await top.write_engine("ENG_SLOT_LEN", SLOT_LIMIT)
+    event = top.value("EVT_ENG_OUTCOME_MASK")
+    await top.write(top.value("BRANCH_BASE", 0) + top.value("BR_EVT_FLAG"), 0xFFFFFFFF, "BR_EVT_FLAG")
+    await top.write(top.value("BRANCH_BASE", 0) + top.value("BR_EVT_ENABLE"), event, "BR_EVT_ENABLE")
+
+    # Start the grid and time the slot
+    _, count = await top.outcome(0)
+    await top.enable(0)
+    start = top.apb.completed
+    while True:
+        await dut.irq.value_change
+        if dut.irq.value.is_resolvable and int(dut.irq.value) & 1:
+            break
+    outcome_clock = top.bench.clock + 1 - OUTCOME_TO_IRQ
+    await top.enable(0, False)
+    readback = await top.wait_outcome(0, count, timeout=1000)
+    strobes = [clock for clock, _ in top.bench.switch.strobes if clock >= start]
+    clocks = outcome_clock - start
+    dut._log.info(f"slot work at 24 terms and 8192 samples: {clocks} clocks from the slot start to the "
+                  f"outcome record ({OUTCOMES[readback.code]}), switch strobe {strobes[0] - start if strobes else None} "
+                  f"clocks after the start, normalized error 0x{readback.nerr:08x}")
+    assert readback.code == engine.OUTCOME_DIVERGING, f"outcome {OUTCOMES[readback.code]}, not the builder's"
+    assert readback.nerr != 0, "the solve did not run"
+    assert clocks <= SLOT_LIMIT, f"{clocks} clocks"
+
+
+@cocotb.test()
+async def engine_idle(dut):
+    """With adaptation disabled the loop runs, the switch is never strobed and no branch is owned."""
+    started = time.monotonic()
+    branches = branch_count(dut)
+    top = LoopTop(dut, branches)
+    await top.start()
+    await ClockCycles(dut.clk, 2000)
+    for branch in range(branches):
+        measured = await top.aclr(branch)
+        dac = await top.bench.record(branch, 8192)
+        rms = float(np.sqrt(np.mean(np.abs(dac) ** 2)))
+        dut._log.info(f"branch {branch}: bypass, DAC RMS {rms:.0f}, {measured}")
+        assert abs(20 * np.log10(rms / 6000)) < 1.0, f"branch {branch}: DAC RMS {rms:.0f}"
+    clocks = top.bench.clock
+    dut._log.info(f"{clocks} clocks in {time.monotonic() - started:.1f} s")
+    for branch in range(branches):
+        status = await top.read(top.value("BRANCH_BASE", branch) + top.value("BR_STATUS"), "BR_STATUS")
+        underflows = await top.read(top.value("BRANCH_BASE", branch) + top.value("BR_CNT_UNDERFLOW", 0),
+                                    "BR_CNT_UNDERFLOW")
+        assert not status & top.value("BR_STATUS_ENGINE_OWN_MASK"), f"branch {branch} owned by the engine"
+        assert underflows == 0, f"branch {branch}: {underflows} underflows of carrier 0"
+    assert not top.bench.switch.strobes, f"switch strobed at {top.bench.switch.strobes}"

@@ -1,0 +1,14 @@
+"""Closed-loop ACLR on every branch of the default build"""
+
+from pathlib import Path
+
+import pytest
+
+from loop_marks import ENGINE_ABSENT
+
+
+@ENGINE_ABSENT
+@pytest.mark.parametrize("branch", range(4))
+def test_loop_closed(branch):
+    from common.sim import run_top
+    run_top("loop_tests", Path(__file__).parent, 4, testcase=f"closed_loop_branch_{branch}")
