@@ -8,7 +8,7 @@ from scipy import signal
 import cocotb
 from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge
 
-from model.pa import FULL_SCALE, PowerAmplifier
+from model.pa import PowerAmplifier
 from .bench import NUM_CARRIERS, pack_iq, unpack_words
 
 SAMPLE_RATE = 737.28e6

@@ -13,7 +13,8 @@ CHANNEL_SPACING = 100e6
 CARRIER_RMS = 6000
 U = 2.0 ** -24
 
-# Regularization of the lstsq checks, which keeps kappa of A near 4 / LAMBDA
+# Regularize the lstsq checks, because the memory terms of an oversampled carrier give kappa of
+# 10^6 and more at lambda 0, where the bound of the Accuracy section no longer says anything
 CHECK_LAMBDA = 2.0 ** -10
 
 # Odd-order memory polynomial of four memory lags, the terms that follow the PA models

@@ -22,6 +22,11 @@ OUTCOMES = {0: "ok", 1: "ill-conditioned", 2: "diverging", 3: "align weak", 4: "
 REFERENCE_LEAD = 2 * 30
 
 RECEIVER_DELAY = 16.375
+RECEIVER_GAIN = 0.7
+
+# Power floors a quarter of the carrier's RMS, so a silent or missing stream is refused
+REFERENCE_FLOOR = (CARRIER_RMS // 4) ** 2
+OBSERVATION_FLOOR = int(CARRIER_RMS * RECEIVER_GAIN // 4) ** 2
 SETTLE_CLOCKS = 400
 SWITCH_SETTLE = SETTLE_CLOCKS - CHUNK_CLOCKS - 40
 ACLR_SAMPLES = 16384
@@ -72,7 +77,7 @@ class LoopTop:
                      for b in range(branches)]
         self.amplifiers = loop_amplifiers(branches)
         self.bench = LoopBench(dut, branches, waveforms, amplifiers=self.amplifiers,
-                               receiver=Receiver(delay=RECEIVER_DELAY, noise_rms=4.0, seed=seed),
+                               receiver=Receiver(delay=RECEIVER_DELAY, gain=RECEIVER_GAIN, noise_rms=4.0, seed=seed),
                                switch=RfSwitch(settle_clocks=SWITCH_SETTLE))
         self.apb.counter = lambda: self.bench.clock
         self.max_basis = None
@@ -136,6 +141,8 @@ class LoopTop:
         await self.write_engine("ENG_SETTLE", settle)
         await self.write_engine("ENG_SLOT_LEN", slot_length)
         await self.write_engine("ENG_CAP_HOLD", int(hold))
+        await self.write_engine("ENG_REF_FLOOR", REFERENCE_FLOOR)
+        await self.write_engine("ENG_OBS_FLOOR", OBSERVATION_FLOOR)
         self.settings = engine.Settings(basis=basis, basis_count=basis_count, lag_first=lag_first(blocks),
                                         lag_blocks=blocks, lam=lam, gain=complex(gain))
         self.capture_length = capture_length

@@ -8,7 +8,7 @@ from cocotb.triggers import ClockCycles
 
 from model import engine, fp32
 from loop_model import CHECK_LAMBDA, LOOP_BASIS_COUNT, check_step, rebuild
-from loop_run import EXPECTED_LAG, OUTCOMES, LoopTop, slot_clocks
+from loop_run import EXPECTED_LAG, OUTCOMES, LoopTop
 
 ADAPTATIONS = 10
 MAX_SLOTS = 16
@@ -205,11 +205,11 @@ async def slot_time_default(dut):
     outcome_clock = top.bench.clock + 1 - OUTCOME_TO_IRQ
     await top.enable(0, False)
     readback = await top.wait_outcome(0, count, timeout=1000)
-    strobes = [clock for clock, _ in top.bench.switch.strobes if clock >= start]
+    strobes = [clock - start for clock, _ in top.bench.switch.strobes if clock >= start]
     clocks = outcome_clock - start
     dut._log.info(f"slot work at 24 terms and 8192 samples: {clocks} clocks from the slot start to the "
-                  f"outcome record ({OUTCOMES[readback.code]}), switch strobe {strobes[0] - start if strobes else None} "
-                  f"clocks after the start, normalized error 0x{readback.nerr:08x}")
+                  f"outcome record ({OUTCOMES[readback.code]}), switch strobe {strobes[:1]} clocks after "
+                  f"the start, normalized error 0x{readback.nerr:08x}")
     assert readback.code == engine.OUTCOME_DIVERGING, f"outcome {OUTCOMES[readback.code]}, not the builder's"
     assert readback.nerr != 0, "the solve did not run"
     assert clocks <= SLOT_LIMIT, f"{clocks} clocks"
