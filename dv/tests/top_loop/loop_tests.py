@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from model import engine, fp32
-from loop_model import CHECK_LAMBDA, LOOP_BASIS_COUNT, check_step, rebuild
+from loop_model import CARRIER_RMS, CHECK_LAMBDA, LOOP_BASIS_COUNT, check_step, rebuild
 from loop_run import EXPECTED_LAG, OUTCOMES, LoopTop
 
 ADAPTATIONS = 10
@@ -109,7 +109,7 @@ def sweep_test(basis_count, capture_length):
                       f"{check if check else 'no step'}, {top.bench.clock} clocks in "
                       f"{time.monotonic() - started:.0f} s")
         assert not failures, "; ".join(failures)
-    run.__name__ = f"sweep_{basis_count}_terms_{capture_length}_samples"
+    run.__name__ = run.__qualname__ = f"sweep_{basis_count}_terms_{capture_length}_samples"
     run.__doc__ = f"One accepted adaptation at {basis_count} terms and {capture_length} samples against lstsq."
     return run.__name__, cocotb.test()(run)
 
@@ -132,10 +132,11 @@ def closed_loop_test(branch):
         first = await top.aclr(branch)
         dut._log.info(f"branch {branch}: identity coefficients, {first}")
 
-        # Adapt until ten slots are accepted
+        # Adapt until ten slots are accepted, holding the capture of the last one
         _, count = await top.outcome(branch)
         await top.enable(branch)
         results = []
+        failures = []
         slots = 0
         while len(results) < ADAPTATIONS and slots < MAX_SLOTS:
             readback = await top.wait_outcome(branch, count, timeout=2 * slot_length + 20000)
@@ -145,12 +146,24 @@ def closed_loop_test(branch):
             if readback.code != engine.OUTCOME_OK:
                 dut._log.info(f"branch {branch} slot {slots}: {OUTCOMES[readback.code]}, "
                               f"normalized error {nerr:.3g}")
+                buffer = await top.held_buffer(branch)
+                if buffer is not None:
+                    await top.free(buffer)
                 continue
+            last = len(results) == ADAPTATIONS - 1
+            if last:
+                await top.enable(branch, False)
             await ClockCycles(dut.clk, 200)
             measured = await top.aclr(branch)
             results.append(measured)
             dut._log.info(f"branch {branch} slot {slots}: adaptation {len(results)}, delay "
                           f"{readback.delay_eighths / 8} samples, normalized error {nerr:.3g}, {measured}")
+            if last:
+                current = await top.read_coefficients(branch, LOOP_BASIS_COUNT)
+                previous = await top.read_coefficients(branch, LOOP_BASIS_COUNT, previous=True)
+                failures, _ = await check_accepted_slot(top, branch, readback, previous, current)
+            elif len(results) == ADAPTATIONS - 1:
+                await top.write_engine("ENG_CAP_HOLD", 1)
         await top.enable(branch, False)
 
         # Report the ACLR per adaptation
@@ -160,8 +173,10 @@ def closed_loop_test(branch):
         assert len(results) == ADAPTATIONS, f"branch {branch}: {len(results)} adaptations in {slots} slots"
         gain = first.worst_db - results[-1].worst_db
         assert gain >= ACLR_GAIN_DB, f"branch {branch}: ACLR lowered by {gain:.1f} dB"
-    run.__name__ = f"closed_loop_branch_{branch}"
-    run.__doc__ = f"Ten adaptations lower the ACLR of branch {branch} by at least 20 dB."
+        assert not failures, "; ".join(failures)
+    run.__name__ = run.__qualname__ = f"closed_loop_branch_{branch}"
+    run.__doc__ = (f"Ten adaptations lower the ACLR of branch {branch} by at least 20 dB, and the last one "
+                   f"matches lstsq.")
     return run.__name__, cocotb.test()(run)
 
 
@@ -228,7 +243,7 @@ async def engine_idle(dut):
         dac = await top.bench.record(branch, 8192)
         rms = float(np.sqrt(np.mean(np.abs(dac) ** 2)))
         dut._log.info(f"branch {branch}: bypass, DAC RMS {rms:.0f}, {measured}")
-        assert abs(20 * np.log10(rms / 6000)) < 1.0, f"branch {branch}: DAC RMS {rms:.0f}"
+        assert abs(20 * np.log10(rms / CARRIER_RMS)) < 1.0, f"branch {branch}: DAC RMS {rms:.0f}"
     clocks = top.bench.clock
     dut._log.info(f"{clocks} clocks in {time.monotonic() - started:.1f} s")
     for branch in range(branches):
