@@ -4,9 +4,10 @@ import time
 
 import numpy as np
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from model import engine, fp32
+from tb.bench import unpack_words
 from loop_model import CARRIER_RMS, CHECK_LAMBDA, LOOP_BASIS_COUNT, check_step, rebuild
 from loop_run import EXPECTED_LAG, OUTCOMES, LoopTop
 
@@ -230,6 +231,17 @@ async def slot_time_default(dut):
     assert clocks <= SLOT_LIMIT, f"{clocks} clocks"
 
 
+async def watch_loop(dut, clocks):
+    """dac_data and obs_data of every clock as the DUT takes them."""
+    dac, obs = [], []
+    for _ in range(clocks):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        dac.append(int(dut.dac_data.value))
+        obs.append(int(dut.obs_data.value))
+    return dac, obs
+
+
 @cocotb.test()
 async def engine_idle(dut):
     """With adaptation disabled the loop runs, the switch is never strobed and no branch is owned."""
@@ -244,6 +256,22 @@ async def engine_idle(dut):
         rms = float(np.sqrt(np.mean(np.abs(dac) ** 2)))
         dut._log.info(f"branch {branch}: bypass, DAC RMS {rms:.0f}, {measured}")
         assert abs(20 * np.log10(rms / CARRIER_RMS)) < 1.0, f"branch {branch}: DAC RMS {rms:.0f}"
+
+    # Find the loop delay from dac_data to obs_data of branch 0
+    dac_words, obs_words = await watch_loop(dut, 2048)
+    i, q = unpack_words(dac_words, 2 * branches)
+    x = (i[:, :2] + 1j * q[:, :2]).reshape(-1)
+    i, q = unpack_words(obs_words, 2)
+    y = (i + 1j * q).reshape(-1)
+    delay = top.bench.loop_delay()
+    settings = engine.Settings(lag_first=int(delay) - 8, lag_blocks=1)
+    aligned = engine.align(x, y, settings)
+    gain = abs(aligned.correlation) / max(aligned.x_energy, 1)
+    dut._log.info(f"loop delay {aligned.delay_eighths / 8} samples (lag {aligned.lag}), stated "
+                  f"{delay}, gain {gain:.3f}")
+    assert aligned.outcome == engine.OUTCOME_OK and abs(aligned.lag - delay) <= 0.5 + 1 / 8, \
+        f"loop delay: outcome {OUTCOMES[aligned.outcome]}, lag {aligned.lag}"
+
     clocks = top.bench.clock
     dut._log.info(f"{clocks} clocks in {time.monotonic() - started:.1f} s")
     for branch in range(branches):
