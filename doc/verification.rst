@@ -60,9 +60,12 @@ and both the unit testbenches and the top-level tests follow it.
 The one exception is the gating and group limit of the combiner. They exist
 in a frame form (``combine()``) for the top level and in a clock form
 (``CombinerModel``) for the unit testbench, which needs flush and trip clear
-in any clock. Both forms call the same arithmetic functions, and
+in any clock. The clock form repeats the interpolator, gain and mixer
+arithmetic of the frame form on Python integers, because a numpy call per
+carrier and clock made it the slowest part of the combiner tests.
 ``dv/tests/combiner/test_combiner_model_forms.py`` checks without a simulator
-that they give the same bus and the same group trips.
+that these steps equal the frame-form functions and that both forms give the
+same bus and the same group trips.
 
 A unit testbench keeps only a clock-level adapter in its own folder. The
 adapter packs and unpacks the harness ports, aligns the model to the clock
@@ -82,6 +85,13 @@ and the four-branch bit-true tests run as four simulations from separate
 files. Test files that share a build wait for each other, so parallel pytest
 workers never compile one build twice. ``make test`` runs one worker per core
 and starts the long tests first (``LONG_TESTS`` in ``dv/common/sim.py``).
+
+The top-level builds (``sdf_top`` and ``sdf_tb_top``) make only the signals of
+the top module visible to cocotb, because every visible internal signal keeps
+Verilator from optimizing. With the whole hierarchy visible, the simulation of
+``test_bittrue_four_branches_dpd.py`` took 294 processor seconds instead of
+128. A test that reads an internal signal of these builds must pass
+``hierarchy=True`` to ``run()``, which gives it a build of its own.
 
 .. list-table::
    :header-rows: 1
@@ -513,6 +523,206 @@ allowance at once, are refused. Those are the peaks that set the CCDF at
 alone at 6 dB (budget 8%, share one half, leak shift 10) cancelled none of
 the six peaks more than 1.4 times the threshold, and all six with the gate
 open.
+
+CFR study
+---------
+
+The present stages miss the PAPR target on plan ``mixed`` (see `Results`_),
+so changes to them were compared in the Python model. None of the candidates
+is built, and the RTL is the one described in *CFR cancellation* and *CFR
+peak detection*. Outside CI, ``PYTHONPATH=dv python3 dv/nr/cfr_study.py
+<part>`` runs one part of the study, prints each run and stores it in
+``build/cfr_study``, and part ``summary`` reduces the stored runs.
+
+Method
+~~~~~~
+
+Every run takes 40 symbols of one plan (1,053,312 samples at 737.28 Msps),
+so about 105 samples lie beyond the 0.01% point. The bit-true combiner model
+builds the stage input, with the carriers programmed as in the NR tests.
+
+.. list-table:: Plans of the study
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Plan
+     - Carriers
+   * - ``mixed``
+     - 100, 20, 50 and 100 MHz at -180, -70, 40 and 170 MHz, as in
+       ``dv/tests/cases/nr_frames.json``
+   * - ``single100``
+     - One 100 MHz 256QAM carrier at 0 Hz in group 0
+   * - ``adjacent``
+     - 100, 20, 50 and 100 MHz at -50, 10.5, 45.5 and 121 MHz (about 2 MHz
+       apart at their edges) in groups 0, 0, 1 and 1
+   * - ``uneven``
+     - ``mixed`` with carrier 1 at -6 dB and carrier 2 at -3 dB
+   * - ``drop``
+     - ``mixed`` with carrier 1 10 dB lower from symbol 20 on, with both
+       stages off before symbol 20
+
+Both stage thresholds are set equal and are given in dB above the RMS
+amplitude of the composite, which is computed from the carriers' own input
+samples as the NR tests program ``BR_CFR_THRESHOLD``. PAPR and EVM are
+measured as in the NR tests, and three figures are taken from the runs:
+
+* EVM at 7.5 dB. The worst EVM with the gate open at 7.0, 7.4 and 7.8 dB,
+  interpolated linearly in PAPR at 7.5 dB.
+* PAPR within the budgets. The lowest PAPR at 6.6, 7.4, 7.8, 8.0 or 8.2 dB
+  whose worst EVM is at most 2.8%, with every budget 2.5% and a stage 0
+  share of 0.8.
+* Between carriers. The cancellation power outside every occupied band,
+  relative to the composite, with the gate open at 7.4 dB.
+
+The candidates are modelled in floating point with the reference model's
+detection and merge and unquantized Kaiser-windowed sinc pulses (beta 6).
+Every figure below is float. The only bit-true runs are part ``bittrue``,
+where the float model of the present design gave the bit-true model's
+figures on plan ``mixed`` to the printed digit (8.06 dB and a worst EVM of
+2.37% at 7.9 dB within the budgets, 7.12 dB and 4.82% at 7.0 dB with the
+gate open).
+
+Candidates
+~~~~~~~~~~
+
+Each row comes from parts ``designs``, ``extra`` and ``clip``.
+Clip-and-filter clips the composite, keeps the clipping noise inside the
+occupied bands with an ideal FFT mask and subtracts it, four or eight times.
+Its PAPR within the budgets is taken at the clip level whose worst EVM is at
+most 2.8%.
+
+.. list-table:: Candidates (float, 40 symbols)
+   :header-rows: 1
+   :widths: 30 14 16 12 16 12
+
+   * - Design
+     - ``mixed`` EVM at 7.5 dB (%)
+     - ``mixed`` PAPR within budgets (dB, at threshold)
+     - ``mixed`` PAPR at thresholds of 6.6 dB (dB)
+     - ``single100`` PAPR within budgets (dB, at threshold)
+     - Between carriers (dBc)
+   * - Present (``present``)
+     - 3.69
+     - 8.03 at 8.0
+     - 9.28
+     - 7.82 at 7.8
+     - -39.2
+   * - Candidate (``proposed``)
+     - 3.91
+     - 8.19 at 6.6
+     - 8.19
+     - 8.02 at 6.6
+     - -43.4
+   * - Clip-and-filter, 8 times (``clip8``)
+     - 3.24
+     - 7.69
+     - \-
+     - 7.79
+     - \-
+
+No candidate reaches 7.5 dB within the budgets on plan ``mixed``. The
+present design reaches 8.03 dB with thresholds of 8.0 dB, where its budget
+just suffices. At lower thresholds its gate spends the budget on the many
+small peaks and refuses the largest ones, which set the CCDF at 10\ :sup:`-4`,
+so the PAPR rises to 9.28 dB at 6.6 dB. Clip-and-filter with eight
+iterations reaches 7.69 dB and still needs 3.24% EVM for 7.5 dB (four
+iterations reach 7.98 dB and need 3.72%).
+
+The cost is the cancellation itself. With the gate open at 7.4 dB the
+present design's pulses leave 3.4% to 4.2% of error in their own carrier's
+band and at most 0.002% in any other. Every pulse candidate needs 3.5% to
+4.5% EVM for 7.5 dB on ``mixed``, so the target and the 2.5% budgets cannot
+both be met on this plan by cancellation inside the carriers.
+
+Quarter-sample placement (``frac``) is the only change that lowers the EVM
+at 7.5 dB (3.54%), and it cuts the peaks that stage 1 finds at 7.4 dB from
+4,223 to 1,501. The raised level alone (``level``) holds the PAPR at 8.45 dB
+at a threshold of 6.6 dB but reaches only 8.23 dB within the budgets.
+Sixteenths in place of powers of two (``fine``), a leak shift of 17 alone
+(``leak17``) and a stage 1 merge length of 3 (``merge3``) moved the
+``mixed`` PAPR within the budgets by at most 0.01 dB. A span of 256 samples
+with 16 generators (``span256``) needs 4.45% EVM for 7.5 dB and reaches 8.13
+dB within the budgets, but cuts the cancellation between the carriers, where
+no budget charges it, to -46.2 dBc. A 20 MHz pulse keeps 76.4% of its energy
+inside its band at 64 samples and 92.0% at 128 (part ``pulses``).
+
+.. list-table:: Scenarios (float, 40 symbols, thresholds 7.4 dB unless given)
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Scenario (part)
+     - Runs
+     - Result
+   * - Adjacent carriers (``extra``)
+     - Plan ``adjacent``, carrier 1's error in carriers 0 and 2, gate open,
+       spans 64 and 128
+     - 1.94% and 1.97% at span 64, 2.14% and 2.20% at span 128
+   * - Power drop (``drop``)
+     - Carrier 1's EVM over the 14 symbols after the drop
+     - 2.62% present, 4.31% with leak shift 17 alone, 1.76% candidate
+   * - Refused group (``split``)
+     - Group 0 budget 1%, group 1 budget 5%, EVM of carriers 2 and 3
+     - 4.21% and 4.28% with the present split at 8.17 dB, 3.41% and 3.45%
+       with the carried split at 8.35 dB
+   * - Weights (``weights``)
+     - Plan ``uneven`` at 8.2 dB, spread of the four EVMs
+     - 0.15 points assumed, 0.09 from the meters, both at 8.38 dB
+
+Candidate for the next build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The candidate (``proposed``) keeps the two stages, allocator, merge and
+guaranteed shares of the present design and changes the following:
+
+* Span and placement. Pulses are 128 samples long, placed at the peak's
+  quarter-sample position.
+* Admission. Above 3/4 of the allowance the cancellation level is raised in
+  eight steps up to 2 dB above the threshold, in sixteenths of a pulse.
+* Bucket and fast meter. The allowance follows the lower of the slow meter
+  (leak shift 17) and a fast meter (shift 13), and the bucket is clamped to
+  at least 3/4 of the allowance.
+* Carried split. The group 0 share of the raw composite is applied to the
+  excess plus the cancellation already made, less group 0's own.
+* Weights. These follow the meters and budgets. The rows above use assumed
+  weights, which leave the PAPR unchanged (``weights`` scenario).
+
+Its float figures lose 0.16 dB on ``mixed`` and 0.20 dB on ``single100``
+against the present design at its best threshold. In return the PAPR stays
+within 0.1 dB from 6.6 to 7.8 dB, 4 dB less cancellation falls between the
+carriers on ``mixed``, carrier 1 stays within its budget after the power
+drop, and group 1 no longer cancels what group 0 was refused.
+
+A review of the candidate as first written found the problems below. Its
+specification must solve them before its RTL is written. Their figures come
+from the review's analysis and were not run in the study.
+
+* Saved credit after a power step (high). The clamp holds the bucket at 3/4
+  of the slow meter's allowance, which follows the old power for hundreds of
+  clocks after a 10 dB drop, so the unspent quarter can be spent at once
+  (about 4.2% EVM at a 2.5% budget). The ``drop`` run does not reach this
+  case. The unspent allowance must be tied to the fast meter, for example
+  capped at the fast meter's allowance less the bucket.
+* Threshold monotonicity (medium). With a quarter of the allowance left, a
+  0.25 dB lower threshold can leave a peak at 1.3 times the threshold 0.11
+  dB above the old one, and small peaks between the thresholds raise the
+  step. The step must be chosen from the peak against the remaining
+  allowance, and the admitted part rounded up to the reachable level.
+* Carried split (medium). The owner is still taken from the stage 0 split,
+  so a group 1 generator can be held by a pulse with all parts zero, a group
+  with room can cancel more than the excess, and a zero coefficient still
+  requests its carried part.
+* Merge window (medium). A merge length of at most 16 cannot cover the main
+  lobe of a 128-sample pulse (about 77 samples at 20 MHz), so two peaks 17
+  to 38 samples apart can each be over-cancelled by up to 1.7 times.
+* Consistency (medium and low). The allocator decision was given at both 11
+  and 13 clocks after the peak. The budget refusal, the charge bound (short
+  by 1 LSB\ :sup:`2` at gamma (1, 12), eps 127, r 12), the slot 0 pulse at
+  k = 1, the 64 table read ports, the reset value of ``PULSE_SPAN`` and the
+  flush length after a clear or reset must each be stated once and agree. A
+  group 0 guaranteed share of 8 or more starves group 1.
+* Open definitions. When the weights are read, whether a zero coefficient
+  strobes a refusal, whether the meters leak during a clear, and the pulse
+  table window at a span other than the default.
 
 Planned tests for parts not built yet
 -------------------------------------

@@ -19,6 +19,12 @@ DEFAULT_BRANCHES = 4
 
 CRASHES = ROOT / "build" / "sim" / "crashes"
 
+# Builds whose tests touch only the signals of the top module
+# Making every internal signal visible to cocotb keeps Verilator from optimizing
+# across the hierarchy, and the top level simulated at half the speed with it.
+# A test that reads an internal signal of these builds passes hierarchy=True.
+PORTS_ONLY = ("sdf_top", "sdf_tb_top")
+
 # Limit the C++ compile jobs too, because parallel test workers each build
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(JOBS)
 
@@ -49,19 +55,47 @@ def read_filelist(name):
     return sources
 
 
+def ports_control(toplevel):
+    """Verilator control file that makes the signals of the top module alone visible to cocotb."""
+    path = ROOT / "build" / "sim" / f"{toplevel}-ports.vlt"
+    text = f'`verilator_config\npublic_flat_rw -module "{toplevel}" -var "*"\n'
+    path.parent.mkdir(parents=True, exist_ok=True)
+
+    # Write through a private file, because parallel workers may write it at once
+    if not path.exists() or path.read_text() != text:
+        scratch = path.with_name(f"{path.name}.{os.getpid()}")
+        scratch.write_text(text)
+        os.replace(scratch, path)
+    return path
+
+
+class PortsVerilator(cocotb_runner.Verilator):
+    """Verilator runner without the blanket --public-flat-rw, for builds that pass a control file."""
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[0] = [argument for argument in commands[0] if argument != "--public-flat-rw"]
+        return commands
+
+
 def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources=(),
         build_name=None, parameters=None, testcase=None, seed=1, defines=None,
-        extra_args=()):
+        extra_args=(), hierarchy=None):
     """Compile with assertions on and random initial state, run, and fail on any failed test.
 
     Tests with the same top level, sources, parameters, defines and arguments
     share one build, whatever build_name they give, and a file lock keeps
-    parallel workers from building the same folder at once.
+    parallel workers from building the same folder at once. hierarchy=True
+    makes every signal visible to cocotb, the default outside PORTS_ONLY.
     """
     sources = []
     for filelist in filelists:
         sources += read_filelist(filelist)
     sources += [Path(source) for source in extra_sources]
+    if hierarchy is None:
+        hierarchy = toplevel not in PORTS_ONLY
+    if not hierarchy:
+        sources.insert(0, ports_control(toplevel))
     build_args = [
         "--assert",
         "--x-assign", "unique",
@@ -77,7 +111,7 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
     digest = hashlib.sha1(key.encode()).hexdigest()[:12]
     build_dir = ROOT / "build" / "sim" / f"{toplevel}-{digest}"
     build_dir.parent.mkdir(parents=True, exist_ok=True)
-    runner = get_runner("verilator")
+    runner = get_runner("verilator") if hierarchy else PortsVerilator()
 
     # Build once per configuration
     wait_start = time.monotonic()
@@ -152,31 +186,35 @@ def run_top(test_module, test_dir, branches, **options):
 
 
 # Long tests, started ahead of the others, with the builds they need spread over the first few
+# pytest-xdist deals the first files to the workers in turn, so the two largest builds
+# (sdf_top and the one-branch sdf_tb_top) start at once.
 LONG_TESTS = [
     "dv/tests/top_loop/test_loop_closed.py",
     "dv/tests/top_loop/test_loop_sweep.py",
     "dv/tests/top_loop/test_loop_slot_time.py",
-    "dv/tests/top_bittrue/test_bittrue_four_branches_cfr.py",
+    "dv/tests/top_bittrue/test_bittrue_four_branches_dpd.py",
     "dv/tests/top_bittrue/test_bittrue_one_branch.py",
     "dv/tests/dpd/test_dpd_reset.py",
     "dv/tests/cfr/test_cfr.py",
+    "dv/tests/cfr/test_cfr_detector.py",
+    "dv/tests/top_nr/test_nr_one_branch.py",
     "dv/tests/ctrl/test_regfile.py",
     "dv/tests/cfr_peak/test_cfr_peak.py",
-    "dv/tests/combiner/test_combiner_spectrum.py",
-    "dv/tests/top_nr/test_nr_one_branch.py",
     "dv/tests/top_bittrue/test_bittrue_four_branches.py",
-    "dv/tests/top_bittrue/test_bittrue_four_branches_retune.py",
+    "dv/tests/top_latency/test_latency_four_branches.py",
     "dv/tests/top_bittrue/test_bittrue_four_branches_limits.py",
-    "dv/tests/top_bittrue/test_bittrue_four_branches_dpd.py",
     "dv/tests/top_corner/test_resets.py",
+    "dv/tests/top_bittrue/test_bittrue_four_branches_cfr.py",
+    "dv/tests/top_latency/test_latency_one_branch.py",
+    "dv/tests/top_bittrue/test_bittrue_four_branches_retune.py",
     "dv/tests/top_nr/test_nr_four_branch.py",
+    "dv/tests/top_corner/test_retune.py",
+    "dv/tests/combiner/test_combiner_spectrum.py",
+    "dv/tests/top_corner/test_random_init.py",
+    "dv/tests/top_corner/test_top_isolation.py",
     "dv/tests/ctrl/test_header.py",
     "dv/tests/top_corner/test_peak_overload.py",
-    "dv/tests/top_corner/test_random_init.py",
-    "dv/tests/top_corner/test_retune.py",
     "dv/tests/top_corner/test_underflow.py",
-    "dv/tests/top_latency/test_latency_four_branches.py",
-    "dv/tests/cfr/test_cfr_detector.py",
     "dv/tests/dpd/test_dpd_bank.py",
     "dv/tests/ctrl/test_one_branch.py",
     "dv/tests/combiner/test_sincos.py",
