@@ -9,7 +9,7 @@ import cocotb
 from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge
 
 from model.pa import PowerAmplifier
-from .bench import NUM_CARRIERS, pack_iq, unpack_words
+from .bench import NUM_CARRIERS, pack_iq, resolved, unpack_words
 
 SAMPLE_RATE = 737.28e6
 SAMPLES_PER_CLOCK = 2
@@ -178,8 +178,7 @@ class LoopBench:
         while True:
             await RisingEdge(dut.obs_sw_strobe)
             await ReadOnly()
-            select = dut.obs_sw_sel.value
-            self.switch.strobe(self.clock, int(select) if select.is_resolvable else 0)
+            self.switch.strobe(self.clock, resolved(dut.obs_sw_sel.value) or 0)
 
     def _carrier_word(self):
         word = 0
@@ -222,15 +221,13 @@ class LoopBench:
 
             # Offer the next carrier samples at the cadence
             if self.cadence is None:
-                ready = dut.s_axis_tready.value
-                if ready.is_resolvable and int(ready):
+                if resolved(dut.s_axis_tready.value):
                     self.cadence = self.clock % 3
             if self.cadence == self.clock % 3:
                 dut.s_axis_tdata.value = self._carrier_word()
 
             # Gather the DAC words, zero while unresolved
-            data = dut.dac_data.value
-            self.words.append(int(data) if data.is_resolvable else 0)
+            self.words.append(resolved(dut.dac_data.value) or 0)
 
             # Play out the previous chunk
             if position < len(self.queue):

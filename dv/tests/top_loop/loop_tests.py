@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from model import engine, fp32
-from tb.bench import unpack_words
+from tb.bench import resolved, unpack_words
 from loop_model import CARRIER_RMS, CHECK_LAMBDA, LOOP_BASIS_COUNT, check_step, rebuild
 from loop_run import EXPECTED_LAG, OUTCOMES, LoopTop
 
@@ -216,7 +216,7 @@ async def slot_time_default(dut):
     start = top.apb.completed
     while True:
         await dut.irq.value_change
-        if dut.irq.value.is_resolvable and int(dut.irq.value) & 1:
+        if (resolved(dut.irq.value) or 0) & 1:
             break
     outcome_clock = top.bench.clock + 1 - OUTCOME_TO_IRQ
     await top.enable(0, False)
