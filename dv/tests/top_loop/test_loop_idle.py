@@ -2,7 +2,10 @@
 
 from pathlib import Path
 
+import pytest
 
-def test_loop_engine_idle():
+
+@pytest.mark.parametrize("branches", [1, 4])
+def test_loop_engine_idle(branches):
     from common.sim import run_top
-    run_top("loop_tests", Path(__file__).parent, 1, testcase="engine_idle")
+    run_top("loop_tests", Path(__file__).parent, branches, testcase="engine_idle")
