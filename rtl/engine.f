@@ -24,3 +24,11 @@ rtl/engine/sdf_basis_accum.sv
 rtl/engine/sdf_capture_check.sv
 rtl/engine/sdf_capture.sv
 rtl/engine/sdf_obs_sched.sv
+rtl/engine/sdf_align_reader.sv
+rtl/engine/sdf_align_lane.sv
+rtl/engine/sdf_align_interp.sv
+rtl/engine/sdf_align_peak.sv
+rtl/engine/sdf_align_gain.sv
+rtl/engine/sdf_align_error.sv
+rtl/engine/sdf_align.sv
+rtl/engine/sdf_engine.sv
