@@ -4,10 +4,7 @@ from pathlib import Path
 
 import pytest
 
-from loop_marks import ENGINE_ABSENT
 
-
-@ENGINE_ABSENT
 @pytest.mark.parametrize("branch", range(4))
 def test_loop_closed(branch):
     from common.sim import run_top

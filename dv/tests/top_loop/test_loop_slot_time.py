@@ -2,10 +2,7 @@
 
 from pathlib import Path
 
-from loop_marks import ENGINE_ABSENT
 
-
-@ENGINE_ABSENT
 def test_loop_slot_time():
     from common.sim import run_top
     run_top("loop_tests", Path(__file__).parent, 4, testcase="slot_time_default")

@@ -4,19 +4,15 @@ from pathlib import Path
 
 import pytest
 
-from loop_marks import ENGINE_ABSENT
-
 HERE = Path(__file__).parent
 
 
-@ENGINE_ABSENT
 @pytest.mark.parametrize("basis_count,capture_length", [(8, 2048), (24, 2048), (24, 1024), (24, 8192)])
 def test_loop_sweep_one_branch(basis_count, capture_length):
     from common.sim import run_top
     run_top("loop_tests", HERE, 1, testcase=f"sweep_{basis_count}_terms_{capture_length}_samples")
 
 
-@ENGINE_ABSENT
 def test_loop_sweep_40_terms():
     # CFG.max_basis of 40 needs its own wrapper, because sdf_pkg has no such named config
     from common.sim import run
@@ -25,7 +21,6 @@ def test_loop_sweep_40_terms():
         hierarchy=False)
 
 
-@ENGINE_ABSENT
 @pytest.mark.parametrize("branches", [2, 3, 4])
 def test_loop_sweep_branches(branches):
     from common.sim import run_top
