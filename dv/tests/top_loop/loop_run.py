@@ -67,13 +67,13 @@ class Readback:
 class LoopTop:
     """Register access and loop bench of one top-level closed-loop run."""
 
-    def __init__(self, dut, branches, seed=11):
+    def __init__(self, dut, branches, seed=11, period=1 << 14):
         self.dut = dut
         self.branches = branches
         self.map = RegMap()
         self.apb = ApbMaster(dut, timeout=4000)
         self.log = dut._log
-        waveforms = [band_limited(1 << 14, CHANNEL_BANDWIDTH, CARRIER_RMS, CARRIER_RATE, seed + b)
+        waveforms = [band_limited(period, CHANNEL_BANDWIDTH, CARRIER_RMS, CARRIER_RATE, seed + b)
                      for b in range(branches)]
         self.amplifiers = loop_amplifiers(branches)
         self.bench = LoopBench(dut, branches, waveforms, amplifiers=self.amplifiers,

@@ -17,6 +17,12 @@ ACLR_GAIN_DB = 20.0
 SLOT_LIMIT = 147456
 OUTCOME_TO_IRQ = 3
 
+# Make the slot exactly one period of the carrier waveform (three clocks per sample), so every
+# ACLR record after a slot end covers the same part of the waveform. Records of a periodic
+# waveform otherwise fall on halves with different peaks and alternate by up to 17 dB.
+LOOP_PERIOD = 8192
+LOOP_SLOT = 3 * LOOP_PERIOD
+
 
 def branch_count(dut):
     return len(dut.dac_valid)
@@ -124,9 +130,10 @@ def closed_loop_test(branch):
     async def run(dut):
         started = time.monotonic()
         branches = branch_count(dut)
-        top = LoopTop(dut, branches)
+        top = LoopTop(dut, branches, period=LOOP_PERIOD)
         await top.start()
-        slot_length = await top.program(basis_count=LOOP_BASIS_COUNT, capture_length=2048, lam=0.0)
+        slot_length = await top.program(basis_count=LOOP_BASIS_COUNT, capture_length=2048, lam=0.0,
+                                        slot_length=LOOP_SLOT)
         await top.load_identity(branch)
         await top.build(branch)
         await ClockCycles(dut.clk, 300)
