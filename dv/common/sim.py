@@ -189,6 +189,9 @@ def run_top(test_module, test_dir, branches, **options):
 # pytest-xdist deals the first files to the workers in turn, so the two largest builds
 # (sdf_top and the one-branch sdf_tb_top) start at once.
 LONG_TESTS = [
+    "dv/tests/top_loop/test_loop_closed.py",
+    "dv/tests/top_loop/test_loop_sweep.py",
+    "dv/tests/top_loop/test_loop_slot_time.py",
     "dv/tests/top_bittrue/test_bittrue_four_branches_dpd.py",
     "dv/tests/top_bittrue/test_bittrue_one_branch.py",
     "dv/tests/dpd/test_dpd_reset.py",
@@ -215,6 +218,7 @@ LONG_TESTS = [
     "dv/tests/dpd/test_dpd_bank.py",
     "dv/tests/ctrl/test_one_branch.py",
     "dv/tests/combiner/test_sincos.py",
+    "dv/tests/top_loop/test_loop_model.py",
 ]
 
 
