@@ -38,7 +38,20 @@ module sdf_mac_energy #(
   assign energy = {high, low};
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) clear |-> !add)
+  // Arm the check after two rising edges. A simulation that starts with reset
+  // already low has no reset edge, so the controls hold random state until
+  // the first clock edge clears their registers.
+  int unsigned rising_edges;
+
+  initial rising_edges = 0;
+
+  always @(posedge clk) begin
+    if (rising_edges < 2) begin
+      rising_edges <= rising_edges + 1;
+    end
+  end
+
+  assert property (@(posedge clk) rising_edges >= 2 && clear |-> !add)
   else $error("sdf_mac_energy: clear and add together");
 `endif
 
