@@ -15,8 +15,7 @@ top level, by a reviewer who got only the requirements and those documents
 (P1 to P6). It is not built, and its findings are open problems that its
 specification must solve first (see the test plan, section CFR study).
 Each row gives the failing case, its severity, the fix or the reason for none,
-and the test or run that covers it. A test marked "not built yet" belongs to a unit that does not
-exist yet and is listed as planned in the test plan.
+and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -35,8 +34,10 @@ exist yet and is listed as planned in the test plan.
      - Earliest deadline first takes over when at least ``s`` requesting
        branches have deadlines within the next ``s`` slots. Shares follow
        the weights only where every share is at least one over the bound.
-     - Not built yet (scheduler bound proof, wait check at weights 15,1,1,1
-       and 15,15,1,1, share test over 64 slots).
+     - Scheduler bound proof (``make formal``), scheduler unit test
+       ``test_obs_sched.py``, and top-level tests ``test_sched_heavy.py``
+       (every wait at weights 15,1,1,1 and 15,15,1,1), ``test_sched_equal.py``
+       and ``test_sched_weighted.py`` (shares over 64 slots).
    * - R2
      - A software swap followed at once by a shadow write lets the rollback
        copy take parts of two table generations, and a swap in the middle of
@@ -48,7 +49,8 @@ exist yet and is listed as planned in the test plan.
        owns the branch.
      - DPD unit tests ``write_after_swap_request`` (rollback copy compared
        against the old active bank) and ``random_traffic`` (engine port
-       ownership). The engine itself is not built yet.
+       ownership), and top-level tests ``ownership_refusals`` and
+       ``back_to_back_slots`` (``dv/tests/top_sched``).
    * - R3
      - The first swap after reset saves a never-written bank as a valid
        rollback copy, and a rollback then drives the PA with unknown values.
@@ -66,7 +68,8 @@ exist yet and is listed as planned in the test plan.
      - An entry-by-entry swap marks the coefficients invalid and slots on
        that branch are refused until software writes coefficients and
        commands a build.
-     - Not built yet.
+     - Top-level test ``entry_loaded_refused`` (``test_engine_ownership.py``),
+       and the identity build of every closed-loop test (``test_loop_closed.py``).
    * - R5
      - A trip at sample 6,000 of an 8,192-sample capture gives an accepted
        solve on a near-zero tail and a hot LUT.
@@ -74,8 +77,9 @@ exist yet and is listed as planned in the test plan.
      - The capture records the protection gain and is refused if it left
        unity, and a trip or soft reset at any time in the slot cancels its
        swap.
-     - Not built yet. The power monitor unit tests (``peak_trip_ramp``,
-       ``mean_trip``) show the ramp on the tripped branch.
+     - Top-level tests ``trip_in_capture`` and ``trip_in_solve``
+       (``test_engine_trips.py``) and ``test_contain_trip.py``, with the
+       power monitor unit tests (``peak_trip_ramp``, ``mean_trip``).
    * - R6
      - A carrier drops 10 dB at a window edge and keeps a budget ten times
        too large for a whole window, reaching about 7.9% EVM.
@@ -117,7 +121,8 @@ exist yet and is listed as planned in the test plan.
        solver workspace of 1,024 complex words.
      - Solver test ``pa_solves`` and ``random_solves`` at 40 terms
        (``dv/tests/engine/test_solver.py``) with the workspace of 1,024
-       words. The capture buffers are not built yet.
+       words. Capture buffers of 4,096 by 64 bits per stream and buffer in
+       the capture unit, 16 ``fakeram7_2048x39`` in module synthesis.
    * - R11
      - Normal equations in single precision lose the least-squares match
        when memory lags are nearly collinear.
@@ -138,8 +143,9 @@ exist yet and is listed as planned in the test plan.
      - high
      - A slot's settle starts only after any pending swap or rollback on
        its branch has completed, and the target bank is chosen then (see
-       Adaptation engine rules).
-     - Not built yet (back-to-back slots on one requesting branch).
+       *Job sequencing and adaptation rules*).
+     - Top-level test ``back_to_back_slots`` (``test_engine_slots.py``) and
+       the sequencer unit test of consecutive slots.
    * - S2
      - A diverging table clips the next capture, fails alignment or trips
        the branch, so every later capture is refused and the table is never
@@ -148,7 +154,10 @@ exist yet and is listed as planned in the test plan.
      - Until a new table has passed its first comparison, such a refusal
        counts as divergence and rolls back. A silent capture leaves the
        check pending.
-     - Not built yet.
+     - Top-level tests ``clip_after_swap_rolls_back`` and
+       ``silent_after_swap_keeps_pending`` (``test_engine_rollback.py``), and
+       the sequencer unit tests of rollback on outcomes 3, 4 and 9 and
+       ``trip_on_trial``.
    * - S3
      - Stage 1 cuts a peak from 2.8 to 2.6 and stage 2 from 2.6 to 2.4 with
        pulses of the same position and phase. Each stage charges 0.2 squared
@@ -166,7 +175,9 @@ exist yet and is listed as planned in the test plan.
      - medium
      - The new coefficients are scaled so that the output's correlation
        with the input over the input energy equals a programmed constant.
-     - Not built yet.
+     - The gain hold is bit-true in every solve of the solver unit test
+       (``test_solver.py``). The scaled and rotated case at the top level is
+       not built.
    * - S5
      - Software clears adaptation enable in mid-slot, loads and swaps a
        table by hand, and the still-running slot then writes the now-active
@@ -175,7 +186,9 @@ exist yet and is listed as planned in the test plan.
      - Clearing the enable cancels the running slot's build and swap, and
        the engine keeps ownership, shown in a status bit, until the slot
        has stopped.
-     - Not built yet.
+     - Top-level test ``disable_then_manual_swap``
+       (``test_engine_ownership.py``) and the sequencer unit test of a
+       disable in mid-slot.
    * - S6
      - Operator 0 raises its own gain by 6 dB through its own window. The
        branch power monitor trips and takes operator 1 off air.

@@ -724,61 +724,103 @@ from the review's analysis and were not run in the study.
   strobes a refusal, whether the meters leak during a clear, and the pulse
   table window at a span other than the default.
 
-Planned tests for parts not built yet
--------------------------------------
+Tests of the closed loop
+------------------------
 
-The observation scheduler, the capture unit, alignment and the job sequencer
-are not built yet, and the accumulator, solver and LUT builder are not yet
-connected at the top level. The rules of the engine are set in *Adaptation
-engine rules*, and these top-level tests are planned for it.
+These tests run on the whole top level with the adaptation engine
+connected. The power amplifiers, the RF switch and the observation receiver
+are the testbench models of ``dv/tb/loop.py`` (a PA with memory, AM/AM and
+AM/PM, a switch that passes the previous branch or noise until it settles,
+and a receiver with integer and fractional delay, gain, phase, noise and
+16-bit saturation). The scheduling, corner-case and containment tests in
+``dv/tests/top_sched`` use a simpler observation source, the selected
+branch's DAC output delayed by a clock, compressed and scaled. The
+scheduler's expected grants come from ``dv/model/sched.py``.
 
 .. list-table::
    :header-rows: 1
    :widths: 28 52 20
 
    * - Case
-     - What the test must show
+     - What the test shows
      - Status
-   * - Back-to-back slots on one branch
-     - With one branch requesting, slot k + 1 starts while the swap that
-       ends slot k is pending. The slot's settle starts only after that
-       swap has completed, the shadow bank is chosen then, and the LUT
-       builder never writes the live bank. Checked by reading the active
-       bank over APB after every slot against the table of the previous
-       slot.
-     - not built yet
+   * - Convergence
+     - From identity coefficients, written over the coefficient window and
+       built with ``ENG_BR_CMD.BUILD``, ten accepted adaptations lower the
+       adjacent-channel leakage, measured by Welch PSD through the PA model,
+       by at least 20 dB, on every branch of the four-branch build, with
+       2,048-sample captures.
+     - built, ``test_loop_closed.py``. Branches 0 to 2 pass (32.0, 31.0
+       and 31.0 dB). Branch 3 fails as a known issue.
+   * - Solve against lstsq at the top level
+     - The capture of an accepted slot is held and read back over APB, the
+       reference builds ``Phi`` and ``e`` bit-true from it, and the
+       coefficients read back are bit-true against the model and within the
+       accuracy bound of *Adaptation engine* against lstsq.
+     - built, ``test_loop_closed.py`` (last adaptation) and
+       ``test_loop_sweep.py``
+   * - Sweeps
+     - 8 and 24 terms at 2,048 samples, 24 terms at 1,024 and 8,192
+       samples, 40 terms in a build with ``CFG.max_basis`` 40, and builds
+       with one to four branches, each with an accepted adaptation checked
+       against lstsq.
+     - built, ``test_loop_sweep.py``
+   * - Slot time
+     - One slot at 24 terms and 8,192-sample captures ends within 147,456
+       clocks, measured from the write that starts the grid to the outcome
+       record of a slot whose builder ends at once.
+     - built, ``test_loop_slot_time.py``, 113,191 clocks
+   * - Idle engine
+     - With adaptation off the switch never strobes, no branch is owned and
+       the DAC outputs are those of the open loop.
+     - built, ``test_loop_idle.py`` (one and four branches)
+   * - Scheduling bound and shares
+     - With every branch requesting, the branch at every switch strobe
+       matches the model over 65 slots, every wait is within the bound, and
+       the shares over 64 slots are within 5 points of the stated shares,
+       for equal weights, 2,1,1 at bound 4, 4,2,1,1 at bound 8, and 15,1,1,1
+       and 15,15,1,1 at bound 4. A branch whose slots are all refused keeps
+       its turn.
+     - built, ``test_sched_equal.py``, ``test_sched_weighted.py``,
+       ``test_sched_heavy.py``
+   * - Capture refusals
+     - Silent and low-power captures, observation saturation and a drop of
+       ``obs_valid`` give their outcomes and change no coefficient.
+     - built, ``test_engine_refusals.py``
+   * - Trips and resets in a slot
+     - A trip in the capture and in the solve is refused with no coefficient
+       change. A hard reset and a soft reset in a slot and in a bank swap
+       leave the bank and the store consistent, with an APB access in the
+       first clock after each reset.
+     - built, ``test_engine_trips.py``, ``test_engine_resets.py``
+   * - Ownership
+     - A branch whose table was loaded entry by entry is refused. While the
+       engine owns a branch, shadow writes and software swaps complete with
+       ``PSLVERR``. Adaptation disabled in mid-slot cancels the swap, and a
+       software load and swap afterwards succeed.
+     - built, ``test_engine_ownership.py``
+   * - Consecutive slots and retune
+     - One branch alone gets consecutive slots, and the active table after
+       each swap is the one its slot built. A carrier is retuned and
+       disabled on one branch while the others adapt.
+     - built, ``test_engine_slots.py``
    * - Divergence that blocks its own detection
-     - A newly swapped table overdrives the PA model, so the next capture
-       is refused for clipping, for alignment quality, and (in a third run)
-       by a trip. Each refusal rolls the branch back until a new table has
-       passed its first comparison. A silent capture in the same position
-       leaves the comparison pending and rolls nothing back.
-     - not built yet
-   * - Linear gain hold
-     - Over many adaptations on a PA model with a gain drift, the
-       correlation of the predistorter output with its input over the input
-       energy stays at the programmed constant after every build, so the
-       gain and phase cannot drift.
-     - not built yet
-   * - Adaptation disabled in mid-slot
-     - Clearing a branch's adaptation enable while its slot runs cancels
-       the build and the end-of-slot swap. Until the slot has stopped, the
-       status bit shows engine ownership and shadow writes and software
-       swaps on that branch complete with ``PSLVERR``. After it, they
-       succeed.
-     - not built yet
-   * - Convergence, lstsq match, slot bound and shares, slot time
-     - The second set of requirements: ten adaptations from identity, solve
-       against ``numpy.linalg.lstsq``, every branch within four slots and
-       shares within 5% over 64 slots, one slot within 400 us.
-     - not built yet
-   * - Silent captures and observation saturation
-     - Silent, very low-power and clipping captures are refused and change
-       no coefficient, and every other branch stays bit-identical.
-     - not built yet
+     - A clipped capture after a swap rolls the branch back, and a silent
+       one leaves the comparison pending.
+     - built, ``test_engine_rollback.py``. The alignment-refusal and trip
+       cases run only in the sequencer's unit test.
+   * - Fault containment
+     - A clipped capture, a diverging solve and a PA trip on one branch
+       leave every other branch's DAC output bit-identical to a run without
+       the fault, sample by sample over the whole run.
+     - built, ``test_contain_capture.py``, ``test_contain_trip.py``
+   * - Linear gain hold at the top level
+     - Coefficients scaled by 1.1 and rotated, then adaptations restore the
+       programmed gain.
+     - not built. The gain hold is bit-true in the solver's unit tests.
 
-Tests of the adaptation engine core
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Tests of the engine units
+-------------------------
 
 These tests are written from *Adaptation engine* and drive each unit
 through its ports (``dv/tests/engine``), with the capture unit and the coefficient bank replaced
@@ -798,12 +840,39 @@ so all results compare bit for bit unless a tolerance is named.
        signals, with capture lengths 1,024, 2,048 and 8,192. Every
        register of the result is bit-true, and the delay and gain are
        within the alignment tolerances.
-     - not built yet
+     - partly: ``test_align_smoke.py`` checks results and the aligned
+       stream bit-true on PA-model data with delays of 12.4, 20.0 and 37.75
+       samples at 2,048 and 8,192 samples, and logs but does not check the
+       delay and gain tolerances
    * - Alignment refusals
      - A peak on the first and on the last lag gives the edge outcome,
        uncorrelated noise gives the weak outcome, and a lag range or basis
        count that does not fit gives the bad-settings outcome.
-     - not built yet
+     - built, ``test_align_smoke.py``
+   * - Capture unit
+     - Fill and read back through the alignment port and the host port,
+       every refusal at and just past its limit with its precedence, cancel
+       around ``done``, hold and free, and a capture beside a read of the
+       other buffer.
+     - built, ``test_capture.py``
+   * - Observation scheduler
+     - Every grant of random decisions against the scheduler model, in the
+       four-branch and one-branch builds, and the bound proved by
+       SymbiYosys (``make formal``, abc pdr, four branches, bound 4, any
+       weights and requests).
+     - built, ``test_obs_sched.py`` and ``dv/formal/sched``
+   * - Job sequencer
+     - Slot order, the swap and commit clock, timeout, every refusal and
+       its action, rollback on divergence, disable and trip in a slot,
+       consecutive slots, builds between slots, no free buffer, a capture
+       whose ``done`` meets a cancel, a build during a pending comparison,
+       settings held for the slot, and a trip during a trial, with the
+       units played by the testbench.
+     - built, ``test_job_seq.py``
+   * - Engine registers
+     - Reset values, access types, unmapped neighbours, ``pprot`` rules,
+       the build and free commands and the coefficient and capture windows.
+     - built, ``test_engine_regs.py``
    * - Accumulator sums
      - Basis counts 8, 24 and 40 with random tables and lags, random and
        full-scale captures (every part at -32768) of 8,192 samples. Every
