@@ -824,6 +824,43 @@ async def trip_on_trial(dut):
     bench.check_clean()
 
 
+@cocotb.test()
+async def accum_done_meets_stop(dut):
+    """A stop found in the clock of the accumulator's done decides the outcome, and the accumulator gets no cancel."""
+    bench = await new_bench(dut)
+    bench.enable = 1 << 3
+    stops = (
+        ("enable cleared", "enable", 0, 1 << 3, CANCELLED),
+        ("trip", ("tripped", 3), 1, 0, TRIPPED),
+    )
+    for count, (name, signal, value, restore, expected) in enumerate(stops, start=1):
+        # Put the stop in the clock of the done
+        after = bench.cycle
+        await bench.until(lambda: bench.find("start", after=after, unit="accum") is not None)
+        done_due = bench.running[ACCUM][0]
+        bench.at(done_due, signal, value)
+        bench.at(done_due + 1, signal, restore)
+        cycle, details = await bench.outcome(3, count)
+        dut._log.info(f"{name} with the accumulator's done in clock {done_due}: "
+                      f"outcome {details['outcome']} in clock {cycle}")
+
+        # Check the outcome and the stop
+        assert bench.find("done", after=after, unit="accum")[0] == done_due
+        assert details["outcome"] == expected and cycle == done_due + 1
+        assert bench.find("cancel", after=after, unit="accum") is None
+        assert bench.find("start", after=after, unit="solver") is None
+        assert bench.find("retire", after=after, buffer=0)[0] == cycle
+        assert bench.find("own", after=cycle, value=0)[0] == cycle + 1
+        assert bench.find("swap", after=after) is None
+
+        # Log the alignment cancel without a check. The rules do not say whether
+        # alignment is cancelled when the accumulator's done meets a stop.
+        align_cancel = bench.find("cancel", after=after, unit="align")
+        dut._log.info(f"alignment cancel {align_cancel and align_cancel[0]}, not checked")
+    bench.enable = 0
+    bench.check_clean()
+
+
 def test_job_seq():
     from common.sim import run
     here = Path(__file__).parent
