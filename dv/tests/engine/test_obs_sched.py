@@ -1,4 +1,4 @@
-"""Observation scheduler against a model of its specification."""
+"""Observation scheduler against the reference model."""
 
 import random
 from pathlib import Path
@@ -8,11 +8,9 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
-MAX_BRANCHES = 4
+from model.sched import MAX_BRANCHES, Scheduler
+
 WEIGHT_W = 4
-AGE_MAX = 15
-CREDIT_FLOOR = -128
-REBASE_LIMIT = 64
 LATENCY = 2
 SHARE_SLOTS = 64
 LONG_SLOTS = 512
@@ -33,62 +31,10 @@ SHARE_CASES = [
 ]
 
 
-class Scheduler:
-    """Decision rules of the Observation scheduler specification."""
-
-    def __init__(self, branches):
-        self.branches = branches
-        self.age = [0] * branches
-        self.credit = [0] * branches
-        self.active = [False] * branches
-
-    def decide(self, request, weight, bound):
-        count = self.branches
-        requesting = [i for i in range(count) if request >> i & 1]
-        if not requesting:
-            self.age = [0] * count
-            self.credit = [0] * count
-            self.active = [False] * count
-            return None
-        limit = max(bound, 1)
-
-        # Take the effective age and credit
-        keep = all((i in requesting) == self.active[i] for i in range(count))
-        age = [self.age[i] if i in requesting and self.active[i] else 0 for i in range(count)]
-        credit = [self.credit[i] if keep else 0 for i in range(count)]
-
-        # Raise the credits
-        total = sum(weight[i] for i in requesting)
-        raised = [credit[i] + weight[i] for i in range(count)]
-
-        # Check the deadlines
-        override = False
-        for i in requesting:
-            rank = sum(1 for j in requesting if age[j] >= age[i])
-            if age[i] + rank >= limit:
-                override = True
-        deadline = max(requesting, key=lambda i: (age[i], -i))
-
-        # Pick by round-robin unless the deadlines decide
-        eligible = [i for i in requesting if weight[i] > 0]
-        if override or not eligible:
-            granted = deadline
-        else:
-            granted = max(eligible, key=lambda i: (raised[i], -i))
-
-        # Charge the grant and rebase
-        value = {i: raised[i] - (total if i == granted else 0) for i in requesting}
-        shift = REBASE_LIMIT if max(value.values()) >= REBASE_LIMIT else 0
-        for i in range(count):
-            if i in requesting:
-                self.credit[i] = max(value[i] - shift, CREDIT_FLOOR)
-                self.age[i] = 0 if i == granted else min(age[i] + 1, AGE_MAX)
-                self.active[i] = True
-            else:
-                self.credit[i] = 0
-                self.age[i] = 0
-                self.active[i] = False
-        return granted
+def model_grant(model, request, weights, bound):
+    """Granted branch of the reference model, or None."""
+    grant = model.decide(request, list(weights), bound)
+    return None if grant is None else grant.branch
 
 
 class Waits:
@@ -142,7 +88,7 @@ class Bench:
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         self.branches = int(dut.branch_count.value)
-        self.model = Scheduler(self.branches)
+        self.model = Scheduler(num_branches=self.branches)
 
     async def decide(self, request, weights, bound, gap=0):
         """Decide once, check the answer against the model and return the grant."""
@@ -164,7 +110,7 @@ class Bench:
             await ReadOnly()
             valid = int(dut.rsp_valid.value)
             assert valid == (edge == LATENCY), f"rsp.valid {valid} at edge {edge} after the decide"
-        expected = self.model.decide(request & ((1 << self.branches) - 1), list(weights), bound)
+        expected = model_grant(self.model, request & ((1 << self.branches) - 1), weights, bound)
         grant = int(dut.rsp_grant.value)
         branch = int(dut.rsp_branch.value)
         assert grant == (expected is not None), f"grant {grant}, model {expected}"
@@ -261,7 +207,7 @@ async def reset_in_flight(dut):
         await RisingEdge(dut.clk)
         await ReadOnly()
         assert not int(dut.rsp_valid.value), "answer after a reset"
-    bench.model = Scheduler(bench.branches)
+    bench.model = Scheduler(num_branches=bench.branches)
     for _ in range(16):
         await bench.decide(0b1111, weights, 8)
     dut._log.info("decisions after the reset match a model started from reset")
@@ -297,7 +243,7 @@ async def fast_decides(dut):
         await FallingEdge(dut.clk)
         dut.decide.value = 0
         masked = request & ((1 << bench.branches) - 1)
-        granted = bench.model.decide(masked, weights, bound)
+        granted = model_grant(bench.model, masked, weights, bound)
         waits.check(masked, bound, granted)
         expected.append(granted)
     await ClockCycles(dut.clk, 4)
