@@ -318,8 +318,10 @@ ends the slot.
 
 In clock ``c + 1`` the unit of the running step gets ``cancel``, unless it
 sent its ``done`` in clock ``c``. During accumulation the cancel goes to
-both alignment and the accumulator. Settle and the waits of steps 2 and 11
-have no unit to cancel.
+both alignment and the accumulator, and alignment gets it even when the
+accumulator sent its ``done`` in clock ``c``, because alignment keeps serving
+passes until it is cancelled or started again. Settle and the waits of
+steps 2 and 11 have no unit to cancel.
 
 The slot stops in clock ``X``, which is ``c + 1`` for the outcomes that
 never roll back. In clock ``X`` the sequencer records the outcome, sends

@@ -14,11 +14,14 @@ carrier AXIS x4 -> combiner -> CFR stage 1 -> CFR stage 2 -> DPD actuator -> pow
                  |  NCO, sums,      8 pulse generators,       lags 0 to 3,    trip ramp       |
                  |  group limit     EVM budget gate           bank swap (RAM)                 |
                  +-------------------------------------------------------------------------------+
-APB4 (pprot checked) -> sdf_ctrl (host window, two operator windows, counters, interrupts)
+APB4 (pprot checked) -> sdf_ctrl (host window, two operator windows, counters, interrupts,
+                                  job sequencer, engine registers)
 
-adaptation engine, built and tested as units, not yet connected at the top:
-  basis and correlation accumulator -> solver (FP32 Cholesky, coefficient store) -> LUT builder
-  still to come: scheduler, capture, alignment, job sequencer
+sdf_engine (one instance, one branch per slot):
+  observation scheduler -> capture (DPD input and obs_data, 2 buffers) -> alignment
+  -> basis and correlation accumulator -> solver (FP32 Cholesky, coefficient store)
+  -> LUT builder -> shadow bank of the branch, swapped at the slot end
+  obs_sw_sel and obs_sw_strobe steer the observation switch
 ```
 
 ## Features
@@ -35,19 +38,24 @@ adaptation engine, built and tested as units, not yet connected at the top:
 | Basis and correlation accumulator | Up to 40 basis terms `x(n-m) * |x(n-l)|^k`, Gram matrix upper triangle, error correlation and energies on 32 complex MAC lanes, exact 48-bit sums |
 | Solver | Power-of-two scaling, FP32 conversion, regularized Cholesky with substitution, pipelined reciprocal and reciprocal square root, damped update with step limit, linear gain hold, current and previous coefficients per branch |
 | LUT builder | Expands the coefficients into twelve 64-entry LUTs in FP32, rounds to 18-bit entries, flags saturation, writes the shadow bank through the engine port |
+| Observation scheduler | Smooth weighted round-robin over the requesting branches with an earliest-deadline override, so every branch is served within the bound |
+| Capture | Two buffers of 8,192 reference and observation samples in SRAM macros, clip, power, `obs_valid` and protection-gain checks with their own outcomes, APB readback of a held buffer |
+| Alignment | Integer delay over 64 lags on 16 MAC lanes, eighth-sample fractional delay, complex gain and its FP32 inverse, aligned error stream for the accumulator |
+| Job sequencer | Fixed-length slots: switch, settle, capture, align, accumulate, solve, build, swap at the slot end, timeout, rollback on divergence, software builds, engine ownership and outcome records |
 
 The register map is in `sw/sdf_regs.h` for software and in the Interface
 specification for hardware. The documents in `doc/` are the Interface
 specification, one specification per unit (Carrier combiner, CFR peak
-detection, CFR cancellation, DPD and PA protection, Adaptation engine), the
-Adaptation engine rules, the Design review and the Verification plan.
+detection, CFR cancellation, DPD and PA protection, Adaptation engine,
+Observation scheduler, Capture), Job sequencing and adaptation rules, the
+Design review and the Verification plan.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, with `rtl/sdf.f` listing the whole design in compile order and one `.f` list per unit group (`rtl/engine.f` for the adaptation engine) |
-| `dv/` | cocotb tests (`dv/tests`), test inputs that the project writes (`dv/tests/cases`), reference model (`dv/model`), drivers (`dv/tb`), NR signal tools (`dv/nr`), mutant table and equivalence proofs (`dv/mutants`) |
+| `dv/` | cocotb tests (`dv/tests`), test inputs that the project writes (`dv/tests/cases`), reference model (`dv/model`), drivers and the PA, switch and receiver models (`dv/tb`), NR signal tools and the CFR study (`dv/nr`), formal proofs (`dv/formal`), mutant table and equivalence proofs (`dv/mutants`) |
 | `doc/` | Interface specification, unit specifications, design review, verification plan |
 | `syn/` | Lint waivers, synthesis and timing scripts, SDC, the one-branch build |
 | `scripts/` | Generators of the constant tables (combiner coefficients, reciprocal and square-root seeds) and mutation tooling |
@@ -63,11 +71,12 @@ then `make mutants`, and prints one line `N passed, N failed`.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the four-branch and one-branch builds and on the solver, accumulator and LUT builder on their own |
+| `make lint` | Verilator `-Wall` and slang on the four-branch and one-branch builds |
 | `make test` | Every cocotb test under `dv/tests` on fixed seeds, assertions on, random initial state |
 | `make elab` | Yosys `read_slang` of the same builds, failing on latches, loops, undriven or multiply driven nets |
 | `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of `dv/mutants/eqy` |
 | `make synth` | ASAP7 synthesis and static timing of the full four-branch build, each unique module once (outside CI) |
+| `make formal` | SymbiYosys proof of the scheduler's bound (outside CI) |
 
 Every target runs from the repository root, prints its progress and stops
 with an error when a check fails or cannot run. Scratch files, logs and
@@ -76,8 +85,7 @@ pytest-xdist worker per core (`TEST_JOBS`) and starts the long tests first
 (`LONG_TESTS` in `dv/common/sim.py`). Set `TEST_ARGS` to pass options to
 pytest, for example `TEST_ARGS="-k combiner"`. `make mutants` runs one mutant
 per core (`MUTANT_JOBS`), and `.ci/run` hands it the test results as the
-fault-free baseline. The engine units are linted and elaborated on their own
-because the job sequencer that connects them at the top does not exist yet.
+fault-free baseline.
 
 Verilator waivers sit next to their line with the reason. Two rules are waived
 for whole files in `syn/lint.vlt` (unused package constants, and the reset
