@@ -13,8 +13,6 @@ def test_loop_sweep_one_branch(basis_count, capture_length):
     run_top("loop_tests", HERE, 1, testcase=f"sweep_{basis_count}_terms_{capture_length}_samples")
 
 
-@pytest.mark.xfail(strict=True, reason="with CFG.max_basis 40 the solver's coefficient store "
-                   "asserts an address out of range in sdf_ram_sp during reset")
 def test_loop_sweep_40_terms():
     # CFG.max_basis of 40 needs its own wrapper, because sdf_pkg has no such named config
     from common.sim import run

@@ -133,6 +133,12 @@ eqy reports as passed counts.
 | Solver against the reference model | bit-true | every output word equal at 8, 24 and 40 terms | `make test`, `dv/tests/engine/test_solver.py` |
 | Solve against `numpy.linalg.lstsq`, relative error over the specification's bound | at most 1 | at most 0.125 on the RTL (8 to 40 terms), at most 0.123 in the model at 8, 24 and 40 terms and 1,024, 2,048 and 8,192 samples | `make test`, `dv/tests/engine/test_solver.py` |
 | Accumulator against the reference model | bit-true, no overflow at full scale | every sum equal, 1 to 40 terms, full-scale 8,192-sample capture | `make test`, `dv/tests/engine/test_basis_accum.py` |
+| ACLR after ten adaptations from identity, 2,048-sample captures, Welch PSD through the PA model | at least 20 dB lower, every branch | 32.0, 31.0 and 31.0 dB lower on branches 0 to 2. Branch 3 reached 25.9 dB after five adaptations, then every slot ended diverging (known issue) | `make test`, `dv/tests/top_loop/test_loop_closed.py` |
+| Solve at the top level against `numpy.linalg.lstsq` on the held capture | within the stated bound | ratio of error to bound 0.003 to 0.014 over the sweeps, 0.004 on the last closed-loop adaptation | `make test`, `dv/tests/top_loop/test_loop_sweep.py`, `test_loop_closed.py` |
+| One adaptation slot at 24 terms and 8,192-sample captures | 147,456 clocks (400 us) | 113,191 clocks | `make test`, `dv/tests/top_loop/test_loop_slot_time.py` |
+| Scheduling with every branch requesting | every branch within 4 slots, shares within 5% over 64 slots | every wait within the bound and every share within 5 points of the specified share, for equal weights, 2,1,1 at bound 4, 4,2,1,1 at bound 8, 15,1,1,1 and 15,15,1,1 at bound 4 | `make test`, `dv/tests/top_sched/test_sched_*.py` |
+| Scheduler bound, formal | every requesting branch within the bound | proved by abc pdr (four branches, bound 4, any weights and requests) | `make formal` |
+| Fault containment (clipped capture, diverging solve, PA trip on one branch) | other branches bit-identical | every other branch's DAC output identical sample by sample | `make test`, `dv/tests/top_sched/test_contain_*.py` |
 | Mutants killed or proved equivalent | all, at most two waived | 30 killed, 5 proved equivalent, 1 waived (m019) | `make mutants` |
 | CI run time, 8 cores | under 30 min | 1,150 s (126 checks passed, 4 known-issue tests and 1 waived mutant listed), with a two-core run sharing the machine | `bash .ci/run` |
 | CI run time, pinned to 2 cores | under 100 min | 3,620 s, on the tree before the last test fix (the DPD hazard test, about 2 minutes on one core, did not run), with 8-core runs sharing the machine | `taskset -c 6,7 bash .ci/run` |
@@ -145,20 +151,22 @@ pulse length 8, leak shift 14 and a stage 0 share of 0.8. The settings search
 is tabulated in the test plan.
 
 The steps of one adaptation slot at default sizes (24 basis terms, 8,192-sample
-capture) against the slot of 400 us (147,456 clocks). The accumulator, solver
-and LUT builder counts are measured in their unit tests. Settle and capture
-are programmed or fixed lengths, and the alignment figure is the
-specification's limit, because alignment is not built yet.
+capture, lags 0 to 63) against the slot of 400 us (147,456 clocks). The
+alignment, accumulator, solver and LUT builder counts are measured in their
+unit tests, and settle and capture are programmed or fixed lengths. The whole
+slot measured at the top level, from the grid start to the outcome record of
+a slot whose builder ends at once, took 113,191 clocks
+(`dv/tests/top_loop/test_loop_slot_time.py`).
 
 | Step | Clocks | Source |
 |---|---|---|
 | Settle (5 us) | 1,843 | programmed |
 | Capture, 8,192 samples | 4,096 | two samples per clock |
-| Alignment | 10,600 at most | Adaptation engine specification |
+| Alignment | 10,477 | `dv/tests/engine/test_align_smoke.py` |
 | Accumulation, 11 passes | 89,581 | `dv/tests/engine/test_basis_accum.py` |
 | Solve, 24 terms | 5,371 | `dv/tests/engine/test_solver.py` |
 | LUT build and shadow write | 3,095 | `dv/tests/engine/test_lut_builder_smoke.py` |
-| Total | 114,586 | against 147,456 |
+| Total | 114,463 | against 147,456 |
 
 A 40-term solve takes 16,691 clocks and its accumulation 29 passes, so a
 40-term build needs a slot of at least 280,000 clocks, as the specification
@@ -209,18 +217,24 @@ control logic and comments only.
 
 | Issue | Reason |
 |---|---|
-| PAPR target missed: 7.95 dB against 7.5 dB at 0.01% CCDF | Two attempts were made: all-or-nothing admission gave 7.97 dB and admission of the largest power-of-two fraction that fits gave 7.95 dB, with every carrier within its budget. With the gate opened, 7.5 dB needs about 3.6% EVM on the widest carrier with the present pulses, so the budgets, which take precedence, cannot also meet it. Tests `test_nr_one_branch_cfr` and `test_nr_four_branch` stay in and run as expected failures. |
+| PAPR target missed: 7.95 dB against 7.5 dB at 0.01% CCDF | Two attempts on the present stages gave 7.97 and 7.95 dB with every carrier within its budget, and lower thresholds raise the PAPR. A float study of reworked stages (test plan, section CFR study, `dv/nr/cfr_study.py`) found no candidate that reaches 7.5 dB within the budgets on the mixed plan: the present design at its best threshold gives 8.03 dB, a candidate with 128-sample pulses at the quarter-sample peak and raised-level admission 8.19 dB (with a PAPR that no longer rises at lower thresholds), and clip-and-filter with eight iterations 7.69 dB. Each carrier's own in-band cancellation error is the cost: every candidate needs 3.2 to 4.5% EVM for 7.5 dB. The candidate's review found one high and four medium open problems (P1 to P5 in the review table), so it is not built. Tests `test_nr_one_branch_cfr` and `test_nr_four_branch` stay in as expected failures. |
 | Credit burst after a power drop | A carrier with no cancellation for a long time stores unused allowance in its leaky bucket and spends it after a power drop of 10 dB. A model run gave 3.4% EVM over 0.5 ms against the 2.8% limit. No test covers it yet. |
 | Next-stage split of a partly refused peak | When group 0 is at its limit in stage 1, stage 2 splits the residual again and charges part of it to group 1. |
-| Adaptation engine incomplete | The accumulator, solver and LUT builder are built and pass their unit tests, but alignment, the observation scheduler, the capture unit and the job sequencer do not exist, so none of the engine is instantiated in `sdf_top`. `obs_sw_sel` and `obs_sw_strobe` stay at zero, `obs_data` and `obs_valid` are ignored, `ENGINE_OWN` reads zero, and the closed-loop targets (ACLR, slot time, scheduling shares) are not measured. The slot-step table above uses the specification's alignment limit. |
+| Closed loop stalls on the strongest PA | On branch 3 (PA saturation 0.84) ACLR falls from -40.7 to -66.6 dBc in five adaptations, and then every slot ends with the diverging outcome. The likely cause is the LUT builder's rule that any saturated entry refuses the slot, including entries at amplitudes that the signal never reaches, but this is not confirmed. Test `test_loop_closed[3]` stays in as an expected failure. |
+| Linear gain hold not tested at the top level | The gain hold is bit-true in every solve of the solver's unit tests, but the case of coefficients scaled by 1.1 and rotated, then restored by adaptations, is not run. |
+| `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, and the sequencer ends a slot on the trip first. |
+| Accuracy bound at very high condition numbers | With no regularization an oversampled carrier's memory terms give condition numbers of 10^6 and more, where the bound of *Adaptation engine*, section Accuracy, says little. The top-level comparison also allows for the gain hold, because the coefficient window holds the coefficients after it. The reset basis fits an odd-order PA poorly, and `ENG_PIVOT` refuses the memory terms of a 38 MHz carrier without regularization. |
 | Accumulator clock allowance at small basis counts | The specification allows `passes * (Nu + 40)` clocks. At 1 to 5 and 7 to 8 terms the fixed 46 clocks of the last pass's write-out exceed that (2,004 against 1,986 clocks at 8 terms and 1,024 samples). Tests `test_basis_accum_timing_small` and `test_basis_accum_pass_budget` stay in as expected failures. Default and 40-term sizes are within the allowance. |
-| Fractional-delay taps of alignment | The specified 8-phase interpolation filter has up to 1.1% more gain on phases 5 to 7 than on phases 0 to 3 at low frequencies. A model run on narrowband NR-like carriers picked the phase an eighth of a sample late without noise and reached 0.139 samples of error at 30 dB SNR, outside the 1/8-sample tolerance. Found in the model before alignment is built, with no test yet. |
+| Fractional-delay taps of alignment | The specified 8-phase interpolation filter has up to 1.1% more gain on phases 5 to 7 than on phases 0 to 3 at low frequencies, so a delay of 40.8 samples is found as 41.0 in the model (test `test_loop_model`, expected failure) and 37.75 as 37.875 in the alignment smoke test, which logs the delay but does not check its tolerance. |
+| Sequencer and store corner cases | The coefficient store commits about 44 clocks after the slot end and the bank flips 65 clocks after it, so a coefficient read in between shows the new coefficients beside the old table (software commands are refused then). A build's commit is recognized because a slot commit never targets the current half. A trip still high in the first two clocks of a slot that starts right after a stop is seen by that slot. `ENG_SLOT_STATUS.BUSY` reads low for one clock when a rollback wait delays the next slot. Build slots delay every requesting branch by one slot (review finding E4). |
+| Scheduler limits | Decide strobes must be at least two clocks apart (an assertion checks it). The formal proof covers a bound of 4 only, and a lowered bound serves overdue branches oldest first. "Within 5%" of a share is read as within 5 percentage points. |
+| Capture unit details | A refused start and a read of a buffer that is not consuming are assertion failures and are not tested. `obs_data` is written in clocks where `obs_valid` is low (the capture is then refused). `ENG_CAP_HOLD` is read when a buffer is released, not at the start. The 2048 x 39 macros leave 14 of every 78 bits unused. |
 | Whole-design timing not closed after placement | `make synth` times the whole design before placement only (ideal clock, no wire delays or fan-out buffering, slow corner). `make pnr` does not exist yet. |
-| Area | The default build is 9.2 million cells plus 432 macros, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The accumulator adds 518,000 cells (about 190 multipliers) and the solver 114,000 (16 FP32 multipliers, the reciprocal and square-root units share nothing with the main pipeline). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
+| Area | The default build is over 9 million cells plus 432 macros before the engine, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The engine adds about 910,000 cells in module synthesis, most in the accumulator (518,000) and alignment (232,000). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
 | Operator separation needs the interconnect | `pprot` separates the host from the operators, and the group assignment separates carriers, but APB4 carries no manager identity, so the SoC interconnect or MPU must keep each operator's software in its own window. |
 | No APB time-out | A memory window that never answers would hang the transfer. The units behind the windows always answer. |
-| Coverage and formal targets absent | `make coverage` and `make formal` join CI once every unit runs at the top level. The allocator and swap invariants are concurrent assertions in simulation only. |
+| Coverage and most formal proofs absent | `make formal` proves the scheduler's bound only and is not run in CI. Proofs that no pulse generator takes two peaks, that the actuator never reads a mix of two banks and that a capture is never overwritten before it is consumed are concurrent assertions in simulation only. `make coverage` does not exist. |
 | Branch phase alignment | NCO phases start at the release of each branch's reset, and software cannot align the phases of two branches. |
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
 | Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. eqy proved 731 of 732 partitions, and the last one needs a sequential proof of about 100 steps that did not finish in 21 minutes (`dv/mutants/eqy/unproved/m019.eqy`). The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
-| Expected failures catch any exception | The two PAPR tests are marked as expected failures without naming the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
+| Expected failures catch any exception | The expected failures are strict but do not name the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
