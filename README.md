@@ -200,18 +200,26 @@ the period at its ports.
 The worst path runs in CFR stage 1 from a pulse generator's product register
 to the upconversion. The macros are 248 `fakeregfile_128x64` (coefficient
 banks, 62 per branch), 176 `fakeregfile_64x64` (CFR main-path delays) and 8
-`fakeram7_64x256` (rollback copies). The engine units are not under `sdf_top`
-yet, so they were synthesized alone (`make synth SYNTH_TOP=<module>
+`fakeram7_64x256` (rollback copies). The table above was taken before the
+adaptation engine was connected at the top level. The engine units and the
+new control modules were synthesized alone (`make synth SYNTH_TOP=<module>
 SYNTH_KEEP=`):
 
-| Module | Cells | Macros | Setup slack |
-|---|---|---|---|
-| `sdf_basis_accum` | 518,042 | none | +816 ps |
-| `sdf_solver` | 114,218 | 4 `fakeram7_2048x39` (workspace, coefficient store) | +1,198 ps |
-| `sdf_lut_builder` | 20,399 | none | +1,444 ps |
+| Module | Cells | Macros | Setup slack | With port budgets |
+|---|---|---|---|---|
+| `sdf_basis_accum` | 518,042 | none | +816 ps | |
+| `sdf_align` | 232,049 | none | +535 ps | +535 ps |
+| `sdf_solver` | 114,218 | 4 `fakeram7_2048x39` (workspace, coefficient store) | +1,198 ps | |
+| `sdf_ctrl_regs` | 39,225 | none | +1,533 ps | |
+| `sdf_lut_builder` | 20,399 | none | +1,444 ps | |
+| `sdf_capture` | 19,856 | 16 `fakeram7_2048x39` (two buffers, two streams) | +1,128 ps | +1,128 ps |
+| `sdf_job_seq` | 6,651 | none | +1,929 ps | +1,521 ps |
+| `sdf_obs_sched` | 1,876 | none | +1,831 ps | +1,831 ps |
 
-The accumulator figure comes from a run before its last changes, which touched
-control logic and comments only.
+The accumulator and solver figures come from runs before their last changes,
+which touched control logic (the store's ownership index and the build
+commit) and comments only. A `make synth` of the whole design with the engine
+connected was started but had not finished when these figures were taken.
 
 ## Known issues
 
@@ -237,4 +245,5 @@ control logic and comments only.
 | Branch phase alignment | NCO phases start at the release of each branch's reset, and software cannot align the phases of two branches. |
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
 | Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. eqy proved 731 of 732 partitions, and the last one needs a sequential proof of about 100 steps that did not finish in 21 minutes (`dv/mutants/eqy/unproved/m019.eqy`). The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
+| Repeated code | `sdf_align_lane` repeats the split accumulator of `sdf_mac_lane`, `sdf_fp_recip` and `sdf_fp_rsqrt` share their Newton steps, and four modules repeat the two-edge arming of their simulation checks. |
 | Expected failures catch any exception | The expected failures are strict but do not name the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
