@@ -219,7 +219,10 @@ SYNTH_KEEP=`):
 The accumulator and solver figures come from runs before their last changes,
 which touched control logic (the store's ownership index and the build
 commit) and comments only. A `make synth` of the whole design with the engine
-connected was started but had not finished when these figures were taken.
+connected stopped at `sdf_branch`, because the read data of its engine port is
+constant and the timing check counts the constant output as an unconstrained
+endpoint. The whole-design figures above are therefore from before the engine
+was connected (see known issues).
 
 ## Known issues
 
@@ -238,6 +241,7 @@ connected was started but had not finished when these figures were taken.
 | Scheduler limits | Decide strobes must be at least two clocks apart (an assertion checks it). The formal proof covers a bound of 4 only, and a lowered bound serves overdue branches oldest first. "Within 5%" of a share is read as within 5 percentage points. |
 | Capture unit details | A refused start and a read of a buffer that is not consuming are assertion failures and are not tested. `obs_data` is written in clocks where `obs_valid` is low (the capture is then refused). `ENG_CAP_HOLD` is read when a buffer is released, not at the start. The 2048 x 39 macros leave 14 of every 78 bits unused. |
 | Whole-design timing not closed after placement | `make synth` times the whole design before placement only (ideal clock, no wire delays or fan-out buffering, slow corner). `make pnr` does not exist yet. |
+| Whole-design synthesis with the engine | `make synth` stops at `sdf_branch` with an unconstrained endpoint on `engine_rsp`, whose read data is constant because the engine port only writes. The check must learn to accept constant outputs, or the port must drop the read data. The engine modules pass alone. |
 | Area | The default build is over 9 million cells plus 432 macros before the engine, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The engine adds about 910,000 cells in module synthesis, most in the accumulator (518,000) and alignment (232,000). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
 | Operator separation needs the interconnect | `pprot` separates the host from the operators, and the group assignment separates carriers, but APB4 carries no manager identity, so the SoC interconnect or MPU must keep each operator's software in its own window. |
 | No APB time-out | A memory window that never answers would hang the transfer. The units behind the windows always answer. |
