@@ -139,9 +139,9 @@ eqy reports as passed counts.
 | Scheduling with every branch requesting | every branch within 4 slots, shares within 5% over 64 slots | every wait within the bound and every share within 5 points of the specified share, for equal weights, 2,1,1 at bound 4, 4,2,1,1 at bound 8, 15,1,1,1 and 15,15,1,1 at bound 4 | `make test`, `dv/tests/top_sched/test_sched_*.py` |
 | Scheduler bound, formal | every requesting branch within the bound | proved by abc pdr (four branches, bound 4, any weights and requests) | `make formal` |
 | Fault containment (clipped capture, diverging solve, PA trip on one branch) | other branches bit-identical | every other branch's DAC output identical sample by sample | `make test`, `dv/tests/top_sched/test_contain_*.py` |
-| Mutants killed or proved equivalent | all, at most two waived | 30 killed, 5 proved equivalent, 1 waived (m019) | `make mutants` |
-| CI run time, 8 cores | under 30 min | 1,150 s (126 checks passed, 4 known-issue tests and 1 waived mutant listed), with a two-core run sharing the machine | `bash .ci/run` |
-| CI run time, pinned to 2 cores | under 100 min | 3,620 s, on the tree before the last test fix (the DPD hazard test, about 2 minutes on one core, did not run), with 8-core runs sharing the machine | `taskset -c 6,7 bash .ci/run` |
+| Mutants killed or proved equivalent | all, at most two waived | 40 killed, 5 proved equivalent, 1 waived (m019), of 46 rows | `make mutants` |
+| CI run time, 6 cores (`taskset -c 0-5`) | under 30 min on 8 cores | 2,318 s (183 checks passed, 0 failed, 6 known-issue tests and 1 waived mutant listed), with a two-core run and a synthesis sharing the machine | `bash .ci/run` |
+| CI run time, pinned to 2 cores | under 100 min | 3,472 s on the tree with the engine connected but before the closed-loop and scheduling tests, with other runs sharing the machine. Those tests add about 3,700 processor-seconds (measured one by one), so the final tree is estimated at about 5,300 s. A two-core run of the final tree had not finished when this was written | `taskset -c 6,7 bash .ci/run` |
 
 The PAPR and EVM figures come from 8 OFDM symbols (210,816 samples, about 21
 samples beyond the 0.01% point) of the plan `mixed` in
