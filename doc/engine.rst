@@ -591,24 +591,25 @@ window of 2,048 samples.
      - 0.125
    * - 100/80
      - 22.6 MHz
-     - 24
+     - 36
      - 0.188
    * - -130/50
      - 14.1 MHz
-     - 228
-     - 0.469
+     - 229
+     - 0.500
    * - -70/20
      - 5.7 MHz
-     - 299
-     - 1.000
+     - 296
+     - 1.063
 
-Every carrier has equal power. The alignment tolerances under `Accuracy`_
-therefore hold for an ``x`` whose RMS bandwidth about its centroid is at
-least 28 MHz, which a single 100 MHz carrier or any spread composite meets.
-A single carrier of 80 MHz or less can be found one or more eighths away,
-and the gain is then taken at that delay. The gain magnitude and phase
-stay within their tolerances for every plan of the sweep (at most 0.97%
-and 0.0083 rad, with the phase taken as described under the tolerances).
+Each plan is flat noise with equal power in every carrier. The alignment
+tolerances under `Accuracy`_ therefore hold only when the RMS bandwidth of
+``x`` about its centroid is at least 28 MHz, as for a single 100 MHz
+carrier or a wider composite. With a single carrier of 80 MHz or less, you
+should expect the delay to be off by one or more eighths, and the gain is
+then taken at that delay. The gain magnitude and phase stayed within their
+tolerances in every plan of the sweep (at most 0.93% and 0.0151 rad, with
+the phase turned as the tolerance table describes).
 
 Quality
 ~~~~~~~

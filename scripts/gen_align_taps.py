@@ -1,14 +1,5 @@
 #!/usr/bin/env python3
-"""Generate the fractional-delay taps of alignment (rtl/engine/sdf_align_interp.sv).
-
-Each phase is a least-squares fit of the delay d = (p - 4) / 8 over the
-band that the composite occupies, with a light weight on the rest of the
-band up to Nyquist. The sum of the taps is held at exactly one in the fit
-and again after rounding. The script prints the table as rows of the
-specification's list-table and as the SystemVerilog constant, then the
-figures of each phase. Run from the repository root, with --sweep to add
-the delay search on a band-limited test signal.
-"""
+"""Generate the alignment interpolation taps (rtl/engine/sdf_align_interp.sv)."""
 
 import argparse
 
@@ -97,57 +88,72 @@ def print_sv(table):
     print("  };")
 
 
+def signed_peak(values):
+    return values[np.argmax(np.abs(values))]
+
+
 def print_figures(table):
-    """DC gain, passband gain, delay errors and absolute sum of every phase."""
+    """Gain, delay errors and absolute sum of every phase over the band."""
     frequency = np.linspace(1e-4, PASS_EDGE, 2000)
     outside = np.linspace(PASS_EDGE, 0.5, 500)
-    print("gen_align_taps: figures over |f| <= %.4f (%.1f MHz)" % (PASS_EDGE, PASS_EDGE * SAMPLE_RATE_MHZ))
-    print("  p      d    DC sum  gain min   gain max  phase delay err  group delay err"
-          "  abs sum  max gain above band")
+    print(f"gen_align_taps: figures over |f| <= {PASS_EDGE:.4f} ({PASS_EDGE * SAMPLE_RATE_MHZ:.1f} MHz)")
+    print("  p      d    DC sum  gain min  gain max  phase delay error  group delay error"
+          "  abs sum  gain above band")
     gains = []
     for phase, taps in enumerate(table):
         delay = delay_of(phase)
         values = response(taps, frequency)
-        gain = np.abs(values)
-        gains.append(gain)
+        gains.append(np.abs(values))
         unwrapped = np.unwrap(np.angle(values))
         phase_delay = unwrapped / (2 * np.pi * frequency)
         group_delay = np.gradient(unwrapped, frequency) / (2 * np.pi)
         above = np.abs(response(taps, outside)).max()
-        print("  %d  %+.3f  %6d  %.6f  %.6f  %+.5f          %+.5f          %.4f   %.4f" % (
-            phase, delay, taps.sum(), gain.min(), gain.max(),
-            np.abs(phase_delay - delay).max() * np.sign((phase_delay - delay)[np.abs(phase_delay - delay).argmax()]),
-            np.abs(group_delay - delay).max() * np.sign((group_delay - delay)[np.abs(group_delay - delay).argmax()]),
-            np.abs(taps).sum() / ONE, above))
+        print(f"  {phase}  {delay:+.3f}  {taps.sum():6d}  {gains[-1].min():.6f}  {gains[-1].max():.6f}"
+              f"  {signed_peak(phase_delay - delay):+.5f}           {signed_peak(group_delay - delay):+.5f}"
+              f"           {np.abs(taps).sum() / ONE:.4f}   {above:.4f}")
+
+    # Compare the phases at each frequency
     gains = np.array(gains)
     spread = gains.max(axis=0) / gains.min(axis=0) - 1
-    print("gen_align_taps: largest gain spread across phases in the band %.5f%% (%.4f dB)" % (
-        100 * spread.max(), 20 * np.log10(1 + spread.max())))
+    low = frequency <= 50.0 / SAMPLE_RATE_MHZ
+    print(f"gen_align_taps: largest gain spread across phases {100 * spread.max():.3f}% "
+          f"({20 * np.log10(1 + spread.max()):.4f} dB), {100 * spread[low].max():.3f}% below 50 MHz")
 
 
 # Carrier plans of the sweep, (offset, bandwidth) in MHz
 PLANS = {
     "mixed": ((-180.0, 100.0), (-70.0, 20.0), (40.0, 50.0), (170.0, 100.0)),
+    "spread": ((-150.0, 20.0), (-50.0, 50.0), (50.0, 20.0), (150.0, 50.0)),
+    "wide": ((-180.0, 100.0), (-80.0, 100.0)),
     "centre": ((0.0, 100.0),),
     "offset": ((170.0, 100.0),),
-    "wide": ((-180.0, 100.0), (-80.0, 100.0)),
-    "spread": ((-150.0, 20.0), (-50.0, 50.0), (50.0, 20.0), (150.0, 50.0)),
     "single80": ((100.0, 80.0),),
     "medium": ((-130.0, 50.0),),
     "narrow": ((-70.0, 20.0),),
 }
+LENGTH = 8192
+WINDOW = 2048
+LAGS = 64
+OCCUPANCY = 0.98
+MINIMUM_RMS_BANDWIDTH_MHZ = 28.0
 
 
-def test_signal(length, carriers, generator):
-    """Periodic noise carriers with flat spectra, equal power per carrier."""
-    frequency = np.fft.fftfreq(length) * SAMPLE_RATE_MHZ
-    spectrum = np.zeros(length, dtype=complex)
+def plan_spectrum(carriers):
+    """Power spectrum of a plan with equal power per carrier, on the FFT grid."""
+    frequency = np.fft.fftfreq(LENGTH) * SAMPLE_RATE_MHZ
+    power = np.zeros(LENGTH)
     for centre, bandwidth in carriers:
-        inside = np.abs(frequency - centre) <= 0.49 * bandwidth
-        level = 1.0 / np.sqrt(inside.sum())
-        spectrum[inside] = level * (generator.standard_normal(inside.sum())
-                                    + 1j * generator.standard_normal(inside.sum()))
-    return spectrum
+        inside = np.abs(frequency - centre) <= OCCUPANCY * bandwidth / 2
+        power[inside] += 1.0 / inside.sum()
+    return power
+
+
+def rms_bandwidth(power):
+    """RMS bandwidth about the centroid in MHz, and the centroid in cycles per sample."""
+    frequency = np.fft.fftfreq(LENGTH)
+    centroid = np.sum(frequency * power) / np.sum(power)
+    spread = np.sum((frequency - centroid) ** 2 * power) / np.sum(power)
+    return np.sqrt(spread) * SAMPLE_RATE_MHZ, centroid
 
 
 def correlate(x, y):
@@ -157,96 +163,105 @@ def correlate(x, y):
     return re * re + im * im, value
 
 
-def sweep(table, plan, snr_db, trials):
-    """Integer and fractional search of a known delay D + f, f on a grid of 1/32."""
-    length = 8192
-    window = 2048
-    lags = 64
+def interpolate(y, start, taps):
+    acc_re = np.zeros(WINDOW, dtype=np.int64)
+    acc_im = np.zeros(WINDOW, dtype=np.int64)
+    for index, offset in enumerate(OFFSETS):
+        segment = y[start + offset:start + offset + WINDOW]
+        acc_re += int(taps[index]) * segment.real.astype(np.int64)
+        acc_im += int(taps[index]) * segment.imag.astype(np.int64)
+    return ((acc_re + 16384) >> 15) + 1j * ((acc_im + 16384) >> 15)
+
+
+def sweep(table, plan, snr_db, signals, normalize):
+    """Integer and fractional search of known delays D + f, f on a grid of 1/32 sample."""
     generator = np.random.default_rng(1)
+    frequency = np.fft.fftfreq(LENGTH)
+    power = plan_spectrum(PLANS[plan])
+    bandwidth, centroid = rms_bandwidth(power)
+    start = 3
     worst_delay = 0.0
     worst_gain = 0.0
     worst_phase = 0.0
     misses = 0
     cases = 0
-    print(f"gen_align_taps: delay sweep of plan {plan}, {trials} signals, SNR {snr_db} dB, window {window}")
-    for trial in range(trials):
-        spectrum = test_signal(length, PLANS[plan], generator)
-        scale = 0.25 * 32768 / np.sqrt(np.mean(np.abs(np.fft.ifft(spectrum) * length) ** 2))
-        reference = np.fft.ifft(spectrum) * length * scale
-        x = np.round(reference.real) + 1j * np.round(reference.imag)
-        frequency = np.fft.fftfreq(length)
-        for integer in (12 + trial, 37 + trial):
+    print(f"gen_align_taps: sweep of plan {plan}, RMS bandwidth {bandwidth:.1f} MHz, {signals} signals, "
+          f"SNR {snr_db} dB")
+    for signal in range(signals):
+        # Draw flat noise carriers, x at -12 dBFS
+        spectrum = np.sqrt(power) * (generator.standard_normal(LENGTH) + 1j * generator.standard_normal(LENGTH))
+        waveform = np.fft.ifft(spectrum)
+        scale = 0.25 * 32768 / np.sqrt(np.mean(np.abs(waveform) ** 2))
+        x = np.round(waveform.real * scale) + 1j * np.round(waveform.imag * scale)
+        reference = x[start:start + WINDOW]
+
+        for whole in (12 + signal, 37 + signal):
             for step in range(32):
-                true_delay = integer + step / 32
+                true_delay = whole + step / 32
                 gain = (0.5 + 0.5 * generator.random()) * np.exp(2j * np.pi * generator.random())
 
                 # Delay exactly in the frequency domain and add noise
-                delayed = np.fft.ifft(spectrum * np.exp(-2j * np.pi * frequency * true_delay)) * length * scale
-                delayed = gain * delayed
-                noise_level = np.sqrt(np.mean(np.abs(delayed) ** 2) / 10 ** (snr_db / 10) / 2)
-                delayed += noise_level * (generator.standard_normal(length)
-                                          + 1j * generator.standard_normal(length))
+                delayed = gain * scale * np.fft.ifft(spectrum * np.exp(-2j * np.pi * frequency * true_delay))
+                noise_rms = np.sqrt(np.mean(np.abs(delayed) ** 2) / 10 ** (snr_db / 10) / 2)
+                delayed += noise_rms * (generator.standard_normal(LENGTH) + 1j * generator.standard_normal(LENGTH))
                 y = np.round(delayed.real) + 1j * np.round(delayed.imag)
 
                 # Search the integer lag
-                start = 3
-                reference_window = x[start:start + window]
-                magnitudes = [correlate(reference_window, y[start + lag:start + lag + window])[0]
-                              for lag in range(lags)]
+                magnitudes = [correlate(reference, y[start + lag:start + lag + WINDOW])[0] for lag in range(LAGS)]
                 best_lag = int(np.argmax(magnitudes))
 
-                # Search the fractional phase with the integer taps
-                results = []
+                # Search the fractional phase
+                scores = []
+                correlations = []
                 for taps in table:
-                    acc_re = np.zeros(window, dtype=np.int64)
-                    acc_im = np.zeros(window, dtype=np.int64)
-                    for index, offset in enumerate(OFFSETS):
-                        segment = y[start + best_lag + offset:start + best_lag + offset + window]
-                        acc_re += int(taps[index]) * segment.real.astype(np.int64)
-                        acc_im += int(taps[index]) * segment.imag.astype(np.int64)
-                    interpolated = ((acc_re + 16384) >> 15) + 1j * ((acc_im + 16384) >> 15)
-                    results.append(correlate(reference_window, interpolated))
-                best_phase = int(np.argmax([magnitude for magnitude, _ in results]))
+                    interpolated = interpolate(y, start + best_lag, taps)
+                    magnitude, value = correlate(reference, interpolated)
+                    if normalize:
+                        magnitude /= np.sum(np.abs(interpolated) ** 2)
+                    scores.append(magnitude)
+                    correlations.append(value)
+                best_phase = int(np.argmax(scores))
                 found = best_lag + delay_of(best_phase)
-                error = found - true_delay
-                estimate = results[best_phase][1] / np.sum(np.abs(reference_window) ** 2)
-                gain_error = abs(estimate) / abs(gain) - 1
-                # Expect the residual delay to turn the gain by 2 pi fc (true - found)
-                power = np.abs(spectrum) ** 2
-                centroid = np.sum(frequency * power) / np.sum(power)
+
+                # Compare with the channel, turned by the residual delay at the centroid
+                estimate = correlations[best_phase] / np.sum(np.abs(reference) ** 2)
                 expected = gain * np.exp(2j * np.pi * centroid * (found - true_delay))
-                phase_error = np.angle(estimate / expected)
+                error = found - true_delay
                 cases += 1
                 misses += abs(error) > 1 / 8 + 1e-9
                 if abs(error) > abs(worst_delay):
                     worst_delay = error
-                worst_gain = max(worst_gain, abs(gain_error))
-                worst_phase = max(worst_phase, abs(phase_error))
-        print(f"  signal {trial}: worst delay error so far {worst_delay:+.4f} samples, "
-              f"{misses} of {cases} outside 1/8")
-    print(f"gen_align_taps: plan {plan}, {cases} delays, {misses} outside 1/8 sample, worst delay error "
-          f"{worst_delay:+.4f}, worst gain error {100 * worst_gain:.3f}%, "
-          f"worst phase error {worst_phase:.4f} rad")
-    return misses
+                worst_gain = max(worst_gain, abs(abs(estimate) / abs(gain) - 1))
+                worst_phase = max(worst_phase, abs(np.angle(estimate / expected)))
+        print(f"  signal {signal}: {misses} of {cases} delays outside 1/8 sample")
+    print(f"gen_align_taps: plan {plan}, {cases} delays, {misses} outside 1/8 sample, largest delay error "
+          f"{worst_delay:+.4f}, gain error {100 * worst_gain:.3f}%, phase error {worst_phase:.4f} rad")
+    return misses if bandwidth >= MINIMUM_RMS_BANDWIDTH_MHZ else 0
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--sweep", action="store_true", help="run the delay search on a test signal")
-    parser.add_argument("--plan", choices=sorted(PLANS), action="append", help="carrier plan of the sweep")
+    parser.add_argument("--sweep", action="store_true", help="search known delays on noise carriers")
+    parser.add_argument("--plan", choices=list(PLANS), action="append", help="carrier plan of the sweep")
     parser.add_argument("--snr", type=float, default=30.0, help="SNR of the sweep in dB")
-    parser.add_argument("--signals", type=int, default=4, help="signals in the sweep")
+    parser.add_argument("--signals", type=int, default=6, help="signals per plan in the sweep")
+    parser.add_argument("--normalize", action="store_true",
+                        help="divide each M_p by the energy of its phase (not the specified search)")
     arguments = parser.parse_args()
 
     table = design_table()
     print_rst(table)
     print_sv(table)
     print_figures(table)
+
+    # Fail only on plans at or above the specified RMS bandwidth
     if arguments.sweep:
-        misses = sum(sweep(table, plan, arguments.snr, arguments.signals)
-                     for plan in arguments.plan or sorted(PLANS))
+        misses = sum(sweep(table, plan, arguments.snr, arguments.signals, arguments.normalize)
+                     for plan in arguments.plan or PLANS)
         if misses:
-            raise SystemExit(f"gen_align_taps: {misses} delays found outside 1/8 sample")
+            raise SystemExit(f"gen_align_taps: {misses} delays outside 1/8 sample on plans of "
+                             f"{MINIMUM_RMS_BANDWIDTH_MHZ} MHz RMS bandwidth or more")
+        print("gen_align_taps: every plan of the specified RMS bandwidth within 1/8 sample")
 
 
 if __name__ == "__main__":
