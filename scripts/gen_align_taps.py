@@ -96,9 +96,10 @@ def print_figures(table):
     """Gain, delay errors and absolute sum of every phase over the band."""
     frequency = np.linspace(1e-4, PASS_EDGE, 2000)
     outside = np.linspace(PASS_EDGE, 0.5, 500)
-    print(f"gen_align_taps: figures over |f| <= {PASS_EDGE:.4f} ({PASS_EDGE * SAMPLE_RATE_MHZ:.1f} MHz)")
+    print(f"gen_align_taps: figures over |f| <= {PASS_EDGE:.4f} ({PASS_EDGE * SAMPLE_RATE_MHZ:.1f} MHz), "
+          "above the band up to Nyquist")
     print("  p      d    DC sum  gain min  gain max  phase delay error  group delay error"
-          "  abs sum  gain above band")
+          "  abs sum  above band: gain min  max  phase error (rad)")
     gains = []
     for phase, taps in enumerate(table):
         delay = delay_of(phase)
@@ -107,10 +108,11 @@ def print_figures(table):
         unwrapped = np.unwrap(np.angle(values))
         phase_delay = unwrapped / (2 * np.pi * frequency)
         group_delay = np.gradient(unwrapped, frequency) / (2 * np.pi)
-        above = np.abs(response(taps, outside)).max()
+        above = response(taps, outside) * np.exp(-2j * np.pi * outside * delay)
         print(f"  {phase}  {delay:+.3f}  {taps.sum():6d}  {gains[-1].min():.6f}  {gains[-1].max():.6f}"
               f"  {signed_peak(phase_delay - delay):+.5f}           {signed_peak(group_delay - delay):+.5f}"
-              f"           {np.abs(taps).sum() / ONE:.4f}   {above:.4f}")
+              f"           {np.abs(taps).sum() / ONE:.4f}   {np.abs(above).min():.4f}  {np.abs(above).max():.4f}"
+              f"  {np.abs(np.angle(above)).max():.4f}")
 
     # Compare the phases at each frequency
     gains = np.array(gains)
@@ -130,12 +132,15 @@ PLANS = {
     "single80": ((100.0, 80.0),),
     "medium": ((-130.0, 50.0),),
     "narrow": ((-70.0, 20.0),),
+    "pair100": ((-150.0, 100.0), (150.0, 100.0)),
+    "pair50": ((-100.0, 50.0), (100.0, 50.0)),
+    "pair20": ((-100.0, 20.0), (100.0, 20.0)),
 }
 LENGTH = 8192
-WINDOW = 2048
 LAGS = 64
 OCCUPANCY = 0.98
 MINIMUM_RMS_BANDWIDTH_MHZ = 28.0
+SIDE_PEAK_LIMIT = 0.9
 
 
 def plan_spectrum(carriers):
@@ -156,6 +161,15 @@ def rms_bandwidth(power):
     return np.sqrt(spread) * SAMPLE_RATE_MHZ, centroid
 
 
+def side_peak(power, lags):
+    """Largest local peak of the normalized autocorrelation magnitude from lag 2 to lags."""
+    frequency = np.fft.fftfreq(LENGTH)
+    offsets = np.arange(2 * 32 - 1, lags * 32 + 2) / 32
+    magnitude = np.abs(np.exp(2j * np.pi * np.outer(offsets, frequency)) @ power) / power.sum()
+    peaks = (magnitude[1:-1] >= magnitude[:-2]) & (magnitude[1:-1] >= magnitude[2:])
+    return magnitude[1:-1][peaks].max(initial=0.0)
+
+
 def correlate(x, y):
     value = np.sum(np.conj(x) * y)
     re = int(round(value.real)) >> 20
@@ -163,42 +177,49 @@ def correlate(x, y):
     return re * re + im * im, value
 
 
-def interpolate(y, start, taps):
-    acc_re = np.zeros(WINDOW, dtype=np.int64)
-    acc_im = np.zeros(WINDOW, dtype=np.int64)
+def interpolate(y, start, taps, window):
+    acc_re = np.zeros(window, dtype=np.int64)
+    acc_im = np.zeros(window, dtype=np.int64)
     for index, offset in enumerate(OFFSETS):
-        segment = y[start + offset:start + offset + WINDOW]
+        segment = y[start + offset:start + offset + window]
         acc_re += int(taps[index]) * segment.real.astype(np.int64)
         acc_im += int(taps[index]) * segment.imag.astype(np.int64)
     return ((acc_re + 16384) >> 15) + 1j * ((acc_im + 16384) >> 15)
 
 
-def sweep(table, plan, snr_db, signals, normalize):
+def sweep(table, plan, arguments):
     """Integer and fractional search of known delays D + f, f on a grid of 1/32 sample."""
     generator = np.random.default_rng(1)
     frequency = np.fft.fftfreq(LENGTH)
     power = plan_spectrum(PLANS[plan])
     bandwidth, centroid = rms_bandwidth(power)
+    side = side_peak(power, LAGS)
+    half = np.abs(np.sum(power * np.exp(1j * np.pi * frequency))) / power.sum()
+    eligible = bandwidth >= MINIMUM_RMS_BANDWIDTH_MHZ and side < SIDE_PEAK_LIMIT * half
+    window = arguments.window
+    snr_db = arguments.snr
+    signals = arguments.signals
+    smallest = None
     start = 3
     worst_delay = 0.0
     worst_gain = 0.0
     worst_phase = 0.0
     misses = 0
     cases = 0
-    print(f"gen_align_taps: sweep of plan {plan}, RMS bandwidth {bandwidth:.1f} MHz, {signals} signals, "
-          f"SNR {snr_db} dB")
+    print(f"gen_align_taps: sweep of plan {plan}, RMS bandwidth {bandwidth:.1f} MHz, side peak {side:.3f}, "
+          f"|r(1/2)| {half:.3f}, {signals} signals, SNR {snr_db} dB, window {window}, gain {arguments.gain}")
     for signal in range(signals):
         # Draw flat noise carriers, x at -12 dBFS
         spectrum = np.sqrt(power) * (generator.standard_normal(LENGTH) + 1j * generator.standard_normal(LENGTH))
         waveform = np.fft.ifft(spectrum)
         scale = 0.25 * 32768 / np.sqrt(np.mean(np.abs(waveform) ** 2))
         x = np.round(waveform.real * scale) + 1j * np.round(waveform.imag * scale)
-        reference = x[start:start + WINDOW]
+        reference = x[start:start + window]
 
         for whole in (12 + signal, 37 + signal):
             for step in range(32):
                 true_delay = whole + step / 32
-                gain = (0.5 + 0.5 * generator.random()) * np.exp(2j * np.pi * generator.random())
+                gain = arguments.gain * (0.5 + 0.5 * generator.random()) * np.exp(2j * np.pi * generator.random())
 
                 # Delay exactly in the frequency domain and add noise
                 delayed = gain * scale * np.fft.ifft(spectrum * np.exp(-2j * np.pi * frequency * true_delay))
@@ -207,20 +228,22 @@ def sweep(table, plan, snr_db, signals, normalize):
                 y = np.round(delayed.real) + 1j * np.round(delayed.imag)
 
                 # Search the integer lag
-                magnitudes = [correlate(reference, y[start + lag:start + lag + WINDOW])[0] for lag in range(LAGS)]
+                magnitudes = [correlate(reference, y[start + lag:start + lag + window])[0] for lag in range(LAGS)]
                 best_lag = int(np.argmax(magnitudes))
 
                 # Search the fractional phase
                 scores = []
                 correlations = []
                 for taps in table:
-                    interpolated = interpolate(y, start + best_lag, taps)
+                    interpolated = interpolate(y, start + best_lag, taps, window)
                     magnitude, value = correlate(reference, interpolated)
-                    if normalize:
+                    if arguments.normalize:
                         magnitude /= np.sum(np.abs(interpolated) ** 2)
                     scores.append(magnitude)
                     correlations.append(value)
                 best_phase = int(np.argmax(scores))
+                peak = max(abs(int(round(correlations[PHASES // 2].real))), abs(int(round(correlations[PHASES // 2].imag))))
+                smallest = peak >> 20 if smallest is None else min(smallest, peak >> 20)
                 found = best_lag + delay_of(best_phase)
 
                 # Compare with the channel, turned by the residual delay at the centroid
@@ -235,8 +258,10 @@ def sweep(table, plan, snr_db, signals, normalize):
                 worst_phase = max(worst_phase, abs(np.angle(estimate / expected)))
         print(f"  signal {signal}: {misses} of {cases} delays outside 1/8 sample")
     print(f"gen_align_taps: plan {plan}, {cases} delays, {misses} outside 1/8 sample, largest delay error "
-          f"{worst_delay:+.4f}, gain error {100 * worst_gain:.3f}%, phase error {worst_phase:.4f} rad")
-    return misses if bandwidth >= MINIMUM_RMS_BANDWIDTH_MHZ else 0
+          f"{worst_delay:+.4f}, gain error {100 * worst_gain:.3f}%, phase error {worst_phase:.4f} rad, "
+          f"smallest larger part of C(D*) >> 20 {smallest}"
+          + ("" if eligible else ", outside the conditions of the tolerances"))
+    return misses if eligible else 0
 
 
 def main():
@@ -245,6 +270,8 @@ def main():
     parser.add_argument("--plan", choices=list(PLANS), action="append", help="carrier plan of the sweep")
     parser.add_argument("--snr", type=float, default=30.0, help="SNR of the sweep in dB")
     parser.add_argument("--signals", type=int, default=6, help="signals per plan in the sweep")
+    parser.add_argument("--window", type=int, default=2048, help="correlation window Na of the sweep")
+    parser.add_argument("--gain", type=float, default=1.0, help="largest channel gain of the sweep")
     parser.add_argument("--normalize", action="store_true",
                         help="divide each M_p by the energy of its phase (not the specified search)")
     arguments = parser.parse_args()
@@ -254,14 +281,13 @@ def main():
     print_sv(table)
     print_figures(table)
 
-    # Fail only on plans at or above the specified RMS bandwidth
+    # Fail only on plans that meet the conditions of the tolerances
     if arguments.sweep:
-        misses = sum(sweep(table, plan, arguments.snr, arguments.signals, arguments.normalize)
-                     for plan in arguments.plan or PLANS)
+        misses = sum(sweep(table, plan, arguments) for plan in arguments.plan or PLANS)
         if misses:
-            raise SystemExit(f"gen_align_taps: {misses} delays outside 1/8 sample on plans of "
-                             f"{MINIMUM_RMS_BANDWIDTH_MHZ} MHz RMS bandwidth or more")
-        print("gen_align_taps: every plan of the specified RMS bandwidth within 1/8 sample")
+            raise SystemExit(f"gen_align_taps: {misses} delays outside 1/8 sample on plans that meet the "
+                             "conditions of the tolerances")
+        print("gen_align_taps: every plan that meets the conditions of the tolerances within 1/8 sample")
 
 
 if __name__ == "__main__":
