@@ -422,7 +422,7 @@ module sdf_align #(
   // Search the peak, lag by lag or phase by phase
   logic peak_finished;
   lag_t peak_index;
-  logic [POWER_W-1:0] center_power;
+  logic [POWER_W-1:0] peak_power;
   logic signed [ALIGN_ACC_W-1:0] peak_re;
   logic signed [ALIGN_ACC_W-1:0] peak_im;
   lag_t block_base;
@@ -430,20 +430,20 @@ module sdf_align #(
   assign block_base = lag_t'(lag_first) + (lag_t'(block) << 4);
 
   sdf_align_peak u_peak (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flush       (flush),
-      .load        (pass_end),
-      .restart     (mode == MODE_FRACTION || block == '0),
-      .count       ((mode == MODE_FRACTION) ? COUNT_W'(PHASES) : COUNT_W'(LANES)),
-      .base        ((mode == MODE_FRACTION) ? '0 : block_base),
-      .sum_re      (sum_re),
-      .sum_im      (sum_im),
-      .finished    (peak_finished),
-      .best_index  (peak_index),
-      .center_power(center_power),
-      .best_re     (peak_re),
-      .best_im     (peak_im)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .load      (pass_end),
+      .restart   (mode == MODE_FRACTION || block == '0),
+      .count     ((mode == MODE_FRACTION) ? COUNT_W'(PHASES) : COUNT_W'(LANES)),
+      .base      ((mode == MODE_FRACTION) ? '0 : block_base),
+      .sum_re    (sum_re),
+      .sum_im    (sum_im),
+      .finished  (peak_finished),
+      .best_index(peak_index),
+      .best_power(peak_power),
+      .best_re   (peak_re),
+      .best_im   (peak_im)
   );
 
   logic [ALIGN_ACC_W-1:0] x_energy;
@@ -475,7 +475,7 @@ module sdf_align #(
       .peak_im       (peak_im),
       .x_energy      (x_energy),
       .y_energy      (y_energy),
-      .center_power  (center_power),
+      .peak_power    (peak_power),
       .quality       (quality),
       .finished      (gain_finished),
       .refused       (gain_refused),

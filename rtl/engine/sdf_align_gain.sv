@@ -15,7 +15,7 @@ module sdf_align_gain #(
     input  logic signed    [                    ACC_W-1:0] peak_im,
     input  logic           [                    ACC_W-1:0] x_energy,
     input  logic           [                    ACC_W-1:0] y_energy,
-    input  logic           [                  POWER_W-1:0] center_power,
+    input  logic           [                  POWER_W-1:0] peak_power,
     input  logic           [       sdf_pkg::QUALITY_W-1:0] quality,
     output logic                                           finished,
     output logic                                           refused,
@@ -93,7 +93,7 @@ module sdf_align_gain #(
   always_ff @(posedge clk) begin
     energy_low <= x_scaled * (SCALED_W + HALF_W)'(y_scaled[HALF_W-1:0]);
     energy_high <= x_scaled * (SCALED_W + HALF_W)'(y_scaled[SCALED_W-1:HALF_W]);
-    left <= {center_power, 16'd0};
+    left <= {peak_power, 16'd0};
   end
 
   always_ff @(posedge clk) begin

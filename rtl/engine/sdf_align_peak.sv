@@ -20,7 +20,7 @@ module sdf_align_peak #(
     input  logic signed [          LANES-1:0][ACC_W-1:0] sum_im,
     output logic                                         finished,
     output logic        [        INDEX_W-1:0]            best_index,
-    output logic        [        POWER_W-1:0]            center_power,
+    output logic        [        POWER_W-1:0]            best_power,
     output logic signed [          ACC_W-1:0]            best_re,
     output logic signed [          ACC_W-1:0]            best_im
 );
@@ -35,7 +35,6 @@ module sdf_align_peak #(
   localparam int unsigned PART_W = MAG_W + HALF_W;
   localparam int unsigned SQUARE_W = 2 * MAG_W;
   localparam int unsigned LATENCY = 4;
-  localparam int unsigned CENTER = ALIGN_PHASES / 2;
 
   typedef logic [LANE_W-1:0] lane_t;
   typedef logic [MAG_W-1:0] mag_t;
@@ -131,9 +130,8 @@ module sdf_align_peak #(
   end
 
   // Keep the first largest value
-  logic   found;
-  power_t best_power;
-  lane_t  best_lane;
+  logic  found;
+  lane_t best_lane;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,7 +139,6 @@ module sdf_align_peak #(
       best_power <= '0;
       best_lane <= '0;
       best_index <= '0;
-      center_power <= '0;
       finished <= 1'b0;
     end else if (flush) begin
       found <= 1'b0;
@@ -156,9 +153,6 @@ module sdf_align_peak #(
           best_power <= power;
           best_lane <= walk_lane[LATENCY-1];
           best_index <= held_base + INDEX_W'(walk_lane[LATENCY-1]);
-        end
-        if (32'(walk_lane[LATENCY-1]) == CENTER) begin
-          center_power <= power;
         end
       end
     end
