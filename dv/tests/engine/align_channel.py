@@ -7,15 +7,21 @@ import numpy as np
 from scipy import optimize, signal
 
 from model import engine
-from model.pa import PowerAmplifier, fractional_delay
 from model.signals import nr_carrier
 from tb.loop import Receiver, loop_amplifiers
 
+SAMPLE_RATE = 737.28e6
+CARRIER_RATE = 122.88e6
 CARRIER_RMS = 6000
-RESOURCE_BLOCKS = 273
-OVERSAMPLE = 6
 SNR_DB = 30.0
 BRANCHES = 4
+
+# Carrier plans at the DAC rate, as (offset in Hz, resource blocks of 30 kHz) with equal powers
+PLANS = {
+    "single": ((0.0, 273),),
+    "offset": ((170e6, 273),),
+    "composite": ((-180e6, 273), (-70e6, 51), (40e6, 133), (170e6, 273)),
+}
 
 # Run the chain on samples ahead of the capture, so the PA memory and the receiver filter are full
 LEAD = 64
@@ -25,17 +31,37 @@ DELAY_TOLERANCE = 1 / 8
 GAIN_TOLERANCE = 0.02
 PHASE_TOLERANCE = 0.02
 INVERSE_TOLERANCE = 2.0 ** -15
+RMS_BANDWIDTH_MIN = 28e6
 
 
 @lru_cache(maxsize=None)
-def carrier(length, seed, kind):
-    """NR-like carrier of length samples, at 122.88 Msps ("wide") or six times oversampled."""
-    if kind == "wide":
-        return nr_carrier(length, seed, rms=CARRIER_RMS, resource_blocks=RESOURCE_BLOCKS)
-    base = nr_carrier(length // OVERSAMPLE + 64, seed, rms=CARRIER_RMS, resource_blocks=RESOURCE_BLOCKS)
-    x = signal.resample_poly(base, OVERSAMPLE, 1)[16 * OVERSAMPLE:16 * OVERSAMPLE + length]
+def carrier(length, seed, plan):
+    """NR-like carriers of a plan at the DAC rate, as integers."""
+    ratio = int(SAMPLE_RATE // CARRIER_RATE)
+    n = np.arange(length)
+    x = np.zeros(length, dtype=np.complex128)
+    for index, (offset, resource_blocks) in enumerate(PLANS[plan]):
+        base = nr_carrier(length // ratio + 64, seed + 16 * index, rms=8000, resource_blocks=resource_blocks)
+        part = signal.resample_poly(base, ratio, 1)[16 * ratio:16 * ratio + length]
+        x += part / np.sqrt(np.mean(np.abs(part) ** 2)) * np.exp(2j * np.pi * offset / SAMPLE_RATE * n)
     x *= CARRIER_RMS / np.sqrt(np.mean(np.abs(x) ** 2))
     return np.clip(np.round(x.real), -32768, 32767) + 1j * np.clip(np.round(x.imag), -32768, 32767)
+
+
+def plan_bandwidth(plan):
+    """RMS bandwidth about the centroid in Hz of a plan's carriers taken as flat, 30 kHz per subcarrier."""
+    offsets = np.array([offset for offset, _ in PLANS[plan]])
+    widths = np.array([12 * 30e3 * resource_blocks for _, resource_blocks in PLANS[plan]])
+    return float(np.sqrt(np.mean(widths ** 2 / 12 + (offsets - offsets.mean()) ** 2)))
+
+
+def spectrum_moments(x):
+    """Power centroid in cycles per sample and RMS bandwidth about it in Hz."""
+    power = np.abs(np.fft.fft(np.asarray(x, dtype=np.complex128))) ** 2
+    frequencies = np.fft.fftfreq(len(power))
+    centroid = float(np.sum(frequencies * power) / np.sum(power))
+    spread = float(np.sqrt(np.sum((frequencies - centroid) ** 2 * power) / np.sum(power)))
+    return centroid, spread * SAMPLE_RATE
 
 
 def delayed(x, delay, half_width=48, beta=10.0):
@@ -69,9 +95,9 @@ def fit_channel(x, output, nominal, start, count):
 
 
 @lru_cache(maxsize=None)
-def amplifier_fit(length, seed, kind, branch):
+def amplifier_fit(length, seed, plan, branch):
     """Delay and gain of the best linear fit to the PA of one branch alone."""
-    x = carrier(LEAD + length, seed, kind)
+    x = carrier(LEAD + length, seed, plan)
     return fit_channel(x, loop_amplifiers(BRANCHES)[branch](x), 0.0, LEAD, length)
 
 
@@ -94,9 +120,11 @@ class Capture:
     delay: float
     gain: complex
     clipped: int
+    centroid: float
+    bandwidth: float
 
 
-def capture(length, channel, seed, kind="wide", settings=None):
+def capture(length, channel, seed, plan="single", settings=None, noise_seed=None):
     """PA-model capture whose chain has the channel's delay, with the true delay and gain fitted in float64.
 
     The receiver delay is the channel delay less the PA's own, so the fractions
@@ -104,8 +132,8 @@ def capture(length, channel, seed, kind="wide", settings=None):
     receiver output over the samples that the alignment window reads.
     """
     settings = settings or engine.Settings()
-    x = carrier(LEAD + length, seed, kind)
-    amplifier_delay, _ = amplifier_fit(length, seed, kind, channel.branch)
+    x = carrier(LEAD + length, seed, plan)
+    amplifier_delay, _ = amplifier_fit(length, seed, plan, channel.branch)
     receiver_delay = channel.delay - amplifier_delay
     u = loop_amplifiers(BRANCHES)[channel.branch](x)
 
@@ -117,16 +145,11 @@ def capture(length, channel, seed, kind="wide", settings=None):
 
     # Add noise at the channel's SNR and convert
     noise_rms = np.sqrt(np.mean(np.abs(clean[start:start + window]) ** 2)) / 10 ** (channel.snr_db / 20)
-    y = Receiver(delay=receiver_delay, gain=channel.gain, phase=channel.phase, noise_rms=noise_rms, seed=seed)(u)
+    y = Receiver(delay=receiver_delay, gain=channel.gain, phase=channel.phase, noise_rms=noise_rms,
+                 seed=seed if noise_seed is None else noise_seed)(u)
     clipped = int(np.count_nonzero((np.abs(y.real) >= 32767) | (np.abs(y.imag) >= 32767)))
-    return Capture(x[LEAD:], y[LEAD:], channel, receiver_delay, delay, gain, clipped)
-
-
-def observation_fit(x, delay, gain, phase, settings):
-    """Fitted delay and gain of the PA and observation models that engine_bench.pa_capture uses."""
-    clean = fractional_delay(PowerAmplifier()(x), delay) * gain * np.exp(1j * phase)
-    window = min(2048, engine.usable_count(len(x), settings))
-    return fit_channel(x, clean, delay, 3 + int(round(delay)), window)
+    centroid, bandwidth = spectrum_moments(x[LEAD + 3:LEAD + 3 + window])
+    return Capture(x[LEAD:], y[LEAD:], channel, receiver_delay, delay, gain, clipped, centroid, bandwidth)
 
 
 @dataclass
@@ -149,11 +172,12 @@ def found_from_model(result):
                  result.gi, result.gq, result.shift)
 
 
-def tolerance_failures(found, true, true_gain, correlation, x_energy):
+def tolerance_failures(found, true, true_gain, correlation, x_energy, centroid):
     """Summary line and the list of tolerances that the result misses.
 
-    true and true_gain are the fitted delay and gain of the channel, and
-    correlation and x_energy are C_p* and Ex of the same capture from the model.
+    true and true_gain are the fitted delay and gain of the channel, correlation
+    and x_energy are C_p* and Ex of the same capture from the model, and
+    centroid is the power centroid of x in cycles per sample.
     """
     delay = found.delay_eighths / 8
     gain = 1 / found.inverse if found.inverse else 0j
@@ -171,11 +195,13 @@ def tolerance_failures(found, true, true_gain, correlation, x_energy):
 
     # Check the gain and phase
     gain_error = abs(gain) / abs(true_gain) - 1
-    phase_error = float(np.angle(gain / true_gain)) if gain else np.pi
+    allowance = 2 * np.pi * centroid * (delay - true)
+    phase_error = float(np.angle(gain / true_gain * np.exp(-1j * allowance))) if gain else np.pi
     if abs(gain_error) > GAIN_TOLERANCE:
         failures.append(f"gain {abs(gain):.4f} is {100 * gain_error:+.2f}% from {abs(true_gain):.4f}")
     if abs(phase_error) > PHASE_TOLERANCE:
-        failures.append(f"phase {np.angle(gain):+.4f} is {phase_error:+.4f} rad from {np.angle(true_gain):+.4f}")
+        failures.append(f"phase {np.angle(gain):+.4f} is {phase_error:+.4f} rad from {np.angle(true_gain):+.4f} "
+                        f"plus {allowance:+.4f}")
 
     # Check the block floating-point inverse against float64
     inverse = x_energy / complex(correlation)

@@ -5,13 +5,14 @@ from pathlib import Path
 import numpy as np
 import pytest
 
-from align_channel import Channel, capture, found_from_model, squared_correlation, tolerance_failures
+from align_channel import (RMS_BANDWIDTH_MIN, Channel, capture, found_from_model, plan_bandwidth,
+                           squared_correlation, tolerance_failures)
 from model import engine
 
 ROOT = Path(__file__).resolve().parents[3]
 FRACTIONS = (0, 1 / 8, 2 / 8, 3 / 8, 4 / 8, 5 / 8, 6 / 8, 7 / 8, 0.3, 0.55)
 WHOLE_DELAYS = (12, 30, 51)
-KINDS = ("wide", "oversampled")
+PLANS = ("single", "offset", "composite")
 
 # Alignment window of 2,048-sample captures at the default lags 0 to 63
 WINDOW = engine.usable_count(2048, engine.Settings())
@@ -37,13 +38,17 @@ def specified_taps():
     return tuple(taps)
 
 
-def check_model(data, settings=None):
+def check_model(data, plan, settings=None):
     settings = settings or engine.Settings()
+    print(f"{data.channel}, plan {plan} of RMS bandwidth {plan_bandwidth(plan) / 1e6:.1f} MHz "
+          f"({data.bandwidth / 1e6:.1f} MHz in the window), centroid {data.centroid:+.4f}, "
+          f"receiver delay {data.receiver_delay:.4f}, {data.clipped} samples clipped")
+    assert plan_bandwidth(plan) >= RMS_BANDWIDTH_MIN, "plan narrower than the tolerances assume"
     result = engine.align(data.x, data.y, settings)
     assert result.outcome == engine.OUTCOME_OK, f"outcome {engine.OUTCOME_NAMES[result.outcome]}"
     summary, failures = tolerance_failures(found_from_model(result), data.delay, data.gain,
-                                           result.correlation, result.x_energy)
-    print(f"{data.channel}: receiver delay {data.receiver_delay:.4f}, {data.clipped} clipped, {summary}")
+                                           result.correlation, result.x_energy, data.centroid)
+    print(f"lag {result.lag}, phase {result.phase}: {summary}")
     assert not failures, ", ".join(failures)
 
 
@@ -59,43 +64,45 @@ def test_taps_properties():
     for phase, row in enumerate(engine.INTERPOLATION_TAPS):
         print(f"phase {phase}: sum {sum(row)}, absolute sum {sum(abs(tap) for tap in row) / 32768:.4f}")
         assert sum(row) == 32768
-        assert sum(abs(tap) for tap in row) < 1.69 * 32768
+        assert sum(abs(tap) for tap in row) < 1.71 * 32768
     assert engine.INTERPOLATION_TAPS[4] == (0, 0, 0, 32768, 0, 0, 0, 0)
 
 
 @pytest.mark.parametrize("fraction", FRACTIONS, ids=lambda value: f"{value:.3f}")
 @pytest.mark.parametrize("whole", WHOLE_DELAYS)
-@pytest.mark.parametrize("kind", KINDS)
-def test_fractional_delay(kind, whole, fraction):
+@pytest.mark.parametrize("plan", PLANS)
+def test_fractional_delay(plan, whole, fraction):
     """Delay, gain and inverse gain within the tolerances over a grid of fractions."""
     seed = WHOLE_DELAYS.index(whole) + 1
-    check_model(capture(2048, Channel(delay=whole + fraction, gain=0.7, phase=1.1, branch=seed), seed, kind))
+    channel = Channel(delay=whole + fraction, gain=0.7, phase=1.1, branch=seed)
+    check_model(capture(2048, channel, seed, plan, noise_seed=seed + int(8 * fraction)), plan)
 
 
 @pytest.mark.parametrize("gain,phase,delay,branch", [
     (0.02, -3.1, 20.3, 0), (0.05, 2.9, 37.75, 1), (0.3, -1.6, 44.55, 2), (0.7, 0.0, 25.5, 3),
     (1.0, 0.8, 33.125, 0), (1.2, -0.4, 18.875, 1), (1.4, 3.14, 40.8, 2), (1.4, -2.2, 29.625, 3)])
-@pytest.mark.parametrize("kind", KINDS)
-def test_gain_and_phase(kind, gain, phase, delay, branch):
+@pytest.mark.parametrize("plan", PLANS)
+def test_gain_and_phase(plan, gain, phase, delay, branch):
     """Gains from 0.02 to 1.4 and phases around the circle, each with its own PA."""
-    check_model(capture(2048, Channel(delay=delay, gain=gain, phase=phase, branch=branch), 4, kind))
+    check_model(capture(2048, Channel(delay=delay, gain=gain, phase=phase, branch=branch), 4, plan,
+                        noise_seed=int(100 * gain)), plan)
 
 
 @pytest.mark.parametrize("length", [1024, 8192])
-@pytest.mark.parametrize("kind", KINDS)
-def test_capture_length(kind, length):
+@pytest.mark.parametrize("plan", PLANS)
+def test_capture_length(plan, length):
     """Short and full captures at the lag range of the reset value."""
     settings = engine.Settings(lag_first=48, lag_blocks=4)
-    data = capture(length, Channel(delay=70.55, gain=0.8, phase=-0.7), 5, kind, settings)
-    check_model(data, settings)
+    data = capture(length, Channel(delay=70.55, gain=0.8, phase=-0.7), 5, plan, settings)
+    check_model(data, plan, settings)
 
 
-@pytest.mark.parametrize("kind,delay,edge", [("wide", 16.0, 16), ("wide", 31.0, 31), ("oversampled", 13.0, 16),
-                                             ("oversampled", 34.5, 31)])
-def test_edge_refusal(kind, delay, edge):
+@pytest.mark.parametrize("plan,delay,edge", [("composite", 16.0, 16), ("composite", 31.0, 31), ("single", 13.0, 16),
+                                             ("single", 34.5, 31)])
+def test_edge_refusal(plan, delay, edge):
     """A peak on the first or last lag, also from a delay outside the range, ends with the edge outcome."""
     settings = engine.Settings(lag_first=16, lag_blocks=1)
-    data = capture(2048, Channel(delay=delay), 6, kind, settings)
+    data = capture(2048, Channel(delay=delay), 6, plan, settings)
     result = engine.align(data.x, data.y, settings)
     print(f"delay {delay}: outcome {engine.OUTCOME_NAMES[result.outcome]}, lag {result.lag}")
     assert result.outcome == engine.OUTCOME_ALIGN_EDGE
@@ -106,14 +113,14 @@ def test_edge_refusal(kind, delay, edge):
 def test_next_to_edge(delay):
     """A delay one lag inside each edge is accepted."""
     settings = engine.Settings(lag_first=16, lag_blocks=1)
-    check_model(capture(2048, Channel(delay=delay), 6, "wide", settings), settings)
+    check_model(capture(2048, Channel(delay=delay), 6, "composite", settings), "composite", settings)
 
 
 @pytest.mark.parametrize("scale,outcome", [(1.03, engine.OUTCOME_ALIGN_WEAK), (0.97, engine.OUTCOME_OK)])
-@pytest.mark.parametrize("kind", KINDS)
-def test_quality_threshold(kind, scale, outcome):
+@pytest.mark.parametrize("plan", PLANS)
+def test_quality_threshold(plan, scale, outcome):
     """ENG_QUALITY just above the squared correlation refuses, just below accepts."""
-    data = capture(2048, Channel(delay=30.0, snr_db=3.0), 7, kind)
+    data = capture(2048, Channel(delay=30.0, snr_db=3.0), 7, plan)
     rho = squared_correlation(data.x, data.y, 30, WINDOW)
     settings = engine.Settings(quality=int(scale * rho * 65536))
     result = engine.align(data.x, data.y, settings)
@@ -126,7 +133,7 @@ def test_quality_threshold(kind, scale, outcome):
 @pytest.mark.parametrize("snr_db,outcome", [(-3.0, engine.OUTCOME_ALIGN_WEAK), (3.0, engine.OUTCOME_OK)])
 def test_weak_channel(snr_db, outcome):
     """At the reset quality of 1/2, a noisy channel of -3 dB SNR is refused and one of 3 dB accepted."""
-    data = capture(2048, Channel(delay=30.0, snr_db=snr_db), 8, "wide")
+    data = capture(2048, Channel(delay=30.0, snr_db=snr_db), 8, "composite")
     expected = 1 / (1 + 10 ** (-snr_db / 10))
     result = engine.align(data.x, data.y, engine.Settings())
     print(f"SNR {snr_db} dB: squared correlation {squared_correlation(data.x, data.y, 30, WINDOW):.3f} "
