@@ -1,4 +1,4 @@
-"""Alignment smoke test on PA-model captures against the reference model."""
+"""Alignment smoke test on PA-model captures against the reference model"""
 
 from pathlib import Path
 
@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from align_bench import Bench, clock_bound, found_from_unit, unpack_result
-from align_channel import observation_fit, tolerance_failures
+from align_channel import Channel, capture, tolerance_failures
 from engine_bench import pa_capture
 from model import engine
 
@@ -16,9 +16,10 @@ DEFAULT = 8192
 BUILD_BASIS = 24
 
 
-async def run_channel(bench, label, settings, length, channel, seed, buffer, gap):
+async def run_channel(bench, label, settings, length, channel, plan, seed, buffer, gap):
     dut = bench.dut
-    x, y = pa_capture(length, seed, **channel)
+    data = capture(length, channel, seed, plan, settings)
+    x, y = data.x, data.y
     expected = engine.align(x, y, settings)
     outcome, clocks, seen = await bench.align(settings, x, y, buffer)
     bound = clock_bound(settings, length)
@@ -26,10 +27,9 @@ async def run_channel(bench, label, settings, length, channel, seed, buffer, gap
     bench.check_result(label, outcome, seen, expected)
 
     # Check the tolerances against the fitted channel
-    true_delay, true_gain = observation_fit(x, settings=settings, **channel)
-    summary, failures = tolerance_failures(found_from_unit(outcome, seen), true_delay, true_gain,
-                                           expected.correlation, expected.x_energy)
-    dut._log.info("%s: nominal delay %.3f, %s", label, channel["delay"], summary)
+    summary, failures = tolerance_failures(found_from_unit(outcome, seen), data.delay, data.gain,
+                                           expected.correlation, expected.x_energy, data.centroid)
+    dut._log.info("%s: %s", label, summary)
     assert not failures, f"{label}: {', '.join(failures)}"
     assert clocks <= bound, f"{label}: {clocks} clocks against the bound {bound}"
     assert int(dut.wrong_buffer.value) == 0, f"{label}: read from the other buffer"
@@ -45,21 +45,20 @@ async def run_channel(bench, label, settings, length, channel, seed, buffer, gap
     assert len(bad) == 0, f"{label}: first differing samples {bad[:5]}"
 
 
-
 @cocotb.test()
 async def pa_channels(dut):
     """Integer and fractional delays with gain and phase on PA-model captures, result and stream."""
     bench = Bench(dut)
     await bench.reset()
     cases = [
-        ("fraction 0.4", engine.Settings(), dict(delay=12.4, gain=0.7, phase=1.1), 1, 0, 1),
+        ("fraction 0.4", engine.Settings(), Channel(delay=12.4, gain=0.7, phase=1.1), "single", 1, 0, 1),
         ("integer delay", engine.Settings(lag_first=8, lag_blocks=2),
-         dict(delay=20.0, gain=1.3, phase=-2.0), 2, 1, 5),
+         Channel(delay=20.0, gain=1.3, phase=-2.0), "composite", 2, 1, 5),
         ("fraction 0.75, low gain", engine.Settings(lag_blocks=3),
-         dict(delay=37.75, gain=0.05, phase=2.9), 3, 0, 16),
+         Channel(delay=37.75, gain=0.05, phase=2.9), "offset", 3, 0, 16),
     ]
-    for label, settings, channel, seed, buffer, gap in cases:
-        await run_channel(bench, label, settings, SMALL, channel, seed, buffer, gap)
+    for label, settings, channel, plan, seed, buffer, gap in cases:
+        await run_channel(bench, label, settings, SMALL, channel, plan, seed, buffer, gap)
 
 
 @cocotb.test()
@@ -160,8 +159,9 @@ async def cancel(dut):
     bench = Bench(dut)
     await bench.reset()
     settings = engine.Settings()
-    channel = dict(delay=12.4, gain=0.7, phase=1.1)
-    x, y = pa_capture(SMALL, 7, **channel)
+    channel = Channel(delay=12.4, gain=0.7, phase=1.1)
+    data = capture(SMALL, channel, 7, "single", settings)
+    x, y = data.x, data.y
     expected = engine.align(x, y, settings)
     outcome, full, seen = await bench.align(settings, x, y)
     bench.check_result("before cancel", outcome, seen, expected)
@@ -189,7 +189,7 @@ async def cancel(dut):
     await ClockCycles(dut.clk, 100)
     assert int(dut.passes_done.value) == 0
     dut._log.info("cancelled during a pass of the aligned stream")
-    await run_channel(bench, "after cancel in a pass", settings, SMALL, channel, 7, 1, 2)
+    await run_channel(bench, "after cancel in a pass", settings, SMALL, channel, "single", 7, 1, 2)
 
 
 @cocotb.test()
@@ -198,7 +198,8 @@ async def default_size_timing(dut):
     bench = Bench(dut)
     await bench.reset()
     settings = engine.Settings()
-    await run_channel(bench, "default size", settings, DEFAULT, dict(delay=12.4, gain=0.7, phase=1.1), 8, 0, 1)
+    await run_channel(bench, "default size", settings, DEFAULT, Channel(delay=12.4, gain=0.7, phase=1.1), "single",
+                      8, 0, 1)
 
 
 def test_align_smoke():

@@ -44,8 +44,6 @@ def test_receiver_recovered_by_alignment(delay, gain, phase):
     assert abs(np.angle(measured * np.exp(-1j * phase))) <= 0.02
 
 
-@pytest.mark.xfail(strict=True, reason="the interpolation taps differ in gain by about 1% from phase to "
-                   "phase, so the phase with the most gain wins over the nearest one")
 def test_receiver_fractional_delay():
     """A receiver delay of 40.8 samples is found within 1/8 sample, as Alignment tolerances require."""
     result, _ = align_receiver(40.8, 1.3, -2.5)
