@@ -287,7 +287,7 @@ def align(x, y, settings, capture_length=None):
                          correlation=complex(*correlations[phase]), x_energy=x_energy)
 
     # Check the peak quality
-    if magnitudes[4] * 65536 < settings.quality * (x_energy >> 20) * (y_energy >> 20):
+    if magnitudes[phase] * 65536 < settings.quality * (x_energy >> 20) * (y_energy >> 20):
         result.outcome = OUTCOME_ALIGN_WEAK
         return result
 

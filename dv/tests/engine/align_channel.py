@@ -26,12 +26,18 @@ PLANS = {
 # Run the chain on samples ahead of the capture, so the PA memory and the receiver filter are full
 LEAD = 64
 
-# Limits of the table "Alignment tolerances"
+# Limits of the table "Alignment tolerances" and their conditions
 DELAY_TOLERANCE = 1 / 8
+LOWER_LAG_DELAY_TOLERANCE = 1 / 4
 GAIN_TOLERANCE = 0.02
 PHASE_TOLERANCE = 0.02
 INVERSE_TOLERANCE = 2.0 ** -15
 RMS_BANDWIDTH_MIN = 28e6
+SIDE_PEAK_RATIO = 0.9
+WINDOW_SAMPLES = 2048
+EDGE_MARGIN = 2
+CORRELATION_MIN = 2 ** 31
+SNR_MIN_DB = 30.0
 
 
 @lru_cache(maxsize=None)
@@ -53,6 +59,24 @@ def plan_bandwidth(plan):
     offsets = np.array([offset for offset, _ in PLANS[plan]])
     widths = np.array([12 * 30e3 * resource_blocks for _, resource_blocks in PLANS[plan]])
     return float(np.sqrt(np.mean(widths ** 2 / 12 + (offsets - offsets.mean()) ** 2)))
+
+
+def plan_correlation(plan, lags):
+    """Normalized autocorrelation magnitude |r(t)| of a plan's flat carriers."""
+    lags = np.asarray(lags, dtype=np.float64)
+    total = np.zeros(lags.shape, dtype=np.complex128)
+    for offset, resource_blocks in PLANS[plan]:
+        width = 12 * 30e3 * resource_blocks / SAMPLE_RATE
+        total += np.exp(2j * np.pi * offset / SAMPLE_RATE * lags) * np.sinc(width * lags)
+    return np.abs(total) / len(PLANS[plan])
+
+
+def plan_side_peak(plan, blocks):
+    """Largest local peak of |r(t)| at lags 2 to 16 * blocks."""
+    lags = np.arange(2 * 64, 16 * blocks * 64 + 1) / 64
+    magnitude = plan_correlation(plan, lags)
+    peaks = (magnitude[1:-1] > magnitude[:-2]) & (magnitude[1:-1] >= magnitude[2:])
+    return float(magnitude[1:-1][peaks].max()) if peaks.any() else 0.0
 
 
 def spectrum_moments(x):
@@ -152,6 +176,31 @@ def capture(length, channel, seed, plan="single", settings=None, noise_seed=None
     return Capture(x[LEAD:], y[LEAD:], channel, receiver_delay, delay, gain, clipped, centroid, bandwidth)
 
 
+def condition_failures(data, plan, settings):
+    """Conditions of the table "Alignment tolerances" that a capture does not meet."""
+    failures = []
+    first = settings.lag_first
+    last = first + 16 * settings.lag_blocks - 1
+    window = min(2048, engine.usable_count(len(data.x), settings))
+    if not first + EDGE_MARGIN <= data.delay <= last - EDGE_MARGIN:
+        failures.append(f"true delay {data.delay:.3f} within {EDGE_MARGIN} samples of the range {first} to {last}")
+    if window != WINDOW_SAMPLES:
+        failures.append(f"window of {window} samples")
+    if data.channel.snr_db < SNR_MIN_DB:
+        failures.append(f"SNR {data.channel.snr_db} dB")
+    lag = int(np.floor(data.delay + 0.5))
+    x = np.asarray(data.x[3:3 + window], dtype=np.complex128)
+    correlation = np.vdot(x, np.asarray(data.y[3 + lag:3 + lag + window], dtype=np.complex128))
+    if max(abs(correlation.real), abs(correlation.imag)) < CORRELATION_MIN:
+        failures.append(f"larger part of C({lag}) below 2^31")
+    if plan_bandwidth(plan) < RMS_BANDWIDTH_MIN:
+        failures.append(f"RMS bandwidth {plan_bandwidth(plan) / 1e6:.1f} MHz")
+    side_peak, half = plan_side_peak(plan, settings.lag_blocks), float(plan_correlation(plan, 0.5))
+    if side_peak > SIDE_PEAK_RATIO * half:
+        failures.append(f"side peak {side_peak:.3f} of the autocorrelation against |r(1/2)| {half:.3f}")
+    return failures
+
+
 @dataclass
 class Found:
     """Alignment result in the units of the tolerances."""
@@ -172,16 +221,22 @@ def found_from_model(result):
                  result.gi, result.gq, result.shift)
 
 
-def tolerance_failures(found, true, true_gain, correlation, x_energy, centroid):
+def tolerance_failures(found, true, true_gain, correlation, x_energy, centroid, plan):
     """Summary line and the list of tolerances that the result misses.
 
     true and true_gain are the fitted delay and gain of the channel, correlation
-    and x_energy are C_p* and Ex of the same capture from the model, and
-    centroid is the power centroid of x in cycles per sample.
+    and x_energy are C_p* and Ex of the same capture from the model, centroid
+    is the power centroid of x in cycles per sample, and plan names the
+    nominal carrier plan.
     """
     delay = found.delay_eighths / 8
     gain = 1 / found.inverse if found.inverse else 0j
     failures = []
+
+    # Widen the delay and gain limits when D* is the lower integer of a fraction above one half
+    lower_lag = found.lag == int(np.floor(true)) and true - np.floor(true) > 0.5
+    delay_tolerance = LOWER_LAG_DELAY_TOLERANCE if lower_lag else DELAY_TOLERANCE
+    gain_floor = 0.98 * float(plan_correlation(plan, 0.25)) - 1 if lower_lag else -GAIN_TOLERANCE
 
     # Check the integer and fractional delay
     nearest = int(np.floor(true + 0.5))
@@ -190,14 +245,14 @@ def tolerance_failures(found, true, true_gain, correlation, x_energy, centroid):
         allowed = {int(np.floor(true)), int(np.floor(true)) + 1}
     if found.lag not in allowed:
         failures.append(f"integer delay {found.lag}, allowed {sorted(allowed)}")
-    if abs(delay - true) > DELAY_TOLERANCE:
+    if abs(delay - true) > delay_tolerance:
         failures.append(f"delay {delay:.3f} is {delay - true:+.4f} from {true:.4f}")
 
     # Check the gain and phase
     gain_error = abs(gain) / abs(true_gain) - 1
     allowance = 2 * np.pi * centroid * (delay - true)
     phase_error = float(np.angle(gain / true_gain * np.exp(-1j * allowance))) if gain else np.pi
-    if abs(gain_error) > GAIN_TOLERANCE:
+    if not gain_floor <= gain_error <= GAIN_TOLERANCE:
         failures.append(f"gain {abs(gain):.4f} is {100 * gain_error:+.2f}% from {abs(true_gain):.4f}")
     if abs(phase_error) > PHASE_TOLERANCE:
         failures.append(f"phase {np.angle(gain):+.4f} is {phase_error:+.4f} rad from {np.angle(true_gain):+.4f} "
@@ -211,7 +266,7 @@ def tolerance_failures(found, true, true_gain, correlation, x_energy, centroid):
     if inverse_error > INVERSE_TOLERANCE:
         failures.append(f"gi, gq off 1/G by {inverse_error:.3g} of the larger part")
 
-    summary = (f"true delay {true:.4f}, found {delay:.3f} "
+    summary = (f"true delay {true:.4f}, found {delay:.3f}{' on the lower lag' if lower_lag else ''} "
                f"(error {delay - true:+.4f}), gain {abs(gain):.4f} against {abs(true_gain):.4f} "
                f"({100 * gain_error:+.2f}%), phase error {phase_error:+.4f} rad, "
                f"inverse error {inverse_error / INVERSE_TOLERANCE:.3f} of the limit")

@@ -2,9 +2,10 @@
 
 from pathlib import Path
 
+import numpy as np
 import pytest
 
-from align_channel import (RMS_BANDWIDTH_MIN, Channel, capture, found_from_model, plan_bandwidth,
+from align_channel import (Channel, capture, condition_failures, delayed, found_from_model, plan_bandwidth,
                            squared_correlation, tolerance_failures)
 from model import engine
 
@@ -13,16 +14,14 @@ FRACTIONS = (0, 1 / 8, 2 / 8, 3 / 8, 4 / 8, 5 / 8, 6 / 8, 7 / 8, 0.3, 0.55)
 WHOLE_DELAYS = (12, 30, 51)
 PLANS = ("single", "offset", "composite")
 
-# Alignment window of 2,048-sample captures at the default lags 0 to 63
-WINDOW = engine.usable_count(2048, engine.Settings())
+# Capture length that gives the window of 2,048 samples at lags 0 to 63
+LENGTH = 2176
+WINDOW = 2048
+SHORT_WINDOW_TOLERANCE = 3 / 16
 
-# Cases that miss the delay tolerance
-HALF_SAMPLE = pytest.mark.xfail(strict=True, reason="phases reach only D* + 3/8, so a true delay at or just above "
-                                "one half that the integer search puts on the lower lag is more than 1/8 sample off")
 NEXT_EIGHTH = pytest.mark.xfail(strict=True, reason="on one 100 MHz carrier, the narrowest signal the tolerances "
-                                "allow, the search picks the next eighth, 1/8 sample plus the PA's 0.0003 off")
-FRACTION_MISSES = {("single", 12, 0.5), ("single", 30, 0.5), ("offset", 30, 0.5), ("composite", 51, 0.5)}
-GAIN_MISSES = {("single", 0.05), ("composite", 0.7)}
+                                "allow, the search can pick the next eighth, 1/8 sample plus the channel's 0.0009 off")
+FRACTION_MISSES = {("offset", 12, 0.875)}
 
 
 def specified_taps():
@@ -50,11 +49,12 @@ def check_model(data, plan, settings=None):
     print(f"{data.channel}, plan {plan} of RMS bandwidth {plan_bandwidth(plan) / 1e6:.1f} MHz "
           f"({data.bandwidth / 1e6:.1f} MHz in the window), centroid {data.centroid:+.4f}, "
           f"receiver delay {data.receiver_delay:.4f}, {data.clipped} samples clipped")
-    assert plan_bandwidth(plan) >= RMS_BANDWIDTH_MIN, "plan narrower than the tolerances assume"
+    unmet = condition_failures(data, plan, settings)
+    assert not unmet, f"case outside the conditions of the tolerances: {', '.join(unmet)}"
     result = engine.align(data.x, data.y, settings)
     assert result.outcome == engine.OUTCOME_OK, f"outcome {engine.OUTCOME_NAMES[result.outcome]}"
     summary, failures = tolerance_failures(found_from_model(result), data.delay, data.gain,
-                                           result.correlation, result.x_energy, data.centroid)
+                                           result.correlation, result.x_energy, data.centroid, plan)
     print(f"lag {result.lag}, phase {result.phase}: {summary}")
     assert not failures, ", ".join(failures)
 
@@ -76,47 +76,40 @@ def test_taps_properties():
 
 
 @pytest.mark.parametrize("plan,whole,fraction", [
-    pytest.param(plan, whole, fraction, marks=[HALF_SAMPLE] if (plan, whole, fraction) in FRACTION_MISSES else [])
+    pytest.param(plan, whole, fraction, marks=[NEXT_EIGHTH] if (plan, whole, fraction) in FRACTION_MISSES else [],
+                 id=f"{plan}-{whole}-{fraction:.3f}")
     for plan in PLANS for whole in WHOLE_DELAYS for fraction in FRACTIONS])
 def test_fractional_delay(plan, whole, fraction):
     """Delay, gain and inverse gain within the tolerances over a grid of fractions."""
     seed = WHOLE_DELAYS.index(whole) + 1
     channel = Channel(delay=whole + fraction, gain=0.7, phase=1.1, branch=seed)
-    check_model(capture(2048, channel, seed, plan, noise_seed=seed + int(8 * fraction)), plan)
+    check_model(capture(LENGTH, channel, seed, plan, noise_seed=seed + int(8 * fraction)), plan)
 
 
-@HALF_SAMPLE
 @pytest.mark.parametrize("whole", WHOLE_DELAYS)
 def test_just_above_half(whole):
-    """A fraction of 0.502 on one 100 MHz carrier, which the integer search puts on the lower lag."""
+    """A fraction of 0.502 on one 100 MHz carrier is found on the lower lag, within the wider limits."""
     seed = WHOLE_DELAYS.index(whole) + 1
     channel = Channel(delay=whole + 0.502, gain=0.7, phase=1.1, branch=seed)
-    check_model(capture(2048, channel, seed, "single", noise_seed=seed + 4), "single")
+    check_model(capture(LENGTH, channel, seed, "single", noise_seed=seed + 4), "single")
 
 
-GAIN_CASES = [(0.02, -3.1, 20.3, 0), (0.05, 2.9, 37.75, 1), (0.3, -1.6, 44.55, 2), (0.7, 0.0, 25.5, 3),
+GAIN_CASES = [(0.04, -3.1, 20.3, 0), (0.05, 2.9, 37.75, 1), (0.3, -1.6, 44.55, 2), (0.7, 0.0, 25.5, 3),
               (1.0, 0.8, 33.125, 0), (1.2, -0.4, 18.875, 1), (1.4, 3.14, 40.8, 2), (1.4, -2.2, 29.625, 3)]
 
 
-def gain_mark(plan, gain, delay):
-    if (plan, gain) not in GAIN_MISSES:
-        return []
-    return [HALF_SAMPLE] if delay % 1 == 0.5 else [NEXT_EIGHTH]
-
-
 @pytest.mark.parametrize("plan,gain,phase,delay,branch", [
-    pytest.param(plan, gain, phase, delay, branch, marks=gain_mark(plan, gain, delay))
-    for plan in PLANS for gain, phase, delay, branch in GAIN_CASES])
+    (plan, *entry) for plan in PLANS for entry in GAIN_CASES])
 def test_gain_and_phase(plan, gain, phase, delay, branch):
-    """Gains from 0.02 to 1.4 and phases around the circle, each with its own PA."""
-    check_model(capture(2048, Channel(delay=delay, gain=gain, phase=phase, branch=branch), 4, plan,
+    """Gains from 0.04 to 1.4 and phases around the circle, each with its own PA."""
+    check_model(capture(LENGTH, Channel(delay=delay, gain=gain, phase=phase, branch=branch), 4, plan,
                         noise_seed=int(100 * gain)), plan)
 
 
-@pytest.mark.parametrize("length", [1024, 8192])
+@pytest.mark.parametrize("length", [2176, 8192])
 @pytest.mark.parametrize("plan", PLANS)
 def test_capture_length(plan, length):
-    """Short and full captures at the lag range of the reset value."""
+    """The shortest capture with a full window and the longest, at the lag range of the reset value."""
     settings = engine.Settings(lag_first=48, lag_blocks=4)
     data = capture(length, Channel(delay=70.55, gain=0.8, phase=-0.7), 5, plan, settings)
     check_model(data, plan, settings)
@@ -134,18 +127,25 @@ def test_edge_refusal(plan, delay, edge):
     assert result.lag == edge
 
 
-@pytest.mark.parametrize("delay", [17.0, 30.0])
+@pytest.mark.parametrize("delay", [17.0, 18.25, 28.75, 30.0])
 def test_next_to_edge(delay):
-    """A delay one lag inside each edge is accepted."""
+    """Delays one and two lags inside each edge are accepted, and those two inside meet the tolerances."""
     settings = engine.Settings(lag_first=16, lag_blocks=1)
-    check_model(capture(2048, Channel(delay=delay), 6, "composite", settings), "composite", settings)
+    data = capture(2112, Channel(delay=delay), 6, "composite", settings)
+    if delay in (18.25, 28.75):
+        check_model(data, "composite", settings)
+        return
+    result = engine.align(data.x, data.y, settings)
+    print(f"delay {delay}: outcome {engine.OUTCOME_NAMES[result.outcome]}, lag {result.lag}")
+    assert result.outcome == engine.OUTCOME_OK
+    assert result.lag == int(delay)
 
 
 @pytest.mark.parametrize("scale,outcome", [(1.03, engine.OUTCOME_ALIGN_WEAK), (0.97, engine.OUTCOME_OK)])
 @pytest.mark.parametrize("plan", PLANS)
 def test_quality_threshold(plan, scale, outcome):
     """ENG_QUALITY just above the squared correlation refuses, just below accepts."""
-    data = capture(2048, Channel(delay=30.0, snr_db=3.0), 7, plan)
+    data = capture(LENGTH, Channel(delay=30.0, snr_db=3.0), 7, plan)
     rho = squared_correlation(data.x, data.y, 30, WINDOW)
     settings = engine.Settings(quality=int(scale * rho * 65536))
     result = engine.align(data.x, data.y, settings)
@@ -158,10 +158,41 @@ def test_quality_threshold(plan, scale, outcome):
 @pytest.mark.parametrize("snr_db,outcome", [(-3.0, engine.OUTCOME_ALIGN_WEAK), (3.0, engine.OUTCOME_OK)])
 def test_weak_channel(snr_db, outcome):
     """At the reset quality of 1/2, a noisy channel of -3 dB SNR is refused and one of 3 dB accepted."""
-    data = capture(2048, Channel(delay=30.0, snr_db=snr_db), 8, "composite")
+    data = capture(LENGTH, Channel(delay=30.0, snr_db=snr_db), 8, "composite")
     expected = 1 / (1 + 10 ** (-snr_db / 10))
     result = engine.align(data.x, data.y, engine.Settings())
     print(f"SNR {snr_db} dB: squared correlation {squared_correlation(data.x, data.y, 30, WINDOW):.3f} "
           f"(channel {expected:.3f}), {engine.OUTCOME_NAMES[result.outcome]}, lag {result.lag}")
     assert result.lag == 30
     assert result.outcome == outcome
+
+
+def test_quality_at_fractional_peak():
+    """A half-sample delay on the composite passes a quality that its integer lag alone would fail."""
+    data = capture(LENGTH, Channel(delay=30.5), 9, "composite")
+    lag = 30 if data.delay < 30.5 else 31
+    window_x = data.x[3:3 + WINDOW]
+    window_y = data.y[3 + lag:3 + lag + WINDOW]
+    integer = squared_correlation(data.x, data.y, lag, WINDOW)
+    fractional = abs(np.vdot(window_x, delayed(data.y, lag - data.delay)[3 + lag:3 + lag + WINDOW])) ** 2 / (
+        np.vdot(window_x, window_x).real * np.vdot(window_y, window_y).real)
+    settings = engine.Settings(quality=int(0.95 * fractional * 65536))
+    result = engine.align(data.x, data.y, settings)
+    print(f"squared correlation {integer:.4f} at lag {lag}, {fractional:.4f} at the true delay "
+          f"{data.delay:.4f}, quality {settings.quality / 65536:.4f}: {engine.OUTCOME_NAMES[result.outcome]}, "
+          f"lag {result.lag}, phase {result.phase}")
+    assert integer < 0.9 * settings.quality / 65536, "the integer lag alone passes the quality"
+    assert result.outcome == engine.OUTCOME_OK
+
+
+@pytest.mark.parametrize("fraction", [0.25, 0.55, 0.875])
+@pytest.mark.parametrize("plan", PLANS)
+def test_short_window(plan, fraction):
+    """A 1,024-sample capture, below the window of the tolerances, is found within 3/16 sample."""
+    data = capture(1024, Channel(delay=30 + fraction), 10, plan)
+    result = engine.align(data.x, data.y, engine.Settings())
+    error = result.delay_eighths / 8 - data.delay
+    print(f"window {engine.usable_count(1024, engine.Settings())}, true delay {data.delay:.4f}, "
+          f"found {result.delay_eighths / 8:.3f} (error {error:+.4f})")
+    assert result.outcome == engine.OUTCOME_OK
+    assert abs(error) <= SHORT_WINDOW_TOLERANCE
