@@ -840,15 +840,26 @@ so all results compare bit for bit unless a tolerance is named.
        signals, with capture lengths 1,024, 2,048 and 8,192. Every
        register of the result is bit-true, and the delay and gain are
        within the alignment tolerances.
-     - partly: ``test_align_smoke.py`` checks results and the aligned
-       stream bit-true on PA-model data with delays of 12.4, 20.0 and 37.75
-       samples at 2,048 and 8,192 samples, and logs but does not check the
-       delay and gain tolerances
+     - partly: the delays form a grid (eighths, 0.3, 0.502 and 0.55 at
+       several integer delays) rather than random draws. The channel is
+       the PA model of a loop branch and the receiver model, and its true
+       delay and gain come from a float64 least-squares fit of the
+       noise-free chain. ``test_align_tolerance.py`` checks the tolerances
+       and their conditions on the model in 151 tests of three carrier
+       plans (one 100 MHz carrier at 0 or 170 MHz, and four carriers). One
+       case misses by 0.0009 sample and is an expected failure.
+       ``test_align_tolerance_rtl.py`` runs 59 cases on the unit, bit-true
+       against the model and within the tolerances.
+       ``test_align_smoke.py`` checks its 8,192-sample case against the
+       tolerances, and its 2,048-sample cases, whose window is below 2,048,
+       against a delay error of 3/16 sample
    * - Alignment refusals
      - A peak on the first and on the last lag gives the edge outcome,
        uncorrelated noise gives the weak outcome, and a lag range or basis
        count that does not fit gives the bad-settings outcome.
-     - built, ``test_align_smoke.py``
+     - built, ``test_align_smoke.py``. ``test_align_tolerance_rtl.py``
+       also checks peaks on and beyond each edge and a quality just above
+       and below the capture's correlation, on the model and the unit
    * - Capture unit
      - Fill and read back through the alignment port and the host port,
        every refusal at and just past its limit with its precedence, cancel

@@ -39,6 +39,9 @@ EDGE_MARGIN = 2
 CORRELATION_MIN = 2 ** 31
 SNR_MIN_DB = 30.0
 
+# Delay error the specification leads you to expect outside the conditions, for example with a shorter window
+SHORT_WINDOW_TOLERANCE = 3 / 16
+
 
 @lru_cache(maxsize=None)
 def carrier(length, seed, plan):

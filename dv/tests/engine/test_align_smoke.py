@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from align_bench import Bench, clock_bound, found_from_unit, unpack_result
-from align_channel import Channel, capture, tolerance_failures
+from align_channel import SHORT_WINDOW_TOLERANCE, Channel, capture, condition_failures, tolerance_failures
 from engine_bench import pa_capture
 from model import engine
 
@@ -26,11 +26,19 @@ async def run_channel(bench, label, settings, length, channel, plan, seed, buffe
     dut._log.info("%s: outcome %d in %d clocks (bound %d)", label, outcome, clocks, bound)
     bench.check_result(label, outcome, seen, expected)
 
-    # Check the tolerances against the fitted channel
-    summary, failures = tolerance_failures(found_from_unit(outcome, seen), data.delay, data.gain,
-                                           expected.correlation, expected.x_energy, data.centroid)
+    # Check the tolerances against the fitted channel, or the delay alone outside their conditions
+    found = found_from_unit(outcome, seen)
+    summary, failures = tolerance_failures(found, data.delay, data.gain, expected.correlation, expected.x_energy,
+                                           data.centroid, plan)
+    unmet = condition_failures(data, plan, settings)
     dut._log.info("%s: %s", label, summary)
-    assert not failures, f"{label}: {', '.join(failures)}"
+    if unmet:
+        error = found.delay_eighths / 8 - data.delay
+        dut._log.info("%s: outside the conditions of the tolerances (%s), delay error %+.4f against %.4f",
+                      label, ", ".join(unmet), error, SHORT_WINDOW_TOLERANCE)
+        assert abs(error) <= SHORT_WINDOW_TOLERANCE, f"{label}: delay error {error:+.4f}"
+    else:
+        assert not failures, f"{label}: {', '.join(failures)}"
     assert clocks <= bound, f"{label}: {clocks} clocks against the bound {bound}"
     assert int(dut.wrong_buffer.value) == 0, f"{label}: read from the other buffer"
     if outcome != engine.OUTCOME_OK:

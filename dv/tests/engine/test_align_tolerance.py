@@ -5,8 +5,8 @@ from pathlib import Path
 import numpy as np
 import pytest
 
-from align_channel import (Channel, capture, condition_failures, delayed, found_from_model, plan_bandwidth,
-                           squared_correlation, tolerance_failures)
+from align_channel import (SHORT_WINDOW_TOLERANCE, Channel, capture, condition_failures, delayed, found_from_model,
+                           plan_bandwidth, squared_correlation, tolerance_failures)
 from model import engine
 
 ROOT = Path(__file__).resolve().parents[3]
@@ -17,7 +17,6 @@ PLANS = ("single", "offset", "composite")
 # Capture length that gives the window of 2,048 samples at lags 0 to 63
 LENGTH = 2176
 WINDOW = 2048
-SHORT_WINDOW_TOLERANCE = 3 / 16
 
 NEXT_EIGHTH = pytest.mark.xfail(strict=True, reason="on one 100 MHz carrier, the narrowest signal the tolerances "
                                 "allow, the search can pick the next eighth, 1/8 sample plus the channel's 0.0009 off")
