@@ -39,7 +39,7 @@ EDGE_MARGIN = 2
 CORRELATION_MIN = 2 ** 31
 SNR_MIN_DB = 30.0
 
-# Delay error the specification leads you to expect outside the conditions, for example with a shorter window
+# Delay error to expect outside the conditions, for example with a window below 2,048
 SHORT_WINDOW_TOLERANCE = 3 / 16
 
 

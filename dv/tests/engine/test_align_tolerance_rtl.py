@@ -1,6 +1,5 @@
 """Alignment tolerances of the unit on PA-model captures"""
 
-import json
 from pathlib import Path
 
 import numpy as np
@@ -11,8 +10,6 @@ from align_bench import Bench, found_from_unit, model_result
 from align_channel import Channel, capture, condition_failures, delayed, squared_correlation, tolerance_failures
 from model import engine
 
-ROOT = Path(__file__).resolve().parents[3]
-SUMMARIES = ROOT / "build" / "sim" / "align-tolerance"
 FRACTIONS = (0, 1 / 8, 2 / 8, 3 / 8, 4 / 8, 5 / 8, 6 / 8, 7 / 8, 0.3, 0.55)
 
 # Lags 16 to 31 keep each case to one integer pass and the fractional pass, and 2,112 samples fill the window
@@ -118,9 +115,6 @@ async def run_group(dut, group):
             summary = f"delay {seen['delay_eighths'] / 8:.3f}"
         dut._log.info("%s: %s in %d clocks, %s", label, engine.OUTCOME_NAMES.get(outcome), clocks, summary)
 
-    # Leave the summary for the pytest wrapper
-    SUMMARIES.mkdir(parents=True, exist_ok=True)
-    (SUMMARIES / f"{group}.json").write_text(json.dumps({"mismatches": mismatches, "misses": misses}, indent=1))
     assert not mismatches, f"{len(mismatches)} results differ from the model: {mismatches}"
     assert not misses, f"{len(misses)} tolerance misses: {misses}"
 
@@ -155,26 +149,9 @@ async def weak(dut):
     await run_group(dut, "weak")
 
 
-class ToleranceMiss(AssertionError):
-    """Results equal to the model that miss a tolerance."""
-
-
-def run_rtl(group):
-    from common.sim import run
-    here = Path(__file__).parent
-    summary = SUMMARIES / f"{group}.json"
-    summary.unlink(missing_ok=True)
-    try:
-        run("sdf_align_tb", "test_align_tolerance_rtl", here, filelists=("rtl/common.f", "rtl/dpd.f", "rtl/engine.f"),
-            extra_sources=(here / "sdf_align_tb.sv",), build_name="align-tolerance", testcase=group)
-    except AssertionError:
-        found = json.loads(summary.read_text()) if summary.exists() else None
-        if found and not found["mismatches"] and found["misses"]:
-            raise ToleranceMiss("; ".join(found["misses"]))
-        raise
-
-
 @pytest.mark.parametrize("group", ["fractions", "composite", "gains", "edges", "weak"])
 def test_align_tolerance_rtl(group):
-    run_rtl(group)
-
+    from common.sim import run
+    here = Path(__file__).parent
+    run("sdf_align_tb", "test_align_tolerance_rtl", here, filelists=("rtl/common.f", "rtl/dpd.f", "rtl/engine.f"),
+        extra_sources=(here / "sdf_align_tb.sv",), build_name="align-tolerance", testcase=group)
