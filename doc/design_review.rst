@@ -14,6 +14,8 @@ top level, by a reviewer who got only the requirements and those documents
 (E1 to E7). A candidate rework of the CFR stages was reviewed the same way
 (P1 to P6). It is not built, and its findings are open problems that its
 specification must solve first (see the test plan, section CFR study).
+The redesigned interpolation taps and tolerances of alignment were reviewed
+the same way before their RTL (A1 to A8).
 Each row gives the failing case, its severity, the fix or the reason for none,
 and the test or run that covers it.
 
@@ -438,3 +440,78 @@ and the test or run that covers it.
      - low
      - Open.
      - None, the candidate is not built.
+   * - A1
+     - Two 20 MHz carriers at -100 and +100 MHz have a reference
+       autocorrelation with a second peak of 0.985 at 3.68 samples. With a
+       true delay of 40.25 the integer search picks lag 44 and reports
+       44.0, and the quality check passes.
+     - high
+     - Not fixed in hardware. The alignment tolerances now require that the
+       normalized autocorrelation of ``x`` has no side peak above 0.9 of
+       ``|r(1/2)|`` within the width of the lag range, and the
+       specification states that a wrong integer lag is otherwise possible
+       and is not refused. Listed in the known issues.
+     - None. ``test_align_tolerance.py`` checks the stated conditions on
+       every case it runs.
+   * - A2
+     - The phases reach only ``-4/8`` to ``+3/8``, while the integer
+       tolerance allows the lower lag for a fraction up to 0.625. On one
+       100 MHz carrier a delay of 40.5078 was reported as 40.375.
+     - medium
+     - A ninth phase at ``+4/8`` was modelled and made a 100 MHz carrier at
+       170 MHz miss 52 of 384 delays, so it was not built. The delay
+       tolerance is 1/4 sample when the lower lag is found for a fraction
+       above one half.
+     - ``test_just_above_half`` (``test_align_tolerance.py``) and the
+       fractions group of ``test_align_tolerance_rtl.py``.
+   * - A3
+     - At a half-sample delay on carriers at -180 and +180 MHz the gain
+       came out 2.01% low, outside the 2% tolerance.
+     - medium
+     - The gain limit in that case is 0.98 of ``|r(1/4)|``, the loss of the
+       reference's own correlation at a quarter sample.
+     - ``test_gain_and_phase`` and ``test_just_above_half``
+       (``test_align_tolerance.py``), gains group of
+       ``test_align_tolerance_rtl.py``.
+   * - A4
+     - At 1,024-sample captures the window is 634 samples, and a delay of
+       302.156 was found as 302.0.
+     - medium
+     - The tolerances are stated for a window of 2,048 samples, with a
+       wider expectation (3/16 sample) for shorter windows.
+     - ``test_capture_length`` and ``test_short_window``
+       (``test_align_tolerance.py``), ``test_align_smoke.py``.
+   * - A5
+     - With ``y`` at -50 dBFS the shift by 20 leaves too few bits in
+       ``M_p``, so 27 of 64 runs tied and 17 were outside 1/8 sample.
+     - medium
+     - The tolerances require the larger part of ``C(D*)`` to be at least
+       2\ :sup:`31`. No normalization was added.
+     - Gains group of ``test_align_tolerance_rtl.py`` (lowest channel gain
+       0.04).
+   * - A6
+     - The quality check used ``M_4`` of the integer lag, which falls to
+       0.53 of the peak at a half-sample delay on wide composites, so a
+       quality above about 34,600 refused good half-sample captures.
+     - medium
+     - The quality is tested on ``M_p*`` of the fractional peak, in the RTL
+       and in the model.
+     - ``test_quality_at_fractional_peak`` and ``test_quality_threshold``
+       (``test_align_tolerance.py``), weak group of
+       ``test_align_tolerance_rtl.py``.
+   * - A7
+     - The claim that the gain above the band stays near one was wrong. At
+       320 MHz phase 0 has a gain of 0.614 and a phase error of 21 degrees.
+     - medium
+     - The claim is dropped, and the least gain and largest phase error
+       above the band are stated.
+     - ``scripts/gen_align_taps.py`` prints the figures.
+   * - A8
+     - "Away from the edges" had no distance, and the bandwidth condition
+       did not say where the bandwidth is taken.
+     - low
+     - The true delay must lie at least 2 samples inside the lag range, and
+       the bandwidth comes from the nominal carrier plan.
+     - ``test_edge_refusal`` and ``test_next_to_edge``
+       (``test_align_tolerance.py``), edges group of
+       ``test_align_tolerance_rtl.py``.
