@@ -41,8 +41,9 @@ Ports
      - The branch's pulse table from ``sdf_pulse_table``.
    * - ``in``
      - in
-     - ``cfr_bus_t``: the composite and its side information (``main``) and
-       the cancellation of the stages before this one (``cancel``).
+     - ``cfr_bus_t``: the composite and its side information (``main``),
+       the raw composite (``raw``) and the cancellation of the stages
+       before this one (``cancel``).
    * - ``out``
      - out
      - ``cfr_bus_t`` after this stage.
@@ -58,6 +59,13 @@ Apart from ``x`` and ``x0`` (and ``cancel``), every field of ``in.main``
 (``phase``, ``energy``, ``enable``, ``group``) leaves on ``out.main``
 unchanged and with the same delay as ``x``, so the next stage sees the
 phase words, energies and carrier state of the samples it receives.
+
+``raw.x`` and ``raw.x0`` hold the composite and its group-0 part as they
+entered stage 0, before any cancellation. Stage 0 takes its own ``in.main.x``
+and ``in.main.x0`` as the raw composite and does not read ``in.raw``. A later
+stage reads ``in.raw``. Every stage sends the raw composite of each sample
+on ``out.raw`` with the same delay as ``x``. The peak detector uses it for
+the group split (see *CFR peak detection*, section Group split).
 
 Latency
 -------
@@ -215,7 +223,10 @@ carrier receives. Both are 48-bit unsigned registers that saturate at
 ``u + TAP``, with ``TAP = PEAK_LATENCY + 37``::
 
    P_c <= sat48(P_c - (P_c >> lambda) + e_c(u))
-   B_c <= sat48(B_c - (B_c >> lambda) + m_c(u))
+   B_c <= max(sat48(B_c - (B_c >> lambda) + m_c(u)), H_c)
+
+In clocks without a sample to feed, ``e_c`` and ``m_c`` are zero and both
+still leak. ``H_c`` is the hold level defined below.
 
 ``e_c(u)`` is ``in.main.energy[c]`` of clock ``u``, which holds a quarter
 of the energy of the carrier's two samples (see *Carrier combiner*, *Sums
@@ -225,19 +236,45 @@ energy of the cancellation ``t_c`` over both samples of clock ``u``,
 ``t_c = in.cancel[c] + c_c`` without saturation, the total that the carrier
 receives from all stages up to this one.
 
-A third register ``F_c`` holds the predicted energy of the admitted parts
+A third register, the fast meter ``Q_c``, sums the carrier's energy like
+``P_c`` but with a shorter leak. It is fed in the same clock as ``P_c`` and
+saturates in the same way::
+
+   Q_c <= sat48(Q_c - (Q_c >> lambda_f) + e_c(u))
+
+with ``lambda_f = lambda - 4`` when ``lambda >= 4`` and ``lambda_f = 0``
+otherwise. Both meters are compared on the scale of ``P_c`` in a register
+that is loaded in every clock::
+
+   M_c <= min(P_c, Q_c * 2**(lambda - lambda_f))
+
+The product is formed exactly in 52 bits, and ``M_c`` always fits 48 bits
+because it is at most ``P_c``. After a drop in power ``M_c`` falls with the
+fast meter's time constant, and after a rise it follows ``P_c``.
+
+A fourth register ``F_c`` holds the predicted energy of the admitted parts
 still in flight. A part admitted in clock ``A`` with predicted energy ``E``
 is part of ``F_c`` in clocks ``A + 1`` to ``A + 42``. By then its last
 sample has been measured into ``B_c``::
 
    E_c = ((gamma_c.i**2 + gamma_c.q**2) * eps_c) >> 10
 
-The allowance is ``Z_c = min(2**48 - 1, (P_c * k_c) >> 30)`` with
+The allowance is ``Z_c = min(2**48 - 1, (M_c * k_c) >> 30)`` with
 ``k_c = (beta_c**2 * f) >> 16``, where ``beta_c`` is the EVM budget and
 ``f`` the stage's share, ``stage_cfg.budget_share`` in stage 0 and 65536
-(one) in later stages. ``Z_c`` in clock ``A`` uses ``P_c`` and ``k_c``
-of clock ``A - 3``, and ``k_c`` in a clock uses the settings of three clocks
-earlier.
+(one) in later stages. ``Z_c`` in clock ``A`` uses ``M_c`` and ``k_c``
+of clock ``A - 3``, so ``M_c`` is formed from ``P_c`` and ``Q_c`` of clock
+``A - 4``. ``k_c`` in a clock uses the settings of three clocks earlier.
+
+The bucket is held at or above seven eighths of the allowance. The hold
+level is a register loaded in every clock from the allowance of that
+clock::
+
+   H_c <= Z_c - (Z_c >> 3)
+
+so the bucket in clock ``t + 1`` is at least ``H_c`` of clock ``t``, which
+comes from ``Z_c`` of clock ``t - 1``. A carrier can therefore keep at most
+an eighth of its allowance unspent.
 
 In clock ``A`` the gate tries the part of carrier ``c`` of a granted peak at
 the full size and at a half, a quarter and an eighth of it. For the shift
@@ -274,9 +311,63 @@ excess instead of none.
 
 The measured energy charges the coherent overlap of pulses that a sum of
 per-pulse energies would miss, and the prediction charges the pulses that
-have been admitted but not yet measured. Because ``P_c`` and ``B_c`` leak
-at the same rate, a carrier whose power drops loses its allowance with the
-bucket's time constant (2\ :sup:`lambda` clocks).
+have been admitted but not yet measured.
+
+The hold level and the fast meter together limit the allowance that a
+quiet carrier can save. Without them, a carrier that receives no
+cancellation for a long time empties its bucket while ``P_c`` keeps its
+allowance. If its power then drops, ``P_c`` follows the old power for about
+2\ :sup:`lambda` clocks and the carrier can spend a whole allowance of the
+old power at once. The hold level keeps the bucket within an eighth of the
+allowance, and the fast meter pulls the allowance down to the new power
+within about 2\ :sup:`lambda_f` clocks, well before the held bucket has
+leaked, so no further cancellation is admitted until the bucket has leaked
+below the new allowance. The allowance and the hold level both come from
+``M_c``, so what a carrier can save follows the fast meter. What it saved
+before the drop is at most an eighth of the old allowance, and the table
+below includes spending it at once.
+
+For a carrier whose power drops by a ratio ``D`` while its bucket sits at
+the hold level, the cancellation energy over a window of ``W`` clocks that
+starts at the drop is at most about an eighth of the old allowance plus
+the new allowance's steady rate once the bucket has leaked below it. Its
+EVM over the window is then at most about
+
+``beta_c * sqrt(f) * sqrt((D * 2**lambda / 8 + max(0, W - 2**lambda * ln D)) / W)``
+
+as long as ``2**(lambda - lambda_f) * (1 - 1 / D)`` is at least one, which
+with ``lambda`` of 4 or more covers every drop of more than 0.3 dB. The
+table gives the bound from a clock-by-clock run of a carrier that spends
+every admitted unit at once, with ``lambda = 14`` and a 10 dB drop
+(``dv/nr/cfr_study.py credit``).
+
+.. list-table:: Worst EVM after a 10 dB drop, as a multiple of ``beta_c * sqrt(f)``
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Gate
+     - 16,384 clocks
+     - 65,536 clocks
+     - 184,320 clocks (0.5 ms)
+   * - Without hold or fast meter
+     - 3.32
+     - 1.87
+     - 1.38
+   * - Hold at 3/4, fast meter
+     - 1.59
+     - 1.03
+     - 1.01
+   * - Hold at 7/8, no fast meter
+     - 1.51
+     - 1.15
+     - 1.06
+   * - Hold at 7/8, fast meter (this design)
+     - 1.13
+     - 0.86
+     - 0.95
+
+With a 2.5% budget at full share, the carrier stays within 2.81% over one
+time constant and 2.38% over a 0.5 ms slot after the drop.
 
 Stage 0 checks its own cancellation against its share ``f =
 stage_cfg.budget_share``. Every later stage measures the total cancellation
@@ -316,7 +407,7 @@ Settings
      - ``f`` of stage 0 (``0x8000`` is one half). Stage 1 ignores it.
    * - ``stage_cfg.leak_shift``
      - 0 to 31
-     - ``lambda``. A value of 48 or more would stop the leak, and values
+     - ``lambda``, which also sets the fast meter's ``lambda_f``. Values
        from 16 up can saturate the buckets at full-scale power.
    * - ``stage_cfg.guaranteed[g]``
      - 0 to 15
@@ -348,7 +439,8 @@ table, so you must load it before you enable the stage.
 Reset and soft reset
 --------------------
 
-``rst_n`` resets the allocator, the generators, the buckets and the
+``rst_n`` resets the allocator, the generators, the buckets, the meters
+(``P_c``, ``Q_c``, ``M_c``), the allowances, the hold levels and the
 in-flight energies. The delay lines are not reset. The stage therefore
 drives ``out`` to zero until a sample taken after reset reaches it, ``L``
 clocks after reset is released, and ignores peak records and bucket inputs
@@ -356,11 +448,12 @@ that refer to samples from before the release.
 
 While ``clear`` is asserted the stage takes zeros instead of ``in``,
 ignores peak records, and holds the allocator, the generators, the buckets,
-the in-flight energies and the peak pipeline at their reset state. ``out``
+the meters, the hold levels, the in-flight energies and the peak pipeline
+at their reset state. ``out``
 is zero from the clock after ``clear`` is first asserted until the first
 sample taken after its release, ``L`` clocks after the release. Peak
 records that refer to samples taken during ``clear`` are ignored, and such
-samples feed zero into the buckets, which keep leaking. A peak record is
+samples feed zero into the buckets and meters, which keep leaking. A peak record is
 lost if ``clear`` is asserted in any clock from ``P`` to ``A``.
 
 Verification

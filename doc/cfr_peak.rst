@@ -6,9 +6,11 @@ The detector interpolates the stage's composite ``x`` by four, finds the local
 maxima of the squared magnitude above the stage threshold, merges peaks that
 lie within one pulse length of each other, and computes for every remaining
 peak the excess ``alpha`` that the stage must cancel and its split between
-the two operator groups. At most one peak record leaves the detector per
-clock, and every record leaves a fixed number of clocks after its sample
-entered.
+the two operator groups. The split follows each group's share of the raw
+composite, the composite before any CFR stage, so that each group's
+cancellation over all stages follows its part of the original peak. At
+most one peak record leaves the detector per clock, and every record leaves
+a fixed number of clocks after its sample entered.
 
 All arithmetic below is on integers. ``>>`` is an arithmetic shift right,
 which rounds toward minus infinity, and ``floor`` is the integer part toward
@@ -38,6 +40,10 @@ Ports
    * - ``x0``
      - in
      - ``iq2_t``, the part of ``x`` that belongs to operator group 0.
+   * - ``raw_x``, ``raw_x0``
+     - in
+     - ``iq2_t``, the raw composite and its group-0 part of the same
+       samples as ``x``. Stage 0 connects ``x`` and ``x0`` here.
    * - ``threshold``
      - in
      - Threshold ``T``, an unsigned magnitude in sample LSBs.
@@ -49,8 +55,9 @@ Ports
      - ``peak_t``, one peak record per clock, see `Peak record`_.
 
 Sample ``n`` of the input is slot ``n mod 2`` of clock ``floor(n / 2)``.
-Below, ``x[n]`` and ``x0[n]`` are the complex input samples with 16-bit
-signed I and Q parts.
+Below, ``x[n]``, ``x0[n]``, ``r[n]`` and ``r0[n]`` are the complex samples
+of ``x``, ``x0``, ``raw_x`` and ``raw_x0``, with 16-bit signed I and Q
+parts.
 
 Interpolation
 -------------
@@ -187,26 +194,69 @@ happens when ``|p|`` exceeds ``T`` by less than about half an LSB.
 Group split
 -----------
 
-The excess is split by the in-phase contributions of the two groups at the
-peak's sample ``n``, using the input samples ``x[n]`` and ``x0[n]`` (not
-interpolated values)::
+The excess is split by the in-phase contributions of the two groups to the
+raw composite at the peak's sample ``n`` (samples, not interpolated
+values)::
 
-   D = x_i[n]**2 + x_q[n]**2
-   S = x0_i[n] * x_i[n] + x0_q[n] * x_q[n]
+   D = r_i[n]**2 + r_q[n]**2
+   S = r0_i[n] * r_i[n] + r0_q[n] * r_q[n]
 
 The share of group 0, ``s0``, is an unsigned value with 18 fraction bits. It
-is 0 when ``S <= 0`` (this includes ``x[n] = 0``), ``2**18`` when ``S >= D``
+is 0 when ``S <= 0`` (this includes ``r[n] = 0``), ``2**18`` when ``S >= D``
 and ``S > 0``, and ``floor(S * 2**18 / D)`` otherwise. The detector forms
-the quotient by restoring division, two bits per clock. Then, for I and Q
+the quotient by restoring division, two bits per clock.
+
+The earlier stages have already cancelled ``K = r[n] - x[n]`` at the
+sample, ``K0 = r0[n] - x0[n]`` of it in group 0. Group 0 should carry
+``s0`` of the whole cancellation ``alpha + K``, less what it has already
+done. For I and Q separately::
+
+   a0 = (((alpha + K) * s0 + 2**17) >> 18) - K0
+
+Each part is then clipped to lie between zero and the excess, for I and Q
 separately::
 
-   alpha_0 = (alpha * s0 + 2**17) >> 18
+   alpha_0 = min(max(a0, 0), alpha)   when alpha >= 0
+   alpha_0 = max(min(a0, 0), alpha)   when alpha < 0
    alpha_1 = alpha - alpha_0
 
-The owner is group 1 when ``s0 < 2**17`` and group 0 otherwise, so group 0
-owns a peak that both groups share equally. ``alpha_0`` and ``alpha_1`` lie
-between 0 and ``alpha``, and neither is more than one LSB larger than the
-owner's part.
+so neither group cancels more than the excess or less than nothing, even
+where the earlier stages refused one group's part. In stage 0, ``K`` and
+``K0`` are zero, and the clip never changes ``a0``.
+
+The owner is taken from the larger component of ``alpha``, I when
+``|alpha_i| >= |alpha_q|`` and Q otherwise. With ``a`` and ``a0`` that
+component of ``alpha`` and of the unclipped part, group 0 owns the peak when
+``2 * a0 >= a`` for ``a > 0``, or ``2 * a0 <= a`` for ``a < 0``, and group 1
+owns it otherwise. The owner's part is therefore at least half of the
+excess in that component and never zero, because ``a`` is not zero.
+
+For example, take ``r[n] = (1000, 0)`` split equally between the groups
+(``r0[n] = (500, 0)``, ``s0 = 2**17``). Stage 0 refused group 0 and group 1
+cancelled 150 of its part, so stage 1 sees ``x[n] = (850, 0)``, ``K = (150,
+0)`` and ``K0 = (0, 0)``. With an excess of ``alpha = (120, 0)``, ``a0 =
+135`` is clipped to 120. Group 0 gets ``alpha_0 = (120, 0)`` and owns the
+peak, and group 1 gets nothing. The split of stage 1's own input would have
+charged group 1 with about 49 of it.
+
+``K`` and ``a0`` use the widths below, so nothing overflows.
+
+.. list-table:: Split widths
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Value
+     - Width
+   * - ``K``, ``K0``
+     - 17-bit signed
+   * - ``alpha + K``
+     - 19-bit signed
+   * - ``(alpha + K) * s0``
+     - 38-bit signed
+   * - ``a0``
+     - 20-bit signed
+   * - ``alpha_0``, ``alpha_1``
+     - 18-bit signed, between 0 and ``alpha``
 
 Peak record
 -----------
@@ -273,7 +323,8 @@ Reset and clear
 zeros. When ``clear`` is asserted in clock ``c`` and not in the following
 ``PEAK_LATENCY`` clocks:
 
-* the inputs of clocks ``c`` to ``c + PEAK_LATENCY`` are replaced by zeros,
+* the inputs of clocks ``c`` to ``c + PEAK_LATENCY`` are replaced by zeros
+  (``raw_x`` and ``raw_x0`` as well as ``x`` and ``x0``),
   so the first input used again is that of clock ``c + PEAK_LATENCY + 1``,
 * no record leaves in clocks ``c + 1`` to ``c + PEAK_LATENCY``, and
 * a record that leaves in clock ``c`` itself is unaffected.
@@ -320,7 +371,9 @@ backpressure.
    * - ``sdf_cfr_excess``
      - 17
      - Excess and split, using ``sdf_rsqrt`` (11 clocks) and
-       ``sdf_fraction`` (9 clocks).
+       ``sdf_fraction`` (9 clocks). ``K`` is added to the excess as it is
+       rounded, and ``K0`` is subtracted as ``a0`` is rounded, so the split
+       keeps its two clocks.
 
 ``sdf_rsqrt`` and ``sdf_fraction`` are generic and can be reused. With its
 default parameters, ``sdf_rsqrt`` implements steps 1 to 3 of `Excess`_ for

@@ -63,6 +63,7 @@ class Design:
     burst_fix: bool = False
     fast_shift: int = 4
     room_shift: int = 3
+    bucket_cap: bool = True
 
 
 @dataclass
@@ -288,8 +289,7 @@ def run_stage(stage, frame, design, x, x0, earlier, threshold, pulse_len, raw, f
         stats["peaks"] += 1
 
         # Split between the groups
-        parts = split_excess(design, alpha, x[n], x0[n], raw, n)
-        owner = 0 if abs(parts[0]) >= abs(parts[1]) else 1
+        parts, owner = split_excess(design, alpha, x[n], x0[n], raw, n)
 
         # Allocate a generator
         ends = [end for end in ends if end[0] > n]
@@ -313,9 +313,12 @@ def run_stage(stage, frame, design, x, x0, earlier, threshold, pulse_len, raw, f
                 bucket = buckets[index].advance(tap_clock, measured(index)) if tap_clock >= 0 else 0.0
                 allowance = budgets[index] ** 2 * share * powers[index][max(tap_clock, 0)]
 
-                # Keep the bucket within the room below the allowance
+                # Hold the bucket at or above its floor below the allowance
                 if design.burst_fix:
-                    bucket = min(max(bucket, allowance - allowance * 2.0 ** -design.room_shift), allowance)
+                    floor = allowance - allowance * 2.0 ** -design.room_shift
+                    bucket = max(bucket, floor)
+                    if design.bucket_cap:
+                        bucket = min(bucket, allowance)
                     buckets[index].value = bucket
                 room = allowance - bucket - in_flight
                 scale = admit(design, room, predicted, magnitude, threshold, bucket + in_flight, allowance)
@@ -340,7 +343,21 @@ def run_stage(stage, frame, design, x, x0, earlier, threshold, pulse_len, raw, f
 
 
 def split_excess(design, alpha, sample, sample0, raw, n):
-    """Group parts of the excess by the in-phase rule, or charged against the raw composite."""
+    """Group parts of the excess and the owner, by the in-phase rule or against the raw composite."""
+    if design.split == "carried":
+        share0 = inphase_share(raw[1][n], raw[0][n])
+        target = share0 * (alpha + raw[0][n] - sample) - (raw[1][n] - sample0)
+
+        # Clip each component between zero and the excess
+        part0 = complex(*(min(max(value, min(0.0, limit)), max(0.0, limit))
+                          for value, limit in ((target.real, alpha.real), (target.imag, alpha.imag))))
+
+        # Take the owner from the larger component of the excess
+        if abs(alpha.real) >= abs(alpha.imag):
+            owner = 0 if (2 * target.real - alpha.real) * np.sign(alpha.real) >= 0 else 1
+        else:
+            owner = 0 if (2 * target.imag - alpha.imag) * np.sign(alpha.imag) >= 0 else 1
+        return (part0, alpha - part0), owner
     if design.split == "accounted" and raw is not None:
         raw_x, raw_x0 = raw[0][n], raw[1][n]
         share0 = inphase_share(raw_x0, raw_x)
@@ -353,10 +370,10 @@ def split_excess(design, alpha, sample, sample0, raw, n):
             part0 = 0j
         elif ((alpha - part0) * np.conj(alpha)).real <= 0:
             part0 = alpha
-        return part0, alpha - part0
-    share0 = inphase_share(sample0, sample)
-    part0 = share0 * alpha
-    return part0, alpha - part0
+    else:
+        share0 = inphase_share(sample0, sample)
+        part0 = share0 * alpha
+    return (part0, alpha - part0), 0 if abs(part0) >= abs(alpha - part0) else 1
 
 
 def inphase_share(part, whole):
@@ -531,6 +548,9 @@ DESIGNS = {
     "proposed": replace(BASE, half=64, fractional=True, admission="level", leak=17, burst_fix=True,
                         split="accounted", room_shift=2, knee=0.75),
 }
+DESIGNS["held"] = replace(BASE, burst_fix=True, bucket_cap=False)
+DESIGNS["carried"] = replace(BASE, split="carried")
+DESIGNS["gated"] = replace(BASE, burst_fix=True, bucket_cap=False, split="carried")
 OPEN_LEVELS = (7.0, 7.4, 7.8)
 GATED_LEVELS = (6.6, 7.4, 7.8, 8.2)
 
@@ -598,6 +618,76 @@ def drop_cases(symbols, best):
                "leak17-fixed": replace(BASE, leak=17, burst_fix=True), "proposed": best}
     return [case(label, "drop", symbols, "float", design, (7.4, 7.4), scenario="drop")
             for label, design in designs.items()]
+
+
+def gate_cases(symbols):
+    """Present and fixed budget gate: PAPR within the budgets, the drop and the refused group."""
+    cases = [case(label, "mixed", symbols, "float", DESIGNS[label], (level, level))
+             for label in ("present", "gated") for level in GATED_LEVELS + (8.0,)]
+    cases += [case(label, "drop", symbols, "float", DESIGNS[label], (7.4, 7.4), scenario="drop")
+              for label in ("present", "held", "gated")]
+    cases += [case(label, "mixed", symbols, "float",
+                   replace(DESIGNS[label], group0_budget=0.01, budget=0.025), (7.4, 7.4), scenario="split")
+              for label in ("present", "held", "carried", "gated")]
+    return cases
+
+
+# Saved credit after a power drop
+
+LAG_CLOCKS = 28
+SLOT_CLOCKS = 184_320
+
+
+def greedy_after_drop(leak, fast_shift, hold, drop_db, windows):
+    """Cancellation energy over each window after a drop, per unit of allowed energy, for a greedy carrier.
+
+    The carrier was quiet before the drop (bucket at its floor) and from the drop on spends every unit of
+    room at once. Energies are per clock with the signal at 1 before the drop.
+    """
+    ratio = 10 ** (-drop_db / 10)
+    decay = 1.0 - 2.0 ** -leak
+    fast_leak = max(leak - fast_shift, 0)
+    fast_decay = 1.0 - 2.0 ** -fast_leak
+    scale = 2.0 ** (leak - fast_leak)
+    slow = 2.0 ** leak
+    fast = 2.0 ** fast_leak
+    allowance = min(slow, fast * scale) if fast_shift else slow
+    bucket = hold * allowance
+    spent = 0.0
+    signal = 0.0
+    results = {}
+    last = max(windows)
+    for clock in range(last):
+        energy = ratio if clock >= LAG_CLOCKS else 1.0
+        slow = slow * decay + energy
+        fast = fast * fast_decay + energy
+        previous = allowance
+        allowance = min(slow, fast * scale) if fast_shift else slow
+        bucket = max(bucket * decay, hold * previous)
+        room = allowance - bucket
+        if room > 0:
+            bucket += room
+            spent += room
+        signal += ratio
+        if clock + 1 in windows:
+            results[clock + 1] = spent / signal
+    return results
+
+
+def credit_table(leak=14):
+    """Worst EVM over a window after a 10 dB drop, relative to the budget, for holds and fast shifts."""
+    windows = (2 ** leak, 4 * 2 ** leak, SLOT_CLOCKS)
+    print(f"greedy carrier, leak shift {leak}, 10 dB drop, windows of {', '.join(map(str, windows))} clocks",
+          flush=True)
+    rows = []
+    for hold in (0.0, 0.75, 0.875, 0.9375):
+        for fast_shift in (0, 2, 4, 6):
+            results = greedy_after_drop(leak, fast_shift, hold, 10.0, windows)
+            ratios = [float(np.sqrt(results[window])) for window in windows]
+            rows.append(dict(hold=hold, fast_shift=fast_shift, ratios=ratios))
+            print(f"hold {hold:.4f}, fast shift {fast_shift}: EVM over budget "
+                  + ", ".join(f"{value:.3f}" for value in ratios), flush=True)
+    return rows
 
 
 def tune_cases(symbols):
@@ -682,7 +772,7 @@ def summarize(results):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("part", choices=("designs", "extra", "clip", "bittrue", "weights", "split", "drop",
-                                         "pulses", "tune", "summary"))
+                                         "pulses", "tune", "gate", "credit", "summary"))
     parser.add_argument("--plans", default="mixed,single100")
     parser.add_argument("--labels", default="")
     parser.add_argument("--symbols", type=int, default=SYMBOLS)
@@ -699,6 +789,11 @@ def main():
         pulse_containment()
         return
 
+    if args.part == "credit":
+        rows = credit_table()
+        (out / "credit.json").write_text(json.dumps(rows, indent=1))
+        return
+
     if args.part == "summary":
         results = []
         for path in sorted(out.glob("*.jsonl")):
@@ -711,6 +806,8 @@ def main():
         cases = study_cases(plans, args.symbols, labels)
     elif args.part == "tune":
         cases = tune_cases(args.symbols)
+    elif args.part == "gate":
+        cases = gate_cases(args.symbols)
     elif args.part == "extra":
         cases = extra_cases(args.symbols)
     elif args.part == "clip":
