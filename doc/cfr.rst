@@ -242,13 +242,13 @@ saturates in the same way::
 
    Q_c <= sat48(Q_c - (Q_c >> lambda_f) + e_c(u))
 
-with ``lambda_f = lambda - 4`` when ``lambda >= 4`` and ``lambda_f = 0``
+with ``lambda_f = lambda - 2`` when ``lambda >= 2`` and ``lambda_f = 0``
 otherwise. Both meters are compared on the scale of ``P_c`` in a register
 that is loaded in every clock::
 
    M_c <= min(P_c, Q_c * 2**(lambda - lambda_f))
 
-The product is formed exactly in 52 bits, and ``M_c`` always fits 48 bits
+The product is formed exactly in 50 bits, and ``M_c`` always fits 48 bits
 because it is at most ``P_c``. After a drop in power ``M_c`` falls with the
 fast meter's time constant, and after a rise it follows ``P_c``.
 
@@ -274,7 +274,10 @@ clock::
 
 so the bucket in clock ``t + 1`` is at least ``H_c`` of clock ``t``, which
 comes from ``Z_c`` of clock ``t - 1``. A carrier can therefore keep at most
-an eighth of its allowance unspent.
+an eighth of its allowance unspent. ``Z_c`` is zero in the three clocks
+that follow a clock with ``clear`` asserted or ``rst_n`` low, because its
+pipeline still holds values from before, and ``H_c`` is zero in a clock that
+follows a clock with ``clear`` asserted.
 
 In clock ``A`` the gate tries the part of carrier ``c`` of a granted peak at
 the full size and at a half, a quarter and an eighth of it. For the shift
@@ -336,9 +339,9 @@ EVM over the window is then at most about
 ``beta_c * sqrt(f) * sqrt((D * 2**lambda / 8 + max(0, W - 2**lambda * ln D)) / W)``
 
 as long as ``2**(lambda - lambda_f) * (1 - 1 / D)`` is at least one, which
-with ``lambda`` of 4 or more covers every drop of more than 0.3 dB. The
-table gives the bound from a clock-by-clock run of a carrier that spends
-every admitted unit at once, with ``lambda = 14`` and a 10 dB drop
+with ``lambda`` of 2 or more covers every drop of more than 1.25 dB. The
+tables give the bound from a clock-by-clock run of a carrier that spends
+every admitted unit at once, with ``lambda = 14``
 (``dv/nr/cfr_study.py credit``).
 
 .. list-table:: Worst EVM after a 10 dB drop, as a multiple of ``beta_c * sqrt(f)``
@@ -367,7 +370,47 @@ every admitted unit at once, with ``lambda = 14`` and a 10 dB drop
      - 0.95
 
 With a 2.5% budget at full share, the carrier stays within 2.81% over one
-time constant and 2.38% over a 0.5 ms slot after the drop.
+time constant and 2.38% over a 0.5 ms slot after a 10 dB drop. The
+saved eighth grows with the drop, so a deeper drop can pass the budget over
+short windows.
+
+.. list-table:: Worst EVM after a drop in this design, as a multiple of ``beta_c * sqrt(f)``
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Drop
+     - 16,384 clocks
+     - 65,536 clocks
+     - 184,320 clocks (0.5 ms)
+   * - 3 dB
+     - 0.77
+     - 0.95
+     - 0.98
+   * - 10 dB
+     - 1.13
+     - 0.86
+     - 0.95
+   * - 13 dB
+     - 1.59
+     - 0.94
+     - 0.98
+   * - 17 dB
+     - 2.52
+     - 1.27
+     - 1.10
+   * - 20 dB
+     - 3.56
+     - 1.78
+     - 1.31
+
+Over a 0.5 ms slot the carrier stays within its budget plus 12% (2.8% at a
+2.5% budget) for drops up to 17 dB. The fast meter's shift of two below
+``lambda`` and the hold at seven eighths were chosen in the float study
+(``dv/nr/cfr_study.py gate`` and ``gatetune``). On plan ``mixed`` with
+every budget at 2.5%, the PAPR within the budgets was 8.03 dB before the
+change and 8.08 dB after it (thresholds 8.0 dB). A fast meter four below
+``lambda`` gave 8.19 dB, and the split of *CFR peak detection* alone changed
+nothing (8.03 dB).
 
 Stage 0 checks its own cancellation against its share ``f =
 stage_cfg.budget_share``. Every later stage measures the total cancellation

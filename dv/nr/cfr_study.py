@@ -548,9 +548,12 @@ DESIGNS = {
     "proposed": replace(BASE, half=64, fractional=True, admission="level", leak=17, burst_fix=True,
                         split="accounted", room_shift=2, knee=0.75),
 }
-DESIGNS["held"] = replace(BASE, burst_fix=True, bucket_cap=False)
+DESIGNS["held"] = replace(BASE, burst_fix=True, bucket_cap=False, fast_shift=2)
 DESIGNS["carried"] = replace(BASE, split="carried")
-DESIGNS["gated"] = replace(BASE, burst_fix=True, bucket_cap=False, split="carried")
+DESIGNS["gated"] = replace(BASE, burst_fix=True, bucket_cap=False, fast_shift=2, split="carried")
+DESIGNS["gated-fast4"] = replace(DESIGNS["gated"], fast_shift=4)
+DESIGNS["gated-hold4"] = replace(DESIGNS["gated"], room_shift=2)
+DESIGNS["gated-hold4-fast4"] = replace(DESIGNS["gated"], room_shift=2, fast_shift=4)
 OPEN_LEVELS = (7.0, 7.4, 7.8)
 GATED_LEVELS = (6.6, 7.4, 7.8, 8.2)
 
@@ -632,6 +635,20 @@ def gate_cases(symbols):
     return cases
 
 
+def gate_tune_cases(symbols):
+    """Which part of the fixed gate costs PAPR on plan mixed, near the best threshold."""
+    return [case(label, "mixed", symbols, "float", DESIGNS[label], (level, level))
+            for label in ("held", "carried", "gated-fast4", "gated-hold4", "gated-hold4-fast4")
+            for level in (7.8, 8.0, 8.2)]
+
+
+def split_check_cases(symbols):
+    """Group 1 at a 5% budget with group 0 at 1% or 5%. A fair split leaves group 1's cancellation alone."""
+    return [case(label, "mixed", symbols, "float",
+                 replace(DESIGNS[label], group0_budget=group0, budget=0.05), (7.4, 7.4), scenario="split")
+            for label in ("present", "carried") for group0 in (0.01, 0.05)]
+
+
 # Saved credit after a power drop
 
 LAG_CLOCKS = 28
@@ -675,18 +692,20 @@ def greedy_after_drop(leak, fast_shift, hold, drop_db, windows):
 
 
 def credit_table(leak=14):
-    """Worst EVM over a window after a 10 dB drop, relative to the budget, for holds and fast shifts."""
+    """Worst EVM over a window after a drop, relative to the budget, for holds, fast shifts and drops."""
     windows = (2 ** leak, 4 * 2 ** leak, SLOT_CLOCKS)
-    print(f"greedy carrier, leak shift {leak}, 10 dB drop, windows of {', '.join(map(str, windows))} clocks",
-          flush=True)
+    print(f"greedy carrier, leak shift {leak}, windows of {', '.join(map(str, windows))} clocks", flush=True)
     rows = []
-    for hold in (0.0, 0.75, 0.875, 0.9375):
-        for fast_shift in (0, 2, 4, 6):
-            results = greedy_after_drop(leak, fast_shift, hold, 10.0, windows)
-            ratios = [float(np.sqrt(results[window])) for window in windows]
-            rows.append(dict(hold=hold, fast_shift=fast_shift, ratios=ratios))
-            print(f"hold {hold:.4f}, fast shift {fast_shift}: EVM over budget "
-                  + ", ".join(f"{value:.3f}" for value in ratios), flush=True)
+    for drop_db in (3.0, 10.0, 13.0, 17.0, 20.0):
+        for hold in (0.0, 0.75, 0.875, 0.9375):
+            for fast_shift in (0, 1, 2, 4):
+                if drop_db != 10.0 and (hold, fast_shift) not in ((0.0, 0), (0.875, 2)):
+                    continue
+                results = greedy_after_drop(leak, fast_shift, hold, drop_db, windows)
+                ratios = [float(np.sqrt(results[window])) for window in windows]
+                rows.append(dict(drop_db=drop_db, hold=hold, fast_shift=fast_shift, ratios=ratios))
+                print(f"drop {drop_db:.0f} dB, hold {hold:.4f}, fast shift {fast_shift}: EVM over budget "
+                      + ", ".join(f"{value:.3f}" for value in ratios), flush=True)
     return rows
 
 
@@ -772,7 +791,8 @@ def summarize(results):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("part", choices=("designs", "extra", "clip", "bittrue", "weights", "split", "drop",
-                                         "pulses", "tune", "gate", "credit", "summary"))
+                                         "pulses", "tune", "gate", "gatetune", "splitcheck", "credit",
+                                         "summary"))
     parser.add_argument("--plans", default="mixed,single100")
     parser.add_argument("--labels", default="")
     parser.add_argument("--symbols", type=int, default=SYMBOLS)
@@ -808,6 +828,10 @@ def main():
         cases = tune_cases(args.symbols)
     elif args.part == "gate":
         cases = gate_cases(args.symbols)
+    elif args.part == "gatetune":
+        cases = gate_tune_cases(args.symbols)
+    elif args.part == "splitcheck":
+        cases = split_check_cases(args.symbols)
     elif args.part == "extra":
         cases = extra_cases(args.symbols)
     elif args.part == "clip":
