@@ -239,6 +239,15 @@ cancelled 150 of its part, so stage 1 sees ``x[n] = (850, 0)``, ``K = (150,
 peak, and group 1 gets nothing. The split of stage 1's own input would have
 charged group 1 with about 49 of it.
 
+The float study shows the effect on plan ``mixed`` with both thresholds at
+7.4 dB and group 1 at a 5% budget (``dv/nr/cfr_study.py splitcheck``).
+With the split of each stage's own input, group 1's EVM rose from 3.40% and
+3.36% to 4.17% and 4.18% when group 0's budget was cut from 5% to 1%, because
+the second stage charged group 1 with group 0's refused residuals. With
+the split against the raw composite it stayed at 3.37% and 3.31% against
+3.34% and 3.29%. The PAPR is higher when one group is refused (8.61 dB
+against 8.29 dB), since the other group no longer cancels its peaks.
+
 ``K`` and ``a0`` use the widths below, so nothing overflows.
 
 .. list-table:: Split widths
