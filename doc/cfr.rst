@@ -274,10 +274,10 @@ clock::
 
 so the bucket in clock ``t + 1`` is at least ``H_c`` of clock ``t``, which
 comes from ``Z_c`` of clock ``t - 1``. A carrier can therefore keep at most
-an eighth of its allowance unspent. ``Z_c`` is zero in the three clocks
-that follow a clock with ``clear`` asserted or ``rst_n`` low, because its
-pipeline still holds values from before, and ``H_c`` is zero in a clock that
-follows a clock with ``clear`` asserted.
+an eighth of its allowance unspent. The registers before ``Z_c`` in its
+pipeline are not reset, so ``Z_c`` is held at zero in the three clocks that
+follow a clock with ``clear`` asserted or ``rst_n`` low. ``H_c`` is zero in
+a clock that follows a clock with ``clear`` asserted or ``rst_n`` low.
 
 In clock ``A`` the gate tries the part of carrier ``c`` of a granted peak at
 the full size and at a half, a quarter and an eighth of it. For the shift
@@ -327,90 +327,7 @@ within about 2\ :sup:`lambda_f` clocks, well before the held bucket has
 leaked, so no further cancellation is admitted until the bucket has leaked
 below the new allowance. The allowance and the hold level both come from
 ``M_c``, so what a carrier can save follows the fast meter. What it saved
-before the drop is at most an eighth of the old allowance, and the table
-below includes spending it at once.
-
-For a carrier whose power drops by a ratio ``D`` while its bucket sits at
-the hold level, the cancellation energy over a window of ``W`` clocks that
-starts at the drop is at most about an eighth of the old allowance plus
-the new allowance's steady rate once the bucket has leaked below it. Its
-EVM over the window is then at most about
-
-``beta_c * sqrt(f) * sqrt((D * 2**lambda / 8 + max(0, W - 2**lambda * ln D)) / W)``
-
-as long as ``2**(lambda - lambda_f) * (1 - 1 / D)`` is at least one, which
-with ``lambda`` of 2 or more covers every drop of more than 1.25 dB. The
-tables give the bound from a clock-by-clock run of a carrier that spends
-every admitted unit at once, with ``lambda = 14``
-(``dv/nr/cfr_study.py credit``).
-
-.. list-table:: Worst EVM after a 10 dB drop, as a multiple of ``beta_c * sqrt(f)``
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Gate
-     - 16,384 clocks
-     - 65,536 clocks
-     - 184,320 clocks (0.5 ms)
-   * - Without hold or fast meter
-     - 3.32
-     - 1.87
-     - 1.38
-   * - Hold at 3/4, fast meter
-     - 1.59
-     - 1.03
-     - 1.01
-   * - Hold at 7/8, no fast meter
-     - 1.51
-     - 1.15
-     - 1.06
-   * - Hold at 7/8, fast meter (this design)
-     - 1.13
-     - 0.86
-     - 0.95
-
-With a 2.5% budget at full share, the carrier stays within 2.81% over one
-time constant and 2.38% over a 0.5 ms slot after a 10 dB drop. The
-saved eighth grows with the drop, so a deeper drop can pass the budget over
-short windows.
-
-.. list-table:: Worst EVM after a drop in this design, as a multiple of ``beta_c * sqrt(f)``
-   :header-rows: 1
-   :widths: 25 25 25 25
-
-   * - Drop
-     - 16,384 clocks
-     - 65,536 clocks
-     - 184,320 clocks (0.5 ms)
-   * - 3 dB
-     - 0.77
-     - 0.95
-     - 0.98
-   * - 10 dB
-     - 1.13
-     - 0.86
-     - 0.95
-   * - 13 dB
-     - 1.59
-     - 0.94
-     - 0.98
-   * - 17 dB
-     - 2.52
-     - 1.27
-     - 1.10
-   * - 20 dB
-     - 3.56
-     - 1.78
-     - 1.31
-
-Over a 0.5 ms slot the carrier stays within its budget plus 12% (2.8% at a
-2.5% budget) for drops up to 17 dB. The fast meter's shift of two below
-``lambda`` and the hold at seven eighths were chosen in the float study
-(``dv/nr/cfr_study.py gate`` and ``gatetune``). On plan ``mixed`` with
-every budget at 2.5%, the PAPR within the budgets was 8.03 dB before the
-change and 8.08 dB after it (thresholds 8.0 dB). A fast meter four below
-``lambda`` gave 8.19 dB, and the split of *CFR peak detection* alone changed
-nothing (8.03 dB).
+before the drop is at most an eighth of the old allowance.
 
 Stage 0 checks its own cancellation against its share ``f =
 stage_cfg.budget_share``. Every later stage measures the total cancellation
@@ -423,6 +340,164 @@ pulses add in amplitude. If each stage checked only its own pulses against
 its own share, two pulses charged at 0.2\ :sup:`2` each would put 0.4\
 :sup:`2` into the carrier and its EVM would pass the budget unnoticed.
 Measuring the sum charges that coherent addition.
+
+Limits after a power drop
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The requirement is that every carrier's EVM stays within its budget plus
+0.3 percentage points over every 0.5 ms slot (184,320 clocks), which at a
+2.5% budget is 1.12 times the budget. The figures below come from a
+clock-by-clock run of a carrier that was quiet until the drop and then
+spends every admitted unit at once (``dv/nr/cfr_study.py credit``). They
+are multiples of ``beta_c * sqrt(f)`` for one stage and of ``beta_c`` for
+both stages together.
+
+For one stage and a drop by a power ratio ``D``, the cancellation energy
+over a window of ``W`` clocks that starts at the drop is at most about an
+eighth of the old allowance, plus the new allowance's steady rate once the
+bucket has leaked below it. The EVM over the window is then at most about
+
+``beta_c * sqrt(f) * sqrt((D * 2**lambda / 8 + max(0, W - 2**lambda * ln D)) / W)``
+
+as long as ``2**(lambda - lambda_f) * (1 - 1 / D)`` is at least one, which
+with ``lambda`` of 2 or more covers every drop of more than 1.25 dB.
+
+.. list-table:: One stage, ``lambda = 14``, 10 dB drop
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Gate
+     - 16,384 clocks
+     - 65,536 clocks
+     - 184,320 clocks (0.5 ms)
+   * - Without hold or fast meter
+     - 3.319
+     - 1.872
+     - 1.375
+   * - Hold at 3/4, fast meter
+     - 1.586
+     - 1.026
+     - 1.009
+   * - Hold at 7/8, no fast meter
+     - 1.505
+     - 1.147
+     - 1.055
+   * - Hold at 7/8, fast meter (this design)
+     - 1.125
+     - 0.861
+     - 0.953
+
+Both stages save an eighth of their own allowance. Stage 1 measures the
+total cancellation, but the pulse that stage 0 admits on a peak reaches
+stage 1's bucket only 9 to 41 clocks after stage 1 decides on the same peak.
+Right after a drop, both stages can therefore spend their saved eighths on
+the same peaks, and the two pulses add in amplitude. The next table gives
+this case with ``f = 1`` in both stages, which bounds every share.
+
+.. list-table:: Both stages, ``f = 1``, worst EVM over a 0.5 ms slot after a drop
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - ``lambda``
+     - 3 dB
+     - 6 dB
+     - 10 dB
+     - 13 dB
+     - 17 dB
+     - 20 dB
+   * - 8
+     - 1.006
+     - 1.007
+     - 1.010
+     - 1.016
+     - 1.034
+     - 1.064
+   * - 10
+     - 1.002
+     - 1.004
+     - 1.011
+     - 1.026
+     - 1.072
+     - 1.146
+   * - 12
+     - 1.004
+     - 1.008
+     - 1.032
+     - 1.080
+     - 1.225
+     - 1.438
+   * - 14
+     - 1.015
+     - 1.028
+     - 1.116
+     - 1.278
+     - 1.706
+     - 2.257
+   * - 16
+     - 1.057
+     - 1.104
+     - 1.402
+     - 1.886
+     - 2.990
+     - 4.223
+
+The requirement therefore holds over every 0.5 ms slot for drops up to
+20 dB at ``lambda`` of 8 or less, 17 dB at 10, 13 dB at 12, 10 dB at 14
+and 6 dB at 16, and the hardware does not limit ``lambda``. Choose
+``lambda`` from this table for the largest drop that your carriers can
+make. Over windows as short as one time constant the two stages can reach
+2.2 to 3.0 times the budget after a 10 dB drop (2\ :sup:`lambda` clocks,
+``lambda`` from 8 to 16), so the guarantee is given per slot only.
+
+The shift of two for the fast meter and the hold at seven eighths were
+chosen in the float study on plan ``mixed`` with every budget at 2.5%
+(``dv/nr/cfr_study.py gate``, ``gatetune`` and ``leak10``). The PAPR within
+the budgets is the lowest PAPR at thresholds of 6.6, 7.4, 7.8, 8.0 or 8.2
+dB (7.0 to 8.4 dB at ``lambda = 10``) whose worst EVM is at most 2.8%.
+
+.. list-table:: PAPR on plan ``mixed`` (float, 40 symbols)
+   :header-rows: 1
+   :widths: 28 12 30 30
+
+   * - Gate
+     - ``lambda``
+     - PAPR within the budgets
+     - At thresholds of 7.5 dB, PAPR and EVMs
+   * - Before this change
+     - 14
+     - 8.03 dB (thresholds 8.0 dB)
+     - not run
+   * - This design
+     - 14
+     - 8.08 dB (thresholds 8.0 dB)
+     - not run
+   * - Fast meter four below ``lambda``
+     - 14
+     - 8.19 dB (thresholds 8.0 dB)
+     - not run
+   * - Hold at 31/32 in stage 1
+     - 14
+     - 8.23 dB (thresholds 8.2 dB)
+     - 8.76 dB, 2.36, 2.01, 2.28, 2.33%
+   * - Before this change
+     - 10
+     - 8.26 dB (thresholds 8.2 dB)
+     - 8.87 dB, 2.31, 1.99, 2.24, 2.29%
+   * - This design
+     - 10
+     - 8.80 dB (thresholds 8.4 dB)
+     - 9.01 dB, 1.87, 1.59, 1.79, 1.85%
+   * - Hold at 1/2
+     - 10
+     - 8.42 dB (thresholds 8.4 dB)
+     - 8.82 dB, 2.27, 1.93, 2.18, 2.23%
+
+At ``lambda = 10`` (the reset value of ``LEAK_SHIFT``) an eighth of the
+allowance is about 128 clocks of budget, less than many single pulses, so
+a carrier that was quiet can admit only fractions of its next peaks and the
+PAPR within the budgets rises by 0.54 dB. Use ``lambda = 14``, as the NR tests do, where the
+change costs 0.05 dB. The split of *CFR peak detection* alone changed
+nothing (8.03 dB at ``lambda = 14``).
 
 Settings
 --------
@@ -483,8 +558,8 @@ Reset and soft reset
 --------------------
 
 ``rst_n`` resets the allocator, the generators, the buckets, the meters
-(``P_c``, ``Q_c``, ``M_c``), the allowances, the hold levels and the
-in-flight energies. The delay lines are not reset. The stage therefore
+(``P_c``, ``Q_c``, ``M_c``), the allowance and hold registers (see `EVM
+budget gate`_ for the three clocks after reset) and the in-flight energies. The delay lines are not reset. The stage therefore
 drives ``out`` to zero until a sample taken after reset reaches it, ``L``
 clocks after reset is released, and ignores peak records and bucket inputs
 that refer to samples from before the release.
@@ -537,8 +612,8 @@ real peak detector and feeds its records to the model.
        and 16-bit clamps are reached.
    * - ``budget_step``
      - A carrier's power steps down 10 dB and another carrier is disabled
-       in mid-frame, with dense overlapping pulses and stage 0 at the full
-       budget. Every carrier's EVM stays within its budget plus 0.3 points
+       in mid-frame, with dense overlapping pulses, ``lambda = 10`` and
+       stage 0 at the full budget. Every carrier's EVM stays within its budget plus 0.3 points
        before and after each change, the disabled carrier receives no
        cancellation, and some parts go in as fractions.
    * - ``small_fractions``

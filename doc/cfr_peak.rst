@@ -244,8 +244,8 @@ The float study shows the effect on plan ``mixed`` with both thresholds at
 With the split of each stage's own input, group 1's EVM rose from 3.40% and
 3.36% to 4.17% and 4.18% when group 0's budget was cut from 5% to 1%, because
 the second stage charged group 1 with group 0's refused residuals. With
-the split against the raw composite it stayed at 3.37% and 3.31% against
-3.34% and 3.29%. The PAPR is higher when one group is refused (8.61 dB
+the split against the raw composite, group 1's EVM was 3.37% and 3.31% with
+group 0 at 5%, and 3.34% and 3.29% with group 0 at 1%. The PAPR is higher when one group is refused (8.61 dB
 against 8.29 dB), since the other group no longer cancels its peaks.
 
 ``K`` and ``a0`` use the widths below, so nothing overflows.

@@ -64,6 +64,7 @@ class Design:
     fast_shift: int = 4
     room_shift: int = 3
     bucket_cap: bool = True
+    later_room_shift: int = 0
 
 
 @dataclass
@@ -315,7 +316,8 @@ def run_stage(stage, frame, design, x, x0, earlier, threshold, pulse_len, raw, f
 
                 # Hold the bucket at or above its floor below the allowance
                 if design.burst_fix:
-                    floor = allowance - allowance * 2.0 ** -design.room_shift
+                    room_shift = design.later_room_shift if stage and design.later_room_shift else design.room_shift
+                    floor = allowance - allowance * 2.0 ** -room_shift
                     bucket = max(bucket, floor)
                     if design.bucket_cap:
                         bucket = min(bucket, allowance)
@@ -635,6 +637,25 @@ def gate_cases(symbols):
     return cases
 
 
+def leak10_cases(symbols):
+    """The default leak shift of 10: thresholds for 7.5 dB and the PAPR within the budgets."""
+    designs = {"present-l10": replace(BASE, leak=10), "gated-l10": replace(DESIGNS["gated"], leak=10),
+               "gated-l10-h1": replace(DESIGNS["gated"], leak=10, room_shift=1),
+               "gated-l10-h13": replace(DESIGNS["gated"], leak=10, room_shift=1, later_room_shift=3),
+               "gated-h35": replace(DESIGNS["gated"], later_room_shift=5)}
+    return [case(label, "mixed", symbols, "float", design, (level, level))
+            for label, design in designs.items() for level in (7.0, 7.5, 8.0, 8.2, 8.4)]
+
+
+def leak10_extra_cases(symbols):
+    """Thresholds above 8.0 dB for the designs at the default leak shift."""
+    designs = {"present-l10": replace(BASE, leak=10), "gated-l10": replace(DESIGNS["gated"], leak=10),
+               "gated-l10-h1": replace(DESIGNS["gated"], leak=10, room_shift=1)}
+    return [case(label, "mixed", symbols, "float", design, (level, level))
+            for label, design in designs.items() for level in (8.2, 8.4) if (label, level) != ("present-l10", 8.2)
+            and (label, level) != ("gated-l10-h1", 8.2)]
+
+
 def gate_tune_cases(symbols):
     """Which part of the fixed gate costs PAPR on plan mixed, near the best threshold."""
     return [case(label, "mixed", symbols, "float", DESIGNS[label], (level, level))
@@ -689,6 +710,78 @@ def greedy_after_drop(leak, fast_shift, hold, drop_db, windows):
         if clock + 1 in windows:
             results[clock + 1] = spent / signal
     return results
+
+
+STAGE_SEEN_CLOCKS = 41
+
+
+def greedy_two_stages(leak, holds, share, drop_db, windows, fast_shift=2):
+    """Cancellation energy per unit of allowed energy over windows after a drop, both stages greedy.
+
+    Time runs in the clocks of each stage's own copy of the samples, so both stages see the drop at
+    clock LAG_CLOCKS. Stage 0 spends its room into its own bucket, and stage 1 sees that energy (with
+    the cross term of the two pulses on the same peak) only STAGE_SEEN_CLOCKS later. The pulses of
+    both stages on one peak add in amplitude.
+    """
+    ratio = 10 ** (-drop_db / 10)
+    decay = 1.0 - 2.0 ** -leak
+    fast_leak = max(leak - fast_shift, 0)
+    fast_decay = 1.0 - 2.0 ** -fast_leak
+    scale = 2.0 ** (leak - fast_leak)
+    slow = 2.0 ** leak
+    fast = 2.0 ** fast_leak
+    shares = (share, 1.0)
+    allowance = min(slow, fast * scale)
+    buckets = [(1.0 - 2.0 ** -hold) * allowance * shares[stage] for stage, hold in enumerate(holds)]
+    pending = [0.0] * (STAGE_SEEN_CLOCKS + 1)
+    spent = 0.0
+    signal = 0.0
+    results = {}
+    for clock in range(max(windows)):
+        energy = ratio if clock >= LAG_CLOCKS else 1.0
+        slow = slow * decay + energy
+        fast = fast * fast_decay + energy
+        previous = allowance
+        allowance = min(slow, fast * scale)
+        amounts = []
+        for stage, hold in enumerate(holds):
+            limit = allowance * shares[stage]
+            floor = (1.0 - 2.0 ** -hold) * previous * shares[stage]
+            buckets[stage] = max(buckets[stage] * decay, floor)
+            room = max(limit - buckets[stage], 0.0)
+            buckets[stage] += room
+            amounts.append(room)
+
+        # Stage 1 learns of stage 0's pulse and the cross term later
+        total = (np.sqrt(amounts[0]) + np.sqrt(amounts[1])) ** 2
+        pending.append(total - amounts[1])
+        buckets[1] += pending.pop(0)
+        spent += total
+        signal += ratio
+        if clock + 1 in windows:
+            results[clock + 1] = spent / signal
+    return results
+
+
+def credit_two_stages():
+    """Largest drop in dB whose EVM over a 0.5 ms slot stays within 2.5% plus 0.3 points, by leak shift."""
+    limit = ((0.025 + 0.003) / 0.025) ** 2
+    drops = (3.0, 6.0, 10.0, 13.0, 17.0, 20.0)
+    rows = []
+    for holds in ((3, 3), (3, 4), (3, 5)):
+        for share in (1.0,):
+            for leak in (8, 10, 12, 14, 16):
+                worst = {}
+                for drop_db in drops:
+                    results = greedy_two_stages(leak, holds, share, drop_db, (2 ** leak, SLOT_CLOCKS))
+                    worst[drop_db] = [float(np.sqrt(results[window])) for window in (2 ** leak, SLOT_CLOCKS)]
+                passed = [drop for drop in drops if worst[drop][1] ** 2 <= limit]
+                largest = max(passed) if passed else 0.0
+                rows.append(dict(holds=holds, share=share, leak=leak, worst=worst, largest=largest))
+                print(f"holds {holds}, share {share}, leak {leak}: over a slot "
+                      + ", ".join(f"{drop:.0f} dB {worst[drop][1]:.3f}" for drop in drops)
+                      + f"; over 2^leak clocks 10 dB {worst[10.0][0]:.3f}", flush=True)
+    return rows
 
 
 def credit_table(leak=14):
@@ -791,7 +884,8 @@ def summarize(results):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("part", choices=("designs", "extra", "clip", "bittrue", "weights", "split", "drop",
-                                         "pulses", "tune", "gate", "gatetune", "splitcheck", "credit",
+                                         "pulses", "tune", "gate", "gatetune", "splitcheck", "leak10", "leak10extra",
+                                         "credit",
                                          "summary"))
     parser.add_argument("--plans", default="mixed,single100")
     parser.add_argument("--labels", default="")
@@ -812,6 +906,8 @@ def main():
     if args.part == "credit":
         rows = credit_table()
         (out / "credit.json").write_text(json.dumps(rows, indent=1))
+        rows = credit_two_stages()
+        (out / "credit_two_stages.json").write_text(json.dumps(rows, indent=1, default=str))
         return
 
     if args.part == "summary":
@@ -830,6 +926,10 @@ def main():
         cases = gate_cases(args.symbols)
     elif args.part == "gatetune":
         cases = gate_tune_cases(args.symbols)
+    elif args.part == "leak10":
+        cases = leak10_cases(args.symbols)
+    elif args.part == "leak10extra":
+        cases = leak10_extra_cases(args.symbols)
     elif args.part == "splitcheck":
         cases = split_check_cases(args.symbols)
     elif args.part == "extra":
