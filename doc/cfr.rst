@@ -442,7 +442,7 @@ this case with ``f = 1`` in both stages, which bounds every share.
      - 4.223
 
 The requirement therefore holds over every 0.5 ms slot for drops up to
-20 dB at ``lambda`` of 8 or less, 17 dB at 10, 13 dB at 12, 10 dB at 14
+20 dB at ``lambda = 8``, 17 dB at 10, 13 dB at 12, 10 dB at 14
 and 6 dB at 16, and the hardware does not limit ``lambda``. Choose
 ``lambda`` from this table for the largest drop that your carriers can
 make. Over windows as short as one time constant the two stages can reach
@@ -451,9 +451,10 @@ make. Over windows as short as one time constant the two stages can reach
 
 The shift of two for the fast meter and the hold at seven eighths were
 chosen in the float study on plan ``mixed`` with every budget at 2.5%
-(``dv/nr/cfr_study.py gate``, ``gatetune`` and ``leak10``). The PAPR within
-the budgets is the lowest PAPR at thresholds of 6.6, 7.4, 7.8, 8.0 or 8.2
-dB (7.0 to 8.4 dB at ``lambda = 10``) whose worst EVM is at most 2.8%.
+(``dv/nr/cfr_study.py`` parts ``gate``, ``gatetune``, ``leak10`` and
+``leak10extra``). The PAPR within the budgets is the lowest PAPR at
+thresholds of 6.6, 7.4, 7.8, 8.0 or 8.2 dB (7.0 to 8.4 dB at ``lambda =
+10``) whose worst EVM is at most 2.8%.
 
 .. list-table:: PAPR on plan ``mixed`` (float, 40 symbols)
    :header-rows: 1
