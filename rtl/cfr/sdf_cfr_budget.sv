@@ -31,6 +31,8 @@ module sdf_cfr_budget #(
   localparam int unsigned SPLIT = MAGNITUDE_W / 2;
   localparam int unsigned PARTIAL_W = SPLIT + 16;
   localparam int unsigned ALLOW_FULL_W = BUCKET_W + SCALE_W + 2;
+  localparam int unsigned SCALED_FAST_W = BUCKET_W + FAST_STEP;
+  localparam int unsigned SETTLE_CLOCKS = 2;
   localparam logic [BUCKET_W-1:0] BUCKET_MAX = '1;
 
   typedef logic [BUCKET_W-1:0] bucket_t;
@@ -45,6 +47,19 @@ module sdf_cfr_budget #(
   bucket_t injected_kept;
   logic [BUCKET_W:0] carrier_next;
   logic [BUCKET_W:0] injected_next;
+  logic [MEASURE_W-1:0] injected_feed;
+  logic [BUCKET_W:0] hold_gap;
+  logic below_hold;
+
+  logic [4:0] fast_shift;
+  logic [4:0] fast_step;
+  bucket_t carrier_fast;
+  bucket_t fast_kept;
+  logic [BUCKET_W:0] fast_next;
+  logic [SCALED_FAST_W-1:0] fast_scaled;
+  bucket_t lower;
+  bucket_t hold;
+  logic [SETTLE_CLOCKS-1:0] settle;
 
   logic [2*HALF_W-1:0] budget_square;
   logic [SHARE_W-1:0] share_held;
@@ -87,21 +102,44 @@ module sdf_cfr_budget #(
   end
 
   // Leak both buckets at the same rate
-  assign carrier_kept  = carrier_bucket - (carrier_bucket >> leak_shift);
+  assign carrier_kept = carrier_bucket - (carrier_bucket >> leak_shift);
   assign injected_kept = injected_bucket - (injected_bucket >> leak_shift);
-  assign carrier_next  = (BUCKET_W + 1)'(carrier_kept) + (BUCKET_W + 1)'(feed ? energy : '0);
-  assign injected_next = (BUCKET_W + 1)'(injected_kept) + (BUCKET_W + 1)'(feed ? measured : '0);
+  assign injected_feed = feed ? measured : '0;
+  assign carrier_next = (BUCKET_W + 1)'(carrier_kept) + (BUCKET_W + 1)'(feed ? energy : '0);
+  assign injected_next = (BUCKET_W + 1)'(injected_kept) + (BUCKET_W + 1)'(injected_feed);
+
+  // Compare with the hold level beside the sum to keep the compare off the adder
+  assign hold_gap = (BUCKET_W + 1)'(hold) - (BUCKET_W + 1)'(injected_feed);
+  assign below_hold = !hold_gap[BUCKET_W] && (BUCKET_W + 1)'(injected_kept) < hold_gap;
+
+  // Leak the fast meter by a shift FAST_STEP shorter
+  assign fast_shift = leak_shift >= 5'(FAST_STEP) ? leak_shift - 5'(FAST_STEP) : '0;
+  assign fast_step = leak_shift - fast_shift;
+  assign fast_kept = carrier_fast - (carrier_fast >> fast_shift);
+  assign fast_next = (BUCKET_W + 1)'(fast_kept) + (BUCKET_W + 1)'(feed ? energy : '0);
+  assign fast_scaled = SCALED_FAST_W'(carrier_fast) << fast_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carrier_bucket  <= '0;
       injected_bucket <= '0;
+      carrier_fast    <= '0;
+      lower           <= '0;
     end else if (clear) begin
       carrier_bucket  <= '0;
       injected_bucket <= '0;
+      carrier_fast    <= '0;
+      lower           <= '0;
     end else begin
-      carrier_bucket  <= carrier_next[BUCKET_W] ? BUCKET_MAX : carrier_next[BUCKET_W-1:0];
-      injected_bucket <= injected_next[BUCKET_W] ? BUCKET_MAX : injected_next[BUCKET_W-1:0];
+      carrier_bucket <= carrier_next[BUCKET_W] ? BUCKET_MAX : carrier_next[BUCKET_W-1:0];
+      if (below_hold) begin
+        injected_bucket <= hold;
+      end else begin
+        injected_bucket <= injected_next[BUCKET_W] ? BUCKET_MAX : injected_next[BUCKET_W-1:0];
+      end
+      carrier_fast <= fast_next[BUCKET_W] ? BUCKET_MAX : fast_next[BUCKET_W-1:0];
+      lower <= fast_scaled < SCALED_FAST_W'(carrier_bucket) ? BUCKET_W'(fast_scaled)
+                                                             : carrier_bucket;
     end
   end
 
@@ -118,8 +156,7 @@ module sdf_cfr_budget #(
   always_ff @(posedge clk) begin
     for (int unsigned row = 0; row < 3; row++) begin
       for (int unsigned column = 0; column < 2; column++) begin
-        allow_partial[row][column] <= carrier_bucket[HALF_W*row+:HALF_W]
-                                    * scale[HALF_W*column+:HALF_W];
+        allow_partial[row][column] <= lower[HALF_W*row+:HALF_W] * scale[HALF_W*column+:HALF_W];
       end
     end
     allow_low <= (BUCKET_W + 2)'(allow_partial[0][0])
@@ -132,13 +169,26 @@ module sdf_cfr_budget #(
 
   assign allow_full = ALLOW_FULL_W'(allow_low) + (ALLOW_FULL_W'(allow_high) << (2 * HALF_W));
 
+  // Hold the allowance at zero until its pipeline holds values from after reset or soft reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      allow <= '0;
-    end else if ((allow_full >> SCALE_FRAC) > ALLOW_FULL_W'(BUCKET_MAX)) begin
-      allow <= BUCKET_MAX;
+      settle <= '1;
+      allow  <= '0;
+      hold   <= '0;
+    end else if (clear) begin
+      settle <= '1;
+      allow  <= '0;
+      hold   <= '0;
     end else begin
-      allow <= BUCKET_W'(allow_full >> SCALE_FRAC);
+      settle <= settle << 1;
+      if (settle != '0) begin
+        allow <= '0;
+      end else if ((allow_full >> SCALE_FRAC) > ALLOW_FULL_W'(BUCKET_MAX)) begin
+        allow <= BUCKET_MAX;
+      end else begin
+        allow <= BUCKET_W'(allow_full >> SCALE_FRAC);
+      end
+      hold <= allow - (allow >> HOLD_SHIFT);
     end
   end
 
@@ -233,6 +283,10 @@ module sdf_cfr_budget #(
   else $error("sdf_cfr_budget: pulse admitted past the allowance");
   assert property (@(posedge clk) disable iff (!rst_n) admit && part_shift != '0 |-> refuse)
   else $error("sdf_cfr_budget: fraction admitted without a refusal");
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> lower <= $past(carrier_bucket))
+  else $error("sdf_cfr_budget: lower meter above the slow meter");
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> injected_bucket >= $past(hold))
+  else $error("sdf_cfr_budget: bucket below its hold level");
 `endif
 
 endmodule

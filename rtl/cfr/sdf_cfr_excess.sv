@@ -8,6 +8,8 @@ module sdf_cfr_excess #(
     input  sdf_cfr_pkg::peak_survivor_t                         survivor,
     input  sdf_pkg::iq2_t                                       x,
     input  sdf_pkg::iq2_t                                       x0,
+    input  sdf_pkg::iq2_t                                       raw_x,
+    input  sdf_pkg::iq2_t                                       raw_x0,
     input  logic                        [sdf_pkg::SAMPLE_W-1:0] threshold,
     output sdf_pkg::peak_t                                      peak
 );
@@ -23,7 +25,10 @@ module sdf_cfr_excess #(
   localparam int unsigned RATIO_W = SAMPLE_W + ROOT_W;
   localparam int unsigned GAIN_W = PEAK_FRAC_W + 2;
   localparam int unsigned SCALED_W = PEAK_VALUE_W + GAIN_W;
-  localparam int unsigned PART_W = CANCEL_W + GAIN_W;
+  localparam int unsigned DONE_W = SAMPLE_W + 1;
+  localparam int unsigned TOTAL_W = CANCEL_W + 1;
+  localparam int unsigned PART_W = TOTAL_W + GAIN_W;
+  localparam int unsigned TARGET_W = PART_W - PEAK_FRAC_W;
   localparam int unsigned PRODUCT_W = 2 * SAMPLE_W;
   localparam int unsigned DOT_W = PRODUCT_W + 1;
   localparam int unsigned DOT_ENERGY_W = PRODUCT_W;
@@ -35,11 +40,18 @@ module sdf_cfr_excess #(
   typedef logic [RATIO_W-1:0] ratio_t;
   typedef logic signed [GAIN_W-1:0] gain_t;
   typedef logic signed [SCALED_W-1:0] scaled_t;
+  typedef logic signed [DONE_W-1:0] done_t;
+  typedef logic signed [TOTAL_W-1:0] total_t;
   typedef logic signed [PART_W-1:0] part_t;
+  typedef logic signed [TARGET_W-1:0] target_t;
   typedef logic signed [CANCEL_W-1:0] cancel_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [DOT_W-1:0] dot_t;
   typedef logic [DOT_ENERGY_W-1:0] energy_t;
+
+  function automatic int magnitude_of(cancel_t value);
+    return value < 0 ? -int'(value) : int'(value);
+  endfunction
 
   // Reciprocal root of the peak power
   root_t root;
@@ -115,16 +127,26 @@ module sdf_cfr_excess #(
   scaled_t rounded_q;
   /* verilator lint_on UNUSEDSIGNAL */
   cancel_iq_t alpha_15;
+  done_t done_i_14;
+  done_t done_q_14;
+  total_t total_i_15;
+  total_t total_q_15;
 
   assign rounded_i = scaled_i_14 + scaled_t'(HALF);
   assign rounded_q = scaled_q_14 + scaled_t'(HALF);
 
+  // Add the earlier stages' cancellation to the rounded excess. Adding half
+  // an LSB carries out of the fraction exactly when its top bit is set.
   always_ff @(posedge clk) begin
     alpha_15.i <= rounded_i[PEAK_FRAC_W+:CANCEL_W];
     alpha_15.q <= rounded_q[PEAK_FRAC_W+:CANCEL_W];
+    total_i_15 <= total_t'(signed'(scaled_i_14[PEAK_FRAC_W+:CANCEL_W]))
+                + total_t'(scaled_i_14[PEAK_FRAC_W-1]) + total_t'(done_i_14);
+    total_q_15 <= total_t'(signed'(scaled_q_14[PEAK_FRAC_W+:CANCEL_W]))
+                + total_t'(scaled_q_14[PEAK_FRAC_W-1]) + total_t'(done_q_14);
   end
 
-  // Select the peak sample and form Re(x0 * conj(x)) and |x|^2
+  // Select the raw peak sample and form Re(r0 * conj(r)) and |r|^2
   iq_t sample_1;
   iq_t group_1;
   product_t dot_i_1;
@@ -132,8 +154,8 @@ module sdf_cfr_excess #(
   product_t square_i_1;
   product_t square_q_1;
 
-  assign sample_1 = x[survivor.slot];
-  assign group_1  = x0[survivor.slot];
+  assign sample_1 = raw_x[survivor.slot];
+  assign group_1  = raw_x0[survivor.slot];
 
   always_ff @(posedge clk) begin
     dot_i_1 <= product_t'(group_1.i) * product_t'(sample_1.i);
@@ -141,6 +163,36 @@ module sdf_cfr_excess #(
     square_i_1 <= product_t'(sample_1.i) * product_t'(sample_1.i);
     square_q_1 <= product_t'(sample_1.q) * product_t'(sample_1.q);
   end
+
+  // Take the cancellation already made at the peak sample, K and K0
+  done_t [1:0] done_1;
+  done_t [1:0] done0_1;
+  done_t [1:0] done0_15;
+
+  always_ff @(posedge clk) begin
+    done_1[0]  <= done_t'(sample_1.i) - done_t'(x[survivor.slot].i);
+    done_1[1]  <= done_t'(sample_1.q) - done_t'(x[survivor.slot].q);
+    done0_1[0] <= done_t'(group_1.i) - done_t'(x0[survivor.slot].i);
+    done0_1[1] <= done_t'(group_1.q) - done_t'(x0[survivor.slot].q);
+  end
+
+  sdf_delay #(
+      .T    (done_t[1:0]),
+      .DELAY(13)
+  ) u_done_delay (
+      .clk (clk),
+      .din (done_1),
+      .dout({done_q_14, done_i_14})
+  );
+
+  sdf_delay #(
+      .T    (done_t[1:0]),
+      .DELAY(14)
+  ) u_done0_delay (
+      .clk (clk),
+      .din (done0_1),
+      .dout(done0_15)
+  );
 
   dot_t dot_2;
   energy_t energy_2;
@@ -199,38 +251,81 @@ module sdf_cfr_excess #(
   gain_t share_13;
   gain_t share_14;
   gain_t share_15;
-  gain_t share_16;
 
   always_ff @(posedge clk) begin
     share_13 <= full_12 ? gain_t'(ONE) : gain_t'({1'b0, quotient_12});
     share_14 <= share_13;
     share_15 <= share_14;
-    share_16 <= share_15;
   end
 
-  // Split the excess
+  // Apply the share to the whole cancellation, and prepare the clip and the owner bound
   part_t part_i_16;
   part_t part_q_16;
   cancel_iq_t alpha_16;
+  target_t [1:0] less_done0_16;
+  target_t [1:0] upper_16;
+  logic major_i_16;
+  logic major_positive_16;
+  target_t bound_16;
+  cancel_t major_15;
+
+  assign major_15 = magnitude_of(alpha_15.i) >= magnitude_of(alpha_15.q) ? alpha_15.i : alpha_15.q;
 
   always_ff @(posedge clk) begin
-    part_i_16 <= part_t'(alpha_15.i) * part_t'(share_15);
-    part_q_16 <= part_t'(alpha_15.q) * part_t'(share_15);
-    alpha_16  <= alpha_15;
+    part_i_16 <= part_t'(total_i_15) * part_t'(share_15);
+    part_q_16 <= part_t'(total_q_15) * part_t'(share_15);
+    alpha_16 <= alpha_15;
+    less_done0_16[0] <= -target_t'(done0_15[0]);
+    less_done0_16[1] <= -target_t'(done0_15[1]);
+    upper_16[0] <= target_t'(alpha_15.i) + target_t'(done0_15[0]);
+    upper_16[1] <= target_t'(alpha_15.q) + target_t'(done0_15[1]);
+    major_i_16 <= magnitude_of(alpha_15.i) >= magnitude_of(alpha_15.q);
+    major_positive_16 <= major_15 > 0;
+    bound_16 <= major_15 > 0 ? (target_t'(major_15) + target_t'(1)) >>> 1
+                             : target_t'(major_15) >>> 1;
   end
 
-  // The fraction and the unused sign extension are dropped
+  // Round the group-0 target, take K0 off it and form alpha - a0 beside it.
+  // The fraction below the rounding bit is dropped.
   /* verilator lint_off UNUSEDSIGNAL */
-  part_t   part_round_i;
-  part_t   part_round_q;
+  part_t [1:0] part_16;
   /* verilator lint_on UNUSEDSIGNAL */
-  cancel_t alpha0_i;
-  cancel_t alpha0_q;
+  target_t [1:0] target;
+  target_t [1:0] rest;
+  cancel_t [1:0] alpha_part;
+  cancel_t [1:0] alpha0;
+  cancel_t [1:0] alpha1;
+  target_t target_major;
+  logic owner;
 
-  assign part_round_i = part_i_16 + part_t'(HALF);
-  assign part_round_q = part_q_16 + part_t'(HALF);
-  assign alpha0_i = part_round_i[PEAK_FRAC_W+:CANCEL_W];
-  assign alpha0_q = part_round_q[PEAK_FRAC_W+:CANCEL_W];
+  assign part_16 = {part_q_16, part_i_16};
+  assign alpha_part = {alpha_16.q, alpha_16.i};
+
+  for (genvar axis = 0; axis < 2; axis++) begin : g_clip
+    assign target[axis] = part_16[axis][PEAK_FRAC_W+:TARGET_W]
+                        + target_t'(part_16[axis][PEAK_FRAC_W-1]) + less_done0_16[axis];
+    assign rest[axis] = upper_16[axis] - part_16[axis][PEAK_FRAC_W+:TARGET_W]
+                      - target_t'(part_16[axis][PEAK_FRAC_W-1]);
+
+    // Clip the group-0 part between zero and the excess
+    always_comb begin
+      if (alpha_part[axis] >= 0 ? target[axis] < 0 : target[axis] > 0) begin
+        alpha0[axis] = '0;
+        alpha1[axis] = alpha_part[axis];
+      end else if (alpha_part[axis] >= 0 ? target[axis] > target_t'(alpha_part[axis])
+                                         : target[axis] < target_t'(alpha_part[axis])) begin
+        alpha0[axis] = alpha_part[axis];
+        alpha1[axis] = '0;
+      end else begin
+        alpha0[axis] = cancel_t'(target[axis]);
+        alpha1[axis] = cancel_t'(rest[axis]);
+      end
+    end
+  end
+
+  // Give the peak to group 0 when its part holds half of the larger component
+  assign target_major = major_i_16 ? target[0] : target[1];
+  assign owner = major_positive_16 ? target_major < bound_16 : target_major > bound_16;
 
   // Carry valid and slot
   logic valid_16;
@@ -255,11 +350,11 @@ module sdf_cfr_excess #(
     if (keep) begin
       peak.valid <= 1'b1;
       peak.slot <= slot_16;
-      peak.owner <= share_16 < gain_t'(HALF);
-      peak.alpha[0].i <= alpha0_i;
-      peak.alpha[0].q <= alpha0_q;
-      peak.alpha[1].i <= alpha_16.i - alpha0_i;
-      peak.alpha[1].q <= alpha_16.q - alpha0_q;
+      peak.owner <= owner;
+      peak.alpha[0].i <= alpha0[0];
+      peak.alpha[0].q <= alpha0[1];
+      peak.alpha[1].i <= alpha1[0];
+      peak.alpha[1].q <= alpha1[1];
     end
   end
 
@@ -272,21 +367,20 @@ module sdf_cfr_excess #(
   assert property (@(posedge clk) disable iff (!rst_n) !share_13[GAIN_W-1] && share_13 <= gain_t'(ONE))
   else $error("group share out of range");
 
-  // The owner holds the larger part, up to rounding
-  function automatic int magnitude(cancel_t value);
-    return value < 0 ? -int'(value) : int'(value);
-  endfunction
+  // Each part lies between zero and the excess, and the owner's part is not zero
+  for (genvar axis = 0; axis < 2; axis++) begin : g_part_checks
+    assert property (@(posedge clk) disable iff (!rst_n) keep |-> magnitude_of(
+        alpha0[axis]
+    ) + magnitude_of(
+        alpha1[axis]
+    ) == magnitude_of(
+        alpha_part[axis]
+    ))
+    else $error("group parts leave the excess");
+  end
 
-  assert property (@(posedge clk) disable iff (!rst_n) !peak.owner |-> magnitude(
-      peak.alpha[1].i
-  ) <= magnitude(
-      peak.alpha[0].i
-  ) + 1 && magnitude(
-      peak.alpha[1].q
-  ) <= magnitude(
-      peak.alpha[0].q
-  ) + 1)
-  else $error("owner holds the smaller part");
+  assert property (@(posedge clk) disable iff (!rst_n) keep |-> (owner ? alpha1 : alpha0) != '0)
+  else $error("owner holds no part");
 `endif
 
 endmodule

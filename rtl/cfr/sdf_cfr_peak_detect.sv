@@ -11,6 +11,8 @@ module sdf_cfr_peak_detect #(
     input  logic                  clear,
     input  sdf_pkg::iq2_t         x,
     input  sdf_pkg::iq2_t         x0,
+    input  sdf_pkg::iq2_t         raw_x,
+    input  sdf_pkg::iq2_t         raw_x0,
     input  logic           [15:0] threshold,
     input  logic           [ 4:0] pulse_len,
     output sdf_pkg::peak_t        peak
@@ -89,10 +91,14 @@ module sdf_cfr_peak_detect #(
   // Gate the input to zero while flushing
   iq2_t x_in;
   iq2_t x0_in;
+  iq2_t raw_in;
+  iq2_t raw0_in;
 
   always_ff @(posedge clk) begin
-    x_in  <= clear || !open ? '0 : x;
-    x0_in <= clear || !open ? '0 : x0;
+    x_in    <= clear || !open ? '0 : x;
+    x0_in   <= clear || !open ? '0 : x0;
+    raw_in  <= clear || !open ? '0 : raw_x;
+    raw0_in <= clear || !open ? '0 : raw_x0;
   end
 
   // Interpolate and find the local maxima
@@ -149,6 +155,8 @@ module sdf_cfr_peak_detect #(
   // Excess and split at the peak sample
   iq2_t  x_peak;
   iq2_t  x0_peak;
+  iq2_t  raw_peak;
+  iq2_t  raw0_peak;
   peak_t record;
 
   sdf_delay #(
@@ -169,6 +177,24 @@ module sdf_cfr_peak_detect #(
       .dout(x0_peak)
   );
 
+  sdf_delay #(
+      .T    (iq2_t),
+      .DELAY(SPLIT_DELAY)
+  ) u_raw_delay (
+      .clk (clk),
+      .din (raw_in),
+      .dout(raw_peak)
+  );
+
+  sdf_delay #(
+      .T    (iq2_t),
+      .DELAY(SPLIT_DELAY)
+  ) u_raw0_delay (
+      .clk (clk),
+      .din (raw0_in),
+      .dout(raw0_peak)
+  );
+
   sdf_cfr_excess #(
       .LATENCY(EXCESS_LATENCY)
   ) u_excess (
@@ -177,6 +203,8 @@ module sdf_cfr_peak_detect #(
       .survivor (survivor),
       .x        (x_peak),
       .x0       (x0_peak),
+      .raw_x    (raw_peak),
+      .raw_x0   (raw0_peak),
       .threshold(threshold_peak),
       .peak     (record)
   );

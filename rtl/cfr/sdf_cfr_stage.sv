@@ -37,15 +37,27 @@ module sdf_cfr_stage #(
     logic [NC-1:0] enable;
   } request_t;
 
+  // Main path without the raw composite, which has its own delay
+  typedef struct packed {
+    comb_out_t main;
+    cancel_t   cancel;
+  } path_t;
+
   typedef logic signed [WEIGHTED_W-1:0] weighted_t;
   typedef logic signed [ROTATED_W-1:0] rotated_t;
   typedef logic signed [QUAD_SUM_W-1:0] quad_t;
 
+  // Stage 0 takes its own input as the raw composite and leaves in.raw unread
+  /* verilator lint_off UNUSEDSIGNAL */
   cfr_bus_t in_gated;
-  cfr_bus_t tap_peak;
-  cfr_bus_t tap_phase;
-  cfr_bus_t tap_enable;
-  cfr_bus_t tap_cancel;
+  /* verilator lint_on UNUSEDSIGNAL */
+  path_t path_in;
+  cfr_raw_t raw_in;
+  cfr_raw_t raw_subtract;
+  path_t tap_peak;
+  path_t tap_phase;
+  path_t tap_enable;
+  path_t tap_cancel;
   comb_out_t tap_group;
   comb_out_t tap_subtract;
   logic [TAP_SUBTRACT-1:0] live;
@@ -90,21 +102,43 @@ module sdf_cfr_stage #(
 
   // Gate the input in soft reset
   assign in_gated = clear ? '0 : in;
+  assign path_in.main = in_gated.main;
+  assign path_in.cancel = in_gated.cancel;
+
+  // Take the raw composite, which is the input itself in the first stage
+  if (STAGE == 0) begin : g_raw_first
+    assign raw_in.x = in_gated.main.x;
+    assign raw_in.x0 = in_gated.main.x0;
+    assign raw_subtract.x = tap_subtract.x;
+    assign raw_subtract.x0 = tap_subtract.x0;
+  end else begin : g_raw_later
+    assign raw_in = in_gated.raw;
+
+    sdf_cfr_delay #(
+        .T    (cfr_raw_t),
+        .DELAY(TAP_SUBTRACT)
+    ) u_delay_raw (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .din  (raw_in),
+        .dout (raw_subtract)
+    );
+  end
 
   // Delay the main path, with taps for each consumer. The two long
   // segments sit in register files.
   sdf_cfr_delay #(
-      .T    (cfr_bus_t),
+      .T    (path_t),
       .DELAY(TAP_PEAK)
   ) u_delay_peak (
       .clk  (clk),
       .rst_n(rst_n),
-      .din  (in_gated),
+      .din  (path_in),
       .dout (tap_peak)
   );
 
   sdf_cfr_delay #(
-      .T    (cfr_bus_t),
+      .T    (path_t),
       .DELAY(TAP_PHASE - TAP_PEAK)
   ) u_delay_phase (
       .clk  (clk),
@@ -114,7 +148,7 @@ module sdf_cfr_stage #(
   );
 
   sdf_delay #(
-      .T    (cfr_bus_t),
+      .T    (path_t),
       .DELAY(TAP_CANCEL - 1 - TAP_PHASE)
   ) u_delay_enable (
       .clk (clk),
@@ -123,7 +157,7 @@ module sdf_cfr_stage #(
   );
 
   sdf_delay #(
-      .T    (cfr_bus_t),
+      .T    (path_t),
       .DELAY(1)
   ) u_delay_cancel (
       .clk (clk),
@@ -173,6 +207,8 @@ module sdf_cfr_stage #(
       .clear    (clear),
       .x        (in_gated.main.x),
       .x0       (in_gated.main.x0),
+      .raw_x    (raw_in.x),
+      .raw_x0   (raw_in.x0),
       .threshold(stage_cfg.threshold),
       .pulse_len(stage_cfg.pulse_len),
       .peak     (peak)
@@ -419,6 +455,7 @@ module sdf_cfr_stage #(
 
   // Subtract from the delayed composite and group-0 composite
   always_comb begin
+    result.raw    = raw_subtract;
     result.main   = tap_subtract;
     result.cancel = cancel_out;
     for (int unsigned sample = 0; sample < NS; sample ++) begin

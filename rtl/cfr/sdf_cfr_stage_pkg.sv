@@ -23,6 +23,10 @@ package sdf_cfr_stage_pkg;
   localparam int unsigned FULL_SHARE = 65536;
   localparam int unsigned UPCONVERT_W = 24;
 
+  // Fast meter leaks 2^FAST_STEP times faster, and the bucket is held at 7/8 of the allowance
+  localparam int unsigned FAST_STEP = 2;
+  localparam int unsigned HOLD_SHIFT = 3;
+
   // Budget gate tries the full part and a half, a quarter and an eighth
   localparam int unsigned PART_TRIES = 4;
   localparam int unsigned PART_SHIFT_W = $clog2(PART_TRIES);

@@ -106,7 +106,14 @@ package sdf_pkg;
 
   typedef cancel_iq_t [NUM_CARRIERS-1:0][SAMPLES_PER_CLK-1:0] cancel_t;
 
+  // Composite before the first CFR stage, for the group split of later stages
   typedef struct packed {
+    iq2_t x;
+    iq2_t x0;
+  } cfr_raw_t;
+
+  typedef struct packed {
+    cfr_raw_t raw;
     comb_out_t main;
     cancel_t cancel;
   } cfr_bus_t;

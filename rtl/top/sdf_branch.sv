@@ -77,6 +77,8 @@ module sdf_branch #(
 
   // Stage 1 sees no earlier cancellation
   always_comb begin
+    cfr_bus[0].raw.x = comb_out.x;
+    cfr_bus[0].raw.x0 = comb_out.x0;
     cfr_bus[0].main = comb_out;
     cfr_bus[0].cancel = '0;
   end
