@@ -25,6 +25,8 @@ FEED_TAP = PEAK_LATENCY + TAP_EXTRA
 # P holds a quarter of the carrier energy, so the allowance shifts by 30, not 32
 ALLOWANCE_SHIFT = 30
 MAX_FRACTION_SHIFT = 3
+FAST_METER_SHIFT = 4
+HOLD_SHIFT = 3
 
 
 def stage_latency(peak_latency=PEAK_LATENCY):
@@ -60,6 +62,16 @@ class StageBus:
     group: np.ndarray
     ci: np.ndarray
     cq: np.ndarray
+    rxi: np.ndarray = None
+    rxq: np.ndarray = None
+    rx0i: np.ndarray = None
+    rx0q: np.ndarray = None
+
+    def __post_init__(self):
+        # Take the composite as the raw composite where none is given, as stage 0 does
+        for raw, own in (("rxi", "xi"), ("rxq", "xq"), ("rx0i", "x0i"), ("rx0q", "x0q")):
+            if getattr(self, raw) is None:
+                setattr(self, raw, getattr(self, own).copy())
 
     @classmethod
     def zeros(cls, clocks):
@@ -75,9 +87,11 @@ class StageBus:
 
     @classmethod
     def from_bus(cls, bus):
-        """Stage bus from a combiner or stage bus dictionary."""
+        """Stage bus from a combiner or stage bus dictionary, whose raw composite may be absent."""
         x = np.asarray(bus["x"])
         x0 = np.asarray(bus["x0"])
+        raw = np.asarray(bus.get("raw_x", x))
+        raw0 = np.asarray(bus.get("raw_x0", x0))
         cancel = np.transpose(np.asarray(bus["cancel"]), (1, 0, 2))
         return cls(
             xi=x.real.astype(np.int64), xq=x.imag.astype(np.int64),
@@ -86,7 +100,9 @@ class StageBus:
             energy=np.asarray(bus["energy"], dtype=np.int64).T.copy(),
             enable=np.asarray(bus["enable"], dtype=np.int64).T.copy(),
             group=np.asarray(bus["group"], dtype=np.int64).T.copy(),
-            ci=cancel.real.astype(np.int64), cq=cancel.imag.astype(np.int64))
+            ci=cancel.real.astype(np.int64), cq=cancel.imag.astype(np.int64),
+            rxi=raw.real.astype(np.int64), rxq=raw.imag.astype(np.int64),
+            rx0i=raw0.real.astype(np.int64), rx0q=raw0.imag.astype(np.int64))
 
     def to_bus(self, bus, first, count):
         """Copy of a bus dictionary with the fields of clocks first to first + count - 1 of this bus."""
@@ -94,6 +110,8 @@ class StageBus:
         out = dict(bus)
         out["x"] = self.xi[span] + 1j * self.xq[span]
         out["x0"] = self.x0i[span] + 1j * self.x0q[span]
+        out["raw_x"] = self.rxi[span] + 1j * self.rxq[span]
+        out["raw_x0"] = self.rx0i[span] + 1j * self.rx0q[span]
         out["cancel"] = np.transpose(self.ci[span] + 1j * self.cq[span], (1, 0, 2))
         return out
 
@@ -118,6 +136,7 @@ class StageResult:
     pulses: list = field(default_factory=list)
     grants: list = field(default_factory=list)
     admissions: list = field(default_factory=list)
+    state: dict = field(default_factory=dict)
 
 
 def guaranteed_shares(guarantee):
@@ -146,6 +165,10 @@ def coefficient(alpha, weight, phase):
 def shift_toward_zero(value, shift):
     magnitude = abs(value) >> shift
     return -magnitude if value < 0 else magnitude
+
+
+def fast_leak(leak):
+    return leak - FAST_METER_SHIFT if leak >= FAST_METER_SHIFT else 0
 
 
 def allowance_factor(stage, stage_cfg, carrier_cfg):
@@ -194,17 +217,23 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
     # Budget state, register values per clock
     factor = [allowance_factor(stage, stage_cfg, c) for c in carriers]
     carrier_bucket = np.zeros((clocks + 2, NUM_CARRIERS), object)
+    fast_meter = np.zeros((clocks + 2, NUM_CARRIERS), object)
+    meter = np.zeros((clocks + 2, NUM_CARRIERS), object)
+    hold = np.zeros((clocks + 2, NUM_CARRIERS), object)
+    allowances = np.zeros((clocks + 2, NUM_CARRIERS), object)
     injected_bucket = np.zeros((clocks + 2, NUM_CARRIERS), object)
     in_flight = np.zeros((clocks + 2, NUM_CARRIERS), object)
     retire = {}
     pulses = []
     active = []
     leak = stage_cfg.leak_shift
+    short_leak = fast_leak(leak)
+    meter_scale = leak - short_leak
 
     def allowance(clock, carrier):
         source = clock - 3
-        bucket = int(carrier_bucket[source][carrier]) if source >= 0 else 0
-        return min(BUCKET_MAX, (bucket * factor[carrier]) >> ALLOWANCE_SHIFT)
+        level = int(meter[source][carrier]) if source >= 0 else 0
+        return min(BUCKET_MAX, (level * factor[carrier]) >> ALLOWANCE_SHIFT)
 
     def own_cancel(u):
         """c_c(u) per carrier and slot, as (i, q)."""
@@ -334,13 +363,25 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
                     measured += total_i * total_i + total_q * total_q
             if clear[clock]:
                 carrier_bucket[clock + 1][carrier] = 0
+                fast_meter[clock + 1][carrier] = 0
+                meter[clock + 1][carrier] = 0
+                hold[clock + 1][carrier] = 0
                 injected_bucket[clock + 1][carrier] = 0
                 in_flight[clock + 1][carrier] = 0
                 continue
             bucket = int(carrier_bucket[clock][carrier])
+            fast = int(fast_meter[clock][carrier])
             carrier_bucket[clock + 1][carrier] = min(BUCKET_MAX, bucket - (bucket >> leak) + energy)
+            fast_meter[clock + 1][carrier] = min(BUCKET_MAX, fast - (fast >> short_leak) + energy)
+            meter[clock + 1][carrier] = min(bucket, fast << meter_scale)
+            limit = allowance(clock, carrier)
+            allowances[clock][carrier] = limit
+            hold[clock + 1][carrier] = limit - (limit >> HOLD_SHIFT)
+
+            # Hold the bucket at the level set from the allowance a clock earlier
             bucket = int(injected_bucket[clock][carrier])
-            injected_bucket[clock + 1][carrier] = min(BUCKET_MAX, bucket - (bucket >> leak) + measured)
+            injected_bucket[clock + 1][carrier] = max(min(BUCKET_MAX, bucket - (bucket >> leak) + measured),
+                                                      int(hold[clock][carrier]))
             in_flight[clock + 1][carrier] = (int(in_flight[clock][carrier]) + admitted[carrier]
                                              - retire_now[carrier])
 
@@ -367,12 +408,20 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
                 out.xq[target][slot] = saturate(int(inputs.xq[u][slot]) - ((total[slot][1] + (1 << 14)) >> 15), SAMPLE_W)
                 out.x0i[target][slot] = saturate(int(inputs.x0i[u][slot]) - ((total0[slot][0] + (1 << 14)) >> 15), SAMPLE_W)
                 out.x0q[target][slot] = saturate(int(inputs.x0q[u][slot]) - ((total0[slot][1] + (1 << 14)) >> 15), SAMPLE_W)
+            if stage == 0:
+                out.rxi[target], out.rxq[target] = inputs.xi[u], inputs.xq[u]
+                out.rx0i[target], out.rx0q[target] = inputs.x0i[u], inputs.x0q[u]
+            else:
+                out.rxi[target], out.rxq[target] = inputs.rxi[u], inputs.rxq[u]
+                out.rx0i[target], out.rx0q[target] = inputs.rx0i[u], inputs.rx0q[u]
             out.phase[target] = inputs.phase[u]
             out.energy[target] = inputs.energy[u]
             out.enable[target] = inputs.enable[u]
             out.group[target] = inputs.group[u]
 
     result.pulses = pulses
+    result.state = dict(slow=carrier_bucket, fast=fast_meter, meter=meter, allowance=allowances, hold=hold,
+                        bucket=injected_bucket)
     result.drop = drop[:clocks]
     result.refusal = refusal[:clocks]
     return result

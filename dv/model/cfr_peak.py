@@ -134,31 +134,53 @@ def excess(value, power, threshold):
     return alpha_i, alpha_q
 
 
-def split(alpha_i, alpha_q, sample, sample0):
-    x_i, x_q = int(sample.real), int(sample.imag)
-    x0_i, x0_q = int(sample0.real), int(sample0.imag)
-    total = x_i * x_i + x_q * x_q
-    inphase = x0_i * x_i + x0_q * x_q
+def split(alpha_i, alpha_q, sample, sample0, raw=None, raw0=None):
+    """Group parts of the excess and the owner, from the raw composite and the cancellation so far.
+
+    raw and raw0 default to sample and sample0, as in stage 0.
+    """
+    raw = sample if raw is None else raw
+    raw0 = sample0 if raw0 is None else raw0
+    r_i, r_q = int(raw.real), int(raw.imag)
+    r0_i, r0_q = int(raw0.real), int(raw0.imag)
+    total = r_i * r_i + r_q * r_q
+    inphase = r0_i * r_i + r0_q * r_q
     if inphase <= 0:
         share = 0
     elif inphase >= total:
         share = 1 << 18
     else:
         share = (inphase << 18) // total
-    alpha0_i = (alpha_i * share + (1 << 17)) >> 18
-    alpha0_q = (alpha_q * share + (1 << 17)) >> 18
-    owner = 1 if share < (1 << 17) else 0
-    return owner, complex(alpha0_i, alpha0_q), complex(alpha_i - alpha0_i, alpha_q - alpha0_q)
+
+    # Charge group 0 its share of the whole cancellation, less what it has done
+    done = (r_i - int(sample.real), r_q - int(sample.imag))
+    done0 = (r0_i - int(sample0.real), r0_q - int(sample0.imag))
+    alpha = (alpha_i, alpha_q)
+    target = [(((part + k) * share + (1 << 17)) >> 18) - k0 for part, k, k0 in zip(alpha, done, done0)]
+
+    # Clip each part between zero and the excess
+    part0 = [min(max(value, 0), part) if part >= 0 else max(min(value, 0), part)
+             for value, part in zip(target, alpha)]
+
+    # Take the owner from the larger component of the excess
+    component = 0 if abs(alpha_i) >= abs(alpha_q) else 1
+    larger, wanted = alpha[component], target[component]
+    owns0 = 2 * wanted >= larger if larger > 0 else 2 * wanted <= larger
+    owner = 0 if owns0 else 1
+    return owner, complex(part0[0], part0[1]), complex(alpha_i - part0[0], alpha_q - part0[1])
 
 
-def detect(x, x0, threshold, pulse_len):
+def detect(x, x0, threshold, pulse_len, raw_x=None, raw_x0=None):
     """Peak records for composite clocks x, x0 of shape (N, 2), clocked at the detector input.
 
     threshold is one value or a list of the threshold input by clock. Sample n uses
     the value of clock n // 2 + THRESHOLD_LEAD for its qualification and its excess.
+    raw_x and raw_x0 are the raw composite of the same clocks, x and x0 when omitted.
     """
     samples = np.asarray(x).reshape(-1)
     samples0 = np.asarray(x0).reshape(-1)
+    raw = samples if raw_x is None else np.asarray(raw_x).reshape(-1)
+    raw0 = samples0 if raw_x0 is None else np.asarray(raw_x0).reshape(-1)
     used = sample_thresholds(threshold, len(samples))
     if not used.any():
         return []
@@ -168,7 +190,7 @@ def detect(x, x0, threshold, pulse_len):
         alpha_i, alpha_q = excess(value[n], int(best_power[n]), int(used[n]))
         if alpha_i == 0 and alpha_q == 0:
             continue
-        owner, alpha0, alpha1 = split(alpha_i, alpha_q, samples[n], samples0[n])
+        owner, alpha0, alpha1 = split(alpha_i, alpha_q, samples[n], samples0[n], raw[n], raw0[n])
         records.append(PeakRecord(clock=int(n // 2) + PEAK_LATENCY, slot=int(n % 2), owner=owner,
                                   alpha=(alpha0, alpha1)))
     return records

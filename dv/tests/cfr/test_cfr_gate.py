@@ -1,6 +1,7 @@
 """Budget gate tests after a power drop and for a refused group"""
 
 from pathlib import Path
+from types import SimpleNamespace
 
 import cocotb
 import numpy as np
@@ -29,7 +30,7 @@ DROP_WINDOW = 11 << DROP_LEAK
 DROP_LEVEL = 1.5
 
 # Refused group case
-SPLIT_LEAK = 8
+SPLIT_LEAK = 12
 SPLIT_NOISE = 300
 SPLIT_PEAK = 1500
 SPLIT_THRESHOLD = 3600
@@ -47,10 +48,8 @@ def carrier_cancel(bus, carrier, clocks):
     return (bus.ci + 1j * bus.cq)[LATENCY:clocks, carrier, :]
 
 
-@cocotb.test()
-async def credit_after_drop(dut):
-    """A carrier quiet at full power drops 10 dB, then peaks arrive and it must stay in its budget."""
-    log = dut._log
+def drop_case():
+    """Stimulus of the power drop case: no peaks before the drop, dense peaks after it."""
     drop = DROP_SETTLE
     clocks = drop + DROP_WINDOW + LATENCY + 40
     usable = clocks - LATENCY
@@ -63,41 +62,52 @@ async def credit_after_drop(dut):
     after = (inputs.xi + 1j * inputs.xq)[drop:]
     rms = float(np.sqrt(np.mean(np.abs(after) ** 2)))
     peaks = find_peaks(inputs, threshold=DROP_LEVEL * rms, spacing=4, first=drop, last=usable - 40)
-    log.info("drop of %.0f dB on carrier %d in clock %d, leak shift %d, window %d clocks, "
-             "%d peaks at %.1f times the rms %.0f", DROP_DB, DROP_CARRIER, drop, DROP_LEAK,
-             DROP_WINDOW, len(peaks), DROP_LEVEL, rms)
+    return SimpleNamespace(drop=drop, clocks=clocks, usable=usable, inputs=inputs, signals=signals,
+                           tables=tables, carriers=carriers, settings=settings, peaks=peaks, rms=rms)
 
-    bench = Bench(dut)
-    await bench.start(cfg_words(settings), carriers, tables)
-    middle, _, drops, refusals = await bench.run(inputs, [peaks, {}], clocks, log=log)
 
-    # Check every carrier after the drop against its new power
+def check_drop(log, case, middle, refusals):
+    """Every carrier's EVM after the drop, against its new power, within its budget plus 0.3 points."""
+    drop, clocks, usable = case.drop, case.clocks, case.usable
     budget_exceeded = []
     for carrier in range(NUM_CARRIERS):
         cancel = carrier_cancel(middle, carrier, clocks)
-        budget = carriers[carrier].evm_budget / 65536
-        before = evm(cancel, signals[carrier][:usable], 200, drop - PULSE_HALF)
-        value = evm(cancel, signals[carrier][:usable], drop, drop + DROP_WINDOW)
+        budget = case.carriers[carrier].evm_budget / 65536
+        before = evm(cancel, case.signals[carrier][:usable], 200, drop - PULSE_HALF)
+        value = evm(cancel, case.signals[carrier][:usable], drop, drop + DROP_WINDOW)
         log.info("carrier %d: EVM %.2f%% before the drop, %.2f%% over the window after it "
                  "(budget %.2f%%, %d refusals)", carrier, 100 * before, 100 * value, 100 * budget,
-                 int(refusals[0][:, carrier].sum()))
+                 int(refusals[:, carrier].sum()))
         assert before == 0.0, f"carrier {carrier} received cancellation before the drop"
         if value > budget + EVM_MARGIN:
             budget_exceeded.append((carrier, value))
 
     # Report the shape of the burst on the dropped carrier
     cancel = carrier_cancel(middle, DROP_CARRIER, clocks)
-    span = 1 << DROP_LEAK
-    for first in range(drop, drop + DROP_WINDOW, 2 * span):
-        value = evm(cancel, signals[DROP_CARRIER][:usable], first, first + 2 * span)
-        log.info("carrier %d, clocks %d to %d: EVM %.2f%%", DROP_CARRIER, first, first + 2 * span - 1,
-                 100 * value)
+    span = 2 << DROP_LEAK
+    for first in range(drop, drop + DROP_WINDOW, span):
+        value = evm(cancel, case.signals[DROP_CARRIER][:usable], first, first + span)
+        log.info("carrier %d, clocks %d to %d: EVM %.2f%%", DROP_CARRIER, first, first + span - 1, 100 * value)
 
-    assert refusals[0][drop:, DROP_CARRIER].sum() > 0, "the gate never refused the dropped carrier"
-    log.info("%d peaks dropped for want of a generator", int(drops[0].sum()))
+    assert refusals[drop:, DROP_CARRIER].sum() > 0, "the gate never refused the dropped carrier"
     assert not budget_exceeded, (
         "EVM over the budget plus 0.3 points after the drop: "
         + ", ".join(f"carrier {carrier} {100 * value:.2f}%" for carrier, value in budget_exceeded))
+
+
+@cocotb.test()
+async def credit_after_drop(dut):
+    """A carrier quiet at full power drops 10 dB, then peaks arrive and it must stay in its budget."""
+    log = dut._log
+    case = drop_case()
+    log.info("drop of %.0f dB on carrier %d in clock %d, leak shift %d, window %d clocks, "
+             "%d peaks at %.1f times the rms %.0f", DROP_DB, DROP_CARRIER, case.drop, DROP_LEAK,
+             DROP_WINDOW, len(case.peaks), DROP_LEVEL, case.rms)
+    bench = Bench(dut)
+    await bench.start(cfg_words(case.settings), case.carriers, case.tables)
+    middle, _, drops, refusals = await bench.run(case.inputs, [case.peaks, {}], case.clocks, log=log)
+    log.info("%d peaks dropped for want of a generator", int(drops[0].sum()))
+    check_drop(log, case, middle, refusals[0])
 
 
 def coherent_inputs(plans, clocks, seed, peak_samples, peak_amplitude):
@@ -154,10 +164,8 @@ def group_removal(bus, stages, group_members, phases, sample):
     return total
 
 
-@cocotb.test()
-async def refused_group_split(dut):
-    """Group 0 is refused in stage 0, and group 1 must not be charged its share in stage 1."""
-    log = dut._log
+def split_case():
+    """Stimulus of the refused group case: isolated coherent peaks, group 0 at a small budget."""
     plans = [CarrierPlan(plan.offset_hz, plan.bandwidth_hz, SPLIT_NOISE, plan.group) for plan in PLANS]
     peak_samples = [2 * (SPLIT_FIRST + SPLIT_SPACING * index) + index % 2 for index in range(SPLIT_PEAKS)]
     clocks = SPLIT_FIRST + SPLIT_SPACING * SPLIT_PEAKS + 2 * LATENCY + 100
@@ -167,34 +175,30 @@ async def refused_group_split(dut):
     for carrier, plan in zip(carriers, plans):
         carrier.evm_budget = SMALL_BUDGET if plan.group == 0 else LARGE_BUDGET
     settings = [stage_settings(share=0xFFFF, leak_shift=SPLIT_LEAK), stage_settings(leak_shift=SPLIT_LEAK)]
-    thresholds = (SPLIT_THRESHOLD, SPLIT_THRESHOLD)
-    log.info("%d coherent peaks of %d per carrier on noise of rms %d per carrier, both thresholds %d, "
-             "group 0 budget %#06x, group 1 budget %#06x", SPLIT_PEAKS, SPLIT_PEAK, SPLIT_NOISE,
-             SPLIT_THRESHOLD, SMALL_BUDGET, LARGE_BUDGET)
+    return SimpleNamespace(plans=plans, peak_samples=peak_samples, clocks=clocks, inputs=inputs,
+                           tables=tables, carriers=carriers, settings=settings,
+                           thresholds=(SPLIT_THRESHOLD, SPLIT_THRESHOLD))
 
-    bench = Bench(dut, injected=False)
-    await bench.start(cfg_words(settings, thresholds=thresholds, pulse_len=8), carriers, tables)
-    middle, out, drops, refusals = await bench.run(inputs, [{}, {}], clocks, log=log)
-    records = bench.records
-    log.info("detector records: stage 0 %d, stage 1 %d", len(records[0]), len(records[1]))
 
-    # Check the setup: one record per peak and group 0 refused in stage 0
-    found = sorted(record.sample() for record in records[0])
-    assert found == peak_samples, f"stage 0 records at samples {found}, peaks at {peak_samples}"
-    assert not drops.any(), "a peak found no generator"
-    group0 = [index for index, plan in enumerate(plans) if plan.group == 0]
-    group1 = [index for index, plan in enumerate(plans) if plan.group == 1]
+def check_split(log, case, middle, out, records, drop_count, refusals):
+    """Group 0 refused in stage 0, and group 1's removal at every peak within its own share."""
+    found = sorted(record.sample() for record in records)
+    assert found == case.peak_samples, f"stage 0 records at samples {found}, peaks at {case.peak_samples}"
+    assert drop_count == 0, "a peak found no generator"
+    group0 = [index for index, plan in enumerate(case.plans) if plan.group == 0]
+    group1 = [index for index, plan in enumerate(case.plans) if plan.group == 1]
     assert not np.any(middle.ci[:, group0]) and not np.any(middle.cq[:, group0]), (
         "group 0 received cancellation in stage 0 despite its small budget")
     assert refusals[0][:, group0].sum() == len(group0) * SPLIT_PEAKS, "group 0 was not refused on every peak"
     assert refusals[0][:, group1].sum() == 0 and refusals[1][:, group1].sum() == 0, "group 1 was refused"
 
     # Compare group 1's removal at every peak with its own share of the excess
+    inputs = case.inputs
     x = (inputs.xi + 1j * inputs.xq).reshape(-1)
     x0 = (inputs.x0i + 1j * inputs.x0q).reshape(-1)
     failures = []
     totals = np.zeros(3)
-    for sample in peak_samples:
+    for sample in case.peak_samples:
         value = x[sample]
         direction = value / abs(value)
         share0 = float(np.clip((x0[sample] * np.conj(value)).real / abs(value) ** 2, 0, 1))
@@ -207,13 +211,31 @@ async def refused_group_split(dut):
                  share0, own, first, both)
         assert abs(first - own) <= SPLIT_TOLERANCE * own + SPLIT_SLACK, (
             f"peak at sample {sample}: group 1 removed {first:.0f} in stage 0, its share is {own:.0f}")
-        if both > (1 + SPLIT_TOLERANCE) * own + SPLIT_SLACK:
-            failures.append((sample, own, both))
+        # Allow for the interpolated peak, which stage 0 may have cancelled a little past the sample's share
+        limit = (1 + SPLIT_TOLERANCE) * max(own, first) + SPLIT_SLACK
+        if both > limit:
+            failures.append((sample, limit, both))
     log.info("over all peaks group 1's own share is %.0f, it removed %.0f in stage 0 and %.0f in both "
              "stages (%.2f times its share)", *totals, totals[2] / totals[0])
     assert not failures, (
         f"group 1 removed more than its share on {len(failures)} of {SPLIT_PEAKS} peaks, first at "
-        f"sample {failures[0][0]}: {failures[0][2]:.0f} against {failures[0][1]:.0f}")
+        f"sample {failures[0][0]}: {failures[0][2]:.0f} against at most {failures[0][1]:.0f}")
+
+
+@cocotb.test()
+async def refused_group_split(dut):
+    """Group 0 is refused in stage 0, and group 1 must not be charged its share in stage 1."""
+    log = dut._log
+    case = split_case()
+    log.info("%d coherent peaks of %d per carrier on noise of rms %d per carrier, both thresholds %d, "
+             "group 0 budget %#06x, group 1 budget %#06x", SPLIT_PEAKS, SPLIT_PEAK, SPLIT_NOISE,
+             SPLIT_THRESHOLD, SMALL_BUDGET, LARGE_BUDGET)
+    bench = Bench(dut, injected=False)
+    await bench.start(cfg_words(case.settings, thresholds=case.thresholds, pulse_len=8), case.carriers,
+                      case.tables)
+    middle, out, drops, refusals = await bench.run(case.inputs, [{}, {}], case.clocks, log=log)
+    log.info("detector records: stage 0 %d, stage 1 %d", len(bench.records[0]), len(bench.records[1]))
+    check_split(log, case, middle, out, bench.records[0], int(drops.sum()), refusals)
 
 
 @pytest.mark.xfail(strict=True, reason="known issue: a carrier with no cancellation for a long time "
