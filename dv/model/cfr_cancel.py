@@ -25,7 +25,7 @@ FEED_TAP = PEAK_LATENCY + TAP_EXTRA
 # P holds a quarter of the carrier energy, so the allowance shifts by 30, not 32
 ALLOWANCE_SHIFT = 30
 MAX_FRACTION_SHIFT = 3
-FAST_METER_SHIFT = 4
+FAST_METER_SHIFT = 2
 HOLD_SHIFT = 3
 
 
@@ -231,9 +231,11 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
     meter_scale = leak - short_leak
 
     def allowance(clock, carrier):
+        # The allowance pipeline holds stale values for three clocks after a clear
         source = clock - 3
-        level = int(meter[source][carrier]) if source >= 0 else 0
-        return min(BUCKET_MAX, (level * factor[carrier]) >> ALLOWANCE_SHIFT)
+        if source < 0 or clear_between(source, clock - 1):
+            return 0
+        return min(BUCKET_MAX, (int(meter[source][carrier]) * factor[carrier]) >> ALLOWANCE_SHIFT)
 
     def own_cancel(u):
         """c_c(u) per carrier and slot, as (i, q)."""

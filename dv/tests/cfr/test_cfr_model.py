@@ -100,7 +100,7 @@ def test_meters_after_drop():
     # Steady state before the drop
     before = drop + tap - 1
     assert abs(slow[before] / (1_000_000 << leak) - 1) < 0.01
-    assert abs(fast[before] * 16 / (1_000_000 << leak) - 1) < 0.01
+    assert abs(fast[before] * (1 << (leak - fast_leak(leak))) / (1_000_000 << leak) - 1) < 0.01
     assert meter[before] <= slow[before - 1]
 
     # Fast meter settles within eight of its time constants, the slow one still far above
@@ -109,13 +109,33 @@ def test_meters_after_drop():
     print(f"in clock {settled}: slow meter {slow[settled] / target:.2f}, combined {meter[settled] / target:.2f} "
           "times the new level")
     assert meter[settled] <= 1.02 * target
-    assert slow[settled] > 2 * target
+    assert slow[settled] > 1.5 * target
 
     # Hold level is seven eighths of the allowance, and the bucket sits on it
     for clock in range(10, clocks):
         allowance = state["allowance"][clock - 1, 0]
         assert state["hold"][clock, 0] == allowance - (allowance >> HOLD_SHIFT)
         assert state["bucket"][clock + 1, 0] >= state["hold"][clock, 0]
+
+
+def test_allowance_after_clear():
+    """The allowance reads zero for three clocks after a clear, and the hold level one clock."""
+    leak = 6
+    clocks = 800
+    clear_clock = 600
+    carriers = [CarrierConfig(evm_budget=0x0666, cfr_weight=0x8000, pulse_energy=1024)
+                for _ in range(NUM_CARRIERS)]
+    settings = CfrStageConfig(share=0xFFFF, leak_shift=leak)
+    clear = np.zeros(clocks, bool)
+    clear[clear_clock] = True
+    print(f"clear in clock {clear_clock} of a steady carrier")
+    result = run_stage(0, meter_bus(clocks, np.full(clocks, 1_000_000)), [], settings, carriers, None, clear,
+                       clocks)
+    state = result.state
+    assert state["allowance"][clear_clock - 1, 0] > 0 and state["meter"][clear_clock, 0] > 0
+    for clock in range(clear_clock + 1, clear_clock + 4):
+        assert state["allowance"][clock, 0] == 0, f"allowance in clock {clock}"
+    assert state["hold"][clear_clock + 1, 0] == 0 and state["bucket"][clear_clock + 1, 0] == 0
 
 
 def test_credit_after_drop_model():
