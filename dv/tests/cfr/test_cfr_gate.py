@@ -7,7 +7,7 @@ import cocotb
 import numpy as np
 import pytest
 
-from model.cfr_cancel import STAGE_LATENCY, StageBus
+from model.cfr_cancel import STAGE_LATENCY, PeakRecord, StageBus
 from model.cfr_peak import PEAK_LATENCY
 from model.combiner import clock_energy
 from model.config import NUM_CARRIERS, PULSE_HALF
@@ -43,27 +43,35 @@ SMALL_BUDGET = 0x0020
 LARGE_BUDGET = 0xFFFF
 
 
-def carrier_cancel(bus, carrier, clocks):
-    """Baseband cancellation of a carrier by input clock."""
-    return (bus.ci + 1j * bus.cq)[LATENCY:clocks, carrier, :]
+def carrier_cancel(bus, carrier, clocks, stages=1):
+    """Baseband cancellation of a carrier after some stages, by input clock."""
+    return (bus.ci + 1j * bus.cq)[stages * LATENCY:clocks, carrier, :]
 
 
-def drop_case():
+def drop_case(stages=1, share=0xFFFF):
     """Stimulus of the power drop case: no peaks before the drop, dense peaks after it."""
     drop = DROP_SETTLE
-    clocks = drop + DROP_WINDOW + LATENCY + 40
-    usable = clocks - LATENCY
+    clocks = drop + DROP_WINDOW + stages * LATENCY + 40
+    usable = clocks - stages * LATENCY
     inputs, signals = make_inputs(PLANS, clocks, seed=61, gain_steps={DROP_CARRIER: (drop, DROP_DB)})
     tables = band_tables(PLANS)
     carriers = carrier_settings(PLANS, tables)
-    settings = [stage_settings(share=0xFFFF, leak_shift=DROP_LEAK), stage_settings(leak_shift=DROP_LEAK)]
+    settings = [stage_settings(share=share, leak_shift=DROP_LEAK), stage_settings(leak_shift=DROP_LEAK)]
 
     # Find peaks after the drop only, so no carrier is charged before it
     after = (inputs.xi + 1j * inputs.xq)[drop:]
     rms = float(np.sqrt(np.mean(np.abs(after) ** 2)))
     peaks = find_peaks(inputs, threshold=DROP_LEVEL * rms, spacing=4, first=drop, last=usable - 40)
+
+    # Give stage 1 the same peaks, so that both stages cancel each of them
+    second = {}
+    if stages > 1:
+        second = {clock + LATENCY: PeakRecord(clock=clock + LATENCY, slot=peak.slot, owner=peak.owner,
+                                              alpha=peak.alpha)
+                  for clock, peak in peaks.items() if clock + LATENCY < clocks - LATENCY - 40}
     return SimpleNamespace(drop=drop, clocks=clocks, usable=usable, inputs=inputs, signals=signals,
-                           tables=tables, carriers=carriers, settings=settings, peaks=peaks, rms=rms)
+                           tables=tables, carriers=carriers, settings=settings, peaks=peaks, second=second,
+                           rms=rms, stages=stages)
 
 
 def check_drop(log, case, middle, refusals):
@@ -71,7 +79,7 @@ def check_drop(log, case, middle, refusals):
     drop, clocks, usable = case.drop, case.clocks, case.usable
     budget_exceeded = []
     for carrier in range(NUM_CARRIERS):
-        cancel = carrier_cancel(middle, carrier, clocks)
+        cancel = carrier_cancel(middle, carrier, clocks, case.stages)
         budget = case.carriers[carrier].evm_budget / 65536
         before = evm(cancel, case.signals[carrier][:usable], 200, drop - PULSE_HALF)
         value = evm(cancel, case.signals[carrier][:usable], drop, drop + DROP_WINDOW)
@@ -83,7 +91,7 @@ def check_drop(log, case, middle, refusals):
             budget_exceeded.append((carrier, value))
 
     # Report the shape of the burst on the dropped carrier
-    cancel = carrier_cancel(middle, DROP_CARRIER, clocks)
+    cancel = carrier_cancel(middle, DROP_CARRIER, clocks, case.stages)
     span = 2 << DROP_LEAK
     for first in range(drop, drop + DROP_WINDOW, span):
         value = evm(cancel, case.signals[DROP_CARRIER][:usable], first, first + span)
@@ -108,6 +116,21 @@ async def credit_after_drop(dut):
     middle, _, drops, refusals = await bench.run(case.inputs, [case.peaks, {}], case.clocks, log=log)
     log.info("%d peaks dropped for want of a generator", int(drops[0].sum()))
     check_drop(log, case, middle, refusals[0])
+
+
+@cocotb.test()
+async def credit_after_drop_two_stages(dut):
+    """The power drop case with stage 0 at half the budget and stage 1 cancelling the same peaks."""
+    log = dut._log
+    case = drop_case(stages=2, share=0x8000)
+    log.info("drop of %.0f dB on carrier %d in clock %d, leak shift %d, window %d clocks, %d peaks in each "
+             "stage, stage 0 share one half", DROP_DB, DROP_CARRIER, case.drop, DROP_LEAK, DROP_WINDOW,
+             len(case.peaks))
+    bench = Bench(dut)
+    await bench.start(cfg_words(case.settings), case.carriers, case.tables)
+    _, out, drops, refusals = await bench.run(case.inputs, [case.peaks, case.second], case.clocks, log=log)
+    log.info("peaks dropped for want of a generator: %s per stage", drops.sum(axis=(1, 2)).tolist())
+    check_drop(log, case, out, refusals[0] + refusals[1])
 
 
 def coherent_inputs(plans, clocks, seed, peak_samples, peak_amplitude):
@@ -250,6 +273,18 @@ def test_cfr_credit_after_drop():
     sources += [HERE / "sdf_cfr_peak_inject.sv", HERE / "sdf_cfr_tb.sv"]
     run("sdf_cfr_tb", "test_cfr_gate", HERE, filelists=(), extra_sources=sources, build_name="cfr-stage",
         testcase="credit_after_drop")
+
+
+def test_cfr_credit_after_drop_two_stages():
+    from common.sim import read_filelist, run
+    sources = read_filelist("rtl/common.f")
+    sources += [ROOT / "rtl/combiner/sdf_comb_table_pkg.sv", ROOT / "rtl/combiner/sdf_sincos.sv"]
+    sources += [path for path in read_filelist("rtl/cfr_peak.f")
+                if path.name != "sdf_cfr_peak_detect.sv"]
+    sources += read_filelist("rtl/cfr.f")
+    sources += [HERE / "sdf_cfr_peak_inject.sv", HERE / "sdf_cfr_tb.sv"]
+    run("sdf_cfr_tb", "test_cfr_gate", HERE, filelists=(), extra_sources=sources, build_name="cfr-stage",
+        testcase="credit_after_drop_two_stages")
 
 
 @pytest.mark.xfail(strict=True, reason="known issue: stage 1 splits the residual of a peak that group 0 "
