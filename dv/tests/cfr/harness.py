@@ -56,7 +56,8 @@ def bus_word(inputs, u):
     if u < 0 or u >= len(inputs):
         return 0
     fields = []
-    for xi, xq in ((inputs.xi, inputs.xq), (inputs.x0i, inputs.x0q)):
+    for xi, xq in ((inputs.rxi, inputs.rxq), (inputs.rx0i, inputs.rx0q), (inputs.xi, inputs.xq),
+                   (inputs.x0i, inputs.x0q)):
         for slot in (1, 0):
             fields += [(xq[u][slot], 16), (xi[u][slot], 16)]
     for carrier in reversed(range(NUM_CARRIERS)):
@@ -72,13 +73,14 @@ def bus_word(inputs, u):
     return pack(fields)
 
 
-BUS_WIDTHS = ([16] * 8 + [16] * 8 + [32] * 4 + [4, 4] + [18] * 16)
+BUS_WIDTHS = ([16] * 8 + [16] * 8 + [16] * 8 + [32] * 4 + [4, 4] + [18] * 16)
 
 
 def store_bus(target, clock, word):
     values = unpack(word, BUS_WIDTHS)
     index = 0
-    for xi, xq in ((target.xi, target.xq), (target.x0i, target.x0q)):
+    for xi, xq in ((target.rxi, target.rxq), (target.rx0i, target.rx0q), (target.xi, target.xq),
+                   (target.x0i, target.x0q)):
         for slot in (1, 0):
             xq[clock][slot] = signed(values[index], 16)
             xi[clock][slot] = signed(values[index + 1], 16)

@@ -8,6 +8,8 @@ module sdf_cfr_peak_detect #(
     input  logic                  clear,
     input  sdf_pkg::iq2_t         x,
     input  sdf_pkg::iq2_t         x0,
+    input  sdf_pkg::iq2_t         raw_x,
+    input  sdf_pkg::iq2_t         raw_x0,
     input  logic           [15:0] threshold,
     input  logic           [ 4:0] pulse_len,
     output sdf_pkg::peak_t        peak

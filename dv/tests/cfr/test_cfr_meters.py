@@ -23,6 +23,17 @@ def later_peaks(peaks, shift, last):
             for clock, peak in peaks.items() if clock + shift < last}
 
 
+def compare_raw(log, name, model, rtl):
+    """The raw composite that leaves a stage, against the model."""
+    for field in ("rxi", "rxq", "rx0i", "rx0q"):
+        expected, seen = getattr(model, field), getattr(rtl, field)
+        if not np.array_equal(expected, seen):
+            clock = int(np.argwhere(expected != seen)[0][0])
+            raise AssertionError(f"{name} raw composite {field} differs first in clock {clock}: expected "
+                                 f"{expected[clock].tolist()}, seen {seen[clock].tolist()}")
+    log.info("%s raw composite matches the model", name)
+
+
 async def stepped_run(dut, leak, steps, clocks, first_peak, budget, seed, level=1.5):
     """Both stages on carriers with power steps, peaks from first_peak on, bit-true against the model."""
     log = dut._log
@@ -39,6 +50,8 @@ async def stepped_run(dut, leak, steps, clocks, first_peak, budget, seed, level=
     await bench.start(cfg_words(settings), carriers, tables)
     model0, model1, middle, out, _, refusals = await run_both(
         bench, log, inputs, [peaks, second], settings, carriers, static_table(tables), clocks)
+    compare_raw(log, "stage 0", model0.out, middle)
+    compare_raw(log, "stage 1", model1.out, out)
     return inputs, signals, carriers, model0, model1, out, refusals
 
 
