@@ -22,6 +22,8 @@ LATENCY = STAGE_LATENCY
 EVM_MARGIN = 0.003
 
 # Power drop case
+# The window of eleven time constants is a 0.5 ms slot at leak shift 14, scaled down to leak shift 10 to
+# keep the run short.
 DROP_CARRIER = 1
 DROP_DB = -10.0
 DROP_LEAK = 10

@@ -147,6 +147,17 @@ def test_credit_after_drop_model():
     check_drop(LOG, case, result.out, result.refusal)
 
 
+def test_credit_after_drop_two_stages_model():
+    """The two-stage power drop case of the RTL test on the model."""
+    case = drop_case(stages=2, share=0x8000)
+    print(f"model of the two-stage drop case, {case.clocks} clocks, {len(case.peaks)} peaks per stage")
+    model0 = stage_run(0, case.inputs, list(case.peaks.values()), case.settings[0], case.carriers, case.tables,
+                       case.clocks)
+    model1 = stage_run(1, model0.out, list(case.second.values()), case.settings[1], case.carriers, case.tables,
+                       case.clocks)
+    check_drop(LOG, case, model1.out, model0.refusal + model1.refusal)
+
+
 def test_refused_group_model():
     """The refused group case of the RTL test on the detector and stage models."""
     case = split_case()
