@@ -151,7 +151,7 @@ async def isolated_peaks(dut):
     lengths = list(range(2, 17))
     clocks = 150 + spacing * len(lengths) + LATENCY + 60
     inputs = quiet_inputs(clocks, seed=11)
-    settings = [stage_settings(leak_shift=8), stage_settings(leak_shift=8)]
+    settings = [stage_settings(leak_shift=10), stage_settings(leak_shift=10)]
     carriers = plain_carriers()
 
     # Tables per pulse length, each written in the gap before its peak
@@ -368,7 +368,7 @@ async def budget_case(dut, gain_steps, disable_at, clocks, seed, share=0x8000, l
     inputs, signals = make_inputs(PLANS, clocks, seed, gain_steps=gain_steps, disable_at=disable_at)
     tables = band_tables(PLANS)
     carriers = carrier_settings(PLANS, tables)
-    settings = [stage_settings(share=share, leak_shift=8), stage_settings(leak_shift=8)]
+    settings = [stage_settings(share=share, leak_shift=10), stage_settings(leak_shift=10)]
     rms = np.sqrt(np.mean(inputs.xi.astype(float) ** 2 + inputs.xq.astype(float) ** 2))
     peaks = find_peaks(inputs, threshold=level * rms, spacing=4, last=clocks - LATENCY - 40)
     log.info("composite rms %.0f, %d peaks", rms, len(peaks))
