@@ -21,6 +21,8 @@ module sdf_cfr_peak_tb (
       .clear    (clear),
       .x        (sdf_pkg::iq2_t'(x)),
       .x0       (sdf_pkg::iq2_t'(x0)),
+      .raw_x    (sdf_pkg::iq2_t'(x)),
+      .raw_x0   (sdf_pkg::iq2_t'(x0)),
       .threshold(threshold),
       .pulse_len(pulse_len),
       .peak     (record)
