@@ -5,7 +5,6 @@ from types import SimpleNamespace
 
 import cocotb
 import numpy as np
-import pytest
 
 from model.cfr_cancel import STAGE_LATENCY, PeakRecord, StageBus
 from model.cfr_peak import PEAK_LATENCY
@@ -263,8 +262,6 @@ async def refused_group_split(dut):
     check_split(log, case, middle, out, bench.records[0], int(drops.sum()), refusals)
 
 
-@pytest.mark.xfail(strict=True, reason="known issue: a carrier with no cancellation for a long time "
-                   "spends its saved allowance after a power drop of 10 dB")
 def test_cfr_credit_after_drop():
     from common.sim import read_filelist, run
     sources = read_filelist("rtl/common.f")
@@ -289,8 +286,6 @@ def test_cfr_credit_after_drop_two_stages():
         testcase="credit_after_drop_two_stages")
 
 
-@pytest.mark.xfail(strict=True, reason="known issue: stage 1 splits the residual of a peak that group 0 "
-                   "was refused in stage 0 again and charges part of it to group 1")
 def test_cfr_refused_group_split():
     from common.sim import read_filelist, run
     sources = read_filelist("rtl/common.f")
