@@ -7,7 +7,6 @@ import cocotb
 import numpy as np
 
 from model.cfr_cancel import STAGE_LATENCY, PeakRecord, StageBus
-from model.cfr_peak import PEAK_LATENCY
 from model.combiner import clock_energy
 from model.config import NUM_CARRIERS, PULSE_HALF
 from harness import Bench
