@@ -41,8 +41,9 @@ Ports
      - The branch's pulse table from ``sdf_pulse_table``.
    * - ``in``
      - in
-     - ``cfr_bus_t``: the composite and its side information (``main``) and
-       the cancellation of the stages before this one (``cancel``).
+     - ``cfr_bus_t``: the composite and its side information (``main``),
+       the raw composite (``raw``) and the cancellation of the stages
+       before this one (``cancel``).
    * - ``out``
      - out
      - ``cfr_bus_t`` after this stage.
@@ -58,6 +59,13 @@ Apart from ``x`` and ``x0`` (and ``cancel``), every field of ``in.main``
 (``phase``, ``energy``, ``enable``, ``group``) leaves on ``out.main``
 unchanged and with the same delay as ``x``, so the next stage sees the
 phase words, energies and carrier state of the samples it receives.
+
+``raw.x`` and ``raw.x0`` hold the composite and its group-0 part as they
+entered stage 0, before any cancellation. Stage 0 takes its own ``in.main.x``
+and ``in.main.x0`` as the raw composite and does not read ``in.raw``. A later
+stage reads ``in.raw``. Every stage sends the raw composite of each sample
+on ``out.raw`` with the same delay as ``x``. The peak detector uses it for
+the group split (see *CFR peak detection*, section Group split).
 
 Latency
 -------
@@ -215,7 +223,10 @@ carrier receives. Both are 48-bit unsigned registers that saturate at
 ``u + TAP``, with ``TAP = PEAK_LATENCY + 37``::
 
    P_c <= sat48(P_c - (P_c >> lambda) + e_c(u))
-   B_c <= sat48(B_c - (B_c >> lambda) + m_c(u))
+   B_c <= max(sat48(B_c - (B_c >> lambda) + m_c(u)), H_c)
+
+In clocks without a sample to feed, ``e_c`` and ``m_c`` are zero and both
+still leak. ``H_c`` is the hold level defined below.
 
 ``e_c(u)`` is ``in.main.energy[c]`` of clock ``u``, which holds a quarter
 of the energy of the carrier's two samples (see *Carrier combiner*, *Sums
@@ -225,19 +236,48 @@ energy of the cancellation ``t_c`` over both samples of clock ``u``,
 ``t_c = in.cancel[c] + c_c`` without saturation, the total that the carrier
 receives from all stages up to this one.
 
-A third register ``F_c`` holds the predicted energy of the admitted parts
+A third register, the fast meter ``Q_c``, sums the carrier's energy like
+``P_c`` but with a shorter leak. It is fed in the same clock as ``P_c`` and
+saturates in the same way::
+
+   Q_c <= sat48(Q_c - (Q_c >> lambda_f) + e_c(u))
+
+with ``lambda_f = lambda - 2`` when ``lambda >= 2`` and ``lambda_f = 0``
+otherwise. Both meters are compared on the scale of ``P_c`` in a register
+that is loaded in every clock::
+
+   M_c <= min(P_c, Q_c * 2**(lambda - lambda_f))
+
+The product is formed exactly in 50 bits, and ``M_c`` always fits 48 bits
+because it is at most ``P_c``. After a drop in power ``M_c`` falls with the
+fast meter's time constant, and after a rise it follows ``P_c``.
+
+A fourth register ``F_c`` holds the predicted energy of the admitted parts
 still in flight. A part admitted in clock ``A`` with predicted energy ``E``
 is part of ``F_c`` in clocks ``A + 1`` to ``A + 42``. By then its last
 sample has been measured into ``B_c``::
 
    E_c = ((gamma_c.i**2 + gamma_c.q**2) * eps_c) >> 10
 
-The allowance is ``Z_c = min(2**48 - 1, (P_c * k_c) >> 30)`` with
+The allowance is ``Z_c = min(2**48 - 1, (M_c * k_c) >> 30)`` with
 ``k_c = (beta_c**2 * f) >> 16``, where ``beta_c`` is the EVM budget and
 ``f`` the stage's share, ``stage_cfg.budget_share`` in stage 0 and 65536
-(one) in later stages. ``Z_c`` in clock ``A`` uses ``P_c`` and ``k_c``
-of clock ``A - 3``, and ``k_c`` in a clock uses the settings of three clocks
-earlier.
+(one) in later stages. ``Z_c`` in clock ``A`` uses ``M_c`` and ``k_c``
+of clock ``A - 3``, so ``M_c`` is formed from ``P_c`` and ``Q_c`` of clock
+``A - 4``. ``k_c`` in a clock uses the settings of three clocks earlier.
+
+The bucket is held at or above seven eighths of the allowance. The hold
+level is a register loaded in every clock from the allowance of that
+clock::
+
+   H_c <= Z_c - (Z_c >> 3)
+
+so the bucket in clock ``t + 1`` is at least ``H_c`` of clock ``t``, which
+comes from ``Z_c`` of clock ``t - 1``. A carrier can therefore keep at most
+an eighth of its allowance unspent. The registers before ``Z_c`` in its
+pipeline are not reset, so ``Z_c`` is held at zero in the three clocks that
+follow a clock with ``clear`` asserted or ``rst_n`` low. ``H_c`` is zero in
+a clock that follows a clock with ``clear`` asserted or ``rst_n`` low.
 
 In clock ``A`` the gate tries the part of carrier ``c`` of a granted peak at
 the full size and at a half, a quarter and an eighth of it. For the shift
@@ -274,9 +314,20 @@ excess instead of none.
 
 The measured energy charges the coherent overlap of pulses that a sum of
 per-pulse energies would miss, and the prediction charges the pulses that
-have been admitted but not yet measured. Because ``P_c`` and ``B_c`` leak
-at the same rate, a carrier whose power drops loses its allowance with the
-bucket's time constant (2\ :sup:`lambda` clocks).
+have been admitted but not yet measured.
+
+The hold level and the fast meter together limit the allowance that a
+quiet carrier can save. Without them, a carrier that receives no
+cancellation for a long time empties its bucket while ``P_c`` keeps its
+allowance. If its power then drops, ``P_c`` follows the old power for about
+2\ :sup:`lambda` clocks and the carrier can spend a whole allowance of the
+old power at once. The hold level keeps the bucket within an eighth of the
+allowance, and the fast meter pulls the allowance down to the new power
+within about 2\ :sup:`lambda_f` clocks, well before the held bucket has
+leaked, so no further cancellation is admitted until the bucket has leaked
+below the new allowance. The allowance and the hold level both come from
+``M_c``, so what a carrier can save follows the fast meter. What it saved
+before the drop is at most an eighth of the old allowance.
 
 Stage 0 checks its own cancellation against its share ``f =
 stage_cfg.budget_share``. Every later stage measures the total cancellation
@@ -289,6 +340,165 @@ pulses add in amplitude. If each stage checked only its own pulses against
 its own share, two pulses charged at 0.2\ :sup:`2` each would put 0.4\
 :sup:`2` into the carrier and its EVM would pass the budget unnoticed.
 Measuring the sum charges that coherent addition.
+
+Limits after a power drop
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The requirement is that every carrier's EVM stays within its budget plus
+0.3 percentage points over every 0.5 ms slot (184,320 clocks), which at a
+2.5% budget is 1.12 times the budget. The figures below come from a
+clock-by-clock run of a carrier that was quiet until the drop and then
+spends every admitted unit at once (``dv/nr/cfr_study.py credit``). They
+are multiples of ``beta_c * sqrt(f)`` for one stage and of ``beta_c`` for
+both stages together.
+
+For one stage and a drop by a power ratio ``D``, the cancellation energy
+over a window of ``W`` clocks that starts at the drop is at most about an
+eighth of the old allowance, plus the new allowance's steady rate once the
+bucket has leaked below it. The EVM over the window is then at most about
+
+``beta_c * sqrt(f) * sqrt((D * 2**lambda / 8 + max(0, W - 2**lambda * ln D)) / W)``
+
+as long as ``2**(lambda - lambda_f) * (1 - 1 / D)`` is at least one, which
+with ``lambda`` of 2 or more covers every drop of more than 1.25 dB.
+
+.. list-table:: One stage, ``lambda = 14``, 10 dB drop
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Gate
+     - 16,384 clocks
+     - 65,536 clocks
+     - 184,320 clocks (0.5 ms)
+   * - Without hold or fast meter
+     - 3.319
+     - 1.872
+     - 1.375
+   * - Hold at 3/4, fast meter
+     - 1.586
+     - 1.026
+     - 1.009
+   * - Hold at 7/8, no fast meter
+     - 1.505
+     - 1.147
+     - 1.055
+   * - Hold at 7/8, fast meter (this design)
+     - 1.125
+     - 0.861
+     - 0.953
+
+Both stages save an eighth of their own allowance. Stage 1 measures the
+total cancellation, but the pulse that stage 0 admits on a peak reaches
+stage 1's bucket only 9 to 41 clocks after stage 1 decides on the same peak.
+Right after a drop, both stages can therefore spend their saved eighths on
+the same peaks, and the two pulses add in amplitude. The next table gives
+this case with ``f = 1`` in both stages, which bounds every share.
+
+.. list-table:: Both stages, ``f = 1``, worst EVM over a 0.5 ms slot after a drop
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - ``lambda``
+     - 3 dB
+     - 6 dB
+     - 10 dB
+     - 13 dB
+     - 17 dB
+     - 20 dB
+   * - 8
+     - 1.006
+     - 1.007
+     - 1.010
+     - 1.016
+     - 1.034
+     - 1.064
+   * - 10
+     - 1.002
+     - 1.004
+     - 1.011
+     - 1.026
+     - 1.072
+     - 1.146
+   * - 12
+     - 1.004
+     - 1.008
+     - 1.032
+     - 1.080
+     - 1.225
+     - 1.438
+   * - 14
+     - 1.015
+     - 1.028
+     - 1.116
+     - 1.278
+     - 1.706
+     - 2.257
+   * - 16
+     - 1.057
+     - 1.104
+     - 1.402
+     - 1.886
+     - 2.990
+     - 4.223
+
+The requirement therefore holds over every 0.5 ms slot for drops up to
+20 dB at ``lambda = 8``, 17 dB at 10, 13 dB at 12, 10 dB at 14
+and 6 dB at 16, and the hardware does not limit ``lambda``. Choose
+``lambda`` from this table for the largest drop that your carriers can
+make. Over windows as short as one time constant the two stages can reach
+2.2 to 3.0 times the budget after a 10 dB drop (2\ :sup:`lambda` clocks,
+``lambda`` from 8 to 16), so the guarantee is given per slot only.
+
+The shift of two for the fast meter and the hold at seven eighths were
+chosen in the float study on plan ``mixed`` with every budget at 2.5%
+(``dv/nr/cfr_study.py`` parts ``gate``, ``gatetune``, ``leak10`` and
+``leak10extra``). The PAPR within the budgets is the lowest PAPR at
+thresholds of 6.6, 7.4, 7.8, 8.0 or 8.2 dB (7.0 to 8.4 dB at ``lambda =
+10``) whose worst EVM is at most 2.8%.
+
+.. list-table:: PAPR on plan ``mixed`` (float, 40 symbols)
+   :header-rows: 1
+   :widths: 28 12 30 30
+
+   * - Gate
+     - ``lambda``
+     - PAPR within the budgets
+     - At thresholds of 7.5 dB, PAPR and EVMs
+   * - Before this change
+     - 14
+     - 8.03 dB (thresholds 8.0 dB)
+     - not run
+   * - This design
+     - 14
+     - 8.08 dB (thresholds 8.0 dB)
+     - not run
+   * - Fast meter four below ``lambda``
+     - 14
+     - 8.19 dB (thresholds 8.0 dB)
+     - not run
+   * - Hold at 31/32 in stage 1
+     - 14
+     - 8.23 dB (thresholds 8.2 dB)
+     - 8.76 dB, 2.36, 2.01, 2.28, 2.33%
+   * - Before this change
+     - 10
+     - 8.26 dB (thresholds 8.2 dB)
+     - 8.87 dB, 2.31, 1.99, 2.24, 2.29%
+   * - This design
+     - 10
+     - 8.80 dB (thresholds 8.4 dB)
+     - 9.01 dB, 1.87, 1.59, 1.79, 1.85%
+   * - Hold at 1/2
+     - 10
+     - 8.42 dB (thresholds 8.4 dB)
+     - 8.82 dB, 2.27, 1.93, 2.18, 2.23%
+
+At ``lambda = 10`` (the reset value of ``LEAK_SHIFT``) an eighth of the
+allowance is about 128 clocks of budget, less than many single pulses, so
+a carrier that was quiet can admit only fractions of its next peaks and the
+PAPR within the budgets rises by 0.54 dB. Use ``lambda = 14``, as the NR tests do, where the
+change costs 0.05 dB. The split of *CFR peak detection* alone changed
+nothing (8.03 dB at ``lambda = 14``).
 
 Settings
 --------
@@ -316,7 +526,7 @@ Settings
      - ``f`` of stage 0 (``0x8000`` is one half). Stage 1 ignores it.
    * - ``stage_cfg.leak_shift``
      - 0 to 31
-     - ``lambda``. A value of 48 or more would stop the leak, and values
+     - ``lambda``, which also sets the fast meter's ``lambda_f``. Values
        from 16 up can saturate the buckets at full-scale power.
    * - ``stage_cfg.guaranteed[g]``
      - 0 to 15
@@ -348,19 +558,21 @@ table, so you must load it before you enable the stage.
 Reset and soft reset
 --------------------
 
-``rst_n`` resets the allocator, the generators, the buckets and the
-in-flight energies. The delay lines are not reset. The stage therefore
+``rst_n`` resets the allocator, the generators, the buckets, the meters
+(``P_c``, ``Q_c``, ``M_c``), the allowance and hold registers (see `EVM
+budget gate`_ for the three clocks after reset) and the in-flight energies. The delay lines are not reset. The stage therefore
 drives ``out`` to zero until a sample taken after reset reaches it, ``L``
 clocks after reset is released, and ignores peak records and bucket inputs
 that refer to samples from before the release.
 
 While ``clear`` is asserted the stage takes zeros instead of ``in``,
 ignores peak records, and holds the allocator, the generators, the buckets,
-the in-flight energies and the peak pipeline at their reset state. ``out``
+the meters, the hold levels, the in-flight energies and the peak pipeline
+at their reset state. ``out``
 is zero from the clock after ``clear`` is first asserted until the first
 sample taken after its release, ``L`` clocks after the release. Peak
 records that refer to samples taken during ``clear`` are ignored, and such
-samples feed zero into the buckets, which keep leaking. A peak record is
+samples feed zero into the buckets and meters, which keep leaking. A peak record is
 lost if ``clear`` is asserted in any clock from ``P`` to ``A``.
 
 Verification
@@ -401,8 +613,8 @@ real peak detector and feeds its records to the model.
        and 16-bit clamps are reached.
    * - ``budget_step``
      - A carrier's power steps down 10 dB and another carrier is disabled
-       in mid-frame, with dense overlapping pulses and stage 0 at the full
-       budget. Every carrier's EVM stays within its budget plus 0.3 points
+       in mid-frame, with dense overlapping pulses, ``lambda = 10`` and
+       stage 0 at the full budget. Every carrier's EVM stays within its budget plus 0.3 points
        before and after each change, the disabled carrier receives no
        cancellation, and some parts go in as fractions.
    * - ``small_fractions``

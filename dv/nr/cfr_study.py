@@ -63,6 +63,8 @@ class Design:
     burst_fix: bool = False
     fast_shift: int = 4
     room_shift: int = 3
+    bucket_cap: bool = True
+    later_room_shift: int = 0
 
 
 @dataclass
@@ -288,8 +290,7 @@ def run_stage(stage, frame, design, x, x0, earlier, threshold, pulse_len, raw, f
         stats["peaks"] += 1
 
         # Split between the groups
-        parts = split_excess(design, alpha, x[n], x0[n], raw, n)
-        owner = 0 if abs(parts[0]) >= abs(parts[1]) else 1
+        parts, owner = split_excess(design, alpha, x[n], x0[n], raw, n)
 
         # Allocate a generator
         ends = [end for end in ends if end[0] > n]
@@ -313,9 +314,13 @@ def run_stage(stage, frame, design, x, x0, earlier, threshold, pulse_len, raw, f
                 bucket = buckets[index].advance(tap_clock, measured(index)) if tap_clock >= 0 else 0.0
                 allowance = budgets[index] ** 2 * share * powers[index][max(tap_clock, 0)]
 
-                # Keep the bucket within the room below the allowance
+                # Hold the bucket at or above its floor below the allowance
                 if design.burst_fix:
-                    bucket = min(max(bucket, allowance - allowance * 2.0 ** -design.room_shift), allowance)
+                    room_shift = design.later_room_shift if stage and design.later_room_shift else design.room_shift
+                    floor = allowance - allowance * 2.0 ** -room_shift
+                    bucket = max(bucket, floor)
+                    if design.bucket_cap:
+                        bucket = min(bucket, allowance)
                     buckets[index].value = bucket
                 room = allowance - bucket - in_flight
                 scale = admit(design, room, predicted, magnitude, threshold, bucket + in_flight, allowance)
@@ -340,7 +345,21 @@ def run_stage(stage, frame, design, x, x0, earlier, threshold, pulse_len, raw, f
 
 
 def split_excess(design, alpha, sample, sample0, raw, n):
-    """Group parts of the excess by the in-phase rule, or charged against the raw composite."""
+    """Group parts of the excess and the owner, by the in-phase rule or against the raw composite."""
+    if design.split == "carried":
+        share0 = inphase_share(raw[1][n], raw[0][n])
+        target = share0 * (alpha + raw[0][n] - sample) - (raw[1][n] - sample0)
+
+        # Clip each component between zero and the excess
+        part0 = complex(*(min(max(value, min(0.0, limit)), max(0.0, limit))
+                          for value, limit in ((target.real, alpha.real), (target.imag, alpha.imag))))
+
+        # Take the owner from the larger component of the excess
+        if abs(alpha.real) >= abs(alpha.imag):
+            owner = 0 if (2 * target.real - alpha.real) * np.sign(alpha.real) >= 0 else 1
+        else:
+            owner = 0 if (2 * target.imag - alpha.imag) * np.sign(alpha.imag) >= 0 else 1
+        return (part0, alpha - part0), owner
     if design.split == "accounted" and raw is not None:
         raw_x, raw_x0 = raw[0][n], raw[1][n]
         share0 = inphase_share(raw_x0, raw_x)
@@ -353,10 +372,10 @@ def split_excess(design, alpha, sample, sample0, raw, n):
             part0 = 0j
         elif ((alpha - part0) * np.conj(alpha)).real <= 0:
             part0 = alpha
-        return part0, alpha - part0
-    share0 = inphase_share(sample0, sample)
-    part0 = share0 * alpha
-    return part0, alpha - part0
+    else:
+        share0 = inphase_share(sample0, sample)
+        part0 = share0 * alpha
+    return (part0, alpha - part0), 0 if abs(part0) >= abs(alpha - part0) else 1
 
 
 def inphase_share(part, whole):
@@ -531,6 +550,12 @@ DESIGNS = {
     "proposed": replace(BASE, half=64, fractional=True, admission="level", leak=17, burst_fix=True,
                         split="accounted", room_shift=2, knee=0.75),
 }
+DESIGNS["held"] = replace(BASE, burst_fix=True, bucket_cap=False, fast_shift=2)
+DESIGNS["carried"] = replace(BASE, split="carried")
+DESIGNS["gated"] = replace(BASE, burst_fix=True, bucket_cap=False, fast_shift=2, split="carried")
+DESIGNS["gated-fast4"] = replace(DESIGNS["gated"], fast_shift=4)
+DESIGNS["gated-hold4"] = replace(DESIGNS["gated"], room_shift=2)
+DESIGNS["gated-hold4-fast4"] = replace(DESIGNS["gated"], room_shift=2, fast_shift=4)
 OPEN_LEVELS = (7.0, 7.4, 7.8)
 GATED_LEVELS = (6.6, 7.4, 7.8, 8.2)
 
@@ -598,6 +623,183 @@ def drop_cases(symbols, best):
                "leak17-fixed": replace(BASE, leak=17, burst_fix=True), "proposed": best}
     return [case(label, "drop", symbols, "float", design, (7.4, 7.4), scenario="drop")
             for label, design in designs.items()]
+
+
+def gate_cases(symbols):
+    """Present and fixed budget gate: PAPR within the budgets, the drop and the refused group."""
+    cases = [case(label, "mixed", symbols, "float", DESIGNS[label], (level, level))
+             for label in ("present", "gated") for level in GATED_LEVELS + (8.0,)]
+    cases += [case(label, "drop", symbols, "float", DESIGNS[label], (7.4, 7.4), scenario="drop")
+              for label in ("present", "held", "gated")]
+    cases += [case(label, "mixed", symbols, "float",
+                   replace(DESIGNS[label], group0_budget=0.01, budget=0.025), (7.4, 7.4), scenario="split")
+              for label in ("present", "held", "carried", "gated")]
+    return cases
+
+
+def leak10_cases(symbols):
+    """The default leak shift of 10: thresholds for 7.5 dB and the PAPR within the budgets."""
+    designs = {"present-l10": replace(BASE, leak=10), "gated-l10": replace(DESIGNS["gated"], leak=10),
+               "gated-l10-h1": replace(DESIGNS["gated"], leak=10, room_shift=1),
+               "gated-l10-h13": replace(DESIGNS["gated"], leak=10, room_shift=1, later_room_shift=3),
+               "gated-h35": replace(DESIGNS["gated"], later_room_shift=5)}
+    return [case(label, "mixed", symbols, "float", design, (level, level))
+            for label, design in designs.items() for level in (7.0, 7.5, 8.0, 8.2, 8.4)]
+
+
+def leak10_extra_cases(symbols):
+    """Thresholds above 8.0 dB for the designs at the default leak shift."""
+    designs = {"present-l10": replace(BASE, leak=10), "gated-l10": replace(DESIGNS["gated"], leak=10),
+               "gated-l10-h1": replace(DESIGNS["gated"], leak=10, room_shift=1)}
+    return [case(label, "mixed", symbols, "float", design, (level, level))
+            for label, design in designs.items() for level in (8.2, 8.4) if (label, level) != ("present-l10", 8.2)
+            and (label, level) != ("gated-l10-h1", 8.2)]
+
+
+def gate_tune_cases(symbols):
+    """Which part of the fixed gate costs PAPR on plan mixed, near the best threshold."""
+    return [case(label, "mixed", symbols, "float", DESIGNS[label], (level, level))
+            for label in ("held", "carried", "gated-fast4", "gated-hold4", "gated-hold4-fast4")
+            for level in (7.8, 8.0, 8.2)]
+
+
+def split_check_cases(symbols):
+    """Group 1 at a 5% budget with group 0 at 1% or 5%. A fair split leaves group 1's cancellation alone."""
+    return [case(label, "mixed", symbols, "float",
+                 replace(DESIGNS[label], group0_budget=group0, budget=0.05), (7.4, 7.4), scenario="split")
+            for label in ("present", "carried") for group0 in (0.01, 0.05)]
+
+
+# Saved credit after a power drop
+
+LAG_CLOCKS = 28
+SLOT_CLOCKS = 184_320
+
+
+def greedy_after_drop(leak, fast_shift, hold, drop_db, windows):
+    """Cancellation energy over each window after a drop, per unit of allowed energy, for a greedy carrier.
+
+    The carrier was quiet before the drop (bucket at its floor) and from the drop on spends every unit of
+    room at once. Energies are per clock with the signal at 1 before the drop.
+    """
+    ratio = 10 ** (-drop_db / 10)
+    decay = 1.0 - 2.0 ** -leak
+    fast_leak = max(leak - fast_shift, 0)
+    fast_decay = 1.0 - 2.0 ** -fast_leak
+    scale = 2.0 ** (leak - fast_leak)
+    slow = 2.0 ** leak
+    fast = 2.0 ** fast_leak
+    allowance = min(slow, fast * scale) if fast_shift else slow
+    bucket = hold * allowance
+    spent = 0.0
+    signal = 0.0
+    results = {}
+    last = max(windows)
+    for clock in range(last):
+        energy = ratio if clock >= LAG_CLOCKS else 1.0
+        slow = slow * decay + energy
+        fast = fast * fast_decay + energy
+        previous = allowance
+        allowance = min(slow, fast * scale) if fast_shift else slow
+        bucket = max(bucket * decay, hold * previous)
+        room = allowance - bucket
+        if room > 0:
+            bucket += room
+            spent += room
+        signal += ratio
+        if clock + 1 in windows:
+            results[clock + 1] = spent / signal
+    return results
+
+
+STAGE_SEEN_CLOCKS = 41
+
+
+def greedy_two_stages(leak, holds, share, drop_db, windows, fast_shift=2):
+    """Cancellation energy per unit of allowed energy over windows after a drop, both stages greedy.
+
+    Time runs in the clocks of each stage's own copy of the samples, so both stages see the drop at
+    clock LAG_CLOCKS. Stage 0 spends its room into its own bucket, and stage 1 sees that energy (with
+    the cross term of the two pulses on the same peak) only STAGE_SEEN_CLOCKS later. The pulses of
+    both stages on one peak add in amplitude.
+    """
+    ratio = 10 ** (-drop_db / 10)
+    decay = 1.0 - 2.0 ** -leak
+    fast_leak = max(leak - fast_shift, 0)
+    fast_decay = 1.0 - 2.0 ** -fast_leak
+    scale = 2.0 ** (leak - fast_leak)
+    slow = 2.0 ** leak
+    fast = 2.0 ** fast_leak
+    shares = (share, 1.0)
+    allowance = min(slow, fast * scale)
+    buckets = [(1.0 - 2.0 ** -hold) * allowance * shares[stage] for stage, hold in enumerate(holds)]
+    pending = [0.0] * (STAGE_SEEN_CLOCKS + 1)
+    spent = 0.0
+    signal = 0.0
+    results = {}
+    for clock in range(max(windows)):
+        energy = ratio if clock >= LAG_CLOCKS else 1.0
+        slow = slow * decay + energy
+        fast = fast * fast_decay + energy
+        previous = allowance
+        allowance = min(slow, fast * scale)
+        amounts = []
+        for stage, hold in enumerate(holds):
+            limit = allowance * shares[stage]
+            floor = (1.0 - 2.0 ** -hold) * previous * shares[stage]
+            buckets[stage] = max(buckets[stage] * decay, floor)
+            room = max(limit - buckets[stage], 0.0)
+            buckets[stage] += room
+            amounts.append(room)
+
+        # Stage 1 learns of stage 0's pulse and the cross term later
+        total = (np.sqrt(amounts[0]) + np.sqrt(amounts[1])) ** 2
+        pending.append(total - amounts[1])
+        buckets[1] += pending.pop(0)
+        spent += total
+        signal += ratio
+        if clock + 1 in windows:
+            results[clock + 1] = spent / signal
+    return results
+
+
+def credit_two_stages():
+    """Largest drop in dB whose EVM over a 0.5 ms slot stays within 2.5% plus 0.3 points, by leak shift."""
+    limit = ((0.025 + 0.003) / 0.025) ** 2
+    drops = (3.0, 6.0, 10.0, 13.0, 17.0, 20.0)
+    rows = []
+    for holds in ((3, 3), (3, 4), (3, 5)):
+        for share in (1.0,):
+            for leak in (8, 10, 12, 14, 16):
+                worst = {}
+                for drop_db in drops:
+                    results = greedy_two_stages(leak, holds, share, drop_db, (2 ** leak, SLOT_CLOCKS))
+                    worst[drop_db] = [float(np.sqrt(results[window])) for window in (2 ** leak, SLOT_CLOCKS)]
+                passed = [drop for drop in drops if worst[drop][1] ** 2 <= limit]
+                largest = max(passed) if passed else 0.0
+                rows.append(dict(holds=holds, share=share, leak=leak, worst=worst, largest=largest))
+                print(f"holds {holds}, share {share}, leak {leak}: over a slot "
+                      + ", ".join(f"{drop:.0f} dB {worst[drop][1]:.3f}" for drop in drops)
+                      + f"; over 2^leak clocks 10 dB {worst[10.0][0]:.3f}", flush=True)
+    return rows
+
+
+def credit_table(leak=14):
+    """Worst EVM over a window after a drop, relative to the budget, for holds, fast shifts and drops."""
+    windows = (2 ** leak, 4 * 2 ** leak, SLOT_CLOCKS)
+    print(f"greedy carrier, leak shift {leak}, windows of {', '.join(map(str, windows))} clocks", flush=True)
+    rows = []
+    for drop_db in (3.0, 10.0, 13.0, 17.0, 20.0):
+        for hold in (0.0, 0.75, 0.875, 0.9375):
+            for fast_shift in (0, 1, 2, 4):
+                if drop_db != 10.0 and (hold, fast_shift) not in ((0.0, 0), (0.875, 2)):
+                    continue
+                results = greedy_after_drop(leak, fast_shift, hold, drop_db, windows)
+                ratios = [float(np.sqrt(results[window])) for window in windows]
+                rows.append(dict(drop_db=drop_db, hold=hold, fast_shift=fast_shift, ratios=ratios))
+                print(f"drop {drop_db:.0f} dB, hold {hold:.4f}, fast shift {fast_shift}: EVM over budget "
+                      + ", ".join(f"{value:.3f}" for value in ratios), flush=True)
+    return rows
 
 
 def tune_cases(symbols):
@@ -682,7 +884,9 @@ def summarize(results):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("part", choices=("designs", "extra", "clip", "bittrue", "weights", "split", "drop",
-                                         "pulses", "tune", "summary"))
+                                         "pulses", "tune", "gate", "gatetune", "splitcheck", "leak10", "leak10extra",
+                                         "credit",
+                                         "summary"))
     parser.add_argument("--plans", default="mixed,single100")
     parser.add_argument("--labels", default="")
     parser.add_argument("--symbols", type=int, default=SYMBOLS)
@@ -699,6 +903,13 @@ def main():
         pulse_containment()
         return
 
+    if args.part == "credit":
+        rows = credit_table()
+        (out / "credit.json").write_text(json.dumps(rows, indent=1))
+        rows = credit_two_stages()
+        (out / "credit_two_stages.json").write_text(json.dumps(rows, indent=1, default=str))
+        return
+
     if args.part == "summary":
         results = []
         for path in sorted(out.glob("*.jsonl")):
@@ -711,6 +922,16 @@ def main():
         cases = study_cases(plans, args.symbols, labels)
     elif args.part == "tune":
         cases = tune_cases(args.symbols)
+    elif args.part == "gate":
+        cases = gate_cases(args.symbols)
+    elif args.part == "gatetune":
+        cases = gate_tune_cases(args.symbols)
+    elif args.part == "leak10":
+        cases = leak10_cases(args.symbols)
+    elif args.part == "leak10extra":
+        cases = leak10_extra_cases(args.symbols)
+    elif args.part == "splitcheck":
+        cases = split_check_cases(args.symbols)
     elif args.part == "extra":
         cases = extra_cases(args.symbols)
     elif args.part == "clip":
