@@ -15,7 +15,9 @@ top level, by a reviewer who got only the requirements and those documents
 (P1 to P6). It is not built, and its findings are open problems that its
 specification must solve first (see the test plan, section CFR study).
 The redesigned interpolation taps and tolerances of alignment were reviewed
-the same way before their RTL (A1 to A8).
+the same way before their RTL (A1 to A8), as were the node limit of the LUT
+builder (L1 to L4) and the fast meter, bucket hold and raw-composite split of
+the EVM budget gate (Q1 to Q7).
 Each row gives the failing case, its severity, the fix or the reason for none,
 and the test or run that covers it.
 
@@ -515,3 +517,103 @@ and the test or run that covers it.
      - ``test_edge_refusal`` and ``test_next_to_edge``
        (``test_align_tolerance.py``), edges group of
        ``test_align_tolerance_rtl.py``.
+   * - L1
+     - Counting LUT saturation only up to the node above the capture's
+       peak lets clamped entries of up to (2, 2) into the table above it.
+       The actuator reads them for any peak louder than the capture's, which
+       an 8,121-sample window misses with a probability of about 0.44 at
+       the 0.01% level, and the error ratio over the capture never sees it.
+     - high
+     - Above the node limit ``L`` every entry repeats the entry at ``L``,
+       so no entry outside the counted range can saturate. The limit was
+       first ``K + 1``. That cost about 10 dB of ACLR where the signal
+       outside the capture has larger peaks, so a margin of 12 nodes was
+       added after the review, chosen with the model loop, and is not
+       reviewed: ``L = min(63, K + 13)``.
+     - ``test_lut_builder_smoke.py`` (node limits 0 to 63),
+       ``test_loop_saturation_model.py``, ``test_loop_closed.py`` and
+       ``test_loop_gain_drift.py``.
+   * - L2
+     - After a table has passed its first comparison, a louder signal (a
+       carrier enabled on the branch) reaches its held entries. Later
+       captures clip, trip or diverge, and none of them rolls the table
+       back, because no comparison is pending.
+     - high
+     - The hold removes the overdrive. Reopening the trial when a capture's
+       peak passes the table's limit is not built, and the adaptation rules
+       state what happens. Listed in the known issues.
+     - None.
+   * - L3
+     - A software build of the coefficients that a slot committed counts
+       all 64 nodes and refuses them as diverging.
+     - medium
+     - The coefficient store keeps the node limit of each half. A slot
+       commit stores the slot's limit, a host write of the coefficients
+       sets 63, and a software build uses the stored limit.
+     - ``test_solver.py`` (stored limit) and ``test_job_seq.py`` (build
+       operation).
+   * - L4
+     - Five wording faults: the diverging outcome's text, the samples that
+       ``K`` covers, ``K + 1`` read as ``K + 2``, ``K`` defined on a lagged
+       amplitude, and the limit of operations other than a solve.
+     - low
+     - Reworded in *Adaptation engine* and the adaptation rules.
+     - None.
+   * - Q1
+     - After a power drop both CFR stages can spend their saved eighth on
+       the same peak, because stage 0's pulse reaches stage 1's bucket 9
+       to 41 clocks after stage 1 decides. The pulses add in amplitude,
+       0.364 of the allowance instead of an eighth.
+     - high
+     - Not fixed in hardware. The bound for both stages together is stated
+       per 0.5 ms slot and per drop size. Over one time constant the two
+       stages can reach 2.2 to 3.0 times the budget after a 10 dB drop.
+       Listed in the known issues.
+     - ``credit_after_drop_two_stages`` (``test_cfr_gate.py``).
+   * - Q2
+     - With a quiet carrier and a 20 dB drop at a leak shift of 14 the EVM
+       reaches 1.31 times the budget over a slot, and nothing limits the
+       leak shift.
+     - high
+     - The hardware does not limit the leak shift. *CFR cancellation*
+       gives the largest drop for which each leak shift keeps every
+       carrier within its budget plus 0.3 points over a 0.5 ms slot (17 dB
+       at the reset value of 10).
+     - ``test_cfr_meters.py`` (leak shifts 0, 1, 2 and 31, drops of 3, 13
+       and 20 dB).
+   * - Q3
+     - The pass criterion was written as the budget plus 12%, with no
+       window, while the requirement is the budget plus 0.3 points.
+     - medium
+     - The criterion is the budget plus 0.3 points over every 0.5 ms slot,
+       and the budget-step test names its leak shift.
+     - ``budget_step`` (``test_cfr.py``).
+   * - Q4
+     - A granted peak can carry no pulse at all (an excess of (1, 1) with a
+       weight of 0x2000 gives zero coefficients) and still holds its
+       generator for up to 47 clocks.
+     - medium
+     - Not fixed, the behaviour is older than this change. Listed in the
+       known issues.
+     - None.
+   * - Q5
+     - The hold level, the fast meter's edge shifts, rises, other drop
+       sizes, saturation and a raw composite that differs from the stage
+       input had no tests.
+     - medium
+     - Tests added.
+     - ``test_cfr_meters.py``, ``test_cfr_gate.py``,
+       ``test_cfr_peak_raw.py`` (322 split cases) and ``test_cfr_model.py``.
+   * - Q6
+     - The only PAPR figure of the change was at thresholds of 8.0 dB.
+     - medium
+     - *CFR cancellation* gives the float figures at leak shifts 10 and 14,
+       within the budgets and at thresholds of 7.5 dB with every EVM. At the
+       reset value of 10 the change costs 0.54 dB, at 14 it costs 0.05 dB.
+     - ``dv/nr/cfr_study.py``, part ``leak10extra`` and the parts before it.
+   * - Q7
+     - Four wording faults in the figures, the leak shift of the tables,
+       the reset of the allowance and the stage 0 share.
+     - low
+     - Reworded.
+     - None.
