@@ -229,8 +229,8 @@ was connected (see known issues).
 | Issue | Reason |
 |---|---|
 | PAPR target missed: 7.95 dB against 7.5 dB at 0.01% CCDF | Two attempts on the present stages gave 7.97 and 7.95 dB with every carrier within its budget, and lower thresholds raise the PAPR. A float study of reworked stages (test plan, section CFR study, `dv/nr/cfr_study.py`) found no candidate that reaches 7.5 dB within the budgets on the mixed plan: the present design at its best threshold gives 8.03 dB, a candidate with 128-sample pulses at the quarter-sample peak and raised-level admission 8.19 dB (with a PAPR that no longer rises at lower thresholds), and clip-and-filter with eight iterations 7.69 dB. Each carrier's own in-band cancellation error is the cost: every candidate needs 3.2 to 4.5% EVM for 7.5 dB. The candidate's review found one high and four medium open problems (P1 to P5 in the review table), so it is not built. Tests `test_nr_one_branch_cfr` and `test_nr_four_branch` stay in as expected failures. |
-| Credit burst after a power drop | A carrier with no cancellation for a long time stores unused allowance in its leaky bucket and spends it after a power drop of 10 dB. A model run gave 3.4% EVM over 0.5 ms against the 2.8% limit. No test covers it yet. |
-| Next-stage split of a partly refused peak | When group 0 is at its limit in stage 1, stage 2 splits the residual again and charges part of it to group 1. |
+| Budget gate after a power drop | The fast meter and the bucket hold keep a quiet carrier from spending saved allowance, and every carrier stays within its budget plus 0.3 points over each 0.5 ms slot for drops up to 17 dB at the reset leak shift of 10 (*CFR cancellation*, section Limits after a power drop). Both stages can still spend their saved eighth on the same peak, because stage 0's pulse reaches stage 1's bucket only after stage 1 decides (review finding Q1), so over one time constant the two stages can reach 2.2 to 3.0 times the budget after a 10 dB drop. The hardware does not limit the leak shift, and at 14 the guarantee covers drops up to 10 dB only. At the reset leak shift the hold costs 0.54 dB of PAPR within the budgets in the float study, and 0.05 dB at 14. |
+| Generator held by an empty pulse | A granted peak whose coefficients all round to zero (an excess of (1, 1) with a CFR weight of 0x2000) carries no pulse but holds its generator for up to 47 clocks, so a stream of such peaks can use up its group's generators (review finding Q4). No test covers it. |
 | Closed loop stalls on the strongest PA | On branch 3 (PA saturation 0.84) ACLR falls from -40.7 to -66.6 dBc in five adaptations, and then every slot ends with the diverging outcome. The likely cause is the LUT builder's rule that any saturated entry refuses the slot, including entries at amplitudes that the signal never reaches, but this is not confirmed. Test `test_loop_closed[3]` stays in as an expected failure. |
 | Linear gain hold not tested at the top level | The gain hold is bit-true in every solve of the solver's unit tests, but the case of coefficients scaled by 1.1 and rotated, then restored by adaptations, is not run. |
 | `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, and the sequencer ends a slot on the trip first. |
