@@ -212,7 +212,8 @@ clock.
        before, the start comes two clocks after that ``done``.
    * - 10
      - Build
-     - ``build.start`` in the clock after the solver's ``done``
+     - ``build.start`` with ``OP_SOLVE`` in the clock after the solver's
+       ``done``
      - The builder writes the shadow bank of branch ``b``.
    * - 11
      - Slot end
@@ -441,8 +442,8 @@ In the build slot starting at boundary ``B``:
    copies ``eng_cfg`` into ``slot_cfg``.
 #. ``solver.start`` with ``OP_LOAD`` follows in ``W + 1``, or two clocks
    after the ``done`` of an ``OP_COMMIT`` that is still running.
-#. ``build.start`` follows in the clock after the ``done`` of
-   ``OP_LOAD``.
+#. ``build.start`` with ``OP_LOAD`` follows in the clock after the
+   ``done`` of ``OP_LOAD``.
 #. In the clock after the builder's ``done`` with ``OUTCOME_OK`` the
    sequencer raises ``bank_cmd[b].swap``, starts the solver with
    ``OP_COMMIT`` and records ``OUTCOME_OK``.
@@ -493,6 +494,17 @@ as divergence and rolls the branch back. A trip counts whenever it happens
 in that time, also between the branch's slots and when software clears it
 before the next slot. A silent or low-power capture leaves the comparison
 pending.
+
+LUT entries beyond the signal
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A slot is refused for LUT saturation only when the saturated entry lies
+within the amplitudes of its own capture, at most one node above the
+largest amplitude that the accumulator saw. Entries above that are clamped
+and written without refusal, because the solve has no data there and the
+actuator does not reach them with the captured signal. A software build
+counts every entry. The rule and the nodes are given in *Adaptation
+engine*, section LUT builder.
 
 Linear gain hold
 ~~~~~~~~~~~~~~~~

@@ -149,6 +149,10 @@ file.
      - ``fp32_t``, ``eps`` of the last ``OP_SOLVE``, held until the next
        ``OP_SOLVE`` starts
    * - ``sdf_lut_builder``
+     - ``peak_node``
+     - in
+     - ``K`` of the last accumulation, from ``accum_result``
+   * - ``sdf_lut_builder``
      - ``ws_req``, ``ws_rsp``
      - out, in
      - ``ws_req_t``, ``ws_rsp_t``, reads of ``c_out``
@@ -204,7 +208,9 @@ Sequencing and outcomes
 Every unit has the same control interface. The sequencer sends
 ``sdf_pkg::eng_start_t`` with ``start`` high for one clock, naming the
 branch, the capture buffer, the capture length in words and, for the
-solver, the operation. The unit answers with ``sdf_pkg::eng_done_t``,
+solver, the operation. The builder's start carries the operation that left
+the coefficients in the workspace, ``OP_SOLVE`` in an adaptation slot and
+``OP_LOAD`` in a build slot. The unit answers with ``sdf_pkg::eng_done_t``,
 ``done`` high for one clock with the outcome. A unit accepts a start only
 while it is idle. ``cancel`` high for one clock stops the unit at once, and
 it then returns to idle without a ``done``. ``cancel`` is used for a
@@ -241,7 +247,7 @@ the DPD lags of the branch, in the clock of ``start`` and holds them until
      - ``OUTCOME_DIVERGING``
      - solver, builder
      - The step exceeded its limit, a value was not finite, or a LUT entry
-       saturated.
+       that the slot's signal reaches saturated.
    * - 3
      - ``OUTCOME_ALIGN_WEAK``
      - alignment
@@ -754,6 +760,13 @@ write them into the workspace, ``R[i][j]`` at address ``q``, ``r[i]`` at
 leading one of every integer diagonal sum ``R[i][i]`` (0 for a zero sum).
 The solver's scaling exponent is ``k_i = floor(L_i / 2)``.
 
+The result also holds the peak node ``K`` (``peak_node``), the largest
+``a(n) >> 9`` over every sample of the aligned stream, ``n = 3`` to
+``Nu + 2``, with ``a(n)`` the clamped amplitude of `Basis terms`_. ``K`` is
+the LUT index that the actuator forms for the largest amplitude in the
+slot's data, and the LUT builder uses it to decide which entries count for
+saturation.
+
 The sums of a pass are written while the next pass streams, and those of
 the last pass after its final sample. They go out one word per clock in
 lane order, so the workspace sees the addresses in the order of ``q``.
@@ -769,8 +782,8 @@ Start and cancel
 The accumulator takes ``B``, the basis table and the branch's lags in the
 clock of ``start``. A start with ``B`` of 0 or above ``CFG.max_basis`` ends
 in the next clock with ``OUTCOME_BAD_SETTINGS``, writes nothing and sets
-``result`` to zero. Every other accumulation ends with ``OUTCOME_OK``.
-From the clock after ``cancel`` the accumulator writes no word and raises
+``result`` to zero, ``K`` included. Every other accumulation ends with
+``OUTCOME_OK``. From the clock after ``cancel`` the accumulator writes no word and raises
 no request, and it keeps the ``result`` of its last ``done``.
 
 Timing
@@ -1209,16 +1222,35 @@ to -131,072 and fits, while ``2 - 2^-17`` rounds to 131,072 and saturates.
 An infinite part clamps and saturates. A NaN also marks saturation and is
 written as zero.
 
+Saturation counts only at nodes ``i <= L``, where
+
+.. code-block:: text
+
+   L = min(K + 1, 63)      build after OP_SOLVE (adaptation slot)
+   L = 63                  build after OP_LOAD (software build)
+
+with ``K`` the peak node of the accumulation (``peak_node``), taken at
+``start``. An entry above ``L`` is clamped, or written as zero for a NaN,
+exactly as below ``L``, but it does not mark saturation. The solve sees no
+amplitude above node ``K + 1``, the upper node of the interpolation at
+index ``K``. The entries beyond it are an extrapolation of the polynomial,
+and with a strongly compressing PA they pass the entry range once the loop
+has converged. Counting them would refuse every later slot. A software
+build has no capture, and every node counts. Note that ``K`` comes from one
+capture. A waveform whose largest peaks are rarer than one per capture
+reaches nodes above ``L`` between captures, where a clamped entry can be
+read.
+
 The entries are written in the order ``j = 0 .. 11``, ``i = 0 .. 63``, I
 before Q, through the engine port of the branch's coefficient bank
 (``sdf_pkg::mem_req_t`` and ``mem_rsp_t``) at word address ``{1'b0, j[3:0],
 i[5:0], part}``, following the handshake of *DPD and PA protection*,
 section Coefficient bank. The builder presents the next write in the clock
 after ``ready``, and it never withdraws a request before its ``ready``.
-After the last write the builder reports ``OUTCOME_DIVERGING`` if any entry
-saturated, and ``OUTCOME_OK`` otherwise, so a saturated table is written
-but never swapped in. ``done`` is high in the clock after the ``ready`` of
-the last write.
+After the last write the builder reports ``OUTCOME_DIVERGING`` if any
+counted entry saturated, and ``OUTCOME_OK`` otherwise, so a table with a
+counted saturation is written but never swapped in. ``done`` is high in the
+clock after the ``ready`` of the last write.
 
 A response with ``error`` set stops the build, and ``done`` follows in the
 next clock with ``OUTCOME_DIVERGING``. No further write is presented. On
