@@ -498,13 +498,19 @@ pending.
 LUT entries beyond the signal
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A slot is refused for LUT saturation only when the saturated entry lies
-within the amplitudes of its own capture, at most one node above the
-largest amplitude that the accumulator saw. Entries above that are clamped
-and written without refusal, because the solve has no data there and the
-actuator does not reach them with the captured signal. A software build
-counts every entry. The rule and the nodes are given in *Adaptation
-engine*, section LUT builder.
+A solve fits the LUTs only up to the largest amplitude in its slot's
+stream. Above node ``K + 1``, where ``K`` is the LUT index of that amplitude
+over the stream samples ``n = 3`` to ``Nu + 2``, every LUT of the slot's
+table holds its entry of node ``K + 1``. The limit is kept with the
+committed coefficients, so a later software build of them gives the same
+table. *Adaptation engine*, section LUT builder, gives the rule.
+
+Once a table has passed its trial, nothing reopens the trial when the
+signal grows. If the signal then reaches amplitudes above the table's
+limit, the table stays in use and gives those amplitudes the gain of its
+limit node. Later slots on the branch can be refused as clipped, trip the
+branch or end diverging until a solve fits the louder signal, or until you
+roll the branch back, build new coefficients or write them.
 
 Linear gain hold
 ~~~~~~~~~~~~~~~~

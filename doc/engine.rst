@@ -148,10 +148,15 @@ file.
      - out
      - ``fp32_t``, ``eps`` of the last ``OP_SOLVE``, held until the next
        ``OP_SOLVE`` starts
+   * - ``sdf_solver``
+     - ``commit_limit``, ``node_limit``
+     - in, out
+     - node limit ``L`` of the slot, stored by ``OP_COMMIT``, and the
+       stored ``L_b`` of every branch's current coefficients
    * - ``sdf_lut_builder``
-     - ``peak_node``
+     - ``node_limit``
      - in
-     - ``K`` of the last accumulation, from ``accum_result``
+     - node limit ``L`` of the build, which ``sdf_engine`` chooses
    * - ``sdf_lut_builder``
      - ``ws_req``, ``ws_rsp``
      - out, in
@@ -210,8 +215,9 @@ Every unit has the same control interface. The sequencer sends
 branch, the capture buffer, the capture length in words and, for the
 solver, the operation. The builder's start carries the operation that left
 the coefficients in the workspace, ``OP_SOLVE`` in an adaptation slot and
-``OP_LOAD`` in a build slot. The unit answers with ``sdf_pkg::eng_done_t``,
-``done`` high for one clock with the outcome. A unit accepts a start only
+``OP_LOAD`` in a build slot, and ``sdf_engine`` picks the builder's node
+limit from it (see `LUT builder`_). The unit answers with
+``sdf_pkg::eng_done_t``, ``done`` high for one clock with the outcome. A unit accepts a start only
 while it is idle. ``cancel`` high for one clock stops the unit at once, and
 it then returns to idle without a ``done``. ``cancel`` is used for a
 timeout, a trip or soft reset of the branch, and a cleared adaptation
@@ -247,7 +253,7 @@ the DPD lags of the branch, in the clock of ``start`` and holds them until
      - ``OUTCOME_DIVERGING``
      - solver, builder
      - The step exceeded its limit, a value was not finite, or a LUT entry
-       that the slot's signal reaches saturated.
+       saturated (see `LUT builder`_).
    * - 3
      - ``OUTCOME_ALIGN_WEAK``
      - alignment
@@ -760,12 +766,16 @@ write them into the workspace, ``R[i][j]`` at address ``q``, ``r[i]`` at
 leading one of every integer diagonal sum ``R[i][i]`` (0 for a zero sum).
 The solver's scaling exponent is ``k_i = floor(L_i / 2)``.
 
-The result also holds the peak node ``K`` (``peak_node``), the largest
-``a(n) >> 9`` over every sample of the aligned stream, ``n = 3`` to
-``Nu + 2``, with ``a(n)`` the clamped amplitude of `Basis terms`_. ``K`` is
-the LUT index that the actuator forms for the largest amplitude in the
-slot's data, and the LUT builder uses it to decide which entries count for
-saturation.
+The result also holds the peak node ``K`` (``peak_node``) of the stream
+samples ``x(n)``, ``n = 3`` to ``Nu + 2``:
+
+.. code-block:: text
+
+   K = max over n of  min(floor(sqrt(x.i^2 + x.q^2)), 32767) >> 9
+
+``K`` is the LUT index that the actuator forms for the largest amplitude
+of the slot's data. The first three and the last ``D_last + 5`` samples of
+the capture are not in the stream and do not count.
 
 The sums of a pass are written while the next pass streams, and those of
 the last pass after its final sample. They go out one word per clock in
@@ -1069,7 +1079,11 @@ of one part needs no read-modify-write. Physical word ``80 b + 40 h + t``
 holds term ``t`` of half ``h`` of branch ``b``, and a per-branch bit
 ``CUR`` names the current half. Each branch also has the flags
 ``C_VALID``, ``PREV_VALID`` and ``COMPARE_PENDING`` and the value
-``eps_ref``, all reset to zero, with ``CUR`` reset to 0.
+``eps_ref``, all reset to zero, with ``CUR`` reset to 0. Each half of every
+branch also keeps a node limit (6 bits, reset to 63), and ``L_b`` on
+``node_limit`` is the limit of the current half. A rollback therefore
+returns to the limit of the previous coefficients with them. The limit
+cannot be read over APB.
 
 .. list-table:: Operations on the coefficient store
    :header-rows: 1
@@ -1083,18 +1097,19 @@ holds term ``t`` of half ``h`` of branch ``b``, and a per-branch bit
      - copies the current half into workspace ``940 .. 979`` for the
        builder, with no update and no gain hold
    * - ``OP_COMMIT`` after a slot
-     - copies workspace ``940 .. 979`` into the other half, flips ``CUR``,
-       sets ``PREV_VALID`` to the old ``C_VALID``, sets ``C_VALID`` and
-       ``COMPARE_PENDING`` and stores ``eps_ref``
+     - copies workspace ``940 .. 979`` into the other half, stores
+       ``commit_limit`` (``min(K + 1, 63)`` of the slot) as its limit, flips
+       ``CUR``, sets ``PREV_VALID`` to the old ``C_VALID``, sets ``C_VALID``
+       and ``COMPARE_PENDING`` and stores ``eps_ref``
    * - ``OP_COMMIT`` after a software build
-     - keeps ``CUR``, the coefficients, ``C_VALID`` and ``eps_ref``, and
-       clears ``PREV_VALID`` and ``COMPARE_PENDING``
+     - keeps ``CUR``, the coefficients and their limit, ``C_VALID`` and
+       ``eps_ref``, and clears ``PREV_VALID`` and ``COMPARE_PENDING``
    * - ``OP_ROLLBACK`` (engine or ``BR_CMD.ROLLBACK``)
      - flips ``CUR`` and clears ``PREV_VALID`` and ``COMPARE_PENDING`` if
        ``PREV_VALID`` is set, and clears ``C_VALID`` otherwise
    * - host write of the current half
-     - writes the part, sets ``C_VALID``, clears ``PREV_VALID`` and
-       ``COMPARE_PENDING``
+     - writes the part, sets the limit of the current half to 63, sets
+       ``C_VALID``, clears ``PREV_VALID`` and ``COMPARE_PENDING``
    * - software swap of a LUT bank (``BR_CMD.SWAP``)
      - clears ``C_VALID``, ``PREV_VALID`` and ``COMPARE_PENDING``
 
@@ -1204,7 +1219,7 @@ The builder evaluates, for each DPD branch term ``j`` and node ``i``,
 
 .. code-block:: text
 
-   alpha = i / 64                                  i = 0 .. 63
+   alpha = min(i, L) / 64                          i = 0 .. 63
    P[0] = 1
    P[k] = fl(P[k-1] * alpha)                       k = 1 .. 7
    acc = 0
@@ -1222,24 +1237,26 @@ to -131,072 and fits, while ``2 - 2^-17`` rounds to 131,072 and saturates.
 An infinite part clamps and saturates. A NaN also marks saturation and is
 written as zero.
 
-Saturation counts only at nodes ``i <= L``, where
+Nodes above the node limit ``L`` hold the entry of node ``L``, because
+``alpha`` stops at ``L / 64``. Every entry above ``L`` is therefore a copy
+of the entry at ``L``, saturation included. ``sdf_engine`` sets ``L`` at
+the builder's ``start``:
 
 .. code-block:: text
 
    L = min(K + 1, 63)      build after OP_SOLVE (adaptation slot)
-   L = 63                  build after OP_LOAD (software build)
+   L = L_b                 build after any other operation (software build)
 
-with ``K`` the peak node of the accumulation (``peak_node``), taken at
-``start``. An entry above ``L`` is clamped, or written as zero for a NaN,
-exactly as below ``L``, but it does not mark saturation. The solve sees no
-amplitude above node ``K + 1``, the upper node of the interpolation at
-index ``K``. The entries beyond it are an extrapolation of the polynomial,
-and with a strongly compressing PA they pass the entry range once the loop
-has converged. Counting them would refuse every later slot. A software
-build has no capture, and every node counts. Note that ``K`` comes from one
-capture. A waveform whose largest peaks are rarer than one per capture
-reaches nodes above ``L`` between captures, where a clamped entry can be
-read.
+with ``K`` the peak node of the slot's accumulation (``peak_node``) and
+``L_b`` the node limit stored with the current coefficients of the branch
+(see `Coefficient store`_). The solve sees no amplitude above node
+``K + 1``, the upper node of the interpolation at index ``K``. Evaluated
+there, the polynomial is an extrapolation, and with a strongly compressing
+PA it passes the entry range once the loop has converged, which would
+refuse every later slot. Holding the entry of node ``L`` instead gives a
+larger amplitude the gain of the largest fitted one. A software build of
+coefficients that a slot committed therefore writes the slot's table bit
+for bit, and coefficients that software wrote use every node.
 
 The entries are written in the order ``j = 0 .. 11``, ``i = 0 .. 63``, I
 before Q, through the engine port of the branch's coefficient bank
@@ -1247,10 +1264,10 @@ before Q, through the engine port of the branch's coefficient bank
 i[5:0], part}``, following the handshake of *DPD and PA protection*,
 section Coefficient bank. The builder presents the next write in the clock
 after ``ready``, and it never withdraws a request before its ``ready``.
-After the last write the builder reports ``OUTCOME_DIVERGING`` if any
-counted entry saturated, and ``OUTCOME_OK`` otherwise, so a table with a
-counted saturation is written but never swapped in. ``done`` is high in the
-clock after the ``ready`` of the last write.
+After the last write the builder reports ``OUTCOME_DIVERGING`` if any entry
+saturated, and ``OUTCOME_OK`` otherwise, so a saturated table is written
+but never swapped in. ``done`` is high in the clock after the ``ready`` of
+the last write.
 
 A response with ``error`` set stops the build, and ``done`` follows in the
 next clock with ``OUTCOME_DIVERGING``. No further write is presented. On
