@@ -429,6 +429,7 @@ package sdf_pkg;
   localparam int unsigned ENERGY_ACC_W = 50;
 
   typedef struct packed {
+    lut_index_t peak_node;
     logic [ENERGY_ACC_W-1:0] x_energy;
     logic [ENERGY_ACC_W-1:0] e_energy;
     logic [MAX_BASIS_LIMIT-1:0][FLOOR_LOG2_W-1:0] diag_log2;

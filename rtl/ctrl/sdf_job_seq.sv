@@ -616,11 +616,10 @@ module sdf_job_seq #(
       cmd.cap_ctrl.retire <= 1'b0;
       obs_sw_strobe <= 1'b0;
 
-      // Only the solver reads an operation
+      // Only the solver and the builder read an operation
       cmd.capture.op <= OP_SOLVE;
       cmd.align.op <= OP_SOLVE;
       cmd.accum.op <= OP_SOLVE;
-      cmd.build.op <= OP_SOLVE;
 
       // Ask the scheduler at a boundary
       if (decide_next) begin
@@ -668,6 +667,7 @@ module sdf_job_seq #(
 
       if (go_build) begin
         cmd.build.start <= 1'b1;
+        cmd.build.op <= build_mode ? OP_LOAD : OP_SOLVE;
         cmd.build.branch <= branch;
         cmd.build.buffer <= buffer;
         cmd.build.capture_words <= words;

@@ -194,19 +194,24 @@ module sdf_basis_accum #(
 
   // Form the basis terms and delay x and e to match
   iq_t [NB-1:0] phi;
+  // Only the LUT index of the amplitude is kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [AMP_W-1:0] amplitude;
+  /* verilator lint_on UNUSEDSIGNAL */
   iq_t x_phi;
   error_iq_t e_phi;
 
   sdf_basis_gen #(
       .CFG(CFG)
   ) u_gen (
-      .clk    (clk),
-      .x      (x_sample),
-      .mem_lag(mem_lag),
-      .env_lag(env_lag),
-      .power  (power),
-      .silent (silent),
-      .phi    (phi)
+      .clk      (clk),
+      .x        (x_sample),
+      .mem_lag  (mem_lag),
+      .env_lag  (env_lag),
+      .power    (power),
+      .silent   (silent),
+      .phi      (phi),
+      .amplitude(amplitude)
   );
 
   sdf_delay #(
@@ -226,6 +231,22 @@ module sdf_basis_accum #(
       .din (e_sample),
       .dout(e_phi)
   );
+
+  // Track the largest LUT index of the stream
+  lut_index_t amplitude_node;
+  lut_index_t peak_node;
+
+  assign amplitude_node = amplitude[AMP_W-1-:LUT_ADDR_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_node <= '0;
+    end else if (start.start && !running) begin
+      peak_node <= '0;
+    end else if (tag[AMP_LATENCY].valid && amplitude_node > peak_node) begin
+      peak_node <= amplitude_node;
+    end
+  end
 
   // Fill the lane selects of the next pass, one lane per clock
   sum_kind_e fill_kind;
@@ -514,6 +535,7 @@ module sdf_basis_accum #(
               result.x_energy <= x_energy;
               result.e_energy <= e_energy;
               result.diag_log2 <= diag_log2;
+              result.peak_node <= peak_node;
             end
           end
           default: begin

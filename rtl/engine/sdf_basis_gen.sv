@@ -10,7 +10,8 @@ module sdf_basis_gen #(
     input  logic          [NB-1:0][         sdf_pkg::LAG_W-1:0]   env_lag,
     input  logic          [NB-1:0][sdf_pkg::BASIS_POWER_W-1:0]   power,
     input  logic          [NB-1:0]                                silent,
-    output sdf_pkg::iq_t  [NB-1:0]                                phi
+    output sdf_pkg::iq_t  [NB-1:0]                                phi,
+    output logic          [   sdf_basis_pkg::AMP_W-1:0]           amplitude
 );
 
   import sdf_pkg::*;
@@ -61,8 +62,6 @@ module sdf_basis_gen #(
   );
 
   // Clamp the amplitude to 15 bits
-  amp_t amplitude;
-
   always_ff @(posedge clk) begin
     amplitude <= (root > AMP_MAX) ? AMP_MAX[AMP_W-1:0] : root[AMP_W-1:0];
   end
@@ -186,6 +185,8 @@ module sdf_basis_gen #(
   initial begin
     assert (STAGE_SELECT + 2 == GEN_LATENCY)
     else $error("sdf_basis_gen: GEN_LATENCY does not match the pipeline");
+    assert (STAGE_AMP == AMP_LATENCY)
+    else $error("sdf_basis_gen: AMP_LATENCY does not match the pipeline");
   end
 `endif
 

@@ -5,6 +5,9 @@ package sdf_basis_pkg;
   // Basis generator, clocks from the sample register to the basis terms
   localparam int unsigned GEN_LATENCY = 26;
 
+  // Basis generator, clocks from the sample register to the amplitude
+  localparam int unsigned AMP_LATENCY = 11;
+
   // Lane stages from the basis terms to the accumulator input
   localparam int unsigned LANE_LATENCY = 3;
 

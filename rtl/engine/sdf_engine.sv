@@ -52,6 +52,9 @@ module sdf_engine #(
   ws_rsp_t build_ws_rsp;
   mem_req_t build_bank_req;
   mem_rsp_t build_bank_rsp;
+  lut_index_t slot_limit;
+  lut_index_t [NB-1:0] stored_limit;
+  lut_index_t build_limit;
 
   // Observation scheduler
   sdf_obs_sched #(
@@ -119,6 +122,11 @@ module sdf_engine #(
       .result      (accum_result)
   );
 
+  // Limit the LUT nodes to the one above the slot's peak, or to the limit kept with the coefficients
+  assign slot_limit = (accum_result.peak_node == '1) ? '1 : accum_result.peak_node + 1'b1;
+  assign build_limit = (cmd.build.op == OP_SOLVE) ? slot_limit :
+      stored_limit[cmd.build.branch[BRANCH_W-1:0]];
+
   // Solver and coefficient store
   sdf_solver #(
       .CFG(CFG)
@@ -129,6 +137,7 @@ module sdf_engine #(
       .done            (evt.solver),
       .settings        (eng_cfg),
       .accum_result    (accum_result),
+      .commit_limit    (slot_limit),
       .accum_ws_req    (accum_ws_req),
       .accum_ws_rsp    (accum_ws_rsp),
       .build_ws_req    (build_ws_req),
@@ -139,6 +148,7 @@ module sdf_engine #(
       .swap            (bank_swap),
       .rollback        (bank_rollback),
       .coef_state      (coef_state),
+      .node_limit      (stored_limit),
       .normalized_error(normalized_error)
   );
 
@@ -146,15 +156,16 @@ module sdf_engine #(
   sdf_lut_builder #(
       .CFG(CFG)
   ) u_lut_builder (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .start   (cmd.build),
-      .done    (evt.build),
-      .settings(eng_cfg),
-      .ws_req  (build_ws_req),
-      .ws_rsp  (build_ws_rsp),
-      .bank_req(build_bank_req),
-      .bank_rsp(build_bank_rsp)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (cmd.build),
+      .done      (evt.build),
+      .settings  (eng_cfg),
+      .node_limit(build_limit),
+      .ws_req    (build_ws_req),
+      .ws_rsp    (build_ws_rsp),
+      .bank_req  (build_bank_req),
+      .bank_rsp  (build_bank_rsp)
   );
 
   // Steer the builder's writes to the bank of the branch it was started on

@@ -10,21 +10,22 @@ module sdf_lut_builder #(
     parameter type bank_req_t = sdf_pkg::mem_req_t,
     parameter type bank_rsp_t = sdf_pkg::mem_rsp_t
 ) (
-    input  logic      clk,
+    input  logic                                clk,
     // Assertions sample rst_n in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic      rst_n,
+    input  logic                                rst_n,
     /* verilator lint_on SYNCASYNCNET */
     // The builder needs neither the capture fields of a start command, nor
     // the settings of the other units, nor read data from the bank
     /* verilator lint_off UNUSEDSIGNAL */
-    input  start_t    start,
-    output done_t     done,
-    input  settings_t settings,
-    output ws_req_t   ws_req,
-    input  ws_rsp_t   ws_rsp,
-    output bank_req_t bank_req,
-    input  bank_rsp_t bank_rsp
+    input  start_t                              start,
+    output done_t                               done,
+    input  settings_t                           settings,
+    input  logic      [sdf_pkg::LUT_ADDR_W-1:0] node_limit,
+    output ws_req_t                             ws_req,
+    input  ws_rsp_t                             ws_rsp,
+    output bank_req_t                           bank_req,
+    input  bank_rsp_t                           bank_rsp
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -167,16 +168,19 @@ module sdf_lut_builder #(
   // Settings of the build
   basis_term_t [NT-1:0] basis;
   term_mask_t used;
+  logic [LUT_ADDR_W-1:0] last_node;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       basis <= '0;
-      used  <= '0;
+      used <= '0;
+      last_node <= '0;
     end else if (state == ST_IDLE && start.start && !start.cancel) begin
       for (int unsigned term = 0; term < NT; term++) begin
         basis[term] <= settings.basis[term];
         used[term]  <= term < 32'(settings.basis_count);
       end
+      last_node <= node_limit;
     end
   end
 
@@ -290,15 +294,20 @@ module sdf_lut_builder #(
     end
   end
 
-  // Look up the node power and register the coefficient
-  logic   zero_1;
-  fp32_t  power_1;
+  // Look up the node power, holding the nodes above the limit at the limit
+  logic [LUT_ADDR_W-1:0] sched_node;
+  logic [LUT_ADDR_W-1:0] power_node;
+  logic zero_1;
+  fp32_t power_1;
   cfp32_t coef_2;
-  fp32_t  power_2;
+  fp32_t power_2;
+
+  assign sched_node = {sched_group, sched_slot};
+  assign power_node = (sched_node > last_node) ? last_node : sched_node;
 
   always_ff @(posedge clk) begin
     zero_1  <= sched_zero;
-    power_1 <= NODE_POWER[sched_power][{sched_group, sched_slot}];
+    power_1 <= NODE_POWER[sched_power][power_node];
     coef_2  <= zero_1 ? '0 : ws_rsp.rdata;
     power_2 <= power_1;
   end

@@ -13,26 +13,28 @@ module sdf_solver #(
     parameter type coef_state_t = sdf_pkg::coef_state_t,
     localparam int unsigned NB = CFG.num_branches
 ) (
-    input  logic                    clk,
+    input  logic                         clk,
     // Assertions sample rst_n in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                    rst_n,
+    input  logic                         rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  start_t                  start,
-    output done_t                   done,
-    input  settings_t               settings,
-    input  accum_result_t           accum_result,
-    input  ws_req_t                 accum_ws_req,
-    output ws_rsp_t                 accum_ws_rsp,
-    input  ws_req_t                 build_ws_req,
-    output ws_rsp_t                 build_ws_rsp,
-    input  host_req_t               host_req,
-    output host_rsp_t               host_rsp,
-    input  logic           [NB-1:0] engine_own,
-    input  logic           [NB-1:0] swap,
-    input  logic           [NB-1:0] rollback,
-    output coef_state_t    [NB-1:0] coef_state,
-    output sdf_pkg::fp32_t          normalized_error
+    input  start_t                       start,
+    output done_t                        done,
+    input  settings_t                    settings,
+    input  accum_result_t                accum_result,
+    input  sdf_pkg::lut_index_t          commit_limit,
+    input  ws_req_t                      accum_ws_req,
+    output ws_rsp_t                      accum_ws_rsp,
+    input  ws_req_t                      build_ws_req,
+    output ws_rsp_t                      build_ws_rsp,
+    input  host_req_t                    host_req,
+    output host_rsp_t                    host_rsp,
+    input  logic                [NB-1:0] engine_own,
+    input  logic                [NB-1:0] swap,
+    input  logic                [NB-1:0] rollback,
+    output coef_state_t         [NB-1:0] coef_state,
+    output sdf_pkg::lut_index_t [NB-1:0] node_limit,
+    output sdf_pkg::fp32_t               normalized_error
 );
 
   import sdf_pkg::*;
@@ -167,7 +169,9 @@ module sdf_solver #(
       .commit       (commit),
       .commit_half  (commit_half),
       .commit_error (commit_error),
-      .op_rollback  (op_rollback)
+      .commit_limit (commit_limit),
+      .op_rollback  (op_rollback),
+      .node_limit   (node_limit)
   );
 
   // Give the workspace to the solver while it runs, else to the accumulator or the builder

@@ -6,14 +6,14 @@ module sdf_solver_seq #(
 ) (
     input  logic                                                     clk,
     input  logic                                                     rst_n,
-    // The capture fields of a start command and the alignment and basis
-    // settings belong to the other units
+    // The capture fields of a start command, the alignment and basis
+    // settings and the peak node belong to the other units
     /* verilator lint_off UNUSEDSIGNAL */
     input  sdf_pkg::eng_start_t                                      start,
     output sdf_pkg::eng_done_t                                       done,
     input  sdf_pkg::eng_cfg_t                                        settings,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  sdf_pkg::accum_result_t                                   accum_result,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  sdf_pkg::coef_state_t       [                     NB-1:0] coef_state,
     output logic                                                     busy,
     output logic                                                     flush,

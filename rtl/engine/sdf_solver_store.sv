@@ -25,7 +25,9 @@ module sdf_solver_store #(
     input  logic                                               commit,
     input  logic                                               commit_half,
     input  sdf_pkg::fp32_t                                     commit_error,
-    input  logic                                               op_rollback
+    input  sdf_pkg::lut_index_t                                commit_limit,
+    input  logic                                               op_rollback,
+    output sdf_pkg::lut_index_t  [                     NB-1:0] node_limit
 );
 
   import sdf_pkg::*;
@@ -217,6 +219,24 @@ module sdf_solver_store #(
     end
 
     assign coef_state[branch] = state;
+
+    // Keep the node limit of each half, written with its coefficients
+    lut_index_t [1:0] limit;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        limit <= '{default: '1};
+      end else begin
+        if (selected && commit && commit_half != state.current_half) begin
+          limit[commit_half] <= commit_limit;
+        end
+        if (host_write && host_branch == BRANCH_INDEX_W'(branch)) begin
+          limit[state.current_half] <= '1;
+        end
+      end
+    end
+
+    assign node_limit[branch] = limit[state.current_half];
   end
 
 `ifndef SYNTHESIS

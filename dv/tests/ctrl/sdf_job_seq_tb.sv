@@ -27,6 +27,7 @@ module sdf_job_seq_tb #(
     output logic [   4:0]       start_buffer,
     output logic [   4:0][12:0] start_words,
     output logic [   1:0]       solver_op,
+    output logic [   1:0]       build_op,
     input  logic [   4:0]       unit_done,
     input  logic [   4:0][ 3:0] unit_outcome,
     // Capture buffers
@@ -155,6 +156,7 @@ module sdf_job_seq_tb #(
   assign decide = cmd.sched.decide;
   assign request = cmd.sched.request;
   assign solver_op = cmd.solver.op;
+  assign build_op = cmd.build.op;
   assign slot_basis_count = slot_cfg.basis_count;
   assign consume = cmd.cap_ctrl.consume;
   assign retire = cmd.cap_ctrl.retire;

@@ -150,6 +150,13 @@ class Bench:
                 details = {"unit": UNIT_NAMES[unit], "branch": branch, "buffer": buffer, "words": words}
                 if unit == SOLVER:
                     details["op"] = OP_NAMES[op]
+
+                # Check that the build names the operation that left its coefficients
+                if unit == BUILD:
+                    details["op"] = OP_NAMES[int(dut.build_op.value)]
+                    if self.last_solver is None or details["op"] != OP_NAMES[self.last_solver[0]]:
+                        self.errors.append(f"clock {cycle}: build started with {details['op']} after "
+                                           f"{self.last_solver and OP_NAMES[self.last_solver[0]]}")
                 self.note("start", **details)
                 if unit in self.running:
                     self.errors.append(f"clock {cycle}: {UNIT_NAMES[unit]} started while running")

@@ -58,6 +58,10 @@ def unpack_accum(word):
     return x_energy, e_energy, diag
 
 
+def unpack_peak_node(word):
+    return (word >> (6 * MAX_BASIS + 100)) & 63
+
+
 def unpack_state(word, branch):
     state = (word >> (36 * branch)) & ((1 << 36) - 1)
     return {"valid": state >> 35 & 1, "previous_valid": state >> 34 & 1,
@@ -125,8 +129,8 @@ class SolverBench:
     async def reset(self):
         dut = self.dut
         dut.rst_n.value = 0
-        for name in ("start", "settings", "accum_result", "accum_ws_req", "build_ws_req", "host_req",
-                     "engine_own", "swap", "rollback"):
+        for name in ("start", "settings", "accum_result", "commit_limit", "accum_ws_req", "build_ws_req",
+                     "host_req", "engine_own", "swap", "rollback"):
             getattr(dut, name).value = 0
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
@@ -175,6 +179,9 @@ class SolverBench:
                 await FallingEdge(dut.clk)
                 return response >> 32 & 1, response & 0xFFFFFFFF
         raise AssertionError("coefficient window access not answered in 400 clocks")
+
+    def node_limit(self, branch):
+        return int(self.dut.node_limit.value) >> (6 * branch) & 63
 
     async def strobe(self, name, branch):
         dut = self.dut

@@ -24,6 +24,7 @@ module sdf_solver_tb #(
     output sdf_pkg::eng_done_t              done,
     input  sdf_pkg::eng_cfg_t               settings,
     input  sdf_pkg::accum_result_t          accum_result,
+    input  sdf_pkg::lut_index_t             commit_limit,
     input  sdf_pkg::ws_req_t                accum_ws_req,
     output sdf_pkg::ws_rsp_t                accum_ws_rsp,
     input  sdf_pkg::ws_req_t                build_ws_req,
@@ -34,6 +35,7 @@ module sdf_solver_tb #(
     input  logic                   [NB-1:0] swap,
     input  logic                   [NB-1:0] rollback,
     output sdf_pkg::coef_state_t   [NB-1:0] coef_state,
+    output sdf_pkg::lut_index_t    [NB-1:0] node_limit,
     output sdf_pkg::fp32_t                  normalized_error
 );
 
@@ -46,6 +48,7 @@ module sdf_solver_tb #(
       .done            (done),
       .settings        (settings),
       .accum_result    (accum_result),
+      .commit_limit    (commit_limit),
       .accum_ws_req    (accum_ws_req),
       .accum_ws_rsp    (accum_ws_rsp),
       .build_ws_req    (build_ws_req),
@@ -56,6 +59,7 @@ module sdf_solver_tb #(
       .swap            (swap),
       .rollback        (rollback),
       .coef_state      (coef_state),
+      .node_limit      (node_limit),
       .normalized_error(normalized_error)
   );
 

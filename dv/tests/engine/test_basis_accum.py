@@ -8,7 +8,8 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
-from engine_bench import CLOCK_PS, pack, pack_settings, pack_start, pa_capture, unpack_accum
+from engine_bench import (CLOCK_PS, pack, pack_settings, pack_start, pa_capture, unpack_accum,
+                          unpack_peak_node)
 from model import engine, fp32
 
 HERE = Path(__file__).parent
@@ -77,6 +78,7 @@ class AccumBench:
             done = int(dut.done.value)
             if done >> 4 & 1:
                 result = unpack_accum(int(dut.result.value))
+                self.peak_node = unpack_peak_node(int(dut.result.value))
                 await FallingEdge(dut.clk)
                 return done & 15, clocks, order, result
             await FallingEdge(dut.clk)
@@ -120,6 +122,9 @@ async def accumulate_case(bench, label, basis_count, length, x_capture, e_stream
         failures.append(f"energies {x_energy}, {e_energy}, expected {expected.x_energy}, {expected.e_energy}")
     if diag != expected.diag_log2 + [0] * (len(diag) - basis_count):
         failures.append(f"diagonal positions {diag[:basis_count]}, expected {expected.diag_log2}")
+    peak_node = int(np.max(engine.amplitude(x))) >> 9
+    if bench.peak_node != peak_node:
+        failures.append(f"peak node {bench.peak_node}, expected {peak_node}")
 
     # Check each workspace address written once, in the order of q
     addresses = [address for address, _ in order]
@@ -138,7 +143,7 @@ async def accumulate_case(bench, label, basis_count, length, x_capture, e_stream
                         f"expected {fp32.to_complex(fp32.from_cbits(expected.words[address]))}")
     if wrong:
         failures.append(f"{len(wrong)} of {len(expected.words)} words differ")
-    dut._log.info("%s: %d words compared, %s", label, len(expected.words),
+    dut._log.info("%s: %d words compared, peak node %d, %s", label, len(expected.words), bench.peak_node,
                   "all equal" if not failures else f"{len(failures)} differences")
     return [f"{label}, {basis_count} terms: {text}" for text in failures]
 
@@ -257,7 +262,8 @@ async def bad_settings_and_cancel(dut):
         settings = engine.Settings(basis_count=count)
         outcome, clocks, order, result = await bench.run(settings, engine.default_lags(), 1024, 3, 100)
         dut._log.info("basis count %d: outcome %d after %d clocks, %d writes", count, outcome, clocks, len(order))
-        if outcome != engine.OUTCOME_BAD_SETTINGS or clocks != 1 or order or result != (0, 0, [0] * 40):
+        if (outcome != engine.OUTCOME_BAD_SETTINGS or clocks != 1 or order or result != (0, 0, [0] * 40)
+                or bench.peak_node != 0):
             failures.append(f"basis count {count}: outcome {outcome} after {clocks} clocks, "
                             f"{len(order)} writes, result energies {result[:2]}")
 

@@ -20,6 +20,7 @@ BUILD_BOUND = 4800
 TIMEOUT = 20000
 OUTCOME_OK = 0
 OUTCOME_DIVERGING = 2
+LAST_NODE = ENTRIES - 1
 OUTCOMES = {OUTCOME_OK: "ok", OUTCOME_DIVERGING: "diverging"}
 
 
@@ -91,10 +92,11 @@ def fadd(a, b):
         return flushed(flushed(a) + flushed(b))
 
 
-def node_powers():
+def node_powers(last_node=LAST_NODE):
+    """Powers of alpha = min(node, last_node) / 64 for every node."""
     powers = np.zeros((ENTRIES, 8), dtype=np.float32)
     for node in range(ENTRIES):
-        alpha = np.float32(node / 64)
+        alpha = np.float32(min(node, last_node) / 64)
         powers[node, 0] = np.float32(1.0)
         for power in range(1, 8):
             powers[node, power] = fmul(powers[node, power - 1], alpha)
@@ -116,8 +118,8 @@ def to_entry(value):
     return rounded, False
 
 
-def expected_build(coefs, basis, basis_count):
-    powers = node_powers()
+def expected_build(coefs, basis, basis_count, last_node=LAST_NODE):
+    powers = node_powers(last_node)
     writes = []
     saturated = False
     for lut in range(TERMS):
@@ -145,6 +147,8 @@ class Bench:
         self.refuse_at = None
         self.rng = random.Random(5)
         dut.start.value = pack_start(start=0)
+        dut.node_limit.value = LAST_NODE
+        self.last_node = LAST_NODE
         dut.settings.value = pack_settings(reset_basis(), BUILD_BASIS)
         dut.ws_rsp.value = 0
         dut.bank_rsp.value = 0
@@ -208,16 +212,23 @@ class Bench:
         for t, z in enumerate(coefs):
             self.workspace[WS_COEF + t] = cbits(z)
 
-    async def build(self, coefs, basis, basis_count, cancel_after=None):
-        """Run one build and return the outcome (None when cancelled) and its clocks."""
+    async def build(self, coefs, basis, basis_count, cancel_after=None, last_node=LAST_NODE):
+        """Run one build and return the outcome (None when cancelled) and its clocks.
+
+        The node limit is changed after the start clock, because the builder
+        must take it at its start.
+        """
         dut = self.dut
         self.load(coefs)
         self.writes = []
+        self.last_node = last_node
         dut.settings.value = pack_settings(basis, basis_count)
+        dut.node_limit.value = last_node
         await FallingEdge(dut.clk)
         dut.start.value = pack_start()
         await FallingEdge(dut.clk)
         dut.start.value = pack_start(start=0)
+        dut.node_limit.value = (last_node + 17) % ENTRIES
         for clock in range(1, TIMEOUT):
             if cancel_after is not None and clock == cancel_after:
                 dut.start.value = pack_start(start=0, cancel=1)
@@ -231,7 +242,7 @@ class Bench:
         raise AssertionError(f"no done within {TIMEOUT} clocks")
 
     def check(self, name, coefs, basis, basis_count, outcome):
-        expected, saturated = expected_build(coefs, basis, basis_count)
+        expected, saturated = expected_build(coefs, basis, basis_count, self.last_node)
         assert len(self.writes) == WRITES, f"{name}: {len(self.writes)} writes"
         for index, (got, want) in enumerate(zip(self.writes, expected)):
             assert got == want, f"{name}: write {index} is {got}, expected {want}"
@@ -338,6 +349,21 @@ async def saturation(dut):
     assert entries[(5 << 7)] == 0, "infinity times a zero node must be a NaN, written as zero"
     assert entries[(6 << 7)] == 0 and entries[(6 << 7) | 1] == 65536
     dut._log.info("top nodes: outcome %s, %d clocks", OUTCOMES[outcome], clocks)
+
+    # LUT 4 reaches 2.5 * i / 64 and first saturates at node 52
+    dut._log.info("node limits below, at and above the first saturating node")
+    coefs = [1 + 0j, 0j, 0j, 0j, complex(2.5, -0.5)] + [0j] * 35
+    for last_node, want in ((51, OUTCOME_OK), (52, OUTCOME_DIVERGING), (0, OUTCOME_OK), (30, OUTCOME_OK),
+                            (LAST_NODE, OUTCOME_DIVERGING)):
+        name = f"node limit {last_node}"
+        outcome, clocks = await bench.build(coefs, basis, 5, last_node=last_node)
+        bench.check(name, coefs, basis, 5, outcome)
+        entries = dict(bench.writes)
+        held = [entries[(4 << 7) | (node << 1)] for node in range(last_node, ENTRIES)]
+        assert len(set(held)) == 1, f"{name}: entries above the limit differ from the limit's"
+        dut._log.info("%s: outcome %s, LUT 4 entry %d from node %d up, %d clocks", name, OUTCOMES[outcome],
+                      held[0], last_node, clocks)
+        assert outcome == want, f"{name}: outcome {OUTCOMES[outcome]}"
 
 
 @cocotb.test()

@@ -292,11 +292,27 @@ async def store_operations(dut):
     rng = np.random.default_rng(51)
     failures = []
 
+    # Node limit of each branch's current half, kept here from the rules of the store
+    limits = {branch: [63, 63] for branch in range(4)}
+
     def check(branch, label):
         seen = bench.state(branch)
         expected = model_state(model.branches[branch])
         if seen != expected:
             failures.append(f"{label}: state {seen}, expected {expected}")
+        limit = limits[branch][model.branches[branch].current]
+        if bench.node_limit(branch) != limit:
+            failures.append(f"{label}: node limit {bench.node_limit(branch)}, expected {limit}")
+
+    def commit_limit(branch, before, limit):
+        """Store the limit with the half that a commit after a slot wrote."""
+        if model.branches[branch].current != before:
+            limits[branch][model.branches[branch].current] = limit
+
+    def host_written(branch):
+        limits[branch][model.branches[branch].current] = 63
+
+    check(2, "after reset")
 
     # Refuse window accesses
     dut._log.info("refused window accesses")
@@ -313,6 +329,7 @@ async def store_operations(dut):
     dut._log.info("window writes and reads on branch 2")
     coefficients = list(rng.normal(0, 0.3, bench.max_basis) + 1j * rng.normal(0, 0.3, bench.max_basis))
     await bench.write_coefficients(2, coefficients)
+    host_written(2)
     check(2, "after writes")
     for t in (0, 5, bench.max_basis - 1):
         for part, value in enumerate((coefficients[t].real, coefficients[t].imag)):
@@ -347,9 +364,12 @@ async def store_operations(dut):
     if wrong:
         failures.append(f"load: terms {wrong} differ")
 
-    # Commit after a software build
+    # Commit after a software build, which keeps the limit
+    dut.commit_limit.value = 11
+    before = model.branches[2].current
     outcome, clocks = await bench.run(engine.OP_COMMIT, 2)
     model.commit(2, settings, bench.workspace)
+    commit_limit(2, before, 11)
     check(2, "commit after a load")
 
     # Solve and commit, then grow the error
@@ -357,8 +377,12 @@ async def store_operations(dut):
     phi, e, accum = random_problem(rng, basis_count, 1024, error_scale=0.02)
     found, _ = await solve_case(bench, "first solve", settings, accum, 2)
     failures += found
+    dut.commit_limit.value = 23
+    before = model.branches[2].current
     outcome, clocks = await bench.run(engine.OP_COMMIT, 2)
     model.commit(2, settings, bench.workspace)
+    commit_limit(2, before, 23)
+    dut._log.info("commit with node limit 23: branch 2 reads %d", bench.node_limit(2))
     dut._log.info("commit: outcome %s after %d clocks", OUTCOME.get(outcome, outcome), clocks)
     if clocks > 100:
         failures.append(f"commit took {clocks} clocks")
@@ -387,20 +411,25 @@ async def store_operations(dut):
     model.rollback_op(2)
     check(2, "second rollback")
     await bench.write_coefficients(2, coefficients)
+    host_written(2)
     await bench.strobe("swap", 2)
     model.swap(2)
     check(2, "swap strobe")
     await bench.write_coefficients(2, coefficients)
+    host_written(2)
     await bench.strobe("rollback", 2)
     model.rollback(2)
     check(2, "rollback strobe")
 
     # Commit after a solve of another branch
     await bench.write_coefficients(3, coefficients)
+    host_written(3)
     found, _ = await solve_case(bench, "solve of branch 3", settings, accum, 3)
     failures += found
+    before = model.branches[2].current
     outcome, _ = await bench.run(engine.OP_COMMIT, 2)
     model.commit(2, settings, bench.workspace)
+    commit_limit(2, before, 23)
     check(2, "commit of another branch")
     check(3, "commit of another branch")
 
@@ -410,9 +439,27 @@ async def store_operations(dut):
     model.cancel()
     if await bench.cancel_after(engine.OP_SOLVE, 3, 200):
         failures.append("done of a cancelled solve")
+    before = model.branches[3].current
     outcome, _ = await bench.run(engine.OP_COMMIT, 3)
     model.commit(3, settings, bench.workspace)
+    commit_limit(3, before, 23)
     check(3, "commit after a cancelled solve")
+
+    # Commit a slot on branch 3 with its own limit, then overwrite one part from the host
+    dut._log.info("node limits of branch 3: a slot commit and a host write")
+    found, _ = await solve_case(bench, "second solve of branch 3", settings, accum, 3)
+    failures += found
+    dut.commit_limit.value = 40
+    before = model.branches[3].current
+    outcome, _ = await bench.run(engine.OP_COMMIT, 3)
+    model.commit(3, settings, bench.workspace)
+    commit_limit(3, before, 40)
+    check(3, "slot commit with node limit 40")
+    dut.commit_limit.value = 5
+    await bench.host(1, coef_address(3, 0, 2, 1), fbits(0.25))
+    model.host_write(3, 0, 2, 1, fbits(0.25))
+    host_written(3)
+    check(3, "host write after the commit")
     assert not failures, "; ".join(failures)
 
 

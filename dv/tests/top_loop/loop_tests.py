@@ -192,6 +192,9 @@ for _branch in range(4):
     _name, _test = closed_loop_test(_branch)
     globals()[_name] = _test
 
+# Drop the loop names, because cocotb would find the last test under _test as well and run it twice
+del _name, _test
+
 
 @cocotb.test()
 async def slot_time_default(dut):
