@@ -1,15 +1,16 @@
 """Closed-loop tests of the top level"""
 
 import time
+from dataclasses import dataclass
 
 import numpy as np
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
-from model import engine, fp32
+from model import dpd, engine, fp32
 from tb.bench import resolved, unpack_words
-from loop_model import CARRIER_RMS, CHECK_LAMBDA, LOOP_BASIS_COUNT, check_step, rebuild
-from loop_run import EXPECTED_LAG, OUTCOMES, LoopTop
+from loop_model import CARRIER_RMS, CHECK_LAMBDA, LOOP_BASIS_COUNT, check_step, lut_of, measure_aclr, rebuild
+from loop_run import ACLR_SAMPLES, EXPECTED_LAG, OUTCOMES, POLL_CLOCKS, LoopTop
 
 ADAPTATIONS = 10
 MAX_SLOTS = 16
@@ -23,9 +24,19 @@ OUTCOME_TO_IRQ = 3
 LOOP_PERIOD = 8192
 LOOP_SLOT = 3 * LOOP_PERIOD
 
+# Allow FP32 rounding of the gain hold against the float64 sum
+GAIN_ROUNDING = 2.0 ** -14
+
 
 def branch_count(dut):
     return len(dut.dac_valid)
+
+
+def capture_gain(coefficients, accum):
+    """Linear gain sum(c_t h[t]) / Ex of coefficients over a slot's capture, in float64."""
+    h = np.array([complex(re, im) for re, im in accum.gain_corr[:len(coefficients)]])
+    c = np.array([complex(float(re), float(im)) for re, im in coefficients])
+    return complex(np.dot(c, h) / accum.x_energy)
 
 
 async def check_accepted_slot(top, branch, readback, previous, current):
@@ -62,6 +73,13 @@ async def check_accepted_slot(top, branch, readback, previous, current):
     if wrong:
         failures.append(f"branch {branch}: {len(wrong)} of {len(current)} coefficients differ from the "
                         f"model, first term {wrong[0]}: 0x{words[wrong[0]]:016x} against 0x{model[wrong[0]]:016x}")
+
+    # Check the linear gain hold over the capture
+    gain = capture_gain(current, rebuilt.accum)
+    target = top.settings.gain
+    top.log.info(f"branch {branch}: linear gain over the capture {gain:.7f}, programmed {target}")
+    if abs(gain - target) > GAIN_ROUNDING * abs(target):
+        failures.append(f"branch {branch}: linear gain over the capture {gain:.7f}, programmed {target}")
 
     check = check_step(current, previous, rebuilt, top.settings)
     top.log.info(f"branch {branch}: {check}")
@@ -288,3 +306,139 @@ async def engine_idle(dut):
         assert not status & top.value("BR_STATUS_ENGINE_OWN_MASK"), f"branch {branch} owned by the engine"
         assert underflows == 0, f"branch {branch}: {underflows} underflows of carrier 0"
     assert not top.bench.switch.strobes, f"switch strobed at {top.bench.switch.strobes}"
+
+
+# Gain drift of review finding S4, on one branch
+DRIFT = 1.1 * np.exp(0.3j)
+DRIFT_BRANCH = 0
+CONVERGE_ADAPTATIONS = 4
+RESTORE_ADAPTATIONS = 3
+
+# The linear gain over a 16,384-sample record strays from the gain over the capture by up to 0.003
+# in the model loop, because the predistorter's nonlinear part correlates differently with each
+# stretch of the signal
+RECORD_GAIN_SPREAD = 0.01
+
+# Start recordings in the middle of a chunk, because a recording begins at the chunk boundary,
+# and late enough that a table swapped just before is in the whole record
+RECORD_PHASE = 16
+RECORD_LEAD = 100
+
+
+@dataclass
+class GainState:
+    label: str
+    gain: complex
+    model_gain: complex
+    aclr: object
+
+    def __str__(self):
+        return (f"{self.label}: linear gain {abs(self.gain):.5f} at {np.angle(self.gain):+.5f} rad "
+                f"(model {abs(self.model_gain):.5f} at {np.angle(self.model_gain):+.5f} rad), {self.aclr}")
+
+
+async def record_in_phase(top, branch):
+    """DAC samples of one branch from the same point of the periodic carrier waveform every time."""
+    wait = (RECORD_PHASE - top.bench.clock) % LOOP_SLOT
+    await ClockCycles(top.dut.clk, wait if wait >= RECORD_LEAD else wait + LOOP_SLOT)
+    return await top.bench.record(branch, ACLR_SAMPLES)
+
+
+def record_gain(output, reference):
+    return complex(np.vdot(reference, output) / np.vdot(reference, reference))
+
+
+async def gain_state(top, branch, reference, label):
+    """Linear gain of the DAC output against the identity record, and the model's gain from the window."""
+    output = await record_in_phase(top, branch)
+    coefficients = await top.read_coefficients(branch, LOOP_BASIS_COUNT)
+    lut, _ = lut_of(coefficients, top.settings.basis, LOOP_BASIS_COUNT)
+    model, _ = dpd.actuate(reference, lut, engine.default_lags())
+    state = GainState(label, record_gain(output[3:], reference[3:]), record_gain(model[3:], reference[3:]),
+                      measure_aclr(output, top.amplifiers[branch]))
+    top.log.info(f"branch {branch}: {state}")
+    return state
+
+
+async def release(top, branch, timeout=4 * LOOP_SLOT):
+    """Wait until the engine no longer owns the branch and a last commit has landed."""
+    address = top.value("BRANCH_BASE", branch) + top.value("BR_STATUS")
+    start = top.bench.clock
+    while await top.read(address, "BR_STATUS") & top.value("BR_STATUS_ENGINE_OWN_MASK"):
+        assert top.bench.clock - start < timeout, f"branch {branch}: still owned after {timeout} clocks"
+        await ClockCycles(top.dut.clk, POLL_CLOCKS)
+    await ClockCycles(top.dut.clk, 200)
+
+
+@cocotb.test()
+async def gain_drift(dut):
+    """Coefficients scaled by 1.1 and rotated by 0.3 rad return to the programmed linear gain."""
+    started = time.monotonic()
+    branch = DRIFT_BRANCH
+    top = LoopTop(dut, branch_count(dut), period=LOOP_PERIOD)
+    await top.start()
+    top.slot_length = await top.program(basis_count=LOOP_BASIS_COUNT, capture_length=2048, lam=0.0,
+                                        slot_length=LOOP_SLOT)
+    target = top.settings.gain
+    await top.load_identity(branch)
+    await top.build(branch)
+
+    # Record the DPD input through the identity table
+    reference = await record_in_phase(top, branch)
+    first = measure_aclr(reference, top.amplifiers[branch])
+    dut._log.info(f"branch {branch}: identity coefficients, {first}")
+
+    # Converge from identity
+    _, count = await top.outcome(branch)
+    await top.enable(branch)
+    accepted = slots = 0
+    while accepted < CONVERGE_ADAPTATIONS and slots < MAX_SLOTS:
+        readback = await top.wait_outcome(branch, count, timeout=2 * top.slot_length + 20000)
+        count = readback.count
+        slots += 1
+        accepted += readback.code == engine.OUTCOME_OK
+        dut._log.info(f"branch {branch} slot {slots}: {OUTCOMES[readback.code]}, {accepted} accepted")
+    await top.enable(branch, False)
+    assert accepted == CONVERGE_ADAPTATIONS, f"branch {branch}: {accepted} adaptations in {slots} slots"
+    await release(top, branch)
+    states = [await gain_state(top, branch, reference, "converged")]
+
+    # Scale and rotate every coefficient, then build
+    for t, (re, im) in enumerate(await top.read_coefficients(branch, LOOP_BASIS_COUNT)):
+        value = complex(float(re), float(im)) * DRIFT
+        await top.write(top.coef_address(branch, t, 0), fp32.to_bits(np.float32(value.real)), "coefficient")
+        await top.write(top.coef_address(branch, t, 1), fp32.to_bits(np.float32(value.imag)), "coefficient")
+    await top.build(branch)
+    drifted = await gain_state(top, branch, reference, "scaled and rotated")
+    states.append(drifted)
+    ratio = drifted.gain / states[0].gain
+    dut._log.info(f"branch {branch}: gain moved by {abs(ratio):.5f} at {np.angle(ratio):+.5f} rad")
+
+    # Adapt from the drifted table, checking every accepted slot on its held capture
+    await top.write_engine("ENG_CAP_HOLD", 1)
+    failures = []
+    for adaptation in range(RESTORE_ADAPTATIONS):
+        more, _ = await adapt_once(top, branch, LOOP_BASIS_COUNT)
+        failures += more
+        states.append(await gain_state(top, branch, reference, f"adaptation {adaptation + 1} after the drift"))
+        buffer = await top.held_buffer(branch)
+        if buffer is not None:
+            failures.append(f"adaptation {adaptation + 1} after the drift left buffer {buffer} held")
+            await top.free(buffer)
+
+    # Compare the gains and the ACLR
+    dut._log.info(f"branch {branch}: ACLR {first.worst_db:.1f} dBc with identity, then "
+                  f"{', '.join(f'{s.aclr.worst_db:.1f}' for s in states)} dBc, {top.bench.clock} clocks in "
+                  f"{time.monotonic() - started:.0f} s")
+    for state in states:
+        if abs(state.gain - state.model_gain) > GAIN_ROUNDING:
+            failures.append(f"{state.label}: DAC gain {state.gain:.6f} against the model's {state.model_gain:.6f}")
+    for state in states[:1] + states[2:]:
+        if abs(state.gain - target) > RECORD_GAIN_SPREAD:
+            failures.append(f"{state.label}: linear gain {state.gain:.5f}, programmed {target}")
+    if abs(ratio - DRIFT) > RECORD_GAIN_SPREAD:
+        failures.append(f"the scaled table moved the gain by {ratio:.5f}, not {DRIFT:.5f}")
+    improvement = first.worst_db - states[-1].aclr.worst_db
+    if improvement < ACLR_GAIN_DB:
+        failures.append(f"ACLR lowered by {improvement:.1f} dB after the drift")
+    assert not failures, "; ".join(failures)
