@@ -311,12 +311,12 @@ async def engine_idle(dut):
 # Gain drift of review finding S4, on one branch
 DRIFT = 1.1 * np.exp(0.3j)
 DRIFT_BRANCH = 0
-CONVERGE_ADAPTATIONS = 4
-RESTORE_ADAPTATIONS = 3
+CONVERGE_ADAPTATIONS = 3
+RESTORE_ADAPTATIONS = 2
 
-# The linear gain over a 16,384-sample record strays from the gain over the capture by up to 0.003
-# in the model loop, because the predistorter's nonlinear part correlates differently with each
-# stretch of the signal
+# Allow the linear gain over a record to stray from the gain over the capture, because the
+# predistorter's nonlinear part correlates differently with each stretch of the signal. The model
+# loop strays by up to 0.003 over 40,000 samples.
 RECORD_GAIN_SPREAD = 0.01
 
 # Start recordings in the middle of a chunk, because a recording begins at the chunk boundary,
