@@ -212,7 +212,8 @@ clock.
        before, the start comes two clocks after that ``done``.
    * - 10
      - Build
-     - ``build.start`` in the clock after the solver's ``done``
+     - ``build.start`` with ``OP_SOLVE`` in the clock after the solver's
+       ``done``
      - The builder writes the shadow bank of branch ``b``.
    * - 11
      - Slot end
@@ -441,8 +442,8 @@ In the build slot starting at boundary ``B``:
    copies ``eng_cfg`` into ``slot_cfg``.
 #. ``solver.start`` with ``OP_LOAD`` follows in ``W + 1``, or two clocks
    after the ``done`` of an ``OP_COMMIT`` that is still running.
-#. ``build.start`` follows in the clock after the ``done`` of
-   ``OP_LOAD``.
+#. ``build.start`` with ``OP_LOAD`` follows in the clock after the
+   ``done`` of ``OP_LOAD``.
 #. In the clock after the builder's ``done`` with ``OUTCOME_OK`` the
    sequencer raises ``bank_cmd[b].swap``, starts the solver with
    ``OP_COMMIT`` and records ``OUTCOME_OK``.
@@ -493,6 +494,23 @@ as divergence and rolls the branch back. A trip counts whenever it happens
 in that time, also between the branch's slots and when software clears it
 before the next slot. A silent or low-power capture leaves the comparison
 pending.
+
+LUT entries beyond the signal
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A solve fits the LUTs only up to the largest amplitude in its slot's
+stream. Above node ``K + 1``, where ``K`` is the LUT index of that amplitude
+over the stream samples ``n = 3`` to ``Nu + 2``, every LUT of the slot's
+table holds its entry of node ``K + 1``. The limit is kept with the
+committed coefficients, so a later software build of them gives the same
+table. *Adaptation engine*, section LUT builder, gives the rule.
+
+Once a table has passed its trial, nothing reopens the trial when the
+signal grows. If the signal then reaches amplitudes above the table's
+limit, the table stays in use and gives those amplitudes the gain of its
+limit node. Later slots on the branch can be refused as clipped, trip the
+branch or end diverging until a solve fits the louder signal, or until you
+roll the branch back, build new coefficients or write them.
 
 Linear gain hold
 ~~~~~~~~~~~~~~~~
