@@ -137,6 +137,7 @@ class AccumResult:
     diag_log2: list
     words: dict
     passes: int
+    peak_node: int = 0
 
 
 def accumulate(x, e, basis, basis_count, lags):
@@ -149,6 +150,9 @@ def accumulate(x, e, basis, basis_count, lags):
     x = np.asarray(x)
     e = np.asarray(e)[3:]
     phi_re, phi_im = basis_terms(x, basis, basis_count, lags)
+
+    # Find the peak node over every stream sample, the three lag-line fills included
+    peak_node = int(amplitude(x).max()) >> 9
     x = x[3:]
     x_re = np.asarray(x.real, dtype=np.int64)
     x_im = np.asarray(x.imag, dtype=np.int64)
@@ -175,7 +179,7 @@ def accumulate(x, e, basis, basis_count, lags):
     for t, value in enumerate(gain_corr):
         words[WS_GAIN + t] = fp32.cbits(fp32.cfrom_int(*value))
     return AccumResult(gram, corr, gain_corr, x_energy, e_energy, diag_log2, words,
-                       pass_count(basis_count))
+                       pass_count(basis_count), peak_node)
 
 
 def accumulate_clocks(basis_count, usable):
@@ -338,9 +342,15 @@ class BranchState:
     previous_valid: bool = False
     compare_pending: bool = False
     error_ref: int = 0
+    limits: list = field(default_factory=lambda: [63, 63])
 
     def coefficients(self, count):
         return [fp32.from_cbits(self.halves[self.current][t] or 0) for t in range(count)]
+
+    @property
+    def limit(self):
+        """L_b, the node limit of the current coefficients."""
+        return self.limits[self.current]
 
 
 @dataclass
@@ -371,6 +381,7 @@ class Solver:
         old = state.halves[state.current][term] or 0
         shift = 32 * part
         state.halves[state.current][term] = (old & ~(0xFFFFFFFF << shift)) | ((word & 0xFFFFFFFF) << shift)
+        state.limits[state.current] = 63
         state.valid = True
         state.previous_valid = False
         state.compare_pending = False
@@ -409,11 +420,12 @@ class Solver:
         self.last = None
         return OUTCOME_OK
 
-    def commit(self, branch, settings, workspace):
+    def commit(self, branch, settings, workspace, limit=63):
         """Commit after an accepted solve of the same branch, otherwise no change.
 
         Terms from B to 39 are written with zero and the others from the
-        workspace, where the accepted solve left c_out.
+        workspace, where the accepted solve left c_out. limit is the slot's
+        commit_limit, min(K + 1, 63), and is kept with the new half.
         """
         # A BR_CMD.ROLLBACK strobe between the solve and the commit is taken not to void
         # the commit, because only OP_ROLLBACK and cancel are named for that.
@@ -424,6 +436,7 @@ class Solver:
         other = state.current ^ 1
         for t in range(MAX_BASIS):
             state.halves[other][t] = workspace.get(WS_COEF + t, 0) if t < settings.basis_count else 0
+        state.limits[other] = limit
         state.current = other
         state.previous_valid = state.valid
         state.valid = True
@@ -598,12 +611,20 @@ def solve_clocks_bound(basis_count):
 
 
 # Build the LUTs
-def build_luts(coefficients, basis, basis_count):
-    """LUT entries (term, node, part) and whether any entry saturated."""
+def node_limit(op, peak_node, stored_limit):
+    """Node limit L of a build that follows op, from the slot's K or the branch's stored L_b."""
+    return min(peak_node + 1, 63) if op == OP_SOLVE else stored_limit
+
+
+def build_luts(coefficients, basis, basis_count, limit=63):
+    """LUT entries (term, node, part) and whether any entry saturated.
+
+    Nodes above limit repeat the entry of node limit.
+    """
     entries = np.zeros((DPD_TERMS, 64, 2), dtype=np.int64)
     saturated = False
     for node in range(64):
-        alpha = np.float32(node / 64)
+        alpha = np.float32(min(node, limit) / 64)
         powers = [np.float32(1.0)]
         for _ in range(7):
             powers.append(fp32.mul(powers[-1], alpha))

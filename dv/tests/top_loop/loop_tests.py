@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from model import dpd, engine, fp32
 from tb.bench import resolved, unpack_words
-from loop_model import CARRIER_RMS, CHECK_LAMBDA, LOOP_BASIS_COUNT, check_step, lut_of, measure_aclr, rebuild
+from loop_model import CARRIER_RMS, CHECK_LAMBDA, LOOP_BASIS_COUNT, check_step, measure_aclr, rebuild
 from loop_run import ACLR_SAMPLES, EXPECTED_LAG, OUTCOMES, POLL_CLOCKS, LoopTop
 
 ADAPTATIONS = 10
@@ -48,6 +48,7 @@ async def check_accepted_slot(top, branch, readback, previous, current):
     x, y = await top.read_capture(buffer, top.capture_length)
     await top.free(buffer)
     rebuilt = rebuild(x, y, top.settings, engine.default_lags(), previous)
+    top.last_slot = rebuilt
     aligned = rebuilt.aligned
     if aligned.outcome != engine.OUTCOME_OK or rebuilt.result.outcome != engine.OUTCOME_OK:
         return [f"branch {branch}: the model refuses the captured slot (alignment "
@@ -333,8 +334,9 @@ class GainState:
     aclr: object
 
     def __str__(self):
-        return (f"{self.label}: linear gain {abs(self.gain):.5f} at {np.angle(self.gain):+.5f} rad "
-                f"(model {abs(self.model_gain):.5f} at {np.angle(self.model_gain):+.5f} rad), {self.aclr}")
+        model = "no model" if self.model_gain is None else \
+            f"model {abs(self.model_gain):.5f} at {np.angle(self.model_gain):+.5f} rad"
+        return f"{self.label}: linear gain {abs(self.gain):.5f} at {np.angle(self.gain):+.5f} rad ({model}), {self.aclr}"
 
 
 async def record_in_phase(top, branch):
@@ -348,13 +350,19 @@ def record_gain(output, reference):
     return complex(np.vdot(reference, output) / np.vdot(reference, reference))
 
 
-async def gain_state(top, branch, reference, label):
-    """Linear gain of the DAC output against the identity record, and the model's gain from the window."""
+async def gain_state(top, branch, reference, label, limit=None):
+    """Linear gain of the DAC output against the identity record, and the model's gain from the window.
+
+    The model needs the node limit of the table in use, so it is left out when the limit is unknown.
+    """
     output = await record_in_phase(top, branch)
-    coefficients = await top.read_coefficients(branch, LOOP_BASIS_COUNT)
-    lut, _ = lut_of(coefficients, top.settings.basis, LOOP_BASIS_COUNT)
-    model, _ = dpd.actuate(reference, lut, engine.default_lags())
-    state = GainState(label, record_gain(output[3:], reference[3:]), record_gain(model[3:], reference[3:]),
+    model_gain = None
+    if limit is not None:
+        coefficients = await top.read_coefficients(branch, LOOP_BASIS_COUNT)
+        entries, _ = engine.build_luts(coefficients, top.settings.basis, LOOP_BASIS_COUNT, limit=limit)
+        model, _ = dpd.actuate(reference, entries[..., 0] + 1j * entries[..., 1], engine.default_lags())
+        model_gain = record_gain(model[3:], reference[3:])
+    state = GainState(label, record_gain(output[3:], reference[3:]), model_gain,
                       measure_aclr(output, top.amplifiers[branch]))
     top.log.info(f"branch {branch}: {state}")
     return state
@@ -409,7 +417,7 @@ async def gain_drift(dut):
         await top.write(top.coef_address(branch, t, 0), fp32.to_bits(np.float32(value.real)), "coefficient")
         await top.write(top.coef_address(branch, t, 1), fp32.to_bits(np.float32(value.imag)), "coefficient")
     await top.build(branch)
-    drifted = await gain_state(top, branch, reference, "scaled and rotated")
+    drifted = await gain_state(top, branch, reference, "scaled and rotated", limit=63)
     states.append(drifted)
     ratio = drifted.gain / states[0].gain
     dut._log.info(f"branch {branch}: gain moved by {abs(ratio):.5f} at {np.angle(ratio):+.5f} rad")
@@ -418,9 +426,14 @@ async def gain_drift(dut):
     await top.write_engine("ENG_CAP_HOLD", 1)
     failures = []
     for adaptation in range(RESTORE_ADAPTATIONS):
+        top.last_slot = None
         more, _ = await adapt_once(top, branch, LOOP_BASIS_COUNT)
         failures += more
-        states.append(await gain_state(top, branch, reference, f"adaptation {adaptation + 1} after the drift"))
+        rebuilt = top.last_slot
+        limit = None if rebuilt is None or rebuilt.accum is None else \
+            engine.node_limit(engine.OP_SOLVE, rebuilt.accum.peak_node, None)
+        states.append(await gain_state(top, branch, reference, f"adaptation {adaptation + 1} after the drift",
+                                       limit=limit))
         buffer = await top.held_buffer(branch)
         if buffer is not None:
             failures.append(f"adaptation {adaptation + 1} after the drift left buffer {buffer} held")
@@ -431,7 +444,7 @@ async def gain_drift(dut):
                   f"{', '.join(f'{s.aclr.worst_db:.1f}' for s in states)} dBc, {top.bench.clock} clocks in "
                   f"{time.monotonic() - started:.0f} s")
     for state in states:
-        if abs(state.gain - state.model_gain) > GAIN_ROUNDING:
+        if state.model_gain is not None and abs(state.gain - state.model_gain) > GAIN_ROUNDING:
             failures.append(f"{state.label}: DAC gain {state.gain:.6f} against the model's {state.model_gain:.6f}")
     for state in states[:1] + states[2:]:
         if abs(state.gain - target) > RECORD_GAIN_SPREAD:
