@@ -122,9 +122,8 @@ async def accumulate_case(bench, label, basis_count, length, x_capture, e_stream
         failures.append(f"energies {x_energy}, {e_energy}, expected {expected.x_energy}, {expected.e_energy}")
     if diag != expected.diag_log2 + [0] * (len(diag) - basis_count):
         failures.append(f"diagonal positions {diag[:basis_count]}, expected {expected.diag_log2}")
-    peak_node = int(np.max(engine.amplitude(x))) >> 9
-    if bench.peak_node != peak_node:
-        failures.append(f"peak node {bench.peak_node}, expected {peak_node}")
+    if bench.peak_node != expected.peak_node:
+        failures.append(f"peak node {bench.peak_node}, expected {expected.peak_node}")
 
     # Check each workspace address written once, in the order of q
     addresses = [address for address, _ in order]

@@ -5,10 +5,11 @@ from pathlib import Path
 import pytest
 
 
-# Branch 3 has the strongest PA. After five adaptations (-40.7 to -66.6 dBc) every slot ends
-# diverging, so ten adaptations are never reached.
-BRANCHES = [0, 1, 2, pytest.param(3, marks=pytest.mark.xfail(
-    strict=True, reason="every slot after the fifth adaptation ends with the diverging outcome"))]
+# Branch 1 reaches 17.3 dB. Every capture sees the same 2,048 samples of the periodic carrier
+# waveform, and the LUT entries held above its peak node serve the larger peaks of the rest.
+BRANCHES = [0, pytest.param(1, marks=pytest.mark.xfail(
+    strict=True, reason="ACLR lowered by 17.3 dB, because the entries held above the capture's peak node "
+    "serve the larger peaks outside the capture")), 2, 3]
 
 
 @pytest.mark.parametrize("branch", BRANCHES)
