@@ -5,11 +5,12 @@ from pathlib import Path
 import pytest
 
 
-# Branch 1 reaches 17.3 dB. Every capture sees the same 2,048 samples of the periodic carrier
-# waveform, and the LUT entries held above its peak node serve the larger peaks of the rest.
+# Branch 1 reached 17.3 dB. Every capture sees the same 2,048 samples of the periodic carrier
+# waveform, so the LUT entries held above its peak node serve the larger peaks of the rest. In the
+# model loop on the same PA, holding them lowers the gain after ten adaptations by about 10 dB.
 BRANCHES = [0, pytest.param(1, marks=pytest.mark.xfail(
-    strict=True, reason="ACLR lowered by 17.3 dB, because the entries held above the capture's peak node "
-    "serve the larger peaks outside the capture")), 2, 3]
+    strict=True, reason="ACLR lowered by 17.3 dB, with the LUT entries above the capture's peak node held")),
+    2, 3]
 
 
 @pytest.mark.parametrize("branch", BRANCHES)
