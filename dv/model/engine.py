@@ -425,7 +425,7 @@ class Solver:
 
         Terms from B to 39 are written with zero and the others from the
         workspace, where the accepted solve left c_out. limit is the slot's
-        commit_limit, min(K + 1, 63), and is kept with the new half.
+        commit_limit, min(K + 1 + NODE_MARGIN, 63), and is kept with the new half.
         """
         # A BR_CMD.ROLLBACK strobe between the solve and the commit is taken not to void
         # the commit, because only OP_ROLLBACK and cancel are named for that.
@@ -611,9 +611,15 @@ def solve_clocks_bound(basis_count):
 
 
 # Build the LUTs
+
+# Fit 12 nodes above the slot's peak node. A capture rarely holds the largest peaks of the signal,
+# and on the strongest PA the polynomial passes the entry range only from about node 62.
+NODE_MARGIN = 12
+
+
 def node_limit(op, peak_node, stored_limit):
     """Node limit L of a build that follows op, from the slot's K or the branch's stored L_b."""
-    return min(peak_node + 1, 63) if op == OP_SOLVE else stored_limit
+    return min(peak_node + 1 + NODE_MARGIN, 63) if op == OP_SOLVE else stored_limit
 
 
 def build_luts(coefficients, basis, basis_count, limit=63):

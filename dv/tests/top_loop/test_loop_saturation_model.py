@@ -4,7 +4,8 @@ import numpy as np
 import pytest
 
 from model import dpd, engine, fp32
-from loop_model import ModelLoop, measure_aclr
+from loop_model import CARRIER_RATE, CARRIER_RMS, CHANNEL_BANDWIDTH, ModelLoop, measure_aclr
+from tb.loop import band_limited
 
 # LUT 0 of 1 + 1.5 |x|^2 passes the entry range between nodes 52 and 53
 RAMP_BASIS = [(0, 0), (0, 2)]
@@ -14,6 +15,12 @@ STRONGEST_BRANCH = 3
 ADAPTATIONS = 10
 MAX_SLOTS = 16
 ACLR_GAIN_DB = 20.0
+
+# Carrier waveform of the top-level closed loop, one slot long, and a capture whose peak node lies 11
+# nodes below the peak node of the waveform on branch 0
+TOP_PERIOD = 6 * 8192
+TOP_SEED = 11
+FIXED_START = 1000
 
 
 def ramp_entry(node):
@@ -83,9 +90,11 @@ def test_peak_node_of_stream():
 
 
 def test_limit_of_operation():
-    """A build after a solve uses K + 1 up to 63, and any other build the stored limit."""
-    assert engine.node_limit(engine.OP_SOLVE, 30, 63) == 31
-    assert engine.node_limit(engine.OP_SOLVE, 62, 63) == 63
+    """A build after a solve uses K + 13 up to 63, and any other build the stored limit."""
+    assert engine.node_limit(engine.OP_SOLVE, 0, 63) == 13
+    assert engine.node_limit(engine.OP_SOLVE, 30, 63) == 43
+    assert engine.node_limit(engine.OP_SOLVE, 50, 63) == 63
+    assert engine.node_limit(engine.OP_SOLVE, 49, 63) == 62
     assert engine.node_limit(engine.OP_SOLVE, 63, 12) == 63
     assert engine.node_limit(engine.OP_LOAD, 0, 40) == 40
 
@@ -123,9 +132,18 @@ def test_store_keeps_limit():
     assert state.limit == 63
 
 
-def test_model_loop_strongest_pa():
-    """The model loop adapts ten times on the strongest PA and lowers the ACLR by 20 dB."""
-    loop = HeldLoop(branch=STRONGEST_BRANCH)
+class FixedStart:
+    """Stand-in for the loop's generator that starts every capture at the same sample."""
+
+    def __init__(self, start):
+        self.start = start
+
+    def integers(self, low, high):
+        return self.start
+
+
+def adapt(loop):
+    """Adapt until ten slots are accepted and return the count and the ACLR before and after."""
     accepted = 0
     while accepted < ADAPTATIONS and len(loop.slots) < MAX_SLOTS:
         slot = loop.slot()
@@ -136,6 +154,30 @@ def test_model_loop_strongest_pa():
     last = measure_aclr(loop.dac(), loop.amplifier)
     print(f"{accepted} accepted in {len(loop.slots)} slots ({loop.solver.beyond} saturated above the limit "
           f"only), {first} with identity, then {last}")
+    return accepted, first, last
+
+
+def test_model_loop_strongest_pa():
+    """The model loop adapts ten times on the strongest PA and lowers the ACLR by 20 dB."""
+    loop = HeldLoop(branch=STRONGEST_BRANCH)
+    accepted, first, last = adapt(loop)
     assert loop.solver.beyond, "no table saturated above its limit, so the limit was not exercised"
+    assert accepted == ADAPTATIONS
+    assert first.worst_db - last.worst_db >= ACLR_GAIN_DB
+
+
+@pytest.mark.parametrize("branch", range(4))
+def test_model_loop_same_capture(branch):
+    """With the same capture in every slot, ten adaptations lower the ACLR of every branch by 20 dB."""
+    loop = HeldLoop(branch=branch)
+
+    # Repeat the top level's waveform and capture the same samples in every slot
+    loop.x = band_limited(TOP_PERIOD, CHANNEL_BANDWIDTH, CARRIER_RMS, CARRIER_RATE * 6, TOP_SEED + branch)
+    loop.rng = FixedStart(FIXED_START)
+    capture = loop.x[FIXED_START + 3:FIXED_START + 2048]
+    print(f"branch {branch}: capture peak node {int(np.abs(capture).max()) >> 9}, waveform peak node "
+          f"{int(np.abs(loop.x[:40000]).max()) >> 9}")
+
+    accepted, first, last = adapt(loop)
     assert accepted == ADAPTATIONS
     assert first.worst_db - last.worst_db >= ACLR_GAIN_DB
