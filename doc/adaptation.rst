@@ -499,11 +499,15 @@ LUT entries beyond the signal
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A solve fits the LUTs only up to the largest amplitude in its slot's
-stream. Above node ``K + 1``, where ``K`` is the LUT index of that amplitude
-over the stream samples ``n = 3`` to ``Nu + 2``, every LUT of the slot's
-table holds its entry of node ``K + 1``. The limit is kept with the
+stream, at LUT index ``K`` over the stream samples ``n = 3`` to
+``Nu + 2``. The slot's table follows the polynomial up to the node limit
+``L``, a fixed margin of nodes above ``K + 1``, and every LUT holds its
+entry of node ``L`` above it. The margin is there because the signal
+outside the capture has larger peaks than the capture, and a gain held
+flat just above ``K + 1`` costs ACLR on them. The limit is kept with the
 committed coefficients, so a later software build of them gives the same
-table. *Adaptation engine*, section LUT builder, gives the rule.
+table. *Adaptation engine*, section LUT builder, gives the rule and the
+margin.
 
 Once a table has passed its trial, nothing reopens the trial when the
 signal grows. If the signal then reaches amplitudes above the table's

@@ -1098,7 +1098,7 @@ cannot be read over APB.
        builder, with no update and no gain hold
    * - ``OP_COMMIT`` after a slot
      - copies workspace ``940 .. 979`` into the other half, stores
-       ``commit_limit`` (``min(K + 1, 63)`` of the slot) as its limit, flips
+       ``commit_limit`` (the slot's ``L``, see `LUT builder`_) as its limit, flips
        ``CUR``, sets ``PREV_VALID`` to the old ``C_VALID``, sets ``C_VALID``
        and ``COMPARE_PENDING`` and stores ``eps_ref``
    * - ``OP_COMMIT`` after a software build
@@ -1244,19 +1244,33 @@ the builder's ``start``:
 
 .. code-block:: text
 
-   L = min(K + 1, 63)      build after OP_SOLVE (adaptation slot)
+   L = min(K + 1 + M, 63)  build after OP_SOLVE (adaptation slot), M = 12
    L = L_b                 build after any other operation (software build)
 
-with ``K`` the peak node of the slot's accumulation (``peak_node``) and
-``L_b`` the node limit stored with the current coefficients of the branch
-(see `Coefficient store`_). The solve sees no amplitude above node
-``K + 1``, the upper node of the interpolation at index ``K``. Evaluated
-there, the polynomial is an extrapolation, and with a strongly compressing
-PA it passes the entry range once the loop has converged, which would
-refuse every later slot. Holding the entry of node ``L`` instead gives a
-larger amplitude the gain of the largest fitted one. A software build of
-coefficients that a slot committed therefore writes the slot's table bit
-for bit, and coefficients that software wrote use every node.
+with ``K`` the peak node of the slot's accumulation (``peak_node``), ``M``
+the node margin (``sdf_pkg::LUT_NODE_MARGIN``) and ``L_b`` the node limit
+stored with the current coefficients of the branch (see `Coefficient
+store`_). The solve sees no amplitude above node ``K + 1``, the upper node
+of the interpolation at index ``K``. Far above it the polynomial is an
+extrapolation, and with a strongly compressing PA it passes the entry range
+once the loop has converged, which would refuse every later slot. Holding
+the entry of node ``L`` instead gives a larger amplitude the gain of the
+node limit. A software build of coefficients that a slot committed
+therefore writes the slot's table bit for bit, and coefficients that
+software wrote use every node.
+
+The margin keeps the polynomial for ``M`` nodes above ``K + 1`` because
+the signal outside the capture has larger peaks than the capture, and a
+gain held flat just above ``K + 1`` costs ACLR on those peaks. The value
+was chosen with the reference model's loop of
+``dv/tests/top_loop/test_loop_saturation_model.py``, run with the margin
+set per run (ten adaptations from identity, 2,048-sample captures, the four
+PA models of the closed-loop test, one fixed capture position per branch).
+With ``M = 12`` the ACLR was lowered by at least 25.4 dB on every branch,
+against 11.0 dB with ``M = 0`` and 21.0 dB with ``M = 8``. With no limit
+(``L = 63``) branch 3 ended 11 of 16 slots diverging, because its entries
+at nodes 62 and 63 saturate, although its peak nodes stayed between 26
+and 35.
 
 The entries are written in the order ``j = 0 .. 11``, ``i = 0 .. 63``, I
 before Q, through the engine port of the branch's coefficient bank
