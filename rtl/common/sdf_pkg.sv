@@ -265,6 +265,11 @@ package sdf_pkg;
   localparam int unsigned BASIS_POWER_W = 3;
   localparam int unsigned BRANCH_INDEX_W = $clog2(MAX_BRANCHES);
 
+  // Fit the LUTs this many nodes past the node above a slot's peak. The
+  // signal outside the capture has larger peaks, and a gain held flat just
+  // above the capture's peak costs ACLR on them.
+  localparam int unsigned LUT_NODE_MARGIN = 12;
+
   // Capture buffer read port, answered CAP_READ_LATENCY clocks later
   localparam int unsigned CAP_WORDS = MAX_CAPTURE_LIMIT / SAMPLES_PER_CLK;
   localparam int unsigned CAP_ADDR_W = $clog2(CAP_WORDS);

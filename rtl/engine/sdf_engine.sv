@@ -52,6 +52,7 @@ module sdf_engine #(
   ws_rsp_t build_ws_rsp;
   mem_req_t build_bank_req;
   mem_rsp_t build_bank_rsp;
+  logic [LUT_ADDR_W:0] slot_reach;
   lut_index_t slot_limit;
   lut_index_t [NB-1:0] stored_limit;
   lut_index_t build_limit;
@@ -122,8 +123,9 @@ module sdf_engine #(
       .result      (accum_result)
   );
 
-  // Limit the LUT nodes to the one above the slot's peak, or to the limit kept with the coefficients
-  assign slot_limit = (accum_result.peak_node == '1) ? '1 : accum_result.peak_node + 1'b1;
+  // Limit the LUT nodes to a margin above the slot's peak, or to the limit kept with the coefficients
+  assign slot_reach = {1'b0, accum_result.peak_node} + (LUT_ADDR_W + 1)'(LUT_NODE_MARGIN + 1);
+  assign slot_limit = slot_reach[LUT_ADDR_W] ? '1 : slot_reach[LUT_ADDR_W-1:0];
   assign build_limit = (cmd.build.op == OP_SOLVE) ? slot_limit :
       stored_limit[cmd.build.branch[BRANCH_W-1:0]];
 
@@ -188,6 +190,10 @@ module sdf_engine #(
   assign build_bank_rsp = bank_rsp[build_branch];
 
 `ifndef SYNTHESIS
+  if (LUT_NODE_MARGIN + 1 >= LUT_ENTRIES) begin : g_margin_check
+    $error("sdf_engine: LUT_NODE_MARGIN must leave the node limit below the LUT size");
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) cmd.build.start |-> 32'(cmd.build.branch) < NB)
   else $error("sdf_engine: build started for a branch that the build does not have");
   assert property (@(posedge clk) disable iff (!rst_n) cmd.accum.start |-> 32'(cmd.accum.branch) < NB)
