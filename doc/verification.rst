@@ -750,8 +750,8 @@ scheduler's expected grants come from ``dv/model/sched.py``.
        adjacent-channel leakage, measured by Welch PSD through the PA model,
        by at least 20 dB, on every branch of the four-branch build, with
        2,048-sample captures.
-     - built, ``test_loop_closed.py``. Branches 0 to 2 pass (32.0, 31.0
-       and 31.0 dB). Branch 3 fails as a known issue.
+     - built, ``test_loop_closed.py``. Branches 0 to 3 pass (32.0, 31.0,
+       31.0 and 34.1 dB).
    * - Solve against lstsq at the top level
      - The capture of an accepted slot is held and read back over APB, the
        reference builds ``Phi`` and ``e`` bit-true from it, and the

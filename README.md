@@ -133,7 +133,7 @@ eqy reports as passed counts.
 | Solver against the reference model | bit-true | every output word equal at 8, 24 and 40 terms | `make test`, `dv/tests/engine/test_solver.py` |
 | Solve against `numpy.linalg.lstsq`, relative error over the specification's bound | at most 1 | at most 0.125 on the RTL (8 to 40 terms), at most 0.123 in the model at 8, 24 and 40 terms and 1,024, 2,048 and 8,192 samples | `make test`, `dv/tests/engine/test_solver.py` |
 | Accumulator against the reference model | bit-true, no overflow at full scale | every sum equal, 1 to 40 terms, full-scale 8,192-sample capture | `make test`, `dv/tests/engine/test_basis_accum.py` |
-| ACLR after ten adaptations from identity, 2,048-sample captures, Welch PSD through the PA model | at least 20 dB lower, every branch | 32.0, 31.0 and 31.0 dB lower on branches 0 to 2. Branch 3 reached 25.9 dB after five adaptations, then every slot ended diverging (known issue) | `make test`, `dv/tests/top_loop/test_loop_closed.py` |
+| ACLR after ten adaptations from identity, 2,048-sample captures, Welch PSD through the PA model | at least 20 dB lower, every branch | 32.0, 31.0, 31.0 and 34.1 dB lower on branches 0 to 3, ten slots each | `make test`, `dv/tests/top_loop/test_loop_closed.py` |
 | Solve at the top level against `numpy.linalg.lstsq` on the held capture | within the stated bound | ratio of error to bound 0.003 to 0.014 over the sweeps, 0.004 on the last closed-loop adaptation | `make test`, `dv/tests/top_loop/test_loop_sweep.py`, `test_loop_closed.py` |
 | One adaptation slot at 24 terms and 8,192-sample captures | 147,456 clocks (400 us) | 113,191 clocks | `make test`, `dv/tests/top_loop/test_loop_slot_time.py` |
 | Scheduling with every branch requesting | every branch within 4 slots, shares within 5% over 64 slots | every wait within the bound and every share within 5 points of the specified share, for equal weights, 2,1,1 at bound 4, 4,2,1,1 at bound 8, 15,1,1,1 and 15,15,1,1 at bound 4 | `make test`, `dv/tests/top_sched/test_sched_*.py` |
@@ -231,7 +231,6 @@ was connected (see known issues).
 | PAPR target missed: 7.95 dB against 7.5 dB at 0.01% CCDF | Two attempts on the present stages gave 7.97 and 7.95 dB with every carrier within its budget, and lower thresholds raise the PAPR. A float study of reworked stages (test plan, section CFR study, `dv/nr/cfr_study.py`) found no candidate that reaches 7.5 dB within the budgets on the mixed plan: the present design at its best threshold gives 8.03 dB, a candidate with 128-sample pulses at the quarter-sample peak and raised-level admission 8.19 dB (with a PAPR that no longer rises at lower thresholds), and clip-and-filter with eight iterations 7.69 dB. Each carrier's own in-band cancellation error is the cost: every candidate needs 3.2 to 4.5% EVM for 7.5 dB. The candidate's review found one high and four medium open problems (P1 to P5 in the review table), so it is not built. Tests `test_nr_one_branch_cfr` and `test_nr_four_branch` stay in as expected failures. |
 | Credit burst after a power drop | A carrier with no cancellation for a long time stores unused allowance in its leaky bucket and spends it after a power drop of 10 dB. A model run gave 3.4% EVM over 0.5 ms against the 2.8% limit. No test covers it yet. |
 | Next-stage split of a partly refused peak | When group 0 is at its limit in stage 1, stage 2 splits the residual again and charges part of it to group 1. |
-| Closed loop stalls on the strongest PA | On branch 3 (PA saturation 0.84) ACLR falls from -40.7 to -66.6 dBc in five adaptations, and then every slot ends with the diverging outcome. The likely cause is the LUT builder's rule that any saturated entry refuses the slot, including entries at amplitudes that the signal never reaches, but this is not confirmed. Test `test_loop_closed[3]` stays in as an expected failure. |
 | Linear gain hold not tested at the top level | The gain hold is bit-true in every solve of the solver's unit tests, but the case of coefficients scaled by 1.1 and rotated, then restored by adaptations, is not run. |
 | `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, and the sequencer ends a slot on the trip first. |
 | Accuracy bound at very high condition numbers | With no regularization an oversampled carrier's memory terms give condition numbers of 10^6 and more, where the bound of *Adaptation engine*, section Accuracy, says little. The top-level comparison also allows for the gain hold, because the coefficient window holds the coefficients after it. The reset basis fits an odd-order PA poorly, and `ENG_PIVOT` refuses the memory terms of a 38 MHz carrier without regularization. |
