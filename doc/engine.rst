@@ -148,6 +148,15 @@ file.
      - out
      - ``fp32_t``, ``eps`` of the last ``OP_SOLVE``, held until the next
        ``OP_SOLVE`` starts
+   * - ``sdf_solver``
+     - ``commit_limit``, ``node_limit``
+     - in, out
+     - node limit ``L`` of the slot, stored by ``OP_COMMIT``, and the
+       stored ``L_b`` of every branch's current coefficients
+   * - ``sdf_lut_builder``
+     - ``node_limit``
+     - in
+     - node limit ``L`` of the build, which ``sdf_engine`` chooses
    * - ``sdf_lut_builder``
      - ``ws_req``, ``ws_rsp``
      - out, in
@@ -204,8 +213,11 @@ Sequencing and outcomes
 Every unit has the same control interface. The sequencer sends
 ``sdf_pkg::eng_start_t`` with ``start`` high for one clock, naming the
 branch, the capture buffer, the capture length in words and, for the
-solver, the operation. The unit answers with ``sdf_pkg::eng_done_t``,
-``done`` high for one clock with the outcome. A unit accepts a start only
+solver, the operation. The builder's start carries the operation that left
+the coefficients in the workspace, ``OP_SOLVE`` in an adaptation slot and
+``OP_LOAD`` in a build slot, and ``sdf_engine`` picks the builder's node
+limit from it (see `LUT builder`_). The unit answers with
+``sdf_pkg::eng_done_t``, ``done`` high for one clock with the outcome. A unit accepts a start only
 while it is idle. ``cancel`` high for one clock stops the unit at once, and
 it then returns to idle without a ``done``. ``cancel`` is used for a
 timeout, a trip or soft reset of the branch, and a cleared adaptation
@@ -241,7 +253,7 @@ the DPD lags of the branch, in the clock of ``start`` and holds them until
      - ``OUTCOME_DIVERGING``
      - solver, builder
      - The step exceeded its limit, a value was not finite, or a LUT entry
-       saturated.
+       saturated (see `LUT builder`_).
    * - 3
      - ``OUTCOME_ALIGN_WEAK``
      - alignment
@@ -957,6 +969,17 @@ write them into the workspace, ``R[i][j]`` at address ``q``, ``r[i]`` at
 leading one of every integer diagonal sum ``R[i][i]`` (0 for a zero sum).
 The solver's scaling exponent is ``k_i = floor(L_i / 2)``.
 
+The result also holds the peak node ``K`` (``peak_node``) of the stream
+samples ``x(n)``, ``n = 3`` to ``Nu + 2``:
+
+.. code-block:: text
+
+   K = max over n of  min(floor(sqrt(x.i^2 + x.q^2)), 32767) >> 9
+
+``K`` is the LUT index that the actuator forms for the largest amplitude
+of the slot's data. The first three and the last ``D_last + 5`` samples of
+the capture are not in the stream and do not count.
+
 The sums of a pass are written while the next pass streams, and those of
 the last pass after its final sample. They go out one word per clock in
 lane order, so the workspace sees the addresses in the order of ``q``.
@@ -972,8 +995,8 @@ Start and cancel
 The accumulator takes ``B``, the basis table and the branch's lags in the
 clock of ``start``. A start with ``B`` of 0 or above ``CFG.max_basis`` ends
 in the next clock with ``OUTCOME_BAD_SETTINGS``, writes nothing and sets
-``result`` to zero. Every other accumulation ends with ``OUTCOME_OK``.
-From the clock after ``cancel`` the accumulator writes no word and raises
+``result`` to zero, ``K`` included. Every other accumulation ends with
+``OUTCOME_OK``. From the clock after ``cancel`` the accumulator writes no word and raises
 no request, and it keeps the ``result`` of its last ``done``.
 
 Timing
@@ -1259,7 +1282,11 @@ of one part needs no read-modify-write. Physical word ``80 b + 40 h + t``
 holds term ``t`` of half ``h`` of branch ``b``, and a per-branch bit
 ``CUR`` names the current half. Each branch also has the flags
 ``C_VALID``, ``PREV_VALID`` and ``COMPARE_PENDING`` and the value
-``eps_ref``, all reset to zero, with ``CUR`` reset to 0.
+``eps_ref``, all reset to zero, with ``CUR`` reset to 0. Each half of every
+branch also keeps a node limit (6 bits, reset to 63), and ``L_b`` on
+``node_limit`` is the limit of the current half. A rollback therefore
+returns to the limit of the previous coefficients with them. The limit
+cannot be read over APB.
 
 .. list-table:: Operations on the coefficient store
    :header-rows: 1
@@ -1273,18 +1300,19 @@ holds term ``t`` of half ``h`` of branch ``b``, and a per-branch bit
      - copies the current half into workspace ``940 .. 979`` for the
        builder, with no update and no gain hold
    * - ``OP_COMMIT`` after a slot
-     - copies workspace ``940 .. 979`` into the other half, flips ``CUR``,
-       sets ``PREV_VALID`` to the old ``C_VALID``, sets ``C_VALID`` and
-       ``COMPARE_PENDING`` and stores ``eps_ref``
+     - copies workspace ``940 .. 979`` into the other half, stores
+       ``commit_limit`` (the slot's ``L``, see `LUT builder`_) as its limit, flips
+       ``CUR``, sets ``PREV_VALID`` to the old ``C_VALID``, sets ``C_VALID``
+       and ``COMPARE_PENDING`` and stores ``eps_ref``
    * - ``OP_COMMIT`` after a software build
-     - keeps ``CUR``, the coefficients, ``C_VALID`` and ``eps_ref``, and
-       clears ``PREV_VALID`` and ``COMPARE_PENDING``
+     - keeps ``CUR``, the coefficients and their limit, ``C_VALID`` and
+       ``eps_ref``, and clears ``PREV_VALID`` and ``COMPARE_PENDING``
    * - ``OP_ROLLBACK`` (engine or ``BR_CMD.ROLLBACK``)
      - flips ``CUR`` and clears ``PREV_VALID`` and ``COMPARE_PENDING`` if
        ``PREV_VALID`` is set, and clears ``C_VALID`` otherwise
    * - host write of the current half
-     - writes the part, sets ``C_VALID``, clears ``PREV_VALID`` and
-       ``COMPARE_PENDING``
+     - writes the part, sets the limit of the current half to 63, sets
+       ``C_VALID``, clears ``PREV_VALID`` and ``COMPARE_PENDING``
    * - software swap of a LUT bank (``BR_CMD.SWAP``)
      - clears ``C_VALID``, ``PREV_VALID`` and ``COMPARE_PENDING``
 
@@ -1394,7 +1422,7 @@ The builder evaluates, for each DPD branch term ``j`` and node ``i``,
 
 .. code-block:: text
 
-   alpha = i / 64                                  i = 0 .. 63
+   alpha = min(i, L) / 64                          i = 0 .. 63
    P[0] = 1
    P[k] = fl(P[k-1] * alpha)                       k = 1 .. 7
    acc = 0
@@ -1411,6 +1439,41 @@ is then compared with the range, so a value above 131,071 or below
 to -131,072 and fits, while ``2 - 2^-17`` rounds to 131,072 and saturates.
 An infinite part clamps and saturates. A NaN also marks saturation and is
 written as zero.
+
+Nodes above the node limit ``L`` hold the entry of node ``L``, because
+``alpha`` stops at ``L / 64``. Every entry above ``L`` is therefore a copy
+of the entry at ``L``, saturation included. ``sdf_engine`` sets ``L`` at
+the builder's ``start``:
+
+.. code-block:: text
+
+   L = min(K + 1 + M, 63)  build after OP_SOLVE (adaptation slot), M = 12
+   L = L_b                 build after any other operation (software build)
+
+with ``K`` the peak node of the slot's accumulation (``peak_node``), ``M``
+the node margin (``sdf_pkg::LUT_NODE_MARGIN``) and ``L_b`` the node limit
+stored with the current coefficients of the branch (see `Coefficient
+store`_). The solve sees no amplitude above node ``K + 1``, the upper node
+of the interpolation at index ``K``. Far above it the polynomial is an
+extrapolation, and with a strongly compressing PA it passes the entry range
+once the loop has converged, which would refuse every later slot. Holding
+the entry of node ``L`` instead gives a larger amplitude the gain of the
+node limit. A software build of coefficients that a slot committed
+therefore writes the slot's table bit for bit, and coefficients that
+software wrote use every node.
+
+The margin keeps the polynomial for ``M`` nodes above ``K + 1`` because
+the signal outside the capture has larger peaks than the capture, and a
+gain held flat just above ``K + 1`` costs ACLR on those peaks. The value
+was chosen with the reference model's loop of
+``dv/tests/top_loop/test_loop_saturation_model.py``, run with the margin
+set per run (ten adaptations from identity, 2,048-sample captures, the four
+PA models of the closed-loop test, one fixed capture position per branch).
+With ``M = 12`` the ACLR was lowered by at least 25.4 dB on every branch,
+against 11.0 dB with ``M = 0`` and 21.0 dB with ``M = 8``. With no limit
+(``L = 63``) branch 3 ended 11 of 16 slots diverging, because its entries
+at nodes 62 and 63 saturate, although its peak nodes stayed between 26
+and 35.
 
 The entries are written in the order ``j = 0 .. 11``, ``i = 0 .. 63``, I
 before Q, through the engine port of the branch's coefficient bank

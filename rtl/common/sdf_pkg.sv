@@ -272,6 +272,11 @@ package sdf_pkg;
   localparam int unsigned BASIS_POWER_W = 3;
   localparam int unsigned BRANCH_INDEX_W = $clog2(MAX_BRANCHES);
 
+  // Fit the LUTs this many nodes past the node above a slot's peak. The
+  // signal outside the capture has larger peaks, and a gain held flat just
+  // above the capture's peak costs ACLR on them.
+  localparam int unsigned LUT_NODE_MARGIN = 12;
+
   // Capture buffer read port, answered CAP_READ_LATENCY clocks later
   localparam int unsigned CAP_WORDS = MAX_CAPTURE_LIMIT / SAMPLES_PER_CLK;
   localparam int unsigned CAP_ADDR_W = $clog2(CAP_WORDS);
@@ -436,6 +441,7 @@ package sdf_pkg;
   localparam int unsigned ENERGY_ACC_W = 50;
 
   typedef struct packed {
+    lut_index_t peak_node;
     logic [ENERGY_ACC_W-1:0] x_energy;
     logic [ENERGY_ACC_W-1:0] e_energy;
     logic [MAX_BASIS_LIMIT-1:0][FLOOR_LOG2_W-1:0] diag_log2;

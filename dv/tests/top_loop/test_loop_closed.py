@@ -5,10 +5,7 @@ from pathlib import Path
 import pytest
 
 
-# Branch 3 has the strongest PA. After five adaptations (-40.7 to -66.6 dBc) every slot ends
-# diverging, so ten adaptations are never reached.
-BRANCHES = [0, 1, 2, pytest.param(3, marks=pytest.mark.xfail(
-    strict=True, reason="every slot after the fifth adaptation ends with the diverging outcome"))]
+BRANCHES = [0, 1, 2, 3]
 
 
 @pytest.mark.parametrize("branch", BRANCHES)
