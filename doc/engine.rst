@@ -1464,16 +1464,17 @@ software wrote use every node.
 
 The margin keeps the polynomial for ``M`` nodes above ``K + 1`` because
 the signal outside the capture has larger peaks than the capture, and a
-gain held flat just above ``K + 1`` costs ACLR on those peaks. The value
-was chosen with the reference model's loop of
-``dv/tests/top_loop/test_loop_saturation_model.py``, run with the margin
-set per run (ten adaptations from identity, 2,048-sample captures, the four
-PA models of the closed-loop test, one fixed capture position per branch).
-With ``M = 12`` the ACLR was lowered by at least 25.4 dB on every branch,
-against 11.0 dB with ``M = 0`` and 21.0 dB with ``M = 8``. With no limit
-(``L = 63``) branch 3 ended 11 of 16 slots diverging, because its entries
-at nodes 62 and 63 saturate, although its peak nodes stayed between 26
-and 35.
+gain held flat just above ``K + 1`` costs ACLR on those peaks. On the
+top-level closed-loop test with ``M = 0``, branch 1 lowered its ACLR by
+only 17.3 dB in ten adaptations. The value 12 is the smallest of 0, 4, 8,
+12, 16 and 24 with which the reference model's loop (ten adaptations from
+identity, 2,048-sample captures, the four PA models of the closed-loop
+test) lowered the ACLR by at least 20 dB on every branch both with captures
+at random positions and with one fixed capture position per branch. With
+``M = 12`` and a fixed capture position it lowered the ACLR by at least
+25.4 dB (``test_model_loop_same_capture``). With no limit (``L = 63``)
+branch 3 ended 11 of 16 slots diverging, because its entries at nodes 62
+and 63 saturate, although its peak nodes stayed between 26 and 35.
 
 The entries are written in the order ``j = 0 .. 11``, ``i = 0 .. 63``, I
 before Q, through the engine port of the branch's coefficient bank
