@@ -180,8 +180,8 @@ and the test or run that covers it.
      - The new coefficients are scaled so that the output's correlation
        with the input over the input energy equals a programmed constant.
      - The gain hold is bit-true in every solve of the solver unit test
-       (``test_solver.py``). The scaled and rotated case at the top level is
-       not built.
+       (``test_solver.py``), and the scaled and rotated case runs at the top
+       level in ``test_loop_gain_drift.py``.
    * - S5
      - Software clears adaptation enable in mid-slot, loads and swaps a
        table by hand, and the still-running slot then writes the now-active

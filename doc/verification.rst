@@ -817,7 +817,9 @@ scheduler's expected grants come from ``dv/model/sched.py``.
    * - Linear gain hold at the top level
      - Coefficients scaled by 1.1 and rotated, then adaptations restore the
        programmed gain.
-     - not built. The gain hold is bit-true in the solver's unit tests.
+     - built, ``test_loop_gain_drift.py`` (branch 0, three adaptations,
+       then two after the scaling, with the DAC output's gain checked
+       against the model)
 
 Tests of the engine units
 -------------------------
