@@ -73,6 +73,43 @@ read_sdc syn/constraints.sdc
 # removal checks on the asynchronous reset pins would only measure that net.
 set sta_recovery_removal_checks_enabled 0
 
+# Tell whether a net is tied off, looking through buffers and inverters
+proc tied {net depth} {
+  global out
+  foreach driver [get_pins -quiet -of_objects $net -filter "direction == output"] {
+    set cell [get_cells -of_objects $driver]
+    set ref [get_property $cell ref_name]
+    if {[string match TIE* $ref]} {
+      return 1
+    }
+    if {[lsearch -exact $::env(SYNTH_CHILDREN) $ref] >= 0} {
+      set pin [lindex [split [get_full_name $driver] /] end]
+      set file [open $out/modules/$ref/constants.txt]
+      set listed [lsearch -exact [split [read $file] "\n"] $pin]
+      close $file
+      return [expr {$listed >= 0}]
+    }
+    if {$depth > 0 && ([string match BUF* $ref] || [string match INV* $ref])} {
+      set input [get_pins -of_objects $cell -filter "direction == input"]
+      return [tied [get_nets -of_objects $input] [expr {$depth - 1}]]
+    }
+  }
+  return 0
+}
+
+# List the outputs that are tied off, here or in a child
+# A tied output has no arc in the model that the parent reads, so it shows up
+# there as an unconstrained endpoint. synth.py accepts only the ports listed.
+set constants [open $work/constants.txt w]
+foreach port [all_outputs] {
+  set name [get_full_name $port]
+  set net [get_nets -quiet [list $name]]
+  if {$net ne "" && [tied $net 4]} {
+    puts $constants $name
+  }
+}
+close $constants
+
 # Check the constraints
 # Unconstrained endpoints are allowed on child pins only, because an input that
 # the child leaves unused has no arc in its model. synth.py checks the list.

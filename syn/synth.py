@@ -167,6 +167,11 @@ def read_cells(out, name, module):
 def read_timing(out, name):
     results = {}
     lines = (out / "modules" / name / "sta.log").read_text().splitlines()
+    constants_path = out / "modules" / name / "constants.txt"
+    if not constants_path.exists():
+        raise Failure(f"{name}: OpenSTA wrote no constants.txt, see sta.log")
+    constants = set(constants_path.read_text().split())
+    untimed = 0
     listing = False
     for line in lines:
         if re.fullmatch(r"Warning: There are \d+ unconstrained endpoints\.", line):
@@ -174,6 +179,9 @@ def read_timing(out, name):
             continue
         if listing and line.startswith("  "):
             pin = line.strip()
+            if pin in constants:
+                untimed += 1
+                continue
             if "/" not in pin or re.fullmatch(r"_\d+_", pin.split("/")[0]):
                 raise Failure(f"{name}: unconstrained endpoint {pin}")
             continue
@@ -190,6 +198,8 @@ def read_timing(out, name):
             results[kind] = None if match.group(3) == "none" else (float(match.group(4)), match.group(5), match.group(6))
         elif not line.startswith(("sta: constraint check", "sta: model written", "sta: done")):
             raise Failure(f"{name}: sta.log line not understood: {line}")
+    if untimed:
+        log(f"{name}: {untimed} tied outputs left untimed")
     if "sta: done" not in lines:
         raise Failure(f"{name}: OpenSTA did not finish, see sta.log")
     for kind in [(check, group) for check in ("setup", "hold") for group in ("ports", "internal")]:
