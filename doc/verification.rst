@@ -451,11 +451,12 @@ Measured with the commands above on plan ``mixed``.
        LSB), pulse length 8, leak shift 14, stage 0 share 0.8, guarantees 4
        and 4, budgets 2.5% on every carrier
    * - PAPR with CFR, 8 symbols
-     - 7.97 dB (range 7.94 to 8.41 dB), target 7.5 dB
+     - 8.15 dB (range 8.04 to 8.35 dB), target 7.5 dB. The first build's
+       gate, without the fast meter and hold, gave 7.97 dB.
    * - EVM with CFR, 8 symbols
-     - 2.32%, 1.98%, 2.19% and 2.25% (worst symbol 2.48%), limit 2.8%
+     - 2.31%, 2.01%, 2.06% and 2.08% (worst symbol 2.51%), limit 2.8%
    * - Budget refusals, stage 0 and stage 1
-     - 30, 37, 12, 11 and 51, 88, 26, 18, no peak drops
+     - 62, 71, 36, 34 and 119, 150, 38, 48, no peak drops
 
 The PAPR target is missed, and the EVM target is met. Other settings reached
 these figures (stage 0 share one half unless given):
