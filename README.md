@@ -172,57 +172,63 @@ A 40-term solve takes 16,691 clocks and its accumulation 29 passes, so a
 40-term build needs a slot of at least 280,000 clocks, as the specification
 states.
 
-Synthesis of the full four-branch build at the slow ASAP7 corner, 368.64 MHz,
-before placement (`make synth`). It took 28 minutes with part of the module
-cache filled, and 86 minutes from an empty cache on a shared 8-core machine.
+Synthesis of the full four-branch build with the adaptation engine at the
+slow ASAP7 corner, 368.64 MHz, before placement (`make synth`). It took
+8,548 s from an empty module cache with two jobs on a shared 8-core machine.
 "Setup slack" is each module's own logic and the paths through its children's
 timing models, and "with port budgets" adds input and output delays of 20% of
-the period at its ports.
+the period at its ports. The run was made on the tree before the changes of
+the alignment taps, the LUT node limit and the budget gate listed below it.
 
 | Module | Instances | Cells each | Cells in total | Macros each | Setup slack | With port budgets |
 |---|---|---|---|---|---|---|
-| `sdf_top` | 1 | 15 | 15 | 0 | +660 ps | +660 ps |
-| `sdf_branch` | 4 | 10,859 | 43,436 | 0 | +599 ps | +262 ps |
-| `sdf_carrier` | 16 | 76,738 | 1,227,808 | 0 | +798 ps | +798 ps |
-| `sdf_cfr_budget` | 32 | 42,944 | 1,374,208 | 0 | +974 ps | +482 ps |
-| `sdf_cfr_cpg` | 64 | 39,646 | 2,537,344 | 0 | +1,018 ps | +1,018 ps |
-| `sdf_cfr_peak_detect` | 8 | 104,695 | 837,560 | 0 | +940 ps | +940 ps |
-| `sdf_cfr_stage`, stage 0 | 4 | 206,683 | 826,732 | 22 | +592 ps | +294 ps |
-| `sdf_cfr_stage`, stage 1 | 4 | 206,561 | 826,244 | 22 | +536 ps | +279 ps |
-| `sdf_coef_bank` | 4 | 7,296 | 29,184 | 64 | +1,984 ps | +1,561 ps |
-| `sdf_combiner` | 4 | 60,911 | 243,644 | 0 | +659 ps | +659 ps |
-| `sdf_ctrl` | 1 | 32,682 | 32,682 | 0 | +2,051 ps | +1,737 ps |
+| `sdf_top` | 1 | 887 | 887 | 0 | +589 ps | +589 ps |
+| `sdf_branch` | 4 | 10,845 | 43,380 | 0 | +517 ps | +245 ps |
+| `sdf_carrier` | 16 | 76,193 | 1,219,088 | 0 | +771 ps | +771 ps |
+| `sdf_cfr_budget` | 32 | 41,975 | 1,343,200 | 0 | +793 ps | +320 ps |
+| `sdf_cfr_cpg` | 64 | 39,643 | 2,537,152 | 0 | +1,061 ps | +1,061 ps |
+| `sdf_cfr_peak_detect` | 8 | 103,677 | 829,416 | 0 | +903 ps | +903 ps |
+| `sdf_cfr_stage`, stage 0 | 4 | 206,707 | 826,828 | 22 | +509 ps | +286 ps |
+| `sdf_cfr_stage`, stage 1 | 4 | 207,355 | 829,420 | 22 | +541 ps | +286 ps |
+| `sdf_coef_bank` | 4 | 7,350 | 29,400 | 64 | +1,893 ps | +1,438 ps |
+| `sdf_combiner` | 4 | 61,456 | 245,824 | 0 | +752 ps | +752 ps |
 | `sdf_dpd_actuator` | 4 | 29,865 | 119,460 | 0 | +1,213 ps | +1,213 ps |
 | `sdf_dpd_term` | 96 | 10,730 | 1,030,080 | 0 | +1,024 ps | +1,024 ps |
-| `sdf_power_protect` | 4 | 18,552 | 74,208 | 0 | +1,224 ps | +1,224 ps |
-| Whole design | | | 9,202,605 | 432 | +536 ps | |
+| `sdf_power_protect` | 4 | 18,396 | 73,584 | 0 | +1,131 ps | +1,131 ps |
+| `sdf_ctrl` | 1 | 45,317 | 45,317 | 0 | +1,896 ps | +1,495 ps |
+| `sdf_obs_sched` | 1 | 1,856 | 1,856 | 0 | +1,785 ps | +1,785 ps |
+| `sdf_capture` | 1 | 19,336 | 19,336 | 16 | +1,056 ps | +1,056 ps |
+| `sdf_align` | 1 | 232,670 | 232,670 | 0 | +654 ps | +654 ps |
+| `sdf_basis_accum` | 1 | 521,986 | 521,986 | 0 | +814 ps | +814 ps |
+| `sdf_solver` | 1 | 114,109 | 114,109 | 4 | +1,055 ps | +1,055 ps |
+| `sdf_lut_builder` | 1 | 20,179 | 20,179 | 0 | +1,387 ps | +1,387 ps |
+| Whole design | | | 10,083,172 | 452 | +509 ps | |
 
-The worst path runs in CFR stage 1 from a pulse generator's product register
+The worst path runs in CFR stage 0 from a pulse generator's product register
 to the upconversion. The macros are 248 `fakeregfile_128x64` (coefficient
-banks, 62 per branch), 176 `fakeregfile_64x64` (CFR main-path delays) and 8
-`fakeram7_64x256` (rollback copies). The table above was taken before the
-adaptation engine was connected at the top level. The engine units and the
-new control modules were synthesized alone (`make synth SYNTH_TOP=<module>
-SYNTH_KEEP=`):
+banks, 62 per branch), 176 `fakeregfile_64x64` (CFR main-path delays), 8
+`fakeram7_64x256` (rollback copies) and 20 `fakeram7_2048x39` (capture
+buffers, solver workspace and coefficient store). The read data of each
+branch's engine port is tied to zero, and the timing check lists those 32
+outputs as tied instead of counting them as unconstrained endpoints.
+
+The modules changed since that run were synthesized alone (`make synth
+SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
 
 | Module | Cells | Macros | Setup slack | With port budgets |
 |---|---|---|---|---|
-| `sdf_basis_accum` | 518,042 | none | +816 ps | |
+| `sdf_cfr_stage`, stage 0 | 207,064 | 22 | +181 ps | |
+| `sdf_cfr_stage`, stage 1 | 207,460 | 24 (2 more `fakeregfile_128x64` for the raw composite) | +213 ps | |
+| `sdf_cfr_peak_detect` | 110,212 | none | +850 ps | |
+| `sdf_cfr_budget` | 45,261 | none | +920 ps | +474 ps |
 | `sdf_align` | 234,335 | none | +617 ps | +617 ps |
-| `sdf_solver` | 114,218 | 4 `fakeram7_2048x39` (workspace, coefficient store) | +1,198 ps | |
-| `sdf_ctrl_regs` | 39,225 | none | +1,533 ps | |
-| `sdf_lut_builder` | 20,399 | none | +1,444 ps | |
-| `sdf_capture` | 19,856 | 16 `fakeram7_2048x39` (two buffers, two streams) | +1,128 ps | +1,128 ps |
-| `sdf_job_seq` | 6,651 | none | +1,929 ps | +1,521 ps |
-| `sdf_obs_sched` | 1,876 | none | +1,831 ps | +1,831 ps |
+| `sdf_lut_builder` | 20,481 | none | +1,485 ps | |
+| `sdf_solver_store` | 1,310 | 2 `fakeram7_2048x39` | +1,758 ps | |
 
-The accumulator and solver figures come from runs before their last changes,
-which touched control logic (the store's ownership index and the build
-commit) and comments only. A `make synth` of the whole design with the engine
-connected stopped at `sdf_branch`, because the read data of its engine port is
-constant and the timing check counts the constant output as an unconstrained
-endpoint. The whole-design figures above are therefore from before the engine
-was connected (see known issues).
+The budget gate's fast meter and the raw composite add about 27,800 cells
+and 2 macros per branch. The worst path of stage 0 now runs from `clear` to
+a budget gate's feed input. `sdf_basis_accum` gained a 6-bit peak register
+and was not synthesized again.
 
 ## Known issues
 
@@ -240,8 +246,7 @@ was connected (see known issues).
 | Scheduler limits | Decide strobes must be at least two clocks apart (an assertion checks it). The formal proof covers a bound of 4 only, and a lowered bound serves overdue branches oldest first. "Within 5%" of a share is read as within 5 percentage points. |
 | Capture unit details | A refused start and a read of a buffer that is not consuming are assertion failures and are not tested. `obs_data` is written in clocks where `obs_valid` is low (the capture is then refused). `ENG_CAP_HOLD` is read when a buffer is released, not at the start. The 2048 x 39 macros leave 14 of every 78 bits unused. |
 | Whole-design timing not closed after placement | `make synth` times the whole design before placement only (ideal clock, no wire delays or fan-out buffering, slow corner). `make pnr` does not exist yet. |
-| Whole-design synthesis with the engine | `make synth` stops at `sdf_branch` with an unconstrained endpoint on `engine_rsp`, whose read data is constant because the engine port only writes. The check must learn to accept constant outputs, or the port must drop the read data. The engine modules pass alone. |
-| Area | The default build is over 9 million cells plus 432 macros before the engine, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The engine adds about 910,000 cells in module synthesis, most in the accumulator (518,000) and alignment (232,000). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
+| Area | The default build with the engine is 10.1 million cells plus 452 macros in synthesis, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The engine is about 910,000 cells, most in the accumulator (522,000) and alignment (233,000). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
 | Operator separation needs the interconnect | `pprot` separates the host from the operators, and the group assignment separates carriers, but APB4 carries no manager identity, so the SoC interconnect or MPU must keep each operator's software in its own window. |
 | No APB time-out | A memory window that never answers would hang the transfer. The units behind the windows always answer. |
 | Coverage and most formal proofs absent | `make formal` proves the scheduler's bound only and is not run in CI. Proofs that no pulse generator takes two peaks, that the actuator never reads a mix of two banks and that a capture is never overwritten before it is consumed are concurrent assertions in simulation only. `make coverage` does not exist. |
