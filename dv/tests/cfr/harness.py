@@ -1,5 +1,7 @@
 """Drive and capture the two CFR stages of the testbench top."""
 
+from pathlib import Path
+
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
@@ -8,6 +10,24 @@ from model.cfr_cancel import PeakRecord, StageBus
 from model.config import NUM_CARRIERS
 
 CLOCK_PS = 2712
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+
+
+def stage_sources(detector=False):
+    """Sources of the stage testbench, with the real peak detector or the record injector."""
+    from common.sim import read_filelist
+    sources = read_filelist("rtl/common.f")
+    sources += [ROOT / "rtl/combiner/sdf_comb_table_pkg.sv", ROOT / "rtl/combiner/sdf_sincos.sv"]
+    if detector:
+        sources += read_filelist("rtl/cfr_peak.f")
+    else:
+        sources += [path for path in read_filelist("rtl/cfr_peak.f") if path.name != "sdf_cfr_peak_detect.sv"]
+    sources += read_filelist("rtl/cfr.f")
+    if not detector:
+        sources.append(HERE / "sdf_cfr_peak_inject.sv")
+    sources.append(HERE / "sdf_cfr_tb.sv")
+    return sources
 
 
 def pack(fields):

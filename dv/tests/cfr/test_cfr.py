@@ -9,11 +9,10 @@ from cocotb.triggers import FallingEdge, Timer
 from model.cfr_cancel import STAGE_LATENCY, PeakRecord, StageBus, run_stage
 from model.cfr_peak import PEAK_LATENCY
 from model.config import NUM_CARRIERS, CarrierConfig, CfrStageConfig
-from harness import Bench, stage_cfg_word, table_request, signed
+from harness import Bench, stage_cfg_word, table_request, signed, stage_sources
 from signals import CarrierPlan, carrier_settings, evm, find_peaks, make_inputs, pulse_half
 
 HERE = Path(__file__).resolve().parent
-ROOT = HERE.parents[2]
 LATENCY = STAGE_LATENCY
 EVM_MARGIN = 0.003
 
@@ -511,11 +510,6 @@ async def clear_midstream(dut):
 
 
 def test_cfr():
-    from common.sim import read_filelist, run
-    sources = read_filelist("rtl/common.f")
-    sources += [ROOT / "rtl/combiner/sdf_comb_table_pkg.sv", ROOT / "rtl/combiner/sdf_sincos.sv"]
-    sources += [path for path in read_filelist("rtl/cfr_peak.f")
-                if path.name != "sdf_cfr_peak_detect.sv"]
-    sources += read_filelist("rtl/cfr.f")
-    sources += [HERE / "sdf_cfr_peak_inject.sv", HERE / "sdf_cfr_tb.sv"]
+    from common.sim import run
+    sources = stage_sources()
     run("sdf_cfr_tb", "test_cfr", HERE, filelists=(), extra_sources=sources, build_name="cfr-stage")

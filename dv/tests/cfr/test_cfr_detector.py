@@ -7,12 +7,11 @@ import numpy as np
 
 from model.cfr_cancel import STAGE_LATENCY, run_stage
 from model.cfr_peak import PEAK_LATENCY, interpolate
-from harness import Bench
+from harness import Bench, stage_sources
 from signals import carrier_settings, make_inputs
 from test_cfr import PLANS, band_tables, cfg_words, compare, compare_events, stage_settings, static_table
 
 HERE = Path(__file__).resolve().parent
-ROOT = HERE.parents[2]
 
 
 def owned_peak(grid, n):
@@ -78,11 +77,7 @@ async def detector_frames(dut):
 
 
 def test_cfr_detector():
-    from common.sim import read_filelist, run
-    sources = read_filelist("rtl/common.f")
-    sources += [ROOT / "rtl/combiner/sdf_comb_table_pkg.sv", ROOT / "rtl/combiner/sdf_sincos.sv"]
-    sources += read_filelist("rtl/cfr_peak.f")
-    sources += read_filelist("rtl/cfr.f")
-    sources += [HERE / "sdf_cfr_tb.sv"]
+    from common.sim import run
+    sources = stage_sources(detector=True)
     run("sdf_cfr_tb", "test_cfr_detector", HERE, filelists=(), extra_sources=sources,
         build_name="cfr-detector")

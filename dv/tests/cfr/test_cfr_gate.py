@@ -9,13 +9,12 @@ import numpy as np
 from model.cfr_cancel import STAGE_LATENCY, PeakRecord, StageBus
 from model.combiner import clock_energy
 from model.config import NUM_CARRIERS, PULSE_HALF
-from harness import Bench
+from harness import Bench, stage_sources
 from signals import (SAMPLE_RATE, CarrierPlan, carrier_settings, evm, find_peaks, make_inputs,
                      noise_band, pulse_half)
 from test_cfr import PLANS, band_tables, cfg_words, stage_settings
 
 HERE = Path(__file__).resolve().parent
-ROOT = HERE.parents[2]
 LATENCY = STAGE_LATENCY
 EVM_MARGIN = 0.003
 
@@ -262,35 +261,21 @@ async def refused_group_split(dut):
 
 
 def test_cfr_credit_after_drop():
-    from common.sim import read_filelist, run
-    sources = read_filelist("rtl/common.f")
-    sources += [ROOT / "rtl/combiner/sdf_comb_table_pkg.sv", ROOT / "rtl/combiner/sdf_sincos.sv"]
-    sources += [path for path in read_filelist("rtl/cfr_peak.f")
-                if path.name != "sdf_cfr_peak_detect.sv"]
-    sources += read_filelist("rtl/cfr.f")
-    sources += [HERE / "sdf_cfr_peak_inject.sv", HERE / "sdf_cfr_tb.sv"]
+    from common.sim import run
+    sources = stage_sources()
     run("sdf_cfr_tb", "test_cfr_gate", HERE, filelists=(), extra_sources=sources, build_name="cfr-stage",
         testcase="credit_after_drop")
 
 
 def test_cfr_credit_after_drop_two_stages():
-    from common.sim import read_filelist, run
-    sources = read_filelist("rtl/common.f")
-    sources += [ROOT / "rtl/combiner/sdf_comb_table_pkg.sv", ROOT / "rtl/combiner/sdf_sincos.sv"]
-    sources += [path for path in read_filelist("rtl/cfr_peak.f")
-                if path.name != "sdf_cfr_peak_detect.sv"]
-    sources += read_filelist("rtl/cfr.f")
-    sources += [HERE / "sdf_cfr_peak_inject.sv", HERE / "sdf_cfr_tb.sv"]
+    from common.sim import run
+    sources = stage_sources()
     run("sdf_cfr_tb", "test_cfr_gate", HERE, filelists=(), extra_sources=sources, build_name="cfr-stage",
         testcase="credit_after_drop_two_stages")
 
 
 def test_cfr_refused_group_split():
-    from common.sim import read_filelist, run
-    sources = read_filelist("rtl/common.f")
-    sources += [ROOT / "rtl/combiner/sdf_comb_table_pkg.sv", ROOT / "rtl/combiner/sdf_sincos.sv"]
-    sources += read_filelist("rtl/cfr_peak.f")
-    sources += read_filelist("rtl/cfr.f")
-    sources += [HERE / "sdf_cfr_tb.sv"]
+    from common.sim import run
+    sources = stage_sources(detector=True)
     run("sdf_cfr_tb", "test_cfr_gate", HERE, filelists=(), extra_sources=sources,
         build_name="cfr-detector", testcase="refused_group_split")

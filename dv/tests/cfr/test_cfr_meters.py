@@ -9,10 +9,9 @@ from model.cfr_cancel import STAGE_LATENCY, BUCKET_MAX
 from model.config import NUM_CARRIERS
 from signals import CarrierPlan, carrier_settings, evm, find_peaks, make_inputs
 from test_cfr import PLANS, band_tables, cfg_words, run_both, stage_settings, static_table
-from harness import Bench
+from harness import Bench, stage_sources
 
 HERE = Path(__file__).resolve().parent
-ROOT = HERE.parents[2]
 LATENCY = STAGE_LATENCY
 FULL_ENERGY = 0xFFFFFFFF
 
@@ -129,11 +128,6 @@ async def meter_saturation(dut):
 
 
 def test_cfr_meters():
-    from common.sim import read_filelist, run
-    sources = read_filelist("rtl/common.f")
-    sources += [ROOT / "rtl/combiner/sdf_comb_table_pkg.sv", ROOT / "rtl/combiner/sdf_sincos.sv"]
-    sources += [path for path in read_filelist("rtl/cfr_peak.f")
-                if path.name != "sdf_cfr_peak_detect.sv"]
-    sources += read_filelist("rtl/cfr.f")
-    sources += [HERE / "sdf_cfr_peak_inject.sv", HERE / "sdf_cfr_tb.sv"]
+    from common.sim import run
+    sources = stage_sources()
     run("sdf_cfr_tb", "test_cfr_meters", HERE, filelists=(), extra_sources=sources, build_name="cfr-stage")
