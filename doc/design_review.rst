@@ -403,8 +403,11 @@ and the test or run that covers it.
        then drops 10 dB and spends it at once, reaching about 1.67 times its
        EVM budget.
      - high
-     - Open. The saving must follow the fast meter.
-     - None, the candidate is not built.
+     - The candidate is not built. The gate that was built instead holds
+       its bucket at 7/8 of an allowance taken from the lower of the slow
+       and a fast meter (see Q1 and Q2).
+     - ``credit_after_drop`` (``test_cfr_gate.py``), which failed on the
+       previous gate.
    * - P2
      - With the allowance nearly spent, a 0.25 dB lower threshold admits a
        smaller fraction of a larger excess and leaves the peak 0.11 dB
@@ -419,9 +422,11 @@ and the test or run that covers it.
        group-1 generator can hold a pulse whose parts are all zero, and a
        carried part can cancel more than the excess.
      - medium
-     - Open. The owner must come from the carried parts and each part be
-       capped at the excess.
-     - None, the candidate is not built.
+     - The candidate is not built. The split that was built takes the
+       raw composite's shares, clips each part to the excess and takes the
+       owner from the larger component of the excess.
+     - ``test_cfr_peak_raw.py`` and ``refused_group_split``
+       (``test_cfr_gate.py``), which failed on the previous split.
    * - P4
      - The allocator's decision clock is given two different values.
      - medium

@@ -693,6 +693,9 @@ within 0.1 dB from 6.6 to 7.8 dB, 4 dB less cancellation falls between the
 carriers on ``mixed``, carrier 1 stays within its budget after the power
 drop, and group 1 no longer cancels what group 0 was refused.
 
+Of this candidate, the fast meter, a bucket hold and a split against the
+raw composite were built in a reviewed form (see *CFR cancellation*, section
+EVM budget gate), and the span, placement, admission and weights were not.
 A review of the candidate as first written found the problems below. Its
 specification must solve them before its RTL is written. Their figures come
 from the review's analysis and were not run in the study.
