@@ -139,9 +139,9 @@ eqy reports as passed counts.
 | Scheduling with every branch requesting | every branch within 4 slots, shares within 5% over 64 slots | every wait within the bound and every share within 5 points of the specified share, for equal weights, 2,1,1 at bound 4, 4,2,1,1 at bound 8, 15,1,1,1 and 15,15,1,1 at bound 4 | `make test`, `dv/tests/top_sched/test_sched_*.py` |
 | Scheduler bound, formal | every requesting branch within the bound | proved by abc pdr (four branches, bound 4, any weights and requests) | `make formal` |
 | Fault containment (clipped capture, diverging solve, PA trip on one branch) | other branches bit-identical | every other branch's DAC output identical sample by sample | `make test`, `dv/tests/top_sched/test_contain_*.py` |
-| Mutants killed or proved equivalent | all, at most two waived | 40 killed, 5 proved equivalent, 1 waived (m019), of 46 rows | `make mutants` |
-| CI run time, 6 cores (`taskset -c 0-5`) | under 30 min on 8 cores | 2,318 s (183 checks passed, 0 failed, 6 known-issue tests and 1 waived mutant listed), with a two-core run and a synthesis sharing the machine | `bash .ci/run` |
-| CI run time, pinned to 2 cores | under 100 min | 3,472 s on the tree with the engine connected but before the closed-loop and scheduling tests, with other runs sharing the machine. Those tests add about 3,700 processor-seconds (measured one by one), so the final tree is estimated at about 5,300 s. A two-core run of the final tree had not finished when this was written | `taskset -c 6,7 bash .ci/run` |
+| Mutants killed or proved equivalent | all, at most two waived | 39 killed, 5 proved equivalent, 1 waived (m019), of 45 rows (m022 left the table because its line is gone) | `make mutants` |
+| CI run time, 6 cores (`taskset -c 0-5`) | under 30 min on 8 cores | 2,804 s (368 checks passed, 0 failed, 5 known-issue tests and 1 waived mutant listed), with another test run on the remaining two cores | `bash .ci/run` |
+| CI run time, pinned to 2 cores | under 100 min | not met as measured: 7,592 s (183 checks passed, 0 failed) on the tree before the alignment, node-limit and budget-gate changes, pinned to two cores while eight other jobs shared the whole machine and those two cores. The tree with those changes was not measured on two cores. Its whole run took 2,804 s on six cores, against 2,318 s for the tree before | `taskset -c 6,7 bash .ci/run` |
 
 The PAPR and EVM figures come from 8 OFDM symbols (210,816 samples, about 21
 samples beyond the 0.01% point) of the plan `mixed` in
@@ -254,4 +254,5 @@ and was not synthesized again.
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
 | Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. eqy proved 731 of 732 partitions, and the last one needs a sequential proof of about 100 steps that did not finish in 21 minutes (`dv/mutants/eqy/unproved/m019.eqy`). The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
 | Repeated code | `sdf_align_lane` repeats the split accumulator of `sdf_mac_lane`, `sdf_fp_recip` and `sdf_fp_rsqrt` share their Newton steps, and four modules repeat the two-edge arming of their simulation checks. |
+| CI time on two cores | A run pinned to two cores took 7,592 s while other jobs shared those cores, over the 100-minute aim, and this landing adds about 490 s of six-core time. Most of it is the four closed-loop runs, the branch-count sweep and the Verilator builds of the one-, two-, three- and four-branch tops. An unloaded two-core run was not made. |
 | Expected failures catch any exception | The expected failures are strict but do not name the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
