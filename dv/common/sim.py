@@ -92,6 +92,7 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
     for filelist in filelists:
         sources += read_filelist(filelist)
     sources += [Path(source) for source in extra_sources]
+    sources += read_filelist("dv/cover/sdf_cover.f")
     if hierarchy is None:
         hierarchy = toplevel not in PORTS_ONLY
     if not hierarchy:
