@@ -850,6 +850,28 @@ module sdf_job_seq #(
 
   assert property (@(posedge clk) disable iff (!rst_n) slot_last |-> !working)
   else $error("sdf_job_seq: slot work past the slot end");
+
+  // One outcome record for every slot or build taken up
+  logic [1:0] slot_records;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_records <= '0;
+    end else if (pickup_adapt || pickup_build) begin
+      slot_records <= '0;
+    end else if (go_stop && slot_records != '1) begin
+      slot_records <= slot_records + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) go_stop |-> state != ST_IDLE && slot_records == '0)
+  else $error("sdf_job_seq: second record in one slot");
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_IDLE && $past(
+      state != ST_IDLE
+  ) |-> slot_records == 2'd1)
+  else $error("sdf_job_seq: slot ended without a record");
+  assert property (@(posedge clk) disable iff (!rst_n) cmd.sched.decide |=> !cmd.sched.decide)
+  else $error("sdf_job_seq: decides in consecutive clocks");
 `endif
 
 endmodule

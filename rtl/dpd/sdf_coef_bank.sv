@@ -606,6 +606,32 @@ module sdf_coef_bank #(
       engine_req
   ))
   else $error("sdf_coef_bank: engine request changed before its response");
+
+  // Whole rollback copy behind every table rollback state
+  logic [LUT_ADDR_W:0] copy_count;
+  logic copy_whole;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_count <= '0;
+      copy_whole <= 1'b0;
+    end else if (copy_we_q) begin
+      copy_count <= copy_count + 1'b1;
+      copy_whole <= copy_count == (LUT_ADDR_W + 1)'(NE - 1);
+    end else if (!busy) begin
+      copy_count <= '0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_we_q |-> copy_index_q == copy_count[LUT_ADDR_W-1:0])
+  else $error("sdf_coef_bank: rollback copy out of order");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rollback_valid && !rollback_bypass && !busy |-> copy_whole)
+  else $error("sdf_coef_bank: table rollback state without a whole copy");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_read |-> read_replica_raddr[LUT_ADDR_W] == active_bank)
+  else $error("sdf_coef_bank: rollback copy read from the shadow bank");
 `endif
 
 endmodule
