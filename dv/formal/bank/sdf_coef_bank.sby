@@ -14,8 +14,9 @@ abc pdr
 
 [script]
 read_slang -D SYNTHESIS sdf_pkg.sv sdf_dpd_pkg.sv sdf_ram_1r1w.sv sdf_ram_sp.sv sdf_coef_swap.sv sdf_coef_bank.sv sdf_coef_bank_formal.sv --top sdf_coef_bank_formal
-prep -top sdf_coef_bank_formal
+hierarchy -top sdf_coef_bank_formal
 setundef -undriven -anyseq
+prep -top sdf_coef_bank_formal
 
 [files]
 sdf_pkg.sv rtl/common/sdf_pkg.sv
