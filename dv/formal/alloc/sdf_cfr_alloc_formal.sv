@@ -109,18 +109,22 @@ module sdf_cfr_alloc_formal (
     return grant && 32'(grant_index) == index ? owner_last : holder[index];
   endfunction
 
+  logic [NUM_CPG-1:0] free_last;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room_last <= 1'b0;
+      free_last <= '0;
     end else begin
       room_last <= free > other_unused;
+      free_last <= ~taken;
     end
   end
 
   // Check every grant and drop
   always_comb begin
     if (rst_n && started) begin
-      if (grant) assert (hold[grant_index] == '0);
+      if (grant) assert (free_last[grant_index]);
       if (grant) assert (request_last && room_last);
       if (request_last && room_last) assert (grant);
       if (request_last && !room_last) assert (drop[owner_last] && !drop[!owner_last]);
