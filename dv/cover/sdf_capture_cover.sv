@@ -12,13 +12,14 @@ module sdf_capture_cover (
 
   typedef cap_state_e [STEPS-1:0] step_list_t;
 
+  // List the steps from the last one, because a packed pattern fills the top index first
   localparam step_list_t FROM = '{
-      CAP_FREE, CAP_FILLING, CAP_FILLING, CAP_FILLING, CAP_FULL,
-      CAP_FULL, CAP_FULL, CAP_CONSUMING, CAP_CONSUMING, CAP_HELD
+      CAP_HELD, CAP_CONSUMING, CAP_CONSUMING, CAP_FULL, CAP_FULL,
+      CAP_FULL, CAP_FILLING, CAP_FILLING, CAP_FILLING, CAP_FREE
   };
   localparam step_list_t TO = '{
-      CAP_FILLING, CAP_FULL, CAP_FREE, CAP_HELD, CAP_CONSUMING,
-      CAP_FREE, CAP_HELD, CAP_FREE, CAP_HELD, CAP_FREE
+      CAP_FREE, CAP_HELD, CAP_FREE, CAP_HELD, CAP_FREE,
+      CAP_CONSUMING, CAP_HELD, CAP_FREE, CAP_FULL, CAP_FILLING
   };
 
   cap_state_e [1:0] state_last;
