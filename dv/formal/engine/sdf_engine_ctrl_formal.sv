@@ -1,0 +1,327 @@
+// Sequencer and capture proof harness
+
+module sdf_engine_ctrl_formal #(
+    parameter  int unsigned BRANCHES = 2,
+    localparam int unsigned NB       = BRANCHES
+) (
+    input logic                                                       clk,
+    input logic                                                       rst_n,
+    input sdf_pkg::sched_cfg_t                                        sched_cfg,
+    input sdf_pkg::cap_cfg_t                                          cap_cfg,
+    input sdf_pkg::eng_cfg_t                                          eng_cfg,
+    input logic                   [                     NB-1:0]       build_request,
+    input logic                   [                     NB-1:0]       swap_busy,
+    input logic                   [sdf_pkg::BRANCH_INDEX_W-1:0]       sched_branch,
+    input logic                   [                     NB-1:0]       tripped,
+    input logic                   [                     NB-1:0]       soft_reset,
+    input sdf_pkg::coef_state_t   [                     NB-1:0]       coef_state,
+    input sdf_pkg::align_result_t                                     align_result,
+    input sdf_pkg::accum_result_t                                     accum_result,
+    input sdf_pkg::fp32_t                                             normalized_error,
+    input sdf_pkg::eng_done_t                                         align_done,
+    input sdf_pkg::eng_done_t                                         accum_done,
+    input sdf_pkg::eng_done_t                                         solver_done,
+    input sdf_pkg::eng_done_t                                         build_done,
+    input sdf_pkg::iq2_t          [                     NB-1:0]       reference,
+    input logic                   [                     NB-1:0]       gain_unity,
+    input logic                   [                        1:0][31:0] obs_data,
+    input logic                                                       obs_valid,
+    input sdf_pkg::cap_rd_req_t                                       rd_req,
+    input sdf_pkg::mem_req_t                                          cap_host_req,
+    input logic                                                       host_free,
+    input logic                                                       host_free_buffer
+);
+
+  import sdf_pkg::*;
+
+  localparam cfg_t CFG = '{
+      num_branches: NB,
+      num_carriers: NUM_CARRIERS,
+      num_cfr_stages: NUM_CFR_STAGES,
+      num_cpg: NUM_CPG,
+      pulse_span: PULSE_SPAN,
+      dpd_terms: DPD_TERMS,
+      mem_depth: MEM_DEPTH,
+      lut_entries: LUT_ENTRIES,
+      max_basis: 24,
+      max_capture: 1024,
+      mac_lanes: 32,
+      apb_addr_w: 18
+  };
+  localparam int unsigned SW = (NB > 1) ? $clog2(NB) : 1;
+  localparam int unsigned LATENCY = 3;
+
+  eng_cmd_t cmd;
+  eng_evt_t evt;
+  eng_cfg_t slot_cfg;
+  logic [NB-1:0] engine_own;
+  eng_bank_cmd_t [NB-1:0] bank_cmd;
+  eng_branch_stat_t [NB-1:0] readback;
+  eng_branch_evt_t [NB-1:0] branch_evt;
+  eng_slot_stat_t slot_stat;
+  logic [SW-1:0] obs_sw_sel;
+  logic obs_sw_strobe;
+  cap_ctrl_t cap_ctrl;
+  cap_rd_rsp_t rd_rsp;
+  mem_rsp_t cap_host_rsp;
+  logic started = 1'b0;
+
+  // Sequencer
+  sdf_job_seq #(
+      .CFG(CFG)
+  ) u_seq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sched_cfg       (sched_cfg),
+      .cap_cfg         (cap_cfg),
+      .eng_cfg         (eng_cfg),
+      .slot_cfg        (slot_cfg),
+      .cmd             (cmd),
+      .evt             (evt),
+      .build_request   (build_request),
+      .swap_busy       (swap_busy),
+      .tripped         (tripped),
+      .soft_reset      (soft_reset),
+      .coef_state      (coef_state),
+      .align_result    (align_result),
+      .accum_result    (accum_result),
+      .normalized_error(normalized_error),
+      .engine_own      (engine_own),
+      .bank_cmd        (bank_cmd),
+      .readback        (readback),
+      .branch_evt      (branch_evt),
+      .slot_stat       (slot_stat),
+      .obs_sw_sel      (obs_sw_sel),
+      .obs_sw_strobe   (obs_sw_strobe)
+  );
+
+  // Capture unit
+  sdf_capture #(
+      .CFG(CFG)
+  ) u_capture (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reference (reference),
+      .gain_unity(gain_unity),
+      .obs_data  (obs_data),
+      .obs_valid (obs_valid),
+      .cfg       (cap_cfg),
+      .start     (cmd.capture),
+      .done      (evt.capture),
+      .ctrl      (cap_ctrl),
+      .stat      (evt.cap_stat),
+      .rd_req    (rd_req),
+      .rd_rsp    (rd_rsp),
+      .host_req  (cap_host_req),
+      .host_rsp  (cap_host_rsp)
+  );
+
+  // Answer every decide three clocks later, as the scheduler proof shows
+  logic [LATENCY-1:0] decide_delay;
+  logic [LATENCY-1:0][NB-1:0] request_delay;
+  logic [NB-1:0] answered;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_delay  <= '0;
+      request_delay <= '0;
+    end else begin
+      decide_delay  <= {decide_delay[LATENCY-2:0], cmd.sched.decide};
+      request_delay <= {request_delay[LATENCY-2:0], cmd.sched.request[NB-1:0]};
+    end
+  end
+
+  assign answered = request_delay[LATENCY-1];
+
+  always_comb begin
+    evt.sched.valid  = decide_delay[LATENCY-1];
+    evt.sched.grant  = decide_delay[LATENCY-1] && answered != '0;
+    evt.sched.branch = sched_branch;
+  end
+
+  always_comb begin
+    assume (32'(sched_branch) < NB);
+    if (evt.sched.grant) assume (answered[sched_branch]);
+  end
+
+  // Take the other unit answers from the inputs
+  assign evt.align  = align_done;
+  assign evt.accum  = accum_done;
+  assign evt.solver = solver_done;
+  assign evt.build  = build_done;
+
+  // Send a host free as a retire of a held buffer in a clock the sequencer leaves idle
+  always_comb begin
+    cap_ctrl = cmd.cap_ctrl;
+    if (host_free && !cmd.cap_ctrl.consume && !cmd.cap_ctrl.retire &&
+        evt.cap_stat.state[host_free_buffer] == CAP_HELD) begin
+      cap_ctrl.consume = 1'b0;
+      cap_ctrl.retire  = 1'b1;
+      cap_ctrl.buffer  = host_free_buffer;
+    end
+  end
+
+  // Start in reset
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+  end
+
+  // Follow the ownership of the last clock
+  logic [NB-1:0] own_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_last <= '0;
+    end else begin
+      own_last <= engine_own;
+    end
+  end
+
+  // Let software build only a branch the engine does not own
+  always_comb begin
+    for (int unsigned index = 0; index < NB; index++) begin
+      if (build_request[index]) assume (!own_last[index] && !readback[index].build_busy);
+    end
+  end
+
+`ifdef PROVE_CAPTURE
+  // Keep every buffer that ended its capture until it is released
+  logic [1:0] kept;
+  logic [1:0] released_once;
+  cap_state_e [1:0] state_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept <= '0;
+      released_once <= '0;
+      state_last <= '{default: CAP_FREE};
+    end else begin
+      state_last <= evt.cap_stat.state;
+      for (int unsigned index = 0; index < 2; index++) begin
+        if (state_last[index] == CAP_FILLING && evt.cap_stat.state[index] != CAP_FILLING) begin
+          kept[index] <= evt.cap_stat.state[index] != CAP_FREE;
+          released_once[index] <= evt.cap_stat.state[index] == CAP_HELD;
+        end else if (kept[index] && cap_ctrl.retire && cap_ctrl.buffer == index) begin
+          if (released_once[index] || !cap_cfg.hold) begin
+            kept[index] <= 1'b0;
+            released_once[index] <= 1'b0;
+          end else begin
+            released_once[index] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Check the writes and the sequencer commands
+  always_comb begin
+    if (rst_n && started) begin
+      for (int unsigned index = 0; index < 2; index++) begin
+        if (u_capture.ram_write[index] && u_capture.ram_enable[index] != '0) assert (!kept[index]);
+      end
+      if (cmd.capture.start && !cmd.capture.cancel) begin
+        assert (!u_capture.busy && evt.cap_stat.state[cmd.capture.buffer] == CAP_FREE);
+      end
+      if (cmd.cap_ctrl.consume) begin
+        assert (evt.cap_stat.state[cmd.cap_ctrl.buffer] == CAP_FULL);
+        assert (!cmd.cap_ctrl.retire);
+      end
+      if (cmd.cap_ctrl.retire) begin
+        assert (evt.cap_stat.state[cmd.cap_ctrl.buffer] inside {CAP_FULL, CAP_CONSUMING});
+      end
+    end
+  end
+
+  // Reach a capture into one buffer while the other is kept, and a held buffer freed
+  always_comb begin
+    if (rst_n && started) begin
+      cover (kept[0] && evt.cap_stat.state[1] == CAP_FILLING);
+      cover (kept[1] && released_once[1] && cap_ctrl.retire && cap_ctrl.buffer);
+    end
+  end
+`endif
+
+`ifdef PROVE_RECORD
+  // Follow every grant to its slot and every slot to its record
+  logic waiting;
+  logic [BRANCH_INDEX_W-1:0] waiting_branch;
+  logic [NB-1:0] slot_open;
+  logic [NB-1:0] build_open;
+  logic [NB-1:0] build_asked;
+  logic busy_last;
+  logic decide_last;
+  logic slot_start;
+  logic slot_end;
+  logic build_slot;
+
+  assign slot_start = slot_stat.busy && !busy_last;
+  assign slot_end   = !slot_stat.busy && busy_last;
+  assign build_slot = u_seq.build_mode;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting <= 1'b0;
+      waiting_branch <= '0;
+      slot_open <= '0;
+      build_open <= '0;
+      build_asked <= '0;
+      busy_last <= 1'b0;
+      decide_last <= 1'b0;
+    end else begin
+      busy_last   <= slot_stat.busy;
+      decide_last <= cmd.sched.decide;
+      if (evt.sched.valid && evt.sched.grant) begin
+        waiting <= 1'b1;
+        waiting_branch <= evt.sched.branch;
+      end else if (slot_start && !build_slot) begin
+        waiting <= 1'b0;
+      end
+      for (int unsigned index = 0; index < NB; index++) begin
+        if (build_request[index]) build_asked[index] <= 1'b1;
+        if (slot_start && 32'(slot_stat.branch) == index) begin
+          if (build_slot) begin
+            build_open[index]  <= 1'b1;
+            build_asked[index] <= 1'b0;
+          end else begin
+            slot_open[index] <= 1'b1;
+          end
+        end
+        if (branch_evt[index].outcome) begin
+          slot_open[index]  <= 1'b0;
+          build_open[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Check the decide spacing that the scheduler needs, and that every slot leaves one record
+  always_comb begin
+    if (rst_n && started) begin
+      if (cmd.sched.decide) assert (!decide_last);
+      if (slot_start && !build_slot) assert (waiting && slot_stat.branch == waiting_branch);
+      if (slot_start && build_slot) assert (build_asked[slot_stat.branch]);
+      for (int unsigned index = 0; index < NB; index++) begin
+        if (slot_start && 32'(slot_stat.branch) == index) begin
+          assert (!slot_open[index] && !build_open[index]);
+        end
+        if (branch_evt[index].outcome) begin
+          assert (slot_stat.busy && 32'(slot_stat.branch) == index);
+          assert (build_slot ? build_open[index] : slot_open[index]);
+        end
+        if (slot_end) assert (!slot_open[index] && !build_open[index]);
+      end
+    end
+  end
+
+  // Reach a record after a rollback wait and a build beside a granted slot
+  always_comb begin
+    if (rst_n && started) begin
+      cover (branch_evt[0].outcome && branch_evt[0].rollback);
+      cover (slot_start && build_slot && waiting);
+    end
+  end
+`endif
+
+endmodule
