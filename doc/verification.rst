@@ -947,3 +947,258 @@ so all results compare bit for bit unless a tolerance is named.
        clean next run.
      - partly: one cancel per unit in ``test_solver.py``,
        ``test_basis_accum.py`` and ``test_lut_builder_smoke.py``
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on every file of ``FORMAL_PROOFS`` in the
+Makefile and fails on anything short of a pass, a time-out or an undecided
+proof included. Each proof reads the RTL as it is built, with ``SYNTHESIS``
+defined so that the simulation checks stay out, and places the units in a
+harness of its own under ``dv/formal``. The harness works out the property
+from the ports of the units (for example its own hold count per pulse
+generator, taken from the grants) and checks it with immediate assertions in
+every clock. A few assertions also tie the harness state to a register of the
+unit, which makes the property inductive. These lemmas are proved with the
+rest. Every input is free unless the table names an assumption, and every
+proof starts in reset and lets ``rst_n`` fall again in any later clock. The
+RAMs are replaced by the stand-ins in ``dv/formal/common``, whose read words
+are free, because every property here concerns addresses and control.
+
+Each proof is written once more as concurrent SVA in the RTL, so that the
+same property is checked in every simulation of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 30 18
+
+   * - Property
+     - Units and sizes
+     - What the harness checks
+     - Assumptions
+   * - No pulse generator is assigned two peaks, and a group's guaranteed
+       share is never taken by the other group
+     - ``sdf_cfr_alloc`` as built: eight generators, two groups, a span of
+       32 clocks (``dv/formal/alloc``)
+     - A grant goes only to a generator that was free in the deciding clock
+       by the harness count (busy from clock ``A`` to ``A + 30 + s``). A
+       peak is granted exactly when the free generators outnumber the other
+       group's unused share, with the shares clamped group 0 first, and is
+       otherwise dropped to its own group. Clear ends every hold.
+     - none
+   * - The actuator never reads a mix of two banks
+     - ``sdf_coef_bank`` with ``sdf_coef_swap``: 12 terms, 64 entries, two
+       samples per clock (``dv/formal/bank``)
+     - Every point-RAM read of a clock addresses the active bank, and the
+       response reports the bank and bypass state of its read clock. No
+       point-RAM or replica write lands in the active bank. The rollback
+       copy is read from the active bank in entry order, and a table
+       rollback state always has a whole copy behind it.
+     - no swap or rollback while the bank is busy, which the register file
+       refuses
+   * - Every requesting branch is served within its bound
+     - ``sdf_obs_sched``, four branches, bound 4 (``dv/formal/sched``)
+     - A requesting branch is granted by its fourth requesting decision.
+       Every decide is answered three clocks later, with a grant exactly
+       when a branch requests, and only to one that does.
+     - decides at least two clocks apart, which ``sdf_job_seq`` asserts in
+       simulation
+   * - A capture is never overwritten before it is consumed
+     - ``sdf_job_seq`` and ``sdf_capture``, two branches, ``max_capture``
+       1,024 (``dv/formal/engine``, ``PROVE_CAPTURE``)
+     - A buffer that ended its capture full or held is not written until
+       the sequencer or a host free releases it, and a held buffer needs
+       its second release. Every start of the sequencer finds the capture
+       idle and its buffer free, every consume names a full buffer, and
+       every retire a full or consuming one.
+     - every decide is answered three clocks later with a grant to a
+       requesting branch, a host free is a retire of a held buffer in a
+       clock the sequencer leaves idle, and a build is asked only for a
+       branch the engine does not own
+   * - Every slot ends in exactly one outcome record
+     - as above (``PROVE_RECORD``)
+     - An adaptation slot starts only for the branch of the latest grant
+       and a build slot only for a branch that asked for a build. Every
+       record belongs to the running slot of its branch, the first one
+       closes it, and no slot ends without one. Decides never come in
+       consecutive clocks.
+     - as above
+
+The engine harness replaces the capture checks with a stand-in whose finish
+strobe and outcome are free, so that any capture result is covered, and the
+stand-in finishes only a capture that it has loaded. The coefficient banks,
+the scheduler, the alignment, accumulator, solver and builder are not in the
+engine harness. Their answers and ``swap_busy`` are free inputs, which covers
+every timing they can have.
+
+The allocator, bank and scheduler proofs are in ``FORMAL_PROOFS``. The two
+engine proofs are not, because abc pdr did not decide them (see the results
+below), and their properties are checked by the concurrent assertions of
+``sdf_capture`` and ``sdf_job_seq`` in simulation only. You can run one with
+``sby -f -d build/formal/sdf_engine_capture
+dv/formal/engine/sdf_engine_capture.sby`` from the repository root.
+
+Proof results
+~~~~~~~~~~~~~
+
+Measured with ``make formal`` on a shared machine whose load average was
+about 35 on eight cores, so the clock times are several times those of an
+idle machine. The processor time is the one that SymbiYosys reports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Proof
+     - Result
+     - Clock time
+     - Processor time
+   * - ``dv/formal/sched/sdf_obs_sched.sby``
+     - proved by abc pdr for every depth
+     - 276 s
+     - 60 s
+   * - ``dv/formal/alloc/sdf_cfr_alloc.sby``
+     - proved by abc pdr for every depth
+     - 44 s
+     - 12 s
+   * - ``dv/formal/alloc/sdf_cfr_alloc_cover.sby``
+     - every cover reached within 9 steps
+     - 4 s
+     - 1 s
+   * - ``dv/formal/bank/sdf_coef_bank.sby``
+     - proved by abc pdr for every depth
+     - 25 s
+     - 6 s
+   * - ``dv/formal/bank/sdf_coef_bank_cover.sby``
+     - every cover reached within 67 steps
+     - 10 s
+     - 5 s
+   * - Whole ``make formal``
+     - passed
+     - 367 s
+     - 87 s
+   * - ``dv/formal/engine/sdf_engine_capture.sby``, outside ``make formal``
+     - undecided, abc pdr at frame 35 when stopped
+     - 1,800 s
+     - about 530 s
+   * - ``dv/formal/engine/sdf_engine_record.sby``, outside ``make formal``
+     - undecided, abc pdr at frame 81 when stopped
+     - 1,800 s
+     - about 440 s
+
+The scheduler proof with the bound free from 0 to 15, and with it free from
+0 to 4, was not decided either (25 minutes and 800 s of processor time, and
+17 minutes and 260 s), so ``make formal`` proves bound 4 only.
+
+Vacuity
+~~~~~~~
+
+The cover files beside the allocator and bank proofs show that the checked
+cases occur, with ``smtbmc`` over a bounded depth. Faults were also planted by
+hand in copies under ``build/`` to see each proof fail, and the product RTL
+never holds them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Proof
+     - Reached covers and planted faults
+   * - Allocator
+     - Covers, depth 40: a grant of generator 7, a drop with free generators
+       held for the other group, and a group 1 grant while group 0 is below
+       its share. Fault: ``free_count >= unused`` in the share test
+       (fails at step 2).
+   * - Coefficient bank
+     - Covers, depth 70: a swap out of bypass, a shadow write landing in
+       the clock of a swap request, and a reset in mid-swap. Fault: the
+       lookup bank select toggled on ``swap_done`` instead of ``flip``
+       (fails at step 67).
+   * - Scheduler
+     - No cover file and no planted fault.
+
+Cover properties
+----------------
+
+The cover points of this plan are ``cover property`` statements in
+``dv/cover``, bound into the RTL by ``dv/cover/sdf_cover.sv``. Every
+simulation build compiles them through ``dv/cover/sdf_cover.f``, which
+``dv/common/sim.py`` adds to the sources, and a build with
+``--coverage-user`` counts them in its ``coverage.dat``. A bind whose module
+is not in a build is ignored, so unit builds carry only the points of their
+own units. Each point below is counted per instance, for example once per
+CFR stage of every branch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Cover point
+     - Defined in (bound into)
+     - Test expected to hit it
+   * - A slot or build recorded with each of the 16 outcome codes
+       (``g_outcome[c].c_record``, ``c`` the code)
+     - ``sdf_seq_cover`` (``sdf_job_seq``)
+     - ``top_sched/test_engine_refusals.py`` (clipped, low power, invalid
+       observation), ``test_engine_trips.py`` (tripped),
+       ``test_engine_ownership.py`` (cancelled), ``test_engine_rollback.py``
+       and ``top_loop/test_loop_closed.py`` (OK). The remaining codes are
+       reached only in ``ctrl/test_job_seq.py``, where the testbench plays
+       the units, and ``OUTCOME_GAIN_CHANGED`` is not reachable at the top
+       level (see the known issues).
+   * - ``rst_n`` asserted in each of the 14 sequencer states
+       (``g_step[i].c_reset``, ``i`` the state code)
+     - ``sdf_seq_cover`` (``sdf_job_seq``)
+     - ``top_sched/test_engine_resets.py`` for the states it resets in.
+       No test resets in every state.
+   * - Soft reset of the slot's branch in each sequencer state
+       (``g_step[i].c_soft_reset``)
+     - ``sdf_seq_cover`` (``sdf_job_seq``)
+     - ``top_sched/test_engine_resets.py``
+   * - A bank swap starting on any branch in each sequencer state
+       (``g_step[i].c_swap``)
+     - ``sdf_seq_cover`` (``sdf_job_seq``)
+     - ``top_sched/test_engine_slots.py`` and ``test_engine_ownership.py``
+   * - Each of the ten buffer state steps on both buffers
+       (``g_buffer[b].g_step[i].c_step``, ``i`` 0 to 9: free to filling,
+       filling to full, free and held, full to consuming, free and held,
+       consuming to free and held, held to free)
+     - ``sdf_capture_cover`` (``sdf_capture``)
+     - ``engine/test_capture.py``, and at the top level
+       ``top_sched/test_engine_refusals.py`` and ``test_engine_resets.py``
+   * - A peak of each group finding no free generator
+       (``g_group[g].c_no_generator``), and one dropped while generators are
+       kept free for the other group's share (``g_group[g].c_share_kept``)
+     - ``sdf_alloc_cover`` (``sdf_cfr_alloc``)
+     - ``top_corner/test_peak_overload.py``
+   * - Every swap kind (swap with copy, swap out of bypass, rollback with
+       restore, rollback to bypass, ``k`` 0 to 3) reaching its flip
+       (``g_kind[k].c_flip``) and meeting ``rst_n`` (``g_kind[k].c_reset``)
+     - ``sdf_swap_cover`` (``sdf_coef_swap``)
+     - ``top_corner/test_resets.py``, ``dpd/test_dpd_reset.py`` and
+       ``top_sched/test_engine_rollback.py``
+   * - Each trip cause of the PA protection: the peak, the windowed mean and
+       a refused clear (``g_cause[c].c_trip``, ``c`` 0 to 2)
+     - ``sdf_trip_cover`` (``sdf_power_protect``)
+     - ``dpd/test_dpd_protect.py``, and ``top_sched/test_contain_trip.py``
+       at the top level
+   * - A group limit trip of each group (``g_cause[g].c_trip``)
+     - ``sdf_trip_cover`` (``sdf_comb_group_limit``)
+     - ``top_bittrue/test_bittrue_four_branches_limits.py``
+   * - Each refusal of the register file: a ``pprot`` refusal of the host
+       window, any other decode refusal, and an answer with ``PSLVERR`` from
+       the global, branch, pulse, LUT, engine, coefficient and capture
+       targets (``g_reason[r].c_refused``, ``r`` 0 to 8 in that order)
+     - ``sdf_refusal_cover`` (``sdf_ctrl_regs``)
+     - ``top_corner/test_apb.py`` and ``test_top_isolation.py``
+   * - Each refusal of a branch block: an unmapped word, swap with rollback,
+       swap while busy, swap while the engine owns the branch, and rollback
+       without a rollback state (``r`` 0 to 4)
+     - ``sdf_refusal_cover`` (``sdf_ctrl_branch``)
+     - ``top_corner/test_apb.py``, ``test_resets.py`` and
+       ``top_sched/test_engine_ownership.py``
+   * - Each refusal of the engine block: an unmapped word, and a build of an
+       owned branch, of invalid coefficients, while a build is busy and while
+       the bank is busy (``r`` 0 to 4)
+     - ``sdf_refusal_cover`` (``sdf_ctrl_engine``)
+     - ``ctrl/test_engine_regs.py`` and ``top_sched/test_engine_ownership.py``

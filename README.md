@@ -76,7 +76,7 @@ then `make mutants`, and prints one line `N passed, N failed`.
 | `make elab` | Yosys `read_slang` of the same builds, failing on latches, loops, undriven or multiply driven nets |
 | `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of `dv/mutants/eqy` |
 | `make synth` | ASAP7 synthesis and static timing of the full four-branch build, each unique module once (outside CI) |
-| `make formal` | SymbiYosys proof of the scheduler's bound (outside CI) |
+| `make formal` | SymbiYosys proofs of the pulse allocator, the coefficient bank and the scheduler's bound, with cover checks (outside CI) |
 
 Every target runs from the repository root, prints its progress and stops
 with an error when a check fails or cannot run. Scratch files, logs and
@@ -138,6 +138,8 @@ eqy reports as passed counts.
 | One adaptation slot at 24 terms and 8,192-sample captures | 147,456 clocks (400 us) | 113,191 clocks | `make test`, `dv/tests/top_loop/test_loop_slot_time.py` |
 | Scheduling with every branch requesting | every branch within 4 slots, shares within 5% over 64 slots | every wait within the bound and every share within 5 points of the specified share, for equal weights, 2,1,1 at bound 4, 4,2,1,1 at bound 8, 15,1,1,1 and 15,15,1,1 at bound 4 | `make test`, `dv/tests/top_sched/test_sched_*.py` |
 | Scheduler bound, formal | every requesting branch within the bound | proved by abc pdr (four branches, bound 4, any weights and requests) | `make formal` |
+| No generator assigned two peaks, no group's guaranteed share taken, formal | always | proved by abc pdr (eight generators, any requests, shares and clears) | `make formal`, `dv/formal/alloc` |
+| Actuator reads of one clock from one bank, formal | always | proved by abc pdr (any swaps, rollbacks, port accesses and resets, RAM contents free) | `make formal`, `dv/formal/bank` |
 | Fault containment (clipped capture, diverging solve, PA trip on one branch) | other branches bit-identical | every other branch's DAC output identical sample by sample | `make test`, `dv/tests/top_sched/test_contain_*.py` |
 | Mutants killed or proved equivalent | all, at most two waived | 39 killed, 5 proved equivalent, 1 waived (m019), of 45 rows (m022 left the table because its line is gone) | `make mutants` |
 | CI run time, 6 cores (`taskset -c 0-5`) | under 30 min on 8 cores | 2,804 s (368 checks passed, 0 failed, 5 known-issue tests and 1 waived mutant listed), with another test run on the remaining two cores | `bash .ci/run` |
@@ -243,16 +245,16 @@ and was not synthesized again.
 | Accumulator clock allowance at small basis counts | The specification allows `passes * (Nu + 40)` clocks. At 1 to 5 and 7 to 8 terms the fixed 46 clocks of the last pass's write-out exceed that (2,004 against 1,986 clocks at 8 terms and 1,024 samples). Tests `test_basis_accum_timing_small` and `test_basis_accum_pass_budget` stay in as expected failures. Default and 40-term sizes are within the allowance. |
 | Alignment on narrow or widely spaced carriers | The eighth-sample search holds only for a reference whose RMS bandwidth about its centroid is at least 28 MHz (*Adaptation engine*, section Accuracy). On one carrier of 80 MHz it missed 36 of 384 delays by more than 1/8 sample, and on one of 20 MHz 296 (`scripts/gen_align_taps.py --sweep`). On a 100 MHz carrier at 170 MHz a delay of 12.875 is found 1/8 + 0.0009 sample off (`test_fractional_delay[offset-12-0.875]` in `test_align_tolerance.py`, expected failure). Narrow carriers far apart give the integer search false peaks: two 20 MHz carriers at -100 and +100 MHz were aligned up to 3.75 samples off, and this is not refused (review finding A1). Narrowing the lag range helps only for carriers less than 46 MHz apart. When the lower lag is found for a fraction just above one half, the delay is off by up to 1/4 sample. Dividing each phase's correlation by its own energy would help the narrow cases and is not built. |
 | Sequencer and store corner cases | The coefficient store commits about 44 clocks after the slot end and the bank flips 65 clocks after it, so a coefficient read in between shows the new coefficients beside the old table (software commands are refused then). A build's commit is recognized because a slot commit never targets the current half. A trip still high in the first two clocks of a slot that starts right after a stop is seen by that slot. `ENG_SLOT_STATUS.BUSY` reads low for one clock when a rollback wait delays the next slot. Build slots delay every requesting branch by one slot (review finding E4). |
-| Scheduler limits | Decide strobes must be at least two clocks apart (an assertion checks it). The formal proof covers a bound of 4 only, and a lowered bound serves overdue branches oldest first. "Within 5%" of a share is read as within 5 percentage points. |
+| Scheduler limits | Decide strobes must be at least two clocks apart (an assertion checks it). The formal proof covers a bound of 4 only, because with the bound free from 0 to 15 abc pdr did not decide the four-branch proof in 25 minutes (800 s of processor time on a loaded machine), nor with the bound free from 0 to 4 in 17 minutes. The proof takes the scheduler alone. The sequencer's decide spacing that it assumes is a concurrent assertion in simulation only. A lowered bound serves overdue branches oldest first. "Within 5%" of a share is read as within 5 percentage points. |
 | Capture unit details | A refused start and a read of a buffer that is not consuming are assertion failures and are not tested. `obs_data` is written in clocks where `obs_valid` is low (the capture is then refused). `ENG_CAP_HOLD` is read when a buffer is released, not at the start. The 2048 x 39 macros leave 14 of every 78 bits unused. |
 | Whole-design timing not closed after placement | `make synth` times the whole design before placement only (ideal clock, no wire delays or fan-out buffering, slow corner). `make pnr` does not exist yet. |
 | Area | The default build with the engine is 10.1 million cells plus 452 macros in synthesis, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The engine is about 910,000 cells, most in the accumulator (522,000) and alignment (233,000). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
 | Operator separation needs the interconnect | `pprot` separates the host from the operators, and the group assignment separates carriers, but APB4 carries no manager identity, so the SoC interconnect or MPU must keep each operator's software in its own window. |
 | No APB time-out | A memory window that never answers would hang the transfer. The units behind the windows always answer. |
-| Coverage and most formal proofs absent | `make formal` proves the scheduler's bound only and is not run in CI. Proofs that no pulse generator takes two peaks, that the actuator never reads a mix of two banks and that a capture is never overwritten before it is consumed are concurrent assertions in simulation only. `make coverage` does not exist. |
+| Capture and record proofs undecided | `make formal` is not run in CI. It proves the allocator, the coefficient bank and the scheduler at bound 4. The proofs that a capture is never overwritten before it is consumed and that every slot ends in exactly one outcome record (`dv/formal/engine`, sequencer with the capture unit) were not decided by abc pdr within 30 minutes on a loaded machine, so they are not in `FORMAL_PROOFS` and hold as concurrent assertions in simulation only. `make coverage` does not exist yet. The cover points of `dv/cover` are compiled into every simulation. |
 | Branch phase alignment | NCO phases start at the release of each branch's reset, and software cannot align the phases of two branches. |
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
-| Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. eqy proved 731 of 732 partitions, and the last one needs a sequential proof of about 100 steps that did not finish in 21 minutes (`dv/mutants/eqy/unproved/m019.eqy`). The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
+| Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. With only the x0 path left unmatched, eqy proved 2,133 of 2,134 partitions (`dv/mutants/eqy/unproved/m019.eqy`). The last one holds the x0 and K0 delays of both copies, about 4,000 state bits, and abc pdr reached frame 38, the depth of the pipeline, without finishing in 40 minutes, far past the 900 s of a mutant run. A proof would need invariants per pipeline stage, which eqy cannot take. The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
 | Repeated code | `sdf_align_lane` repeats the split accumulator of `sdf_mac_lane`, `sdf_fp_recip` and `sdf_fp_rsqrt` share their Newton steps, and four modules repeat the two-edge arming of their simulation checks. |
 | CI time on two cores | A run pinned to two cores took 7,592 s while other jobs shared those cores, over the 100-minute aim, and this landing adds about 490 s of six-core time. Most of it is the four closed-loop runs, the branch-count sweep and the Verilator builds of the one-, two-, three- and four-branch tops. An unloaded two-core run was not made. |
 | Expected failures catch any exception | The expected failures are strict but do not name the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
