@@ -1126,8 +1126,19 @@ simulation build compiles them through ``dv/cover/sdf_cover.f``, which
 ``dv/common/sim.py`` adds to the sources, and a build with
 ``--coverage-user`` counts them in its ``coverage.dat``. A bind whose module
 is not in a build is ignored, so unit builds carry only the points of their
-own units. Each point below is counted per instance, for example once per
-CFR stage of every branch.
+own units. Verilator adds the counts of every index of a generate loop, and
+of every instance, into one point unless the build also has
+``--coverage-per-instance``, so a coverage build needs both options to
+report each point below on its own.
+
+Two top-level tests were run with ``--coverage-user`` alone, so their counts
+are per cover statement. ``top_sched/test_engine_resets.py`` (four branches)
+hit the capture steps (41), outcome records (10), resets in a sequencer state
+(66), soft resets in a slot (2), swaps starting in a slot (6), and swap flips
+(5) and resets in a swap (8). ``top_corner/test_apb.py`` (one branch) hit the
+refusals of the register file and the branch and engine blocks (94 and 16)
+and resets in a sequencer state (45). Neither reached an allocator drop or a
+trip, as expected from their stimulus.
 
 .. list-table::
    :header-rows: 1
