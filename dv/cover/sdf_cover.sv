@@ -4,11 +4,11 @@ bind sdf_job_seq sdf_seq_cover #(
     .STEPS   (14),
     .BRANCHES(NB)
 ) u_seq_cover (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .record         (go_stop),
-    .outcome        (record_outcome),
-    .step           ({
+    .clk(clk),
+    .rst_n(rst_n),
+    .record(go_stop),
+    .outcome(record_outcome),
+    .step({
       state == ST_STOP,
       state == ST_ROLLBACK_WAIT,
       state == ST_LOAD,
@@ -25,7 +25,7 @@ bind sdf_job_seq sdf_seq_cover #(
       state == ST_IDLE
     }),
     .slot_soft_reset(state != ST_IDLE && (soft_reset & branch_hot) != '0),
-    .swap_busy      (swap_busy)
+    .swap_busy(swap_busy)
 );
 
 bind sdf_capture sdf_capture_cover u_capture_cover (
@@ -46,15 +46,15 @@ bind sdf_cfr_alloc sdf_alloc_cover u_alloc_cover (
 bind sdf_coef_swap sdf_swap_cover #(
     .KINDS(4)
 ) u_swap_cover (
-    .clk  (clk),
+    .clk(clk),
     .rst_n(rst_n),
-    .kind ({
+    .kind({
       state == SEQ_ROLLBACK_BYPASS,
       state == SEQ_ROLLBACK_COPY,
       state == SEQ_SWAP_BYPASS,
       state == SEQ_SWAP_COPY
     }),
-    .flip (flip)
+    .flip(flip)
 );
 
 bind sdf_power_protect sdf_trip_cover #(
@@ -76,8 +76,8 @@ bind sdf_comb_group_limit sdf_trip_cover #(
 bind sdf_ctrl_regs sdf_refusal_cover #(
     .REASONS(9)
 ) u_refusal_cover (
-    .clk   (clk),
-    .rst_n (rst_n),
+    .clk(clk),
+    .rst_n(rst_n),
     .reason({
       apb_rsp.ready && apb_rsp.error && decode_q.target == TARGET_CAPTURE,
       apb_rsp.ready && apb_rsp.error && decode_q.target == TARGET_COEF,
@@ -94,8 +94,8 @@ bind sdf_ctrl_regs sdf_refusal_cover #(
 bind sdf_ctrl_branch sdf_refusal_cover #(
     .REASONS(5)
 ) u_refusal_cover (
-    .clk   (clk),
-    .rst_n (rst_n),
+    .clk(clk),
+    .rst_n(rst_n),
     .reason({
       access && command_error && written[CMD_ROLLBACK] && !stat.rollback_valid,
       access && command_error && written[CMD_SWAP] && engine_own,
@@ -108,8 +108,8 @@ bind sdf_ctrl_branch sdf_refusal_cover #(
 bind sdf_ctrl_engine sdf_refusal_cover #(
     .REASONS(5)
 ) u_refusal_cover (
-    .clk   (clk),
-    .rst_n (rst_n),
+    .clk(clk),
+    .rst_n(rst_n),
     .reason({
       build_write && selected_swap_busy,
       build_write && selected_readback.build_busy,

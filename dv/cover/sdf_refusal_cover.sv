@@ -10,7 +10,8 @@ module sdf_refusal_cover #(
 
   // Refuse an access for every reason
   for (genvar index = 0; index < REASONS; index++) begin : g_reason
-    c_refused: cover property (@(posedge clk) disable iff (!rst_n) reason[index]);
+    c_refused :
+    cover property (@(posedge clk) disable iff (!rst_n) reason[index]);
   end
 
 endmodule

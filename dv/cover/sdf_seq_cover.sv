@@ -5,13 +5,13 @@ module sdf_seq_cover #(
     parameter  int unsigned BRANCHES = 4,
     localparam int unsigned OUTCOMES = 16
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  record,
-    input sdf_pkg::outcome_e                     outcome,
-    input logic                 [   STEPS-1:0]   step,
-    input logic                                  slot_soft_reset,
-    input logic                 [BRANCHES-1:0]   swap_busy
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             record,
+    input sdf_pkg::outcome_e                outcome,
+    input logic              [   STEPS-1:0] step,
+    input logic                             slot_soft_reset,
+    input logic              [BRANCHES-1:0] swap_busy
 );
 
   logic [STEPS-1:0] step_last;
@@ -28,19 +28,20 @@ module sdf_seq_cover #(
 
   // Record every outcome code
   for (genvar code = 0; code < OUTCOMES; code++) begin : g_outcome
-    c_record: cover property (@(posedge clk) disable iff (!rst_n)
-        record && 32'(outcome) == code);
+    c_record :
+    cover property (@(posedge clk) disable iff (!rst_n) record && 32'(outcome) == code);
   end
 
   // Reset, soft reset and swap requests in every step of a slot
   for (genvar index = 0; index < STEPS; index++) begin : g_step
-    c_reset: cover property (@(posedge clk) !rst_n && step_last[index]);
+    c_reset :
+    cover property (@(posedge clk) !rst_n && step_last[index]);
 
-    c_soft_reset: cover property (@(posedge clk) disable iff (!rst_n)
-        step[index] && slot_soft_reset);
+    c_soft_reset :
+    cover property (@(posedge clk) disable iff (!rst_n) step[index] && slot_soft_reset);
 
-    c_swap: cover property (@(posedge clk) disable iff (!rst_n)
-        step[index] && swap_start);
+    c_swap :
+    cover property (@(posedge clk) disable iff (!rst_n) step[index] && swap_start);
   end
 
 endmodule

@@ -16,9 +16,11 @@ module sdf_swap_cover #(
 
   // Finish and reset every kind of swap
   for (genvar index = 0; index < KINDS; index++) begin : g_kind
-    c_flip: cover property (@(posedge clk) disable iff (!rst_n) kind[index] && flip);
+    c_flip :
+    cover property (@(posedge clk) disable iff (!rst_n) kind[index] && flip);
 
-    c_reset: cover property (@(posedge clk) !rst_n && kind_last[index]);
+    c_reset :
+    cover property (@(posedge clk) !rst_n && kind_last[index]);
   end
 
 endmodule

@@ -10,7 +10,8 @@ module sdf_trip_cover #(
 
   // Trip on every cause
   for (genvar index = 0; index < CAUSES; index++) begin : g_cause
-    c_trip: cover property (@(posedge clk) disable iff (!rst_n) cause[index]);
+    c_trip :
+    cover property (@(posedge clk) disable iff (!rst_n) cause[index]);
   end
 
 endmodule
