@@ -320,7 +320,11 @@ Alignment
 ---------
 
 Alignment runs once per slot on the first ``Na`` usable samples and then
-serves the aligned stream to the accumulator on every pass.
+serves the aligned stream to the accumulator on every pass. It finds the
+delay in three steps. The envelope search finds the lag of the amplitude
+correlation, the integer search picks the peak of the complex correlation
+within one lag of it, and the fractional search interpolates around that
+peak.
 
 Usable samples
 ~~~~~~~~~~~~~~
@@ -336,9 +340,9 @@ The lag range has ``D_first = ENG_LAG.FIRST`` (0 to 255) and
    Na = min(2048, Nu)
 
 which keeps ``x(n - 3)`` and every observation sample that the
-interpolation filter reads at any lag inside the capture. The start
-command refuses with ``OUTCOME_BAD_SETTINGS`` when ``BLOCKS`` is 0 or above
-8, when ``Nu < 512``, or when ``B`` is 0 or above ``CFG.max_basis``.
+interpolation filter and the envelope filter read at any lag inside the
+capture. The start command refuses with ``OUTCOME_BAD_SETTINGS`` when
+``BLOCKS`` is 0 or above 8, when ``Nu < 512``, or when ``B`` is 0 or above ``CFG.max_basis``.
 With ``N = 8192``, ``D_first = 0`` and 64 lags, the settings that the
 figures below use, ``Nu`` is 8,121 and ``Na`` is 2,048. The reset value of
 ``ENG_LAG`` gives lags 48 to 111, because the observation trails the
@@ -348,20 +352,47 @@ the feedback receiver. It covers up to 50 samples outside the block and gives
 ``Nu = 8,073``. You must set ``FIRST`` so that the loop delay lies inside
 the range and off its edges.
 
+Envelope search
+~~~~~~~~~~~~~~~
+
+The complex correlation of two narrow carriers far apart has fringes at
+the period of their spacing, and the fringes next to the true delay are
+almost as high as the true peak. Their integer samples can be higher, so a
+search of the complex correlation alone can settle one fringe off. The
+amplitude does not carry the carriers' phases, and a short smoothing filter
+removes most of the beat between them, so its correlation has one broad
+peak at the true delay.
+
+The unit forms the amplitude of every sample of both streams as the
+accumulator does, and smooths it over eight samples:
+
+.. code-block:: text
+
+   a(n)  = min(floor(sqrt(s.i^2 + s.q^2)), 32767)       s = x(n) or y(n)
+   ax(n) = (sum over k = -3 .. 4 of a_x(n + k)) >> 3
+   ay(n) = (sum over k = -3 .. 4 of a_y(n + k)) >> 3
+   V(D)  = (sum over n = 3 .. 3 + Na - 1 of ax(n) * ay(n + D)) >> 17
+
+for every lag ``D`` of the range, 16 consecutive lags per pass over the
+window. ``V`` is below 2^24. The envelope lag ``De`` is the lag with the
+largest ``V``, the smallest lag on a tie. If ``De`` is ``D_first`` or
+``D_last``, alignment ends with ``OUTCOME_ALIGN_EDGE``.
+
 Integer delay
 ~~~~~~~~~~~~~
 
-For every lag ``D`` of the range the unit forms
+One pass forms the complex correlation
 
 .. code-block:: text
 
    C(D) = sum over n = 3 .. 3 + Na - 1 of  conj(x(n)) * y(n + D)
    M(D) = (C.re >> 20)^2 + (C.im >> 20)^2
 
-on 16 complex MAC lanes, 16 consecutive lags per pass over the window. The
-integer delay ``D*`` is the lag with the largest ``M``, the smallest lag on
-a tie. If ``D*`` is ``D_first`` or ``D_last``, alignment ends with
-``OUTCOME_ALIGN_EDGE``.
+on 16 MAC lanes for the 16 lags from ``Dc = min(De - 1, D_last - 15)``.
+The integer delay ``D*`` is the lag with the largest ``M`` among
+``De - 1``, ``De`` and ``De + 1``, the smallest lag on a tie. The other
+lags of the pass are not used. If ``D*`` is ``D_first`` or ``D_last``,
+alignment ends with ``OUTCOME_ALIGN_EDGE``.
 
 Fractional delay
 ~~~~~~~~~~~~~~~~
@@ -381,9 +412,13 @@ the absolute taps of every phase sum to less than 1.71. The same pass forms
 ``Ex = sum |x(n)|^2`` and ``Ey = sum |y(n + D*)|^2`` on two more lanes.
 The fractional phase ``p*`` is the one with the largest ``M_p``, the
 lowest ``p`` on a tie, and the delay reported in eighths of a sample is
-``8 * D* + p* - 4``. No phase lies half a sample above ``D*``, so a delay
-whose fraction is just above one half, found with ``D*`` the lower
-integer, is reported at ``D* + 3/8`` (see `Accuracy`_).
+``8 * D* + p* - 4``. If that delay lies more than one sample from the
+envelope lag (``|8 * D* + p* - 4 - 8 * De| > 8``), the complex
+correlation has settled on a fringe that the envelope does not support,
+and alignment ends with ``OUTCOME_ALIGN_WEAK``. No phase lies half a
+sample above ``D*``, so a delay whose fraction is just above one half,
+found with ``D*`` the lower integer, is reported at ``D* + 3/8`` (see
+`Accuracy`_).
 
 .. list-table:: Interpolation taps ``h[p][k]`` (Q1.15)
    :header-rows: 1
@@ -581,98 +616,118 @@ the phases at the frequencies of ``x`` differ by less than the fall of the
 correlation over a fraction of a sample. That fall grows with the square
 of the RMS bandwidth of ``x`` about its centroid, so the search resolves an
 eighth of a sample for wide composites but not for a single narrow carrier.
-The integer search, in turn, can lock on a side peak of the correlation
-when the carriers are narrow and far apart, because the correlation then
-repeats at the period of the carrier spacing.
 
 The sweep of the script (``scripts/gen_align_taps.py --sweep``) searched
 384 delays of every plan below, on a 1/32-sample grid at integer delays of
 12 to 17 and 37 to 42 in a range of lags 0 to 63. ``x`` was at -12 dBFS
 RMS, with channel gains of 0.5 to 1 at random phases, 30 dB SNR and a
-window of 2,048 samples. Each plan is flat noise
-with equal power in every carrier. The side peak is the largest local
-peak of the normalized autocorrelation magnitude ``|r(t)|`` at lags 2 to
-64, and ``|r(1/2)|`` is its value half a sample from zero.
+window of 2,048 samples. Each plan is flat noise with equal power in every
+carrier. The side peak is the largest local peak of the normalized
+autocorrelation magnitude ``|r(t)|`` at lags 1 to 2.5, and ``|r(1/2)|`` is
+its value half a sample from zero. No delay was refused on an edge, and
+the refused delays ended with ``OUTCOME_ALIGN_WEAK``. The last two columns
+count the delays that were not refused.
 
-.. list-table:: Fractional search on flat noise carriers
+.. list-table:: Search on flat noise carriers
    :header-rows: 1
-   :widths: 32 14 12 12 15 15
+   :widths: 30 12 10 10 10 14 14
 
    * - Carriers, offset and bandwidth in MHz
      - RMS bandwidth (MHz)
      - Side peak
      - ``|r(1/2)|``
+     - Refused
      - Delays outside 1/8 sample
      - Largest delay error
    * - -180/100, -70/20, 40/50, 170/100
      - 131.6
-     - 0.505
+     - 0.191
      - 0.850
+     - 0
      - 0
      - 0.125
    * - -150/20, -50/50, 50/20, 150/50
      - 112.3
-     - 0.796
+     - 0
      - 0.889
+     - 0
      - 0
      - 0.125
    * - -180/100, -80/100
      - 57.4
-     - 0.230
+     - 0
      - 0.970
+     - 0
      - 0
      - 0.125
    * - 0/100
      - 28.3
-     - 0.217
+     - 0
      - 0.993
+     - 0
      - 0
      - 0.125
    * - 170/100
      - 28.3
-     - 0.217
+     - 0
      - 0.993
+     - 0
+     - 0
+     - 0.125
+   * - -100/50, 100/50
+     - 101.0
+     - 0
+     - 0.909
+     - 0
+     - 0
+     - 0.125
+   * - -100/20, 100/20
+     - 100.2
+     - 0
+     - 0.910
+     - 0
      - 0
      - 0.125
    * - 100/80
      - 22.6
-     - 0.217
+     - 0
      - 0.995
+     - 0
      - 36
      - 0.188
    * - -130/50
      - 14.1
-     - 0.217
+     - 0
      - 0.998
+     - 0
      - 229
      - 0.500
    * - -70/20
      - 5.7
-     - 0.217
+     - 0
      - 1.000
-     - 296
+     - 25
+     - 271
      - 1.063
    * - -150/100, 150/100
      - 152.7
      - 0.839
      - 0.797
-     - 40
-     - 2.375
-   * - -100/50, 100/50
-     - 101.0
-     - 0.906
-     - 0.909
-     - 6
-     - 3.625
-   * - -100/20, 100/20
-     - 100.2
-     - 0.984
-     - 0.910
-     - 209
-     - 3.750
+     - 0
+     - 0
+     - 0.125
+   * - -200/20, 200/20
+     - 200.1
+     - 0.996
+     - 0.658
+     - 0
+     - 195
+     - 1.906
 
-The first five plans meet the conditions of the alignment tolerances under
-`Accuracy`_, and the others do not. In the plans that meet them, the gain
+The first seven plans meet the conditions of the alignment tolerances
+under `Accuracy`_. The next three fail only the RMS bandwidth and meet the
+wider tolerance given there. The last two do not meet the side-peak
+condition. In the seven plans that meet every condition, the gain
 magnitude stayed within 0.93% and the phase within 0.0125 rad, with the
 phase turned as the tolerance table describes.
 
@@ -687,8 +742,8 @@ unless
    M_p* * 2^16  >=  Q * (Ex >> 20) * (Ey >> 20)
 
 which asks for a squared normalized correlation of at least ``Q / 65536``
-at the fractional peak.
-The edge check comes first, so a peak on the edge reports the edge.
+at the fractional peak. The edge checks and the envelope check of
+`Fractional delay`_ come first, so a peak on the edge reports the edge.
 
 Gain and inverse gain
 ~~~~~~~~~~~~~~~~~~~~~
@@ -771,7 +826,15 @@ outcome are:
      - ``8 * D* + p* - 4``
      - ``g`` if the quality check passed and ``m`` is not zero, else zero
      - zero
-   * - ``OUTCOME_ALIGN_EDGE``
+   * - ``OUTCOME_ALIGN_WEAK`` by the envelope check of `Fractional delay`_
+     - ``8 * D* + p* - 4``
+     - zero
+     - zero
+   * - ``OUTCOME_ALIGN_EDGE`` from the envelope search
+     - ``8 * De``
+     - zero
+     - zero
+   * - ``OUTCOME_ALIGN_EDGE`` from the integer search
      - ``8 * D*``
      - zero
      - zero
@@ -787,8 +850,11 @@ Implementation
 
 Every pass reads the reference from sample 3 and the observation from the
 first sample it needs, one word of each stream per request, and queues up
-to 16 samples of each stream. The queues feed one sample pair per clock
-into two 16-sample lines. In an integer pass each lane multiplies the
+to 16 samples of each stream. An envelope pass starts both streams three
+samples earlier. The queues feed one sample pair per clock into two
+16-sample lines. In an envelope pass both streams first go through an
+amplitude and smoothing pipeline, and the lines hold ``ax`` and ``ay`` as
+real samples. In an envelope or integer pass each lane multiplies the
 oldest reference sample with one tap of the observation line. In the
 fractional pass the interpolator forms all eight phases from eight taps of
 the line, the first eight lanes correlate them, and two energy
@@ -804,54 +870,11 @@ next pass at the output.
 Timing
 ~~~~~~
 
-Each pass takes ``Na + 32`` clocks, and the gain, inverse gain and checks
+An envelope pass takes at most ``Na + 64`` clocks and the integer and
+fractional passes ``Na + 32`` each, and the gain, inverse gain and checks
 take at most 200 clocks after the fractional pass. Alignment therefore
-takes at most ``(BLOCKS + 1) * (Na + 32) + 200`` clocks, 10,600 at default
-settings.
-
-The smoke test (``make test TEST_ARGS="-k align_smoke"``) measured these
-times from ``start`` to ``done`` on PA-model captures:
-
-.. list-table:: Measured alignment times
-   :header-rows: 1
-   :widths: 40 12 12 12 12 12
-
-   * - Case
-     - ``N``
-     - ``BLOCKS``
-     - ``Na``
-     - Clocks
-     - Bound
-   * - Default settings, lags 0 to 63
-     - 8,192
-     - 4
-     - 2,048
-     - 10,477
-     - 10,600
-   * - Lags 0 to 63
-     - 2,048
-     - 4
-     - 1,977
-     - 10,122
-     - 10,245
-   * - Lags 8 to 39
-     - 2,048
-     - 2
-     - 2,001
-     - 6,184
-     - 6,299
-   * - Lags 0 to 47
-     - 2,048
-     - 3
-     - 1,993
-     - 8,181
-     - 8,300
-   * - Edge refusal, lags 13 to 28
-     - 2,048
-     - 1
-     - 2,012
-     - 2,063
-     - 4,288
+takes at most ``BLOCKS * (Na + 64) + 2 * (Na + 32) + 200`` clocks, 12,808
+at default settings.
 
 A refusal by the quality check or the inverse gain takes 24 clocks less
 than a successful alignment, because ``done`` does not wait for the first
@@ -1643,8 +1666,8 @@ captures with the default lag range, against a slot of 147,456 clocks
      - 1,843
    * - Capture, 8,192 samples at two per clock
      - 4,096
-   * - Alignment, four integer passes and one fractional pass
-     - 10,600
+   * - Alignment, four envelope passes, one integer and one fractional pass
+     - 12,808
    * - Accumulation, 11 passes of 8,121 samples
      - 89,771
    * - Solve, update and gain hold
@@ -1652,7 +1675,7 @@ captures with the default lag range, against a slot of 147,456 clocks
    * - LUT build and shadow write
      - 4,800
    * - Total
-     - 117,110 (318 us)
+     - 119,318 (324 us)
 
 At 40 terms accumulation takes 29 passes (236,669 clocks) and the solve up
 to 18,000 clocks, so you must program a slot of at least 280,000 clocks
@@ -1707,13 +1730,16 @@ conditions hold:
   ``x`` at -12 dBFS RMS, this needs a channel gain of at least 0.022.
 - The nominal carrier plan of ``x`` has an RMS bandwidth of at least
   28 MHz about its centroid.
+- Every carrier of the nominal plan is at least 20 MHz wide.
 - The normalized autocorrelation magnitude ``|r(t)|`` of the nominal plan,
   computed from its power spectrum, has no local peak above 0.9 times
-  ``|r(1/2)|`` at lags ``2 <= |t| <= 16 * BLOCKS``.
+  ``|r(1/2)|`` at lags ``1 <= |t| <= 2.5``.
 
-A single 100 MHz carrier anywhere in the band meets the last two
-conditions, and so do the spread composites of the sweep under
-`Fractional delay`_.
+A single 100 MHz carrier anywhere in the band meets the last three
+conditions, and so do the spread composites and the pairs of 20 and
+50 MHz carriers at -100 and +100 MHz of the sweep under `Fractional
+delay`_. Fringes farther than 2.5 samples from the peak are left to the
+envelope search and do not void the tolerances.
 
 .. list-table:: Alignment tolerances
    :header-rows: 1
@@ -1740,13 +1766,19 @@ conditions, and so do the spread composites of the sweep under
        and ``Ex``
      - within ``2^-15`` of the larger part, relative
 
-If a condition does not hold, the tolerances do not apply. With narrow
-carriers far apart, the integer search can return a wrong lag (3.75 samples
-off with two 20 MHz carriers at -100 and +100 MHz), and alignment does not
-refuse it. You must then narrow the lag range below the period of the
-carrier spacing, which is 737.28 MHz divided by the spacing, in samples.
-Because the range has at least 16 lags, this is possible only for carriers
-less than 46 MHz apart. A single carrier narrower than 100 MHz can be found
+A plan that meets every condition but the RMS bandwidth, such as one
+20 MHz carrier alone, must be aligned with the delay in eighths within
+1 1/4 samples of the true delay and the gain within the magnitude and
+phase limits above, or be refused with ``OUTCOME_ALIGN_WEAK``. The
+fractional search then cannot resolve an eighth, and the integer delay can
+be the second integer from the true delay.
+
+If another condition does not hold, the tolerances do not apply. Carriers
+that are narrow and more than about 300 MHz apart put fringes of the
+complex correlation within 2.5 samples of its peak. The envelope search
+cannot separate those, and alignment can then report a delay one fringe
+off without a refusal (up to 1.91 samples with two 20 MHz carriers at -200
+and +200 MHz). A single carrier narrower than 100 MHz can be found
 3/16 sample or more from the true delay. With ``Na = 1,024`` the sweep found
 2 of 384 delays of a 100 MHz carrier at 170 MHz 5/32 sample off, and with
 the larger part of ``C(D*)`` near 2^29 it found up to 8 of 384 delays 3/16
