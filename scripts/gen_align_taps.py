@@ -135,12 +135,16 @@ PLANS = {
     "pair100": ((-150.0, 100.0), (150.0, 100.0)),
     "pair50": ((-100.0, 50.0), (100.0, 50.0)),
     "pair20": ((-100.0, 20.0), (100.0, 20.0)),
+    "far20": ((-200.0, 20.0), (200.0, 20.0)),
 }
 LENGTH = 8192
 LAGS = 64
 OCCUPANCY = 0.98
 MINIMUM_RMS_BANDWIDTH_MHZ = 28.0
 SIDE_PEAK_LIMIT = 0.9
+SIDE_PEAK_FIRST = 1
+SIDE_PEAK_LAST = 2.5
+NARROWEST_CARRIER_MHZ = 20.0
 
 
 def plan_spectrum(carriers):
@@ -161,13 +165,24 @@ def rms_bandwidth(power):
     return np.sqrt(spread) * SAMPLE_RATE_MHZ, centroid
 
 
-def side_peak(power, lags):
-    """Largest local peak of the normalized autocorrelation magnitude from lag 2 to lags."""
+def side_peak(power, first, last):
+    """Largest local peak of the normalized autocorrelation magnitude at lags first to last."""
     frequency = np.fft.fftfreq(LENGTH)
-    offsets = np.arange(2 * 32 - 1, lags * 32 + 2) / 32
+    offsets = np.arange(first * 32 - 1, last * 32 + 2) / 32
     magnitude = np.abs(np.exp(2j * np.pi * np.outer(offsets, frequency)) @ power) / power.sum()
     peaks = (magnitude[1:-1] >= magnitude[:-2]) & (magnitude[1:-1] >= magnitude[2:])
     return magnitude[1:-1][peaks].max(initial=0.0)
+
+
+def envelope(z, start, count):
+    """Amplitude summed over samples n - 3 .. n + 4 and shifted by 3, for n = start .. start + count - 1."""
+    segment = z[start - 3:start + count + 4]
+    magnitude = segment.real.astype(np.int64) ** 2 + segment.imag.astype(np.int64) ** 2
+    root = np.floor(np.sqrt(magnitude.astype(np.float64))).astype(np.int64)
+    root -= root * root > magnitude
+    root += (root + 1) * (root + 1) <= magnitude
+    amplitude = np.minimum(root, 32767)
+    return np.convolve(amplitude, np.ones(8, dtype=np.int64), mode="valid") >> 3
 
 
 def correlate(x, y):
@@ -193,9 +208,11 @@ def sweep(table, plan, arguments):
     frequency = np.fft.fftfreq(LENGTH)
     power = plan_spectrum(PLANS[plan])
     bandwidth, centroid = rms_bandwidth(power)
-    side = side_peak(power, LAGS)
+    side = side_peak(power, SIDE_PEAK_FIRST, SIDE_PEAK_LAST)
     half = np.abs(np.sum(power * np.exp(1j * np.pi * frequency))) / power.sum()
-    eligible = bandwidth >= MINIMUM_RMS_BANDWIDTH_MHZ and side < SIDE_PEAK_LIMIT * half
+    narrowest = min(width for _, width in PLANS[plan])
+    eligible = (bandwidth >= MINIMUM_RMS_BANDWIDTH_MHZ and side < SIDE_PEAK_LIMIT * half
+                and narrowest >= NARROWEST_CARRIER_MHZ)
     window = arguments.window
     snr_db = arguments.snr
     signals = arguments.signals
@@ -206,6 +223,8 @@ def sweep(table, plan, arguments):
     worst_phase = 0.0
     misses = 0
     cases = 0
+    edges = 0
+    refusals = 0
     print(f"gen_align_taps: sweep of plan {plan}, RMS bandwidth {bandwidth:.1f} MHz, side peak {side:.3f}, "
           f"|r(1/2)| {half:.3f}, {signals} signals, SNR {snr_db} dB, window {window}, gain {arguments.gain}")
     for signal in range(signals):
@@ -215,6 +234,7 @@ def sweep(table, plan, arguments):
         scale = 0.25 * 32768 / np.sqrt(np.mean(np.abs(waveform) ** 2))
         x = np.round(waveform.real * scale) + 1j * np.round(waveform.imag * scale)
         reference = x[start:start + window]
+        x_envelope = envelope(x, start, window)
 
         for whole in (12 + signal, 37 + signal):
             for step in range(32):
@@ -227,9 +247,19 @@ def sweep(table, plan, arguments):
                 delayed += noise_rms * (generator.standard_normal(LENGTH) + 1j * generator.standard_normal(LENGTH))
                 y = np.round(delayed.real) + 1j * np.round(delayed.imag)
 
-                # Search the integer lag
-                magnitudes = [correlate(reference, y[start + lag:start + lag + window])[0] for lag in range(LAGS)]
-                best_lag = int(np.argmax(magnitudes))
+                # Search the envelope lag, then the integer lag within one lag of it
+                y_envelope = envelope(y, start, window + LAGS - 1)
+                products = [int(np.dot(x_envelope, y_envelope[lag:lag + window])) >> 17 for lag in range(LAGS)]
+                envelope_lag = int(np.argmax(products))
+                if envelope_lag in (0, LAGS - 1):
+                    edges += 1
+                    continue
+                nearby = (envelope_lag - 1, envelope_lag, envelope_lag + 1)
+                magnitudes = {lag: correlate(reference, y[start + lag:start + lag + window])[0] for lag in nearby}
+                best_lag = max(nearby, key=lambda lag: (magnitudes[lag], -lag))
+                if best_lag in (0, LAGS - 1):
+                    edges += 1
+                    continue
 
                 # Search the fractional phase
                 scores = []
@@ -245,6 +275,9 @@ def sweep(table, plan, arguments):
                 peak = max(abs(int(round(correlations[PHASES // 2].real))), abs(int(round(correlations[PHASES // 2].imag))))
                 smallest = peak >> 20 if smallest is None else min(smallest, peak >> 20)
                 found = best_lag + delay_of(best_phase)
+                if abs(found - envelope_lag) > 1:
+                    refusals += 1
+                    continue
 
                 # Compare with the channel, turned by the residual delay at the centroid
                 estimate = correlations[best_phase] / np.sum(np.abs(reference) ** 2)
@@ -257,11 +290,12 @@ def sweep(table, plan, arguments):
                 worst_gain = max(worst_gain, abs(abs(estimate) / abs(gain) - 1))
                 worst_phase = max(worst_phase, abs(np.angle(estimate / expected)))
         print(f"  signal {signal}: {misses} of {cases} delays outside 1/8 sample")
-    print(f"gen_align_taps: plan {plan}, {cases} delays, {misses} outside 1/8 sample, largest delay error "
+    print(f"gen_align_taps: plan {plan}, {cases} delays aligned, {edges} refused on an edge, {refusals} refused "
+          f"as weak, {misses} outside 1/8 sample, largest delay error "
           f"{worst_delay:+.4f}, gain error {100 * worst_gain:.3f}%, phase error {worst_phase:.4f} rad, "
           f"smallest larger part of C(D*) >> 20 {smallest}"
           + ("" if eligible else ", outside the conditions of the tolerances"))
-    return misses if eligible else 0
+    return misses + edges + refusals if eligible else 0
 
 
 def main():

@@ -28,6 +28,10 @@ OUTCOME_NAMES = {0: "ok", 1: "ill-conditioned", 2: "diverging", 3: "align weak",
 
 OP_SOLVE, OP_LOAD, OP_COMMIT, OP_ROLLBACK = range(4)
 
+ENVELOPE_BEFORE = 3
+ENVELOPE_AFTER = 4
+ENVELOPE_DROP = 17
+
 INTERPOLATION_TAPS = (
     (828, -3728, 18351, 22079, -6775, 2815, -1017, 215),
     (699, -3073, 13210, 26739, -6786, 2762, -1002, 219),
@@ -223,6 +227,7 @@ class AlignResult:
     shift: int = 0
     correlation: complex = 0j
     x_energy: int = 0
+    envelope_lag: int = 0
 
 
 def usable_count(capture_length, settings):
@@ -241,6 +246,13 @@ def interpolate(y, start, count, phase):
         acc_re += taps[k + 3] * y_re[start + k:start + k + count]
         acc_im += taps[k + 3] * y_im[start + k:start + k + count]
     return (acc_re + 16384) >> 15, (acc_im + 16384) >> 15
+
+
+def envelope(z, start, count):
+    """Amplitude smoothed over eight samples, (sum of a(n + k), k = -3 .. 4) >> 3, for n = start .. start + count - 1."""
+    a = amplitude(np.asarray(z)[start - ENVELOPE_BEFORE:start + count + ENVELOPE_AFTER])
+    sums = np.convolve(a, np.ones(ENVELOPE_BEFORE + ENVELOPE_AFTER + 1, dtype=np.int64), mode="valid")
+    return sums >> 3
 
 
 def _magnitude(value):
@@ -265,15 +277,25 @@ def align(x, y, settings, capture_length=None):
     y_re = np.asarray(y.real, dtype=np.int64)
     y_im = np.asarray(y.imag, dtype=np.int64)
 
-    # Search the integer lag
-    best_lag, best = first, -1
+    # Search the envelope lag
+    x_envelope = envelope(x, 3, window)
+    y_envelope = envelope(y, 3 + first, window + last - first)
+    envelope_lag, best = first, -1
     for lag in range(first, last + 1):
-        value = conj_dot(x_re, x_im, y_re[3 + lag:3 + lag + window], y_im[3 + lag:3 + lag + window])
-        magnitude = _magnitude(value)
+        value = int(np.dot(x_envelope, y_envelope[lag - first:lag - first + window])) >> ENVELOPE_DROP
+        if value > best:
+            envelope_lag, best = lag, value
+    if envelope_lag in (first, last):
+        return AlignResult(OUTCOME_ALIGN_EDGE, lag=envelope_lag, envelope_lag=envelope_lag)
+
+    # Search the integer lag next to the envelope lag
+    best_lag, best = envelope_lag - 1, -1
+    for lag in range(envelope_lag - 1, envelope_lag + 2):
+        magnitude = _magnitude(conj_dot(x_re, x_im, y_re[3 + lag:3 + lag + window], y_im[3 + lag:3 + lag + window]))
         if magnitude > best:
             best_lag, best = lag, magnitude
     if best_lag in (first, last):
-        return AlignResult(OUTCOME_ALIGN_EDGE, lag=best_lag)
+        return AlignResult(OUTCOME_ALIGN_EDGE, lag=best_lag, envelope_lag=envelope_lag)
 
     # Search the fractional phase
     correlations = []
@@ -286,9 +308,14 @@ def align(x, y, settings, capture_length=None):
     window_y_re = y_re[3 + best_lag:3 + best_lag + window]
     window_y_im = y_im[3 + best_lag:3 + best_lag + window]
     y_energy = conj_dot(window_y_re, window_y_im, window_y_re, window_y_im)[0]
-    result = AlignResult(OUTCOME_OK, lag=best_lag, phase=phase,
+    result = AlignResult(OUTCOME_OK, lag=best_lag, phase=phase, envelope_lag=envelope_lag,
                          delay_eighths=(8 * best_lag + phase - 4) & 0xFFF,
                          correlation=complex(*correlations[phase]), x_energy=x_energy)
+
+    # Refuse a delay more than one sample from the envelope lag
+    if abs(8 * best_lag + phase - 4 - 8 * envelope_lag) > 8:
+        result.outcome = OUTCOME_ALIGN_WEAK
+        return result
 
     # Check the peak quality
     if magnitudes[phase] * 65536 < settings.quality * (x_energy >> 20) * (y_energy >> 20):
