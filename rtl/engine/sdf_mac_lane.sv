@@ -19,12 +19,8 @@ module sdf_mac_lane #(
   import sdf_pkg::*;
   import sdf_basis_pkg::*;
 
-  localparam int unsigned HIGH_W = ACC_W - ACC_LOW_W;
-
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [TERM_SUM_W-1:0] term_sum_t;
-  typedef logic [ACC_LOW_W-1:0] low_t;
-  typedef logic signed [HIGH_W-1:0] high_t;
 
   // Select the operands, phi or x for a and phi or e for b
   iq_t a;
@@ -65,62 +61,29 @@ module sdf_mac_lane #(
     term_im <= TERM_SUM_W'(product_iq) - TERM_SUM_W'(product_qi);
   end
 
-  // Accumulate in two halves
-  // The low half's carry enters the high half one clock later, so a sum is
-  // complete one clock after its last addend.
-  acc_t addend_re;
-  acc_t addend_im;
-  low_t low_re;
-  low_t low_im;
-  high_t high_re;
-  high_t high_im;
-  logic carry_re;
-  logic carry_im;
-  logic [ACC_LOW_W:0] low_sum_re;
-  logic [ACC_LOW_W:0] low_sum_im;
+  // Accumulate each part
+  sdf_split_acc #(
+      .TERM_W(TERM_SUM_W),
+      .ACC_W (ACC_W),
+      .LOW_W (ACC_LOW_W)
+  ) u_acc_re (
+      .clk  (clk),
+      .clear(clear),
+      .add  (add),
+      .term (term_re),
+      .sum  (sum.re)
+  );
 
-  assign addend_re = add ? ACC_W'(term_re) : '0;
-  assign addend_im = add ? ACC_W'(term_im) : '0;
-  assign low_sum_re = {1'b0, low_re} + {1'b0, addend_re[ACC_LOW_W-1:0]};
-  assign low_sum_im = {1'b0, low_im} + {1'b0, addend_im[ACC_LOW_W-1:0]};
-
-  always_ff @(posedge clk) begin
-    if (clear) begin
-      low_re <= '0;
-      low_im <= '0;
-      carry_re <= 1'b0;
-      carry_im <= 1'b0;
-      high_re <= '0;
-      high_im <= '0;
-    end else begin
-      low_re <= low_sum_re[ACC_LOW_W-1:0];
-      low_im <= low_sum_im[ACC_LOW_W-1:0];
-      carry_re <= low_sum_re[ACC_LOW_W];
-      carry_im <= low_sum_im[ACC_LOW_W];
-      high_re <= high_re + addend_re[ACC_W-1:ACC_LOW_W] + HIGH_W'(carry_re);
-      high_im <= high_im + addend_im[ACC_W-1:ACC_LOW_W] + HIGH_W'(carry_im);
-    end
-  end
-
-  assign sum.re = {high_re, low_re};
-  assign sum.im = {high_im, low_im};
-
-`ifndef SYNTHESIS
-  // Arm the check after two rising edges. A simulation that starts with reset
-  // already low has no reset edge, so the controls hold random state until
-  // the first clock edge clears their registers.
-  int unsigned rising_edges;
-
-  initial rising_edges = 0;
-
-  always @(posedge clk) begin
-    if (rising_edges < 2) begin
-      rising_edges <= rising_edges + 1;
-    end
-  end
-
-  assert property (@(posedge clk) rising_edges >= 2 && clear |-> !add)
-  else $error("sdf_mac_lane: clear and add together");
-`endif
+  sdf_split_acc #(
+      .TERM_W(TERM_SUM_W),
+      .ACC_W (ACC_W),
+      .LOW_W (ACC_LOW_W)
+  ) u_acc_im (
+      .clk  (clk),
+      .clear(clear),
+      .add  (add),
+      .term (term_im),
+      .sum  (sum.im)
+  );
 
 endmodule

@@ -1,0 +1,61 @@
+// Split accumulator
+
+module sdf_split_acc #(
+    parameter int unsigned TERM_W = 34,
+    parameter int unsigned ACC_W  = 48,
+    parameter int unsigned LOW_W  = ACC_W / 2
+) (
+    input  logic                     clk,
+    input  logic                     clear,
+    input  logic                     add,
+    input  logic signed [TERM_W-1:0] term,
+    output logic signed [ ACC_W-1:0] sum
+);
+
+  localparam int unsigned HIGH_W = ACC_W - LOW_W;
+
+  // Accumulate in two halves
+  // The low half's carry enters the high half one clock later, so a sum is
+  // complete one clock after its last addend.
+  logic signed [ACC_W-1:0] addend;
+  logic [LOW_W-1:0] low;
+  logic signed [HIGH_W-1:0] high;
+  logic carry;
+  logic [LOW_W:0] low_sum;
+
+  assign addend  = add ? ACC_W'(term) : '0;
+  assign low_sum = {1'b0, low} + {1'b0, addend[LOW_W-1:0]};
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      low   <= '0;
+      carry <= 1'b0;
+      high  <= '0;
+    end else begin
+      low   <= low_sum[LOW_W-1:0];
+      carry <= low_sum[LOW_W];
+      high  <= high + addend[ACC_W-1:LOW_W] + HIGH_W'(carry);
+    end
+  end
+
+  assign sum = {high, low};
+
+`ifndef SYNTHESIS
+  // Arm the check after two rising edges. A simulation that starts with reset
+  // already low has no reset edge, so the controls hold random state until
+  // the first clock edge clears their registers.
+  int unsigned rising_edges;
+
+  initial rising_edges = 0;
+
+  always @(posedge clk) begin
+    if (rising_edges < 2) begin
+      rising_edges <= rising_edges + 1;
+    end
+  end
+
+  assert property (@(posedge clk) rising_edges >= 2 && clear |-> !add)
+  else $error("sdf_split_acc: clear and add together");
+`endif
+
+endmodule
