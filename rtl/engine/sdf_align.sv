@@ -53,6 +53,10 @@ module sdf_align #(
   localparam int unsigned FIRST_SAMPLE = 3;
   localparam int unsigned FRACTION_FILL = TAPS - 1;
   localparam int unsigned INTEGER_FILL = LINE - 1;
+  localparam int unsigned ENVELOPE_BEFORE = 3;
+  localparam int unsigned ENVELOPE_FILL = 7;
+  localparam int unsigned NEAR_LAGS = 3;
+  localparam int unsigned EIGHTHS_W = DELAY_W + 2;
   localparam int unsigned WINDOW = ALIGN_WINDOW;
   localparam int unsigned MIN_USABLE = 512;
   localparam int unsigned MAX_BLOCKS = 8;
@@ -60,6 +64,7 @@ module sdf_align #(
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic signed [SIGNED_W-1:0] signed_index_t;
   typedef logic [SEARCH_LAG_W-1:0] lag_t;
+  typedef logic signed [EIGHTHS_W-1:0] eighths_t;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -73,6 +78,7 @@ module sdf_align #(
   } state_e;
 
   typedef enum logic [1:0] {
+    MODE_ENVELOPE,
     MODE_INTEGER,
     MODE_FRACTION,
     MODE_SERVE
@@ -151,28 +157,45 @@ module sdf_align #(
   logic reader_start;
   logic reader_ready;
   logic pop;
+  index_t reader_x_first;
   index_t reader_y_first;
   index_t reader_count;
+  index_t line_count;
   iq_t reader_x;
   iq_t reader_y;
   logic [BLOCK_W-1:0] block;
+  lag_t block_base;
+  lag_t envelope_lag;
+  lag_t integer_base;
   lag_t best_lag;
   logic [PHASE_W-1:0] best_phase;
   logic advance;
 
+  assign block_base = lag_t'(lag_first) + (lag_t'(block) << 4);
+
   always_comb begin
+    reader_x_first = index_t'(FIRST_SAMPLE);
     unique case (mode)
+      MODE_ENVELOPE: begin
+        reader_x_first = index_t'(FIRST_SAMPLE - ENVELOPE_BEFORE);
+        reader_y_first = index_t'(FIRST_SAMPLE - ENVELOPE_BEFORE) + index_t'(block_base);
+        line_count = window + index_t'(INTEGER_FILL);
+        reader_count = line_count + index_t'(ENVELOPE_FILL);
+      end
       MODE_INTEGER: begin
-        reader_y_first = index_t'(FIRST_SAMPLE) + index_t'(lag_first) + (index_t'(block) << 4);
-        reader_count   = window + index_t'(INTEGER_FILL);
+        reader_y_first = index_t'(FIRST_SAMPLE) + index_t'(integer_base);
+        line_count = window + index_t'(INTEGER_FILL);
+        reader_count = line_count;
       end
       MODE_FRACTION: begin
         reader_y_first = index_t'(best_lag);
-        reader_count   = window + index_t'(FRACTION_FILL);
+        line_count = window + index_t'(FRACTION_FILL);
+        reader_count = line_count;
       end
       default: begin
         reader_y_first = index_t'(best_lag);
-        reader_count   = usable + index_t'(FRACTION_FILL);
+        line_count = usable + index_t'(FRACTION_FILL);
+        reader_count = line_count;
       end
     endcase
   end
@@ -187,7 +210,7 @@ module sdf_align #(
       .start        (reader_start),
       .repeat_period(mode == MODE_SERVE),
       .buffer       (buffer),
-      .x_first      (index_t'(FIRST_SAMPLE)),
+      .x_first      (reader_x_first),
       .y_first      (reader_y_first),
       .count        (reader_count),
       .pop          (pop),
@@ -198,13 +221,36 @@ module sdf_align #(
       .cap_rsp      (cap_rsp)
   );
 
+  // Smooth the amplitudes in an envelope pass
+  logic envelope_valid;
+  iq_t  envelope_x;
+  iq_t  envelope_y;
+
+  sdf_align_envelope u_envelope (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (flush || reader_start),
+      .valid_in (pop && mode == MODE_ENVELOPE),
+      .x_in     (reader_x),
+      .y_in     (reader_y),
+      .valid_out(envelope_valid),
+      .x_out    (envelope_x),
+      .y_out    (envelope_y)
+  );
+
   // Take one sample pair per clock and mark its place in the period
+  logic feed_ready;
+  iq_t feed_x;
+  iq_t feed_y;
   index_t position;
   tag_t source_tag;
   iq_t source_x;
   iq_t source_y;
 
   assign pop = advance && reader_ready;
+  assign feed_ready = (mode == MODE_ENVELOPE) ? envelope_valid : reader_ready;
+  assign feed_x = (mode == MODE_ENVELOPE) ? envelope_x : reader_x;
+  assign feed_y = (mode == MODE_ENVELOPE) ? envelope_y : reader_y;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,21 +260,21 @@ module sdf_align #(
       position   <= '0;
       source_tag <= '0;
     end else if (advance) begin
-      source_tag.valid <= reader_ready;
+      source_tag.valid <= feed_ready;
       source_tag.fill_integer <= 32'(position) >= INTEGER_FILL;
       source_tag.fill_fraction <= 32'(position) >= FRACTION_FILL;
       source_tag.first <= 32'(position) == FRACTION_FILL;
-      source_tag.last <= position == reader_count - 1'b1;
-      if (reader_ready) begin
-        position <= (position == reader_count - 1'b1) ? '0 : position + 1'b1;
+      source_tag.last <= position == line_count - 1'b1;
+      if (feed_ready) begin
+        position <= (position == line_count - 1'b1) ? '0 : position + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      source_x <= reader_x;
-      source_y <= reader_y;
+      source_x <= feed_x;
+      source_y <= feed_y;
     end
   end
 
@@ -297,8 +343,12 @@ module sdf_align #(
   logic lane_last;
   logic lane_clear;
 
+  logic search_lags;
+
+  assign search_lags = mode == MODE_ENVELOPE || mode == MODE_INTEGER;
+
   always_ff @(posedge clk) begin
-    if (mode == MODE_INTEGER) begin
+    if (search_lags) begin
       lane_a <= x_line[INTEGER_FILL];
       for (int unsigned l = 0; l < LANES; l++) begin
         lane_b_i[l] <= YF_W'(y_line[LINE-1-l].i);
@@ -320,7 +370,7 @@ module sdf_align #(
     end else if (flush) begin
       lane_add  <= 1'b0;
       lane_last <= 1'b0;
-    end else if (state == ST_PASS && mode == MODE_INTEGER) begin
+    end else if (state == ST_PASS && search_lags) begin
       lane_add  <= line_tag.valid && line_tag.fill_integer;
       lane_last <= line_tag.valid && line_tag.last;
     end else if (state == ST_PASS && mode == MODE_FRACTION) begin
@@ -425,18 +475,40 @@ module sdf_align #(
   logic [POWER_W-1:0] peak_power;
   logic signed [ALIGN_ACC_W-1:0] peak_re;
   logic signed [ALIGN_ACC_W-1:0] peak_im;
-  lag_t block_base;
+  logic [COUNT_W-1:0] peak_count;
+  logic [$clog2(LANES)-1:0] peak_first;
+  lag_t peak_base;
 
-  assign block_base = lag_t'(lag_first) + (lag_t'(block) << 4);
+  always_comb begin
+    unique case (mode)
+      MODE_ENVELOPE: begin
+        peak_count = COUNT_W'(LANES);
+        peak_first = '0;
+        peak_base  = block_base;
+      end
+      MODE_INTEGER: begin
+        peak_count = COUNT_W'(NEAR_LAGS);
+        peak_first = $bits(peak_first)'(envelope_lag - integer_base - 1'b1);
+        peak_base  = integer_base;
+      end
+      default: begin
+        peak_count = COUNT_W'(PHASES);
+        peak_first = '0;
+        peak_base  = '0;
+      end
+    endcase
+  end
 
   sdf_align_peak u_peak (
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
       .load      (pass_end),
-      .restart   (mode == MODE_FRACTION || block == '0),
-      .count     ((mode == MODE_FRACTION) ? COUNT_W'(PHASES) : COUNT_W'(LANES)),
-      .base      ((mode == MODE_FRACTION) ? '0 : block_base),
+      .restart   (mode != MODE_ENVELOPE || block == '0),
+      .envelope  (mode == MODE_ENVELOPE),
+      .first     (peak_first),
+      .count     (peak_count),
+      .base      (peak_base),
       .sum_re    (sum_re),
       .sum_im    (sum_im),
       .finished  (peak_finished),
@@ -564,12 +636,29 @@ module sdf_align #(
     stream.e = error_e;
   end
 
+  // Place the integer pass at De - 1, or as high as the range allows
+  lag_t integer_top;
+
+  assign integer_top = lag_last - lag_t'(LANES - 1);
+
+  // Compare the delay found with the envelope lag
+  logic [DELAY_W-1:0] found_eighths;
+  eighths_t envelope_offset;
+  logic envelope_far;
+
+  assign found_eighths = {best_lag, PHASE_W'(peak_index)} - DELAY_W'(PHASES / 2);
+  assign envelope_offset = eighths_t'({best_lag, PHASE_W'(peak_index)}) - eighths_t'(PHASES / 2)
+      - eighths_t'({envelope_lag, 3'b000});
+  assign envelope_far = envelope_offset > eighths_t'(PHASES) || envelope_offset < -eighths_t'(PHASES);
+
   // Sequence the passes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_IDLE;
-      mode <= MODE_INTEGER;
+      mode <= MODE_ENVELOPE;
       block <= '0;
+      envelope_lag <= '0;
+      integer_base <= '0;
       best_lag <= '0;
       best_phase <= '0;
       reader_start <= 1'b0;
@@ -584,7 +673,7 @@ module sdf_align #(
       done <= '0;
       if (accept) begin
         state <= ST_CHECK;
-        mode  <= MODE_INTEGER;
+        mode  <= MODE_ENVELOPE;
         block <= '0;
       end else if (flush) begin
         state <= ST_IDLE;
@@ -607,7 +696,7 @@ module sdf_align #(
           end
           ST_PASS: begin
             if (pass_end) begin
-              if (mode == MODE_INTEGER && 32'(block) + 1 < 32'(lag_blocks)) begin
+              if (mode == MODE_ENVELOPE && 32'(block) + 1 < 32'(lag_blocks)) begin
                 state <= ST_LAUNCH;
                 block <= block + 1'b1;
               end else begin
@@ -616,8 +705,13 @@ module sdf_align #(
             end
           end
           ST_WALK: begin
-            if (peak_finished && mode == MODE_INTEGER) begin
-              best_lag <= peak_index;
+            if (peak_finished && mode != MODE_FRACTION) begin
+              if (mode == MODE_ENVELOPE) begin
+                envelope_lag <= peak_index;
+                integer_base <= (peak_index - 1'b1 < integer_top) ? peak_index - 1'b1 : integer_top;
+              end else begin
+                best_lag <= peak_index;
+              end
               if (peak_index == lag_t'(lag_first) || peak_index == lag_last) begin
                 state <= ST_IDLE;
                 done.done <= 1'b1;
@@ -626,12 +720,20 @@ module sdf_align #(
                 result.delay_eighths <= {peak_index, 3'b000};
               end else begin
                 state <= ST_LAUNCH;
-                mode  <= MODE_FRACTION;
+                mode  <= (mode == MODE_ENVELOPE) ? MODE_INTEGER : MODE_FRACTION;
               end
             end else if (peak_finished) begin
               best_phase <= PHASE_W'(peak_index);
-              state <= ST_GAIN;
-              gain_start <= 1'b1;
+              if (envelope_far) begin
+                state <= ST_IDLE;
+                done.done <= 1'b1;
+                done.outcome <= OUTCOME_ALIGN_WEAK;
+                result <= '0;
+                result.delay_eighths <= found_eighths;
+              end else begin
+                state <= ST_GAIN;
+                gain_start <= 1'b1;
+              end
             end
           end
           ST_GAIN: begin

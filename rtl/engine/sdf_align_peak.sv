@@ -14,6 +14,8 @@ module sdf_align_peak #(
     input  logic                                         flush,
     input  logic                                         load,
     input  logic                                         restart,
+    input  logic                                         envelope,
+    input  logic        [  $clog2(LANES)-1:0]            first,
     input  logic        [$clog2(LANES+1)-1:0]            count,
     input  logic        [        INDEX_W-1:0]            base,
     input  logic signed [          LANES-1:0][ACC_W-1:0] sum_re,
@@ -30,6 +32,7 @@ module sdf_align_peak #(
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned COUNT_W = $clog2(LANES + 1);
   localparam int unsigned DROP = 20;
+  localparam int unsigned ENVELOPE_DROP = 17;
   localparam int unsigned MAG_W = 24;
   localparam int unsigned HALF_W = MAG_W / 2;
   localparam int unsigned PART_W = MAG_W + HALF_W;
@@ -44,10 +47,11 @@ module sdf_align_peak #(
   typedef logic signed [ACC_W-1:0] acc_t;
 
   // Hold the sums of the last pass
-  acc_t [  LANES-1:0] hold_re;
-  acc_t [  LANES-1:0] hold_im;
+  acc_t [LANES-1:0] hold_re;
+  acc_t [LANES-1:0] hold_im;
   logic [INDEX_W-1:0] held_base;
-  logic [COUNT_W-1:0] held_count;
+  logic [COUNT_W-1:0] held_end;
+  logic held_envelope;
 
   always_ff @(posedge clk) begin
     if (load) begin
@@ -68,7 +72,8 @@ module sdf_align_peak #(
       walking <= 1'b0;
       lane <= '0;
       held_base <= '0;
-      held_count <= '0;
+      held_end <= '0;
+      held_envelope <= 1'b0;
       walk_valid <= '0;
       walk_last <= '0;
       walk_lane <= '0;
@@ -79,20 +84,21 @@ module sdf_align_peak #(
     end else begin
       if (load) begin
         walking <= 1'b1;
-        lane <= '0;
+        lane <= first;
         held_base <= base;
-        held_count <= count;
+        held_end <= COUNT_W'(first) + count;
+        held_envelope <= envelope;
       end else if (walking) begin
         lane <= lane + 1'b1;
-        walking <= COUNT_W'(lane) + 1'b1 < held_count;
+        walking <= COUNT_W'(lane) + 1'b1 < held_end;
       end
       walk_valid <= {walk_valid[LATENCY-2:0], walking};
-      walk_last  <= {walk_last[LATENCY-2:0], walking && COUNT_W'(lane) + 1'b1 == held_count};
+      walk_last  <= {walk_last[LATENCY-2:0], walking && COUNT_W'(lane) + 1'b1 == held_end};
       walk_lane  <= {walk_lane[LATENCY-2:0], lane};
     end
   end
 
-  // Form M = (C.re >> 20)^2 + (C.im >> 20)^2
+  // Form M = (C.re >> 20)^2 + (C.im >> 20)^2, or with a shift of 17 for the envelope
   acc_t shifted_re;
   acc_t shifted_im;
   mag_t mag_re;
@@ -105,8 +111,8 @@ module sdf_align_peak #(
   square_t square_im;
   power_t power;
 
-  assign shifted_re = hold_re[lane] >>> DROP;
-  assign shifted_im = hold_im[lane] >>> DROP;
+  assign shifted_re = hold_re[lane] >>> (held_envelope ? ENVELOPE_DROP : DROP);
+  assign shifted_im = hold_im[lane] >>> (held_envelope ? ENVELOPE_DROP : DROP);
 
   always_ff @(posedge clk) begin
     mag_re <= shifted_re[ACC_W-1] ? MAG_W'(-shifted_re) : MAG_W'(shifted_re);
@@ -164,8 +170,12 @@ module sdf_align_peak #(
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) load |-> !walking && walk_valid == '0)
   else $error("sdf_align_peak: new sums before the last walk ended");
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> count != '0 && 32'(count) <= LANES)
-  else $error("sdf_align_peak: walk of %0d lanes", count);
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> count != '0
+      && 32'(first) + 32'(count) <= LANES)
+  else $error("sdf_align_peak: walk of %0d lanes from lane %0d", count, first);
+  assert property (@(posedge clk) disable iff (!rst_n) walking && held_envelope |-> hold_im[lane] == '0
+      && !hold_re[lane][ACC_W-1])
+  else $error("sdf_align_peak: envelope sum with an imaginary part or a sign");
 `endif
 
 endmodule
