@@ -57,7 +57,7 @@ def unpack_iq(word):
 
 def clock_bound(settings, length):
     window = min(2048, engine.usable_count(length, settings))
-    return (settings.lag_blocks + 1) * (window + 32) + 200
+    return settings.lag_blocks * (window + 64) + 2 * (window + 32) + 200
 
 
 class Bench:

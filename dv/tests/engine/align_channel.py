@@ -21,7 +21,12 @@ PLANS = {
     "single": ((0.0, 273),),
     "offset": ((170e6, 273),),
     "composite": ((-180e6, 273), (-70e6, 51), (40e6, 133), (170e6, 273)),
+    "pair20": ((-100e6, 51), (100e6, 51)),
+    "narrow20": ((-70e6, 51),),
 }
+
+# Nominal carrier bandwidth in Hz for each resource block count
+NOMINAL_BANDWIDTH = {51: 20e6, 133: 50e6, 273: 100e6}
 
 # Run the chain on samples ahead of the capture, so the PA memory and the receiver filter are full
 LEAD = 64
@@ -33,7 +38,10 @@ GAIN_TOLERANCE = 0.02
 PHASE_TOLERANCE = 0.02
 INVERSE_TOLERANCE = 2.0 ** -15
 RMS_BANDWIDTH_MIN = 28e6
+CARRIER_BANDWIDTH_MIN = 20e6
 SIDE_PEAK_RATIO = 0.9
+SIDE_PEAK_FIRST = 1.0
+SIDE_PEAK_LAST = 2.5
 WINDOW_SAMPLES = 2048
 EDGE_MARGIN = 2
 CORRELATION_MIN = 2 ** 31
@@ -41,6 +49,9 @@ SNR_MIN_DB = 30.0
 
 # Delay error to expect outside the conditions, for example with a window below 2,048
 SHORT_WINDOW_TOLERANCE = 3 / 16
+
+# Delay limit of a plan that meets every condition but the RMS bandwidth
+NARROW_DELAY_TOLERANCE = 1.25
 
 
 @lru_cache(maxsize=None)
@@ -74,9 +85,9 @@ def plan_correlation(plan, lags):
     return np.abs(total) / len(PLANS[plan])
 
 
-def plan_side_peak(plan, blocks):
-    """Largest local peak of |r(t)| at lags 2 to 16 * blocks."""
-    lags = np.arange(2 * 64, 16 * blocks * 64 + 1) / 64
+def plan_side_peak(plan):
+    """Largest local peak of |r(t)| at lags 1 to 2.5."""
+    lags = np.arange(int(SIDE_PEAK_FIRST * 64) - 1, int(SIDE_PEAK_LAST * 64) + 2) / 64
     magnitude = plan_correlation(plan, lags)
     peaks = (magnitude[1:-1] > magnitude[:-2]) & (magnitude[1:-1] >= magnitude[2:])
     return float(magnitude[1:-1][peaks].max()) if peaks.any() else 0.0
@@ -179,8 +190,31 @@ def capture(length, channel, seed, plan="single", settings=None, noise_seed=None
     return Capture(x[LEAD:], y[LEAD:], channel, receiver_delay, delay, gain, clipped, centroid, bandwidth)
 
 
-def condition_failures(data, plan, settings):
-    """Conditions of the table "Alignment tolerances" that a capture does not meet."""
+def narrow_plan(plan):
+    """Whether a plan fails only the RMS bandwidth among the conditions that depend on the plan."""
+    return plan_bandwidth(plan) < RMS_BANDWIDTH_MIN and not plan_failures(plan, bandwidth=False)
+
+
+def plan_failures(plan, bandwidth=True):
+    """Conditions of the table "Alignment tolerances" on the nominal carrier plan that it does not meet."""
+    failures = []
+    if bandwidth and plan_bandwidth(plan) < RMS_BANDWIDTH_MIN:
+        failures.append(f"RMS bandwidth {plan_bandwidth(plan) / 1e6:.1f} MHz")
+    narrowest = min(NOMINAL_BANDWIDTH[resource_blocks] for _, resource_blocks in PLANS[plan])
+    if narrowest < CARRIER_BANDWIDTH_MIN:
+        failures.append(f"carrier of {narrowest / 1e6:.0f} MHz")
+    side_peak, half = plan_side_peak(plan), float(plan_correlation(plan, 0.5))
+    if side_peak > SIDE_PEAK_RATIO * half:
+        failures.append(f"side peak {side_peak:.3f} of the autocorrelation against |r(1/2)| {half:.3f}")
+    return failures
+
+
+def condition_failures(data, plan, settings, bandwidth=True):
+    """Conditions of the table "Alignment tolerances" that a capture does not meet.
+
+    With bandwidth false, the RMS bandwidth is left out, as for the wider
+    tolerance of narrow plans.
+    """
     failures = []
     first = settings.lag_first
     last = first + 16 * settings.lag_blocks - 1
@@ -196,12 +230,7 @@ def condition_failures(data, plan, settings):
     correlation = np.vdot(x, np.asarray(data.y[3 + lag:3 + lag + window], dtype=np.complex128))
     if max(abs(correlation.real), abs(correlation.imag)) < CORRELATION_MIN:
         failures.append(f"larger part of C({lag}) below 2^31")
-    if plan_bandwidth(plan) < RMS_BANDWIDTH_MIN:
-        failures.append(f"RMS bandwidth {plan_bandwidth(plan) / 1e6:.1f} MHz")
-    side_peak, half = plan_side_peak(plan, settings.lag_blocks), float(plan_correlation(plan, 0.5))
-    if side_peak > SIDE_PEAK_RATIO * half:
-        failures.append(f"side peak {side_peak:.3f} of the autocorrelation against |r(1/2)| {half:.3f}")
-    return failures
+    return failures + plan_failures(plan, bandwidth)
 
 
 @dataclass
@@ -224,13 +253,14 @@ def found_from_model(result):
                  result.gi, result.gq, result.shift)
 
 
-def tolerance_failures(found, true, true_gain, correlation, x_energy, centroid, plan):
+def tolerance_failures(found, true, true_gain, correlation, x_energy, centroid, plan, narrow=False):
     """Summary line and the list of tolerances that the result misses.
 
     true and true_gain are the fitted delay and gain of the channel, correlation
     and x_energy are C_p* and Ex of the same capture from the model, centroid
     is the power centroid of x in cycles per sample, and plan names the
-    nominal carrier plan.
+    nominal carrier plan. With narrow set, the delay limit is that of a plan
+    that fails only the RMS bandwidth, and the integer delay is not checked.
     """
     delay = found.delay_eighths / 8
     gain = 1 / found.inverse if found.inverse else 0j
@@ -239,6 +269,8 @@ def tolerance_failures(found, true, true_gain, correlation, x_energy, centroid, 
     # Widen the delay and gain limits when D* is the lower integer of a fraction above one half
     lower_lag = found.lag == int(np.floor(true)) and true - np.floor(true) > 0.5
     delay_tolerance = LOWER_LAG_DELAY_TOLERANCE if lower_lag else DELAY_TOLERANCE
+    if narrow:
+        delay_tolerance = NARROW_DELAY_TOLERANCE
     gain_floor = 0.98 * float(plan_correlation(plan, 0.25)) - 1 if lower_lag else -GAIN_TOLERANCE
 
     # Check the integer and fractional delay
@@ -246,7 +278,7 @@ def tolerance_failures(found, true, true_gain, correlation, x_energy, centroid, 
     allowed = {nearest}
     if abs(true - np.floor(true) - 0.5) <= 1 / 8:
         allowed = {int(np.floor(true)), int(np.floor(true)) + 1}
-    if found.lag not in allowed:
+    if found.lag not in allowed and not narrow:
         failures.append(f"integer delay {found.lag}, allowed {sorted(allowed)}")
     if abs(delay - true) > delay_tolerance:
         failures.append(f"delay {delay:.3f} is {delay - true:+.4f} from {true:.4f}")

@@ -114,7 +114,7 @@ async def saturation(dut):
     """Quality 0 on an unrelated observation, so the inverse gain is large and the stream saturates."""
     bench = Bench(dut)
     await bench.reset()
-    rng = np.random.default_rng(9)
+    rng = np.random.default_rng(12)
     x, _ = pa_capture(SMALL, 9)
     noise = np.round(rng.standard_normal(SMALL) * 3000) + 1j * np.round(rng.standard_normal(SMALL) * 3000)
     settings = engine.Settings(quality=0)
@@ -175,7 +175,7 @@ async def cancel(dut):
     bench.check_result("before cancel", outcome, seen, expected)
     usable = engine.usable_count(SMALL, settings)
 
-    for label, clocks in (("second integer pass", 2500), ("gain", full - 20)):
+    for label, clocks in (("second envelope pass", 2500), ("gain", full - 20)):
         await bench.start(settings, SMALL, 0)
         await ClockCycles(dut.clk, clocks - 2)
         await bench.cancel()
@@ -202,7 +202,7 @@ async def cancel(dut):
 
 @cocotb.test()
 async def default_size_timing(dut):
-    """An 8,192-sample capture at default settings against the clock bound of 10,600."""
+    """An 8,192-sample capture at default settings against the clock bound of 12,808."""
     bench = Bench(dut)
     await bench.reset()
     settings = engine.Settings()

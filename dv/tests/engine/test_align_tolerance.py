@@ -6,7 +6,7 @@ import numpy as np
 import pytest
 
 from align_channel import (SHORT_WINDOW_TOLERANCE, Channel, capture, condition_failures, delayed, found_from_model,
-                           plan_bandwidth, squared_correlation, tolerance_failures)
+                           narrow_plan, plan_bandwidth, squared_correlation, tolerance_failures)
 from model import engine
 
 ROOT = Path(__file__).resolve().parents[3]
@@ -195,3 +195,28 @@ def test_short_window(plan, fraction):
           f"found {result.delay_eighths / 8:.3f} (error {error:+.4f})")
     assert result.outcome == engine.OUTCOME_OK
     assert abs(error) <= SHORT_WINDOW_TOLERANCE
+
+
+SPACED_DELAYS = (9.6, 19.875, 29.125, 40.25, 47.8, 56.3, 60.875)
+
+
+@pytest.mark.parametrize("delay", SPACED_DELAYS)
+@pytest.mark.parametrize("plan", ["pair20", "narrow20"])
+def test_spaced_and_narrow(plan, delay):
+    """Two 20 MHz carriers at -100 and +100 MHz within the tolerances, one alone within the narrow limit or refused."""
+    seed = SPACED_DELAYS.index(delay) + 1
+    data = capture(LENGTH, Channel(delay=delay, gain=0.6, phase=-0.9, branch=seed % 4), seed, plan,
+                   noise_seed=seed + 40)
+    narrow = narrow_plan(plan)
+    unmet = condition_failures(data, plan, engine.Settings(), bandwidth=not narrow)
+    assert not unmet, f"case outside the conditions of the tolerances: {', '.join(unmet)}"
+    result = engine.align(data.x, data.y, engine.Settings())
+    print(f"{plan}, true delay {data.delay:.4f}: {engine.OUTCOME_NAMES[result.outcome]}, envelope lag "
+          f"{result.envelope_lag}, lag {result.lag}, phase {result.phase}")
+    if narrow and result.outcome == engine.OUTCOME_ALIGN_WEAK:
+        return
+    assert result.outcome == engine.OUTCOME_OK, f"outcome {engine.OUTCOME_NAMES[result.outcome]}"
+    summary, failures = tolerance_failures(found_from_model(result), data.delay, data.gain, result.correlation,
+                                           result.x_energy, data.centroid, plan, narrow=narrow)
+    print(summary)
+    assert not failures, ", ".join(failures)
