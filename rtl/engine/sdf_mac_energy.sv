@@ -11,48 +11,21 @@ module sdf_mac_energy #(
     output logic [ACC_W-1:0] energy
 );
 
-  localparam int unsigned HIGH_W = ACC_W - LOW_W;
+  // Accumulate the power
+  logic signed [ACC_W-1:0] sum;
 
-  // Accumulate in two halves, with the carry one clock behind
-  logic [ACC_W-1:0] addend;
-  logic [LOW_W-1:0] low;
-  logic [HIGH_W-1:0] high;
-  logic carry;
-  logic [LOW_W:0] low_sum;
+  sdf_split_acc #(
+      .TERM_W(ACC_W),
+      .ACC_W (ACC_W),
+      .LOW_W (LOW_W)
+  ) u_acc (
+      .clk  (clk),
+      .clear(clear),
+      .add  (add),
+      .term ($signed(power)),
+      .sum  (sum)
+  );
 
-  assign addend = add ? power : '0;
-  assign low_sum = {1'b0, low} + {1'b0, addend[LOW_W-1:0]};
-
-  always_ff @(posedge clk) begin
-    if (clear) begin
-      low <= '0;
-      high <= '0;
-      carry <= 1'b0;
-    end else begin
-      low <= low_sum[LOW_W-1:0];
-      carry <= low_sum[LOW_W];
-      high <= high + addend[ACC_W-1:LOW_W] + HIGH_W'(carry);
-    end
-  end
-
-  assign energy = {high, low};
-
-`ifndef SYNTHESIS
-  // Arm the check after two rising edges. A simulation that starts with reset
-  // already low has no reset edge, so the controls hold random state until
-  // the first clock edge clears their registers.
-  int unsigned rising_edges;
-
-  initial rising_edges = 0;
-
-  always @(posedge clk) begin
-    if (rising_edges < 2) begin
-      rising_edges <= rising_edges + 1;
-    end
-  end
-
-  assert property (@(posedge clk) rising_edges >= 2 && clear |-> !add)
-  else $error("sdf_mac_energy: clear and add together");
-`endif
+  assign energy = $unsigned(sum);
 
 endmodule
