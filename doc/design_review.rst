@@ -453,13 +453,16 @@ and the test or run that covers it.
        true delay of 40.25 the integer search picks lag 44 and reports
        44.0, and the quality check passes.
      - high
-     - Not fixed in hardware. The alignment tolerances now require that the
-       normalized autocorrelation of ``x`` has no side peak above 0.9 of
-       ``|r(1/2)|`` within the width of the lag range, and the
-       specification states that a wrong integer lag is otherwise possible
-       and is not refused. Listed in the known issues.
-     - None. ``test_align_tolerance.py`` checks the stated conditions on
-       every case it runs.
+     - An envelope search over the lag range comes first, and the
+       integer search takes the complex peak within one lag of it. A delay
+       more than one sample from the envelope lag is refused as weak.
+       Narrow carriers more than about 300 MHz apart, whose fringes lie
+       within 2.5 samples, are outside the tolerances and can still be
+       aligned one fringe off. Listed in the known issues.
+     - ``test_align_plans_rtl.py`` (delay 40.25 among others),
+       ``test_spaced_and_narrow`` and ``test_far_pair_found_or_refused``
+       (expected failure) in ``test_align_tolerance.py``, and
+       ``scripts/gen_align_taps.py --sweep``.
    * - A2
      - The phases reach only ``-4/8`` to ``+3/8``, while the integer
        tolerance allows the lower lag for a fraction up to 0.625. On one

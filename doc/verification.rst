@@ -866,6 +866,17 @@ so all results compare bit for bit unless a tolerance is named.
      - built, ``test_align_smoke.py``. ``test_align_tolerance_rtl.py``
        also checks peaks on and beyond each edge and a quality just above
        and below the capture's correlation, on the model and the unit
+   * - Alignment on widely spaced and narrow carriers
+     - Two 20 MHz carriers at -100 and +100 MHz, one 20 MHz carrier alone
+       and the four-carrier plan, at 13 delays across lags 0 to 63. Every
+       result is bit-true, the two spaced carriers and the four-carrier
+       plan are within the alignment tolerances, and the single carrier is
+       within the wider delay limit of narrow plans or refused as weak.
+     - built, ``test_align_plans_rtl.py`` on the unit against the true
+       delay of the channel, ``test_spaced_and_narrow``
+       (``test_align_tolerance.py``) on the model at 7 delays each.
+       ``scripts/gen_align_taps.py --sweep`` covers 12 plans on flat
+       noise carriers
    * - Capture unit
      - Fill and read back through the alignment port and the host port,
        every refusal at and just past its limit with its precedence, cancel

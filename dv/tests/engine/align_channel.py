@@ -23,6 +23,7 @@ PLANS = {
     "composite": ((-180e6, 273), (-70e6, 51), (40e6, 133), (170e6, 273)),
     "pair20": ((-100e6, 51), (100e6, 51)),
     "narrow20": ((-70e6, 51),),
+    "far20": ((-200e6, 51), (200e6, 51)),
 }
 
 # Nominal carrier bandwidth in Hz for each resource block count

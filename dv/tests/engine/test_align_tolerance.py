@@ -220,3 +220,22 @@ def test_spaced_and_narrow(plan, delay):
                                            result.x_energy, data.centroid, plan, narrow=narrow)
     print(summary)
     assert not failures, ", ".join(failures)
+
+
+FAR_PAIR_MISS = pytest.mark.xfail(strict=True, reason="known issue: the fringes of two 20 MHz carriers at -200 and "
+                                  "+200 MHz lie 1.84 samples apart, closer than the envelope search separates, and "
+                                  "alignment reports a delay one fringe off without a refusal")
+
+
+@FAR_PAIR_MISS
+@pytest.mark.parametrize("delay", [9.6, 56.3])
+def test_far_pair_found_or_refused(delay):
+    """Two 20 MHz carriers at -200 and +200 MHz are found within 1/8 sample or refused."""
+    seed = SPACED_DELAYS.index(delay) + 1
+    data = capture(LENGTH, Channel(delay=delay, gain=0.6, phase=-0.9, branch=seed % 4), seed, "far20",
+                   noise_seed=seed + 40)
+    result = engine.align(data.x, data.y, engine.Settings())
+    error = result.delay_eighths / 8 - data.delay
+    print(f"true delay {data.delay:.4f}: {engine.OUTCOME_NAMES[result.outcome]}, envelope lag {result.envelope_lag}, "
+          f"lag {result.lag}, phase {result.phase}, delay error {error:+.4f}")
+    assert result.outcome != engine.OUTCOME_OK or abs(error) <= 1 / 8, f"delay {error:+.4f} off and not refused"
