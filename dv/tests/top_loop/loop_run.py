@@ -47,7 +47,7 @@ def slot_clocks(basis_count, capture_length, blocks, settle=SETTLE_CLOCKS):
     last = lag_first(blocks) + 16 * blocks - 1
     usable = capture_length - last - 8
     window = min(2048, usable)
-    align = (blocks + 1) * (window + 32) + 200
+    align = blocks * (window + 64) + 2 * (window + 32) + 200
     accumulate = engine.pass_count(basis_count) * (usable + 40)
     solve = 6000 if basis_count <= 24 else 18000
     return 100 + settle + capture_length // 2 + align + accumulate + solve + 4800 + 500

@@ -25,7 +25,7 @@ MID_CAPTURE = SETTLE + CAPTURE // 4
 
 # Middle of the 24-term solve: capture, alignment at its limit (2 blocks, 937 usable samples),
 # eleven accumulation passes and half of the 5,371-clock solve
-MID_SOLVE = SETTLE + CAPTURE // 2 + 3 * (937 + 32) + 200 + 11 * (937 + 16) + 74 + 2700
+MID_SOLVE = SETTLE + CAPTURE // 2 + 2 * (937 + 64) + 2 * (937 + 32) + 200 + 11 * (937 + 16) + 74 + 2700
 SLOT_SOLVE = 28672
 
 # The first slot can start up to a slot after the enable, and it swaps at its end
