@@ -14,6 +14,15 @@ module sdf_split_acc #(
 
   localparam int unsigned HIGH_W = ACC_W - LOW_W;
 
+  // Sign-extend the term
+  logic signed [ACC_W-1:0] extended;
+
+  if (TERM_W < ACC_W) begin : g_extend
+    assign extended = {{(ACC_W - TERM_W) {term[TERM_W-1]}}, term};
+  end else begin : g_same
+    assign extended = term;
+  end
+
   // Accumulate in two halves
   // The low half's carry enters the high half one clock later, so a sum is
   // complete one clock after its last addend.
@@ -23,7 +32,7 @@ module sdf_split_acc #(
   logic carry;
   logic [LOW_W:0] low_sum;
 
-  assign addend  = add ? ACC_W'(term) : '0;
+  assign addend  = add ? extended : '0;
   assign low_sum = {1'b0, low} + {1'b0, addend[LOW_W-1:0]};
 
   always_ff @(posedge clk) begin
@@ -52,6 +61,10 @@ module sdf_split_acc #(
     if (rising_edges < 2) begin
       rising_edges <= rising_edges + 1;
     end
+  end
+
+  initial begin
+    assert (TERM_W <= ACC_W);
   end
 
   assert property (@(posedge clk) rising_edges >= 2 && clear |-> !add)
