@@ -397,7 +397,7 @@ alignment ends with ``OUTCOME_ALIGN_EDGE``.
 Fractional delay
 ~~~~~~~~~~~~~~~~
 
-A second pass correlates ``x`` with eight interpolated phases of ``y``
+The last search pass correlates ``x`` with eight interpolated phases of ``y``
 around ``D*``. Phase ``p`` (0 to 7) estimates the observation at
 ``n + D* + d`` with ``d = (p - 4) / 8``:
 

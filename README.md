@@ -253,6 +253,6 @@ and was not synthesized again.
 | Branch phase alignment | NCO phases start at the release of each branch's reset, and software cannot align the phases of two branches. |
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
 | Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. eqy proved 731 of 732 partitions, and the last one needs a sequential proof of about 100 steps that did not finish in 21 minutes (`dv/mutants/eqy/unproved/m019.eqy`). The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
-| Repeated code | `sdf_fp_recip` and `sdf_fp_rsqrt` share their Newton steps, and three modules repeat the two-edge arming of their simulation checks. |
+| Repeated code | `sdf_fp_recip` and `sdf_fp_rsqrt` share their Newton steps, `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen` (square, root and clamp), and three modules repeat the two-edge arming of their simulation checks. |
 | CI time on two cores | A run pinned to two cores took 7,592 s while other jobs shared those cores, over the 100-minute aim, and this landing adds about 490 s of six-core time. Most of it is the four closed-loop runs, the branch-count sweep and the Verilator builds of the one-, two-, three- and four-branch tops. An unloaded two-core run was not made. |
 | Expected failures catch any exception | The expected failures are strict but do not name the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
