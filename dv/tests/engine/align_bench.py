@@ -154,6 +154,15 @@ class Bench:
             e.append(unpack_error(int(dut.peek_e.value)))
         return np.array(x), np.array(e), wait
 
+    async def align_against_model(self, label, settings, x, y, expected, mismatches):
+        """Align one capture, add a line to mismatches if the result differs from the model, and return it."""
+        outcome, clocks, seen = await self.align(settings, x, y)
+        if outcome != expected.outcome or seen != model_result(expected):
+            mismatches.append(f"{label}: outcome {outcome}, result {seen}, model {expected.outcome}, "
+                              f"{model_result(expected)}")
+            self.dut._log.error("%s: differs from the model", label)
+        return outcome, clocks, seen, found_from_unit(outcome, seen)
+
     def check_result(self, label, outcome, seen, expected):
         want = model_result(expected)
         assert outcome == expected.outcome, \

@@ -5,7 +5,7 @@ from pathlib import Path
 import pytest
 import cocotb
 
-from align_bench import Bench, clock_bound, found_from_unit, model_result
+from align_bench import Bench, clock_bound
 from align_channel import Channel, capture, condition_failures, narrow_plan, tolerance_failures
 from model import engine
 
@@ -38,16 +38,10 @@ async def run_plan(dut, plan):
         unmet = condition_failures(data, plan, SETTINGS, bandwidth=not narrow)
         assert not unmet, f"{label}: case outside the conditions of the tolerances: {', '.join(unmet)}"
         expected = engine.align(data.x, data.y, SETTINGS)
-        outcome, clocks, seen = await bench.align(SETTINGS, data.x, data.y)
-
-        # Compare with the model bit for bit
-        if outcome != expected.outcome or seen != model_result(expected):
-            mismatches.append(f"{label}: outcome {outcome}, result {seen}, model {expected.outcome}, "
-                              f"{model_result(expected)}")
-            dut._log.error("%s: differs from the model", label)
+        outcome, clocks, _, found = await bench.align_against_model(label, SETTINGS, data.x, data.y, expected,
+                                                                       mismatches)
 
         # Check the result against the true delay and gain of the channel
-        found = found_from_unit(outcome, seen)
         if outcome == engine.OUTCOME_OK:
             summary, failures = tolerance_failures(found, data.delay, data.gain, expected.correlation,
                                                    expected.x_energy, data.centroid, plan, narrow=narrow)

@@ -6,7 +6,7 @@ import numpy as np
 import pytest
 import cocotb
 
-from align_bench import Bench, found_from_unit, model_result
+from align_bench import Bench
 from align_channel import Channel, capture, condition_failures, delayed, squared_correlation, tolerance_failures
 from model import engine
 
@@ -94,16 +94,10 @@ async def run_group(dut, group):
     for entry in group_cases(group):
         label = entry["label"]
         data, settings, expected = prepare(entry)
-        outcome, clocks, seen = await bench.align(settings, data.x, data.y)
-
-        # Compare with the model bit for bit
-        if outcome != expected.outcome or seen != model_result(expected):
-            mismatches.append(f"{label}: outcome {outcome}, result {seen}, model {expected.outcome}, "
-                              f"{model_result(expected)}")
-            dut._log.error("%s: differs from the model", label)
+        outcome, clocks, seen, found = await bench.align_against_model(label, settings, data.x, data.y, expected,
+                                                                       mismatches)
 
         # Check the outcome and tolerances against the channel
-        found = found_from_unit(outcome, seen)
         if outcome != entry["outcome"] or (entry["lag"] is not None and found.lag != entry["lag"]):
             misses.append(f"{label}: outcome {engine.OUTCOME_NAMES.get(outcome)} at lag {found.lag}, "
                           f"expected {engine.OUTCOME_NAMES[entry['outcome']]} at lag {entry['lag']}")
