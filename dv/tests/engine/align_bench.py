@@ -57,7 +57,7 @@ def unpack_iq(word):
 
 def clock_bound(settings, length):
     window = min(2048, engine.usable_count(length, settings))
-    return (settings.lag_blocks + 1) * (window + 32) + 200
+    return settings.lag_blocks * (window + 64) + 2 * (window + 32) + 200
 
 
 class Bench:
@@ -153,6 +153,15 @@ class Bench:
             x.append(unpack_iq(int(dut.peek_x.value)))
             e.append(unpack_error(int(dut.peek_e.value)))
         return np.array(x), np.array(e), wait
+
+    async def align_against_model(self, label, settings, x, y, expected, mismatches):
+        """Align one capture, add a line to mismatches if the result differs from the model, and return it."""
+        outcome, clocks, seen = await self.align(settings, x, y)
+        if outcome != expected.outcome or seen != model_result(expected):
+            mismatches.append(f"{label}: outcome {outcome}, result {seen}, model {expected.outcome}, "
+                              f"{model_result(expected)}")
+            self.dut._log.error("%s: differs from the model", label)
+        return outcome, clocks, seen, found_from_unit(outcome, seen)
 
     def check_result(self, label, outcome, seen, expected):
         want = model_result(expected)

@@ -40,7 +40,7 @@ sdf_engine (one instance, one branch per slot):
 | LUT builder | Expands the coefficients into twelve 64-entry LUTs in FP32, rounds to 18-bit entries, flags saturation, writes the shadow bank through the engine port |
 | Observation scheduler | Smooth weighted round-robin over the requesting branches with an earliest-deadline override, so every branch is served within the bound |
 | Capture | Two buffers of 8,192 reference and observation samples in SRAM macros, clip, power, `obs_valid` and protection-gain checks with their own outcomes, APB readback of a held buffer |
-| Alignment | Integer delay over 64 lags on 16 MAC lanes, eighth-sample fractional delay, complex gain and its FP32 inverse, aligned error stream for the accumulator |
+| Alignment | Envelope search over 64 lags and integer delay within one lag of it on 16 MAC lanes, eighth-sample fractional delay, complex gain and its FP32 inverse, aligned error stream for the accumulator |
 | Job sequencer | Fixed-length slots: switch, settle, capture, align, accumulate, solve, build, swap at the slot end, timeout, rollback on divergence, software builds, engine ownership and outcome records |
 
 The register map is in `sw/sdf_regs.h` for software and in the Interface
@@ -135,7 +135,7 @@ eqy reports as passed counts.
 | Accumulator against the reference model | bit-true, no overflow at full scale | every sum equal, 1 to 40 terms, full-scale 8,192-sample capture | `make test`, `dv/tests/engine/test_basis_accum.py` |
 | ACLR after ten adaptations from identity, 2,048-sample captures, Welch PSD through the PA model | at least 20 dB lower, every branch | 32.0, 31.0, 31.0 and 34.1 dB lower on branches 0 to 3, ten slots each | `make test`, `dv/tests/top_loop/test_loop_closed.py` |
 | Solve at the top level against `numpy.linalg.lstsq` on the held capture | within the stated bound | ratio of error to bound 0.003 to 0.014 over the sweeps, 0.004 on the last closed-loop adaptation | `make test`, `dv/tests/top_loop/test_loop_sweep.py`, `test_loop_closed.py` |
-| One adaptation slot at 24 terms and 8,192-sample captures | 147,456 clocks (400 us) | 113,191 clocks | `make test`, `dv/tests/top_loop/test_loop_slot_time.py` |
+| One adaptation slot at 24 terms and 8,192-sample captures | 147,456 clocks (400 us) | 115,351 clocks | `make test`, `dv/tests/top_loop/test_loop_slot_time.py` |
 | Scheduling with every branch requesting | every branch within 4 slots, shares within 5% over 64 slots | every wait within the bound and every share within 5 points of the specified share, for equal weights, 2,1,1 at bound 4, 4,2,1,1 at bound 8, 15,1,1,1 and 15,15,1,1 at bound 4 | `make test`, `dv/tests/top_sched/test_sched_*.py` |
 | Scheduler bound, formal | every requesting branch within the bound | proved by abc pdr (four branches, bound 4, any weights and requests) | `make formal` |
 | No generator assigned two peaks, no group's guaranteed share taken, formal | always | proved by abc pdr (eight generators, any requests, shares and clears) | `make formal`, `dv/formal/alloc` |
@@ -157,18 +157,18 @@ capture, lags 0 to 63) against the slot of 400 us (147,456 clocks). The
 alignment, accumulator, solver and LUT builder counts are measured in their
 unit tests, and settle and capture are programmed or fixed lengths. The whole
 slot measured at the top level, from the grid start to the outcome record of
-a slot whose builder ends at once, took 113,191 clocks
+a slot whose builder ends at once, took 115,351 clocks
 (`dv/tests/top_loop/test_loop_slot_time.py`).
 
 | Step | Clocks | Source |
 |---|---|---|
 | Settle (5 us) | 1,843 | programmed |
 | Capture, 8,192 samples | 4,096 | two samples per clock |
-| Alignment | 10,477 | `dv/tests/engine/test_align_smoke.py` |
+| Alignment | 12,637 | `dv/tests/engine/test_align_smoke.py` |
 | Accumulation, 11 passes | 89,581 | `dv/tests/engine/test_basis_accum.py` |
 | Solve, 24 terms | 5,371 | `dv/tests/engine/test_solver.py` |
 | LUT build and shadow write | 3,095 | `dv/tests/engine/test_lut_builder_smoke.py` |
-| Total | 114,463 | against 147,456 |
+| Total | 116,623 | against 147,456 |
 
 A 40-term solve takes 16,691 clocks and its accumulation 29 passes, so a
 40-term build needs a slot of at least 280,000 clocks, as the specification
@@ -243,18 +243,18 @@ and was not synthesized again.
 | `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, and the sequencer ends a slot on the trip first. |
 | Accuracy bound at very high condition numbers | With no regularization an oversampled carrier's memory terms give condition numbers of 10^6 and more, where the bound of *Adaptation engine*, section Accuracy, says little. The top-level comparison also allows for the gain hold, because the coefficient window holds the coefficients after it. The reset basis fits an odd-order PA poorly, and `ENG_PIVOT` refuses the memory terms of a 38 MHz carrier without regularization. |
 | Accumulator clock allowance at small basis counts | The specification allows `passes * (Nu + 40)` clocks. At 1 to 5 and 7 to 8 terms the fixed 46 clocks of the last pass's write-out exceed that (2,004 against 1,986 clocks at 8 terms and 1,024 samples). Tests `test_basis_accum_timing_small` and `test_basis_accum_pass_budget` stay in as expected failures. Default and 40-term sizes are within the allowance. |
-| Alignment on narrow or widely spaced carriers | The eighth-sample search holds only for a reference whose RMS bandwidth about its centroid is at least 28 MHz (*Adaptation engine*, section Accuracy). On one carrier of 80 MHz it missed 36 of 384 delays by more than 1/8 sample, and on one of 20 MHz 296 (`scripts/gen_align_taps.py --sweep`). On a 100 MHz carrier at 170 MHz a delay of 12.875 is found 1/8 + 0.0009 sample off (`test_fractional_delay[offset-12-0.875]` in `test_align_tolerance.py`, expected failure). Narrow carriers far apart give the integer search false peaks: two 20 MHz carriers at -100 and +100 MHz were aligned up to 3.75 samples off, and this is not refused (review finding A1). Narrowing the lag range helps only for carriers less than 46 MHz apart. When the lower lag is found for a fraction just above one half, the delay is off by up to 1/4 sample. Dividing each phase's correlation by its own energy would help the narrow cases and is not built. |
+| Alignment on narrow or widely spaced carriers | The eighth-sample search holds only for a reference whose RMS bandwidth about its centroid is at least 28 MHz (*Adaptation engine*, section Accuracy). On one carrier of 80 MHz it missed 36 of 384 delays by more than 1/8 sample, and one 20 MHz carrier is found up to 1.07 samples off or refused (`scripts/gen_align_taps.py --sweep`, `test_align_plans_rtl.py`). On a 100 MHz carrier at 170 MHz a delay of 12.875 is found 1/8 + 0.0009 sample off (`test_fractional_delay[offset-12-0.875]` in `test_align_tolerance.py`, expected failure). The envelope search resolves the fringes of narrow carriers up to about 300 MHz apart (two 20 MHz carriers at -100 and +100 MHz: no delay outside 1/8 sample, review finding A1), but two 20 MHz carriers at -200 and +200 MHz, whose fringes are 1.84 samples apart, were aligned up to 1.91 samples off in 195 of 384 delays without a refusal (`test_far_pair_found_or_refused` in `test_align_tolerance.py`, expected failure). When the lower lag is found for a fraction just above one half, the delay is off by up to 1/4 sample. Dividing each phase's correlation by its own energy would help the narrow cases and is not built. |
 | Sequencer and store corner cases | The coefficient store commits about 44 clocks after the slot end and the bank flips 65 clocks after it, so a coefficient read in between shows the new coefficients beside the old table (software commands are refused then). A build's commit is recognized because a slot commit never targets the current half. A trip still high in the first two clocks of a slot that starts right after a stop is seen by that slot. `ENG_SLOT_STATUS.BUSY` reads low for one clock when a rollback wait delays the next slot. Build slots delay every requesting branch by one slot (review finding E4). |
 | Scheduler limits | Decide strobes must be at least two clocks apart (an assertion checks it). The formal proof covers a bound of 4 only, because with the bound free from 0 to 15 abc pdr did not decide the four-branch proof in 25 minutes (800 s of processor time on a loaded machine), nor with the bound free from 0 to 4 in 17 minutes. The proof takes the scheduler alone. The sequencer's decide spacing that it assumes is a concurrent assertion in simulation only. A lowered bound serves overdue branches oldest first. "Within 5%" of a share is read as within 5 percentage points. |
 | Capture unit details | A refused start and a read of a buffer that is not consuming are assertion failures and are not tested. `obs_data` is written in clocks where `obs_valid` is low (the capture is then refused). `ENG_CAP_HOLD` is read when a buffer is released, not at the start. The 2048 x 39 macros leave 14 of every 78 bits unused. |
 | Whole-design timing not closed after placement | `make synth` times the whole design before placement only (ideal clock, no wire delays or fan-out buffering, slow corner). `make pnr` does not exist yet. |
-| Area | The default build with the engine is 10.1 million cells plus 452 macros in synthesis, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The engine is about 910,000 cells, most in the accumulator (522,000) and alignment (233,000). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
+| Area | The default build with the engine is 10.1 million cells plus 452 macros in synthesis, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The engine is about 920,000 cells, most in the accumulator (522,000) and alignment (245,000 with its envelope search, `make synth SYNTH_TOP=sdf_align SYNTH_KEEP=`). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
 | Operator separation needs the interconnect | `pprot` separates the host from the operators, and the group assignment separates carriers, but APB4 carries no manager identity, so the SoC interconnect or MPU must keep each operator's software in its own window. |
 | No APB time-out | A memory window that never answers would hang the transfer. The units behind the windows always answer. |
 | Capture and record proofs undecided | `make formal` is not run in CI. It proves the allocator, the coefficient bank and the scheduler at bound 4. The proofs that a capture is never overwritten before it is consumed and that every slot ends in exactly one outcome record (`dv/formal/engine`, sequencer with the capture unit) were not decided by abc pdr within 30 minutes on a loaded machine, so they are not in `FORMAL_PROOFS` and hold as concurrent assertions in simulation only. `make coverage` does not exist yet. The cover points of `dv/cover` are compiled into every simulation. |
 | Branch phase alignment | NCO phases start at the release of each branch's reset, and software cannot align the phases of two branches. |
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
 | Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. With only the x0 path left unmatched, eqy proved 2,133 of 2,134 partitions (`dv/mutants/eqy/unproved/m019.eqy`). The last one holds the x0 and K0 delays of both copies, about 4,000 state bits, and abc pdr reached frame 38, the depth of the pipeline, without finishing in 40 minutes, far past the 900 s of a mutant run. A proof would need invariants per pipeline stage, which eqy cannot take. The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
-| Repeated code | `sdf_align_lane` repeats the split accumulator of `sdf_mac_lane`, `sdf_fp_recip` and `sdf_fp_rsqrt` share their Newton steps, and four modules repeat the two-edge arming of their simulation checks. |
+| Repeated code | `sdf_fp_recip` and `sdf_fp_rsqrt` share their Newton steps, `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen` (square, root and clamp), and three modules repeat the two-edge arming of their simulation checks. |
 | CI time on two cores | A run pinned to two cores took 7,592 s while other jobs shared those cores, over the 100-minute aim, and this landing adds about 490 s of six-core time. Most of it is the four closed-loop runs, the branch-count sweep and the Verilator builds of the one-, two-, three- and four-branch tops. An unloaded two-core run was not made. |
 | Expected failures catch any exception | The expected failures are strict but do not name the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
