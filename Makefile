@@ -30,6 +30,14 @@ TEST_JOBS ?= $(shell nproc)
 TEST_ARGS ?=
 TEST_RESULTS := $(BUILD)/test/results.xml
 
+# Coverage, read from the instrumented simulations of make test
+COVERAGE ?= 1
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_DATA := $(COVERAGE_DIR)/data
+
+# CFR study in the float model, outside CI
+CFR_STUDY_PART ?= designs
+
 # Synthesis
 SYNTH_TOP := sdf_top
 SYNTH_KEEP := sdf_ctrl sdf_branch sdf_combiner sdf_carrier sdf_cfr_stage sdf_cfr_peak_detect \
@@ -49,18 +57,20 @@ MUTANT_JOBS ?= $(shell nproc)
 MUTANT_TIMEOUT ?= 900
 MUTANT_ARGS ?=
 
-.PHONY: help lint test elab synth formal mutants builds
+.PHONY: help lint test coverage elab synth formal mutants builds cfr-study
 .PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 .PHONY: $(addprefix elab-,$(BUILDS))
 
 help:
-	@echo "targets: lint test elab synth formal mutants"
+	@echo "targets: lint test coverage elab synth formal mutants cfr-study"
 	@echo "  lint     Verilator -Wall and slang on every shipped build"
-	@echo "  test     every cocotb test under dv/tests"
+	@echo "  test     every cocotb test under dv/tests, instrumented for coverage unless COVERAGE=0"
+	@echo "  coverage line, branch and cover-point coverage of rtl/ from the runs of make test"
 	@echo "  elab     Yosys elaboration check of every shipped build"
 	@echo "  synth    ASAP7 synthesis and static timing of the four-branch build"
 	@echo "  formal   SymbiYosys proofs of $(FORMAL_PROOFS)"
 	@echo "  mutants  mutation runs of $(MUTANT_TABLE)"
+	@echo "  cfr-study  one part of the CFR float study, CFR_STUDY_PART=$(CFR_STUDY_PART)"
 
 # List the shipped builds for CI
 builds:
@@ -83,6 +93,8 @@ $(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
 # Run every test on fixed seeds
 test:
 	@mkdir -p $(dir $(TEST_RESULTS))
+	@rm -rf $(COVERAGE_DATA)
+	@if [ "$(COVERAGE)" = 1 ]; then echo "test: coverage data in $(COVERAGE_DATA)"; fi
 	@if $(PYTHON) -c "import xdist" 2>/dev/null && [ "$(TEST_JOBS)" -gt 1 ]; then \
 	  echo "test: pytest on dv/tests, $(TEST_JOBS) workers"; \
 	  parallel="-n $(TEST_JOBS) --dist loadfile --no-loadscope-reorder"; \
@@ -91,11 +103,16 @@ test:
 	  echo "test: pytest on dv/tests, sequential"; \
 	  parallel=""; \
 	fi; \
+	if [ "$(COVERAGE)" = 1 ]; then export SDF_COVERAGE=$(abspath $(COVERAGE_DATA)); fi; \
 	status=0; \
 	PYTHONPATH=dv $(PYTHON) -m pytest dv/tests $$parallel -ra -p no:cacheprovider -p common.sim \
 	  --durations=15 --junitxml=$(TEST_RESULTS) $(TEST_ARGS) || status=$$?; \
 	if [ $$status -eq 5 ]; then echo "test: FAILED, pytest collected no test"; fi; \
 	exit $$status
+
+# Merge the coverage data of the last make test and check the limits
+coverage:
+	$(PYTHON) scripts/coverage_report.py --data $(COVERAGE_DATA) --out $(COVERAGE_DIR)
 
 # Elaborate every build in Yosys
 elab: $(addprefix elab-,$(BUILDS))
@@ -130,3 +147,7 @@ formal:
 mutants:
 	$(PYTHON) scripts/mutants_run.py --table $(MUTANT_TABLE) --jobs $(MUTANT_JOBS) \
 	  --timeout $(MUTANT_TIMEOUT) $(MUTANT_ARGS)
+
+# Run one part of the CFR study in the float model
+cfr-study:
+	PYTHONPATH=dv $(PYTHON) dv/nr/cfr_study.py $(CFR_STUDY_PART)

@@ -52,6 +52,9 @@ def run_test(tree, test, log_path, timeout, jobs):
     results = log_path.with_suffix(".xml")
     results.unlink(missing_ok=True)
     environment = dict(os.environ, PYTHONPATH=str(tree / "dv"), SDF_SIM_JOBS=str(jobs))
+
+    # Build without coverage counters, because mutant runs are not part of the coverage figure
+    environment.pop("SDF_COVERAGE", None)
     command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
                test, f"--junitxml={results}"]
     start = time.monotonic()

@@ -19,6 +19,12 @@ DEFAULT_BRANCHES = 4
 
 CRASHES = ROOT / "build" / "sim" / "crashes"
 
+# Coverage data of the instrumented runs, one file per simulation
+# make test sets SDF_COVERAGE, and make coverage merges what the runs wrote there.
+COVERAGE = os.environ.get("SDF_COVERAGE", "")
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+coverage_runs = 0
+
 # Builds whose tests touch only the signals of the top module
 # Making every internal signal visible to cocotb keeps Verilator from optimizing
 # across the hierarchy, and the top level simulated at half the speed with it.
@@ -106,6 +112,8 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
         "-O2",
         *extra_args,
     ]
+    if COVERAGE:
+        build_args += COVERAGE_ARGS
     key = repr((toplevel, [str(source) for source in sources], sorted((parameters or {}).items()),
                 sorted((defines or {}).items()), build_args))
     digest = hashlib.sha1(key.encode()).hexdigest()[:12]
@@ -140,6 +148,18 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
           f"after waiting {build_start - wait_start:.0f} s", flush=True)
 
     print(f"running {test_module} on {toplevel}, seed {seed}", flush=True)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+
+    # Name the run's coverage file before the run, so that a run that writes none is noticed
+    if COVERAGE:
+        global coverage_runs
+        coverage_runs += 1
+        data_dir = Path(COVERAGE).resolve()
+        data_dir.mkdir(parents=True, exist_ok=True)
+        cases = testcase if isinstance(testcase, str) else "+".join(testcase or ["all"])
+        run_name = f"{test_module}-{build_dir.name}-{cases[:60]}-{seed}-{os.getpid()}-{coverage_runs}"
+        (data_dir / f"{run_name}.expected").write_text(f"{test_dir}\n")
+        plusargs.append(f"+verilator+coverage+file+{data_dir / run_name}.dat")
     results_dir = ROOT / "build" / "sim" / "results"
     results_dir.mkdir(parents=True, exist_ok=True)
     results_xml = results_dir / f"{test_module}-{toplevel}-{seed}-{os.getpid()}.xml"
@@ -153,7 +173,7 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
             results_xml=str(results_xml),
             testcase=testcase,
             seed=seed,
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+            plusargs=plusargs,
             extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir),
                                                       os.environ.get("PYTHONPATH", "")])},
         )
