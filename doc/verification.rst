@@ -120,6 +120,40 @@ in dB over the composite RMS), ``SDF_NR_LEAK``, ``SDF_NR_SHARE``,
 A one-branch build runs at about 3,500 clocks per second with the carrier
 sources and the DAC monitor in Python, and a four-branch build at about 700.
 
+Coverage
+~~~~~~~~
+
+Every build of ``make test`` is compiled with ``--coverage-line`` and
+``--coverage-user``, and every simulation writes its own data file to
+``build/flow/coverage/data``. ``make coverage`` merges these files with
+``verilator_coverage`` and reads the merged data, so the coverage figures
+come from the same simulations as the test results. Set ``COVERAGE=0`` to
+run the tests without the counters. The target fails when:
+
+* the lines or the branches of ``rtl/`` reach less than 90%,
+* a simulation wrote no data file, or an RTL file appears in no build,
+* a cover point of the test plan is never hit and is not listed in
+  ``dv/coverage/known_misses.txt``.
+
+A line counts as reached when a block or branch that contains it ran. The
+branches are the two arms of every ``if`` and ``?:`` and every ``case``
+item. Points of every build add up, so a line counts as reached if any test
+on any build reached it. Exclusions are listed in
+``dv/coverage/exclusions.txt``, each with its reason:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Excluded
+     - Reason
+   * - Code inside ```ifndef SYNTHESIS``
+     - Simulation-only checks, which are not part of the design
+
+The report lists the whole figure and each unit of ``rtl/`` (``common``,
+``combiner``, ``cfr``, ``dpd``, ``ctrl``, ``engine`` and ``top``), with the
+missed lines and branches in ``build/flow/coverage/missed.txt``.
+
 Test signals
 ------------
 
@@ -768,7 +802,12 @@ scheduler's expected grants come from ``dv/model/sched.py``.
        samples, 40 terms in a build with ``CFG.max_basis`` 40, and builds
        with one to four branches, each with an accepted adaptation checked
        against lstsq.
-     - built, ``test_loop_sweep.py``
+     - built, ``test_loop_sweep.py``. The two- and three-branch builds run
+       the 24-term point at 1,024 samples, the smallest slot of the sweep,
+       because each build needs one complete slot only. The four-branch
+       point is the last adaptation of ``test_loop_closed.py`` (12 terms,
+       2,048 samples), which is checked bit-true against the model and
+       against lstsq on every branch, so the sweep no longer runs it again.
    * - Slot time
      - One slot at 24 terms and 8,192-sample captures ends within 147,456
        clocks, measured from the write that starts the grid to the outcome

@@ -113,8 +113,8 @@ def percent(hit, total):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--data", default="build/coverage/data", help="folder of the runs' coverage files")
-    parser.add_argument("--out", default="build/coverage", help="folder for the merged data and the report")
+    parser.add_argument("--data", default="build/flow/coverage/data", help="folder of the runs' coverage files")
+    parser.add_argument("--out", default="build/flow/coverage", help="folder for the merged data and the report")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--known", default="dv/coverage/known_misses.txt")
     parser.add_argument("--line-limit", type=float, default=90.0)

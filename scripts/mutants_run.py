@@ -47,16 +47,28 @@ def locate(row):
     return lines, min(matches, key=lambda index: abs(index - wanted))
 
 
+def split_test(test):
+    """Split a table test into the pytest target and the cocotb test, if one is named."""
+    parts = test.split("::")
+    if len(parts) == 3:
+        return "::".join(parts[:2]), parts[2]
+    return test, None
+
+
 def run_test(tree, test, log_path, timeout, jobs):
     """Run one pytest target in a tree; return (outcome, seconds)."""
     results = log_path.with_suffix(".xml")
     results.unlink(missing_ok=True)
+    target, testcase = split_test(test)
     environment = dict(os.environ, PYTHONPATH=str(tree / "dv"), SDF_SIM_JOBS=str(jobs))
+    environment.pop("SDF_TESTCASE", None)
+    if testcase:
+        environment["SDF_TESTCASE"] = testcase
 
     # Build without coverage counters, because mutant runs are not part of the coverage figure
     environment.pop("SDF_COVERAGE", None)
     command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
-               test, f"--junitxml={results}"]
+               target, f"--junitxml={results}"]
     start = time.monotonic()
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, cwd=tree, env=environment, stdout=log,
@@ -83,6 +95,10 @@ def run_test(tree, test, log_path, timeout, jobs):
             # A compile error shows as a failure raised from the runner's build call
             if re.search(r"^>\s+runner\.build\(", element.text or "", re.M):
                 return "no-build", seconds
+
+            # A misspelt cocotb test runs nothing, which is no kill
+            if testcase and "no test ran" in (element.text or "") + (element.get("message") or ""):
+                return "error (no test ran)", seconds
     return "failed", seconds
 
 
@@ -144,7 +160,8 @@ def earlier_results(path, tests):
             (case.get("name"), outcome, float(case.get("time") or 0)))
     found = {}
     for test in tests:
-        target, _, function = test.partition("::")
+        # A named cocotb test is one of the tests of its pytest function, which stands for it
+        target, _, function = split_test(test)[0].partition("::")
         folder = ROOT / target
         files = sorted(folder.rglob("test_*.py")) if folder.is_dir() else [folder]
         modules = [".".join(file.relative_to(ROOT).with_suffix("").parts) for file in files]

@@ -9,7 +9,6 @@ import xml.etree.ElementTree as ET
 from pathlib import Path
 
 import cocotb_tools.runner as cocotb_runner
-from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
 JOBS = os.environ.get("SDF_SIM_JOBS", "2")
@@ -75,25 +74,39 @@ def ports_control(toplevel):
     return path
 
 
-class PortsVerilator(cocotb_runner.Verilator):
-    """Verilator runner without the blanket --public-flat-rw, for builds that pass a control file."""
+class SdfVerilator(cocotb_runner.Verilator):
+    """Verilator runner that can drop the blanket --public-flat-rw and set the C++ optimization."""
+
+    def __init__(self, ports_only, optimization):
+        super().__init__()
+        self.ports_only = ports_only
+        self.optimization = optimization
 
     def _build_command(self):
         commands = super()._build_command()
-        commands[0] = [argument for argument in commands[0] if argument != "--public-flat-rw"]
+        if self.ports_only:
+            commands[0] = [argument for argument in commands[0] if argument != "--public-flat-rw"]
+        if self.optimization:
+            commands[1].append(f"OPT_FAST={self.optimization}")
         return commands
 
 
 def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources=(),
         build_name=None, parameters=None, testcase=None, seed=1, defines=None,
-        extra_args=(), hierarchy=None):
+        extra_args=(), hierarchy=None, quick_build=False):
     """Compile with assertions on and random initial state, run, and fail on any failed test.
 
     Tests with the same top level, sources, parameters, defines and arguments
     share one build, whatever build_name they give, and a file lock keeps
     parallel workers from building the same folder at once. hierarchy=True
     makes every signal visible to cocotb, the default outside PORTS_ONLY.
+    quick_build=True compiles the C++ without optimization, for a build that
+    runs one short test, where the compile takes longer than the run.
     """
+    # Run one cocotb test alone when the mutant runner names it
+    if os.environ.get("SDF_TESTCASE"):
+        testcase = os.environ["SDF_TESTCASE"]
+
     sources = []
     for filelist in filelists:
         sources += read_filelist(filelist)
@@ -114,12 +127,13 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
     ]
     if COVERAGE:
         build_args += COVERAGE_ARGS
+    optimization = os.environ.get("SDF_CXX_OPT") or ("-O0" if quick_build else "")
     key = repr((toplevel, [str(source) for source in sources], sorted((parameters or {}).items()),
-                sorted((defines or {}).items()), build_args))
+                sorted((defines or {}).items()), build_args, optimization))
     digest = hashlib.sha1(key.encode()).hexdigest()[:12]
     build_dir = ROOT / "build" / "sim" / f"{toplevel}-{digest}"
     build_dir.parent.mkdir(parents=True, exist_ok=True)
-    runner = get_runner("verilator") if hierarchy else PortsVerilator()
+    runner = SdfVerilator(ports_only=not hierarchy, optimization=optimization)
 
     # Build once per configuration
     wait_start = time.monotonic()

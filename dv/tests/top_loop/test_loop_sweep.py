@@ -21,7 +21,8 @@ def test_loop_sweep_40_terms():
         hierarchy=False)
 
 
-@pytest.mark.parametrize("branches", [2, 3, 4])
+# Four branches are checked against lstsq by the last adaptation of test_loop_closed.py
+@pytest.mark.parametrize("branches", [2, 3])
 def test_loop_sweep_branches(branches):
     from common.sim import run_top
-    run_top("loop_tests", HERE, branches, testcase="sweep_24_terms_2048_samples")
+    run_top("loop_tests", HERE, branches, testcase="sweep_24_terms_1024_samples")

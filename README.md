@@ -66,17 +66,20 @@ No test input is taken from elsewhere, so there is no `dv/tests/fixtures`.
 ## Build and test
 
 The test command is `bash .ci/run`. It installs the Debian and Python
-packages it needs, runs the lint and elaboration checks beside `make test`,
-then `make mutants`, and prints one line `N passed, N failed`.
+packages it needs, runs the lint, elaboration and formal checks beside
+`make test`, then `make coverage` and `make mutants`, prints the time of
+each target and ends with one line `N passed, N failed`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the four-branch and one-branch builds |
-| `make test` | Every cocotb test under `dv/tests` on fixed seeds, assertions on, random initial state |
+| `make test` | Every cocotb test under `dv/tests` on fixed seeds, assertions on, random initial state, with line, branch and cover-point counters in every build (`COVERAGE=0` leaves them out) |
+| `make coverage` | Merges the coverage data of the last `make test` with `verilator_coverage` and fails below 90% of the lines or branches of `rtl/`, on a missing data file or on a cover point never hit |
 | `make elab` | Yosys `read_slang` of the same builds, failing on latches, loops, undriven or multiply driven nets |
 | `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of `dv/mutants/eqy` |
 | `make synth` | ASAP7 synthesis and static timing of the full four-branch build, each unique module once (outside CI) |
-| `make formal` | SymbiYosys proof of the scheduler's bound (outside CI) |
+| `make formal` | SymbiYosys proofs of `FORMAL_PROOFS` |
+| `make cfr-study` | One part of the CFR study in the float model (`CFR_STUDY_PART`, outside CI) |
 
 Every target runs from the repository root, prints its progress and stops
 with an error when a check fails or cannot run. Scratch files, logs and
@@ -86,6 +89,24 @@ pytest-xdist worker per core (`TEST_JOBS`) and starts the long tests first
 pytest, for example `TEST_ARGS="-k combiner"`. `make mutants` runs one mutant
 per core (`MUTANT_JOBS`), and `.ci/run` hands it the test results as the
 fault-free baseline.
+
+Each simulation of `make test` writes its own coverage file to
+`build/flow/coverage/data`, named before the run so that a run which writes
+none is noticed. `make coverage` reads those files, so you must run
+`make test` first, and it does not run any test again. It reports the whole
+figure and one line per unit (`rtl/<unit>/`) in
+`build/flow/coverage/report.txt`, and lists every line and branch never
+reached in `missed.txt` beside it. Exclusions are kept in
+`dv/coverage/exclusions.txt`, one rule per line with its reason. Cover points
+(`cover property` and covergroups, read with `--coverage-user`) that no test
+hits fail the target unless `dv/coverage/known_misses.txt` lists them with
+the reason. A line or branch counts only in the builds that contain it, so an
+RTL file that no build compiles fails the target.
+
+A mutant row names the shortest test that kills it. A test written as
+`file::function::name` runs the cocotb test `name` alone on the one build of
+that pytest function, and `scripts/mutants_shortest.py` finds that test for a
+row by running every test of its target on one planted copy.
 
 Verilator waivers sit next to their line with the reason. Two rules are waived
 for whole files in `syn/lint.vlt` (unused package constants, and the reset
