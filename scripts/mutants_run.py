@@ -60,7 +60,8 @@ def run_test(tree, test, log_path, timeout, jobs):
     results = log_path.with_suffix(".xml")
     results.unlink(missing_ok=True)
     target, testcase = split_test(test)
-    environment = dict(os.environ, PYTHONPATH=str(tree / "dv"), SDF_SIM_JOBS=str(jobs))
+    environment = dict(os.environ, PYTHONPATH=str(tree / "dv"), SDF_SIM_JOBS=str(jobs),
+                       CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build" / "ccache")))
     environment.pop("SDF_TESTCASE", None)
     if testcase:
         environment["SDF_TESTCASE"] = testcase

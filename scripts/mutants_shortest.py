@@ -57,7 +57,8 @@ def search(row, args):
     target, _ = split_test(row["test"])
     nodes = collect(copy, target)
     print(f"mutants_shortest: {name} planted, {len(nodes)} pytest items under {target}", flush=True)
-    environment = dict(os.environ, PYTHONPATH=str(copy / "dv"), SDF_SIM_JOBS=str(args.sim_jobs))
+    environment = dict(os.environ, PYTHONPATH=str(copy / "dv"), SDF_SIM_JOBS=str(args.sim_jobs),
+                       CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build" / "ccache")))
     for variable in ("SDF_COVERAGE", "SDF_TESTCASE"):
         environment.pop(variable, None)
     results_dir = copy / "build" / "sim" / "results"

@@ -4,6 +4,7 @@ import fcntl
 import hashlib
 import os
 import resource
+import shutil
 import time
 import xml.etree.ElementTree as ET
 from pathlib import Path
@@ -32,6 +33,12 @@ PORTS_ONLY = ("sdf_top", "sdf_tb_top")
 
 # Limit the C++ compile jobs too, because parallel test workers each build
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(JOBS)
+
+# Compile the Verilator runtime once for every build through ccache, where the machine has it
+# The runtime takes about 30 processor seconds per build, more than many unit benches.
+# The generated model uses a precompiled header, which ccache passes through uncached.
+CCACHE = shutil.which("ccache")
+os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
 
 
 def child_seconds():
@@ -88,6 +95,8 @@ class SdfVerilator(cocotb_runner.Verilator):
             commands[0] = [argument for argument in commands[0] if argument != "--public-flat-rw"]
         if self.optimization:
             commands[1].append(f"OPT_FAST={self.optimization}")
+        if CCACHE:
+            commands[1].append("OBJCACHE=ccache")
         return commands
 
 
