@@ -270,7 +270,7 @@ and was not synthesized again.
 | Area | The default build with the engine is 10.1 million cells plus 452 macros in synthesis, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The engine is about 910,000 cells, most in the accumulator (522,000) and alignment (233,000). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
 | Operator separation needs the interconnect | `pprot` separates the host from the operators, and the group assignment separates carriers, but APB4 carries no manager identity, so the SoC interconnect or MPU must keep each operator's software in its own window. |
 | No APB time-out | A memory window that never answers would hang the transfer. The units behind the windows always answer. |
-| Coverage and most formal proofs absent | `make formal` proves the scheduler's bound only and is not run in CI. Proofs that no pulse generator takes two peaks, that the actuator never reads a mix of two banks and that a capture is never overwritten before it is consumed are concurrent assertions in simulation only. `make coverage` does not exist. |
+| Most formal proofs absent | `make formal` proves the scheduler's bound only. Proofs that no pulse generator takes two peaks, that the actuator never reads a mix of two banks and that a capture is never overwritten before it is consumed are concurrent assertions in simulation only. |
 | Branch phase alignment | NCO phases start at the release of each branch's reset, and software cannot align the phases of two branches. |
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
 | Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. eqy proved 731 of 732 partitions, and the last one needs a sequential proof of about 100 steps that did not finish in 21 minutes (`dv/mutants/eqy/unproved/m019.eqy`). The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
