@@ -70,8 +70,8 @@ def read_exclusions(path):
         if len(fields) != 3 or not fields[2].strip():
             sys.exit(f"coverage: {path}:{number} needs a file pattern, lines and a reason, tab-separated")
         pattern, lines, reason = (field.strip() for field in fields)
-        if not re.fullmatch(r"all|simulation-only|\d+(-\d+)?(,\d+(-\d+)?)*", lines):
-            sys.exit(f"coverage: {path}:{number}: lines must be all, simulation-only or numbers, not {lines}")
+        if not re.fullmatch(r"all|none|simulation-only|\d+(-\d+)?(,\d+(-\d+)?)*", lines):
+            sys.exit(f"coverage: {path}:{number}: lines must be all, none, simulation-only or numbers, not {lines}")
         rules.append({"pattern": pattern, "lines": lines, "reason": reason, "where": f"{path.name}:{number}",
                       "points": 0})
     return rules
@@ -80,7 +80,7 @@ def read_exclusions(path):
 def rule_for(rules, file, line, regions):
     """The first exclusion rule that covers a line of a file, or None."""
     for rule in rules:
-        if not fnmatch.fnmatch(file, rule["pattern"]):
+        if rule["lines"] == "none" or not fnmatch.fnmatch(file, rule["pattern"]):
             continue
         if rule["lines"] == "all":
             return rule
@@ -174,7 +174,7 @@ def main():
     seen = {file for file, _ in line_count} | {key[0] for key in branches}
     for path in sorted((ROOT / "rtl").rglob("*.sv")):
         file = path.relative_to(ROOT).as_posix()
-        whole_file = any(rule["lines"] == "all" and fnmatch.fnmatch(file, rule["pattern"]) for rule in rules)
+        whole_file = any(rule["lines"] in ("all", "none") and fnmatch.fnmatch(file, rule["pattern"]) for rule in rules)
         if file not in seen and not whole_file:
             problems.append(f"{file} has no coverage point in any run and no exclusion")
 
