@@ -93,7 +93,7 @@ $(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
 # Run every test on fixed seeds
 test:
 	@mkdir -p $(dir $(TEST_RESULTS))
-	@rm -rf $(COVERAGE_DATA)
+	@rm -rf $(COVERAGE_DATA) build/sim/times.log
 	@if [ "$(COVERAGE)" = 1 ]; then echo "test: coverage data in $(COVERAGE_DATA)"; fi
 	@if $(PYTHON) -c "import xdist" 2>/dev/null && [ "$(TEST_JOBS)" -gt 1 ]; then \
 	  echo "test: pytest on dv/tests, $(TEST_JOBS) workers"; \

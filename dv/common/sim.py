@@ -18,6 +18,7 @@ JOBS = os.environ.get("SDF_SIM_JOBS", "2")
 DEFAULT_BRANCHES = 4
 
 CRASHES = ROOT / "build" / "sim" / "crashes"
+TIMES = ROOT / "build" / "sim" / "times.log"
 
 # Coverage data of the instrumented runs, one file per simulation
 # make test sets SDF_COVERAGE, and make coverage merges what the runs wrote there.
@@ -45,6 +46,14 @@ def child_seconds():
     """Processor seconds of the finished child processes, which a busy machine does not inflate."""
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     return usage.ru_utime + usage.ru_stime
+
+
+def note_time(line):
+    """Print a build or run time and keep it in build/sim/times.log, because pytest hides the output of passing tests."""
+    print(line, flush=True)
+    TIMES.parent.mkdir(parents=True, exist_ok=True)
+    with open(TIMES, "a") as log:
+        log.write(line + "\n")
 
 
 def note_crash(test_module, toplevel, seed, reason):
@@ -167,8 +176,8 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
         fcntl.flock(lock, fcntl.LOCK_UN)
     build_end = time.monotonic()
     test_cpu = child_seconds()
-    print(f"built {build_dir.name} in {build_end - build_start:.0f} s ({test_cpu - build_cpu:.0f} s processor) "
-          f"after waiting {build_start - wait_start:.0f} s", flush=True)
+    note_time(f"built {build_dir.name} in {build_end - build_start:.0f} s ({test_cpu - build_cpu:.0f} s processor) "
+              f"after waiting {build_start - wait_start:.0f} s")
 
     print(f"running {test_module} on {toplevel}, seed {seed}", flush=True)
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
@@ -204,8 +213,8 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
     except Exception as error:
         note_crash(test_module, toplevel, seed, f"simulation crashed: {error}")
         raise
-    print(f"ran {test_module} on {toplevel} in {time.monotonic() - build_end:.0f} s "
-          f"({child_seconds() - test_cpu:.0f} s processor)", flush=True)
+    note_time(f"ran {test_module} ({testcase or 'all'}) on {build_dir.name} in {time.monotonic() - build_end:.0f} s "
+              f"({child_seconds() - test_cpu:.0f} s processor)")
     failures = [case.get("name") for case in tree.iter("testcase")
                 if case.find("failure") is not None or case.find("error") is not None]
     total = len(list(tree.iter("testcase")))
