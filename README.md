@@ -161,8 +161,8 @@ eqy reports as passed counts.
 | Scheduler bound, formal | every requesting branch within the bound | proved by abc pdr (four branches, bound 4, any weights and requests) | `make formal` |
 | Fault containment (clipped capture, diverging solve, PA trip on one branch) | other branches bit-identical | every other branch's DAC output identical sample by sample | `make test`, `dv/tests/top_sched/test_contain_*.py` |
 | Mutants killed or proved equivalent | all, at most two waived | 39 killed, 5 proved equivalent, 1 waived (m019), of 45 rows (m022 left the table because its line is gone) | `make mutants` |
-| CI run time, 6 cores (`taskset -c 0-5`) | under 30 min on 8 cores | 2,804 s (368 checks passed, 0 failed, 5 known-issue tests and 1 waived mutant listed), with another test run on the remaining two cores | `bash .ci/run` |
-| CI run time, pinned to 2 cores | under 100 min | not met as measured: 7,592 s (183 checks passed, 0 failed) on the tree before the alignment, node-limit and budget-gate changes, pinned to two cores while eight other jobs shared the whole machine and those two cores. The tree with those changes was not measured on two cores. Its whole run took 2,804 s on six cores, against 2,318 s for the tree before | `taskset -c 6,7 bash .ci/run` |
+| CI run time, pinned to two cores | at most 75 min, with lint, test, elab and mutants within about 60 min | to be measured | `taskset -c 0,1 bash .ci/run` |
+| Processor time of the CI targets | lint, test, elab and mutants within about 6,000 s | lint 56 s, elab 210 s, mutants 2,006 s with four jobs, `make test` not measured in full | `make lint`, `make elab`, `make mutants`, `make test` |
 
 The PAPR and EVM figures come from 8 OFDM symbols (210,816 samples, about 21
 samples beyond the 0.01% point) of the plan `mixed` in
@@ -275,5 +275,5 @@ and was not synthesized again.
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
 | Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. eqy proved 731 of 732 partitions, and the last one needs a sequential proof of about 100 steps that did not finish in 21 minutes (`dv/mutants/eqy/unproved/m019.eqy`). The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
 | Repeated code | `sdf_align_lane` repeats the split accumulator of `sdf_mac_lane`, `sdf_fp_recip` and `sdf_fp_rsqrt` share their Newton steps, and four modules repeat the two-edge arming of their simulation checks. |
-| CI time on two cores | A run pinned to two cores took 7,592 s while other jobs shared those cores, over the 100-minute aim, and this landing adds about 490 s of six-core time. Most of it is the four closed-loop runs, the branch-count sweep and the Verilator builds of the one-, two-, three- and four-branch tops. An unloaded two-core run was not made. |
+| CI time on two cores | The two-core run is to be measured. The instrumented `make test` was not timed in full, because the shared machine gave its run about a fifth of each of its four cores, and after 40 minutes the coverage builds of `sdf_top` and the one-branch top were still compiling. Each top level compiles to about 77 MB of C++ whatever its branch count, so the builds of the one-, two-, three- and four-branch tops and the 40-term top, and the four-branch simulations (closed loop, scheduling, corner and bit-true tests), take most of the test time. The coverage counters add to both. |
 | Expected failures catch any exception | The expected failures are strict but do not name the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
