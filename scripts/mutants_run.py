@@ -187,6 +187,14 @@ def run_row(row, args, baseline):
     lines, index = locate(row)
     if index is None:
         return "gone", 0.0, f"line not found in {row['file']}"
+
+    # Check that a named cocotb test exists, because a filter that matches nothing fails the run
+    _, testcase = split_test(row["test"])
+    folder = (ROOT / row["test"].split("::")[0]).parent
+    if testcase and not any(f"async def {testcase}(" in path.read_text() for path in folder.glob("*.py")):
+        print(f"mutants_run: {name} names cocotb test {testcase}, which {folder.relative_to(ROOT)} does not have",
+              flush=True)
+        return "error (no such cocotb test)", 0.0, f"no cocotb test {testcase}"
     note = "" if index + 1 == int(row["line"]) else f"line moved to {index + 1}"
 
     copy = args.work / name
