@@ -161,6 +161,7 @@ eqy reports as passed counts.
 | Scheduler bound, formal | every requesting branch within the bound | proved by abc pdr (four branches, bound 4, any weights and requests) | `make formal` |
 | Fault containment (clipped capture, diverging solve, PA trip on one branch) | other branches bit-identical | every other branch's DAC output identical sample by sample | `make test`, `dv/tests/top_sched/test_contain_*.py` |
 | Mutants killed or proved equivalent | all, at most two waived | 39 killed, 5 proved equivalent, 1 waived (m019), of 45 rows (m022 left the table because its line is gone) | `make mutants` |
+| Line and branch coverage of `rtl/`, cover points | at least 90% of lines and of branches, every cover point hit | not measured, the instrumented `make test` did not finish on the shared machine | `make test`, then `make coverage` |
 | CI run time, pinned to two cores | at most 75 min, with lint, test, elab and mutants within about 60 min | to be measured | `taskset -c 0,1 bash .ci/run` |
 | Processor time of the CI targets | lint, test, elab and mutants within about 6,000 s | lint 56 s, elab 210 s, mutants 2,006 s with four jobs, `make test` not measured in full | `make lint`, `make elab`, `make mutants`, `make test` |
 
