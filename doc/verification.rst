@@ -162,6 +162,29 @@ The report lists the whole figure and each unit of ``rtl/`` (``common``,
 ``combiner``, ``cfr``, ``dpd``, ``ctrl``, ``engine`` and ``top``), with the
 missed lines and branches in ``build/flow/coverage/missed.txt``.
 
+The counters cost build time more than run time. Measured on single unit
+tests with ``build/sim/times.log``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Build and test
+     - Without counters
+     - With counters
+   * - ``sdf_dpd_path_tb`` build
+     - 41 processor seconds
+     - 57 processor seconds
+   * - ``test_dpd_actuator.py`` run
+     - 13 processor seconds
+     - 13 processor seconds
+   * - ``test_combiner_group_limit.py`` run
+     - 5 processor seconds
+     - 6 processor seconds
+
+The generated C++ of ``sdf_top`` grows from 77 MB to 87 MB with the
+counters. The slowdown of the top-level builds and runs was not measured.
+
 Test signals
 ------------
 
