@@ -9,7 +9,6 @@ import sys
 import time
 import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
-from pathlib import Path
 
 from mutants_run import COLUMNS, COPY_IGNORE, PROOFS, ROOT, locate, read_table, split_test
 
