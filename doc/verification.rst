@@ -93,8 +93,9 @@ Verilator from optimizing. With the whole hierarchy visible, the simulation of
 128. A test that reads an internal signal of these builds must pass
 ``hierarchy=True`` to ``run()``, which gives it a build of its own.
 
-A whole top level compiles to about 77 MB of C++, and its compile costs
-more processor time than most simulations on it. The two- and three-branch
+The four-branch top compiles to about 77 MB of C++ and the one-branch top
+to about 35 MB, and the compile of a top level costs more processor time
+than most simulations on it. The two- and three-branch
 builds and the 40-term build each run one sweep point, so they pass
 ``quick_build=True`` and compile the model without C++ optimization. The
 Verilator runtime is the same in every build and takes about 30 processor

@@ -276,5 +276,5 @@ and was not synthesized again.
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
 | Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. eqy proved 731 of 732 partitions, and the last one needs a sequential proof of about 100 steps that did not finish in 21 minutes (`dv/mutants/eqy/unproved/m019.eqy`). The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
 | Repeated code | `sdf_align_lane` repeats the split accumulator of `sdf_mac_lane`, `sdf_fp_recip` and `sdf_fp_rsqrt` share their Newton steps, and four modules repeat the two-edge arming of their simulation checks. |
-| CI time on two cores | The two-core run is to be measured. The instrumented `make test` was not timed in full, because the shared machine gave its run about a fifth of each of its four cores, and after 40 minutes the coverage builds of `sdf_top` and the one-branch top were still compiling. Each top level compiles to about 77 MB of C++ whatever its branch count, so the builds of the one-, two-, three- and four-branch tops and the 40-term top, and the four-branch simulations (closed loop, scheduling, corner and bit-true tests), take most of the test time. The coverage counters add to both. |
+| CI time on two cores | The two-core run is to be measured. The instrumented `make test` was not timed in full, because the shared machine gave its run about a fifth of each of its four cores, and after 40 minutes the coverage builds of `sdf_top` and the one-branch top were still compiling. With the counters the four-branch top compiles to 88 MB of C++ and the one-branch top to 35 MB, so the builds of the one-, two-, three- and four-branch tops and the 40-term top, and the four-branch simulations (closed loop, scheduling, corner and bit-true tests), take most of the test time. The coverage counters add to both. |
 | Expected failures catch any exception | The expected failures are strict but do not name the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
