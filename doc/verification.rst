@@ -93,9 +93,9 @@ Verilator from optimizing. With the whole hierarchy visible, the simulation of
 128. A test that reads an internal signal of these builds must pass
 ``hierarchy=True`` to ``run()``, which gives it a build of its own.
 
-The four-branch top compiles to about 77 MB of C++ and the one-branch top
-to about 35 MB, and the compile of a top level costs more processor time
-than most simulations on it. The two- and three-branch
+With the coverage counters the four-branch top compiles to about 88 MB of
+C++ and the one-branch top to about 35 MB, and the compile of a top level
+costs more processor time than most simulations on it. The two- and three-branch
 builds and the 40-term build each run one sweep point, so they pass
 ``quick_build=True`` and compile the model without C++ optimization. The
 Verilator runtime is the same in every build and takes about 30 processor
@@ -183,7 +183,7 @@ tests with ``build/sim/times.log``:
      - 5 processor seconds
      - 6 processor seconds
 
-The generated C++ of ``sdf_top`` grows from 77 MB to 87 MB with the
+The generated C++ of ``sdf_top`` grows from 77 MB to 88 MB with the
 counters. The slowdown of the top-level builds and runs was not measured.
 
 Test signals
