@@ -93,6 +93,15 @@ Verilator from optimizing. With the whole hierarchy visible, the simulation of
 128. A test that reads an internal signal of these builds must pass
 ``hierarchy=True`` to ``run()``, which gives it a build of its own.
 
+With the coverage counters the four-branch top compiles to about 88 MB of
+C++ and the one-branch top to about 35 MB, and the compile of a top level
+costs more processor time than most simulations on it. The two- and three-branch
+builds and the 40-term build each run one sweep point, so they pass
+``quick_build=True`` and compile the model without C++ optimization. The
+Verilator runtime is the same in every build and takes about 30 processor
+seconds to compile, so when ``ccache`` is on the path every build after the
+first takes it from ``build/ccache``. ``.ci/run`` installs ``ccache``.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 60
@@ -119,6 +128,63 @@ in dB over the composite RMS), ``SDF_NR_LEAK``, ``SDF_NR_SHARE``,
 
 A one-branch build runs at about 3,500 clocks per second with the carrier
 sources and the DAC monitor in Python, and a four-branch build at about 700.
+
+Coverage
+~~~~~~~~
+
+Every build of ``make test`` is compiled with ``--coverage-line`` and
+``--coverage-user``, and every simulation writes its own data file to
+``build/flow/coverage/data``. ``make coverage`` merges these files with
+``verilator_coverage`` and reads the merged data, so the coverage figures
+come from the same simulations as the test results. Set ``COVERAGE=0`` to
+run the tests without the counters. The target fails when:
+
+* the lines or the branches of ``rtl/`` reach less than 90%,
+* a simulation wrote no data file, or an RTL file appears in no build,
+* a cover point of the test plan is never hit and is not listed in
+  ``dv/coverage/known_misses.txt``.
+
+A line counts as reached when a block or branch that contains it ran. The
+branches are the two arms of every ``if`` and ``?:`` and every ``case``
+item. Points of every build add up, so a line counts as reached if any test
+on any build reached it. Exclusions are listed in
+``dv/coverage/exclusions.txt``, each with its reason:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Excluded
+     - Reason
+   * - Code inside ```ifndef SYNTHESIS``
+     - Simulation-only checks, which are not part of the design
+
+The report lists the whole figure and each unit of ``rtl/`` (``common``,
+``combiner``, ``cfr``, ``dpd``, ``ctrl``, ``engine`` and ``top``), with the
+missed lines and branches in ``build/flow/coverage/missed.txt``.
+
+The counters cost build time more than run time. Measured on single unit
+tests with ``build/sim/times.log``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Build and test
+     - Without counters
+     - With counters
+   * - ``sdf_dpd_path_tb`` build
+     - 41 processor seconds
+     - 57 processor seconds
+   * - ``test_dpd_actuator.py`` run
+     - 13 processor seconds
+     - 13 processor seconds
+   * - ``test_combiner_group_limit.py`` run
+     - 5 processor seconds
+     - 6 processor seconds
+
+The generated C++ of ``sdf_top`` grows from 77 MB to 88 MB with the
+counters. The slowdown of the top-level builds and runs was not measured.
 
 Test signals
 ------------
@@ -768,7 +834,12 @@ scheduler's expected grants come from ``dv/model/sched.py``.
        samples, 40 terms in a build with ``CFG.max_basis`` 40, and builds
        with one to four branches, each with an accepted adaptation checked
        against lstsq.
-     - built, ``test_loop_sweep.py``
+     - built, ``test_loop_sweep.py``. The two- and three-branch builds run
+       the 24-term point at 1,024 samples, the smallest slot of the sweep,
+       because each build needs one complete slot only. The four-branch
+       point is the last adaptation of ``test_loop_closed.py`` (12 terms,
+       2,048 samples), which is checked bit-true against the model and
+       against lstsq on every branch, so the sweep no longer runs it again.
    * - Slot time
      - One slot at 24 terms and 8,192-sample captures ends within 147,456
        clocks, measured from the write that starts the grid to the outcome

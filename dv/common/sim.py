@@ -4,12 +4,12 @@ import fcntl
 import hashlib
 import os
 import resource
+import shutil
 import time
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
 import cocotb_tools.runner as cocotb_runner
-from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
 JOBS = os.environ.get("SDF_SIM_JOBS", "2")
@@ -18,6 +18,13 @@ JOBS = os.environ.get("SDF_SIM_JOBS", "2")
 DEFAULT_BRANCHES = 4
 
 CRASHES = ROOT / "build" / "sim" / "crashes"
+TIMES = ROOT / "build" / "sim" / "times.log"
+
+# Coverage data of the instrumented runs, one file per simulation
+# make test sets SDF_COVERAGE, and make coverage merges what the runs wrote there.
+COVERAGE = os.environ.get("SDF_COVERAGE", "")
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+coverage_runs = 0
 
 # Builds whose tests touch only the signals of the top module
 # Making every internal signal visible to cocotb keeps Verilator from optimizing
@@ -28,11 +35,25 @@ PORTS_ONLY = ("sdf_top", "sdf_tb_top")
 # Limit the C++ compile jobs too, because parallel test workers each build
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(JOBS)
 
+# Compile the Verilator runtime once for every build through ccache, where the machine has it
+# The runtime takes about 30 processor seconds per build, more than many unit benches.
+# The generated model uses a precompiled header, which ccache passes through uncached.
+CCACHE = shutil.which("ccache")
+os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+
 
 def child_seconds():
     """Processor seconds of the finished child processes, which a busy machine does not inflate."""
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     return usage.ru_utime + usage.ru_stime
+
+
+def note_time(line):
+    """Print a build or run time and keep it in build/sim/times.log, because pytest hides the output of passing tests."""
+    print(line, flush=True)
+    TIMES.parent.mkdir(parents=True, exist_ok=True)
+    with open(TIMES, "a") as log:
+        log.write(line + "\n")
 
 
 def note_crash(test_module, toplevel, seed, reason):
@@ -69,25 +90,41 @@ def ports_control(toplevel):
     return path
 
 
-class PortsVerilator(cocotb_runner.Verilator):
-    """Verilator runner without the blanket --public-flat-rw, for builds that pass a control file."""
+class SdfVerilator(cocotb_runner.Verilator):
+    """Verilator runner that can drop the blanket --public-flat-rw and set the C++ optimization."""
+
+    def __init__(self, ports_only, optimization):
+        super().__init__()
+        self.ports_only = ports_only
+        self.optimization = optimization
 
     def _build_command(self):
         commands = super()._build_command()
-        commands[0] = [argument for argument in commands[0] if argument != "--public-flat-rw"]
+        if self.ports_only:
+            commands[0] = [argument for argument in commands[0] if argument != "--public-flat-rw"]
+        if self.optimization:
+            commands[1].append(f"OPT_FAST={self.optimization}")
+        if CCACHE:
+            commands[1].append("OBJCACHE=ccache")
         return commands
 
 
 def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources=(),
         build_name=None, parameters=None, testcase=None, seed=1, defines=None,
-        extra_args=(), hierarchy=None):
+        extra_args=(), hierarchy=None, quick_build=False):
     """Compile with assertions on and random initial state, run, and fail on any failed test.
 
     Tests with the same top level, sources, parameters, defines and arguments
     share one build, whatever build_name they give, and a file lock keeps
     parallel workers from building the same folder at once. hierarchy=True
     makes every signal visible to cocotb, the default outside PORTS_ONLY.
+    quick_build=True compiles the C++ without optimization, for a build that
+    runs one short test, where the compile takes longer than the run.
     """
+    # Run one cocotb test alone when the mutant runner names it
+    if os.environ.get("SDF_TESTCASE"):
+        testcase = os.environ["SDF_TESTCASE"]
+
     sources = []
     for filelist in filelists:
         sources += read_filelist(filelist)
@@ -107,12 +144,15 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
         "-O2",
         *extra_args,
     ]
+    if COVERAGE:
+        build_args += COVERAGE_ARGS
+    optimization = os.environ.get("SDF_CXX_OPT") or ("-O0" if quick_build else "")
     key = repr((toplevel, [str(source) for source in sources], sorted((parameters or {}).items()),
-                sorted((defines or {}).items()), build_args))
+                sorted((defines or {}).items()), build_args, optimization))
     digest = hashlib.sha1(key.encode()).hexdigest()[:12]
     build_dir = ROOT / "build" / "sim" / f"{toplevel}-{digest}"
     build_dir.parent.mkdir(parents=True, exist_ok=True)
-    runner = get_runner("verilator") if hierarchy else PortsVerilator()
+    runner = SdfVerilator(ports_only=not hierarchy, optimization=optimization)
 
     # Build once per configuration
     wait_start = time.monotonic()
@@ -137,10 +177,22 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
         fcntl.flock(lock, fcntl.LOCK_UN)
     build_end = time.monotonic()
     test_cpu = child_seconds()
-    print(f"built {build_dir.name} in {build_end - build_start:.0f} s ({test_cpu - build_cpu:.0f} s processor) "
-          f"after waiting {build_start - wait_start:.0f} s", flush=True)
+    note_time(f"built {build_dir.name} in {build_end - build_start:.0f} s ({test_cpu - build_cpu:.0f} s processor) "
+              f"after waiting {build_start - wait_start:.0f} s")
 
     print(f"running {test_module} on {toplevel}, seed {seed}", flush=True)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+
+    # Name the run's coverage file before the run, so that a run that writes none is noticed
+    if COVERAGE:
+        global coverage_runs
+        coverage_runs += 1
+        data_dir = Path(COVERAGE).resolve()
+        data_dir.mkdir(parents=True, exist_ok=True)
+        cases = testcase if isinstance(testcase, str) else "+".join(testcase or ["all"])
+        run_name = f"{test_module}-{build_dir.name}-{cases[:60]}-{seed}-{os.getpid()}-{coverage_runs}"
+        (data_dir / f"{run_name}.expected").write_text(f"{test_dir}\n")
+        plusargs.append(f"+verilator+coverage+file+{data_dir / run_name}.dat")
     results_dir = ROOT / "build" / "sim" / "results"
     results_dir.mkdir(parents=True, exist_ok=True)
     results_xml = results_dir / f"{test_module}-{toplevel}-{seed}-{os.getpid()}.xml"
@@ -154,7 +206,7 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
             results_xml=str(results_xml),
             testcase=testcase,
             seed=seed,
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+            plusargs=plusargs,
             extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir),
                                                       os.environ.get("PYTHONPATH", "")])},
         )
@@ -162,8 +214,8 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
     except Exception as error:
         note_crash(test_module, toplevel, seed, f"simulation crashed: {error}")
         raise
-    print(f"ran {test_module} on {toplevel} in {time.monotonic() - build_end:.0f} s "
-          f"({child_seconds() - test_cpu:.0f} s processor)", flush=True)
+    note_time(f"ran {test_module} ({testcase or 'all'}) on {build_dir.name} in {time.monotonic() - build_end:.0f} s "
+              f"({child_seconds() - test_cpu:.0f} s processor)")
     failures = [case.get("name") for case in tree.iter("testcase")
                 if case.find("failure") is not None or case.find("error") is not None]
     total = len(list(tree.iter("testcase")))

@@ -66,17 +66,20 @@ No test input is taken from elsewhere, so there is no `dv/tests/fixtures`.
 ## Build and test
 
 The test command is `bash .ci/run`. It installs the Debian and Python
-packages it needs, runs the lint and elaboration checks beside `make test`,
-then `make mutants`, and prints one line `N passed, N failed`.
+packages it needs, runs the lint, elaboration and formal checks beside
+`make test`, then `make coverage` and `make mutants`, prints the time of
+each target and ends with one line `N passed, N failed`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the four-branch and one-branch builds |
-| `make test` | Every cocotb test under `dv/tests` on fixed seeds, assertions on, random initial state |
+| `make test` | Every cocotb test under `dv/tests` on fixed seeds, assertions on, random initial state, with line, branch and cover-point counters in every build (`COVERAGE=0` leaves them out) |
+| `make coverage` | Merges the coverage data of the last `make test` with `verilator_coverage` and fails below 90% of the lines or branches of `rtl/`, on a missing data file or on a cover point never hit |
 | `make elab` | Yosys `read_slang` of the same builds, failing on latches, loops, undriven or multiply driven nets |
 | `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of `dv/mutants/eqy` |
 | `make synth` | ASAP7 synthesis and static timing of the full four-branch build, each unique module once (outside CI) |
 | `make formal` | SymbiYosys proofs of the pulse allocator, the coefficient bank and the scheduler's bound, with cover checks (outside CI) |
+| `make cfr-study` | One part of the CFR study in the float model (`CFR_STUDY_PART`, outside CI) |
 
 Every target runs from the repository root, prints its progress and stops
 with an error when a check fails or cannot run. Scratch files, logs and
@@ -86,6 +89,24 @@ pytest-xdist worker per core (`TEST_JOBS`) and starts the long tests first
 pytest, for example `TEST_ARGS="-k combiner"`. `make mutants` runs one mutant
 per core (`MUTANT_JOBS`), and `.ci/run` hands it the test results as the
 fault-free baseline.
+
+Each simulation of `make test` writes its own coverage file to
+`build/flow/coverage/data`, named before the run so that a run which writes
+none is noticed. `make coverage` reads those files, so you must run
+`make test` first, and it does not run any test again. It reports the whole
+figure and one line per unit (`rtl/<unit>/`) in
+`build/flow/coverage/report.txt`, and lists every line and branch never
+reached in `missed.txt` beside it. Exclusions are kept in
+`dv/coverage/exclusions.txt`, one rule per line with its reason. Cover points
+(`cover property` and covergroups, read with `--coverage-user`) that no test
+hits fail the target unless `dv/coverage/known_misses.txt` lists them with
+the reason. A line or branch counts only in the builds that contain it, so an
+RTL file that no build compiles fails the target.
+
+A mutant row names the shortest test that kills it. A test written as
+`file::function::name` runs the cocotb test `name` alone on the one build of
+that pytest function, and `scripts/mutants_shortest.py` finds that test for a
+row by running every test of its target on one planted copy.
 
 Verilator waivers sit next to their line with the reason. Two rules are waived
 for whole files in `syn/lint.vlt` (unused package constants, and the reset
@@ -142,8 +163,9 @@ eqy reports as passed counts.
 | Actuator reads of one clock from one bank, formal | always | proved by abc pdr (any swaps, rollbacks, port accesses and resets, RAM contents free) | `make formal`, `dv/formal/bank` |
 | Fault containment (clipped capture, diverging solve, PA trip on one branch) | other branches bit-identical | every other branch's DAC output identical sample by sample | `make test`, `dv/tests/top_sched/test_contain_*.py` |
 | Mutants killed or proved equivalent | all, at most two waived | 39 killed, 5 proved equivalent, 1 waived (m019), of 45 rows (m022 left the table because its line is gone) | `make mutants` |
-| CI run time, 6 cores (`taskset -c 0-5`) | under 30 min on 8 cores | 2,804 s (368 checks passed, 0 failed, 5 known-issue tests and 1 waived mutant listed), with another test run on the remaining two cores | `bash .ci/run` |
-| CI run time, pinned to 2 cores | under 100 min | not met as measured: 7,592 s (183 checks passed, 0 failed) on the tree before the alignment, node-limit and budget-gate changes, pinned to two cores while eight other jobs shared the whole machine and those two cores. The tree with those changes was not measured on two cores. Its whole run took 2,804 s on six cores, against 2,318 s for the tree before | `taskset -c 6,7 bash .ci/run` |
+| Line and branch coverage of `rtl/`, cover points | at least 90% of lines and of branches, every cover point hit | not measured, the instrumented `make test` did not finish on the shared machine | `make test`, then `make coverage` |
+| CI run time, pinned to two cores | at most 75 min, with lint, test, elab and mutants within about 60 min | to be measured | `taskset -c 0,1 bash .ci/run` |
+| Processor time of the CI targets | lint, test, elab and mutants within about 6,000 s | lint 56 s, elab 210 s, mutants 2,006 s with four jobs, `make test` not measured in full | `make lint`, `make elab`, `make mutants`, `make test` |
 
 The PAPR and EVM figures come from 8 OFDM symbols (210,816 samples, about 21
 samples beyond the 0.01% point) of the plan `mixed` in
@@ -256,5 +278,5 @@ and was not synthesized again.
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
 | Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. With only the x0 path left unmatched, eqy proved 2,133 of 2,134 partitions (`dv/mutants/eqy/unproved/m019.eqy`). The last one holds the x0 and K0 delays of both copies, about 4,000 state bits, and abc pdr reached frame 38, the depth of the pipeline, without finishing in 40 minutes, far past the 900 s of a mutant run. A proof would need invariants per pipeline stage, which eqy cannot take. The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
 | Repeated code | `sdf_fp_recip` and `sdf_fp_rsqrt` share their Newton steps, `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen` (square, root and clamp), and three modules repeat the two-edge arming of their simulation checks. |
-| CI time on two cores | A run pinned to two cores took 7,592 s while other jobs shared those cores, over the 100-minute aim, and this landing adds about 490 s of six-core time. Most of it is the four closed-loop runs, the branch-count sweep and the Verilator builds of the one-, two-, three- and four-branch tops. An unloaded two-core run was not made. |
+| CI time on two cores | The two-core run is to be measured. The instrumented `make test` was not timed in full, because the shared machine gave its run about a fifth of each of its four cores, and after 40 minutes the coverage builds of `sdf_top` and the one-branch top were still compiling. With the counters the four-branch top compiles to 88 MB of C++ and the one-branch top to 35 MB, so the builds of the one-, two-, three- and four-branch tops and the 40-term top, and the four-branch simulations (closed loop, scheduling, corner and bit-true tests), take most of the test time. The coverage counters add to both. |
 | Expected failures catch any exception | The expected failures are strict but do not name the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
