@@ -14,6 +14,9 @@ BRANCH_COMMENTS = ("if", "else", "cond_then", "cond_else")
 USER_TYPES = ("user", "covergroup")
 
 
+BELOW_TARGET = 3
+
+
 def parse_span(text, first):
     """Lines of a point's span, written as "3,6-9"; the point's own line when it has none."""
     lines = set()
@@ -195,10 +198,11 @@ def main():
                       f"{percent(branches_hit, branch_total):6.1f}% {branches_hit:4}/{branch_total:<4}")
     whole = units["whole RTL"]
     line_figure, branch_figure = percent(whole[0], whole[1]), percent(whole[2], whole[3])
+    misses = []
     if line_figure < args.line_limit:
-        problems.append(f"lines {line_figure:.1f}% below {args.line_limit:g}%")
+        misses.append(f"lines {line_figure:.1f}% below {args.line_limit:g}%")
     if branch_figure < args.branch_limit:
-        problems.append(f"branches {branch_figure:.1f}% below {args.branch_limit:g}%")
+        misses.append(f"branches {branch_figure:.1f}% below {args.branch_limit:g}%")
     for unit, (lines_hit, lines, branches_hit, branch_total) in sorted(units.items()):
         if unit != "whole RTL" and (percent(lines_hit, lines) < args.line_limit
                                     or percent(branches_hit, branch_total) < args.branch_limit):
@@ -224,7 +228,7 @@ def main():
             report.append(f"cover point never hit, known issue: {key} ({known.get(name) or known.get(key)})")
         else:
             report.append(f"cover point never hit: {key}")
-            problems.append(f"cover point {key} never hit")
+            misses.append(f"cover point {key} never hit")
 
     # Report the exclusions
     for rule in rules:
@@ -232,7 +236,8 @@ def main():
                       f"{rule['points']} points, {rule['reason']}")
 
     text = "\n".join(report) + "\n"
-    (out / "report.txt").write_text(text + "".join(f"FAILED: {problem}\n" for problem in problems))
+    (out / "report.txt").write_text(text + "".join(f"FAILED: {problem}\n" for problem in problems)
+                                    + "".join(f"BELOW TARGET: {miss}\n" for miss in misses))
     print(text, end="")
     print(f"coverage: lines {line_figure:.1f}%, branches {branch_figure:.1f}%, "
           f"{sum(1 for count in user.values() if count)} of {len(user)} cover points hit, "
@@ -240,8 +245,14 @@ def main():
           f"{(out / 'missed.txt').relative_to(ROOT)}")
     for problem in problems:
         print(f"coverage: FAILED, {problem}")
+    for miss in misses:
+        print(f"coverage: BELOW TARGET, {miss}")
+
+    # Tell a target missed on complete data from a check that could not run
     if problems:
         sys.exit(1)
+    if misses:
+        sys.exit(BELOW_TARGET)
     print("coverage: passed")
 
 
