@@ -13,6 +13,9 @@ LATENCY = 19
 FLUSH_CLOCKS = 22
 NCO_FREQ_DELAY = 11
 GATE_LEAD = 3
+
+# A sync in clock s sets the phase of sample 0 in output clock s + SYNC_DELAY
+SYNC_DELAY = 12
 CARRIER_POWER_DELAY = 7
 MASK32 = (1 << 32) - 1
 
@@ -77,11 +80,22 @@ def schedule(initial, changes, length):
     return values
 
 
-def nco_phases(freq, phase0, clocks):
-    """32-bit phases of samples 0 and 1 of every clock; freq is a word or one per clock."""
+def nco_phases(freq, phase0, clocks, loads=()):
+    """32-bit phases of samples 0 and 1 of every clock; freq is a word or one per clock.
+
+    loads lists (clock, phase) phase syncs, each setting sample 0 of that clock. A
+    load before clock 0 is advanced to clock 0 at the frequency of clock 0.
+    """
     freq = np.broadcast_to(np.asarray(freq, dtype=np.int64) % (1 << 32), (clocks,))
     steps = np.concatenate([[0], np.cumsum(2 * freq[:-1] % (1 << 32)) % (1 << 32)])
     sample0 = (int(phase0) + steps) % (1 << 32)
+
+    # Restart the accumulation at every load
+    for clock, phase in sorted(loads):
+        if clock < 0:
+            sample0[:] = (int(phase) + 2 * int(freq[0]) * -clock + steps) % (1 << 32)
+        elif clock < clocks:
+            sample0[clock:] = (int(phase) + steps[clock:] - steps[clock]) % (1 << 32)
     sample1 = (sample0 + freq) % (1 << 32)
     return np.stack([sample0, sample1], axis=1)
 
@@ -148,7 +162,7 @@ def group_powers(x, x0, window_log2, window_start):
 
 
 def combine(inputs, config, phase0=None, window_start=None, retunes=None, gain_steps=None,
-            group_steps=None):
+            group_steps=None, syncs=None):
     """Combiner bus for accepted samples of every carrier, one input period per entry.
 
     inputs[c] holds complex integer samples; a period whose carrier underflowed
@@ -157,8 +171,11 @@ def combine(inputs, config, phase0=None, window_start=None, retunes=None, gain_s
     the group power windows start (the first output clock after the flush); the
     group limit is applied only when it is given. retunes[c] lists (bus clock,
     freq) from which F changes, and gain_steps[c] lists (period, gain) from which
-    the gain changes. group_steps[c] lists (period, group) likewise.
+    the gain changes. group_steps[c] lists (period, group) likewise. syncs[c]
+    lists (bus clock, phase) phase loads, the bus clock being the one whose
+    sample 0 takes the phase.
     """
+    syncs = syncs or {}
     retunes = retunes or {}
     gain_steps = gain_steps or {}
     group_steps = group_steps or {}
@@ -186,7 +203,8 @@ def combine(inputs, config, phase0=None, window_start=None, retunes=None, gain_s
         gains = schedule(settings.gain, gain_steps.get(c, ()), periods)
         y_i, y_q, a_i, a_q = carrier_chain(samples, gains)
         powers.append(a_i * a_i + a_q * a_q)
-        phases = nco_phases(schedule(settings.freq, retunes.get(c, ()), clocks), phase0[c], clocks)
+        phases = nco_phases(schedule(settings.freq, retunes.get(c, ()), clocks), phase0[c], clocks,
+                            syncs.get(c, ()))
         bus["phase"][c] = phases >> 16
         z_i, z_q = mix(y_i, y_q, (phases >> 16).reshape(-1))
         mixed.append((z_i, z_q))
@@ -337,6 +355,8 @@ class CombinerModel:
         self.meta = [dict() for _ in range(NUM_CARRIERS)]
         self.filters = [(CarrierFilter(), CarrierFilter()) for _ in range(NUM_CARRIERS)]
         self.phase0 = [0] * NUM_CARRIERS
+        self.loads = [None] * NUM_CARRIERS
+        self.held = [None] * NUM_CARRIERS
         self.underflow = [0] * NUM_CARRIERS
         self.out_hist = {}
         self.sum_saturation = 0
@@ -367,11 +387,25 @@ class CombinerModel:
         return [int(cadence == 0 and cfg["enable"][c] and not flush) for c in range(NUM_CARRIERS)]
 
     def step(self, inputs):
-        """Apply the port values of this clock; the outputs afterwards are those of the next clock."""
+        """Apply the port values of this clock; the outputs afterwards are those of the next clock.
+
+        inputs may hold nco_sync and nco_phase, one entry per carrier, and both
+        read as zero when absent.
+        """
         t = self.clock
         cfg = inputs["cfg"]
         self.clear = inputs["clear"]
         flush = self.flush()
+
+        # Take phase syncs, and drop every load while clear is high
+        sync = inputs.get("nco_sync", [0] * NUM_CARRIERS)
+        for c in range(NUM_CARRIERS):
+            if self.clear:
+                self.loads[c] = None
+                self.held[c] = None
+            elif sync[c]:
+                self.loads[c] = (t + SYNC_DELAY, int(inputs["nco_phase"][c]) % (1 << 32))
+
         self.flush_hist[t] = flush
         self.freq_hist[t] = list(cfg["freq"])
         self.tripped_hist[t] = list(self.group_tripped)
@@ -481,6 +515,13 @@ class CombinerModel:
         if flush_now:
             self.phase0 = [0] * NUM_CARRIERS
             self.sum_saturation = 0
+
+            # Hold a phase loaded during the flush for the first live clock
+            for c in range(NUM_CARRIERS):
+                load = self.loads[c]
+                if load is not None and load[0] <= clock:
+                    self.held[c] = load[1]
+                    self.loads[c] = None
             return self.zero_out()
         prev_live = self.out_hist.get(clock - 1, (None, False))[1]
         base = clock - LATENCY
@@ -494,7 +535,12 @@ class CombinerModel:
         phase16 = []
         for c in range(NUM_CARRIERS):
             if not prev_live:
-                self.phase0[c] = 0
+                self.phase0[c] = self.held[c] if self.held[c] is not None else 0
+                self.held[c] = None
+            load = self.loads[c]
+            if load is not None and load[0] == clock:
+                self.phase0[c] = load[1]
+                self.loads[c] = None
             step = int(freq[c]) % (1 << 32)
             start = self.phase0[c] % (1 << 32)
             phase16.append([start >> 16, ((start + step) % (1 << 32)) >> 16])

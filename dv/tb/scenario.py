@@ -91,7 +91,7 @@ async def stream(env, branches, stimuli, configs, extra_clocks=260):
     return first
 
 
-def model_dac(config, stimulus, origin, retunes=None, gain_steps=None, group_steps=None):
+def model_dac(config, stimulus, origin, retunes=None, gain_steps=None, group_steps=None, syncs=None):
     """Model DAC samples per bus clock for a stimulus that starts at the first period after a flush.
 
     origin is the first handshake clock less the clock of NCO phase 0. Zeros follow the
@@ -101,7 +101,7 @@ def model_dac(config, stimulus, origin, retunes=None, gain_steps=None, group_ste
                 for s in stimulus]
     phase0 = [(2 * config.carriers[c].freq * (combiner.LATENCY + origin)) % (1 << 32) for c in range(4)]
     bus = combiner.combine(stimulus, config, phase0=phase0, window_start=-origin - combiner.LATENCY,
-                           retunes=retunes, gain_steps=gain_steps, group_steps=group_steps)
+                           retunes=retunes, gain_steps=gain_steps, group_steps=group_steps, syncs=syncs)
     release = -origin - PHASE_ZERO_AFTER_RELEASE
     window = release + PROTECT_WINDOW_AFTER_RELEASE - combiner.LATENCY - branch_model.monitor_offset()
     return branch_model.run_branch(bus, config, protect_window_start=window)
