@@ -516,12 +516,15 @@ class CombinerModel:
             self.phase0 = [0] * NUM_CARRIERS
             self.sum_saturation = 0
 
-            # Hold a phase loaded during the flush for the first live clock
+            # Run a phase loaded during the flush on to the first live clock
+            freq = self.freq_hist.get(clock - NCO_FREQ_DELAY, [0] * NUM_CARRIERS)
             for c in range(NUM_CARRIERS):
                 load = self.loads[c]
                 if load is not None and load[0] <= clock:
                     self.held[c] = load[1]
                     self.loads[c] = None
+                if self.held[c] is not None:
+                    self.held[c] = (self.held[c] + 2 * int(freq[c])) % (1 << 32)
             return self.zero_out()
         prev_live = self.out_hist.get(clock - 1, (None, False))[1]
         base = clock - LATENCY

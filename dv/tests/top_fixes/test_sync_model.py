@@ -60,8 +60,10 @@ def test_sync_model_forms(sync_clock, selected):
     load = sync_clock + SYNC_DELAY
     phase0, syncs = [], {}
     for c in range(NUM_CARRIERS):
-        restart = PHASES[c] if taken and c in selected and load <= first_live else 0
-        phase0.append((restart + (start - first_live) * 2 * cfg["freq"][c]) % (1 << 32))
+        if taken and c in selected and load <= first_live:
+            phase0.append((PHASES[c] + (start - load) * 2 * cfg["freq"][c]) % (1 << 32))
+        else:
+            phase0.append((start - first_live) * 2 * cfg["freq"][c] % (1 << 32))
         if taken and c in selected and load > first_live:
             syncs[c] = [(load - start, PHASES[c])]
     bus = combine([np.array(samples) for samples in accepted], config, phase0=phase0, syncs=syncs)
