@@ -5,13 +5,14 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .cfr_peak import PEAK_LATENCY, PeakRecord
-from .config import NUM_CARRIERS, NUM_CPG, NUM_GROUPS, PULSE_HALF
+from .config import NUM_CARRIERS, NUM_CFR_STAGES, NUM_CPG, NUM_GROUPS, PULSE_HALF
 from .fixed import saturate
 from .sincos import cos_sin
 
 CANCEL_W = 18
 SAMPLE_W = 16
 BUCKET_MAX = (1 << 48) - 1
+CHARGE_MAX = (1 << 42) - 1
 FULL_SHARE = 1 << 16
 ALLOCATE_DELAY = 11
 GRANT_DELAY = 12
@@ -27,6 +28,16 @@ ALLOWANCE_SHIFT = 30
 MAX_FRACTION_SHIFT = 3
 FAST_METER_SHIFT = 2
 HOLD_SHIFT = 3
+HOLD_LEAK_OFFSET = 9
+
+# An earlier stage's charge on a peak of input clock u is in flight from clock u + CARRY_FIRST
+# to u + CARRY_LAST, which is A to A + 42 of a peak of this stage on the same sample
+CARRY_FIRST = PEAK_LATENCY + GRANT_DELAY
+CARRY_LAST = CARRY_FIRST + FLIGHT_CLOCKS
+
+
+def hold_shift(leak):
+    return max(HOLD_SHIFT, leak - HOLD_LEAK_OFFSET)
 
 
 def stage_latency(peak_latency=PEAK_LATENCY):
@@ -66,12 +77,15 @@ class StageBus:
     rxq: np.ndarray = None
     rx0i: np.ndarray = None
     rx0q: np.ndarray = None
+    charge: np.ndarray = None
 
     def __post_init__(self):
         # Take the composite as the raw composite where none is given, as stage 0 does
         for raw, own in (("rxi", "xi"), ("rxq", "xq"), ("rx0i", "x0i"), ("rx0q", "x0q")):
             if getattr(self, raw) is None:
                 setattr(self, raw, getattr(self, own).copy())
+        if self.charge is None:
+            self.charge = np.zeros((self.xi.shape[0], NUM_CARRIERS), np.int64)
 
     @classmethod
     def zeros(cls, clocks):
@@ -93,6 +107,7 @@ class StageBus:
         raw = np.asarray(bus.get("raw_x", x))
         raw0 = np.asarray(bus.get("raw_x0", x0))
         cancel = np.transpose(np.asarray(bus["cancel"]), (1, 0, 2))
+        charge = bus.get("charge")
         return cls(
             xi=x.real.astype(np.int64), xq=x.imag.astype(np.int64),
             x0i=x0.real.astype(np.int64), x0q=x0.imag.astype(np.int64),
@@ -102,7 +117,8 @@ class StageBus:
             group=np.asarray(bus["group"], dtype=np.int64).T.copy(),
             ci=cancel.real.astype(np.int64), cq=cancel.imag.astype(np.int64),
             rxi=raw.real.astype(np.int64), rxq=raw.imag.astype(np.int64),
-            rx0i=raw0.real.astype(np.int64), rx0q=raw0.imag.astype(np.int64))
+            rx0i=raw0.real.astype(np.int64), rx0q=raw0.imag.astype(np.int64),
+            charge=None if charge is None else np.asarray(charge, dtype=np.int64).T.copy())
 
     def to_bus(self, bus, first, count):
         """Copy of a bus dictionary with the fields of clocks first to first + count - 1 of this bus."""
@@ -113,6 +129,7 @@ class StageBus:
         out["raw_x"] = self.rxi[span] + 1j * self.rxq[span]
         out["raw_x0"] = self.rx0i[span] + 1j * self.rx0q[span]
         out["cancel"] = np.transpose(self.ci[span] + 1j * self.cq[span], (1, 0, 2))
+        out["charge"] = self.charge[span].T.copy()
         return out
 
     def __len__(self):
@@ -224,11 +241,16 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
     injected_bucket = np.zeros((clocks + 2, NUM_CARRIERS), object)
     in_flight = np.zeros((clocks + 2, NUM_CARRIERS), object)
     retire = {}
+    carry_in = {}
+    carry_out = {}
+    own_charge = {}
     pulses = []
     active = []
     leak = stage_cfg.leak_shift
     short_leak = fast_leak(leak)
     meter_scale = leak - short_leak
+    hold_bits = hold_shift(leak)
+    last_stage = stage == NUM_CFR_STAGES - 1
 
     def allowance(clock, carrier):
         # The allowance pipeline holds stale values for three clocks after a clear
@@ -283,7 +305,10 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
                     group, enabled, phase = 0, 0, 0
                 gamma = coefficient(peak.alpha[group], carriers[carrier].cfr_weight, phase)
                 parts.append((enabled, gamma))
-            requests[clock + ALLOCATE_DELAY] = (peak, parts)
+
+            # Remove an empty peak before the allocator
+            if any(enabled and gamma != (0, 0) for enabled, gamma in parts):
+                requests[clock + ALLOCATE_DELAY] = (peak, parts)
 
         # Decide on a generator
         request = requests.pop(clock, None)
@@ -335,6 +360,7 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
                 admitted[carrier] = charge
                 retire.setdefault(clock + FLIGHT_CLOCKS, [0] * NUM_CARRIERS)
                 retire[clock + FLIGHT_CLOCKS][carrier] += charge
+                own_charge.setdefault(peak.clock - PEAK_LATENCY, [0] * NUM_CARRIERS)[carrier] += charge
                 gammas.append((shift_toward_zero(gamma[0], shift), shift_toward_zero(gamma[1], shift)))
                 result.admissions.append((clock, carrier, shift, gamma))
             pulse = Pulse(grant=clock, slot=peak.slot,
@@ -344,13 +370,23 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
             active.append(pulse)
             result.grants.append((clock, index, peak.clock))
 
+        # Carry the earlier stages' charges of this input clock into the flight window
+        if stage > 0 and clock < n_in and not clear[clock] and inputs.charge[clock].any():
+            carried = [int(value) for value in inputs.charge[clock]]
+            carry_in[clock + CARRY_FIRST - 1] = carried
+            carry_out[clock + CARRY_LAST] = carried
+
         # Feed both buckets from the sample at the tap
         u = clock - FEED_TAP
         live = u >= 0 and not clear_between(u, clock)
         own = own_cancel(u) if 0 <= u < n_in else None
         retire_now = retire.pop(clock, [0] * NUM_CARRIERS)
+        carry_now = carry_in.pop(clock, [0] * NUM_CARRIERS)
+        carry_done = carry_out.pop(clock, [0] * NUM_CARRIERS)
         if clear[clock]:
             retire.clear()
+            carry_in.clear()
+            carry_out.clear()
         for carrier in range(NUM_CARRIERS):
             energy = 0
             measured = 0
@@ -378,14 +414,14 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
             meter[clock + 1][carrier] = min(bucket, fast << meter_scale)
             limit = allowance(clock, carrier)
             allowances[clock][carrier] = limit
-            hold[clock + 1][carrier] = limit - (limit >> HOLD_SHIFT)
+            hold[clock + 1][carrier] = limit - (limit >> hold_bits)
 
             # Hold the bucket at the level set from the allowance a clock earlier
             bucket = int(injected_bucket[clock][carrier])
             injected_bucket[clock + 1][carrier] = max(min(BUCKET_MAX, bucket - (bucket >> leak) + measured),
                                                       int(hold[clock][carrier]))
-            in_flight[clock + 1][carrier] = (int(in_flight[clock][carrier]) + admitted[carrier]
-                                             - retire_now[carrier])
+            in_flight[clock + 1][carrier] = (int(in_flight[clock][carrier]) + admitted[carrier] + carry_now[carrier]
+                                             - retire_now[carrier] - carry_done[carrier])
 
         # Upconvert, subtract and register the output
         if clock + 1 < clocks and live and u < n_in:
@@ -416,6 +452,10 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
             else:
                 out.rxi[target], out.rxq[target] = inputs.rxi[u], inputs.rxq[u]
                 out.rx0i[target], out.rx0q[target] = inputs.rx0i[u], inputs.rx0q[u]
+            if not last_stage:
+                carried = inputs.charge[u] if stage > 0 else np.zeros(NUM_CARRIERS, np.int64)
+                mine = own_charge.pop(u, [0] * NUM_CARRIERS)
+                out.charge[target] = [min(CHARGE_MAX, int(carried[c]) + mine[c]) for c in range(NUM_CARRIERS)]
             out.phase[target] = inputs.phase[u]
             out.energy[target] = inputs.energy[u]
             out.enable[target] = inputs.enable[u]
