@@ -5,19 +5,15 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from tb.bench import resolved
 from tests.top_corner.corner_util import branch_address, value
-from tests.top_sched.engine_top import (CAPTURE, SETTLE, SWAP_CLOCKS, TRIPPED, TopRun, carrier_plan, now_clock,
-                                        outcome_text)
+from tests.top_sched.engine_top import SWAP_CLOCKS, TRIPPED, TopRun, carrier_plan, now_clock, outcome_text
 
-# A 24-term slot with room for the build, and the middle of its solve counted from the strobe
-BASIS = 24
-SLOT_ACCEPT = 24576
-MID_SOLVE = SETTLE + CAPTURE // 2 + 3 * (937 + 32) + 200 + 11 * (937 + 16) + 74 + 2700
+BASIS = 8
+SLOT_ACCEPT = 13312
+ERR_RATIO = 0x40000000
+ERROR_GREW = 5
 
-# The strobe of a slot that follows a swap on its branch waits for the bank
-STROBE_AFTER_END = SWAP_CLOCKS + 2
-
-# A short slot that ends in the middle of its solve, so a trip in its last clock cancels the solver
-SLOT_SHORT = STROBE_AFTER_END + MID_SOLVE
+# A rollback for a grown error stops the slot two clocks after the solver's outcome
+ROLLBACK_AFTER_CHECK = 2
 
 CARRIERS = carrier_plan(16 * SLOT_ACCEPT)
 
@@ -41,7 +37,6 @@ BRANCH_MASK = value("SDF_ENG_SLOT_STATUS_BRANCH_MASK")
 # Register reads sample in access clock 3, and a command reaches the branch in access clock 4
 SAMPLE_CLOCK = 3
 COMMAND_CLOCK = 4
-ATTEMPTS = 3
 
 
 class IrqWatch:
@@ -72,7 +67,13 @@ class IrqWatch:
 
 
 class LateSlot:
-    """Branch 0 adapting alone, with a trip placed in the last clock of a short slot."""
+    """Branch 0 adapting alone, with a short slot whose solve rolls it back in its last clock.
+
+    ENG_ERR_RATIO 0 makes every solve on a pending comparison end with OUTCOME_ERROR_GREW at its
+    check of the error, and the rollback then stops the slot two clocks later. A first such slot
+    of full length gives the clock of that check after the switch strobe, and the short slot is
+    then cut so that the check falls in its last clock E, which puts X at E + 1.
+    """
 
     def __init__(self, run):
         self.run = run
@@ -82,6 +83,8 @@ class LateSlot:
         self.delay = None
         self.offset = None
         self.end = None
+        self.check = None
+        self.strobe = None
 
     async def events(self, mask):
         await self.engine.write(branch_address(0, "SDF_BR_EVT_FLAG"), 0xFFFFFFFF)
@@ -104,16 +107,19 @@ class LateSlot:
         self.offset = now_clock() - self.run.bench.clock
         await FallingEdge(self.dut.clk)
 
+    def handshakes(self):
+        """Clock of the last handshake of carrier 0, which repeats every three clocks."""
+        return self.run.bench.lane(0, 0).accepted[-1] + self.offset
+
     def spike_at(self, handshake):
         """Put the spike on carrier 0 at the handshake of the given clock, with quiet carriers around it."""
         bench = self.run.bench
-        target = handshake - self.offset
         first = bench.lane(0, 0)
         last = first.accepted[-1]
-        ahead, phase = divmod(target - last, 3)
+        ahead, phase = divmod(handshake - self.offset - last, 3)
         assert phase == 0, f"clock {handshake} is not a handshake clock"
-        position = first.position + ahead - 1
         assert ahead > QUIET + 40, "the spike is too close to place"
+        position = first.position + ahead - 1
         for carrier in range(4):
             lane = bench.lane(0, carrier)
             assert lane.position == first.position and lane.accepted[-1] == last, "carriers out of step"
@@ -121,17 +127,13 @@ class LateSlot:
             lane.q[position - QUIET:position + QUIET] = 0
         first.i[position] = SPIKE
 
-    def next_handshake(self, clock):
-        """First handshake clock at or after the given clock."""
-        last = self.run.bench.lane(0, 0).accepted[-1] + self.offset
-        return clock + (last - clock) % 3
-
-    async def calibrate(self):
+    async def calibrate_trip(self):
         """Clocks from the spike's handshake to the trip, with adaptation off."""
         await self.bench_offset()
         await self.events(TRIP_EVENT)
         count = len(self.irq.rises)
-        handshake = self.next_handshake(now_clock() + 300)
+        target = now_clock() + 300
+        handshake = target + (self.handshakes() - target) % 3
         self.spike_at(handshake)
         rise = await self.irq.wait(count, handshake + 2000)
         self.delay = rise - IRQ_AFTER_EVENT - handshake
@@ -156,59 +158,77 @@ class LateSlot:
         self.end = rise - IRQ_AFTER_EVENT - SWAP_CLOCKS
         self.run.log.info(f"first slot of branch 0 swapped at its end in clock {self.end}")
 
-    async def attempt(self, action):
-        """Accepted slot, short slot tripped in its last clock, and the late slot after its rollback.
+    async def strobe_after(self, clock):
+        while True:
+            strobes = [c for c, _ in self.run.monitor.since(clock)]
+            if strobes:
+                return strobes[0]
+            await ClockCycles(self.dut.clk, 16)
 
-        self.end is the clock E of the slot before the accepted one. action(short_end) runs the
-        access of the case. Returns (X, outcome of the short slot, outcome of the late slot).
+    async def rolled_back(self, slot_end=None, action=None):
+        """Accepted slot, then a slot that ends with a rollback for the grown error.
+
+        self.end is the clock E of the slot before the accepted one, and slot_end the end of the
+        rolled-back slot, or None for a full slot. action(end) runs the access of the case.
+        Returns (X, end of the rolled-back slot, outcome of the slot after it).
         """
         engine = self.engine
         accepted_end = self.end + SLOT_ACCEPT
+        end = slot_end or accepted_end + SLOT_ACCEPT
 
-        # Give the short slot a length that puts its last clock one trip delay after a handshake
-        short_end = accepted_end + SLOT_SHORT
-        while (short_end - 1 - self.delay - self.next_handshake(short_end - 1 - self.delay)) != 0:
-            short_end += 1
-        await self.run.wait_until(self.end + 200)
-        await engine.set("ENG_SLOT_LEN", short_end - accepted_end)
-        await self.run.wait_until(accepted_end + 200)
+        # Let the accepted slot compare with the normal ratio and the next one with zero
+        await self.strobe_after(self.end)
+        await engine.set("ENG_ERR_RATIO", 0)
+        await engine.set("ENG_SLOT_LEN", end - accepted_end)
+        await self.run.wait_until(accepted_end + 8)
         await engine.set("ENG_SLOT_LEN", SLOT_ACCEPT)
         code, count = await engine.outcome(0)
-        assert code == 0, f"the slot before the short one ended {outcome_text(code)}"
+        assert code == 0, f"the slot before the rolled-back one ended {outcome_text(code)}"
         await self.events(ROLLBACK_EVENT)
         irq_count = len(self.irq.rises)
-        self.spike_at(short_end - 1 - self.delay)
-        self.run.log.info(f"accepted slot ended in clock {accepted_end}, short slot ends in clock {short_end}, "
-                          f"spike placed to trip in clock {short_end - 1}")
+        self.strobe = await self.strobe_after(accepted_end)
+        self.run.log.info(f"accepted slot ended in clock {accepted_end}, next strobe in clock {self.strobe}, "
+                          f"that slot ends in clock {end}")
+        if action is not None:
+            await action(end)
 
-        await action(short_end)
-
-        # Find the stop clock from the rollback event
-        strobes = [clock for clock, _ in self.run.monitor.since(accepted_end)]
-        if strobes:
-            self.run.log.info(f"short slot strobed in clock {strobes[0]}, so its last clock is "
-                              f"{short_end - strobes[0]} clocks after the strobe, {MID_SOLVE} being mid-solve")
-        rise = await self.irq.wait(irq_count, short_end + 2000)
+        # Find the stop clock from the rollback event, and restore the ratio before the next slot
+        rise = await self.irq.wait(irq_count, end + 4000)
         stop = rise - IRQ_AFTER_EVENT
-        short = await engine.outcome(0)
-        late_end = short_end + SLOT_ACCEPT
-        await self.run.wait_until(late_end + 100)
-        late = await engine.outcome(0)
-        self.run.log.info(f"short slot: {outcome_text(short[0])}, rolled back in clock X = {stop} "
-                          f"({stop - short_end:+d} from its end); late slot: {outcome_text(late[0])}")
-        assert short == (TRIPPED, count + 1), f"short slot recorded {short}, expected a trip after {count}"
-        assert late[1] == count + 2, f"{late[1] - count - 1} outcomes for the late slot"
-        self.end = late_end
-        return stop, short_end, late[0]
+        await engine.set("ENG_ERR_RATIO", ERR_RATIO)
+        rolled = await engine.outcome(0)
+        next_end = end + SLOT_ACCEPT
+        await self.run.wait_until(next_end + 100)
+        after = await engine.outcome(0)
+        self.run.log.info(f"rolled-back slot: {outcome_text(rolled[0])}, X = {stop} ({stop - end:+d} from its end, "
+                          f"{stop - self.strobe} from its strobe); slot after it: {outcome_text(after[0])}")
+        assert rolled[0] in (ERROR_GREW, TRIPPED) and rolled[1] == count + 1, (
+            f"slot recorded {rolled}, expected a grown error after {count}")
+        assert after[1] == count + 2, f"{after[1] - count - 1} outcomes for the slot after the rollback"
+        self.end = next_end
+        return stop, end, after[0]
+
+    async def late_start(self, action):
+        """Find the clock of the error check, then cut a slot so that X is E + 1."""
+        stop, _, _ = await self.rolled_back()
+        self.check = stop - ROLLBACK_AFTER_CHECK - self.strobe
+        strobe_offset = self.strobe - (self.end - 2 * SLOT_ACCEPT)
+        self.run.log.info(f"error check {self.check} clocks after the strobe, strobe {strobe_offset} clocks "
+                          f"after the slot before")
+        short = strobe_offset + self.check + 1
+        stop, end, code = await self.rolled_back(self.end + SLOT_ACCEPT + short, action)
+        assert stop == end + 1, f"X is {stop - end:+d} from E, not +1, so no slot started late"
+        return stop, end, code
 
 
-async def start(dut):
+async def start(dut, trip=False):
     run = TopRun(dut)
     await run.start(carriers=CARRIERS, carrier_branches=(0,))
     await run.program(SLOT_ACCEPT, basis=BASIS)
-    await run.engine.write(branch_address(0, "SDF_BR_PROT_PEAK_LIMIT"), PEAK_LIMIT)
     late = LateSlot(run)
-    await late.calibrate()
+    if trip:
+        await run.engine.write(branch_address(0, "SDF_BR_PROT_PEAK_LIMIT"), PEAK_LIMIT)
+        await late.calibrate_trip()
     await late.first_end()
     return run, late
 
@@ -217,61 +237,44 @@ async def start(dut):
 async def busy_through_late_start(dut):
     """ENG_SLOT_STATUS shows BUSY and branch 0 in clock X + 1 before a slot that starts late."""
     run, late = await start(dut)
-    for attempt in range(ATTEMPTS):
-        seen = {}
+    seen = {}
 
-        # Read ENG_SLOT_STATUS so that it samples clock E + 2, which is X + 1 when X is E + 1
-        async def read_status(short_end):
-            await late.falling(short_end + 2 - SAMPLE_CLOCK)
-            address = value("SDF_ENG_BASE") + value("SDF_ENG_SLOT_STATUS")
-            data, error, _ = await run.apb.transfer(address, False, drive_now=True)
-            assert not error, "PSLVERR on ENG_SLOT_STATUS"
-            seen["status"] = data
+    # Read ENG_SLOT_STATUS so that it samples clock E + 2, which is X + 1
+    async def read_status(end):
+        await late.falling(end + 2 - SAMPLE_CLOCK)
+        address = value("SDF_ENG_BASE") + value("SDF_ENG_SLOT_STATUS")
+        data, error, _ = await run.apb.transfer(address, False, drive_now=True)
+        assert not error, "PSLVERR on ENG_SLOT_STATUS"
+        seen["status"] = data
 
-            # Clear the trip while the late slot runs, so the next accepted slot can start a trial
-            await ClockCycles(dut.clk, 200)
-            await run.engine.write(branch_address(0, "SDF_BR_CMD"), TRIP_CLEAR)
-
-        stop, short_end, _ = await late.attempt(read_status)
-        if stop != short_end + 1:
-            late.delay -= stop - short_end - 1
-            run.log.info(f"attempt {attempt + 1}: X is {stop - short_end:+d} from E, not +1, so the slot did not "
-                         f"start late; trip delay now {late.delay}")
-            continue
-        status = seen["status"]
-        run.log.info(f"attempt {attempt + 1}: ENG_SLOT_STATUS 0x{status:08x} in clock X + 1 = {stop + 1}")
-        assert status & BUSY, f"BUSY low in clock X + 1 = {stop + 1} before the late slot"
-        assert (status & BRANCH_MASK) >> BRANCH_SHIFT == 0, "BRANCH does not name the late slot's branch"
-        late.irq.stop()
-        run.stop()
-        return
-    raise AssertionError(f"the trip did not land in the last clock of the short slot in {ATTEMPTS} attempts")
+    stop, _, _ = await late.late_start(read_status)
+    status = seen["status"]
+    run.log.info(f"ENG_SLOT_STATUS 0x{status:08x} in clock X + 1 = {stop + 1}")
+    late.irq.stop()
+    run.stop()
+    assert status & BUSY, f"BUSY low in clock X + 1 = {stop + 1} before the late slot"
+    assert (status & BRANCH_MASK) >> BRANCH_SHIFT == 0, "BRANCH does not name the late slot's branch"
 
 
 @cocotb.test()
 async def late_slot_not_charged(dut):
-    """A slot that starts in X + 2 after a rollback for a trip is not charged once TRIPPED has cleared."""
-    run, late = await start(dut)
-    for attempt in range(ATTEMPTS):
+    """A trip during the stop is cleared before X + 2, and the slot that starts late is not charged with it."""
+    run, late = await start(dut, trip=True)
 
-        # Clear the trip with a strobe in clock E + 1, so TRIPPED is low from X + 1 when X is E + 1
-        async def clear_soon(short_end):
-            await late.falling(short_end + 1 - COMMAND_CLOCK)
-            address = branch_address(0, "SDF_BR_CMD")
-            _, error, _ = await run.apb.transfer(address, True, TRIP_CLEAR, drive_now=True)
-            assert not error, "PSLVERR on BR_CMD.TRIP_CLEAR"
+    # Trip the branch in clock E or E + 1, and clear it with a strobe in E + 2 so TRIPPED is low from X + 2
+    async def trip_and_clear(end):
+        tripped = next(clock for clock in (end, end + 1, end - 1)
+                       if (clock - late.delay - late.handshakes()) % 3 == 0)
+        late.spike_at(tripped - late.delay)
+        run.log.info(f"spike placed to trip branch 0 in clock {tripped}, {tripped - end:+d} from the slot end")
+        await late.falling(end + 2 - COMMAND_CLOCK)
+        address = branch_address(0, "SDF_BR_CMD")
+        _, error, _ = await run.apb.transfer(address, True, TRIP_CLEAR, drive_now=True)
+        assert not error, "PSLVERR on BR_CMD.TRIP_CLEAR"
 
-        stop, short_end, code = await late.attempt(clear_soon)
-        status = await run.engine.bank_status(0)
-        if stop != short_end + 1:
-            await late.clear_trip()
-            late.delay -= stop - short_end - 1
-            run.log.info(f"attempt {attempt + 1}: X is {stop - short_end:+d} from E, not +1, so the slot did not "
-                         f"start late; trip delay now {late.delay}")
-            continue
-        assert not status & TRIPPED_STATUS, "the trip clear in clock X was refused, so the case was not set up"
-        assert code != TRIPPED, "the late slot was charged with the trip of the table rolled back before it"
-        late.irq.stop()
-        run.stop()
-        return
-    raise AssertionError(f"the trip did not land in the last clock of the short slot in {ATTEMPTS} attempts")
+    _, _, code = await late.late_start(trip_and_clear)
+    status = await run.engine.bank_status(0)
+    late.irq.stop()
+    run.stop()
+    assert not status & TRIPPED_STATUS, "the trip clear in clock X + 1 was refused, so the case was not set up"
+    assert code != TRIPPED, "the slot that started late was charged with a trip cleared before it started"

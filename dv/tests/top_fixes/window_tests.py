@@ -2,7 +2,6 @@
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
-from cocotb.utils import get_sim_time
 
 from tb.bench import CLOCK_PS, resolved
 from tests.top_corner.corner_util import branch_address, value
