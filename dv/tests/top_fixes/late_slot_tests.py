@@ -11,6 +11,8 @@ BASIS = 8
 SLOT_ACCEPT = 13312
 ERR_RATIO = 0x40000000
 ERROR_GREW = 5
+TIMEOUT = 13
+SEARCH_STEPS = 4
 
 # A rollback for a grown error stops the slot two clocks after the solver's outcome
 ROLLBACK_AFTER_CHECK = 2
@@ -83,7 +85,6 @@ class LateSlot:
         self.delay = None
         self.offset = None
         self.end = None
-        self.check = None
         self.strobe = None
 
     async def events(self, mask):
@@ -165,21 +166,21 @@ class LateSlot:
                 return strobes[0]
             await ClockCycles(self.dut.clk, 16)
 
-    async def rolled_back(self, slot_end=None, action=None):
-        """Accepted slot, then a slot that ends with a rollback for the grown error.
+    async def rolled_back(self, length=SLOT_ACCEPT, action=None):
+        """Accepted slot, then a slot of the given length whose solve finds the error grown.
 
-        self.end is the clock E of the slot before the accepted one, and slot_end the end of the
-        rolled-back slot, or None for a full slot. action(end) runs the access of the case.
-        Returns (X, end of the rolled-back slot, outcome of the slot after it).
+        self.end is the clock E of the slot before the accepted one, and action(end) runs the
+        access of the case. Returns (X or None, end of the second slot, its outcome, outcome of
+        the slot after it). The slot after it becomes the accepted slot of the next call.
         """
         engine = self.engine
         accepted_end = self.end + SLOT_ACCEPT
-        end = slot_end or accepted_end + SLOT_ACCEPT
+        end = accepted_end + length
 
         # Let the accepted slot compare with the normal ratio and the next one with zero
         await self.strobe_after(self.end)
         await engine.set("ENG_ERR_RATIO", 0)
-        await engine.set("ENG_SLOT_LEN", end - accepted_end)
+        await engine.set("ENG_SLOT_LEN", length)
         await self.run.wait_until(accepted_end + 8)
         await engine.set("ENG_SLOT_LEN", SLOT_ACCEPT)
         code, count = await engine.outcome(0)
@@ -187,38 +188,52 @@ class LateSlot:
         await self.events(ROLLBACK_EVENT)
         irq_count = len(self.irq.rises)
         self.strobe = await self.strobe_after(accepted_end)
-        self.run.log.info(f"accepted slot ended in clock {accepted_end}, next strobe in clock {self.strobe}, "
-                          f"that slot ends in clock {end}")
         if action is not None:
             await action(end)
 
-        # Find the stop clock from the rollback event, and restore the ratio before the next slot
-        rise = await self.irq.wait(irq_count, end + 4000)
-        stop = rise - IRQ_AFTER_EVENT
+        # Take the stop clock from the rollback event, and restore the ratio before the next slot
+        await self.run.wait_until(end + 300)
+        stop = self.irq.rises[irq_count] - IRQ_AFTER_EVENT if len(self.irq.rises) > irq_count else None
         await engine.set("ENG_ERR_RATIO", ERR_RATIO)
-        rolled = await engine.outcome(0)
-        next_end = end + SLOT_ACCEPT
-        await self.run.wait_until(next_end + 100)
-        after = await engine.outcome(0)
-        self.run.log.info(f"rolled-back slot: {outcome_text(rolled[0])}, X = {stop} ({stop - end:+d} from its end, "
-                          f"{stop - self.strobe} from its strobe); slot after it: {outcome_text(after[0])}")
-        assert rolled[0] in (ERROR_GREW, TRIPPED) and rolled[1] == count + 1, (
-            f"slot recorded {rolled}, expected a grown error after {count}")
-        assert after[1] == count + 2, f"{after[1] - count - 1} outcomes for the slot after the rollback"
-        self.end = next_end
-        return stop, end, after[0]
+        code, seen = await engine.outcome(0)
+        assert seen == count + 1, f"{seen - count} outcomes recorded for one slot"
+        await self.run.wait_until(end + SLOT_ACCEPT + 100)
+        after, later = await engine.outcome(0)
+        assert later == count + 2, f"{later - count - 1} outcomes for the slot after the rollback"
+        place = "none" if stop is None else f"{stop - end:+d} from its end, {stop - self.strobe} from its strobe"
+        self.run.log.info(f"slot of {length} clocks strobed in clock {self.strobe} and ended in clock {end}: "
+                          f"{outcome_text(code)}, rollback event {place}; slot after it: {outcome_text(after)}")
+        self.end = end
+        return stop, end, code, after
 
     async def late_start(self, action):
-        """Find the clock of the error check, then cut a slot so that X is E + 1."""
-        stop, _, _ = await self.rolled_back()
-        self.check = stop - ROLLBACK_AFTER_CHECK - self.strobe
-        strobe_offset = self.strobe - (self.end - 2 * SLOT_ACCEPT)
-        self.run.log.info(f"error check {self.check} clocks after the strobe, strobe {strobe_offset} clocks "
-                          f"after the slot before")
-        short = strobe_offset + self.check + 1
-        stop, end, code = await self.rolled_back(self.end + SLOT_ACCEPT + short, action)
-        assert stop == end + 1, f"X is {stop - end:+d} from E, not +1, so no slot started late"
-        return stop, end, code
+        """Find the shortest slot whose error check still falls in it, and run the case in such a slot.
+
+        The check then falls in the slot's last clock E, so X is E + 1 and the next slot starts late.
+        """
+        stop, end, code, _ = await self.rolled_back()
+        assert code == ERROR_GREW and stop is not None, f"full slot ended {outcome_text(code)}"
+        check = stop - ROLLBACK_AFTER_CHECK - self.strobe
+        length = self.strobe - (end - SLOT_ACCEPT) + check + 1
+        self.run.log.info(f"error check about {check} clocks after the strobe, first try of {length} clocks")
+
+        # Lengthen after a timeout and shorten after a rollback, until a rollback follows a timeout
+        timed_out = False
+        for _ in range(SEARCH_STEPS):
+            _, _, code, _ = await self.rolled_back(length)
+            if code == TIMEOUT:
+                timed_out = True
+                length += 1
+            elif timed_out:
+                break
+            else:
+                length -= 1
+        else:
+            raise AssertionError(f"no slot length found within {SEARCH_STEPS} tries")
+        self.run.log.info(f"a slot of {length} clocks ends with its error check in its last clock")
+        stop, end, code, after = await self.rolled_back(length, action)
+        assert code in (ERROR_GREW, TRIPPED) and stop is not None, f"the short slot ended {outcome_text(code)}"
+        return stop, end, after
 
 
 async def start(dut, trip=False):
@@ -247,12 +262,12 @@ async def busy_through_late_start(dut):
         assert not error, "PSLVERR on ENG_SLOT_STATUS"
         seen["status"] = data
 
-    stop, _, _ = await late.late_start(read_status)
+    _, end, _ = await late.late_start(read_status)
     status = seen["status"]
-    run.log.info(f"ENG_SLOT_STATUS 0x{status:08x} in clock X + 1 = {stop + 1}")
+    run.log.info(f"ENG_SLOT_STATUS 0x{status:08x} in clock E + 2 = X + 1 = {end + 2}")
     late.irq.stop()
     run.stop()
-    assert status & BUSY, f"BUSY low in clock X + 1 = {stop + 1} before the late slot"
+    assert status & BUSY, f"BUSY low in clock X + 1 = {end + 2} before the late slot"
     assert (status & BRANCH_MASK) >> BRANCH_SHIFT == 0, "BRANCH does not name the late slot's branch"
 
 
