@@ -189,6 +189,7 @@ def run_top(test_module, test_dir, branches, **options):
 # pytest-xdist deals the first files to the workers in turn, so the two largest builds
 # (sdf_top and the one-branch sdf_tb_top) start at once.
 LONG_TESTS = [
+    "dv/tests/top_fixes/test_drive.py",
     "dv/tests/top_loop/test_loop_closed.py",
     "dv/tests/top_loop/test_loop_sweep.py",
     "dv/tests/top_loop/test_loop_slot_time.py",
@@ -196,6 +197,7 @@ LONG_TESTS = [
     "dv/tests/top_sched/test_contain_trip.py",
     "dv/tests/top_sched/test_contain_capture.py",
     "dv/tests/top_sched/test_engine_slots.py",
+    "dv/tests/top_fixes/test_late_slot.py",
     "dv/tests/top_sched/test_engine_resets.py",
     "dv/tests/top_bittrue/test_bittrue_four_branches_dpd.py",
     "dv/tests/top_bittrue/test_bittrue_one_branch.py",
