@@ -825,6 +825,78 @@ scheduler's expected grants come from ``dv/model/sched.py``.
        then two after the scaling, with the DAC output's gain checked
        against the model)
 
+Tests of peaks, windows, phase and drive
+----------------------------------------
+
+These top-level tests are in ``dv/tests/top_fixes``. Each checks one rule of
+the unit documents on the whole block, with the expected values from the
+reference model or from an independent computation. The one-branch build
+runs the CFR test, and the four-branch build runs the others. You can run
+them with ``PYTHONPATH=dv python3 -m pytest -p common.sim
+dv/tests/top_fixes``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 54 20
+
+   * - Test
+     - Claim
+     - Status
+   * - ``test_cfr_empty_peaks.py``
+     - A stream of peaks whose coefficients all round to zero (an excess of
+       (1, 0) at a CFR weight of 0x2000 on four group-0 carriers, group 0
+       guaranteed two generators) with a real peak every fifth lobe. Both
+       stages take no generator and drop no peak, every real peak leaves at
+       the level of a run without the empty peaks, and both runs match the
+       model bit for bit with every counter.
+     - STATUS_EMPTY
+   * - ``test_bittrue_*`` (existing)
+     - The stage 1 budget gate decides with stage 0's charge on the same
+       peak, and the hold level follows ``h = max(3, lambda - 9)``. The
+       model carries the charge, so the existing bit-true tests compare it.
+     - STATUS_CHARGE
+   * - ``test_status_windows.py``
+     - Around a slot-end swap, coefficient window reads, ``ENG_BR_STATUS``
+       and ``BR_STATUS`` read back to back never show the new coefficients
+       or coefficient state beside the old active bank, or the reverse.
+     - STATUS_WINDOWS
+   * - ``test_late_slot.py``, ``busy_through_late_start``
+     - A trip in the last clock of a short slot, while its solve runs and
+       its table is on trial, stops it one clock after the slot end. In
+       clock ``X + 1`` before the late slot, ``ENG_SLOT_STATUS`` shows
+       ``BUSY`` and the late slot's branch. A spike on the carrier input
+       places the trip, and the test retries with a corrected delay when the
+       rollback event shows another stop clock.
+     - STATUS_BUSY
+   * - ``test_late_slot.py``, ``late_slot_not_charged``
+     - The same stop with ``TRIPPED`` cleared in clock ``X``. The late slot
+       that starts in ``X + 2`` does not end with ``OUTCOME_TRIPPED``.
+     - STATUS_CHARGED
+   * - ``test_nco_sync.py``
+     - After a soft reset of branch 2 and an ``NCO_SYNC`` of carrier 0 on
+       every branch, all four branches carry a constant-input tone with the
+       loaded phase, bit for bit against the model, from access clock 198
+       on. The same holds for a sync that starts in the clock after the
+       write that releases branch 2. A sync of one carrier on two branches
+       in mid-stream matches the model with the phase step at the combiner
+       output in access clock 16, and the other carriers and branches match
+       the model without it.
+     - STATUS_SYNC
+   * - ``test_drive.py``
+     - Every branch adapts ten times from identity in one run at a drive
+       where every 2,048-sample capture peaks at node 56 or more, and the
+       ACLR, by Welch PSD through the PA model, falls by at least 20 dB.
+       Branch 2 carries two 20 MHz carriers at -100 and +100 MHz. Then a
+       20 MHz carrier is enabled at +30 MHz on branch 0, whose table is in
+       service, and four later adaptations bring its ACLR 20 dB below the
+       identity ACLR of the louder signal, computed from the model's
+       composite.
+     - STATUS_DRIVE
+   * - ``test_sync_model.py``
+     - The frame and clock forms of the combiner model agree on a sync in
+       traffic, in the first clock after ``clear`` and during ``clear``.
+     - passing (no simulator)
+
 Tests of the engine units
 -------------------------
 

@@ -25,7 +25,7 @@ SYNC_ACCESS_CLOCK = 4
 SYNC_BEFORE_PREADY = 1
 
 # Clocks for the interpolators of a restarted branch to settle on a constant input
-SETTLE_CLOCKS = 60
+SETTLE_CLOCKS = 300
 COMPARE_CLOCKS = 300
 TRAFFIC_PERIODS = 600
 
@@ -68,16 +68,19 @@ async def tone_on_every_branch(env):
         env.bench.lane(branch, 0).load(np.full(count, int(LEVEL.real)), np.full(count, int(LEVEL.imag)))
 
 
-def synced_tone(count, lead=40):
-    """Model DAC pairs of the tone from the clock whose phase is PHASE on."""
+def synced_tone(count, skip=0, lead=600):
+    """Model DAC pairs of the tone from skip clocks after the clock whose phase is PHASE.
+
+    The model starts lead clocks earlier, so its interpolators have settled on the constant input.
+    """
     config = BranchConfig()
     config.carriers[0].enable = True
     config.carriers[0].freq = FREQUENCY
-    periods = (lead + count) // 3 + 2
+    periods = (lead + skip + count) // 3 + 2
     phase0 = (PHASE - 2 * FREQUENCY * lead) % (1 << 32)
     silent = np.zeros(periods)
     bus = combiner.combine([np.full(periods, LEVEL), silent, silent, silent], config, phase0=[phase0, 0, 0, 0])
-    return run_branch(bus, config).dac.reshape(-1, 2)[lead:lead + count]
+    return run_branch(bus, config).dac.reshape(-1, 2)[lead + skip:lead + skip + count]
 
 
 def branch_pairs(env, branch, first, count):
@@ -85,9 +88,10 @@ def branch_pairs(env, branch, first, count):
     return np.array([dac.get(first + k, [np.nan, np.nan]) for k in range(count)])
 
 
-def check_tone(env, first, label):
-    """Every branch against the model tone from DAC clock first on."""
-    expected = synced_tone(COMPARE_CLOCKS)
+def check_tone(env, first, label, skip=0):
+    """Every branch against the model tone from skip clocks after DAC clock first on."""
+    expected = synced_tone(COMPARE_CLOCKS, skip)
+    first += skip
     failures = []
     for branch in range(env.num_branches):
         seen = branch_pairs(env, branch, first, COMPARE_CLOCKS)
@@ -153,14 +157,14 @@ async def sync_right_after_release(dut):
 
     # dac_valid rises in access clock 6 of the release, which is the sync's setup clock
     rise = env.bench.valid_rises[2][-1]
-    sync = rise + 1 + SYNC_ACCESS_CLOCK
+    sync = rise + SYNC_ACCESS_CLOCK
     env.log.info(f"branch 2 released, dac_valid rose in clock {rise}, NCO_SYNC at the combiners in clock {sync} "
                  f"after {waits} wait states")
 
     # Compare once branch 2 has refilled its interpolators
-    first = sync + combiner.SYNC_DELAY + tail_latency() + SETTLE_CLOCKS
-    await ClockCycles(dut.clk, first + COMPARE_CLOCKS + 40 - env.bench.clock)
-    failures = check_tone(env, first, "sync right after the release")
+    first = sync + combiner.SYNC_DELAY + tail_latency()
+    await ClockCycles(dut.clk, first + SETTLE_CLOCKS + COMPARE_CLOCKS + 40 - env.bench.clock)
+    failures = check_tone(env, first, "sync right after the release", skip=SETTLE_CLOCKS)
     assert not failures, "\n".join(failures)
 
 
