@@ -170,8 +170,8 @@ class LateSlot:
         """Accepted slot, then a slot of the given length whose solve finds the error grown.
 
         self.end is the clock E of the slot before the accepted one, and action(end) runs the
-        access of the case. Returns (X or None, end of the second slot, its outcome, outcome of
-        the slot after it). The slot after it becomes the accepted slot of the next call.
+        access of the case. Returns (X or None, end of the second slot, its outcome, the outcome
+        count before it). The slot after it becomes the accepted slot of the next call.
         """
         engine = self.engine
         accepted_end = self.end + SLOT_ACCEPT
@@ -187,24 +187,22 @@ class LateSlot:
         assert code == 0, f"the slot before the rolled-back one ended {outcome_text(code)}"
         await self.events(ROLLBACK_EVENT)
         irq_count = len(self.irq.rises)
+        # The slot has taken the zero ratio by its strobe, so restore it for the slot after
         self.strobe = await self.strobe_after(accepted_end)
+        await engine.set("ENG_ERR_RATIO", ERR_RATIO)
         if action is not None:
             await action(end)
 
-        # Take the stop clock from the rollback event, and restore the ratio before the next slot
+        # Take the stop clock from the rollback event
         await self.run.wait_until(end + 300)
         stop = self.irq.rises[irq_count] - IRQ_AFTER_EVENT if len(self.irq.rises) > irq_count else None
-        await engine.set("ENG_ERR_RATIO", ERR_RATIO)
         code, seen = await engine.outcome(0)
         assert seen == count + 1, f"{seen - count} outcomes recorded for one slot"
-        await self.run.wait_until(end + SLOT_ACCEPT + 100)
-        after, later = await engine.outcome(0)
-        assert later == count + 2, f"{later - count - 1} outcomes for the slot after the rollback"
         place = "none" if stop is None else f"{stop - end:+d} from its end, {stop - self.strobe} from its strobe"
         self.run.log.info(f"slot of {length} clocks strobed in clock {self.strobe} and ended in clock {end}: "
-                          f"{outcome_text(code)}, rollback event {place}; slot after it: {outcome_text(after)}")
+                          f"{outcome_text(code)}, rollback event {place}")
         self.end = end
-        return stop, end, code, after
+        return stop, end, code, count
 
     async def late_start(self, action):
         """Find the shortest slot whose error check still falls in it, and run the case in such a slot.
@@ -231,8 +229,14 @@ class LateSlot:
         else:
             raise AssertionError(f"no slot length found within {SEARCH_STEPS} tries")
         self.run.log.info(f"a slot of {length} clocks ends with its error check in its last clock")
-        stop, end, code, after = await self.rolled_back(length, action)
+        stop, end, code, count = await self.rolled_back(length, action)
         assert code in (ERROR_GREW, TRIPPED) and stop is not None, f"the short slot ended {outcome_text(code)}"
+
+        # Read the outcome of the slot that started late
+        await self.run.wait_until(end + SLOT_ACCEPT + 100)
+        after, later = await self.engine.outcome(0)
+        assert later == count + 2, f"{later - count - 1} outcomes for the slot after the rollback"
+        self.run.log.info(f"the slot that started late ended {outcome_text(after)}")
         return stop, end, after
 
 

@@ -68,11 +68,14 @@ async def tone_on_every_branch(env):
         env.bench.lane(branch, 0).load(np.full(count, int(LEVEL.real)), np.full(count, int(LEVEL.imag)))
 
 
-def synced_tone(count, skip=0, lead=600):
+def synced_tone(count, skip, pair, settle=600):
     """Model DAC pairs of the tone from skip clocks after the clock whose phase is PHASE.
 
-    The model starts lead clocks earlier, so its interpolators have settled on the constant input.
+    pair is that clock's pair within the carrier period, because the interpolator phases round
+    the constant input differently. The model starts at least settle clocks earlier, so its
+    interpolators have settled.
     """
+    lead = settle + (pair - settle) % 3
     config = BranchConfig()
     config.carriers[0].enable = True
     config.carriers[0].freq = FREQUENCY
@@ -90,19 +93,21 @@ def branch_pairs(env, branch, first, count):
 
 def check_tone(env, first, label, skip=0):
     """Every branch against the model tone from skip clocks after DAC clock first on."""
-    expected = synced_tone(COMPARE_CLOCKS, skip)
-    first += skip
     failures = []
     for branch in range(env.num_branches):
-        seen = branch_pairs(env, branch, first, COMPARE_CLOCKS)
+        taken = env.bench.lane(branch, 0).accepted[-1]
+        pair = (first - tail_latency() - combiner.LATENCY - taken) % 3
+        expected = synced_tone(COMPARE_CLOCKS, skip, pair)
+        seen = branch_pairs(env, branch, first + skip, COMPARE_CLOCKS)
         wrong = np.nonzero(np.any(seen != expected, axis=1))[0]
         if len(wrong):
             index = int(wrong[0])
             failures.append(f"{label}: branch {branch} differs from the synced tone in {len(wrong)} of "
-                            f"{COMPARE_CLOCKS} clocks, first DAC clock {first + index}: expected "
+                            f"{COMPARE_CLOCKS} clocks, first DAC clock {first + skip + index}: expected "
                             f"{expected[index]}, seen {seen[index]}")
         else:
-            env.log.info(f"{label}: branch {branch} carries the tone at phase 0x{PHASE:08x} from DAC clock {first}")
+            env.log.info(f"{label}: branch {branch} carries the tone at phase 0x{PHASE:08x} from DAC clock "
+                         f"{first + skip}")
     return failures
 
 
