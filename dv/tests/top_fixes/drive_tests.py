@@ -23,7 +23,10 @@ SLOT = 3 * PERIOD
 BUILD_SLOT = 8192
 CAPTURE = 2048
 
-# Drive that puts the capture's peak node at 56 or more, where the PA models compress
+# Drive that puts every capture's peak node at 56 or more. The PA models saturate 1.6 times
+# higher than in the other loop tests, so they compress by about 1 dB there and the table can
+# still invert them.
+SATURATION_SCALE = 1.6
 WIDE_RMS = 6000
 WIDE_PEAK = 29000
 NARROW_RMS = 3500
@@ -177,6 +180,8 @@ class DriveLoop:
         self.regs = Registers(self.apb)
         self.plan, self.extra = waveforms()
         self.amplifiers = loop_amplifiers(4)
+        for amplifier in self.amplifiers:
+            amplifier.saturation *= SATURATION_SCALE
         self.bench = PlanBench(dut, self.plan, amplifiers=self.amplifiers,
                                receiver=Receiver(delay=RECEIVER_DELAY, gain=RECEIVER_GAIN, noise_rms=4.0, seed=11),
                                switch=RfSwitch(settle_clocks=SWITCH_SETTLE))
