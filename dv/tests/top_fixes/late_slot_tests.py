@@ -11,11 +11,12 @@ BASIS = 8
 SLOT_ACCEPT = 13312
 ERR_RATIO = 0x40000000
 ERROR_GREW = 5
-TIMEOUT = 13
-SEARCH_STEPS = 4
 
-# A rollback for a grown error stops the slot two clocks after the solver's outcome
+# A rollback stops the slot two clocks after the solver's outcome or cancel
 ROLLBACK_AFTER_CHECK = 2
+
+# The trip falls this many clocks before the solver's error check, while the comparison is pending
+TRIP_BEFORE_CHECK = 3
 
 CARRIERS = carrier_plan(16 * SLOT_ACCEPT)
 
@@ -25,8 +26,8 @@ SPIKE = 30000
 QUIET = 30
 PEAK_LIMIT = 718_000_000
 
-# irq follows its event by two clocks, and a swap's done event follows its request by 65
-IRQ_AFTER_EVENT = 2
+# irq follows its event by three clocks, and a swap's done event follows its request by 65
+IRQ_AFTER_EVENT = 3
 SWAP_DONE_EVENT = value("SDF_EVT_SWAP_DONE_MASK")
 TRIP_EVENT = value("SDF_EVT_TRIP_MASK")
 ROLLBACK_EVENT = value("SDF_EVT_ENG_ROLLBACK_MASK")
@@ -69,12 +70,13 @@ class IrqWatch:
 
 
 class LateSlot:
-    """Branch 0 adapting alone, with a short slot whose solve rolls it back in its last clock.
+    """Branch 0 adapting alone, with a short slot tripped in its last clock while its solver runs.
 
-    ENG_ERR_RATIO 0 makes every solve on a pending comparison end with OUTCOME_ERROR_GREW at its
-    check of the error, and the rollback then stops the slot two clocks later. A first such slot
-    of full length gives the clock of that check after the switch strobe, and the short slot is
-    then cut so that the check falls in its last clock E, which puts X at E + 1.
+    ENG_ERR_RATIO 0 makes a solve on a pending comparison end with OUTCOME_ERROR_GREW at its
+    check of the error, which gives the clock of that check after the switch strobe. A later slot
+    is then cut so that its last clock E falls just before the check, and a spike on the carrier
+    input trips the branch in E - 1. The comparison is still pending and the solver is cancelled,
+    so X is E + 1 and the next slot starts late.
     """
 
     def __init__(self, run):
@@ -166,8 +168,8 @@ class LateSlot:
                 return strobes[0]
             await ClockCycles(self.dut.clk, 16)
 
-    async def rolled_back(self, length=SLOT_ACCEPT, action=None):
-        """Accepted slot, then a slot of the given length whose solve finds the error grown.
+    async def rolled_back(self, length=SLOT_ACCEPT, ratio=0, action=None):
+        """Accepted slot, then a slot of the given length with the given error ratio.
 
         self.end is the clock E of the slot before the accepted one, and action(end) runs the
         access of the case. Returns (X or None, end of the second slot, its outcome, the outcome
@@ -177,17 +179,18 @@ class LateSlot:
         accepted_end = self.end + SLOT_ACCEPT
         end = accepted_end + length
 
-        # Let the accepted slot compare with the normal ratio and the next one with zero
+        # Let the accepted slot compare with the normal ratio and the next one with the given one
         await self.strobe_after(self.end)
-        await engine.set("ENG_ERR_RATIO", 0)
+        await engine.set("ENG_ERR_RATIO", ratio)
         await engine.set("ENG_SLOT_LEN", length)
         await self.run.wait_until(accepted_end + 8)
         await engine.set("ENG_SLOT_LEN", SLOT_ACCEPT)
         code, count = await engine.outcome(0)
-        assert code == 0, f"the slot before the rolled-back one ended {outcome_text(code)}"
+        assert code == 0, f"the slot before the second one ended {outcome_text(code)}"
         await self.events(ROLLBACK_EVENT)
         irq_count = len(self.irq.rises)
-        # The slot has taken the zero ratio by its strobe, so restore it for the slot after
+
+        # The slot has taken its ratio by its strobe, so restore it for the slot after
         self.strobe = await self.strobe_after(accepted_end)
         await engine.set("ENG_ERR_RATIO", ERR_RATIO)
         if action is not None:
@@ -205,32 +208,27 @@ class LateSlot:
         return stop, end, code, count
 
     async def late_start(self, action):
-        """Find the shortest slot whose error check still falls in it, and run the case in such a slot.
-
-        The check then falls in the slot's last clock E, so X is E + 1 and the next slot starts late.
-        """
+        """Trip a short slot in its last clock before its error check, and run the case around it."""
         stop, end, code, _ = await self.rolled_back()
         assert code == ERROR_GREW and stop is not None, f"full slot ended {outcome_text(code)}"
         check = stop - ROLLBACK_AFTER_CHECK - self.strobe
-        length = self.strobe - (end - SLOT_ACCEPT) + check + 1
-        self.run.log.info(f"error check about {check} clocks after the strobe, first try of {length} clocks")
+        strobe_offset = self.strobe - (end - SLOT_ACCEPT)
+        length = strobe_offset + check - TRIP_BEFORE_CHECK + 1
+        self.run.log.info(f"error check {check} clocks after the strobe, strobe {strobe_offset} clocks after "
+                          f"the slot before")
 
-        # Lengthen after a timeout and shorten after a rollback, until a rollback follows a timeout
-        timed_out = False
-        for _ in range(SEARCH_STEPS):
-            _, _, code, _ = await self.rolled_back(length)
-            if code == TIMEOUT:
-                timed_out = True
-                length += 1
-            elif timed_out:
-                break
-            else:
-                length -= 1
-        else:
-            raise AssertionError(f"no slot length found within {SEARCH_STEPS} tries")
-        self.run.log.info(f"a slot of {length} clocks ends with its error check in its last clock")
-        stop, end, code, count = await self.rolled_back(length, action)
-        assert code in (ERROR_GREW, TRIPPED) and stop is not None, f"the short slot ended {outcome_text(code)}"
+        # Move the end so that a handshake falls the trip delay before its last clock
+        accepted_end = self.end + SLOT_ACCEPT
+        while (accepted_end + length - 1 - self.delay - self.handshakes()) % 3:
+            length -= 1
+
+        async def trip_and_act(end):
+            self.spike_at(end - 1 - self.delay)
+            await action(end)
+
+        stop, end, code, count = await self.rolled_back(length, ERR_RATIO, trip_and_act)
+        assert code == TRIPPED, f"the short slot ended {outcome_text(code)}, not tripped"
+        assert stop == end + 1, f"X is {stop - end:+d} from E, not +1, so no slot started late"
 
         # Read the outcome of the slot that started late
         await self.run.wait_until(end + SLOT_ACCEPT + 100)
@@ -240,14 +238,13 @@ class LateSlot:
         return stop, end, after
 
 
-async def start(dut, trip=False):
+async def start(dut):
     run = TopRun(dut)
     await run.start(carriers=CARRIERS, carrier_branches=(0,))
     await run.program(SLOT_ACCEPT, basis=BASIS)
     late = LateSlot(run)
-    if trip:
-        await run.engine.write(branch_address(0, "SDF_BR_PROT_PEAK_LIMIT"), PEAK_LIMIT)
-        await late.calibrate_trip()
+    await run.engine.write(branch_address(0, "SDF_BR_PROT_PEAK_LIMIT"), PEAK_LIMIT)
+    await late.calibrate_trip()
     await late.first_end()
     return run, late
 
@@ -277,15 +274,11 @@ async def busy_through_late_start(dut):
 
 @cocotb.test()
 async def late_slot_not_charged(dut):
-    """A trip during the stop is cleared before X + 2, and the slot that starts late is not charged with it."""
-    run, late = await start(dut, trip=True)
+    """The trip that stopped a slot is cleared before X + 2, and the slot that starts late is not charged."""
+    run, late = await start(dut)
 
-    # Trip the branch in clock E or E + 1, and clear it with a strobe in E + 2 so TRIPPED is low from X + 2
+    # Clear the trip with a strobe in E + 2, so TRIPPED is high in X and X + 1 and low from X + 2
     async def trip_and_clear(end):
-        tripped = next(clock for clock in (end, end + 1, end - 1)
-                       if (clock - late.delay - late.handshakes()) % 3 == 0)
-        late.spike_at(tripped - late.delay)
-        run.log.info(f"spike placed to trip branch 0 in clock {tripped}, {tripped - end:+d} from the slot end")
         await late.falling(end + 2 - COMMAND_CLOCK)
         address = branch_address(0, "SDF_BR_CMD")
         _, error, _ = await run.apb.transfer(address, True, TRIP_CLEAR, drive_now=True)
