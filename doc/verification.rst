@@ -849,28 +849,31 @@ dv/tests/top_fixes``.
        stages take no generator and drop no peak, every real peak leaves at
        the level of a run without the empty peaks, and both runs match the
        model bit for bit with every counter.
-     - STATUS_EMPTY
+     - passing (one-branch build)
    * - ``test_bittrue_*`` (existing)
      - The stage 1 budget gate decides with stage 0's charge on the same
        peak, and the hold level follows ``h = max(3, lambda - 9)``. The
        model carries the charge, so the existing bit-true tests compare it.
-     - STATUS_CHARGE
+     - passing for ``test_bittrue_one_branch.py`` (12 cases). The four-branch
+       bit-true files were not run with the carried charge.
    * - ``test_status_windows.py``
      - Around a slot-end swap, coefficient window reads, ``ENG_BR_STATUS``
        and ``BR_STATUS`` read back to back never show the new coefficients
        or coefficient state beside the old active bank, or the reverse.
-     - STATUS_WINDOWS
+     - passing
    * - ``test_late_slot.py``, ``busy_through_late_start``
      - A trip in the last clock of a short slot, while its solve runs and
-       its table is on trial, stops it one clock after the slot end. In
-       clock ``X + 1`` before the late slot, ``ENG_SLOT_STATUS`` shows
-       ``BUSY`` and the late slot's branch. A spike on the carrier input
-       places the trip, and the test retries with a corrected delay when the
-       rollback event shows another stop clock.
+       its table is still on trial, stops it in ``X = E + 1``, so the next
+       slot starts late. In clock ``X + 1``, ``ENG_SLOT_STATUS`` shows
+       ``BUSY`` and the late slot's branch. A first slot with
+       ``ENG_ERR_RATIO`` 0 gives the clock of the solver's error check, the
+       short slot ends three clocks before it, and a spike on the carrier
+       input over ``BR_PROT_PEAK_LIMIT`` places the trip.
      - STATUS_BUSY
    * - ``test_late_slot.py``, ``late_slot_not_charged``
-     - The same stop with ``TRIPPED`` cleared in clock ``X``. The late slot
-       that starts in ``X + 2`` does not end with ``OUTCOME_TRIPPED``.
+     - The same stop, with ``TRIP_CLEAR`` so that ``TRIPPED`` is high in
+       ``X`` and ``X + 1`` and low from ``X + 2``. The late slot, which
+       starts in ``X + 2``, does not end with ``OUTCOME_TRIPPED``.
      - STATUS_CHARGED
    * - ``test_nco_sync.py``
      - After a soft reset of branch 2 and an ``NCO_SYNC`` of carrier 0 on
@@ -881,7 +884,7 @@ dv/tests/top_fixes``.
        in mid-stream matches the model with the phase step at the combiner
        output in access clock 16, and the other carriers and branches match
        the model without it.
-     - STATUS_SYNC
+     - passing, all three cases
    * - ``test_drive.py``
      - Every branch adapts ten times from identity in one run at a drive
        where every 2,048-sample capture peaks at node 56 or more, and the

@@ -199,11 +199,14 @@ class LateSlot:
         # Take the stop clock from the rollback event
         await self.run.wait_until(end + 300)
         stop = self.irq.rises[irq_count] - IRQ_AFTER_EVENT if len(self.irq.rises) > irq_count else None
+        # A late slot that finds the branch still tripped can have ended by now as well
         code, seen = await engine.outcome(0)
-        assert seen == count + 1, f"{seen - count} outcomes recorded for one slot"
+        assert seen in (count + 1, count + 2), f"{seen - count} outcomes recorded since the slot began"
+        code = code if seen == count + 1 else None
         place = "none" if stop is None else f"{stop - end:+d} from its end, {stop - self.strobe} from its strobe"
+        ended = "not read" if code is None else outcome_text(code)
         self.run.log.info(f"slot of {length} clocks strobed in clock {self.strobe} and ended in clock {end}: "
-                          f"{outcome_text(code)}, rollback event {place}")
+                          f"{ended}, rollback event {place}")
         self.end = end
         return stop, end, code, count
 
@@ -227,8 +230,9 @@ class LateSlot:
             await action(end)
 
         stop, end, code, count = await self.rolled_back(length, ERR_RATIO, trip_and_act)
-        assert code == TRIPPED, f"the short slot ended {outcome_text(code)}, not tripped"
+        assert stop is not None, "the short slot did not roll back, so no slot started late"
         assert stop == end + 1, f"X is {stop - end:+d} from E, not +1, so no slot started late"
+        assert code in (TRIPPED, None), f"the short slot ended {outcome_text(code)}, not tripped"
 
         # Read the outcome of the slot that started late
         await self.run.wait_until(end + SLOT_ACCEPT + 100)
@@ -262,6 +266,10 @@ async def busy_through_late_start(dut):
         data, error, _ = await run.apb.transfer(address, False, drive_now=True)
         assert not error, "PSLVERR on ENG_SLOT_STATUS"
         seen["status"] = data
+
+        # Clear the trip, so the slot after the late one is not stopped by it
+        await ClockCycles(dut.clk, 40)
+        await run.engine.write(branch_address(0, "SDF_BR_CMD"), TRIP_CLEAR)
 
     _, end, _ = await late.late_start(read_status)
     status = seen["status"]
