@@ -30,7 +30,8 @@ and both the unit testbenches and the top-level tests follow it.
      - Contents
      - Used by
    * - ``combiner``
-     - Gain, interpolation, NCO, mixer, sums, energy and the group limit.
+     - Gain, interpolation, NCO with its phase sync, mixer, sums, energy and
+       the group limit.
        ``combine()`` runs a whole frame, and ``CombinerModel`` runs the same
        arithmetic clock by clock with flush, meters and trip clear.
      - top level, ``dv/tests/combiner``
@@ -39,7 +40,9 @@ and both the unit testbenches and the top-level tests follow it.
        threshold taken per clock.
      - top level, ``dv/tests/cfr_peak``, ``dv/tests/cfr``
    * - ``cfr_cancel``
-     - Allocator, generators, budget gate, upconversion and subtraction.
+     - Allocator with the removal of empty peaks, generators, budget gate
+       with the charge carried from earlier stages, upconversion and
+       subtraction.
        ``run_stage()`` runs one stage clock by clock with soft reset and
        pulse-table writes, and ``CfrCancelModel`` runs it on the combiner bus.
      - top level, ``dv/tests/cfr``
