@@ -17,6 +17,7 @@ ROLLBACK_AFTER_CHECK = 2
 
 # The trip falls this many clocks before the solver's error check, while the comparison is pending
 TRIP_BEFORE_CHECK = 3
+TRIES = 3
 
 CARRIERS = carrier_plan(16 * SLOT_ACCEPT)
 
@@ -216,22 +217,35 @@ class LateSlot:
         assert code == ERROR_GREW and stop is not None, f"full slot ended {outcome_text(code)}"
         check = stop - ROLLBACK_AFTER_CHECK - self.strobe
         strobe_offset = self.strobe - (end - SLOT_ACCEPT)
-        length = strobe_offset + check - TRIP_BEFORE_CHECK + 1
+        longest = strobe_offset + check - TRIP_BEFORE_CHECK + 1
         self.run.log.info(f"error check {check} clocks after the strobe, strobe {strobe_offset} clocks after "
                           f"the slot before")
 
-        # Move the end so that a handshake falls the trip delay before its last clock
-        accepted_end = self.end + SLOT_ACCEPT
-        while (accepted_end + length - 1 - self.delay - self.handshakes()) % 3:
-            length -= 1
+        # Move the spike a clock at a time until the trip stops the slot in E - 1
+        for _ in range(TRIES):
 
-        async def trip_and_act(end):
-            self.spike_at(end - 1 - self.delay)
-            await action(end)
+            # Shorten the slot so that a handshake falls the trip delay before its last clock
+            length = longest
+            while (self.end + SLOT_ACCEPT + length - 1 - self.delay - self.handshakes()) % 3:
+                length -= 1
 
-        stop, end, code, count = await self.rolled_back(length, ERR_RATIO, trip_and_act)
-        assert stop is not None, "the short slot did not roll back, so no slot started late"
-        assert stop == end + 1, f"X is {stop - end:+d} from E, not +1, so no slot started late"
+            async def trip_and_act(end):
+                self.spike_at(end - 1 - self.delay)
+                await action(end)
+
+            stop, end, code, count = await self.rolled_back(length, ERR_RATIO, trip_and_act)
+            if stop == end + 1:
+                break
+            early = stop is not None and stop <= end
+            self.run.log.info(f"the trip stopped the slot {'early' if early else 'late or not at all'}, "
+                              f"moving it a clock {'later' if early else 'earlier'}")
+            self.delay += -1 if early else 1
+            await self.run.wait_until(end + 400)
+            await self.engine.write(branch_address(0, "SDF_BR_CMD"), TRIP_CLEAR)
+            await self.run.wait_until(end + SLOT_ACCEPT + 100)
+            self.end = end + SLOT_ACCEPT
+        else:
+            raise AssertionError(f"the trip did not stop the short slot in its last clock in {TRIES} tries")
         assert code in (TRIPPED, None), f"the short slot ended {outcome_text(code)}, not tripped"
 
         # Read the outcome of the slot that started late
