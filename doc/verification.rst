@@ -872,12 +872,16 @@ dv/tests/top_fixes``.
        ``ENG_ERR_RATIO`` 0 gives the clock of the solver's error check, the
        short slot ends three clocks before it, and a spike on the carrier
        input over ``BR_PROT_PEAK_LIMIT`` places the trip.
-     - STATUS_BUSY
+     - expected failure: no slot can be made to start late, because an
+       event in a slot's last clock ends it as a timeout (README, known
+       issues)
    * - ``test_late_slot.py``, ``late_slot_not_charged``
      - The same stop, with ``TRIP_CLEAR`` so that ``TRIPPED`` is high in
        ``X`` and ``X + 1`` and low from ``X + 2``. The late slot, which
        starts in ``X + 2``, does not end with ``OUTCOME_TRIPPED``.
-     - STATUS_CHARGED
+     - expected failure: no slot can be made to start late, because an
+       event in a slot's last clock ends it as a timeout (README, known
+       issues)
    * - ``test_nco_sync.py``
      - After a soft reset of branch 2 and an ``NCO_SYNC`` of carrier 0 on
        every branch, all four branches carry a constant-input tone with the
@@ -890,14 +894,17 @@ dv/tests/top_fixes``.
      - passing, all three cases
    * - ``test_drive.py``
      - Every branch adapts ten times from identity in one run at a drive
-       where every 2,048-sample capture peaks at node 56 or more, and the
-       ACLR, by Welch PSD through the PA model, falls by at least 20 dB.
+       where every 2,048-sample capture peaks at node 56 or more, with the
+       saturation of the loop PA models raised 1.6 times so that they
+       compress by about 1 dB there, and the ACLR, by Welch PSD through the
+       PA model, falls by at least 20 dB.
        Branch 2 carries two 20 MHz carriers at -100 and +100 MHz. Then a
        20 MHz carrier is enabled at +30 MHz on branch 0, whose table is in
        service, and four later adaptations bring its ACLR 20 dB below the
        identity ACLR of the louder signal, computed from the model's
        composite.
-     - STATUS_DRIVE
+     - built, not run with the alignment and LUT builder of this design. A
+       run takes about 1.34 million clocks.
    * - ``test_sync_model.py``
      - The frame and clock forms of the combiner model agree on a sync in
        traffic, in the first clock after ``clear`` and during ``clear``.
