@@ -857,8 +857,9 @@ dv/tests/top_fixes``.
      - The stage 1 budget gate decides with stage 0's charge on the same
        peak, and the hold level follows ``h = max(3, lambda - 9)``. The
        model carries the charge, so the existing bit-true tests compare it.
-     - passing for ``test_bittrue_one_branch.py`` (12 cases). The four-branch
-       bit-true files were not run with the carried charge.
+     - passing for ``test_bittrue_one_branch.py`` (12 cases) and
+       ``test_bittrue_four_branches_cfr.py``. The other four-branch bit-true
+       files were not run with the carried charge.
    * - ``test_status_windows.py``
      - Around a slot-end swap, coefficient window reads, ``ENG_BR_STATUS``
        and ``BR_STATUS`` read back to back never show the new coefficients
