@@ -30,7 +30,8 @@ and both the unit testbenches and the top-level tests follow it.
      - Contents
      - Used by
    * - ``combiner``
-     - Gain, interpolation, NCO, mixer, sums, energy and the group limit.
+     - Gain, interpolation, NCO with its phase sync, mixer, sums, energy and
+       the group limit.
        ``combine()`` runs a whole frame, and ``CombinerModel`` runs the same
        arithmetic clock by clock with flush, meters and trip clear.
      - top level, ``dv/tests/combiner``
@@ -39,7 +40,9 @@ and both the unit testbenches and the top-level tests follow it.
        threshold taken per clock.
      - top level, ``dv/tests/cfr_peak``, ``dv/tests/cfr``
    * - ``cfr_cancel``
-     - Allocator, generators, budget gate, upconversion and subtraction.
+     - Allocator with the removal of empty peaks, generators, budget gate
+       with the charge carried from earlier stages, upconversion and
+       subtraction.
        ``run_stage()`` runs one stage clock by clock with soft reset and
        pulse-table writes, and ``CfrCancelModel`` runs it on the combiner bus.
      - top level, ``dv/tests/cfr``
@@ -895,6 +898,89 @@ scheduler's expected grants come from ``dv/model/sched.py``.
      - built, ``test_loop_gain_drift.py`` (branch 0, three adaptations,
        then two after the scaling, with the DAC output's gain checked
        against the model)
+
+Tests of peaks, windows, phase and drive
+----------------------------------------
+
+These top-level tests are in ``dv/tests/top_fixes``. Each checks one rule of
+the unit documents on the whole block, with the expected values from the
+reference model or from an independent computation. The one-branch build
+runs the CFR test, and the four-branch build runs the others. You can run
+them with ``PYTHONPATH=dv python3 -m pytest -p common.sim
+dv/tests/top_fixes``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 54 20
+
+   * - Test
+     - Claim
+     - Status
+   * - ``test_cfr_empty_peaks.py``
+     - A stream of peaks whose coefficients all round to zero (an excess of
+       (1, 0) at a CFR weight of 0x2000 on four group-0 carriers, group 0
+       guaranteed two generators) with a real peak every fifth lobe. Both
+       stages take no generator and drop no peak, every real peak leaves at
+       the level of a run without the empty peaks, and both runs match the
+       model bit for bit with every counter.
+     - passing (one-branch build)
+   * - ``test_bittrue_*`` (existing)
+     - The stage 1 budget gate decides with stage 0's charge on the same
+       peak, and the hold level follows ``h = max(3, lambda - 9)``. The
+       model carries the charge, so the existing bit-true tests compare it.
+     - passing for ``test_bittrue_one_branch.py`` (12 cases) and
+       ``test_bittrue_four_branches_cfr.py``. The other four-branch bit-true
+       files were not run with the carried charge.
+   * - ``test_status_windows.py``
+     - Around a slot-end swap, coefficient window reads, ``ENG_BR_STATUS``
+       and ``BR_STATUS`` read back to back never show the new coefficients
+       or coefficient state beside the old active bank, or the reverse.
+     - passing
+   * - ``test_late_slot.py``, ``busy_through_late_start``
+     - A trip in the last clock of a short slot, while its solve runs and
+       its table is still on trial, stops it in ``X = E + 1``, so the next
+       slot starts late. In clock ``X + 1``, ``ENG_SLOT_STATUS`` shows
+       ``BUSY`` and the late slot's branch. A first slot with
+       ``ENG_ERR_RATIO`` 0 gives the clock of the solver's error check, the
+       short slot ends three clocks before it, and a spike on the carrier
+       input over ``BR_PROT_PEAK_LIMIT`` places the trip.
+     - expected failure: no slot can be made to start late, because an
+       event in a slot's last clock ends it as a timeout (README, known
+       issues)
+   * - ``test_late_slot.py``, ``late_slot_not_charged``
+     - The same stop, with ``TRIP_CLEAR`` so that ``TRIPPED`` is high in
+       ``X`` and ``X + 1`` and low from ``X + 2``. The late slot, which
+       starts in ``X + 2``, does not end with ``OUTCOME_TRIPPED``.
+     - expected failure: no slot can be made to start late, because an
+       event in a slot's last clock ends it as a timeout (README, known
+       issues)
+   * - ``test_nco_sync.py``
+     - After a soft reset of branch 2 and an ``NCO_SYNC`` of carrier 0 on
+       every branch, all four branches carry a constant-input tone with the
+       loaded phase, bit for bit against the model, from access clock 198
+       on. The same holds for a sync that starts in the clock after the
+       write that releases branch 2. A sync of one carrier on two branches
+       in mid-stream matches the model with the phase step at the combiner
+       output in access clock 16, and the other carriers and branches match
+       the model without it.
+     - passing, all three cases
+   * - ``test_drive.py``
+     - Every branch adapts ten times from identity in one run at a drive
+       where every 2,048-sample capture peaks at node 56 or more, with the
+       saturation of the loop PA models raised 1.6 times so that they
+       compress by about 1 dB there, and the ACLR, by Welch PSD through the
+       PA model, falls by at least 20 dB.
+       Branch 2 carries two 20 MHz carriers at -100 and +100 MHz. Then a
+       20 MHz carrier is enabled at +30 MHz on branch 0, whose table is in
+       service, and four later adaptations bring its ACLR 20 dB below the
+       identity ACLR of the louder signal, computed from the model's
+       composite.
+     - built, not run with the alignment and LUT builder of this design. A
+       run takes about 1.34 million clocks.
+   * - ``test_sync_model.py``
+     - The frame and clock forms of the combiner model agree on a sync in
+       traffic, in the first clock after ``clear`` and during ``clear``.
+     - passing (no simulator)
 
 Tests of the engine units
 -------------------------
