@@ -130,3 +130,33 @@ formal:
 mutants:
 	$(PYTHON) scripts/mutants_run.py --table $(MUTANT_TABLE) --jobs $(MUTANT_JOBS) \
 	  --timeout $(MUTANT_TIMEOUT) $(MUTANT_ARGS)
+
+# Layout
+# Each job of syn/pnr/jobs.tsv is one unit or sub-module laid out alone, and
+# make pnr runs them PNR_PARALLEL at a time, each on PNR_CORES cores.
+PNR_DIR := $(BUILD)/pnr
+PNR_CORES ?= $(shell nproc)
+PNR_PARALLEL ?= 2
+PNR_JOBS := $(shell awk '!/^\#/ && NF {print $$1}' syn/pnr/jobs.tsv)
+
+.PHONY: pnr pnr-job pnr-check $(addprefix pnr-run-,$(PNR_JOBS))
+
+pnr:
+	@echo "pnr: $(words $(PNR_JOBS)) jobs, $(PNR_PARALLEL) at a time on $(PNR_CORES) cores each"
+	$(MAKE) --no-print-directory -k -j$(PNR_PARALLEL) $(addprefix pnr-run-,$(PNR_JOBS)) || true
+	$(PYTHON) syn/pnr/check_reports.py --out $(PNR_DIR)
+
+pnr-job:
+	@test -n "$(JOB)" || { echo "pnr: set JOB to one of: $(PNR_JOBS)"; exit 1; }
+	$(MAKE) --no-print-directory pnr-run-$(JOB)
+	$(PYTHON) syn/pnr/check_reports.py --out $(PNR_DIR) $(JOB)
+
+# Lay out one job and simulate its netlist through reset
+$(addprefix pnr-run-,$(PNR_JOBS)): pnr-run-%:
+	@mkdir -p $(PNR_DIR)
+	$(PYTHON) syn/pnr/run_job.py $* --out $(PNR_DIR) --cores $(PNR_CORES)
+	$(PYTHON) syn/pnr/reset_x.py $* --out $(PNR_DIR)
+
+# Check the reports of every job
+pnr-check:
+	$(PYTHON) syn/pnr/check_reports.py --out $(PNR_DIR)

@@ -1,0 +1,83 @@
+#!/usr/bin/env python3
+"""Run one layout job of syn/pnr/jobs.tsv in the OpenROAD flow."""
+
+import argparse
+import os
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+PNR = ROOT / "syn" / "pnr"
+sys.path.insert(0, str(ROOT / "syn"))
+from synth import RAM_MODELS, expand  # noqa: E402
+
+
+def log(message):
+    print(f"pnr: {message}", flush=True)
+
+
+def read_jobs():
+    jobs = {}
+    for line in (PNR / "jobs.tsv").read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        name, top, wrapper, parameters, utilization, density, unit = line.split("\t")
+        jobs[name] = {"top": top, "wrapper": wrapper, "parameters": parameters, "utilization": utilization,
+                      "density": density, "unit": unit}
+    return jobs
+
+
+def sources(job):
+    files = [name for name in expand("rtl/sdf.f") if name not in RAM_MODELS] + expand("syn/ram_asap7.f")
+    if job["wrapper"] != "-":
+        files += ["syn/pnr/sdf_pnr_pkg.sv", f"syn/pnr/{job['wrapper']}"]
+    return [str(ROOT / name) for name in files]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("job")
+    parser.add_argument("--out", type=Path, default=ROOT / "build" / "pnr")
+    parser.add_argument("--cores", default=str(os.cpu_count()))
+    parser.add_argument("--target", default="finish", help="flow target, finish for the whole layout")
+    args = parser.parse_args()
+
+    jobs = read_jobs()
+    if args.job not in jobs:
+        log(f"FAILED, no job {args.job} in syn/pnr/jobs.tsv (jobs: {' '.join(jobs)})")
+        return 1
+    job = jobs[args.job]
+    flow_home = os.environ.get("FLOW_HOME")
+    if not flow_home or not Path(flow_home, "Makefile").exists():
+        log("FAILED, no OpenROAD flow at FLOW_HOME")
+        return 1
+
+    # Set up the job folder and its settings
+    work = (args.out / args.job).resolve()
+    work.mkdir(parents=True, exist_ok=True)
+    env = dict(os.environ, TMPDIR="/tmp", PNR_HOME=str(PNR), PNR_JOB=args.job, PNR_TOP=job["top"],
+               PNR_SOURCES=" ".join(sources(job)), PNR_UTILIZATION=job["utilization"],
+               PNR_DENSITY=job["density"], NUM_CORES=args.cores, WORK_HOME=str(work))
+    if job["parameters"] != "-":
+        env["VERILOG_TOP_PARAMS"] = " ".join(job["parameters"].replace("=", " ").split(","))
+    command = ["make", "-f", f"{flow_home}/Makefile", f"DESIGN_CONFIG={PNR / 'config.mk'}", args.target]
+
+    # Run the flow with its output in the job folder
+    log_path = work / "flow.log"
+    log(f"{args.job}: {job['top']} on {args.cores} cores, log in {log_path}")
+    start = time.monotonic()
+    with open(log_path, "w") as output:
+        status = subprocess.run(command, cwd=work, env=env, stdout=output, stderr=subprocess.STDOUT).returncode
+    seconds = time.monotonic() - start
+    (work / "seconds.txt").write_text(f"{seconds:.0f}\n")
+    if status != 0:
+        log(f"{args.job}: FAILED, flow exited with {status} after {seconds:.0f} s, see {log_path}")
+        return 1
+    log(f"{args.job}: flow finished after {seconds:.0f} s")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
