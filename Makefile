@@ -138,6 +138,8 @@ PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= $(shell nproc)
 PNR_PARALLEL ?= 2
 PNR_JOBS := $(shell awk '!/^\#/ && NF {print $$1}' syn/pnr/jobs.tsv)
+PNR_BLOCK_ORDER := $(shell awk -F'\t' '!/^\#/ && NF && $$5 != "-" {count = split($$5, blocks, ","); \
+  for (item = 1; item <= count; item++) print "pnr-run-" $$1 ":pnr-run-" blocks[item]}' syn/pnr/jobs.tsv)
 
 .PHONY: pnr pnr-job pnr-check $(addprefix pnr-run-,$(PNR_JOBS))
 
@@ -150,6 +152,9 @@ pnr-job:
 	@test -n "$(JOB)" || { echo "pnr: set JOB to one of: $(PNR_JOBS)"; exit 1; }
 	$(MAKE) --no-print-directory pnr-run-$(JOB)
 	$(PYTHON) syn/pnr/check_reports.py --out $(PNR_DIR) $(JOB)
+
+# Lay out the blocks of a job before the job
+$(foreach pair,$(PNR_BLOCK_ORDER),$(eval $(subst :,: ,$(pair))))
 
 # Lay out one job and simulate its netlist through reset
 $(addprefix pnr-run-,$(PNR_JOBS)): pnr-run-%:

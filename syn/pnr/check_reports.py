@@ -13,6 +13,7 @@ from run_job import read_jobs  # noqa: E402
 CORNERS = ("WC", "BC")
 SLACK_LINE = re.compile(r"slack (\S+) (max|min) (none|(-?[0-9.]+) (\S+) (\S+))$")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
+ELAPSED = re.compile(r"Elapsed time: ([0-9:.]+)\[h:\]min:sec")
 
 
 class Missing(Exception):
@@ -66,8 +67,12 @@ def read_job(out, name):
         raise Missing("5_2_route.log has no violation count")
     result["drc"] = int(counts[-1])
 
-    seconds = work / "seconds.txt"
-    result["seconds"] = int(seconds.read_text()) if seconds.exists() else None
+    # Add up the elapsed time of every step
+    result["seconds"] = 0.0
+    for step_log in logs.glob("*.log"):
+        for elapsed in ELAPSED.findall(step_log.read_text()):
+            parts = [float(part) for part in elapsed.split(":")]
+            result["seconds"] += sum(part * 60 ** power for power, part in enumerate(reversed(parts)))
     return result
 
 
@@ -94,7 +99,7 @@ def slack(result, corner, check):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("jobs", nargs="*", help="jobs to check, every job of syn/pnr/jobs.tsv by default")
-    parser.add_argument("--out", type=Path, default=ROOT / "build" / "pnr")
+    parser.add_argument("--out", type=Path, default=ROOT / "build" / "flow" / "pnr")
     args = parser.parse_args()
 
     jobs = read_jobs()
@@ -122,7 +127,7 @@ def main():
             failed.append(name)
         else:
             log(f"{name}: passed")
-        minutes = "" if result["seconds"] is None else f"{result['seconds'] / 60:.0f} min"
+        minutes = f"{result['seconds'] / 60:.0f} min"
         rows.append(f"| `{name}` | {jobs[name]['top']} | {result['cells']:,} | {result['macros']} "
                     f"| {result['area']:,.0f} | {slack(result, 'WC', 'max')} / {slack(result, 'WC', 'min')} "
                     f"| {slack(result, 'BC', 'max')} / {slack(result, 'BC', 'min')} | {result['drc']} "

@@ -15,16 +15,32 @@ export ADDER_MAP_FILE =
 # Macros
 FAKE_MACROS = $(basename $(notdir $(wildcard $(FLOW_HOME)/platforms/asap7/lef/fakeram7_*.lef) \
   $(wildcard $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_*.lef)))
-export ADDITIONAL_LEFS = $(foreach macro,$(FAKE_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(FAKE_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+FAKE_LIBS = $(foreach macro,$(FAKE_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LEFS = $(foreach macro,$(FAKE_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef) \
+  $(PNR_BLOCK_LEFS)
+export ADDITIONAL_LIBS = $(FAKE_LIBS) $(PNR_BLOCK_WC_LIBS)
+export ADDITIONAL_GDS = $(PNR_BLOCK_GDS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Corners
+# The slow-corner models of the blocks sit in ADDITIONAL_LIBS, because
+# synthesis black-boxes the cells found there.
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(FAKE_LIBS) $(PNR_BLOCK_BC_LIBS)
+
+# Hierarchical power grid
+# A job that is placed as a block in another keeps M6 and M7 free for the
+# parent's grid and routing, and a parent connects to the blocks' M5 pins.
+ifeq ($(PNR_ROLE),block)
+export PDN_TCL = $(FLOW_HOME)/platforms/asap7/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+ifeq ($(PNR_ROLE),parent)
+export PDN_TCL = $(FLOW_HOME)/platforms/asap7/openRoad/pdn/BLOCKS_grid_strategy.tcl
+endif
 
 # Floorplan and placement
 export CORE_UTILIZATION = $(PNR_UTILIZATION)

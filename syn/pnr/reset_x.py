@@ -89,7 +89,7 @@ def main():
     parser.add_argument("job")
     parser.add_argument("--top", help="top module, the job's own by default")
     parser.add_argument("--netlist", type=Path, help="netlist, the job's routed one by default")
-    parser.add_argument("--out", type=Path, default=ROOT / "build" / "pnr")
+    parser.add_argument("--out", type=Path, default=ROOT / "build" / "flow" / "pnr")
     args = parser.parse_args()
 
     sys.path.insert(0, str(PNR))
@@ -116,8 +116,14 @@ def main():
 
     # Compile and run in Icarus
     models = sorted(str(path) for path in cells.glob("*RVT*.v")) + [str(cells / "empty.v")]
+    blocks = []
+    for block in jobs.get(args.job, {}).get("blocks", []):
+        blocks.append(args.out / block / "results" / "asap7" / block / "base" / "6_final.v")
+        if not blocks[-1].exists():
+            raise Failure(f"no netlist of block {block}")
     command = ["iverilog", "-g2012", "-o", str(work / "reset_x.vvp"), "-s", "reset_x_tb",
-               str(work / "reset_x_tb.v"), str(netlist), str(PNR / "sim" / "fake_macros.v"), *models]
+               str(work / "reset_x_tb.v"), str(netlist), *map(str, blocks), str(PNR / "sim" / "fake_macros.v"),
+               *models]
     compiled = subprocess.run(command, capture_output=True, text=True)
     (work / "compile.log").write_text(compiled.stdout + compiled.stderr)
     if compiled.returncode != 0:

@@ -23,10 +23,37 @@ def read_jobs():
     for line in (PNR / "jobs.tsv").read_text().splitlines():
         if not line.strip() or line.startswith("#"):
             continue
-        name, top, wrapper, parameters, utilization, density, unit = line.split("\t")
+        name, top, wrapper, parameters, blocks, utilization, density, unit = line.split("\t")
         jobs[name] = {"top": top, "wrapper": wrapper, "parameters": parameters, "utilization": utilization,
-                      "density": density, "unit": unit}
+                      "density": density, "unit": unit, "blocks": [] if blocks == "-" else blocks.split(",")}
+
+    # Mark the jobs that other jobs place as blocks
+    for name, job in jobs.items():
+        job["role"] = "parent" if job["blocks"] else "flat"
+    for name, job in jobs.items():
+        for block in job["blocks"]:
+            if block not in jobs or jobs[block]["blocks"] or jobs[block]["wrapper"] != "-":
+                raise ValueError(f"{name}: block {block} must be a job of its own module without blocks")
+            jobs[block]["role"] = "block"
     return jobs
+
+
+def results(out, name):
+    return out / name / "results" / "asap7" / name / "base"
+
+
+def block_views(out, jobs, job):
+    views = {"PNR_BLOCK_LEFS": [], "PNR_BLOCK_WC_LIBS": [], "PNR_BLOCK_BC_LIBS": [], "PNR_BLOCK_GDS": []}
+    for block in job["blocks"]:
+        folder = results(out, block)
+        top = jobs[block]["top"]
+        files = {"PNR_BLOCK_LEFS": folder / f"{top}.lef", "PNR_BLOCK_WC_LIBS": folder / f"{top}_WC.lib",
+                 "PNR_BLOCK_BC_LIBS": folder / f"{top}_BC.lib", "PNR_BLOCK_GDS": folder / "6_final.gds"}
+        for key, path in files.items():
+            if not path.exists():
+                raise FileNotFoundError(f"no {path}, lay out block {block} first")
+            views[key].append(str(path))
+    return {key: " ".join(paths) for key, paths in views.items()}
 
 
 def sources(job):
@@ -39,7 +66,7 @@ def sources(job):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("job")
-    parser.add_argument("--out", type=Path, default=ROOT / "build" / "pnr")
+    parser.add_argument("--out", type=Path, default=ROOT / "build" / "flow" / "pnr")
     parser.add_argument("--cores", default=str(os.cpu_count()))
     parser.add_argument("--target", default="finish", help="flow target, finish for the whole layout")
     args = parser.parse_args()
@@ -60,13 +87,19 @@ def main():
     env = dict(os.environ, TMPDIR="/tmp", PNR_HOME=str(PNR), PNR_JOB=args.job, PNR_TOP=job["top"],
                PNR_SOURCES=" ".join(sources(job)), PNR_UTILIZATION=job["utilization"],
                PNR_DENSITY=job["density"], NUM_CORES=args.cores, WORK_HOME=str(work))
+    try:
+        env.update(block_views(args.out.resolve(), jobs, job))
+    except FileNotFoundError as error:
+        log(f"{args.job}: FAILED, {error}")
+        return 1
+    env["PNR_ROLE"] = job["role"]
     if job["parameters"] != "-":
         env["VERILOG_TOP_PARAMS"] = " ".join(job["parameters"].replace("=", " ").split(","))
     command = ["make", "-f", f"{flow_home}/Makefile", f"DESIGN_CONFIG={PNR / 'config.mk'}", args.target]
 
     # Run the flow with its output in the job folder
     log_path = work / "flow.log"
-    log(f"{args.job}: {job['top']} on {args.cores} cores, log in {log_path}")
+    log(f"{args.job}: {job['top']} ({job['role']}) on {args.cores} cores, log in {log_path}")
     start = time.monotonic()
     with open(log_path, "w") as output:
         status = subprocess.run(command, cwd=work, env=env, stdout=output, stderr=subprocess.STDOUT).returncode
@@ -76,6 +109,16 @@ def main():
         log(f"{args.job}: FAILED, flow exited with {status} after {seconds:.0f} s, see {log_path}")
         return 1
     log(f"{args.job}: flow finished after {seconds:.0f} s")
+
+    # Write the abstract that parents place
+    if job["role"] == "block":
+        with open(work / "abstract.log", "w") as output:
+            status = subprocess.run(command[:-1] + ["generate_abstract"], cwd=work, env=env, stdout=output,
+                                    stderr=subprocess.STDOUT).returncode
+        if status != 0:
+            log(f"{args.job}: FAILED, abstract not written, see {work / 'abstract.log'}")
+            return 1
+        log(f"{args.job}: abstract written")
     return 0
 
 
