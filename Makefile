@@ -54,13 +54,14 @@ MUTANT_ARGS ?=
 .PHONY: $(addprefix elab-,$(BUILDS))
 
 help:
-	@echo "targets: lint test elab synth formal mutants"
+	@echo "targets: lint test elab synth formal mutants pnr"
 	@echo "  lint     Verilator -Wall and slang on every shipped build"
 	@echo "  test     every cocotb test under dv/tests"
 	@echo "  elab     Yosys elaboration check of every shipped build"
 	@echo "  synth    ASAP7 synthesis and static timing of the four-branch build"
 	@echo "  formal   SymbiYosys proofs of $(FORMAL_PROOFS)"
 	@echo "  mutants  mutation runs of $(MUTANT_TABLE)"
+	@echo "  pnr      OpenROAD layout of every job of syn/pnr/jobs.tsv (pnr-job JOB=<name> for one)"
 
 # List the shipped builds for CI
 builds:

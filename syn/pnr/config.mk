@@ -31,6 +31,13 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(FAKE_LIBS) $(PNR_BLOCK_BC_LIBS)
 
+# Constant tables
+# The LUT builder's node powers are a 16,384-bit constant table that synthesis
+# turns into logic, so the limit on inferred memories is raised for that job.
+ifeq ($(PNR_JOB),lut_builder)
+export SYNTH_MEMORY_MAX_BITS = 16384
+endif
+
 # Hierarchical power grid
 # A job that is placed as a block in another keeps M6 and M7 free for the
 # parent's grid and routing, and a parent connects to the blocks' M5 pins.
