@@ -111,7 +111,7 @@ def main():
     log(f"{args.job}: flow finished after {seconds:.0f} s")
 
     # Write the abstract that parents place
-    if job["role"] == "block":
+    if job["role"] == "block" and args.target == "finish":
         with open(work / "abstract.log", "w") as output:
             status = subprocess.run(command[:-1] + ["generate_abstract"], cwd=work, env=env, stdout=output,
                                     stderr=subprocess.STDOUT).returncode
