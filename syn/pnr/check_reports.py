@@ -118,7 +118,7 @@ def main():
         except Missing as reason:
             log(f"{name}: FAILED, {reason}")
             failed.append(name)
-            rows.append(f"| `{name}` | {jobs[name]['top']} | not yet run | | | | | | | |")
+            rows.append(f"| `{name}` | {jobs[name]['unit']} | `{jobs[name]['top']}` | not yet run | | | | | | | |")
             continue
         found = problems(result)
         for problem in found:
@@ -128,14 +128,15 @@ def main():
         else:
             log(f"{name}: passed")
         minutes = f"{result['seconds'] / 60:.0f} min"
-        rows.append(f"| `{name}` | {jobs[name]['top']} | {result['cells']:,} | {result['macros']} "
+        rows.append(f"| `{name}` | {jobs[name]['unit']} | `{jobs[name]['top']}` | {result['cells']:,} | {result['macros']} "
                     f"| {result['area']:,.0f} | {slack(result, 'WC', 'max')} / {slack(result, 'WC', 'min')} "
                     f"| {slack(result, 'BC', 'max')} / {slack(result, 'BC', 'min')} | {result['drc']} "
                     f"| {result['unrouted']} | {minutes} |")
 
     print()
-    print("| Job | Top | Cells | Macros | Area (um2) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | Unrouted | Time |")
-    print("|---|---|---|---|---|---|---|---|---|---|")
+    print("| Job | Unit and sizes | Module | Cells | Macros | Area (um2) | WC setup / hold (ps) "
+          "| BC setup / hold (ps) | DRC | Unrouted | Time |")
+    print("|---|---|---|---|---|---|---|---|---|---|---|")
     for row in rows:
         print(row)
     print()
