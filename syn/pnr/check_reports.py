@@ -67,6 +67,12 @@ def read_job(out, name):
         raise Missing("5_2_route.log has no violation count")
     result["drc"] = int(counts[-1])
 
+    # Read the netlist simulation from X through reset
+    sim_log = work / "reset_x" / "sim.log"
+    if not sim_log.exists():
+        raise Missing(f"no {sim_log.relative_to(ROOT)}, run syn/pnr/reset_x.py {name}")
+    result["reset_x"] = "reset_x: PASS" in sim_log.read_text().splitlines()
+
     # Add up the elapsed time of every step
     result["seconds"] = 0.0
     for step_log in logs.glob("*.log"):
@@ -76,8 +82,18 @@ def read_job(out, name):
     return result
 
 
+def synthesized_cells(out, name):
+    stat = out / name / "reports" / "asap7" / name / "base" / "synth_stat.txt"
+    if not stat.exists():
+        return None
+    match = re.search(r"^\s*(\d+)\s+\S+\s+cells$", stat.read_text(), re.MULTILINE)
+    return int(match.group(1)) if match else None
+
+
 def problems(result):
     found = []
+    if not result["reset_x"]:
+        found.append("outputs unknown after reset in the netlist simulation")
     if result["unrouted"]:
         found.append(f"{result['unrouted']} unrouted nets")
     if result["drc"]:
@@ -118,7 +134,9 @@ def main():
         except Missing as reason:
             log(f"{name}: FAILED, {reason}")
             failed.append(name)
-            rows.append(f"| `{name}` | {jobs[name]['unit']} | `{jobs[name]['top']}` | not yet run | | | | | | | |")
+            cells = synthesized_cells(args.out.resolve(), name)
+            status = "not yet run" if cells is None else f"not yet run ({cells:,} in synthesis)"
+            rows.append(f"| `{name}` | {jobs[name]['unit']} | `{jobs[name]['top']}` | {status} | | | | | | | |")
             continue
         found = problems(result)
         for problem in found:

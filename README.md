@@ -77,6 +77,7 @@ then `make mutants`, and prints one line `N passed, N failed`.
 | `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of `dv/mutants/eqy` |
 | `make synth` | ASAP7 synthesis and static timing of the full four-branch build, each unique module once (outside CI) |
 | `make formal` | SymbiYosys proof of the scheduler's bound (outside CI) |
+| `make pnr` | OpenROAD layout of every unit at both corners, and a netlist simulation of each from X through reset (outside CI) |
 
 Every target runs from the repository root, prints its progress and stops
 with an error when a check fails or cannot run. Scratch files, logs and
@@ -230,6 +231,110 @@ and 2 macros per branch. The worst path of stage 0 now runs from `clear` to
 a budget gate's feed input. `sdf_basis_accum` gained a 6-bit peak register
 and was not synthesized again.
 
+## Place and route
+
+The whole design is about 10 million cells, far past what the OpenROAD flow
+routes in one run, so `make pnr` lays it out in jobs of about 30,000 cells or
+fewer. Each job is one unit, one repeated sub-module or the remainder of a
+unit, listed in `syn/pnr/jobs.tsv`, and every job runs the stock flow of
+`$FLOW_HOME` from the same `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`.
+The constraints are those of `make synth` with a propagated clock: 368.64 MHz,
+input and output delays of 20% of the period with separate minimum delays
+(50 ps on inputs, -20 ps on outputs) on every port, and the slow (WC) and fast
+(BC) corners. The reset input is timed like any other input, because each
+unit receives it from the synchronizer's last flip-flop, so the constraints
+hold no timing exception.
+
+Units whose sizes come from `sdf_pkg::cfg_t` are laid out at reduced sizes
+through a thin wrapper in `syn/pnr`, which uses `sdf_pnr_pkg::CFG_REDUCED`
+(one branch, 8 basis terms, 1,024-sample captures, 2 MAC lanes). Where the
+sizes are fixed by package constants, the repeated sub-modules are laid out
+alone, and the unit's remainder job places their abstracts as hard blocks. A
+block job routes on M2 to M5 and brings its power out on M5, and the parent's
+grid connects to it from M6. The flow's `generate_abstract` step writes each
+block's LEF and one timing model per corner.
+
+| Command | What it does |
+|---|---|
+| `make pnr-job JOB=<name>` | Lays out one job after its blocks, simulates its routed netlist from X through reset and checks its reports |
+| `make pnr` | Runs every job, `PNR_PARALLEL` (2) at a time on `PNR_CORES` cores each, then checks every report |
+| `make pnr-check` | Runs `syn/pnr/check_reports.py` on every job |
+
+`syn/pnr/check_reports.py` prints the table below and fails on a missing
+report or section, an unrouted net, a router DRC violation, or a negative
+setup or hold slack at either corner. You can name jobs to check only those.
+Each job keeps its results in `build/flow/pnr/<job>`, and a job that is run
+again continues from its last finished step. On a shared machine, pin and
+limit the run, for example `taskset -c 6,7 make pnr PNR_PARALLEL=1
+PNR_CORES=2`.
+
+`syn/pnr/reset_x.py` simulates each routed netlist (`6_final.v`) in Icarus
+Verilog with the platform's RVT cell models, `empty.v` and the macro models
+of `syn/pnr/sim/fake_macros.v`. Every register starts at X and every input is
+held at zero. Reset is held for 200 clocks and released, and the job fails if
+any output bit is X or Z one clock or 100 clocks after the release.
+
+Results of the jobs that have finished, from `make pnr-check`. Each finished
+job also passed its reset check. Times are the sum of the flow's steps on two
+cores of a shared machine whose load stayed near four times its core count, so
+an unloaded machine needs less. The jobs marked as not yet run were still
+queued.
+
+| Job | Unit and sizes | Module | Cells | Macros | Area (um2) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | Unrouted | Time |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `obs_sched` | Observation scheduler, four branches | `sdf_obs_sched` | 2,027 | 0 | 250 | +1647 / +12 | +2051 / +26 | 0 | 0 | 32 min |
+| `dpd_term` | DPD actuator, one of 24 term instances | `sdf_dpd_term` | not yet run (10,921 in synthesis) | | | | | | | |
+| `comb_halfband` | Carrier combiner, half-band FIR | `sdf_pnr_comb_fir` | not yet run (7,637 in synthesis) | | | | | | | |
+| `comb_phase` | Carrier combiner, first of three 3x phase FIRs | `sdf_pnr_comb_fir` | not yet run (5,947 in synthesis) | | | | | | | |
+| `comb_nco` | Carrier combiner, NCO | `sdf_comb_nco` | not yet run (784 in synthesis) | | | | | | | |
+| `power_protect` | Power monitor and PA protection | `sdf_power_protect` | not yet run (18,732 in synthesis) | | | | | | | |
+| `ctrl` | Control, one branch | `sdf_pnr_ctrl` | not yet run (17,320 in synthesis) | | | | | | | |
+| `lut_builder` | LUT builder, 8 terms | `sdf_pnr_lut_builder` | not yet run (19,246 in synthesis) | | | | | | | |
+| `coef_bank` | Coefficient banks, one branch | `sdf_coef_bank` | not yet run (7,378 in synthesis) | | | | | | | |
+| `capture` | Capture, 1,024 samples, one branch | `sdf_pnr_capture` | not yet run (19,782 in synthesis) | | | | | | | |
+| `comb_group_limit` | Carrier combiner, group power limit | `sdf_comb_group_limit` | not yet run (18,901 in synthesis) | | | | | | | |
+| `cfr_alloc` | CFR pulse allocator | `sdf_cfr_alloc` | not yet run (716 in synthesis) | | | | | | | |
+| `cfr_interp` | CFR peak detector, 4x interpolator | `sdf_cfr_interp` | not yet run (28,034 in synthesis) | | | | | | | |
+| `cfr_peak_local` | CFR peak detector, local maxima | `sdf_cfr_peak_local` | not yet run | | | | | | | |
+| `cfr_nms` | CFR peak detector, merge window | `sdf_cfr_nms` | not yet run | | | | | | | |
+| `cfr_excess` | CFR peak detector, excess and group split | `sdf_cfr_excess` | not yet run | | | | | | | |
+| `cfr_cpg` | Cancellation pulse generator, one of 8 per stage | `sdf_cfr_cpg` | not yet run | | | | | | | |
+| `cfr_budget` | CFR EVM budget gate, one of 4 per stage | `sdf_cfr_budget` | not yet run | | | | | | | |
+| `cfr_upconvert` | Cancellation pulse generators, upconversion | `sdf_cfr_upconvert` | not yet run | | | | | | | |
+| `align_lane` | Alignment, one of 16 MAC lanes | `sdf_align_lane` | not yet run | | | | | | | |
+| `align_gain` | Alignment, complex gain and inverse | `sdf_align_gain` | not yet run | | | | | | | |
+| `align_interp` | Alignment, fractional delay | `sdf_align_interp` | not yet run | | | | | | | |
+| `align_peak` | Alignment, peak search | `sdf_align_peak` | not yet run | | | | | | | |
+| `align_error` | Alignment, error stream | `sdf_align_error` | not yet run | | | | | | | |
+| `mac_lane` | Accumulator, one of 32 MAC lanes, 24 terms | `sdf_mac_lane` | not yet run | | | | | | | |
+| `basis_accum` | Basis and correlation accumulator, 8 terms, 2 MAC lanes | `sdf_pnr_basis_accum` | not yet run | | | | | | | |
+| `solver` | Solver, 8 terms, one branch | `sdf_pnr_solver` | not yet run | | | | | | | |
+| `dpd_actuator` | DPD actuator around 24 term blocks | `sdf_dpd_actuator` | not yet run | | | | | | | |
+| `cfr_peak_detect` | CFR peak detector around its four stage blocks | `sdf_cfr_peak_detect` | not yet run | | | | | | | |
+| `align` | Alignment around its lane, gain, interpolator, peak and error blocks | `sdf_align` | not yet run | | | | | | | |
+
+The set leaves out the logic whose sizes are fixed by package constants and
+that is not split into blocks:
+
+- the carrier's gain, half-band line, mixer and power meter around its FIR
+  sections and NCO (`sdf_carrier` is 76,193 cells, and its FIR sections take
+  their taps on an unpacked port, so they are not placed as blocks),
+- the combiner's own sums and meters beside the group limit,
+- the CFR stage's own logic beside the allocator, budget gate, pulse generator
+  and upconverter jobs (main-path delays, sine and cosine, subtraction),
+- the glue of `sdf_branch`, `sdf_engine` and `sdf_top`, and the pulse tables.
+
+The accumulator is laid out at 2 of its 32 MAC lanes, and the solver at 8
+terms and one branch. Every job is timed against the port budgets only, so
+paths between units are not timed after placement.
+
+No netlist simulation of a top that contains every unit has been run. The
+smallest such top is the one-branch build with the engine at `CFG_REDUCED`,
+which is more than 2.5 million cells, because one branch alone is about 2.3
+million cells in `make synth` (module cells times instances). That is too
+large to synthesize flat and simulate at gate level in Icarus in one working
+session, so the reset check runs on each job's netlist instead.
+
 ## Known issues
 
 | Issue | Reason |
@@ -245,7 +350,7 @@ and was not synthesized again.
 | Sequencer and store corner cases | The coefficient store commits about 44 clocks after the slot end and the bank flips 65 clocks after it, so a coefficient read in between shows the new coefficients beside the old table (software commands are refused then). A build's commit is recognized because a slot commit never targets the current half. A trip still high in the first two clocks of a slot that starts right after a stop is seen by that slot. `ENG_SLOT_STATUS.BUSY` reads low for one clock when a rollback wait delays the next slot. Build slots delay every requesting branch by one slot (review finding E4). |
 | Scheduler limits | Decide strobes must be at least two clocks apart (an assertion checks it). The formal proof covers a bound of 4 only, and a lowered bound serves overdue branches oldest first. "Within 5%" of a share is read as within 5 percentage points. |
 | Capture unit details | A refused start and a read of a buffer that is not consuming are assertion failures and are not tested. `obs_data` is written in clocks where `obs_valid` is low (the capture is then refused). `ENG_CAP_HOLD` is read when a buffer is released, not at the start. The 2048 x 39 macros leave 14 of every 78 bits unused. |
-| Whole-design timing not closed after placement | `make synth` times the whole design before placement only (ideal clock, no wire delays or fan-out buffering, slow corner). `make pnr` does not exist yet. |
+| Whole-design timing not closed after placement | `make synth` times the whole design before placement only (ideal clock, no wire delays or fan-out buffering, slow corner). `make pnr` lays out units and sub-modules one at a time against port budgets, leaves out the parts listed under Place and route, and had not finished every job when this table was written. No top-level netlist simulation has been run. |
 | Area | The default build with the engine is 10.1 million cells plus 452 macros in synthesis, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The engine is about 910,000 cells, most in the accumulator (522,000) and alignment (233,000). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
 | Operator separation needs the interconnect | `pprot` separates the host from the operators, and the group assignment separates carriers, but APB4 carries no manager identity, so the SoC interconnect or MPU must keep each operator's software in its own window. |
 | No APB time-out | A memory window that never answers would hang the transfer. The units behind the windows always answer. |
