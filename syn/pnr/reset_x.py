@@ -41,7 +41,18 @@ def read_ports(netlist, top):
     return ports
 
 
-def testbench(top, ports):
+def read_data_bits(job):
+    data = {}
+    for line in (PNR / "reset_x_data.tsv").read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        name, port, msb, lsb, _reason = line.split("\t")
+        if name == job:
+            data.setdefault(port, []).append((int(msb), int(lsb)))
+    return data
+
+
+def testbench(top, ports, data):
     names = {name for _, name, _ in ports}
     if "clk" not in names:
         raise Failure(f"{top} has no clk port")
@@ -60,15 +71,25 @@ def testbench(top, ports):
     connections = ",\n".join(f"    .{name}({name})" for _, name, _ in ports)
     lines += [f"  {top} dut (", connections, "  );", "", "  always #1 clk = ~clk;", ""]
 
-    # Report every output that holds an X or Z bit
+    # Report every output that holds an X or Z bit outside its data fields
     lines.append("  task check(input [8*24-1:0] when);")
     lines.append("    begin")
-    for direction, name, _ in ports:
+    for direction, name, width in ports:
         if direction == "output":
-            lines.append(f"      if (^{name} === 1'bx) begin")
+            mask = (1 << width) - 1
+            for msb, lsb in data.pop(name, []):
+                if msb >= width or lsb > msb:
+                    raise Failure(f"data bits {msb}:{lsb} outside port {name}")
+                mask &= ~(((1 << (msb - lsb + 1)) - 1) << lsb)
+            if mask == 0:
+                continue
+            checked = name if mask == (1 << width) - 1 else f"({name} & {width}'h{mask:x})"
+            lines.append(f"      if (^{checked} === 1'bx) begin")
             lines.append(f"        $display(\"reset_x: %0s: {name} = %b\", when, {name});")
             lines.append("        unknown = unknown + 1;")
             lines.append("      end")
+    if data:
+        raise Failure(f"data bits listed for ports that {top} lacks: {' '.join(data)}")
     lines += ["    end", "  endtask", ""]
 
     # Hold reset with idle inputs, release it and check twice
@@ -111,7 +132,10 @@ def main():
     work = (args.out / args.job / "reset_x").resolve()
     work.mkdir(parents=True, exist_ok=True)
     ports = read_ports(netlist, top)
-    (work / "reset_x_tb.v").write_text(testbench(top, ports))
+    data = read_data_bits(args.job)
+    if data:
+        log(f"{args.job}: data fields not checked: {', '.join(data)} (syn/pnr/reset_x_data.tsv)")
+    (work / "reset_x_tb.v").write_text(testbench(top, ports, dict(data)))
     log(f"{args.job}: {top}, {len(ports)} ports, netlist {netlist}")
 
     # Compile and run in Icarus
