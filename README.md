@@ -272,7 +272,10 @@ PNR_CORES=2`.
 Verilog with the platform's RVT cell models, `empty.v` and the macro models
 of `syn/pnr/sim/fake_macros.v`. Every register starts at X and every input is
 held at zero. Reset is held for 200 clocks and released, and the job fails if
-any output bit is X or Z one clock or 100 clocks after the release.
+any output bit is X or Z one clock or 100 clocks after the release. Read data
+from a RAM whose contents are not reset is not checked, and each such field is
+listed with its reason in `syn/pnr/reset_x_data.tsv` (the coefficient banks'
+LUT entries and the capture words).
 
 Results of the jobs that have finished, from `make pnr-check`. Each finished
 job also passed its reset check. Times are the sum of the flow's steps on two
