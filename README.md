@@ -238,12 +238,12 @@ routes in one run, so `make pnr` lays it out in jobs of about 30,000 cells or
 fewer. Each job is one unit, one repeated sub-module or the remainder of a
 unit, listed in `syn/pnr/jobs.tsv`, and every job runs the stock flow of
 `$FLOW_HOME` from the same `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`.
-The constraints are those of `make synth` with a propagated clock: 368.64 MHz,
-input and output delays of 20% of the period with separate minimum delays
-(50 ps on inputs, -20 ps on outputs) on every port, and the slow (WC) and fast
-(BC) corners. The reset input is timed like any other input, because each
-unit receives it from the synchronizer's last flip-flop, so the constraints
-hold no timing exception.
+The clock is 368.64 MHz, and every port has input or output delays of 20% of
+the period with separate minimum delays (50 ps on inputs, -20 ps on outputs),
+as in `make synth`. Each job is timed at the slow (WC) and fast (BC) corners
+with a propagated clock. Unlike `make synth`, the reset input is timed like
+any other input, because each unit receives it from the synchronizer's last
+flip-flop, so the constraints hold no timing exception.
 
 Units whose sizes come from `sdf_pkg::cfg_t` are laid out at reduced sizes
 through a thin wrapper in `syn/pnr`, which uses `sdf_pnr_pkg::CFG_REDUCED`
@@ -261,8 +261,9 @@ block's LEF and one timing model per corner.
 | `make pnr-check` | Runs `syn/pnr/check_reports.py` on every job |
 
 `syn/pnr/check_reports.py` prints the table below and fails on a missing
-report or section, an unrouted net, a router DRC violation, or a negative
-setup or hold slack at either corner. You can name jobs to check only those.
+report or section, an unrouted net, a router DRC violation, a negative setup
+or hold slack at either corner, or a failed reset check. You can name jobs to
+check only those.
 Each job keeps its results in `build/flow/pnr/<job>`, and a job that is run
 again continues from its last finished step. On a shared machine, pin and
 limit the run, for example `taskset -c 6,7 make pnr PNR_PARALLEL=1
@@ -277,11 +278,11 @@ from a RAM whose contents are not reset is not checked, and each such field is
 listed with its reason in `syn/pnr/reset_x_data.tsv` (the coefficient banks'
 LUT entries and the capture words).
 
-Results of the jobs that have finished, from `make pnr-check`. Each finished
-job also passed its reset check. Times are the sum of the flow's steps on two
-cores of a shared machine whose load stayed near four times its core count, so
-an unloaded machine needs less. The jobs marked as not yet run were still
-queued.
+The table holds the results from `make pnr-check`. Slacks are the worst path
+of each job in picoseconds. Times are the sum of the flow's steps on two
+cores of a shared machine whose load stayed near four times its core count,
+so an unloaded machine needs less. The jobs marked as not yet run were still
+queued, with their cell counts from the flow's synthesis where it had run.
 
 | Job | Unit and sizes | Module | Cells | Macros | Area (um2) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | Unrouted | Time |
 |---|---|---|---|---|---|---|---|---|---|---|
