@@ -32,9 +32,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(FAKE_LIBS) $(PNR_BLOCK_BC_LIBS)
 
 # Constant tables
-# The LUT builder's node powers are a 16,384-bit constant table that synthesis
-# turns into logic, so the limit on inferred memories is raised for that job.
-ifeq ($(PNR_JOB),lut_builder)
+# The LUT builder's node powers (16,384 bits) and the upconverter's sine and
+# cosine tables (4,608 bits) are constant tables that synthesis turns into
+# logic, so the limit on inferred memories is raised for those jobs.
+ifneq ($(filter $(PNR_JOB),lut_builder cfr_upconvert),)
 export SYNTH_MEMORY_MAX_BITS = 16384
 endif
 
