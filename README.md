@@ -299,14 +299,14 @@ queued, with their cell counts from the flow's synthesis where it had run.
 | `comb_group_limit` | Carrier combiner, group power limit | `sdf_comb_group_limit` | not yet run (18,901 in synthesis) | | | | | | | |
 | `cfr_alloc` | CFR pulse allocator | `sdf_cfr_alloc` | not yet run (716 in synthesis) | | | | | | | |
 | `cfr_interp` | CFR peak detector, 4x interpolator | `sdf_cfr_interp` | not yet run (28,034 in synthesis) | | | | | | | |
-| `cfr_peak_local` | CFR peak detector, local maxima | `sdf_cfr_peak_local` | not yet run | | | | | | | |
-| `cfr_nms` | CFR peak detector, merge window | `sdf_cfr_nms` | not yet run | | | | | | | |
-| `cfr_excess` | CFR peak detector, excess and group split | `sdf_cfr_excess` | not yet run | | | | | | | |
+| `cfr_peak_local` | CFR peak detector, local maxima | `sdf_cfr_peak_local` | not yet run (35,456 in synthesis) | | | | | | | |
+| `cfr_nms` | CFR peak detector, merge window | `sdf_cfr_nms` | not yet run (5,664 in synthesis) | | | | | | | |
+| `cfr_excess` | CFR peak detector, excess and group split | `sdf_cfr_excess` | not yet run (41,559 in synthesis) | | | | | | | |
 | `cfr_cpg` | Cancellation pulse generator, one of 8 per stage | `sdf_cfr_cpg` | not yet run | | | | | | | |
 | `cfr_budget` | CFR EVM budget gate, one of 4 per stage | `sdf_cfr_budget` | not yet run | | | | | | | |
 | `cfr_upconvert` | Cancellation pulse generators, upconversion | `sdf_cfr_upconvert` | not yet run | | | | | | | |
 | `align_lane` | Alignment, one of 16 MAC lanes | `sdf_align_lane` | not yet run | | | | | | | |
-| `align_gain` | Alignment, complex gain and inverse | `sdf_align_gain` | not yet run | | | | | | | |
+| `align_gain` | Alignment, complex gain and inverse | `sdf_align_gain` | not yet run (200 in synthesis) | | | | | | | |
 | `align_interp` | Alignment, fractional delay | `sdf_align_interp` | not yet run | | | | | | | |
 | `align_peak` | Alignment, peak search | `sdf_align_peak` | not yet run | | | | | | | |
 | `align_error` | Alignment, error stream | `sdf_align_error` | not yet run | | | | | | | |
