@@ -64,7 +64,7 @@ MUTANT_ARGS ?=
 .PHONY: $(addprefix elab-,$(BUILDS))
 
 help:
-	@echo "targets: lint test coverage elab synth formal mutants cfr-study"
+	@echo "targets: lint test coverage elab synth formal mutants cfr-study pnr"
 	@echo "  lint     Verilator -Wall and slang on every shipped build"
 	@echo "  test     every cocotb test under dv/tests, instrumented for coverage unless COVERAGE=0"
 	@echo "  coverage line, branch and cover-point coverage of rtl/ from the runs of make test"
@@ -73,6 +73,7 @@ help:
 	@echo "  formal   SymbiYosys proofs of $(FORMAL_PROOFS)"
 	@echo "  mutants  mutation runs of $(MUTANT_TABLE)"
 	@echo "  cfr-study  one part of the CFR float study, CFR_STUDY_PART=$(CFR_STUDY_PART)"
+	@echo "  pnr      OpenROAD layout of every job of syn/pnr/jobs.tsv (pnr-job JOB=<name> for one)"
 
 # List the shipped builds for CI
 builds:
@@ -153,3 +154,38 @@ mutants:
 # Run one part of the CFR study in the float model
 cfr-study:
 	PYTHONPATH=dv $(PYTHON) dv/nr/cfr_study.py $(CFR_STUDY_PART)
+
+# Layout
+# Each job of syn/pnr/jobs.tsv is one unit or sub-module laid out alone, and
+# make pnr runs them PNR_PARALLEL at a time, each on PNR_CORES cores.
+PNR_DIR := $(BUILD)/pnr
+PNR_CORES ?= $(shell nproc)
+PNR_PARALLEL ?= 2
+PNR_JOBS := $(shell awk '!/^\#/ && NF {print $$1}' syn/pnr/jobs.tsv)
+PNR_BLOCK_ORDER := $(shell awk -F'\t' '!/^\#/ && NF && $$5 != "-" {count = split($$5, blocks, ","); \
+  for (item = 1; item <= count; item++) print "pnr-run-" $$1 ":pnr-run-" blocks[item]}' syn/pnr/jobs.tsv)
+
+.PHONY: pnr pnr-job pnr-check $(addprefix pnr-run-,$(PNR_JOBS))
+
+pnr:
+	@echo "pnr: $(words $(PNR_JOBS)) jobs, $(PNR_PARALLEL) at a time on $(PNR_CORES) cores each"
+	$(MAKE) --no-print-directory -k -j$(PNR_PARALLEL) $(addprefix pnr-run-,$(PNR_JOBS)) || true
+	$(PYTHON) syn/pnr/check_reports.py --out $(PNR_DIR)
+
+pnr-job:
+	@test -n "$(JOB)" || { echo "pnr: set JOB to one of: $(PNR_JOBS)"; exit 1; }
+	$(MAKE) --no-print-directory pnr-run-$(JOB)
+	$(PYTHON) syn/pnr/check_reports.py --out $(PNR_DIR) $(JOB)
+
+# Lay out the blocks of a job before the job
+$(foreach pair,$(PNR_BLOCK_ORDER),$(eval $(subst :,: ,$(pair))))
+
+# Lay out one job and simulate its netlist through reset
+$(addprefix pnr-run-,$(PNR_JOBS)): pnr-run-%:
+	@mkdir -p $(PNR_DIR)
+	$(PYTHON) syn/pnr/run_job.py $* --out $(PNR_DIR) --cores $(PNR_CORES)
+	$(PYTHON) syn/pnr/reset_x.py $* --out $(PNR_DIR)
+
+# Check the reports of every job
+pnr-check:
+	$(PYTHON) syn/pnr/check_reports.py --out $(PNR_DIR)
