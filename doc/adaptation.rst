@@ -382,6 +382,8 @@ specification*, section Engine branch registers) show the values below, and
      - Value
    * - ``ENG_BR_OUTCOME``
      - ``CODE`` is the outcome, and ``COUNT`` is one more than before.
+       ``CLAMPED`` is the builder's ``clamped`` if the builder sent its
+       ``done`` in the slot, else 0.
    * - ``ENG_BR_DELAY``, ``ENG_BR_INV_GAIN_RE``, ``ENG_BR_INV_GAIN_IM``
      - ``align_result`` if alignment sent its ``done`` in the slot, else 0.
    * - ``ENG_BR_X_ENERGY_LO`` to ``ENG_BR_E_ENERGY_HI``
@@ -394,7 +396,7 @@ specification*, section Engine branch registers) show the values below, and
      - Live from ``coef_state`` of the solver and the sequencer's
        ``BUILD_BUSY``.
 
-A build records only ``CODE`` and ``COUNT``, and the other readback
+A build records only ``CODE``, ``COUNT`` and ``CLAMPED``, and the other readback
 registers keep the values of the last adaptation slot. The error power of a
 slot is ``Ee`` of the accumulator, and the solver forms ``ENG_BR_NERR``
 from it.
@@ -500,21 +502,29 @@ LUT entries beyond the signal
 
 A solve fits the LUTs only up to the largest amplitude in its slot's
 stream, at LUT index ``K`` over the stream samples ``n = 3`` to
-``Nu + 2``. The slot's table follows the polynomial up to the node limit
-``L``, a fixed margin of nodes above ``K + 1``, and every LUT holds its
-entry of node ``L`` above it. The margin is there because the signal
-outside the capture has larger peaks than the capture, and a gain held
-flat just above ``K + 1`` costs ACLR on them. The limit is kept with the
-committed coefficients, so a later software build of them gives the same
-table. *Adaptation engine*, section LUT builder, gives the rule and the
-margin.
+``Nu + 2``, so the fit node ``K + 1`` is the highest node that the fit
+saw. The slot's table follows the polynomial up to the node limit ``L``,
+a fixed margin of nodes above the fit node, and every LUT holds its entry
+of node ``L`` above it. The margin is there because the signal outside the
+capture has larger peaks than the capture, and a gain held flat just above
+the fit node costs ACLR on them. An entry above the fit node that the
+polynomial drives past the entry range is clamped to the largest magnitude
+in its own phase and counted, and the slot goes on. A clamped entry at or
+below the fit node ends the slot as diverging. The fit node is kept with
+the committed coefficients, so a later software build of them gives the
+same table. *Adaptation engine*, section LUT builder, gives the rule and
+the margin.
 
 Once a table has passed its trial, nothing reopens the trial when the
 signal grows. If the signal then reaches amplitudes above the table's
 limit, the table stays in use and gives those amplitudes the gain of its
-limit node. Later slots on the branch can be refused as clipped, trip the
-branch or end diverging until a solve fits the louder signal, or until you
-roll the branch back, build new coefficients or write them.
+limit node. The next slot on the branch captures the louder signal, fits
+it up to its own fit node and swaps in a table for it, so the branch
+adapts to the louder signal within the slots that follow. This holds only
+while the louder observation stays below the capture's clip level, because
+a clipped capture is refused and, outside a trial, nothing rolls the table
+back. You must therefore set ``ENG_CLIP`` for the loudest signal that the
+branch can carry.
 
 Linear gain hold
 ~~~~~~~~~~~~~~~~

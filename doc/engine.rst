@@ -149,14 +149,19 @@ file.
      - ``fp32_t``, ``eps`` of the last ``OP_SOLVE``, held until the next
        ``OP_SOLVE`` starts
    * - ``sdf_solver``
-     - ``commit_limit``, ``node_limit``
+     - ``commit_fit``, ``fit_node``
      - in, out
-     - node limit ``L`` of the slot, stored by ``OP_COMMIT``, and the
-       stored ``L_b`` of every branch's current coefficients
+     - fit node ``F`` of the slot, stored by ``OP_COMMIT``, and the
+       stored ``F_b`` of every branch's current coefficients
    * - ``sdf_lut_builder``
-     - ``node_limit``
+     - ``fit_node``
      - in
-     - node limit ``L`` of the build, which ``sdf_engine`` chooses
+     - fit node ``F`` of the build, which ``sdf_engine`` chooses
+   * - ``sdf_lut_builder``
+     - ``clamped``
+     - out
+     - number of clamped entries of the last build, held from ``done``
+       until the next ``start``
    * - ``sdf_lut_builder``
      - ``ws_req``, ``ws_rsp``
      - out, in
@@ -215,8 +220,8 @@ Every unit has the same control interface. The sequencer sends
 branch, the capture buffer, the capture length in words and, for the
 solver, the operation. The builder's start carries the operation that left
 the coefficients in the workspace, ``OP_SOLVE`` in an adaptation slot and
-``OP_LOAD`` in a build slot, and ``sdf_engine`` picks the builder's node
-limit from it (see `LUT builder`_). The unit answers with
+``OP_LOAD`` in a build slot, and ``sdf_engine`` picks the builder's fit
+node from it (see `LUT builder`_). The unit answers with
 ``sdf_pkg::eng_done_t``, ``done`` high for one clock with the outcome. A unit accepts a start only
 while it is idle. ``cancel`` high for one clock stops the unit at once, and
 it then returns to idle without a ``done``. ``cancel`` is used for a
@@ -253,7 +258,7 @@ the DPD lags of the branch, in the clock of ``start`` and holds them until
      - ``OUTCOME_DIVERGING``
      - solver, builder
      - The step exceeded its limit, a value was not finite, or a LUT entry
-       saturated (see `LUT builder`_).
+       at or below the fit node was clamped (see `LUT builder`_).
    * - 3
      - ``OUTCOME_ALIGN_WEAK``
      - alignment
@@ -1283,10 +1288,10 @@ holds term ``t`` of half ``h`` of branch ``b``, and a per-branch bit
 ``CUR`` names the current half. Each branch also has the flags
 ``C_VALID``, ``PREV_VALID`` and ``COMPARE_PENDING`` and the value
 ``eps_ref``, all reset to zero, with ``CUR`` reset to 0. Each half of every
-branch also keeps a node limit (6 bits, reset to 63), and ``L_b`` on
-``node_limit`` is the limit of the current half. A rollback therefore
-returns to the limit of the previous coefficients with them. The limit
-cannot be read over APB.
+branch also keeps a fit node (6 bits, reset to 63), and ``F_b`` on
+``fit_node`` is the fit node of the current half. A rollback therefore
+returns to the fit node of the previous coefficients with them. The fit
+node cannot be read over APB.
 
 .. list-table:: Operations on the coefficient store
    :header-rows: 1
@@ -1301,17 +1306,17 @@ cannot be read over APB.
        builder, with no update and no gain hold
    * - ``OP_COMMIT`` after a slot
      - copies workspace ``940 .. 979`` into the other half, stores
-       ``commit_limit`` (the slot's ``L``, see `LUT builder`_) as its limit, flips
+       ``commit_fit`` (the slot's ``F``, see `LUT builder`_) as its fit node, flips
        ``CUR``, sets ``PREV_VALID`` to the old ``C_VALID``, sets ``C_VALID``
        and ``COMPARE_PENDING`` and stores ``eps_ref``
    * - ``OP_COMMIT`` after a software build
-     - keeps ``CUR``, the coefficients and their limit, ``C_VALID`` and
+     - keeps ``CUR``, the coefficients and their fit node, ``C_VALID`` and
        ``eps_ref``, and clears ``PREV_VALID`` and ``COMPARE_PENDING``
    * - ``OP_ROLLBACK`` (engine or ``BR_CMD.ROLLBACK``)
      - flips ``CUR`` and clears ``PREV_VALID`` and ``COMPARE_PENDING`` if
        ``PREV_VALID`` is set, and clears ``C_VALID`` otherwise
    * - host write of the current half
-     - writes the part, sets the limit of the current half to 63, sets
+     - writes the part, sets the fit node of the current half to 63, sets
        ``C_VALID``, clears ``PREV_VALID`` and ``COMPARE_PENDING``
    * - software swap of a LUT bank (``BR_CMD.SWAP``)
      - clears ``C_VALID``, ``PREV_VALID`` and ``COMPARE_PENDING``
@@ -1431,50 +1436,100 @@ The builder evaluates, for each DPD branch term ``j`` and node ``i``,
 
 with ``c`` read from workspace ``940 .. 979``. Only terms below both ``B``
 and ``CFG.max_basis`` take part, and a basis entry with ``j`` above 11
-feeds no LUT. A term with no basis entry gives a LUT of zeros. Each part of
-``acc`` is multiplied by ``2^16`` (an exponent change, exact in a float64
-model) and rounded to the nearest integer, ties to even. The rounded value
-is then compared with the range, so a value above 131,071 or below
--131,072 is clamped and marks saturation. Note that ``-2 - 2^-17`` rounds
-to -131,072 and fits, while ``2 - 2^-17`` rounds to 131,072 and saturates.
-An infinite part clamps and saturates. A NaN also marks saturation and is
-written as zero.
+feeds no LUT. A term with no basis entry gives a LUT of zeros.
 
-Nodes above the node limit ``L`` hold the entry of node ``L``, because
-``alpha`` stops at ``L / 64``. Every entry above ``L`` is therefore a copy
-of the entry at ``L``, saturation included. ``sdf_engine`` sets ``L`` at
-the builder's ``start``:
+Each part of ``acc`` is multiplied by ``2^16`` (an exponent change, exact
+in a float64 model) and rounded to the nearest integer, ties to even. If
+both rounded parts lie in the range -131,072 to 131,071, they are the
+entry. Note that ``-2 - 2^-17`` rounds to -131,072 and fits, while ``2 -
+2^-17`` rounds to 131,072 and does not. An entry with a part outside the
+range is clamped, which scales both parts by one factor and so keeps the
+phase:
 
 .. code-block:: text
 
-   L = min(K + 1 + M, 63)  build after OP_SOLVE (adaptation slot), M = 12
-   L = L_b                 build after any other operation (software build)
+   m     = max(|acc.re|, |acc.im|)
+   f     = fl(C * recip(m))                      C = 131071 / 65536
+   e.re  = clamp(round_even(fl(acc.re * f) * 2^16), -131071, 131071)
+   e.im  = clamp(round_even(fl(acc.im * f) * 2^16), -131071, 131071)
+
+with ``recip`` as in `Reciprocal and reciprocal square root`_. ``C`` is
+exact in FP32, and ``m`` is then at least ``2 - 2^-17``, so ``recip``
+always gets a positive normal input. A part that is NaN or whose magnitude
+is ``2^126`` or more, infinity included, makes the entry invalid instead,
+and an invalid entry is written as zero in both parts.
+
+Two nodes bound the table. The fit node ``F`` is the highest node that the
+solve saw. Nodes above the node limit ``L`` hold the entry of node ``L``,
+because ``alpha`` stops at ``L / 64``, so every entry above ``L`` is a
+copy of the entry at ``L``, clamping included. ``sdf_engine`` sets ``F``
+at the builder's ``start``, and the builder derives ``L`` from it:
+
+.. code-block:: text
+
+   F = min(K + 1, 63)    build after OP_SOLVE (adaptation slot)
+   F = F_b               build after any other operation (software build)
+   L = min(F + M, 63)    M = 12
 
 with ``K`` the peak node of the slot's accumulation (``peak_node``), ``M``
-the node margin (``sdf_pkg::LUT_NODE_MARGIN``) and ``L_b`` the node limit
+the node margin (``sdf_pkg::LUT_NODE_MARGIN``) and ``F_b`` the fit node
 stored with the current coefficients of the branch (see `Coefficient
-store`_). The solve sees no amplitude above node ``K + 1``, the upper node
-of the interpolation at index ``K``. Far above it the polynomial is an
-extrapolation, and with a strongly compressing PA it passes the entry range
-once the loop has converged, which would refuse every later slot. Holding
-the entry of node ``L`` instead gives a larger amplitude the gain of the
-node limit. A software build of coefficients that a slot committed
-therefore writes the slot's table bit for bit, and coefficients that
-software wrote use every node.
+store`_). ``K + 1`` is the upper node of the interpolation at index ``K``,
+so the actuator reads no node above ``F`` for any sample of the slot's
+stream.
 
-The margin keeps the polynomial for ``M`` nodes above ``K + 1`` because
+Each entry counts toward ``clamped`` and the outcome as follows, and the
+build ends with ``OUTCOME_DIVERGING`` if any entry calls for it:
+
+.. list-table:: Entries and the build outcome
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Entry at node ``i``
+     - Counted in ``clamped``
+     - Outcome of the build
+   * - fits
+     - no
+     - ``OUTCOME_OK``
+   * - clamped, ``i > F``
+     - yes
+     - ``OUTCOME_OK``
+   * - clamped, ``i <= F``
+     - yes
+     - ``OUTCOME_DIVERGING``
+   * - invalid, any node
+     - no
+     - ``OUTCOME_DIVERGING``
+
+``clamped`` counts every clamped entry that was written, the copies
+above ``L`` included, so it is at most 768. It reads zero from the clock
+after ``start`` and takes its final value in the clock of ``done``. A
+``cancel`` leaves it at a partial count, and the sequencer records it
+with the outcome (*Job sequencing and adaptation rules*, section Readback
+and events).
+
+Above ``F`` the polynomial is an extrapolation. A strongly compressing PA
+asks for a gain that grows fast near the top of the signal, so once the
+loop has converged the polynomial can pass the entry range a few nodes
+above ``F``, which a signal with larger peaks than the capture will reach.
+The clamp gives those nodes the largest gain the entry allows, in the
+phase that the polynomial gives, and adaptation goes on. Within the range
+that the solve saw, a clamped entry means the fit itself asks for more gain
+than the table holds, which is divergence. A software build of
+coefficients that a slot committed uses the slot's ``F`` and therefore
+writes the slot's table bit for bit, and coefficients that software wrote
+have ``F_b = 63``, so any clamped entry refuses their build.
+
+The margin ``M`` keeps the polynomial for 12 nodes above ``F`` because
 the signal outside the capture has larger peaks than the capture, and a
-gain held flat just above ``K + 1`` costs ACLR on those peaks. On the
-top-level closed-loop test with ``M = 0``, branch 1 lowered its ACLR by
-only 17.3 dB in ten adaptations. The value 12 is the smallest of 0, 4, 8,
-12, 16 and 24 with which the reference model's loop (ten adaptations from
-identity, 2,048-sample captures, the four PA models of the closed-loop
-test) lowered the ACLR by at least 20 dB on every branch both with captures
-at random positions and with one fixed capture position per branch. With
-``M = 12`` and a fixed capture position it lowered the ACLR by at least
-25.4 dB (``test_model_loop_same_capture``). With no limit (``L = 63``)
-branch 3 ended 11 of 16 slots diverging, because its entries at nodes 62
-and 63 saturate, although its peak nodes stayed between 26 and 35.
+gain held flat just above ``F`` costs ACLR on those peaks. For a
+noise-like signal the largest amplitude of a slot of 147,456 clocks lies
+about 29% above the largest amplitude of a 2,048-sample capture, which is
+9 nodes at ``F = 31`` and 12 nodes at ``F = 42``. Above ``L`` the gain is
+held, so a louder signal than any capture so far (a carrier enabled on the
+branch) meets the gain of node ``L`` and not an extrapolation dozens of
+nodes long. Its own captures then have a higher ``K``, and the following
+slots fit it. At ``K`` of 50 or more ``L`` is 63, and only the clamp acts.
 
 The entries are written in the order ``j = 0 .. 11``, ``i = 0 .. 63``, I
 before Q, through the engine port of the branch's coefficient bank
@@ -1482,10 +1537,9 @@ before Q, through the engine port of the branch's coefficient bank
 i[5:0], part}``, following the handshake of *DPD and PA protection*,
 section Coefficient bank. The builder presents the next write in the clock
 after ``ready``, and it never withdraws a request before its ``ready``.
-After the last write the builder reports ``OUTCOME_DIVERGING`` if any entry
-saturated, and ``OUTCOME_OK`` otherwise, so a saturated table is written
-but never swapped in. ``done`` is high in the clock after the ``ready`` of
-the last write.
+After the last write the builder reports the outcome of the table above,
+so a diverging table is written but never swapped in. ``done`` is high in
+the clock after the ``ready`` of the last write.
 
 A response with ``error`` set stops the build, and ``done`` follows in the
 next clock with ``OUTCOME_DIVERGING``. No further write is presented. On
@@ -1504,8 +1558,12 @@ adder result of each node returns exactly when its next term issues. A
 group therefore takes four clocks per basis term of its LUT, and one step
 with a zero coefficient when the LUT has none. The powers ``P[k]`` are a
 constant table that the RTL derives from the recurrence above when it is
-elaborated. The finished entries wait in a queue of 16, and a group issues
-only when the queue has room for it.
+elaborated. Every sum then goes both to the rounding and to the clamp,
+which forms ``m``, ``recip(m)`` and the three products in FP32 units of
+its own, and the entry takes the clamped parts when a rounded part falls
+outside the range. The finished entries wait in a queue, and a group issues
+only when the queue has room for it, so the longer pipeline costs no
+throughput.
 
 Timing
 ~~~~~~
@@ -1585,7 +1643,8 @@ sequencer.
      - Type and use
    * - ``cmd``, ``evt``
      - in, out
-     - ``eng_cmd_t`` from the sequencer, ``eng_evt_t`` to it
+     - ``eng_cmd_t`` from the sequencer, ``eng_evt_t`` to it, which also
+       carries the builder's ``clamped``
    * - ``eng_cfg``, ``sched_cfg``, ``cap_cfg``
      - in
      - settings of the engine units, the scheduler (weights and bound) and

@@ -1047,10 +1047,11 @@ Coefficient store).
    * - ``0x08``
      - ``ENG_BR_OUTCOME``
      - RO
-     - ``CODE`` (3:0), ``COUNT`` (31:16)
+     - ``CODE`` (3:0), ``CLAMPED`` (13:4), ``COUNT`` (31:16)
      - 0
-     - Outcome of the last slot or build, and the number of outcomes
-       recorded, wrapping at 65,536.
+     - Outcome of the last slot or build, the number of LUT entries that
+       its build clamped (see *Adaptation engine*, section LUT builder),
+       and the number of outcomes recorded, wrapping at 65,536.
    * - ``0x0C``
      - ``ENG_BR_DELAY``
      - RO
@@ -1125,7 +1126,7 @@ without error. An accepted ``BUILD`` reaches the job sequencer in access
 clock 4 and ``BUILD_BUSY`` is high from the next transfer on. The sequencer
 runs the build when the engine is next free between slots. The build
 expands the current coefficients with the basis table and
-``ENG_BASIS_COUNT`` that the sequencer takes once the bank is free. If every entry fits, it swaps the
+``ENG_BASIS_COUNT`` that the sequencer takes once the bank is free. If its outcome is ok, it swaps the
 banks as a software swap would, except that ``C_VALID`` stays set, so
 ``PREV_VALID`` and ``COMPARE_PENDING`` clear. The outcome (ok or diverging) is
 recorded, and ``BUILD_BUSY`` falls when the swap has completed or the build
