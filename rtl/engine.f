@@ -3,6 +3,8 @@ rtl/engine/sdf_solver_pkg.sv
 rtl/engine/sdf_fp_mul.sv
 rtl/engine/sdf_fp_add.sv
 rtl/engine/sdf_fp_from_uint.sv
+rtl/engine/sdf_fp_newton_update.sv
+rtl/engine/sdf_fp_newton_finish.sv
 rtl/engine/sdf_fp_recip.sv
 rtl/engine/sdf_fp_rsqrt.sv
 rtl/engine/sdf_solver_ctrl_delay.sv

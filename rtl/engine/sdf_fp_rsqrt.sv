@@ -2,7 +2,10 @@
 
 module sdf_fp_rsqrt (
     input  logic           clk,
+    // Assertions sample rst_n in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
     input  logic           rst_n,
+    /* verilator lint_on SYNCASYNCNET */
     input  logic           flush,
     input  logic           valid_in,
     input  sdf_pkg::fp32_t a,
@@ -47,8 +50,6 @@ module sdf_fp_rsqrt (
     fp32_t square;
     fp32_t half_delayed;
     fp32_t scaled;
-    fp32_t correction;
-    fp32_t root_delayed;
 
     sdf_fp_mul u_square (
         .clk(clk),
@@ -73,28 +74,14 @@ module sdf_fp_rsqrt (
         .y  (scaled)
     );
 
-    sdf_fp_add u_correction (
-        .clk     (clk),
-        .a       (THREE_HALVES),
-        .b       (scaled),
-        .subtract(1'b1),
-        .y       (correction)
-    );
-
-    sdf_delay #(
-        .T    (fp32_t),
-        .DELAY(2 * MUL_LATENCY + ADD_LATENCY)
-    ) u_root_delay (
-        .clk (clk),
-        .din (root_step[step]),
-        .dout(root_delayed)
-    );
-
-    sdf_fp_mul u_update (
-        .clk(clk),
-        .a  (root_delayed),
-        .b  (correction),
-        .y  (root_step[step+1])
+    sdf_fp_newton_update #(
+        .CONSTANT        (THREE_HALVES),
+        .ESTIMATE_LATENCY(2 * MUL_LATENCY)
+    ) u_update (
+        .clk      (clk),
+        .root     (root_step[step]),
+        .estimate (scaled),
+        .root_next(root_step[step+1])
     );
 
     sdf_delay #(
@@ -108,42 +95,18 @@ module sdf_fp_rsqrt (
   end
 
   // Apply the exponent
-  exp_t exp_last;
-  exp_t exp_out;
-
-  sdf_delay #(
-      .T    (exp_t),
-      .DELAY(STEPS * STEP_LATENCY)
-  ) u_exp_delay (
-      .clk (clk),
-      .din (exp_0),
-      .dout(exp_last)
+  sdf_fp_newton_finish #(
+      .LATENCY(RSQRT_LATENCY)
+  ) u_finish (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .valid_in (valid_in),
+      .exponent (exp_0),
+      .root     (root_step[STEPS]),
+      .valid_out(valid_out),
+      .y        (y)
   );
-
-  assign exp_out = exp_t'(root_step[STEPS][30:23]) - exp_last;
-
-  always_ff @(posedge clk) begin
-    if (root_step[STEPS][30:23] == 8'd0 || exp_out < 1) begin
-      y <= {root_step[STEPS][31], 31'd0};
-    end else begin
-      y <= {root_step[STEPS][31], exp_out[7:0], root_step[STEPS][22:0]};
-    end
-  end
-
-  // Track valid data, cleared by a flush
-  logic [RSQRT_LATENCY-1:0] valid_pipe;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_pipe <= '0;
-    end else if (flush) begin
-      valid_pipe <= '0;
-    end else begin
-      valid_pipe <= {valid_pipe[RSQRT_LATENCY-2:0], valid_in};
-    end
-  end
-
-  assign valid_out = valid_pipe[RSQRT_LATENCY-1];
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n)
