@@ -34,7 +34,15 @@ module sdf_ram_1r1w #(
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) !$isunknown({we, re}))
+  // Arm the checks after two rising edges
+  logic armed;
+
+  sdf_check_arm u_arm (
+      .clk  (clk),
+      .armed(armed)
+  );
+
+  assert property (@(posedge clk) armed |-> !$isunknown({we, re}))
   else $error("sdf_ram_1r1w: unknown control");
 `endif
 

@@ -29,22 +29,17 @@ module sdf_ram_sp #(
   end
 
 `ifndef SYNTHESIS
-  // Arm the checks after two rising edges. A simulation that starts with reset
-  // already low has no reset edge, so the controls hold random state until
-  // the first clock edge clears their registers.
-  int unsigned rising_edges;
+  // Arm the checks after two rising edges
+  logic armed;
 
-  initial rising_edges = 0;
+  sdf_check_arm u_arm (
+      .clk  (clk),
+      .armed(armed)
+  );
 
-  always @(posedge clk) begin
-    if (rising_edges < 2) begin
-      rising_edges <= rising_edges + 1;
-    end
-  end
-
-  assert property (@(posedge clk) rising_edges >= 2 && en |-> !$isunknown({we, addr}))
+  assert property (@(posedge clk) armed && en |-> !$isunknown({we, addr}))
   else $error("sdf_ram_sp: unknown control");
-  assert property (@(posedge clk) rising_edges >= 2 && en |-> 33'(addr) < 33'(DEPTH))
+  assert property (@(posedge clk) armed && en |-> 33'(addr) < 33'(DEPTH))
   else $error("sdf_ram_sp: address out of range");
 `endif
 

@@ -106,20 +106,15 @@ module sdf_mac_lane #(
   assign sum.im = {high_im, low_im};
 
 `ifndef SYNTHESIS
-  // Arm the check after two rising edges. A simulation that starts with reset
-  // already low has no reset edge, so the controls hold random state until
-  // the first clock edge clears their registers.
-  int unsigned rising_edges;
+  // Arm the checks after two rising edges
+  logic armed;
 
-  initial rising_edges = 0;
+  sdf_check_arm u_arm (
+      .clk  (clk),
+      .armed(armed)
+  );
 
-  always @(posedge clk) begin
-    if (rising_edges < 2) begin
-      rising_edges <= rising_edges + 1;
-    end
-  end
-
-  assert property (@(posedge clk) rising_edges >= 2 && clear |-> !add)
+  assert property (@(posedge clk) armed && clear |-> !add)
   else $error("sdf_mac_lane: clear and add together");
 `endif
 

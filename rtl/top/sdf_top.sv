@@ -205,20 +205,15 @@ module sdf_top #(
     assert (CFG.num_branches >= 1 && CFG.num_branches <= MAX_BRANCHES);
   end
 
-  // Arm the reset check after two rising edges. A simulation that starts with
-  // reset already low has no reset edge, so flops clear only at a clock edge,
-  // and a simulator may see a first edge at time zero.
-  int unsigned rising_edges;
+  // Arm the checks after two rising edges
+  logic armed;
 
-  initial rising_edges = 0;
+  sdf_check_arm u_arm (
+      .clk  (clk),
+      .armed(armed)
+  );
 
-  always @(posedge clk) begin
-    if (rising_edges < 2) begin
-      rising_edges <= rising_edges + 1;
-    end
-  end
-
-  assert property (@(negedge clk) rising_edges >= 2 && !rst_sync_n
+  assert property (@(negedge clk) armed && !rst_sync_n
     |-> s_axis_tready == '0 && !pready && dac_data == '0)
   else $error("sdf_top: port active in reset");
 `endif
