@@ -342,15 +342,20 @@ class BranchState:
     previous_valid: bool = False
     compare_pending: bool = False
     error_ref: int = 0
-    limits: list = field(default_factory=lambda: [63, 63])
+    fits: list = field(default_factory=lambda: [63, 63])
 
     def coefficients(self, count):
         return [fp32.from_cbits(self.halves[self.current][t] or 0) for t in range(count)]
 
     @property
+    def fit(self):
+        """F_b, the fit node of the current coefficients."""
+        return self.fits[self.current]
+
+    @property
     def limit(self):
-        """L_b, the node limit of the current coefficients."""
-        return self.limits[self.current]
+        """Node limit of the current coefficients."""
+        return limit_of_fit(self.fit)
 
 
 @dataclass
@@ -381,7 +386,7 @@ class Solver:
         old = state.halves[state.current][term] or 0
         shift = 32 * part
         state.halves[state.current][term] = (old & ~(0xFFFFFFFF << shift)) | ((word & 0xFFFFFFFF) << shift)
-        state.limits[state.current] = 63
+        state.fits[state.current] = 63
         state.valid = True
         state.previous_valid = False
         state.compare_pending = False
@@ -420,12 +425,12 @@ class Solver:
         self.last = None
         return OUTCOME_OK
 
-    def commit(self, branch, settings, workspace, limit=63):
+    def commit(self, branch, settings, workspace, fit=63):
         """Commit after an accepted solve of the same branch, otherwise no change.
 
         Terms from B to 39 are written with zero and the others from the
-        workspace, where the accepted solve left c_out. limit is the slot's
-        commit_limit, min(K + 1 + NODE_MARGIN, 63), and is kept with the new half.
+        workspace, where the accepted solve left c_out. fit is the slot's
+        commit_fit, min(K + 1, 63), and is kept with the new half.
         """
         # A BR_CMD.ROLLBACK strobe between the solve and the commit is taken not to void
         # the commit, because only OP_ROLLBACK and cancel are named for that.
@@ -436,7 +441,7 @@ class Solver:
         other = state.current ^ 1
         for t in range(MAX_BASIS):
             state.halves[other][t] = workspace.get(WS_COEF + t, 0) if t < settings.basis_count else 0
-        state.limits[other] = limit
+        state.fits[other] = fit
         state.current = other
         state.previous_valid = state.valid
         state.valid = True
@@ -612,23 +617,66 @@ def solve_clocks_bound(basis_count):
 
 # Build the LUTs
 
-# Fit 12 nodes above the slot's peak node. A capture rarely holds the largest peaks of the signal,
-# and on the strongest PA the polynomial passes the entry range only from about node 62.
+# Keep the polynomial 12 nodes above the fit node. A capture rarely holds the largest peaks of the
+# signal, and a gain held flat just above the fit node costs ACLR on them.
 NODE_MARGIN = 12
 
+ENTRY_MAX = 131071
+ENTRY_MIN = -131072
+CLAMP_SCALE = np.float32(131071 / 65536)
 
-def node_limit(op, peak_node, stored_limit):
-    """Node limit L of a build that follows op, from the slot's K or the branch's stored L_b."""
-    return min(peak_node + 1 + NODE_MARGIN, 63) if op == OP_SOLVE else stored_limit
+
+def fit_node(op, peak_node, stored_fit):
+    """Fit node F of a build that follows op, from the slot's K or the branch's stored F_b."""
+    return min(peak_node + 1, 63) if op == OP_SOLVE else stored_fit
 
 
-def build_luts(coefficients, basis, basis_count, limit=63):
-    """LUT entries (term, node, part) and whether any entry saturated.
+def limit_of_fit(fit):
+    """Node limit L, above which every LUT holds its entry of node L."""
+    return min(fit + NODE_MARGIN, 63)
 
-    Nodes above limit repeat the entry of node limit.
+
+def node_limit(op, peak_node, stored_fit):
+    """Node limit L of a build that follows op."""
+    return limit_of_fit(fit_node(op, peak_node, stored_fit))
+
+
+@dataclass
+class LutBuild:
+    entries: np.ndarray
+    outcome: int
+    clamped: int
+    limit: int
+    fit: int
+
+
+def _entry(acc):
+    """Entry parts of one sum, and whether the entry was clamped or is invalid."""
+    rounded = []
+    for value in acc:
+        if np.isnan(value) or abs(float(value)) >= 2.0 ** 126:
+            return (0, 0), False, True
+        rounded.append(_round_even_scaled(value, 16))
+    if all(ENTRY_MIN <= part <= ENTRY_MAX for part in rounded):
+        return tuple(rounded), False, False
+
+    # Scale both parts by one factor to keep the phase
+    m = max(abs(acc[0]), abs(acc[1]))
+    f = fp32.mul(CLAMP_SCALE, fp32.recip(np.float32(m)))
+    parts = tuple(min(max(_round_even_scaled(fp32.mul(value, f), 16), -ENTRY_MAX), ENTRY_MAX) for value in acc)
+    return parts, True, False
+
+
+def build_table(coefficients, basis, basis_count, fit=63, limit=None):
+    """LUT entries (term, node, part), outcome and clamped count of a build with fit node F.
+
+    Nodes above the node limit, min(F + NODE_MARGIN, 63) unless given,
+    repeat the entry of the limit node.
     """
+    limit = limit_of_fit(fit) if limit is None else limit
     entries = np.zeros((DPD_TERMS, 64, 2), dtype=np.int64)
-    saturated = False
+    outcome = OUTCOME_OK
+    clamped = 0
     for node in range(64):
         alpha = np.float32(min(node, limit) / 64)
         powers = [np.float32(1.0)]
@@ -641,15 +689,14 @@ def build_luts(coefficients, basis, basis_count, limit=63):
                     c = coefficients[t]
                     acc = (fp32.add(acc[0], fp32.mul(c[0], powers[basis[t][1]])),
                            fp32.add(acc[1], fp32.mul(c[1], powers[basis[t][1]])))
-            for part in range(2):
-                value = acc[part]
-                if np.isnan(value):
-                    saturated = True
-                    entries[term, node, part] = 0
-                    continue
-                rounded = _round_even_scaled(value, 16) if np.isfinite(value) else \
-                    (1 << 40 if value > 0 else -(1 << 40))
-                if rounded > 131071 or rounded < -131072:
-                    saturated = True
-                entries[term, node, part] = min(max(rounded, -131072), 131071)
-    return entries, saturated
+            entries[term, node], was_clamped, invalid = _entry(acc)
+            clamped += was_clamped
+            if invalid or (was_clamped and node <= fit):
+                outcome = OUTCOME_DIVERGING
+    return LutBuild(entries, outcome, clamped, limit, fit)
+
+
+def build_luts(coefficients, basis, basis_count, limit=63, fit=None):
+    """LUT entries and whether the build refuses, with the hold above limit and F = fit or limit."""
+    build = build_table(coefficients, basis, basis_count, limit if fit is None else fit, limit)
+    return build.entries, build.outcome != OUTCOME_OK

@@ -29,10 +29,12 @@ def ramp_entry(node):
 
 
 class BuildingSolver(engine.Solver):
-    """Solver followed by the LUT builder and the commit of the slot's node limit."""
+    """Solver followed by the LUT builder and the commit of the slot's fit node."""
 
     beyond = 0
+    fit = 63
     limit = 63
+    clamped = 0
     table = None
 
     def solve(self, branch, settings, accum, workspace):
@@ -40,26 +42,26 @@ class BuildingSolver(engine.Solver):
         if result.outcome != engine.OUTCOME_OK:
             return result
 
-        # Build with the slot's limit, and count the slots that every node would refuse
+        # Build with the slot's fit node, and count the slots whose polynomial passes the range above it
         coefficients = [fp32.from_cbits(workspace[engine.WS_COEF + t]) for t in range(settings.basis_count)]
-        self.limit = engine.node_limit(engine.OP_SOLVE, accum.peak_node, None)
-        self.table, saturated = engine.build_luts(coefficients, settings.basis, settings.basis_count,
-                                                  limit=self.limit)
-        if saturated:
-            result.outcome = engine.OUTCOME_DIVERGING
-            result.stage = f"LUT saturation with node limit {self.limit}"
+        self.fit = engine.fit_node(engine.OP_SOLVE, accum.peak_node, None)
+        build = engine.build_table(coefficients, settings.basis, settings.basis_count, fit=self.fit)
+        self.limit, self.table, self.clamped = build.limit, build.entries, build.clamped
+        if build.outcome != engine.OUTCOME_OK:
+            result.outcome = build.outcome
+            result.stage = f"LUT entry clamped at or below fit node {self.fit}"
             self.last = None
-        elif engine.build_luts(coefficients, settings.basis, settings.basis_count)[1]:
-            result.stage = f"saturation above node limit {self.limit} only"
+        elif engine.build_table(coefficients, settings.basis, settings.basis_count, fit=self.fit, limit=63).clamped:
+            result.stage = f"polynomial past the range above node limit {self.limit}"
             self.beyond += 1
         return result
 
     def commit(self, branch, settings, workspace):
-        return super().commit(branch, settings, workspace, limit=self.limit)
+        return super().commit(branch, settings, workspace, fit=self.fit)
 
 
 class HeldLoop(ModelLoop):
-    """Model loop with the builder, whose actuator reads the tables with their node limit."""
+    """Model loop with the builder, whose actuator reads the tables with their fit node."""
 
     def __post_init__(self):
         super().__post_init__()
@@ -69,8 +71,8 @@ class HeldLoop(ModelLoop):
 
     def dac(self, count=40000):
         state = self.solver.branches[0]
-        entries, _ = engine.build_luts(state.coefficients(self.basis_count), self.settings.basis, self.basis_count,
-                                       limit=state.limit)
+        entries = engine.build_table(state.coefficients(self.basis_count), self.settings.basis, self.basis_count,
+                                     fit=state.fit).entries
         u, _ = dpd.actuate(self.x[:count], entries[..., 0] + 1j * entries[..., 1], engine.default_lags())
         return u
 
@@ -90,46 +92,86 @@ def test_peak_node_of_stream():
 
 
 def test_limit_of_operation():
-    """A build after a solve uses K + 13 up to 63, and any other build the stored limit."""
+    """A build after a solve fits up to K + 1 and holds above K + 13, any other build uses the stored fit."""
+    assert engine.fit_node(engine.OP_SOLVE, 30, 63) == 31
+    assert engine.fit_node(engine.OP_SOLVE, 63, 12) == 63
+    assert engine.fit_node(engine.OP_LOAD, 0, 40) == 40
     assert engine.node_limit(engine.OP_SOLVE, 0, 63) == 13
     assert engine.node_limit(engine.OP_SOLVE, 30, 63) == 43
     assert engine.node_limit(engine.OP_SOLVE, 50, 63) == 63
     assert engine.node_limit(engine.OP_SOLVE, 49, 63) == 62
     assert engine.node_limit(engine.OP_SOLVE, 63, 12) == 63
-    assert engine.node_limit(engine.OP_LOAD, 0, 40) == 40
+    assert engine.node_limit(engine.OP_LOAD, 0, 40) == 52
 
 
-@pytest.mark.parametrize("limit", [20, 51, 52, 53, 63])
-def test_nodes_above_limit_hold(limit):
-    """Nodes above the limit repeat the entry of the limit, and only a saturated held entry refuses."""
-    entries, saturated = engine.build_luts(RAMP_COEFFICIENTS, RAMP_BASIS, 2, limit=limit)
+@pytest.mark.parametrize("fit", [8, 39, 40, 41, 51, 52, 53, 63])
+def test_nodes_above_fit(fit):
+    """Nodes up to L follow the ramp, clamped above 131071, and only a clamp at or below F refuses."""
+    build = engine.build_table(RAMP_COEFFICIENTS, RAMP_BASIS, 2, fit=fit)
+    limit = min(fit + 12, 63)
     expected = [min(ramp_entry(min(node, limit)), 131071) for node in range(64)]
-    print(f"limit {limit}: node 63 holds {entries[0, 63, 0]}, saturated {saturated}")
-    assert entries[0, :, 0].tolist() == expected
-    assert not entries[0, :, 1].any() and not entries[1:].any()
-    assert saturated == (ramp_entry(limit) > 131071)
+    clamped = sum(ramp_entry(min(node, limit)) > 131071 for node in range(64))
+    print(f"fit {fit}, limit {build.limit}: node 63 holds {build.entries[0, 63, 0]}, "
+          f"{build.clamped} clamped, {engine.OUTCOME_NAMES[build.outcome]}")
+    assert build.limit == limit
+    assert build.entries[0, :, 0].tolist() == expected
+    assert not build.entries[0, :, 1].any() and not build.entries[1:].any()
+    assert build.clamped == clamped
+    assert (build.outcome == engine.OUTCOME_DIVERGING) == (ramp_entry(fit) > 131071)
 
 
-def test_store_keeps_limit():
-    """A commit keeps the slot's limit with its half, a rollback returns to the other, a host write sets 63."""
+@pytest.mark.parametrize("phase", [0.3, 1.9, -2.9])
+def test_clamp_keeps_phase(phase):
+    """Entries of 1 + 10 |x|^2 past the range above F = 10 keep their phase, and their copies above L count."""
+    rotation = np.exp(1j * phase)
+    coefficients = [(np.float32(rotation.real), np.float32(rotation.imag)),
+                    (np.float32(10 * rotation.real), np.float32(10 * rotation.imag))]
+    build = engine.build_table(coefficients, RAMP_BASIS, 2, fit=10)
+    clamped = []
+    for node in range(23):
+        value = rotation * (1.0 + 10 * (node / 64) ** 2) * 65536
+        entry = complex(*build.entries[0, node])
+        if max(abs(value.real), abs(value.imag)) < 131071:
+            assert abs(entry - value) < 2, f"node {node}: {entry}, expected {value}"
+        else:
+            clamped.append(node)
+            print(f"node {node}: {entry}, phase error {np.angle(entry / rotation):.2e}")
+            assert max(abs(entry.real), abs(entry.imag)) in (131070, 131071)
+            assert abs(np.angle(entry / rotation)) < 2e-5
+    assert clamped and clamped[-1] == 22
+    assert (build.entries[:, 23:] == build.entries[:, 22:23]).all()
+    assert build.outcome == engine.OUTCOME_OK and build.clamped == len(clamped) + 41
+
+
+def test_invalid_entry_refuses():
+    """NaN at node 0 and infinity above it are written as zero, uncounted, and refuse the build."""
+    coefficients = [(np.float32(1.0), np.float32(0.0)), (np.float32(np.inf), np.float32(0.0))]
+    build = engine.build_table(coefficients, RAMP_BASIS, 2, fit=0)
+    print(f"node 0 {build.entries[0, 0]}, node 1 {build.entries[0, 1]}, {engine.OUTCOME_NAMES[build.outcome]}")
+    assert not build.entries.any()
+    assert build.outcome == engine.OUTCOME_DIVERGING and build.clamped == 0
+
+
+def test_store_keeps_fit():
+    """A commit keeps the slot's fit node with its half, a rollback returns to the other, a host write sets 63."""
     loop = HeldLoop(branch=STRONGEST_BRANCH)
     state = loop.solver.branches[0]
-    assert state.limit == 63
-    limits = []
-    while len(limits) < 2:
+    assert state.fit == 63
+    fits = []
+    while len(fits) < 2:
         if loop.slot().outcome == engine.OUTCOME_OK:
-            limits.append(loop.solver.limit)
-            print(f"slot {len(loop.slots)} committed with node limit {state.limit}")
-            assert state.limit == loop.solver.limit
+            fits.append(loop.solver.fit)
+            print(f"slot {len(loop.slots)} committed with fit node {state.fit}")
+            assert state.fit == loop.solver.fit
 
             # Rebuild the committed coefficients as a software build would
-            entries, _ = engine.build_luts(state.coefficients(loop.basis_count), loop.settings.basis,
-                                           loop.basis_count, limit=engine.node_limit(engine.OP_LOAD, 0, state.limit))
-            assert np.array_equal(entries, loop.solver.table)
+            build = engine.build_table(state.coefficients(loop.basis_count), loop.settings.basis,
+                                       loop.basis_count, fit=engine.fit_node(engine.OP_LOAD, 0, state.fit))
+            assert np.array_equal(build.entries, loop.solver.table)
     loop.solver.rollback_op(0)
-    assert state.limit == limits[0]
+    assert state.fit == fits[0]
     loop.solver.host_write(0, 0, 0, 0, fp32.to_bits(np.float32(1.0)))
-    assert state.limit == 63
+    assert state.fit == 63
 
 
 class FixedStart:
@@ -148,12 +190,12 @@ def adapt(loop):
     while accepted < ADAPTATIONS and len(loop.slots) < MAX_SLOTS:
         slot = loop.slot()
         accepted += slot.outcome == engine.OUTCOME_OK
-        print(f"slot {len(loop.slots)}: {engine.OUTCOME_NAMES[slot.outcome]} {slot.stage}, node limit "
-              f"{loop.solver.limit}, before it {slot.aclr}")
+        print(f"slot {len(loop.slots)}: {engine.OUTCOME_NAMES[slot.outcome]} {slot.stage}, fit node "
+              f"{loop.solver.fit}, node limit {loop.solver.limit}, {loop.solver.clamped} clamped, before it {slot.aclr}")
     first = loop.slots[0].aclr
     last = measure_aclr(loop.dac(), loop.amplifier)
-    print(f"{accepted} accepted in {len(loop.slots)} slots ({loop.solver.beyond} saturated above the limit "
-          f"only), {first} with identity, then {last}")
+    print(f"{accepted} accepted in {len(loop.slots)} slots ({loop.solver.beyond} past the range above the limit), "
+          f"{first} with identity, then {last}")
     return accepted, first, last
 
 
@@ -161,7 +203,7 @@ def test_model_loop_strongest_pa():
     """The model loop adapts ten times on the strongest PA and lowers the ACLR by 20 dB."""
     loop = HeldLoop(branch=STRONGEST_BRANCH)
     accepted, first, last = adapt(loop)
-    assert loop.solver.beyond, "no table saturated above its limit, so the limit was not exercised"
+    assert loop.solver.beyond, "no polynomial passed the range above its limit, so the hold was not exercised"
     assert accepted == ADAPTATIONS
     assert first.worst_db - last.worst_db >= ACLR_GAIN_DB
 
