@@ -272,10 +272,13 @@ package sdf_pkg;
   localparam int unsigned BASIS_POWER_W = 3;
   localparam int unsigned BRANCH_INDEX_W = $clog2(MAX_BRANCHES);
 
-  // Fit the LUTs this many nodes past the node above a slot's peak. The
-  // signal outside the capture has larger peaks, and a gain held flat just
-  // above the capture's peak costs ACLR on them.
+  // Follow the polynomial this many nodes past a build's fit node, then hold.
+  // The signal outside the capture has larger peaks, and a gain held flat
+  // just above the fit node costs ACLR on them.
   localparam int unsigned LUT_NODE_MARGIN = 12;
+
+  // Clamped LUT entries of one build, at most 12 x 64
+  localparam int unsigned CLAMP_COUNT_W = 10;
 
   // Capture buffer read port, answered CAP_READ_LATENCY clocks later
   localparam int unsigned CAP_WORDS = MAX_CAPTURE_LIMIT / SAMPLES_PER_CLK;
@@ -460,6 +463,7 @@ package sdf_pkg;
   typedef struct packed {
     outcome_e outcome;
     logic [15:0] outcome_count;
+    logic [CLAMP_COUNT_W-1:0] clamped;
     align_result_t align;
     logic [ENERGY_ACC_W-1:0] x_energy;
     logic [ENERGY_ACC_W-1:0] e_energy;
@@ -551,6 +555,7 @@ package sdf_pkg;
     eng_done_t accum;
     eng_done_t solver;
     eng_done_t build;
+    logic [CLAMP_COUNT_W-1:0] build_clamped;
   } eng_evt_t;
 
   // Sequencer to one branch's coefficient bank: single-clock strobes

@@ -124,7 +124,8 @@ module sdf_ctrl_engine #(
           read_word[4] = selected_coef.current_half;
         end
         ENG_BR_OUTCOME: begin
-          read_word[3:0]   = selected_readback.outcome;
+          read_word[3:0] = selected_readback.outcome;
+          read_word[CLAMP_COUNT_W+3:4] = selected_readback.clamped;
           read_word[31:16] = selected_readback.outcome_count;
         end
         ENG_BR_DELAY: read_word[DELAY_W-1:0] = selected_readback.align.delay_eighths;

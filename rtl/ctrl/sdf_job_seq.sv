@@ -186,6 +186,7 @@ module sdf_job_seq #(
   logic align_seen;
   logic accum_seen;
   logic solve_seen;
+  logic build_seen;
   logic captured;
   logic consumed;
   logic release_wait;
@@ -505,6 +506,7 @@ module sdf_job_seq #(
       align_seen <= 1'b0;
       accum_seen <= 1'b0;
       solve_seen <= 1'b0;
+      build_seen <= 1'b0;
       captured <= 1'b0;
       consumed <= 1'b0;
       release_wait <= 1'b0;
@@ -522,6 +524,7 @@ module sdf_job_seq #(
         align_seen <= 1'b0;
         accum_seen <= 1'b0;
         solve_seen <= 1'b0;
+        build_seen <= 1'b0;
         captured <= 1'b0;
         consumed <= 1'b0;
       end else if (state == ST_STOP) begin
@@ -577,6 +580,9 @@ module sdf_job_seq #(
       end
       if (state == ST_SOLVE && evt.solver.done) begin
         solve_seen <= 1'b1;
+      end
+      if (state == ST_BUILD && evt.build.done) begin
+        build_seen <= 1'b1;
       end
     end
   end
@@ -706,11 +712,13 @@ module sdf_job_seq #(
   logic align_reached;
   logic accum_reached;
   logic solve_reached;
+  logic build_reached;
 
   assign record_outcome = end_now ? end_outcome : finished ? OUTCOME_OK : stop_outcome;
   assign align_reached  = align_seen || state == ST_ALIGN && evt.align.done;
   assign accum_reached  = accum_seen || state == ST_ACCUM && evt.accum.done;
   assign solve_reached  = solve_seen || state == ST_SOLVE && evt.solver.done;
+  assign build_reached  = build_seen || state == ST_BUILD && evt.build.done;
 
   sdf_job_seq_record #(
       .CFG           (CFG),
@@ -730,9 +738,11 @@ module sdf_job_seq #(
       .align_reached   (align_reached),
       .accum_reached   (accum_reached),
       .solve_reached   (solve_reached),
+      .build_reached   (build_reached),
       .align_result    (align_result),
       .accum_result    (accum_result),
       .normalized_error(normalized_error),
+      .build_clamped   (evt.build_clamped),
       .swap_complete   (swap_complete),
       .build_busy      (build_busy),
       .coef_state      (coef_state),

@@ -9,30 +9,32 @@ module sdf_job_seq_record #(
     parameter type branch_evt_t = sdf_pkg::eng_branch_evt_t,
     localparam int unsigned NB = CFG.num_branches
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
     // Stop of a slot or build
-    input  logic                       record,
-    input  logic              [NB-1:0] record_hot,
-    input  logic                       record_slot,
-    input  sdf_pkg::outcome_e          record_outcome,
-    input  logic                       record_rollback,
-    input  logic                       align_reached,
-    input  logic                       accum_reached,
-    input  logic                       solve_reached,
+    input  logic                                           record,
+    input  logic              [                    NB-1:0] record_hot,
+    input  logic                                           record_slot,
+    input  sdf_pkg::outcome_e                              record_outcome,
+    input  logic                                           record_rollback,
+    input  logic                                           align_reached,
+    input  logic                                           accum_reached,
+    input  logic                                           solve_reached,
+    input  logic                                           build_reached,
     // Results of the units
-    input  align_result_t              align_result,
+    input  align_result_t                                  align_result,
     // The diagonal positions stay with the solver
     /* verilator lint_off UNUSEDSIGNAL */
-    input  accum_result_t              accum_result,
+    input  accum_result_t                                  accum_result,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  sdf_pkg::fp32_t             normalized_error,
+    input  sdf_pkg::fp32_t                                 normalized_error,
+    input  logic              [sdf_pkg::CLAMP_COUNT_W-1:0] build_clamped,
     // Live state
-    input  logic              [NB-1:0] swap_complete,
-    input  logic              [NB-1:0] build_busy,
-    input  coef_state_t       [NB-1:0] coef_state,
-    output readback_t         [NB-1:0] readback,
-    output branch_evt_t       [NB-1:0] branch_evt
+    input  logic              [                    NB-1:0] swap_complete,
+    input  logic              [                    NB-1:0] build_busy,
+    input  coef_state_t       [                    NB-1:0] coef_state,
+    output readback_t         [                    NB-1:0] readback,
+    output branch_evt_t       [                    NB-1:0] branch_evt
 );
 
   import sdf_pkg::*;
@@ -41,6 +43,7 @@ module sdf_job_seq_record #(
 
   outcome_e outcome[NB];
   logic [COUNT_W-1:0] outcome_count[NB];
+  logic [CLAMP_COUNT_W-1:0] clamped[NB];
   align_result_t align_record[NB];
   logic [ENERGY_ACC_W-1:0] x_energy[NB];
   logic [ENERGY_ACC_W-1:0] e_energy[NB];
@@ -52,6 +55,7 @@ module sdf_job_seq_record #(
       for (int unsigned index = 0; index < NB; index++) begin
         outcome[index] <= OUTCOME_OK;
         outcome_count[index] <= '0;
+        clamped[index] <= '0;
         align_record[index] <= '0;
         x_energy[index] <= '0;
         e_energy[index] <= '0;
@@ -67,6 +71,7 @@ module sdf_job_seq_record #(
         if (record && record_hot[index]) begin
           outcome[index] <= record_outcome;
           outcome_count[index] <= outcome_count[index] + 1'b1;
+          clamped[index] <= build_reached ? build_clamped : '0;
         end
 
         // Keep what the slot reached, zero for the rest
@@ -85,6 +90,7 @@ module sdf_job_seq_record #(
     for (int unsigned index = 0; index < NB; index++) begin
       readback[index].outcome = outcome[index];
       readback[index].outcome_count = outcome_count[index];
+      readback[index].clamped = clamped[index];
       readback[index].align = align_record[index];
       readback[index].x_energy = x_energy[index];
       readback[index].e_energy = e_energy[index];

@@ -52,10 +52,9 @@ module sdf_engine #(
   ws_rsp_t build_ws_rsp;
   mem_req_t build_bank_req;
   mem_rsp_t build_bank_rsp;
-  logic [LUT_ADDR_W:0] slot_reach;
-  lut_index_t slot_limit;
-  lut_index_t [NB-1:0] stored_limit;
-  lut_index_t build_limit;
+  lut_index_t slot_fit;
+  lut_index_t [NB-1:0] stored_fit;
+  lut_index_t build_fit;
 
   // Observation scheduler
   sdf_obs_sched #(
@@ -123,11 +122,9 @@ module sdf_engine #(
       .result      (accum_result)
   );
 
-  // Limit the LUT nodes to a margin above the slot's peak, or to the limit kept with the coefficients
-  assign slot_reach = {1'b0, accum_result.peak_node} + (LUT_ADDR_W + 1)'(LUT_NODE_MARGIN + 1);
-  assign slot_limit = slot_reach[LUT_ADDR_W] ? '1 : slot_reach[LUT_ADDR_W-1:0];
-  assign build_limit = (cmd.build.op == OP_SOLVE) ? slot_limit :
-      stored_limit[cmd.build.branch[BRANCH_W-1:0]];
+  // Fit the LUTs up to the node above the slot's peak, or to the fit node kept with the coefficients
+  assign slot_fit = (accum_result.peak_node == '1) ? '1 : accum_result.peak_node + 1'b1;
+  assign build_fit = (cmd.build.op == OP_SOLVE) ? slot_fit : stored_fit[cmd.build.branch[BRANCH_W-1:0]];
 
   // Solver and coefficient store
   sdf_solver #(
@@ -139,7 +136,7 @@ module sdf_engine #(
       .done            (evt.solver),
       .settings        (eng_cfg),
       .accum_result    (accum_result),
-      .commit_limit    (slot_limit),
+      .commit_fit      (slot_fit),
       .accum_ws_req    (accum_ws_req),
       .accum_ws_rsp    (accum_ws_rsp),
       .build_ws_req    (build_ws_req),
@@ -150,7 +147,7 @@ module sdf_engine #(
       .swap            (bank_swap),
       .rollback        (bank_rollback),
       .coef_state      (coef_state),
-      .node_limit      (stored_limit),
+      .fit_node        (stored_fit),
       .normalized_error(normalized_error)
   );
 
@@ -158,16 +155,17 @@ module sdf_engine #(
   sdf_lut_builder #(
       .CFG(CFG)
   ) u_lut_builder (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (cmd.build),
-      .done      (evt.build),
-      .settings  (eng_cfg),
-      .node_limit(build_limit),
-      .ws_req    (build_ws_req),
-      .ws_rsp    (build_ws_rsp),
-      .bank_req  (build_bank_req),
-      .bank_rsp  (build_bank_rsp)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (cmd.build),
+      .done    (evt.build),
+      .settings(eng_cfg),
+      .fit_node(build_fit),
+      .clamped (evt.build_clamped),
+      .ws_req  (build_ws_req),
+      .ws_rsp  (build_ws_rsp),
+      .bank_req(build_bank_req),
+      .bank_rsp(build_bank_rsp)
   );
 
   // Steer the builder's writes to the bank of the branch it was started on

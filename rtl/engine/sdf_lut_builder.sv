@@ -10,28 +10,30 @@ module sdf_lut_builder #(
     parameter type bank_req_t = sdf_pkg::mem_req_t,
     parameter type bank_rsp_t = sdf_pkg::mem_rsp_t
 ) (
-    input  logic                                clk,
+    input  logic                                   clk,
     // Assertions sample rst_n in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                rst_n,
+    input  logic                                   rst_n,
     /* verilator lint_on SYNCASYNCNET */
     // The builder needs neither the capture fields of a start command, nor
     // the settings of the other units, nor read data from the bank
     /* verilator lint_off UNUSEDSIGNAL */
-    input  start_t                              start,
-    output done_t                               done,
-    input  settings_t                           settings,
-    input  logic      [sdf_pkg::LUT_ADDR_W-1:0] node_limit,
-    output ws_req_t                             ws_req,
-    input  ws_rsp_t                             ws_rsp,
-    output bank_req_t                           bank_req,
-    input  bank_rsp_t                           bank_rsp
+    input  start_t                                 start,
+    output done_t                                  done,
+    input  settings_t                              settings,
+    input  logic      [   sdf_pkg::LUT_ADDR_W-1:0] fit_node,
+    output logic      [sdf_pkg::CLAMP_COUNT_W-1:0] clamped,
+    output ws_req_t                                ws_req,
+    input  ws_rsp_t                                ws_rsp,
+    output bank_req_t                              bank_req,
+    input  bank_rsp_t                              bank_rsp
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   import sdf_pkg::*;
   import sdf_solver_pkg::MUL_LATENCY;
   import sdf_solver_pkg::ADD_LATENCY;
+  import sdf_solver_pkg::RECIP_LATENCY;
 
   localparam int unsigned NT = CFG.max_basis;
   localparam int unsigned TERM_W = BASIS_INDEX_W;
@@ -50,10 +52,20 @@ module sdf_lut_builder #(
   localparam int unsigned ADD_STAGE = MUL_STAGE + MUL_LATENCY;
   localparam int unsigned SUM_STAGE = ADD_STAGE + ADD_LATENCY;
   localparam int unsigned ROUND_LATENCY = 2;
-  localparam int unsigned PUSH_STAGE = SUM_STAGE + ROUND_LATENCY;
+  localparam int unsigned ROUND_STAGE = SUM_STAGE + ROUND_LATENCY;
+  localparam int unsigned LARGER_STAGE = SUM_STAGE + 1;
+  localparam int unsigned FACTOR_STAGE = LARGER_STAGE + RECIP_LATENCY + MUL_LATENCY;
+  localparam int unsigned CLAMP_STAGE = FACTOR_STAGE + MUL_LATENCY + ROUND_LATENCY;
+  localparam int unsigned PUSH_STAGE = CLAMP_STAGE + 1;
 
-  // Entry queue in front of the bank port
-  localparam int unsigned QUEUE_DEPTH = 16;
+  // The largest entry magnitude 131071 / 65536
+  localparam fp32_t CLAMP_SCALE = 32'h3FFF_FF80;
+
+  // Exponent field of 2^126, from which a sum is invalid
+  localparam logic [7:0] INVALID_EXP = 8'd253;
+
+  // Entry queue in front of the bank port, deep enough to cover the pipeline
+  localparam int unsigned QUEUE_DEPTH = 32;
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned CREDIT_W = $clog2(QUEUE_DEPTH + 1);
 
@@ -77,10 +89,18 @@ module sdf_lut_builder #(
     logic valid;
     logic first;
     logic last;
+    logic fitted;
   } step_ctrl_t;
 
   typedef struct packed {
     logic saturated;
+    logic signed [LUT_W-1:0] q;
+    logic signed [LUT_W-1:0] i;
+  } rounded_t;
+
+  typedef struct packed {
+    logic diverging;
+    logic clamped;
     logic signed [LUT_W-1:0] q;
     logic signed [LUT_W-1:0] i;
   } queue_entry_t;
@@ -165,22 +185,28 @@ module sdf_lut_builder #(
 
   assign running = state == ST_BUILD;
 
-  // Settings of the build
+  // Settings of the build, with the node limit min(F + M, 63)
   basis_term_t [NT-1:0] basis;
   term_mask_t used;
+  logic [LUT_ADDR_W-1:0] fit;
   logic [LUT_ADDR_W-1:0] last_node;
+  logic [LUT_ADDR_W:0] reach;
+
+  assign reach = {1'b0, fit_node} + (LUT_ADDR_W + 1)'(LUT_NODE_MARGIN);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       basis <= '0;
       used <= '0;
+      fit <= '0;
       last_node <= '0;
     end else if (state == ST_IDLE && start.start && !start.cancel) begin
       for (int unsigned term = 0; term < NT; term++) begin
         basis[term] <= settings.basis[term];
         used[term]  <= term < 32'(settings.basis_count);
       end
-      last_node <= node_limit;
+      fit <= fit_node;
+      last_node <= reach[LUT_ADDR_W] ? '1 : reach[LUT_ADDR_W-1:0];
     end
   end
 
@@ -202,6 +228,7 @@ module sdf_lut_builder #(
   logic [BASIS_POWER_W-1:0] sched_power;
   logic [GROUP_W-1:0] sched_group;
   logic [SLOT_W-1:0] sched_slot;
+  logic [LUT_ADDR_W-1:0] sched_node;
   term_mask_t sched_rest;
 
   logic step_end;
@@ -287,7 +314,12 @@ module sdf_lut_builder #(
     end else if (!running || stop) begin
       ctrl <= '0;
     end else begin
-      ctrl[1] <= '{valid: sched_valid, first: sched_first, last: sched_last};
+      ctrl[1] <= '{
+          valid: sched_valid,
+          first: sched_first,
+          last: sched_last,
+          fitted: sched_node <= fit
+      };
       for (int unsigned stage = 2; stage <= PUSH_STAGE; stage++) begin
         ctrl[stage] <= ctrl[stage-1];
       end
@@ -295,7 +327,6 @@ module sdf_lut_builder #(
   end
 
   // Look up the node power, holding the nodes above the limit at the limit
-  logic [LUT_ADDR_W-1:0] sched_node;
   logic [LUT_ADDR_W-1:0] power_node;
   logic zero_1;
   fp32_t power_1;
@@ -350,24 +381,141 @@ module sdf_lut_builder #(
   );
 
   // Round both parts to Q2.16
-  logic signed [LUT_W-1:0] entry_i;
-  logic signed [LUT_W-1:0] entry_q;
-  logic saturated_i;
-  logic saturated_q;
+  logic signed [LUT_W-1:0] round_i;
+  logic signed [LUT_W-1:0] round_q;
+  logic over_i;
+  logic over_q;
+  rounded_t rounded_late;
 
   sdf_lut_builder_round u_round_re (
       .clk      (clk),
       .value    (sum.re),
-      .entry    (entry_i),
-      .saturated(saturated_i)
+      .entry    (round_i),
+      .saturated(over_i)
   );
 
   sdf_lut_builder_round u_round_im (
       .clk      (clk),
       .value    (sum.im),
-      .entry    (entry_q),
-      .saturated(saturated_q)
+      .entry    (round_q),
+      .saturated(over_q)
   );
+
+  sdf_delay #(
+      .T    (rounded_t),
+      .DELAY(CLAMP_STAGE - ROUND_STAGE)
+  ) u_rounded_delay (
+      .clk (clk),
+      .din ('{saturated: over_i || over_q, q: round_q, i: round_i}),
+      .dout(rounded_late)
+  );
+
+  // Mark a NaN, an infinity or a magnitude of 2^126 and more
+  logic invalid_late;
+
+  sdf_delay #(
+      .T    (logic),
+      .DELAY(CLAMP_STAGE - SUM_STAGE)
+  ) u_invalid_delay (
+      .clk (clk),
+      .din (sum.re[30:23] >= INVALID_EXP || sum.im[30:23] >= INVALID_EXP),
+      .dout(invalid_late)
+  );
+
+  // Scale both parts by 131071 / 65536 over the larger magnitude
+  fp32_t  larger;
+  fp32_t  inverse;
+  fp32_t  factor;
+  cfp32_t sum_late;
+  cfp32_t scaled;
+
+  always_ff @(posedge clk) begin
+    larger <= {1'b0, (sum.re[30:0] >= sum.im[30:0]) ? sum.re[30:0] : sum.im[30:0]};
+  end
+
+  // Only the value is used, and a sum that needs no clamp may feed it a
+  // zero or a small value that the reciprocal's input check would refuse
+  /* verilator lint_off PINCONNECTEMPTY */
+  sdf_fp_recip u_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .valid_in (1'b0),
+      .a        (larger),
+      .valid_out(),
+      .y        (inverse)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  sdf_fp_mul u_factor (
+      .clk(clk),
+      .a  (CLAMP_SCALE),
+      .b  (inverse),
+      .y  (factor)
+  );
+
+  sdf_delay #(
+      .T    (cfp32_t),
+      .DELAY(FACTOR_STAGE - SUM_STAGE)
+  ) u_sum_delay (
+      .clk (clk),
+      .din (sum),
+      .dout(sum_late)
+  );
+
+  sdf_fp_mul u_scale_re (
+      .clk(clk),
+      .a  (sum_late.re),
+      .b  (factor),
+      .y  (scaled.re)
+  );
+
+  sdf_fp_mul u_scale_im (
+      .clk(clk),
+      .a  (sum_late.im),
+      .b  (factor),
+      .y  (scaled.im)
+  );
+
+  // The clamped parts stay within 131071, so the range flags are not needed
+  logic signed [LUT_W-1:0] clamp_i;
+  logic signed [LUT_W-1:0] clamp_q;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  sdf_lut_builder_round u_clamp_re (
+      .clk      (clk),
+      .value    (scaled.re),
+      .entry    (clamp_i),
+      .saturated()
+  );
+
+  sdf_lut_builder_round u_clamp_im (
+      .clk      (clk),
+      .value    (scaled.im),
+      .entry    (clamp_q),
+      .saturated()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Pick the entry and its flags
+  localparam logic signed [LUT_W-1:0] CLAMP_FLOOR = -LUT_W'((1 << (LUT_W - 1)) - 1);
+
+  queue_entry_t finished;
+
+  always_ff @(posedge clk) begin
+    if (invalid_late) begin
+      finished <= '{diverging: 1'b1, clamped: 1'b0, q: '0, i: '0};
+    end else if (rounded_late.saturated) begin
+      finished <= '{
+          diverging: ctrl[CLAMP_STAGE].fitted,
+          clamped: 1'b1,
+          q: (clamp_q < CLAMP_FLOOR) ? CLAMP_FLOOR : clamp_q,
+          i: (clamp_i < CLAMP_FLOOR) ? CLAMP_FLOOR : clamp_i
+      };
+    end else begin
+      finished <= '{diverging: 1'b0, clamped: 1'b0, q: rounded_late.q, i: rounded_late.i};
+    end
+  end
 
   // Queue the finished entries
   queue_entry_t queue[QUEUE_DEPTH];
@@ -388,11 +536,7 @@ module sdf_lut_builder #(
 
   always_ff @(posedge clk) begin
     if (queue_push) begin
-      queue[queue_write[QUEUE_PTR_W-1:0]] <= '{
-          saturated: saturated_i || saturated_q,
-          q: entry_q,
-          i: entry_i
-      };
+      queue[queue_write[QUEUE_PTR_W-1:0]] <= finished;
     end
   end
 
@@ -418,7 +562,8 @@ module sdf_lut_builder #(
   entry_index_t request_entry;
   logic signed [LUT_W-1:0] request_data;
   logic signed [LUT_W-1:0] pending_q;
-  logic saturated;
+  logic diverging;
+  logic [CLAMP_COUNT_W-1:0] clamp_count;
   logic accepted;
   logic refused;
 
@@ -437,10 +582,12 @@ module sdf_lut_builder #(
       request_entry <= '0;
       request_data  <= '0;
       pending_q     <= '0;
-      saturated     <= 1'b0;
+      diverging     <= 1'b0;
+      clamp_count   <= '0;
     end else if (state == ST_IDLE && start.start && !start.cancel) begin
       request_entry <= '0;
-      saturated     <= 1'b0;
+      diverging     <= 1'b0;
+      clamp_count   <= '0;
     end else if (state == ST_DRAIN || stop) begin
       // A presented write is held until its response, even on a cancel
       if (accepted) begin
@@ -451,7 +598,8 @@ module sdf_lut_builder #(
       request_part  <= 1'b0;
       request_data  <= queue_head.i;
       pending_q     <= queue_head.q;
-      saturated     <= saturated || queue_head.saturated;
+      diverging     <= diverging || queue_head.diverging;
+      clamp_count   <= clamp_count + CLAMP_COUNT_W'(queue_head.clamped);
       if (request_valid) begin
         request_entry <= request_entry + 1'b1;
       end
@@ -472,7 +620,8 @@ module sdf_lut_builder #(
       };
 
   // Sequence the build
-  assign finish_outcome = refused || saturated ? OUTCOME_DIVERGING : OUTCOME_OK;
+  assign finish_outcome = refused || diverging ? OUTCOME_DIVERGING : OUTCOME_OK;
+  assign clamped = clamp_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -22,7 +22,7 @@ module sdf_solver #(
     output done_t                        done,
     input  settings_t                    settings,
     input  accum_result_t                accum_result,
-    input  sdf_pkg::lut_index_t          commit_limit,
+    input  sdf_pkg::lut_index_t          commit_fit,
     input  ws_req_t                      accum_ws_req,
     output ws_rsp_t                      accum_ws_rsp,
     input  ws_req_t                      build_ws_req,
@@ -33,7 +33,7 @@ module sdf_solver #(
     input  logic                [NB-1:0] swap,
     input  logic                [NB-1:0] rollback,
     output coef_state_t         [NB-1:0] coef_state,
-    output sdf_pkg::lut_index_t [NB-1:0] node_limit,
+    output sdf_pkg::lut_index_t [NB-1:0] fit_node,
     output sdf_pkg::fp32_t               normalized_error
 );
 
@@ -169,9 +169,9 @@ module sdf_solver #(
       .commit       (commit),
       .commit_half  (commit_half),
       .commit_error (commit_error),
-      .commit_limit (commit_limit),
+      .commit_fit   (commit_fit),
       .op_rollback  (op_rollback),
-      .node_limit   (node_limit)
+      .fit_node     (fit_node)
   );
 
   // Give the workspace to the solver while it runs, else to the accumulator or the builder

@@ -25,9 +25,9 @@ module sdf_solver_store #(
     input  logic                                               commit,
     input  logic                                               commit_half,
     input  sdf_pkg::fp32_t                                     commit_error,
-    input  sdf_pkg::lut_index_t                                commit_limit,
+    input  sdf_pkg::lut_index_t                                commit_fit,
     input  logic                                               op_rollback,
-    output sdf_pkg::lut_index_t  [                     NB-1:0] node_limit
+    output sdf_pkg::lut_index_t  [                     NB-1:0] fit_node
 );
 
   import sdf_pkg::*;
@@ -220,23 +220,23 @@ module sdf_solver_store #(
 
     assign coef_state[branch] = state;
 
-    // Keep the node limit of each half, written with its coefficients
-    lut_index_t [1:0] limit;
+    // Keep the fit node of each half, written with its coefficients
+    lut_index_t [1:0] fit;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        limit <= '{default: '1};
+        fit <= '{default: '1};
       end else begin
         if (selected && commit && commit_half != state.current_half) begin
-          limit[commit_half] <= commit_limit;
+          fit[commit_half] <= commit_fit;
         end
         if (host_write && host_branch == BRANCH_INDEX_W'(branch)) begin
-          limit[state.current_half] <= '1;
+          fit[state.current_half] <= '1;
         end
       end
     end
 
-    assign node_limit[branch] = limit[state.current_half];
+    assign fit_node[branch] = fit[state.current_half];
   end
 
 `ifndef SYNTHESIS

@@ -116,7 +116,7 @@ ALIGN_RESULT = Layout([("delay_eighths", 12), ("inv_gain_i", 18), ("inv_gain_q",
                        ("inv_gain_shift", 6), ("inv_gain_re", 32), ("inv_gain_im", 32)])
 COEF_STATE = Layout([("coef_valid", 1), ("previous_valid", 1), ("compare_pending", 1),
                      ("current_half", 1), ("error_ref", 32)])
-ENG_BRANCH_STAT = Layout([("outcome", 4), ("outcome_count", 16), ("align", ALIGN_RESULT.width),
+ENG_BRANCH_STAT = Layout([("outcome", 4), ("outcome_count", 16), ("clamped", 10), ("align", ALIGN_RESULT.width),
                           ("x_energy", 50), ("e_energy", 50), ("normalized_error", 32),
                           ("build_busy", 1), ("coef", COEF_STATE.width)])
 ENG_BRANCH_EVT = Layout([("outcome", 1), ("swap", 1), ("rollback", 1)])

@@ -47,12 +47,14 @@ module sdf_job_seq_tb #(
     input  logic [  49:0]       x_energy,
     input  logic [  49:0]       e_energy,
     input  logic [  31:0]       normalized_error,
+    input  logic [   9:0]       build_clamped,
     // Sequencer outputs
     output logic [NB-1:0]       engine_own,
     output logic [NB-1:0]       bank_swap,
     output logic [NB-1:0]       bank_rollback,
     output logic [NB-1:0][ 3:0] rb_outcome,
     output logic [NB-1:0][15:0] rb_count,
+    output logic [NB-1:0][ 9:0] rb_clamped,
     output logic [NB-1:0][11:0] rb_delay,
     output logic [NB-1:0][49:0] rb_x_energy,
     output logic [NB-1:0][49:0] rb_e_energy,
@@ -114,6 +116,7 @@ module sdf_job_seq_tb #(
     evt.accum = dones[2];
     evt.solver = dones[3];
     evt.build = dones[4];
+    evt.build_clamped = build_clamped;
     evt.cap_stat.state[0] = cap_state_e'(cap_state[0]);
     evt.cap_stat.state[1] = cap_state_e'(cap_state[1]);
     for (int unsigned branch = 0; branch < NB; branch++) begin
@@ -178,6 +181,7 @@ module sdf_job_seq_tb #(
       bank_rollback[branch] = bank_cmd[branch].rollback;
       rb_outcome[branch] = readback[branch].outcome;
       rb_count[branch] = readback[branch].outcome_count;
+      rb_clamped[branch] = readback[branch].clamped;
       rb_delay[branch] = readback[branch].align.delay_eighths;
       rb_x_energy[branch] = readback[branch].x_energy;
       rb_e_energy[branch] = readback[branch].e_energy;

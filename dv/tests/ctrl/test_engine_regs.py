@@ -237,6 +237,7 @@ async def readback_registers(dut):
                                       | L.ENG_BRANCH_STAT.get(stat, "build_busy") << 3
                                       | L.COEF_STATE.get(coef, "current_half") << 4),
                 H.SDF_ENG_BR_OUTCOME: (L.ENG_BRANCH_STAT.get(stat, "outcome")
+                                       | L.ENG_BRANCH_STAT.get(stat, "clamped") << 4
                                        | L.ENG_BRANCH_STAT.get(stat, "outcome_count") << 16),
                 H.SDF_ENG_BR_DELAY: L.ALIGN_RESULT.get(align, "delay_eighths"),
                 H.SDF_ENG_BR_INV_GAIN_RE: L.ALIGN_RESULT.get(align, "inv_gain_re"),

@@ -81,6 +81,7 @@ class Bench:
         self.x_energy = (5 << 40) | 77
         self.e_energy = (3 << 32) | 11
         self.nerr = 0x3D00_0000
+        self.build_clamped = 0x25
 
     async def start(self):
         dut = self.dut
@@ -278,6 +279,7 @@ class Bench:
         dut.x_energy.value = self.x_energy
         dut.e_energy.value = self.e_energy
         dut.normalized_error.value = self.nerr
+        dut.build_clamped.value = self.build_clamped
 
     def at(self, cycle, name, value):
         """Change an input from the given clock on. A name (list, index) changes one branch."""
@@ -864,6 +866,27 @@ async def accum_done_meets_stop(dut):
         # alignment is cancelled when the accumulator's done meets a stop.
         align_cancel = bench.find("cancel", after=after, unit="align")
         dut._log.info(f"alignment cancel {align_cancel and align_cancel[0]}, not checked")
+    bench.enable = 0
+    bench.check_clean()
+
+
+@cocotb.test()
+async def clamped_count_recorded(dut):
+    """CLAMPED takes the builder's count after its done, and zero when the slot ends before the build."""
+    bench = await new_bench(dut)
+    bench.enable = 1
+    cycle, details = await bench.outcome(0, 1)
+    clamped = field(int(dut.rb_clamped.value), 0, 10)
+    dut._log.info(f"slot ending {details['outcome']} in clock {cycle}: CLAMPED {clamped}")
+    assert details["outcome"] == OK and clamped == bench.build_clamped
+
+    # End the next slot in the solver, before the build
+    await bench.until(lambda: not bench.busy(0, bench.cycle) and 0 not in bench.running)
+    bench.plan[SOLVER] = [(UNIT_CLOCKS[SOLVER], DIVERGING)]
+    cycle, details = await bench.outcome(0, 2)
+    clamped = field(int(dut.rb_clamped.value), 0, 10)
+    dut._log.info(f"slot ending {details['outcome']} in clock {cycle}: CLAMPED {clamped}")
+    assert details["outcome"] == DIVERGING and clamped == 0
     bench.enable = 0
     bench.check_clean()
 

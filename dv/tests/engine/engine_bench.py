@@ -129,7 +129,7 @@ class SolverBench:
     async def reset(self):
         dut = self.dut
         dut.rst_n.value = 0
-        for name in ("start", "settings", "accum_result", "commit_limit", "accum_ws_req", "build_ws_req",
+        for name in ("start", "settings", "accum_result", "commit_fit", "accum_ws_req", "build_ws_req",
                      "host_req", "engine_own", "swap", "rollback"):
             getattr(dut, name).value = 0
         await Timer(1, unit="ns")
@@ -180,8 +180,8 @@ class SolverBench:
                 return response >> 32 & 1, response & 0xFFFFFFFF
         raise AssertionError("coefficient window access not answered in 400 clocks")
 
-    def node_limit(self, branch):
-        return int(self.dut.node_limit.value) >> (6 * branch) & 63
+    def fit_node(self, branch):
+        return int(self.dut.fit_node.value) >> (6 * branch) & 63
 
     async def strobe(self, name, branch):
         dut = self.dut

@@ -24,7 +24,7 @@ module sdf_solver_tb #(
     output sdf_pkg::eng_done_t              done,
     input  sdf_pkg::eng_cfg_t               settings,
     input  sdf_pkg::accum_result_t          accum_result,
-    input  sdf_pkg::lut_index_t             commit_limit,
+    input  sdf_pkg::lut_index_t             commit_fit,
     input  sdf_pkg::ws_req_t                accum_ws_req,
     output sdf_pkg::ws_rsp_t                accum_ws_rsp,
     input  sdf_pkg::ws_req_t                build_ws_req,
@@ -35,7 +35,7 @@ module sdf_solver_tb #(
     input  logic                   [NB-1:0] swap,
     input  logic                   [NB-1:0] rollback,
     output sdf_pkg::coef_state_t   [NB-1:0] coef_state,
-    output sdf_pkg::lut_index_t    [NB-1:0] node_limit,
+    output sdf_pkg::lut_index_t    [NB-1:0] fit_node,
     output sdf_pkg::fp32_t                  normalized_error
 );
 
@@ -48,7 +48,7 @@ module sdf_solver_tb #(
       .done            (done),
       .settings        (settings),
       .accum_result    (accum_result),
-      .commit_limit    (commit_limit),
+      .commit_fit      (commit_fit),
       .accum_ws_req    (accum_ws_req),
       .accum_ws_rsp    (accum_ws_rsp),
       .build_ws_req    (build_ws_req),
@@ -59,7 +59,7 @@ module sdf_solver_tb #(
       .swap            (swap),
       .rollback        (rollback),
       .coef_state      (coef_state),
-      .node_limit      (node_limit),
+      .fit_node        (fit_node),
       .normalized_error(normalized_error)
   );
 

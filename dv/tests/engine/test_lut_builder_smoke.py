@@ -1,4 +1,4 @@
-"""LUT builder smoke test: identity, random and saturating builds against numpy."""
+"""LUT builder smoke test: identity, random, clamped and refused builds against numpy."""
 
 import math
 import random
@@ -8,6 +8,8 @@ import numpy as np
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
+
+from model.fp32 import recip
 
 MAX_BASIS = 40
 BUILD_BASIS = 24
@@ -21,6 +23,9 @@ TIMEOUT = 20000
 OUTCOME_OK = 0
 OUTCOME_DIVERGING = 2
 LAST_NODE = ENTRIES - 1
+NODE_MARGIN = 12
+ENTRY_MAX = 131071
+CLAMP_SCALE = np.float32(131071 / 65536)
 OUTCOMES = {OUTCOME_OK: "ok", OUTCOME_DIVERGING: "diverging"}
 
 
@@ -103,25 +108,35 @@ def node_powers(last_node=LAST_NODE):
     return powers
 
 
-def to_entry(value):
-    """Scale by 2^16, round to nearest even and clamp; returns (entry, saturated)."""
-    value = float(value)
-    if math.isnan(value):
-        return 0, True
-    if math.isinf(value):
-        return (131071 if value > 0 else -131072), True
-    rounded = round(value * 65536.0)
-    if rounded > 131071:
-        return 131071, True
-    if rounded < -131072:
-        return -131072, True
-    return rounded, False
+def round_scaled(value):
+    """round_even(value * 2^16) of a finite FP32 value."""
+    return round(float(value) * 65536.0)
 
 
-def expected_build(coefs, basis, basis_count, last_node=LAST_NODE):
-    powers = node_powers(last_node)
+def to_entry(acc_re, acc_im):
+    """Entry parts, clamped and invalid flags of one sum."""
+    if any(math.isnan(float(v)) or abs(float(v)) >= 2.0 ** 126 for v in (acc_re, acc_im)):
+        return (0, 0), False, True
+    rounded = (round_scaled(acc_re), round_scaled(acc_im))
+    if all(-ENTRY_MAX - 1 <= part <= ENTRY_MAX for part in rounded):
+        return rounded, False, False
+
+    # Scale both parts by 131071 / 65536 over the larger magnitude
+    factor = fmul(CLAMP_SCALE, recip(np.float32(max(abs(acc_re), abs(acc_im)))))
+    parts = tuple(min(max(round_scaled(fmul(value, factor)), -ENTRY_MAX), ENTRY_MAX) for value in (acc_re, acc_im))
+    return parts, True, False
+
+
+def node_limit(fit):
+    return min(fit + NODE_MARGIN, LAST_NODE)
+
+
+def expected_build(coefs, basis, basis_count, fit=LAST_NODE):
+    """Writes, the diverging flag and the clamped count of a build with fit node F."""
+    powers = node_powers(node_limit(fit))
     writes = []
-    saturated = False
+    diverging = False
+    clamped = 0
     for lut in range(TERMS):
         terms = [t for t in range(min(basis_count, CFG_MAX_BASIS)) if basis[t][0] == lut]
         for node in range(ENTRIES):
@@ -131,11 +146,12 @@ def expected_build(coefs, basis, basis_count, last_node=LAST_NODE):
                 p = powers[node, basis[t][1]]
                 acc_re = fadd(acc_re, fmul(np.float32(coefs[t].real), p))
                 acc_im = fadd(acc_im, fmul(np.float32(coefs[t].imag), p))
-            for part, acc in ((0, acc_re), (1, acc_im)):
-                entry, sat = to_entry(acc)
-                saturated |= sat
-                writes.append(((lut << 7) | (node << 1) | part, entry))
-    return writes, saturated
+            parts, was_clamped, invalid = to_entry(acc_re, acc_im)
+            clamped += was_clamped
+            diverging |= invalid or (was_clamped and node <= fit)
+            for part in range(2):
+                writes.append(((lut << 7) | (node << 1) | part, parts[part]))
+    return writes, diverging, clamped
 
 
 class Bench:
@@ -147,8 +163,8 @@ class Bench:
         self.refuse_at = None
         self.rng = random.Random(5)
         dut.start.value = pack_start(start=0)
-        dut.node_limit.value = LAST_NODE
-        self.last_node = LAST_NODE
+        dut.fit_node.value = LAST_NODE
+        self.fit = LAST_NODE
         dut.settings.value = pack_settings(reset_basis(), BUILD_BASIS)
         dut.ws_rsp.value = 0
         dut.bank_rsp.value = 0
@@ -212,23 +228,23 @@ class Bench:
         for t, z in enumerate(coefs):
             self.workspace[WS_COEF + t] = cbits(z)
 
-    async def build(self, coefs, basis, basis_count, cancel_after=None, last_node=LAST_NODE):
+    async def build(self, coefs, basis, basis_count, cancel_after=None, fit=LAST_NODE):
         """Run one build and return the outcome (None when cancelled) and its clocks.
 
-        The node limit is changed after the start clock, because the builder
+        The fit node is changed after the start clock, because the builder
         must take it at its start.
         """
         dut = self.dut
         self.load(coefs)
         self.writes = []
-        self.last_node = last_node
+        self.fit = fit
         dut.settings.value = pack_settings(basis, basis_count)
-        dut.node_limit.value = last_node
+        dut.fit_node.value = fit
         await FallingEdge(dut.clk)
         dut.start.value = pack_start()
         await FallingEdge(dut.clk)
         dut.start.value = pack_start(start=0)
-        dut.node_limit.value = (last_node + 17) % ENTRIES
+        dut.fit_node.value = (fit + 17) % ENTRIES
         for clock in range(1, TIMEOUT):
             if cancel_after is not None and clock == cancel_after:
                 dut.start.value = pack_start(start=0, cancel=1)
@@ -242,13 +258,15 @@ class Bench:
         raise AssertionError(f"no done within {TIMEOUT} clocks")
 
     def check(self, name, coefs, basis, basis_count, outcome):
-        expected, saturated = expected_build(coefs, basis, basis_count, self.last_node)
+        expected, diverging, clamped = expected_build(coefs, basis, basis_count, self.fit)
         assert len(self.writes) == WRITES, f"{name}: {len(self.writes)} writes"
         for index, (got, want) in enumerate(zip(self.writes, expected)):
             assert got == want, f"{name}: write {index} is {got}, expected {want}"
-        want_outcome = OUTCOME_DIVERGING if saturated else OUTCOME_OK
+        want_outcome = OUTCOME_DIVERGING if diverging else OUTCOME_OK
         assert outcome == want_outcome, f"{name}: outcome {outcome}, expected {want_outcome}"
-        return saturated
+        seen = int(self.dut.clamped.value)
+        assert seen == clamped, f"{name}: {seen} entries counted as clamped, expected {clamped}"
+        return diverging
 
 
 def identity_coefs(basis):
@@ -345,25 +363,30 @@ async def saturation(dut):
     saturated = bench.check("top nodes", coefs, basis, 7, outcome)
     assert saturated and outcome == OUTCOME_DIVERGING
     entries = dict(bench.writes)
-    assert entries[(4 << 7) | (60 << 1)] == 131071 and entries[(4 << 7) | (40 << 1)] < 131071
+    assert entries[(4 << 7) | (60 << 1)] in (131070, 131071) and entries[(4 << 7) | (40 << 1)] < 131071
     assert entries[(5 << 7)] == 0, "infinity times a zero node must be a NaN, written as zero"
-    assert entries[(6 << 7)] == 0 and entries[(6 << 7) | 1] == 65536
+    assert entries[(6 << 7)] == 0 and entries[(6 << 7) | 1] == 0, "a NaN part must zero the whole entry"
     dut._log.info("top nodes: outcome %s, %d clocks", OUTCOMES[outcome], clocks)
 
-    # LUT 4 reaches 2.5 * i / 64 and first saturates at node 52
-    dut._log.info("node limits below, at and above the first saturating node")
+    # LUT 4 reaches 2.5 * i / 64 and first passes the range at node 52
+    dut._log.info("fit nodes below, at and above the first clamped node")
     coefs = [1 + 0j, 0j, 0j, 0j, complex(2.5, -0.5)] + [0j] * 35
-    for last_node, want in ((51, OUTCOME_OK), (52, OUTCOME_DIVERGING), (0, OUTCOME_OK), (30, OUTCOME_OK),
-                            (LAST_NODE, OUTCOME_DIVERGING)):
-        name = f"node limit {last_node}"
-        outcome, clocks = await bench.build(coefs, basis, 5, last_node=last_node)
+    for fit, want, count in ((39, OUTCOME_OK, 0), (40, OUTCOME_OK, 12), (51, OUTCOME_OK, 12),
+                             (52, OUTCOME_DIVERGING, 12), (0, OUTCOME_OK, 0), (LAST_NODE, OUTCOME_DIVERGING, 12)):
+        name = f"fit node {fit}"
+        outcome, clocks = await bench.build(coefs, basis, 5, fit=fit)
         bench.check(name, coefs, basis, 5, outcome)
         entries = dict(bench.writes)
-        held = [entries[(4 << 7) | (node << 1)] for node in range(last_node, ENTRIES)]
+        limit = node_limit(fit)
+        held = [(entries[(4 << 7) | (node << 1)], entries[(4 << 7) | (node << 1) | 1]) for node in range(limit, ENTRIES)]
         assert len(set(held)) == 1, f"{name}: entries above the limit differ from the limit's"
-        dut._log.info("%s: outcome %s, LUT 4 entry %d from node %d up, %d clocks", name, OUTCOMES[outcome],
-                      held[0], last_node, clocks)
+        dut._log.info("%s: outcome %s, %d clamped, LUT 4 entry %s from node %d up, %d clocks", name,
+                      OUTCOMES[outcome], int(dut.clamped.value), held[0], limit, clocks)
         assert outcome == want, f"{name}: outcome {OUTCOMES[outcome]}"
+        assert int(dut.clamped.value) == count
+        for node in range(52, limit + 1):
+            entry = complex(entries[(4 << 7) | (node << 1)], entries[(4 << 7) | (node << 1) | 1])
+            assert abs(np.angle(entry / complex(2.5, -0.5))) < 2e-5, f"{name}: node {node} lost its phase"
 
 
 @cocotb.test()

@@ -292,7 +292,7 @@ async def store_operations(dut):
     rng = np.random.default_rng(51)
     failures = []
 
-    # Node limit of each branch's current half, kept here from the rules of the store
+    # Fit node of each branch's current half, kept here from the rules of the store
     limits = {branch: [63, 63] for branch in range(4)}
 
     def check(branch, label):
@@ -301,8 +301,8 @@ async def store_operations(dut):
         if seen != expected:
             failures.append(f"{label}: state {seen}, expected {expected}")
         limit = limits[branch][model.branches[branch].current]
-        if bench.node_limit(branch) != limit:
-            failures.append(f"{label}: node limit {bench.node_limit(branch)}, expected {limit}")
+        if bench.fit_node(branch) != limit:
+            failures.append(f"{label}: fit node {bench.fit_node(branch)}, expected {limit}")
 
     def commit_limit(branch, before, limit):
         """Store the limit with the half that a commit after a slot wrote."""
@@ -365,7 +365,7 @@ async def store_operations(dut):
         failures.append(f"load: terms {wrong} differ")
 
     # Commit after a software build, which keeps the limit
-    dut.commit_limit.value = 11
+    dut.commit_fit.value = 11
     before = model.branches[2].current
     outcome, clocks = await bench.run(engine.OP_COMMIT, 2)
     model.commit(2, settings, bench.workspace)
@@ -377,12 +377,12 @@ async def store_operations(dut):
     phi, e, accum = random_problem(rng, basis_count, 1024, error_scale=0.02)
     found, _ = await solve_case(bench, "first solve", settings, accum, 2)
     failures += found
-    dut.commit_limit.value = 23
+    dut.commit_fit.value = 23
     before = model.branches[2].current
     outcome, clocks = await bench.run(engine.OP_COMMIT, 2)
     model.commit(2, settings, bench.workspace)
     commit_limit(2, before, 23)
-    dut._log.info("commit with node limit 23: branch 2 reads %d", bench.node_limit(2))
+    dut._log.info("commit with fit node 23: branch 2 reads %d", bench.fit_node(2))
     dut._log.info("commit: outcome %s after %d clocks", OUTCOME.get(outcome, outcome), clocks)
     if clocks > 100:
         failures.append(f"commit took {clocks} clocks")
@@ -449,13 +449,13 @@ async def store_operations(dut):
     dut._log.info("node limits of branch 3: a slot commit and a host write")
     found, _ = await solve_case(bench, "second solve of branch 3", settings, accum, 3)
     failures += found
-    dut.commit_limit.value = 40
+    dut.commit_fit.value = 40
     before = model.branches[3].current
     outcome, _ = await bench.run(engine.OP_COMMIT, 3)
     model.commit(3, settings, bench.workspace)
     commit_limit(3, before, 40)
     check(3, "slot commit with node limit 40")
-    dut.commit_limit.value = 5
+    dut.commit_fit.value = 5
     await bench.host(1, coef_address(3, 0, 2, 1), fbits(0.25))
     model.host_write(3, 0, 2, 1, fbits(0.25))
     host_written(3)
