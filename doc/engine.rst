@@ -1583,11 +1583,11 @@ at default sizes when the bank never holds a write. The smoke test
    * - Basis table of 24 terms
      - Clocks
    * - Reset table
-     - 3,095
+     - 3,125
    * - Eight powers on each of LUTs 0 to 2
-     - 3,867
+     - 3,897
    * - All terms on LUT 0 (software build only)
-     - 4,379
+     - 4,409
 
 Workspace
 ---------

@@ -929,6 +929,19 @@ so all results compare bit for bit unless a tolerance is named.
        and no swap, and an engine port that answers with an error.
      - built, ``test_lut_builder_smoke.py`` against a numpy float32
        evaluation and a model of the engine port
+   * - LUT clamp above the fit node
+     - Fit nodes below, at and above the first node that passes the entry
+       range, with the clamped count, the phase of clamped entries, the
+       held entries above the node limit, a NaN and an infinity, and the
+       count recorded in ``ENG_BR_OUTCOME.CLAMPED``.
+     - built, ``test_lut_builder_smoke.py`` (``saturation``),
+       ``test_job_seq.py`` (``clamped_count_recorded``) and the model tests
+       of ``test_loop_saturation_model.py``
+   * - Model loop near full drive
+     - Ten adaptations from identity at a capture peak node of 56 or more
+       with the PA compressing lower the ACLR by 20 dB on every branch, and
+       a table adapted at the closed-loop drive adapts to the louder signal.
+     - built in the reference model only, ``test_loop_drive_model.py``
    * - Coefficient store and window
      - Commit, rollback with and without a previous half, host writes
        while the engine owns the branch and during a build, terms beyond

@@ -134,6 +134,7 @@ eqy reports as passed counts.
 | Solve against `numpy.linalg.lstsq`, relative error over the specification's bound | at most 1 | at most 0.125 on the RTL (8 to 40 terms), at most 0.123 in the model at 8, 24 and 40 terms and 1,024, 2,048 and 8,192 samples | `make test`, `dv/tests/engine/test_solver.py` |
 | Accumulator against the reference model | bit-true, no overflow at full scale | every sum equal, 1 to 40 terms, full-scale 8,192-sample capture | `make test`, `dv/tests/engine/test_basis_accum.py` |
 | ACLR after ten adaptations from identity, 2,048-sample captures, Welch PSD through the PA model | at least 20 dB lower, every branch | 32.0, 31.0, 31.0 and 34.1 dB lower on branches 0 to 3, ten slots each | `make test`, `dv/tests/top_loop/test_loop_closed.py` |
+| ACLR after ten adaptations from identity at a capture peak node of 56, reference model loop (DPD input RMS 11,000, PA saturation scaled by 1.6, 0.8 to 1.1 dB of compression at node 56) | at least 20 dB lower, every branch | 24.6, 23.4, 22.3 and 21.3 dB lower on branches 0 to 3, no entry clamped | `make test`, `dv/tests/top_loop/test_loop_drive_model.py` |
 | Solve at the top level against `numpy.linalg.lstsq` on the held capture | within the stated bound | ratio of error to bound 0.003 to 0.014 over the sweeps, 0.004 on the last closed-loop adaptation | `make test`, `dv/tests/top_loop/test_loop_sweep.py`, `test_loop_closed.py` |
 | One adaptation slot at 24 terms and 8,192-sample captures | 147,456 clocks (400 us) | 113,191 clocks | `make test`, `dv/tests/top_loop/test_loop_slot_time.py` |
 | Scheduling with every branch requesting | every branch within 4 slots, shares within 5% over 64 slots | every wait within the bound and every share within 5 points of the specified share, for equal weights, 2,1,1 at bound 4, 4,2,1,1 at bound 8, 15,1,1,1 and 15,15,1,1 at bound 4 | `make test`, `dv/tests/top_sched/test_sched_*.py` |
@@ -165,8 +166,8 @@ a slot whose builder ends at once, took 113,191 clocks
 | Alignment | 10,477 | `dv/tests/engine/test_align_smoke.py` |
 | Accumulation, 11 passes | 89,581 | `dv/tests/engine/test_basis_accum.py` |
 | Solve, 24 terms | 5,371 | `dv/tests/engine/test_solver.py` |
-| LUT build and shadow write | 3,095 | `dv/tests/engine/test_lut_builder_smoke.py` |
-| Total | 114,463 | against 147,456 |
+| LUT build and shadow write | 3,125 | `dv/tests/engine/test_lut_builder_smoke.py` |
+| Total | 114,493 | against 147,456 |
 
 A 40-term solve takes 16,691 clocks and its accumulation 29 passes, so a
 40-term build needs a slot of at least 280,000 clocks, as the specification
@@ -237,10 +238,10 @@ and was not synthesized again.
 | PAPR target missed: 8.15 dB against 7.5 dB at 0.01% CCDF | Two attempts on the present stages gave 7.97 and 7.95 dB with every carrier within its budget, and lower thresholds raise the PAPR. The budget gate's fast meter and hold, which fix the credit burst after a power drop, raise it to 8.15 dB on the same frame and settings (thresholds 7.9 dB, leak shift 14), with EVMs of 2.31, 2.01, 2.06 and 2.08%. A float study of reworked stages (test plan, section CFR study, `dv/nr/cfr_study.py`) found no candidate that reaches 7.5 dB within the budgets on the mixed plan: the present design at its best threshold gives 8.03 dB, a candidate with 128-sample pulses at the quarter-sample peak and raised-level admission 8.19 dB (with a PAPR that no longer rises at lower thresholds), and clip-and-filter with eight iterations 7.69 dB. Each carrier's own in-band cancellation error is the cost: every candidate needs 3.2 to 4.5% EVM for 7.5 dB. The candidate's review found one high and four medium open problems (P1 to P5 in the review table), so it is not built. Tests `test_nr_one_branch_cfr` and `test_nr_four_branch` stay in as expected failures. |
 | Budget gate after a power drop | The fast meter and the bucket hold keep a quiet carrier from spending saved allowance, and every carrier stays within its budget plus 0.3 points over each 0.5 ms slot for drops up to 17 dB at the reset leak shift of 10 (*CFR cancellation*, section Limits after a power drop). Both stages can still spend their saved eighth on the same peak, because stage 0's pulse reaches stage 1's bucket only after stage 1 decides (review finding Q1), so over one time constant the two stages can reach 2.2 to 3.0 times the budget after a 10 dB drop. The hardware does not limit the leak shift, and at 14 the guarantee covers drops up to 10 dB only. At the reset leak shift the hold costs 0.54 dB of PAPR within the budgets in the float study, and 0.05 dB at 14. |
 | Generator held by an empty pulse | A granted peak whose coefficients all round to zero (an excess of (1, 1) with a CFR weight of 0x2000) carries no pulse but holds its generator for up to 47 clocks, so a stream of such peaks can use up its group's generators (review finding Q4). No test covers it. |
-| LUT node limit | A slot's LUTs follow the polynomial up to 12 nodes above the capture's peak node and repeat that node above it. The margin was chosen with the model loop and was not part of the reviewed change. A table that has passed its first comparison and then meets a louder signal (a carrier enabled on the branch) stays in service, and its later slots can clip, trip or diverge without a rollback (review finding L2). With a peak node of 49 or more the limit is node 63 again, where branch 3's PA saturates the table, and no test drives such a signal. The limit kept with the coefficients cannot be read over APB. |
+| LUT node limit | A slot's LUTs follow the polynomial up to 12 nodes above the fit node (the node above the capture's peak node) and hold that node's entry above it. An entry above the fit node that passes the entry range is clamped in its own phase and counted in `ENG_BR_OUTCOME.CLAMPED`, and one at or below it refuses the slot. The 12-node margin rests on the peak statistics of a noise-like signal and on the model loop. A table that has passed its first comparison and then meets a louder signal is not put on trial again, so the louder signal is adapted to only while its observation stays below `ENG_CLIP` (review finding L2). The fit node kept with the coefficients cannot be read over APB. |
 | `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, and the sequencer ends a slot on the trip first. |
 | Accuracy bound at very high condition numbers | With no regularization an oversampled carrier's memory terms give condition numbers of 10^6 and more, where the bound of *Adaptation engine*, section Accuracy, says little. The top-level comparison also allows for the gain hold, because the coefficient window holds the coefficients after it. The reset basis fits an odd-order PA poorly, and `ENG_PIVOT` refuses the memory terms of a 38 MHz carrier without regularization. |
-| Accumulator clock allowance at small basis counts | The specification allows `passes * (Nu + 40)` clocks. At 1 to 5 and 7 to 8 terms the fixed 46 clocks of the last pass's write-out exceed that (2,004 against 1,986 clocks at 8 terms and 1,024 samples). Tests `test_basis_accum_timing_small` and `test_basis_accum_pass_budget` stay in as expected failures. Default and 40-term sizes are within the allowance. |
+| Accumulator clock allowance at small basis counts | The specification allows `passes * (Nu + 40)` clocks. At 1 to 5 and 7 to 8 terms the fixed 46 clocks of the last pass's write-out exceed that (2,004 against 1,986 clocks at 8 terms and 1,024 samples). Overlapping the write-out with the last pass cannot close it, because every sum of the last pass needs its last sample and the workspace takes one word per clock. With the first sample 16 clocks after the request, a one-pass accumulation of 5 terms needs 16 clocks plus 25 writes after its samples, over the 40 allowed even with no pipeline. At 7 and 8 terms the two passes leave 48 clocks for the request, the pipeline and 10 or 20 writes, so the 26-clock basis generator would have to lose at least 10 clocks. Tests `test_basis_accum_timing_small` and `test_basis_accum_pass_budget` stay in as expected failures. Default and 40-term sizes are within the allowance. |
 | Alignment on narrow or widely spaced carriers | The eighth-sample search holds only for a reference whose RMS bandwidth about its centroid is at least 28 MHz (*Adaptation engine*, section Accuracy). On one carrier of 80 MHz it missed 36 of 384 delays by more than 1/8 sample, and on one of 20 MHz 296 (`scripts/gen_align_taps.py --sweep`). On a 100 MHz carrier at 170 MHz a delay of 12.875 is found 1/8 + 0.0009 sample off (`test_fractional_delay[offset-12-0.875]` in `test_align_tolerance.py`, expected failure). Narrow carriers far apart give the integer search false peaks: two 20 MHz carriers at -100 and +100 MHz were aligned up to 3.75 samples off, and this is not refused (review finding A1). Narrowing the lag range helps only for carriers less than 46 MHz apart. When the lower lag is found for a fraction just above one half, the delay is off by up to 1/4 sample. Dividing each phase's correlation by its own energy would help the narrow cases and is not built. |
 | Sequencer and store corner cases | The coefficient store commits about 44 clocks after the slot end and the bank flips 65 clocks after it, so a coefficient read in between shows the new coefficients beside the old table (software commands are refused then). A build's commit is recognized because a slot commit never targets the current half. A trip still high in the first two clocks of a slot that starts right after a stop is seen by that slot. `ENG_SLOT_STATUS.BUSY` reads low for one clock when a rollback wait delays the next slot. Build slots delay every requesting branch by one slot (review finding E4). |
 | Scheduler limits | Decide strobes must be at least two clocks apart (an assertion checks it). The formal proof covers a bound of 4 only, and a lowered bound serves overdue branches oldest first. "Within 5%" of a share is read as within 5 percentage points. |
@@ -253,6 +254,6 @@ and was not synthesized again.
 | Branch phase alignment | NCO phases start at the release of each branch's reset, and software cannot align the phases of two branches. |
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
 | Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. eqy proved 731 of 732 partitions, and the last one needs a sequential proof of about 100 steps that did not finish in 21 minutes (`dv/mutants/eqy/unproved/m019.eqy`). The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
-| Repeated code | `sdf_align_lane` repeats the split accumulator of `sdf_mac_lane`, `sdf_fp_recip` and `sdf_fp_rsqrt` share their Newton steps, and four modules repeat the two-edge arming of their simulation checks. |
+| Repeated code | `sdf_align_lane` repeats the split accumulator of `sdf_mac_lane`. The Newton steps of `sdf_fp_recip` and `sdf_fp_rsqrt` are shared in `sdf_fp_newton_update` and `sdf_fp_newton_finish`, and the two-edge arming of the simulation checks in `sdf_check_arm`. |
 | CI time on two cores | A run pinned to two cores took 7,592 s while other jobs shared those cores, over the 100-minute aim, and this landing adds about 490 s of six-core time. Most of it is the four closed-loop runs, the branch-count sweep and the Verilator builds of the one-, two-, three- and four-branch tops. An unloaded two-core run was not made. |
 | Expected failures catch any exception | The expected failures are strict but do not name the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
