@@ -18,6 +18,11 @@ The redesigned interpolation taps and tolerances of alignment were reviewed
 the same way before their RTL (A1 to A8), as were the node limit of the LUT
 builder (L1 to L4) and the fast meter, bucket hold and raw-composite split of
 the EVM budget gate (Q1 to Q7).
+The clamp of LUT entries above the fit node, with its count in the outcome
+record and the node margin, was specified for review the same way. No review
+of it had arrived when its RTL was built, and L5 records the change. Rows U1
+and U2 record the accumulator's clock allowance and the shared arithmetic,
+which change no architecture.
 Each row gives the failing case, its severity, the fix or the reason for none,
 and the test or run that covers it.
 
@@ -622,3 +627,39 @@ and the test or run that covers it.
      - low
      - Reworded.
      - None.
+   * - L5
+     - At a capture peak node of 49 or more the node limit is 63, and an
+       entry above the capture's range that the polynomial drives past the
+       entry range refuses every slot as diverging, so a branch driven near
+       full scale stops adapting (follows L2).
+     - high
+     - Entries above the fit node ``K + 1`` that pass the range are clamped
+       in their own phase and counted in ``ENG_BR_OUTCOME.CLAMPED``. A
+       clamped entry at or below the fit node still refuses the slot. The
+       store keeps the fit node instead of the limit, and the limit is the
+       fit node plus the margin of 12, whose reason is now stated. The
+       trial is still not reopened for a louder signal.
+     - ``saturation`` (``test_lut_builder_smoke.py``, fit nodes 0 to 63),
+       ``clamped_count_recorded`` (``test_job_seq.py``),
+       ``test_loop_saturation_model.py`` and ``test_loop_drive_model.py``.
+   * - U1
+     - The accumulator exceeds its allowance of ``passes * (Nu + 40)``
+       clocks at 1 to 5 and 7 to 8 terms.
+     - medium
+     - Not fixed. Every sum of the last pass needs its last sample and the
+       workspace takes one word per clock, so at 1 to 5 terms no pipeline
+       can meet the allowance with the first sample 16 clocks after the
+       request, and at 7 and 8 terms the basis generator would have to lose
+       10 of its 26 clocks. Listed in the known issues.
+     - ``test_basis_accum_timing_small`` and
+       ``test_basis_accum_pass_budget`` (expected failures).
+   * - U2
+     - The reciprocal and the reciprocal square root repeat their Newton
+       steps, and four modules repeat the arming of their simulation
+       checks.
+     - low
+     - The steps are shared in ``sdf_fp_newton_update`` and
+       ``sdf_fp_newton_finish``, and the arming in ``sdf_check_arm``, which
+       now also arms the control check of ``sdf_ram_1r1w``.
+     - ``test_solver.py`` and ``test_solver_smoke.py`` (bit-true, unchanged),
+       ``test_basis_accum_smoke.py``.
