@@ -362,7 +362,7 @@ def test_basis_accum_smoke():
 
 
 @pytest.mark.xfail(reason="known issue: at two passes the fixed pipeline, conversion and the "
-                          "16-clock request latency do not fit in 40 clocks per pass", strict=False)
+                          "16-clock request latency do not fit in 40 clocks per pass", strict=True)
 def test_basis_accum_pass_budget():
     from common.sim import run
     here = Path(__file__).parent
