@@ -223,13 +223,19 @@ SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
 | `sdf_cfr_peak_detect` | 110,212 | none | +850 ps | |
 | `sdf_cfr_budget` | 45,261 | none | +920 ps | +474 ps |
 | `sdf_align` | 234,335 | none | +617 ps | +617 ps |
-| `sdf_lut_builder` | 20,481 | none | +1,485 ps | |
+| `sdf_lut_builder`, with the clamp | 52,671 | none | +1,185 ps | +1,185 ps |
+| `sdf_fp_newton_update` | 5,543 | none | +1,450 ps | |
+| `sdf_fp_newton_finish` | 168 | none | +1,754 ps | |
 | `sdf_solver_store` | 1,310 | 2 `fakeram7_2048x39` | +1,758 ps | |
 
 The budget gate's fast meter and the raw composite add about 27,800 cells
 and 2 macros per branch. The worst path of stage 0 now runs from `clear` to
 a budget gate's feed input. `sdf_basis_accum` gained a 6-bit peak register
 and was not synthesized again.
+
+The clamp of the LUT builder (a reciprocal, three multipliers and a deeper
+entry queue) adds about 32,200 cells. `sdf_check_arm` holds simulation
+checks only and has no netlist.
 
 ## Known issues
 
