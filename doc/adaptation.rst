@@ -383,7 +383,8 @@ specification*, section Engine branch registers) show the values below, and
    * - ``ENG_BR_OUTCOME``
      - ``CODE`` is the outcome, and ``COUNT`` is one more than before.
        ``CLAMPED`` is the builder's ``clamped`` if the builder sent its
-       ``done`` in the slot, else 0.
+       ``done`` in the slot, in the clock of the record at the latest,
+       else 0.
    * - ``ENG_BR_DELAY``, ``ENG_BR_INV_GAIN_RE``, ``ENG_BR_INV_GAIN_IM``
      - ``align_result`` if alignment sent its ``done`` in the slot, else 0.
    * - ``ENG_BR_X_ENERGY_LO`` to ``ENG_BR_E_ENERGY_HI``
@@ -524,7 +525,10 @@ adapts to the louder signal within the slots that follow. This holds only
 while the louder observation stays below the capture's clip level, because
 a clipped capture is refused and, outside a trial, nothing rolls the table
 back. You must therefore set ``ENG_CLIP`` for the loudest signal that the
-branch can carry.
+branch can carry. It also holds only while the table in service clamps no
+entry at or below the new fit node. Otherwise the solve can clamp there
+again, and every later slot ends diverging (*Adaptation engine*, section
+LUT builder).
 
 Linear gain hold
 ~~~~~~~~~~~~~~~~

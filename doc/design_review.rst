@@ -19,8 +19,8 @@ the same way before their RTL (A1 to A8), as were the node limit of the LUT
 builder (L1 to L4) and the fast meter, bucket hold and raw-composite split of
 the EVM budget gate (Q1 to Q7).
 The clamp of LUT entries above the fit node, with its count in the outcome
-record and the node margin, was specified for review the same way. No review
-of it had arrived when its RTL was built, and L5 records the change. Rows U1
+record and the node margin, was reviewed the same way (M1 to M5), but the
+review arrived after its RTL was built, and L5 records the change. Rows U1
 and U2 record the accumulator's clock allowance and the shared arithmetic,
 which change no architecture.
 Each row gives the failing case, its severity, the fix or the reason for none,
@@ -663,3 +663,47 @@ and the test or run that covers it.
        now also arms the control check of ``sdf_ram_1r1w``.
      - ``test_solver.py`` and ``test_solver_smoke.py`` (bit-true, unchanged),
        ``test_basis_accum_smoke.py``.
+   * - M1
+     - A committed table that clamps from node 36 above a fit node of 32
+       meets a louder signal with a fit node of 46. The update corrects the
+       clamped response, not the polynomial, so node 36 clamps again at or
+       below the fit node, and every later slot ends diverging without a
+       rollback.
+     - high
+     - Not fixed in hardware. Keeping the lowest clamped node with the
+       coefficients and refusing only where the table in use fitted would
+       fix it. *Adaptation engine* and the adaptation rules state the
+       limit, and it is listed in the known issues.
+     - None. The model loop near full drive clamps no entry.
+   * - M2
+     - ``CLAMPED`` after a cancelled build could read the partial count or
+       zero, and a ``done`` in the clock of the record was not placed.
+     - medium
+     - The builder's cancel sentence no longer mentions the record, and
+       ``CLAMPED`` is the count of a ``done`` in the slot, in the clock of
+       the record at the latest.
+     - ``clamped_count_recorded`` (``test_job_seq.py``), without a
+       cancelled build.
+   * - M3
+     - Coefficients read from the window and written back get a fit node
+       of 63, so a converged table that clamps above its fit node cannot be
+       rebuilt by software.
+     - medium
+     - Not fixed. The fit node stays unreadable, and the Interface
+       specification and *Adaptation engine* state that such coefficients
+       build only if their table clamps no entry.
+     - None.
+   * - M4
+     - ``K`` counts the three leading stream samples, which no sum sees with
+       lags of zero, so ``F`` can lie above the fitted nodes.
+     - low
+     - Stated in *Adaptation engine*. ``K`` is unchanged, because the
+       accumulator's result is shared with the scheduler's records.
+     - None.
+   * - M5
+     - The count after a bank error in the middle of a clamped entry was
+       not defined.
+     - low
+     - ``clamped`` counts an entry when its I write is presented, so a
+       refused entry is counted.
+     - None.

@@ -1501,12 +1501,11 @@ build ends with ``OUTCOME_DIVERGING`` if any entry calls for it:
      - no
      - ``OUTCOME_DIVERGING``
 
-``clamped`` counts every clamped entry that was written, the copies
-above ``L`` included, so it is at most 768. It reads zero from the clock
-after ``start`` and takes its final value in the clock of ``done``. A
-``cancel`` leaves it at a partial count, and the sequencer records it
-with the outcome (*Job sequencing and adaptation rules*, section Readback
-and events).
+``clamped`` counts a clamped entry when the builder presents its I write,
+the copies above ``L`` included, so it is at most 768. An entry whose
+write the bank refuses is therefore counted. ``clamped`` reads zero from
+the clock after ``start`` and takes its final value in the clock of
+``done``. A ``cancel`` leaves it at a partial count.
 
 Above ``F`` the polynomial is an extrapolation. A strongly compressing PA
 asks for a gain that grows fast near the top of the signal, so once the
@@ -1518,7 +1517,23 @@ that the solve saw, a clamped entry means the fit itself asks for more gain
 than the table holds, which is divergence. A software build of
 coefficients that a slot committed uses the slot's ``F`` and therefore
 writes the slot's table bit for bit, and coefficients that software wrote
-have ``F_b = 63``, so any clamped entry refuses their build.
+have ``F_b = 63``, so any clamped entry refuses their build. Coefficients
+that you read from the window and write back therefore build only if their
+table clamps no entry.
+
+``K`` is taken over every stream sample, while the sums start at the
+fourth (see `Summed samples`_). With lags of zero the three leading
+samples enter no sum, so ``F`` can lie above the nodes that the fit saw
+by their amplitude.
+
+A clamp at or below ``F`` refuses the slot even where the table in use
+was already clamped at that node. The update corrects the response that
+the actuator applied, which at a clamped node is the clamped entry and not
+the polynomial, so the extrapolated excess of the coefficients stays.
+When a louder signal raises ``F`` over a node where the table in service
+clamps, the next solve can clamp there again and end diverging, and every
+later slot starts from the same coefficients. The branch then keeps its
+table until you write new coefficients or roll it back.
 
 The margin ``M`` keeps the polynomial for 12 nodes above ``F`` because
 the signal outside the capture has larger peaks than the capture, and a

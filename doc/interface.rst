@@ -1128,7 +1128,9 @@ runs the build when the engine is next free between slots. The build
 expands the current coefficients with the basis table and
 ``ENG_BASIS_COUNT`` that the sequencer takes once the bank is free. If its outcome is ok, it swaps the
 banks as a software swap would, except that ``C_VALID`` stays set, so
-``PREV_VALID`` and ``COMPARE_PENDING`` clear. The outcome (ok or diverging) is
+``PREV_VALID`` and ``COMPARE_PENDING`` clear. Coefficients written through the window
+build with a fit node of 63, so their build is refused if any entry is clamped.
+The outcome (ok or diverging) is
 recorded, and ``BUILD_BUSY`` falls when the swap has completed or the build
 has been refused.
 
