@@ -697,8 +697,7 @@ and the test or run that covers it.
      - ``K`` counts the three leading stream samples, which no sum sees with
        lags of zero, so ``F`` can lie above the fitted nodes.
      - low
-     - Stated in *Adaptation engine*. ``K`` is unchanged, because the
-       accumulator's result is shared with the scheduler's records.
+     - Stated in *Adaptation engine*. ``K`` and its test are unchanged.
      - None.
    * - M5
      - The count after a bank error in the middle of a clamped entry was

@@ -244,7 +244,7 @@ checks only and has no netlist.
 | PAPR target missed: 8.15 dB against 7.5 dB at 0.01% CCDF | Two attempts on the present stages gave 7.97 and 7.95 dB with every carrier within its budget, and lower thresholds raise the PAPR. The budget gate's fast meter and hold, which fix the credit burst after a power drop, raise it to 8.15 dB on the same frame and settings (thresholds 7.9 dB, leak shift 14), with EVMs of 2.31, 2.01, 2.06 and 2.08%. A float study of reworked stages (test plan, section CFR study, `dv/nr/cfr_study.py`) found no candidate that reaches 7.5 dB within the budgets on the mixed plan: the present design at its best threshold gives 8.03 dB, a candidate with 128-sample pulses at the quarter-sample peak and raised-level admission 8.19 dB (with a PAPR that no longer rises at lower thresholds), and clip-and-filter with eight iterations 7.69 dB. Each carrier's own in-band cancellation error is the cost: every candidate needs 3.2 to 4.5% EVM for 7.5 dB. The candidate's review found one high and four medium open problems (P1 to P5 in the review table), so it is not built. Tests `test_nr_one_branch_cfr` and `test_nr_four_branch` stay in as expected failures. |
 | Budget gate after a power drop | The fast meter and the bucket hold keep a quiet carrier from spending saved allowance, and every carrier stays within its budget plus 0.3 points over each 0.5 ms slot for drops up to 17 dB at the reset leak shift of 10 (*CFR cancellation*, section Limits after a power drop). Both stages can still spend their saved eighth on the same peak, because stage 0's pulse reaches stage 1's bucket only after stage 1 decides (review finding Q1), so over one time constant the two stages can reach 2.2 to 3.0 times the budget after a 10 dB drop. The hardware does not limit the leak shift, and at 14 the guarantee covers drops up to 10 dB only. At the reset leak shift the hold costs 0.54 dB of PAPR within the budgets in the float study, and 0.05 dB at 14. |
 | Generator held by an empty pulse | A granted peak whose coefficients all round to zero (an excess of (1, 1) with a CFR weight of 0x2000) carries no pulse but holds its generator for up to 47 clocks, so a stream of such peaks can use up its group's generators (review finding Q4). No test covers it. |
-| LUT node limit | A slot's LUTs follow the polynomial up to 12 nodes above the fit node (the node above the capture's peak node) and hold that node's entry above it. An entry above the fit node that passes the entry range is clamped in its own phase and counted in `ENG_BR_OUTCOME.CLAMPED`, and one at or below it refuses the slot. The 12-node margin rests on the peak statistics of a noise-like signal and on the model loop. A table that has passed its first comparison and then meets a louder signal is not put on trial again, so the louder signal is adapted to only while its observation stays below `ENG_CLIP` (review finding L2). The fit node kept with the coefficients cannot be read over APB. |
+| LUT node limit | A slot's LUTs follow the polynomial up to 12 nodes above the fit node (the node above the capture's peak node) and hold that node's entry above it. An entry above the fit node that passes the entry range is clamped in its own phase and counted in `ENG_BR_OUTCOME.CLAMPED`, and one at or below it refuses the slot. The 12-node margin rests on the peak statistics of a noise-like signal and on the model loop. A table that has passed its first comparison and then meets a louder signal is not put on trial again, so the louder signal is adapted to only while its observation stays below `ENG_CLIP` (review finding L2). If the table in service clamps an entry at or below the louder signal's fit node, the update cannot pull the coefficients back into range there, and every later slot ends diverging until you write new coefficients or roll back (review finding M1, no test). The fit node kept with the coefficients cannot be read over APB, so coefficients read from the window and written back build only if their table clamps no entry (M3). |
 | `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, and the sequencer ends a slot on the trip first. |
 | Accuracy bound at very high condition numbers | With no regularization an oversampled carrier's memory terms give condition numbers of 10^6 and more, where the bound of *Adaptation engine*, section Accuracy, says little. The top-level comparison also allows for the gain hold, because the coefficient window holds the coefficients after it. The reset basis fits an odd-order PA poorly, and `ENG_PIVOT` refuses the memory terms of a 38 MHz carrier without regularization. |
 | Accumulator clock allowance at small basis counts | The specification allows `passes * (Nu + 40)` clocks. At 1 to 5 and 7 to 8 terms the fixed 46 clocks of the last pass's write-out exceed that (2,004 against 1,986 clocks at 8 terms and 1,024 samples). Overlapping the write-out with the last pass cannot close it, because every sum of the last pass needs its last sample and the workspace takes one word per clock. With the first sample 16 clocks after the request, a one-pass accumulation of 5 terms needs 16 clocks plus 25 writes after its samples, over the 40 allowed even with no pipeline. At 7 and 8 terms the two passes leave 48 clocks for the request, the pipeline and 10 or 20 writes, so the 26-clock basis generator would have to lose at least 10 clocks. Tests `test_basis_accum_timing_small` and `test_basis_accum_pass_budget` stay in as expected failures. Default and 40-term sizes are within the allowance. |
