@@ -226,12 +226,13 @@ SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
 | `sdf_lut_builder`, with the clamp | 52,671 | none | +1,185 ps | +1,185 ps |
 | `sdf_fp_newton_update` | 5,543 | none | +1,450 ps | |
 | `sdf_fp_newton_finish` | 168 | none | +1,754 ps | |
+| `sdf_basis_accum` | 522,650 | none | +795 ps | +795 ps |
 | `sdf_solver_store` | 1,310 | 2 `fakeram7_2048x39` | +1,758 ps | |
 
 The budget gate's fast meter and the raw composite add about 27,800 cells
 and 2 macros per branch. The worst path of stage 0 now runs from `clear` to
-a budget gate's feed input. `sdf_basis_accum` gained a 6-bit peak register
-and was not synthesized again.
+a budget gate's feed input. `sdf_basis_accum`, with its 6-bit peak register,
+took 4,834 s alone.
 
 The clamp of the LUT builder (a reciprocal, three multipliers and a deeper
 entry queue) adds about 32,200 cells. `sdf_check_arm` holds simulation
