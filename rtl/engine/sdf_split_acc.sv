@@ -50,24 +50,19 @@ module sdf_split_acc #(
   assign sum = {high, low};
 
 `ifndef SYNTHESIS
-  // Arm the check after two rising edges. A simulation that starts with reset
-  // already low has no reset edge, so the controls hold random state until
-  // the first clock edge clears their registers.
-  int unsigned rising_edges;
+  // Arm the checks after two rising edges
+  logic armed;
 
-  initial rising_edges = 0;
-
-  always @(posedge clk) begin
-    if (rising_edges < 2) begin
-      rising_edges <= rising_edges + 1;
-    end
-  end
+  sdf_check_arm u_arm (
+      .clk  (clk),
+      .armed(armed)
+  );
 
   initial begin
     assert (TERM_W <= ACC_W);
   end
 
-  assert property (@(posedge clk) rising_edges >= 2 && clear |-> !add)
+  assert property (@(posedge clk) armed && clear |-> !add)
   else $error("sdf_split_acc: clear and add together");
 `endif
 

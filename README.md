@@ -156,6 +156,7 @@ eqy reports as passed counts.
 | Solve against `numpy.linalg.lstsq`, relative error over the specification's bound | at most 1 | at most 0.125 on the RTL (8 to 40 terms), at most 0.123 in the model at 8, 24 and 40 terms and 1,024, 2,048 and 8,192 samples | `make test`, `dv/tests/engine/test_solver.py` |
 | Accumulator against the reference model | bit-true, no overflow at full scale | every sum equal, 1 to 40 terms, full-scale 8,192-sample capture | `make test`, `dv/tests/engine/test_basis_accum.py` |
 | ACLR after ten adaptations from identity, 2,048-sample captures, Welch PSD through the PA model | at least 20 dB lower, every branch | 32.0, 31.0, 31.0 and 34.1 dB lower on branches 0 to 3, ten slots each | `make test`, `dv/tests/top_loop/test_loop_closed.py` |
+| ACLR after ten adaptations from identity at a capture peak node of 56, reference model loop (DPD input RMS 11,000, PA saturation scaled by 1.6, 0.8 to 1.1 dB of compression at node 56) | at least 20 dB lower, every branch | 24.6, 23.4, 22.3 and 21.3 dB lower on branches 0 to 3, no entry clamped | `make test`, `dv/tests/top_loop/test_loop_drive_model.py` |
 | Solve at the top level against `numpy.linalg.lstsq` on the held capture | within the stated bound | ratio of error to bound 0.003 to 0.014 over the sweeps, 0.004 on the last closed-loop adaptation | `make test`, `dv/tests/top_loop/test_loop_sweep.py`, `test_loop_closed.py` |
 | One adaptation slot at 24 terms and 8,192-sample captures | 147,456 clocks (400 us) | 115,351 clocks | `make test`, `dv/tests/top_loop/test_loop_slot_time.py` |
 | Scheduling with every branch requesting | every branch within 4 slots, shares within 5% over 64 slots | every wait within the bound and every share within 5 points of the specified share, for equal weights, 2,1,1 at bound 4, 4,2,1,1 at bound 8, 15,1,1,1 and 15,15,1,1 at bound 4 | `make test`, `dv/tests/top_sched/test_sched_*.py` |
@@ -190,8 +191,8 @@ a slot whose builder ends at once, took 115,351 clocks
 | Alignment | 12,637 | `dv/tests/engine/test_align_smoke.py` |
 | Accumulation, 11 passes | 89,581 | `dv/tests/engine/test_basis_accum.py` |
 | Solve, 24 terms | 5,371 | `dv/tests/engine/test_solver.py` |
-| LUT build and shadow write | 3,095 | `dv/tests/engine/test_lut_builder_smoke.py` |
-| Total | 116,623 | against 147,456 |
+| LUT build and shadow write | 3,125 | `dv/tests/engine/test_lut_builder_smoke.py` |
+| Total | 116,653 | against 147,456 |
 
 A 40-term solve takes 16,691 clocks and its accumulation 29 passes, so a
 40-term build needs a slot of at least 280,000 clocks, as the specification
@@ -247,13 +248,20 @@ SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
 | `sdf_cfr_peak_detect` | 110,212 | none | +850 ps | |
 | `sdf_cfr_budget` | 45,261 | none | +920 ps | +474 ps |
 | `sdf_align` | 234,335 | none | +617 ps | +617 ps |
-| `sdf_lut_builder` | 20,481 | none | +1,485 ps | |
+| `sdf_lut_builder`, with the clamp | 52,671 | none | +1,185 ps | +1,185 ps |
+| `sdf_fp_newton_update` | 5,543 | none | +1,450 ps | |
+| `sdf_fp_newton_finish` | 168 | none | +1,754 ps | |
+| `sdf_basis_accum` | 522,650 | none | +795 ps | +795 ps |
 | `sdf_solver_store` | 1,310 | 2 `fakeram7_2048x39` | +1,758 ps | |
 
 The budget gate's fast meter and the raw composite add about 27,800 cells
 and 2 macros per branch. The worst path of stage 0 now runs from `clear` to
-a budget gate's feed input. `sdf_basis_accum` gained a 6-bit peak register
-and was not synthesized again.
+a budget gate's feed input. `sdf_basis_accum`, with its 6-bit peak register,
+took 4,834 s alone.
+
+The clamp of the LUT builder (a reciprocal, three multipliers and a deeper
+entry queue) adds about 32,200 cells. `sdf_check_arm` holds simulation
+checks only and has no netlist.
 
 ## Place and route
 
@@ -370,10 +378,10 @@ session, so the reset check runs on each job's netlist instead.
 | PAPR target missed: 8.15 dB against 7.5 dB at 0.01% CCDF | Two attempts on the present stages gave 7.97 and 7.95 dB with every carrier within its budget, and lower thresholds raise the PAPR. The budget gate's fast meter and hold, which fix the credit burst after a power drop, raise it to 8.15 dB on the same frame and settings (thresholds 7.9 dB, leak shift 14), with EVMs of 2.31, 2.01, 2.06 and 2.08%. A float study of reworked stages (test plan, section CFR study, `dv/nr/cfr_study.py`) found no candidate that reaches 7.5 dB within the budgets on the mixed plan: the present design at its best threshold gives 8.03 dB, a candidate with 128-sample pulses at the quarter-sample peak and raised-level admission 8.19 dB (with a PAPR that no longer rises at lower thresholds), and clip-and-filter with eight iterations 7.69 dB. Each carrier's own in-band cancellation error is the cost: every candidate needs 3.2 to 4.5% EVM for 7.5 dB. The candidate's review found one high and four medium open problems (P1 to P5 in the review table), so it is not built. Tests `test_nr_one_branch_cfr` and `test_nr_four_branch` stay in as expected failures. |
 | Budget gate after a power drop | The fast meter and the bucket hold keep a quiet carrier from spending saved allowance, and every carrier stays within its budget plus 0.3 points over each 0.5 ms slot for drops up to 17 dB at the reset leak shift of 10 (*CFR cancellation*, section Limits after a power drop). Both stages can still spend their saved eighth on the same peak, because stage 0's pulse reaches stage 1's bucket only after stage 1 decides (review finding Q1), so over one time constant the two stages can reach 2.2 to 3.0 times the budget after a 10 dB drop. The hardware does not limit the leak shift, and at 14 the guarantee covers drops up to 10 dB only. At the reset leak shift the hold costs 0.54 dB of PAPR within the budgets in the float study, and 0.05 dB at 14. |
 | Generator held by an empty pulse | A granted peak whose coefficients all round to zero (an excess of (1, 1) with a CFR weight of 0x2000) carries no pulse but holds its generator for up to 47 clocks, so a stream of such peaks can use up its group's generators (review finding Q4). No test covers it. |
-| LUT node limit | A slot's LUTs follow the polynomial up to 12 nodes above the capture's peak node and repeat that node above it. The margin was chosen with the model loop and was not part of the reviewed change. A table that has passed its first comparison and then meets a louder signal (a carrier enabled on the branch) stays in service, and its later slots can clip, trip or diverge without a rollback (review finding L2). With a peak node of 49 or more the limit is node 63 again, where branch 3's PA saturates the table, and no test drives such a signal. The limit kept with the coefficients cannot be read over APB. |
+| LUT node limit | A slot's LUTs follow the polynomial up to 12 nodes above the fit node (the node above the capture's peak node) and hold that node's entry above it. An entry above the fit node that passes the entry range is clamped in its own phase and counted in `ENG_BR_OUTCOME.CLAMPED`, and one at or below it refuses the slot. The 12-node margin rests on the peak statistics of a noise-like signal and on the model loop. A table that has passed its first comparison and then meets a louder signal is not put on trial again, so the louder signal is adapted to only while its observation stays below `ENG_CLIP` (review finding L2). If the table in service clamps an entry at or below the louder signal's fit node, the update cannot pull the coefficients back into range there, and every later slot ends diverging until you write new coefficients or roll back (review finding M1, no test). The fit node kept with the coefficients cannot be read over APB, so coefficients read from the window and written back build only if their table clamps no entry (M3). |
 | `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, and the sequencer ends a slot on the trip first. |
 | Accuracy bound at very high condition numbers | With no regularization an oversampled carrier's memory terms give condition numbers of 10^6 and more, where the bound of *Adaptation engine*, section Accuracy, says little. The top-level comparison also allows for the gain hold, because the coefficient window holds the coefficients after it. The reset basis fits an odd-order PA poorly, and `ENG_PIVOT` refuses the memory terms of a 38 MHz carrier without regularization. |
-| Accumulator clock allowance at small basis counts | The specification allows `passes * (Nu + 40)` clocks. At 1 to 5 and 7 to 8 terms the fixed 46 clocks of the last pass's write-out exceed that (2,004 against 1,986 clocks at 8 terms and 1,024 samples). Tests `test_basis_accum_timing_small` and `test_basis_accum_pass_budget` stay in as expected failures. Default and 40-term sizes are within the allowance. |
+| Accumulator clock allowance at small basis counts | The specification allows `passes * (Nu + 40)` clocks. At 1 to 5 and 7 to 8 terms the fixed 46 clocks of the last pass's write-out exceed that (2,004 against 1,986 clocks at 8 terms and 1,024 samples). Overlapping the write-out with the last pass cannot close it, because every sum of the last pass needs its last sample and the workspace takes one word per clock. With the first sample 16 clocks after the request, a one-pass accumulation of 5 terms needs 16 clocks plus 25 writes after its samples, over the 40 allowed even with no pipeline. At 7 and 8 terms the two passes leave 48 clocks for the request, the pipeline and 10 or 20 writes, so the 26-clock basis generator would have to lose at least 10 clocks. Tests `test_basis_accum_timing_small` and `test_basis_accum_pass_budget` stay in as expected failures. Default and 40-term sizes are within the allowance. |
 | Alignment on narrow or widely spaced carriers | The eighth-sample search holds only for a reference whose RMS bandwidth about its centroid is at least 28 MHz (*Adaptation engine*, section Accuracy). On one carrier of 80 MHz it missed 36 of 384 delays by more than 1/8 sample, and one 20 MHz carrier is found up to 1.07 samples off or refused (`scripts/gen_align_taps.py --sweep`, `test_align_plans_rtl.py`). On a 100 MHz carrier at 170 MHz a delay of 12.875 is found 1/8 + 0.0009 sample off (`test_fractional_delay[offset-12-0.875]` in `test_align_tolerance.py`, expected failure). The envelope search resolves the fringes of narrow carriers up to about 300 MHz apart (two 20 MHz carriers at -100 and +100 MHz: no delay outside 1/8 sample, review finding A1), but two 20 MHz carriers at -200 and +200 MHz, whose fringes are 1.84 samples apart, were aligned up to 1.91 samples off in 195 of 384 delays without a refusal (`test_far_pair_found_or_refused` in `test_align_tolerance.py`, expected failure). When the lower lag is found for a fraction just above one half, the delay is off by up to 1/4 sample. Dividing each phase's correlation by its own energy would help the narrow cases and is not built. |
 | Sequencer and store corner cases | The coefficient store commits about 44 clocks after the slot end and the bank flips 65 clocks after it, so a coefficient read in between shows the new coefficients beside the old table (software commands are refused then). A build's commit is recognized because a slot commit never targets the current half. A trip still high in the first two clocks of a slot that starts right after a stop is seen by that slot. `ENG_SLOT_STATUS.BUSY` reads low for one clock when a rollback wait delays the next slot. Build slots delay every requesting branch by one slot (review finding E4). |
 | Slot that starts late not reached in test | A trip or the solver's grown-error outcome in a slot's last clock (`E - 1`) ends the slot as a timeout, where *Job sequencing and adaptation rules*, section Outcomes, gives the event priority and a stop in `X = E + 1`. No stimulus of the tests then makes a slot start late, so `test_late_slot.py` (`BUSY` in clock `X + 1`, and a late slot not charged with a trip cleared before it starts) cannot set up its case. Both cases stay in as expected failures. |
@@ -387,6 +395,6 @@ session, so the reset check runs on each job's netlist instead.
 | Branch phase alignment | NCO phases start at the release of each branch's reset, and software cannot align the phases of two branches. |
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
 | Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. With only the x0 path left unmatched, eqy proved 2,133 of 2,134 partitions (`dv/mutants/eqy/unproved/m019.eqy`). The last one holds the x0 and K0 delays of both copies, about 4,000 state bits, and abc pdr reached frame 38, the depth of the pipeline, without finishing in 40 minutes, far past the 900 s of a mutant run. A proof would need invariants per pipeline stage, which eqy cannot take. The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
-| Repeated code | `sdf_fp_recip` and `sdf_fp_rsqrt` share their Newton steps, `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen` (square, root and clamp), and three modules repeat the two-edge arming of their simulation checks. |
+| Repeated code | `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen` (square, root and clamp). The split accumulator, the Newton steps of the reciprocal and reciprocal square root, and the arming of the simulation checks are shared modules (`sdf_split_acc`, `sdf_fp_newton_update`, `sdf_fp_newton_finish`, `sdf_check_arm`). |
 | CI time on two cores | The two-core run is to be measured. The instrumented `make test` was not timed in full, because the shared machine gave its run about a fifth of each of its four cores, and after 40 minutes the coverage builds of `sdf_top` and the one-branch top were still compiling. With the counters the four-branch top compiles to 88 MB of C++ and the one-branch top to 35 MB, so the builds of the one-, two-, three- and four-branch tops and the 40-term top, and the four-branch simulations (closed loop, scheduling, corner and bit-true tests), take most of the test time. The coverage counters add to both. |
 | Expected failures catch any exception | The expected failures are strict but do not name the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
