@@ -142,7 +142,11 @@ in which its setting is taken.
 ``ENG_SLOT_STATUS.COUNT`` counts the boundaries and wraps at 65,536.
 ``BUSY`` is high from the clock after the grant, or after the boundary of a
 build slot, to the stop clock, and ``BRANCH`` names the branch of the
-current or last slot.
+current or last slot. A slot that starts late because the slot before it
+stops after the grant or boundary (see `Outcomes`_) runs from that clock on,
+so ``BUSY`` stays high in clock ``X + 1`` between the two slots, and
+``BRANCH`` names the late slot's branch from clock ``X + 1``. ``BUSY`` is
+therefore never low while a granted slot waits to start.
 
 The bound of the scheduler counts adaptation slots, that is scheduler
 decisions. A build slot takes its boundary without a decision, so every
@@ -358,13 +362,17 @@ Up to clock ``X``, ``ENG_SLOT_STATUS`` shows ``BUSY`` and the ``BRANCH`` of
 the stopping slot.
 
 A table is on trial from the clock ``E`` of the slot that swapped it in
-until its ``COMPARE_PENDING`` clears. The sequencer remembers a trip or soft
-reset of the branch in any clock of the trial, also outside the branch's
-own slots, and the next adaptation slot on the branch then stops with
-``OUTCOME_TRIPPED`` from clock ``G + 1`` and rolls the table back, even if
-``TRIPPED`` has been cleared meanwhile. Outside a trial a trip ends
+until its ``COMPARE_PENDING`` clears, or until clock ``X`` of a slot that
+rolls it back, whichever comes first. The sequencer remembers a trip or
+soft reset of the branch in any clock of the trial, also outside the
+branch's own slots, and the next adaptation slot on the branch then stops
+with ``OUTCOME_TRIPPED`` from clock ``G + 1`` and rolls the table back, even
+if ``TRIPPED`` has been cleared meanwhile. Outside a trial a trip ends
 nothing, and the next slot stops with ``OUTCOME_TRIPPED`` only if
-``TRIPPED`` is still high.
+``TRIPPED`` or ``SOFT_RESET`` is high in one of its own clocks from
+``G + 1`` on. A remembered trip is dropped when the trial ends, so a slot
+that starts in clock ``X + 2`` right after a rollback is not charged with a
+trip of the table that was rolled back.
 
 Readback and events
 -------------------
@@ -392,10 +400,22 @@ specification*, section Engine branch registers) show the values below, and
        ``OP_SOLVE`` in the slot, else 0.
    * - ``ENG_BR_STATUS``, ``ENG_BR_NERR_REF``
      - Live from ``coef_state`` of the solver and the sequencer's
-       ``BUILD_BUSY``.
+       ``BUILD_BUSY``, except that ``coef_state`` is held while
+       ``swap_busy[b]`` is high (see below).
 
 A build records only ``CODE`` and ``COUNT``, and the other readback
-registers keep the values of the last adaptation slot. The error power of a
+registers keep the values of the last adaptation slot.
+
+The store commits about 44 clocks after the slot-end swap, and rolls back
+two clocks after a rollback, but the bank flips 65 clocks after either
+request. So that software sees the coefficients and the table change
+together, the sequencer holds the ``coef_state`` part of ``readback[b]`` at
+its value of the last clock in which ``swap_busy[b]`` was low, for as long
+as ``swap_busy[b]`` is high, and passes it through again in the clock in
+which the bank flips. The register file also holds coefficient window
+accesses to the branch in that time (see *Interface specification*,
+section Coefficient window). The sequencer's own decisions use the live
+``coef_state``. The error power of a
 slot is ``Ee`` of the accumulator, and the solver forms ``ENG_BR_NERR``
 from it.
 

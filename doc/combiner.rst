@@ -56,6 +56,12 @@ Ports
    * - ``group_trip_clear[g]``
      - in
      - one-clock command that releases a tripped group
+   * - ``nco_phase[c]``
+     - in
+     - 32-bit phase that a sync loads into the NCO of carrier ``c``
+   * - ``nco_sync[c]``
+     - in
+     - one-clock command that loads ``nco_phase[c]``
    * - ``out``
      - out
      - ``comb_out_t``: ``x``, ``x0``, ``phase``, ``energy``, ``enable``,
@@ -204,6 +210,29 @@ cosine generator and rotates the sample::
 ``z`` needs 19 bits and is never saturated. The NCO runs whether the carrier
 is enabled or not.
 
+Phase sync
+~~~~~~~~~~
+
+``nco_sync[c]`` high at clock ``s`` loads the phase of carrier ``c``, so
+that::
+
+   P(s + 12) = nco_phase[c] at clock s
+
+and the phase advances from there by the rule above. Sample 1 of clock
+``s + 12`` uses ``(P(s + 12) + F(s + 12)) mod 2**32``. The phase of clock
+``s + 11`` and earlier is not affected, so the load is a phase step on one
+clock boundary and the phase word on ``out`` follows it in the same clock.
+Nothing else changes: the carrier's samples keep their latency, and the
+other carriers, whose ``nco_sync`` is low, are not touched. The sync does
+not depend on the enable of the carrier.
+
+A sync at a clock ``s`` where ``clear`` is high is ignored. A sync after
+``clear`` has fallen is taken although the flush still runs, and the loaded
+phase then holds through the flush instead of the restart of `Reset, clear
+and flush`_, so ``P(f + 2)`` is the phase the sync gives it. The same holds
+for a sync during the flush after reset. ``clear`` in a later clock returns
+the NCO to the restart from zero.
+
 The spurs of the NCO and mixer stay at least 90 dB below the carrier (SFDR
 of 90 dBc), apart from the filter images at multiples of 122.88 MHz from it,
 which the image rejection above covers. The truncation of the phase to 16
@@ -338,7 +367,8 @@ the last clock with ``clear`` high. During the
 flush the filter delay lines load zeros, every input is taken as zero,
 ``s_axis_tready`` is low, and ``out`` is zero from the clock after the first
 flush clock up to clock ``f + 1``. Clock ``f + 2`` is the first output clock
-after the flush. It starts the NCO phases at 0 and starts the group power
+after the flush. It starts the NCO phases at 0, except those loaded by a
+sync after the flush began (see `Phase sync`_), and starts the group power
 windows. In a branch, ``clear`` is the registered soft reset and goes low in
 the clock where ``dac_valid`` rises (clock ``r``), so ``f = r + 21`` and the
 NCO phases are 0 at clock ``r + 23``. Nothing in the output depends on the contents of a
@@ -437,6 +467,11 @@ the figures below on the same runs. Run them with
    * - ``test_combiner_spectrum``
      - passband ripple and image rejection with a 14-tone input, and the
        SFDR of the NCO and mixer with a constant input at two offsets
+   * - ``test_combiner_sync``
+     - every output port in every clock against the model for syncs in
+       traffic, on one carrier and on all four, in the first clock after
+       ``clear`` falls, during ``clear`` and during the flush after reset,
+       and the unselected carriers bit-identical to a run without the sync
    * - ``test_combiner_group_limit``
      - a 6 dB gain step on a group-0 carrier trips group 0 once, removes it
        until the clear, and leaves group 1 bit-identical to a run without

@@ -189,7 +189,11 @@ The branch's ``dac_valid`` falls in access clock 6 of the write that sets
 low from access clock 5 of that write. ``dac_valid`` rises in access clock 6
 of the write that clears ``SOFT_RESET``. After the release,
 ``s_axis_tready`` resumes on the common cadence, and ``dac_data`` stays zero
-until the first sample accepted after the release reaches it.
+until the first sample accepted after the release reaches it. The NCO
+phases of the branch restart from zero after the release (see *Carrier
+combiner*, section Reset, clear and flush), so you must send ``NCO_SYNC``
+again before the branch carries a carrier whose phase relation to the other
+branches matters.
 
 APB4 port
 ---------
@@ -224,7 +228,7 @@ counted from the first clock of its access phase (the first clock in which
        coefficient bank answers with an error
      - 7
    * - ``pready`` of a coefficient window access while the solver's
-       coefficient store is free
+       coefficient store is free and ``SWAP_BUSY`` of its branch is low
      - 7
    * - ``pready`` of a DPD LUT read
      - 9
@@ -489,6 +493,14 @@ Global registers
      - ``VALUE`` (31:0)
      - 0
      - Free for software. It has no effect.
+   * - ``0x028``
+     - ``NCO_SYNC``
+     - WO
+     - ``BRANCH`` (3:0), ``CARRIER`` (11:8)
+     - 0
+     - Loads the NCO phase of carrier ``c`` of branch ``b`` with
+       ``BR_NCO_PHASE[c]`` where ``BRANCH`` bit ``b`` and ``CARRIER`` bit
+       ``c`` are both set, see `NCO synchronization`_.
 
 In the default build ``BUILD0`` reads ``0x02020404``, ``BUILD1``
 ``0x40040C08``, ``BUILD2`` ``0x12201840`` and ``BUILD3`` ``0x00002000``.
@@ -656,6 +668,13 @@ protection).
      - ``VALUE`` (31:0)
      - live
      - Power meter of carrier ``c``, the same value as ``CAR_POWER``.
+   * - ``0x0C0 + 0x4 * c``
+     - ``BR_NCO_PHASE[c]``
+     - RW
+     - ``VALUE`` (31:0)
+     - 0
+     - Phase that ``NCO_SYNC`` loads into the NCO of carrier ``c``, in
+       units of 2\ :sup:`-32` turn.
    * - ``0x100 + 0x4 * c``
      - ``BR_CNT_UNDERFLOW[c]``
      - WC
@@ -1019,7 +1038,12 @@ the end of every adaptation slot on the branch, and a value that the slot
 did not reach reads as zero. A build writes only ``ENG_BR_OUTCOME``, and
 the other readback registers keep the values of the last slot. ``ENG_BR_STATUS`` and ``ENG_BR_NERR_REF`` are live
 and follow the solver's coefficient store (see *Adaptation engine*, section
-Coefficient store).
+Coefficient store), except while ``SWAP_BUSY`` of the branch is high. In
+that time both show the values of the last clock before ``SWAP_BUSY`` rose,
+apart from ``BUILD_BUSY``, which stays live. They show the new coefficient
+state from the first clock in which ``SWAP_BUSY`` is low, which is the
+clock in which ``ACTIVE_BANK`` and ``BYPASS`` change, so a read never pairs
+the coefficients of one table with the other table.
 
 .. list-table::
    :header-rows: 1
@@ -1150,9 +1174,13 @@ window applies, including the strobe rule. Neither half is reset, so you
 must write every term up to ``CFG.max_basis - 1`` before the first build.
 
 An access waits, with ``pready`` low, while the solver uses the
-coefficient store, which is at most 120 clocks. A read that meets the
-commit of a slot returns the value from before or after the commit, and
-the order is free. Identity coefficients are ``1.0`` (``0x3F800000``) for
+coefficient store, and while ``SWAP_BUSY`` of its branch is high. It
+reaches the solver in the first clock in which neither holds, and the wait
+is at most 120 clocks. The commit or rollback of the store that goes with a
+swap or rollback of the bank ends before the bank flips, so a read returns
+the coefficients of the table that is active in the clock of its
+``pready``. A read that reaches the solver in the clock of the slot-end
+swap (clock ``E``) or earlier returns the coefficients from before it. Identity coefficients are ``1.0`` (``0x3F800000``) for
 the basis term with ``TERM`` 0 and ``POWER`` 0, when the lags of DPD term 0
 are both 0, and zero for every other term.
 
@@ -1258,6 +1286,58 @@ After every reset bank 0 is active and bank 1 is the shadow, whatever they
 were before, and ``ROLLBACK_VALID`` is low. You must therefore load the
 shadow bank again before the first swap after a reset, even one that cut a
 swap or rollback short.
+
+NCO synchronization
+-------------------
+
+A write to ``NCO_SYNC`` loads the NCO phase of every selected carrier on
+one common sample boundary, so you can give one carrier a known phase on
+every branch, as precoding across the branches of a 4T4R radio needs. A
+carrier is selected when bit ``b`` of ``BRANCH`` and bit ``c`` of
+``CARRIER`` are both set, each with its byte strobe. Bits of branches that
+the build does not have are ignored, and a write that selects no carrier
+does nothing.
+
+The command reaches the combiner of every branch in access clock 4 of the
+write. The phase of sample 0 of a selected carrier at the combiner output
+in access clock 16 is then ``BR_NCO_PHASE[c]`` of its branch, and the phase
+advances from there by the carrier's frequency word per sample as before
+(see *Carrier combiner*, section NCO and mixer). The output of that clock
+reaches the DAC 182 clocks later, in access clock 198, on every branch. Two
+branches that carry a carrier with the same ``CAR_FREQ`` and the same
+``BR_NCO_PHASE[c]`` therefore mix it with the same phase in every later
+clock, until one of them is retuned or soft reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - A carrier that is not selected.
+     - Its phase, samples and latency are unchanged.
+   * - A selected carrier in traffic.
+     - Its phase steps to the loaded value in access clock 16 at the
+       combiner output. Latency and every other carrier are unchanged.
+   * - A branch whose ``SOFT_RESET`` is set when the ``NCO_SYNC`` write is
+       made.
+     - The branch ignores the command. Its NCO phases restart from zero
+       after the release.
+   * - A write to ``NCO_SYNC`` after the write that clears ``SOFT_RESET``
+       has completed, including one that starts in the next clock.
+     - The branch takes the command like the others, although its datapath
+       still flushes. The loaded phase is kept through the end of the flush
+       instead of the restart from zero.
+   * - A ``CAR_FREQ`` write after the sync.
+     - The phase stays continuous, but the writes to the branches land in
+       different clocks, so their phase relation changes. Write the new
+       frequencies first and then send ``NCO_SYNC``.
+
+The selected carriers of every branch take the command in the same clock,
+because the register file sends it to all branches at once. After
+``rst_n`` every NCO phase restarts from zero, as after a soft reset, and a
+sync that starts in the first clock after the release acts as it does after
+a soft reset.
 
 Events and interrupts
 ---------------------
@@ -1427,6 +1507,14 @@ where two requests meet on one resource.
    * - A write to an engine setting during a slot.
      - The register takes the write, and the units take it when they next
        start (see `Adaptation engine registers`_).
+   * - A coefficient window access or a read of ``ENG_BR_STATUS`` while a
+       swap or rollback of that branch is pending.
+     - The window access waits until ``SWAP_BUSY`` is low and sees the new
+       coefficients, and ``ENG_BR_STATUS`` shows the old state until then,
+       as ``BR_STATUS`` does (see `Engine branch registers`_).
+   * - ``NCO_SYNC`` while a CFR pulse of a selected carrier is in flight.
+     - The pulse follows the new phase for the rest of its span, as the
+       carrier does.
 
 Register header
 ---------------
