@@ -115,6 +115,7 @@ module sdf_job_seq #(
   // Slot grid and builds
   logic [MAX_BRANCHES-1:0] requests;
   logic grant_now;
+  logic slot_waiting;
   logic pickup_adapt;
   logic pickup_build;
   branch_t pickup_branch;
@@ -156,6 +157,9 @@ module sdf_job_seq #(
   logic [NB-1:0] trip_latch;
   logic [NB-1:0] trip_taken;
   logic [NB-1:0] trip_spent;
+  logic [NB-1:0] trial_over;
+  logic [NB-1:0] rolling_back;
+  logic [NB-1:0] trial_live;
 
   always_comb begin
     for (int unsigned index = 0; index < NB; index++) begin
@@ -477,6 +481,7 @@ module sdf_job_seq #(
       .grant_now       (grant_now),
       .grant_branch_now(evt.sched.branch),
       .idle            (state == ST_IDLE),
+      .slot_waiting    (slot_waiting),
       .pickup_adapt    (pickup_adapt),
       .pickup_build    (pickup_build),
       .pickup_branch   (pickup_branch),
@@ -734,6 +739,7 @@ module sdf_job_seq #(
       .accum_result    (accum_result),
       .normalized_error(normalized_error),
       .swap_complete   (swap_complete),
+      .swap_busy       (swap_busy),
       .build_busy      (build_busy),
       .coef_state      (coef_state),
       .readback        (readback),
@@ -745,6 +751,8 @@ module sdf_job_seq #(
     for (int unsigned index = 0; index < NB; index++) begin
       trip_taken[index] = go_stop && !build_mode && branch_hot[index] &&
           record_outcome == OUTCOME_TRIPPED;
+      rolling_back[index] = go_stop && stop_rollback && branch_hot[index];
+      trial_live[index] = on_trial[index] && !trial_over[index] && !rolling_back[index];
     end
   end
 
@@ -753,6 +761,7 @@ module sdf_job_seq #(
       commit_flight <= '0;
       trip_latch <= '0;
       trip_spent <= '0;
+      trial_over <= '0;
     end else begin
       for (int unsigned index = 0; index < NB; index++) begin
         if (go_stop && stop_swap && !build_mode && branch_hot[index]) begin
@@ -761,16 +770,21 @@ module sdf_job_seq #(
           commit_flight[index] <= 1'b0;
         end
 
+        // End the trial at the rollback stop, before the store clears COMPARE_PENDING.
+        // A slot that starts right after the stop must not meet the old table's trip.
+        trial_over[index] <= on_trial[index] && (trial_over[index] || rolling_back[index]);
+
         // Ignore the trip that stopped a slot until its rollback has ended the trial
         trip_spent[index] <= on_trial[index] && (trip_spent[index] || trip_taken[index]);
-        trip_latch[index] <= on_trial[index] && !trip_taken[index] && !trip_spent[index] &&
+        trip_latch[index] <= trial_live[index] && !trip_taken[index] && !trip_spent[index] &&
             (trip_latch[index] || tripped[index] || soft_reset[index]);
       end
     end
   end
 
-  assign slot_stat.busy = state != ST_IDLE;
-  assign slot_stat.branch = branch;
+  // Show a late slot from the clock after the stop before it
+  assign slot_stat.busy = state != ST_IDLE || slot_waiting;
+  assign slot_stat.branch = (state == ST_IDLE && slot_waiting) ? pickup_branch : branch;
   assign slot_stat.slot_count = slot_count;
 
 `ifndef SYNTHESIS

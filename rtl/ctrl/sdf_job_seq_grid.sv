@@ -17,6 +17,7 @@ module sdf_job_seq_grid #(
     input  logic                               grant_now,
     input  logic [sdf_pkg::BRANCH_INDEX_W-1:0] grant_branch_now,
     input  logic                               idle,
+    output logic                               slot_waiting,
     output logic                               pickup_adapt,
     output logic                               pickup_build,
     output logic [sdf_pkg::BRANCH_INDEX_W-1:0] pickup_branch,
@@ -70,6 +71,10 @@ module sdf_job_seq_grid #(
   logic grant_ready;
   branch_t grant_branch;
 
+  // A slot granted or begun while the one before it still stops is waiting
+  logic build_slot_late;
+
+  assign slot_waiting = grant_ready || build_slot_late;
   assign pickup_build = idle && build_slot_ready;
   assign pickup_adapt = idle && !build_slot_ready && (grant_ready || grant_now);
   assign pickup_branch = build_slot_ready ? build_slot_branch :
@@ -82,6 +87,7 @@ module sdf_job_seq_grid #(
       slot_left <= '0;
       slot_count <= '0;
       build_slot_ready <= 1'b0;
+      build_slot_late <= 1'b0;
       build_slot_branch <= '0;
       grant_ready <= 1'b0;
       grant_branch <= '0;
@@ -102,6 +108,7 @@ module sdf_job_seq_grid #(
       end else if (pickup_build) begin
         build_slot_ready <= 1'b0;
       end
+      build_slot_late <= build_slot_ready && !pickup_build;
 
       if (grant_now && !pickup_adapt) begin
         grant_ready  <= 1'b1;

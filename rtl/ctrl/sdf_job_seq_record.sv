@@ -29,6 +29,7 @@ module sdf_job_seq_record #(
     input  sdf_pkg::fp32_t             normalized_error,
     // Live state
     input  logic              [NB-1:0] swap_complete,
+    input  logic              [NB-1:0] swap_busy,
     input  logic              [NB-1:0] build_busy,
     input  coef_state_t       [NB-1:0] coef_state,
     output readback_t         [NB-1:0] readback,
@@ -80,6 +81,25 @@ module sdf_job_seq_record #(
     end
   end
 
+  // Hold the coefficient state until the bank flips
+  // The store commits about 44 clocks after the swap request and the bank
+  // flips after 65, so the readback keeps the old state through the swap.
+  coef_state_t coef_held[NB];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned index = 0; index < NB; index++) begin
+        coef_held[index] <= '0;
+      end
+    end else begin
+      for (int unsigned index = 0; index < NB; index++) begin
+        if (!swap_busy[index]) begin
+          coef_held[index] <= coef_state[index];
+        end
+      end
+    end
+  end
+
   // Assemble the readback
   always_comb begin
     for (int unsigned index = 0; index < NB; index++) begin
@@ -90,7 +110,7 @@ module sdf_job_seq_record #(
       readback[index].e_energy = e_energy[index];
       readback[index].normalized_error = nerr[index];
       readback[index].build_busy = build_busy[index];
-      readback[index].coef = coef_state[index];
+      readback[index].coef = swap_busy[index] ? coef_held[index] : coef_state[index];
     end
   end
 

@@ -77,6 +77,7 @@ class Bench:
         self.last_solver = None
         self.changes = {}
         self.last_own = None
+        self.last_status = None
         self.delay_eighths = 0x123
         self.x_energy = (5 << 40) | 77
         self.e_energy = (3 << 32) | 11
@@ -201,6 +202,10 @@ class Bench:
         if own != self.last_own:
             self.note("own", value=own)
         self.last_own = own
+        status = (int(dut.slot_busy.value), int(dut.slot_branch.value))
+        if status != self.last_status:
+            self.note("status", busy=status[0], branch=status[1])
+        self.last_status = status
         if int(dut.obs_sw_strobe.value):
             self.note("strobe", branch=int(dut.obs_sw_sel.value))
         for name in ("evt_outcome", "evt_swap", "evt_rollback"):
@@ -865,6 +870,86 @@ async def accum_done_meets_stop(dut):
         align_cancel = bench.find("cancel", after=after, unit="align")
         dut._log.info(f"alignment cancel {align_cancel and align_cancel[0]}, not checked")
     bench.enable = 0
+    bench.check_clean()
+
+
+def status_at(bench, cycle):
+    """(BUSY, BRANCH) of ENG_SLOT_STATUS in the given clock."""
+    found = (None, None)
+    for when, name, details in bench.events:
+        if name == "status" and when <= cycle:
+            found = (details["busy"], details["branch"])
+    return found
+
+
+async def solve_ends_late(bench, branch, after):
+    """Let the slot's solve end with ERROR_GREW in the next-to-last clock, so its rollback stops it after the boundary."""
+    await bench.until(lambda: bench.find("start", after=after, unit="solver", op="solve") is not None)
+    decide, _ = [(c, d) for c, d in bench.find_all("decide") if c <= bench.cycle][-1]
+    _, last, _ = slot_clocks(bench, decide)
+    _, _, unit_branch, op = bench.running[SOLVER]
+    assert unit_branch == branch
+    bench.running[SOLVER] = (last - 1, ERROR_GREW, unit_branch, op)
+    return last
+
+
+@cocotb.test()
+async def late_build_slot_status(dut):
+    """A build slot that starts late behind a rollback shows BUSY and its branch from the clock after the stop."""
+    bench = await new_bench(dut)
+    bench.enable = 1
+    await bench.until(lambda: bench.find("start", unit="capture") is not None)
+    bench.build_pulse = 1 << 2
+    last = await solve_ends_late(bench, 0, 0)
+    cycle, details = await bench.outcome(0, 1)
+    bench.enable = 0
+    await bench.outcome(2, 1)
+    stop = last + 1
+    load, _ = bench.find("start", unit="solver", op="load")
+    dut._log.info(f"slot end {last}, rollback stop in {cycle}, build load in {load}")
+    assert details["outcome"] == ERROR_GREW and cycle == stop
+    assert bench.find("rollback", branch=0)[0] == stop
+    assert load > stop
+
+    # Look at every clock from the first grant to the build's stop
+    grant = slot_clocks(bench, bench.find("decide")[0])[2]
+    build_stop = bench.find("evt_outcome", branch=2)[0]
+    for clock in range(grant + 1, build_stop + 1):
+        busy, branch = status_at(bench, clock)
+        expected = 0 if clock <= stop else 2
+        assert busy == 1, f"BUSY low in clock {clock}, slot stop {stop}, build stop {build_stop}"
+        assert branch == expected, f"BRANCH {branch} in clock {clock}, expected {expected}"
+    dut._log.info(f"BUSY high from clock {grant + 1} to {build_stop}, BRANCH 2 from {stop + 1}")
+    bench.check_clean()
+
+
+@cocotb.test()
+async def late_slot_after_rollback(dut):
+    """A slot that starts right after a rollback is not charged with a trip of the rolled-back table.
+
+    The scheduler answers in the boundary clock here, so the grant comes before the rollback stop
+    and the next slot on the branch starts late.
+    """
+    bench = await new_bench(dut)
+    bench.sched_latency = 0
+    bench.compare_pending[0] = 1
+    bench.enable = 1
+    last = await solve_ends_late(bench, 0, 0)
+    bench.at(last, ("soft_reset", 0), 1)
+    bench.at(last + 1, ("soft_reset", 0), 0)
+    cycle, details = await bench.outcome(0, 1)
+    stop = last + 1
+    assert details["outcome"] == ERROR_GREW and cycle == stop
+    assert bench.find("rollback", branch=0)[0] == stop
+    cycle, details = await bench.outcome(0, 2)
+    bench.enable = 0
+    own_rise = bench.find("own", after=stop + 1, value=1)[0]
+    dut._log.info(f"soft reset in clock {last}, rollback stop in {stop}, next slot owns from {own_rise} "
+                  f"and ends {details['outcome']} in clock {cycle}")
+    assert own_rise == stop + 2
+    assert details["outcome"] == OK, "the late slot was charged with the trip of the rolled-back table"
+    assert status_at(bench, stop + 1) == (1, 0), "BUSY low between the rollback and the late slot"
+    assert bench.find("rollback", after=stop + 1) is None
     bench.check_clean()
 
 
