@@ -64,6 +64,8 @@ module sdf_ctrl #(
   eng_branch_stat_t [NB-1:0] readback;
   eng_branch_evt_t [NB-1:0] eng_branch_evt;
   eng_cfg_t live_cfg;
+  coef_state_t [NB-1:0] coef_view;
+  coef_req_t window_req;
 
   // Registers and windows
   sdf_ctrl_regs #(
@@ -109,8 +111,8 @@ module sdf_ctrl #(
       .slot_stat     (slot_stat),
       .readback      (readback),
       .eng_branch_evt(eng_branch_evt),
-      .coef_state    (coef_state),
-      .coef_host_req (coef_host_req),
+      .coef_state    (coef_view),
+      .coef_host_req (window_req),
       .coef_host_rsp (coef_host_rsp),
       .cap_host_req  (cap_host_req),
       .cap_host_rsp  (cap_host_rsp)
@@ -121,6 +123,27 @@ module sdf_ctrl #(
     assign swap_busy[branch]  = branch_stat[branch].swap_busy;
     assign tripped[branch]    = branch_stat[branch].tripped;
     assign soft_reset[branch] = branch_cfg[branch].soft_reset;
+  end
+
+  // Show the coefficient state that goes with the active table
+  for (genvar branch = 0; branch < NB; branch++) begin : g_view
+    assign coef_view[branch] = readback[branch].coef;
+  end
+
+  // Hold a coefficient window access while its branch's bank swaps
+  localparam int unsigned COEF_BRANCH_LSB = 8;
+
+  logic window_branch_busy;
+
+  always_comb begin
+    window_branch_busy = 1'b0;
+    for (int unsigned index = 0; index < NB; index++) begin
+      if (window_req.addr[COEF_BRANCH_LSB+:BRANCH_INDEX_W] == BRANCH_INDEX_W'(index)) begin
+        window_branch_busy = swap_busy[index];
+      end
+    end
+    coef_host_req = window_req;
+    coef_host_req.valid = window_req.valid && !window_branch_busy;
   end
 
   // Job sequencer
@@ -157,6 +180,11 @@ module sdf_ctrl #(
       engine_own
   )) == '0)
   else $error("sdf_ctrl: build sent for a branch that the engine owns");
+
+  // A request that reached the solver stays until its answer
+  assert property (@(posedge clk) disable iff (!rst_n) coef_host_req.valid && !coef_host_rsp.ready |=>
+      coef_host_req.valid)
+  else $error("sdf_ctrl: coefficient window request withdrawn by the swap hold");
 `endif
 
 endmodule
