@@ -227,11 +227,13 @@ other carriers, whose ``nco_sync`` is low, are not touched. The sync does
 not depend on the enable of the carrier.
 
 A sync at a clock ``s`` where ``clear`` is high is ignored. A sync after
-``clear`` has fallen is taken although the flush still runs, and the loaded
-phase then holds through the flush instead of the restart of `Reset, clear
-and flush`_, so ``P(f + 2)`` is the phase the sync gives it. The same holds
-for a sync during the flush after reset. ``clear`` in a later clock returns
-the NCO to the restart from zero.
+``clear`` has fallen is taken although the flush still runs. The phase then
+advances from ``P(s + 12)`` by the rule above through the rest of the flush,
+instead of the restart of `Reset, clear and flush`_, so ``P(f + 2)`` is
+``nco_phase[c]`` plus ``2 * F`` for every clock from ``s + 12`` to ``f + 1``
+(for a constant ``F``), exactly as in a branch that was not flushing. The
+same holds for a sync during the flush after reset. ``clear`` in a later
+clock drops the load and returns the NCO to the restart from zero.
 
 The spurs of the NCO and mixer stay at least 90 dB below the carrier (SFDR
 of 90 dBc), apart from the filter images at multiples of 122.88 MHz from it,

@@ -493,7 +493,7 @@ Global registers
      - ``VALUE`` (31:0)
      - 0
      - Free for software. It has no effect.
-   * - ``0x028``
+   * - ``0x030``
      - ``NCO_SYNC``
      - WO
      - ``BRANCH`` (3:0), ``CARRIER`` (11:8)
@@ -668,7 +668,7 @@ protection).
      - ``VALUE`` (31:0)
      - live
      - Power meter of carrier ``c``, the same value as ``CAR_POWER``.
-   * - ``0x0C0 + 0x4 * c``
+   * - ``0x0D0 + 0x4 * c``
      - ``BR_NCO_PHASE[c]``
      - RW
      - ``VALUE`` (31:0)
