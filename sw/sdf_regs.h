@@ -88,6 +88,13 @@
 #define SDF_SCRATCH_VALUE_SHIFT         0u
 #define SDF_SCRATCH_VALUE_MASK          0xffffffffu
 
+#define SDF_NCO_SYNC                    0x030u /* WO */
+#define SDF_NCO_SYNC_RESET              0x00000000u
+#define SDF_NCO_SYNC_BRANCH_SHIFT       0u
+#define SDF_NCO_SYNC_BRANCH_MASK        0x0000000fu
+#define SDF_NCO_SYNC_CARRIER_SHIFT      8u
+#define SDF_NCO_SYNC_CARRIER_MASK       0x00000f00u
+
 /* Branch registers, offsets from SDF_BRANCH_BASE(b) */
 #define SDF_BR_CTRL                     0x000u /* RW */
 #define SDF_BR_CTRL_RESET               0x00000000u
@@ -228,6 +235,12 @@
 #define SDF_BR_PEAK_POWER               0x0a4u /* RO */
 #define SDF_BR_GROUP_POWER(g)           (0x0a8u + 0x004u * (g)) /* RO */
 #define SDF_BR_CARRIER_POWER(c)         (0x0b0u + 0x004u * (c)) /* RO */
+
+/* NCO phase of each carrier, loaded by SDF_NCO_SYNC */
+#define SDF_BR_NCO_PHASE(c)             (0x0d0u + 0x004u * (c)) /* RW */
+#define SDF_BR_NCO_PHASE_RESET          0x00000000u
+#define SDF_BR_NCO_PHASE_VALUE_SHIFT    0u
+#define SDF_BR_NCO_PHASE_VALUE_MASK     0xffffffffu
 
 /* Event counters, 16-bit saturating, cleared by any write */
 #define SDF_CNT_WIDTH                   16u

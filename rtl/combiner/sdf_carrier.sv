@@ -15,6 +15,8 @@ module sdf_carrier #(
   /* verilator lint_on SYNCASYNCNET */
   input  logic                                                              flush,
   input  logic                                                              nco_hold,
+  input  logic                                                              nco_load,
+  input  logic                  [          sdf_pkg::NCO_W-1:0]              nco_load_phase,
   input  sdf_pkg::cadence_t                                                 cadence,
   input  logic                  [         sdf_pkg::DATA_W-1:0]              tdata,
   input  logic                                                              tvalid,
@@ -284,11 +286,13 @@ module sdf_carrier #(
   sincos_t sine[SAMPLES];
 
   sdf_comb_nco u_nco (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .hold (nco_hold),
-    .freq (cfg.freq),
-    .phase(nco_phase)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .hold      (nco_hold),
+    .load      (nco_load),
+    .load_phase(nco_load_phase),
+    .freq      (cfg.freq),
+    .phase     (nco_phase)
   );
 
   for (genvar slot = 0; slot < SAMPLES; slot++) begin : g_slot

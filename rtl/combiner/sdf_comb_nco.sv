@@ -7,6 +7,8 @@ module sdf_comb_nco (
   input  logic                                                    rst_n,
   /* verilator lint_on SYNCASYNCNET */
   input  logic                                                    hold,
+  input  logic                                                    load,
+  input  logic [          sdf_pkg::NCO_W-1:0]                     load_phase,
   input  logic [          sdf_pkg::NCO_W-1:0]                     freq,
   output logic [sdf_pkg::SAMPLES_PER_CLK-1:0][sdf_pkg::NCO_W-1:0] phase
 );
@@ -35,6 +37,10 @@ module sdf_comb_nco (
     end else if (hold) begin
       accumulator <= '0;
       phase <= '0;
+    end else if (load) begin
+      accumulator <= load_phase;
+      phase[0] <= accumulator;
+      phase[1] <= accumulator + freq_reg;
     end else begin
       accumulator <= accumulator + (freq_reg << 1);
       phase[0] <= accumulator;

@@ -16,6 +16,8 @@ module sdf_combiner #(
   input sdf_pkg::carrier_cfg_t [sdf_pkg::NUM_CARRIERS-1:0] carrier_cfg,
   input sdf_pkg::group_limit_cfg_t group_limit_cfg,
   input logic [sdf_pkg::NUM_GROUPS-1:0] group_trip_clear,
+  input logic [sdf_pkg::NUM_CARRIERS-1:0][sdf_pkg::NCO_W-1:0] nco_phase,
+  input logic [sdf_pkg::NUM_CARRIERS-1:0] nco_sync,
   output sdf_pkg::comb_out_t out,
   output logic [sdf_pkg::NUM_CARRIERS-1:0] underflow,
   output logic sum_saturation,
@@ -52,7 +54,6 @@ module sdf_combiner #(
   // Flush after reset and clear
   logic [FLUSH_W-1:0] flush_count;
   logic flush;
-  logic nco_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -65,7 +66,38 @@ module sdf_combiner #(
   end
 
   assign flush = clear || flush_count != '0;
-  assign nco_hold = clear || flush_count > FLUSH_W'(NCO_LEAD);
+
+  // Take phase syncs, which clear overrides
+  logic [CARRIERS-1:0] nco_load;
+  logic [CARRIERS-1:0][NCO_W-1:0] nco_load_phase;
+  logic [CARRIERS-1:0] nco_synced;
+  logic [CARRIERS-1:0] nco_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_load <= '0;
+      nco_synced <= '0;
+    end else begin
+      nco_load <= clear ? '0 : nco_sync;
+      nco_synced <= clear ? '0 : nco_synced | nco_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int carrier = 0; carrier < CARRIERS; carrier++) begin
+      if (nco_sync[carrier]) begin
+        nco_load_phase[carrier] <= nco_phase[carrier];
+      end
+    end
+  end
+
+  // Keep a phase loaded during the flush instead of restarting it from zero
+  always_comb begin
+    for (int carrier = 0; carrier < CARRIERS; carrier++) begin
+      nco_hold[carrier] = clear ||
+          (flush_count > FLUSH_W'(NCO_LEAD) && !nco_synced[carrier] && !nco_load[carrier]);
+    end
+  end
 
   // Carrier channels
   mixed_t [CARRIERS-1:0][SAMPLES-1:0] mixed_i;
@@ -80,22 +112,24 @@ module sdf_combiner #(
       .MIXED_W    (MIXED_W),
       .MIXED_STAGE(MIXED_STAGE)
     ) u_carrier (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .nco_hold (nco_hold),
-      .cadence  (cadence),
-      .tdata    (s_axis_tdata[carrier]),
-      .tvalid   (s_axis_tvalid[carrier]),
-      .tready   (s_axis_tready[carrier]),
-      .cfg      (carrier_cfg[carrier]),
-      .mixed_i  (mixed_i[carrier]),
-      .mixed_q  (mixed_q[carrier]),
-      .phase    (mixed_phase[carrier]),
-      .enable   (mixed_enable[carrier]),
-      .group    (mixed_group[carrier]),
-      .underflow(underflow[carrier]),
-      .power    (carrier_power[carrier])
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .nco_hold      (nco_hold[carrier]),
+      .nco_load      (nco_load[carrier]),
+      .nco_load_phase(nco_load_phase[carrier]),
+      .cadence       (cadence),
+      .tdata         (s_axis_tdata[carrier]),
+      .tvalid        (s_axis_tvalid[carrier]),
+      .tready        (s_axis_tready[carrier]),
+      .cfg           (carrier_cfg[carrier]),
+      .mixed_i       (mixed_i[carrier]),
+      .mixed_q       (mixed_q[carrier]),
+      .phase         (mixed_phase[carrier]),
+      .enable        (mixed_enable[carrier]),
+      .group         (mixed_group[carrier]),
+      .underflow     (underflow[carrier]),
+      .power         (carrier_power[carrier])
     );
   end
 

@@ -220,6 +220,7 @@ package sdf_pkg;
     dpd_term_cfg_t [DPD_TERMS-1:0] dpd_term;
     protect_cfg_t protect;
     group_limit_cfg_t group_limit;
+    logic [NUM_CARRIERS-1:0][NCO_W-1:0] nco_phase;
   } branch_cfg_t;
 
   // Single-clock commands from the register file
@@ -228,6 +229,7 @@ package sdf_pkg;
     logic rollback;
     logic trip_clear;
     logic [NUM_GROUPS-1:0] group_trip_clear;
+    logic [NUM_CARRIERS-1:0] nco_sync;
   } branch_cmd_t;
 
   // Single-clock events, counted or made sticky in the register file

@@ -14,6 +14,7 @@ module sdf_ctrl_branch (
     output logic                                                    error,
     output sdf_pkg::branch_cfg_t                                    cfg,
     output sdf_pkg::branch_cmd_t                                    cmd,
+    input  logic                      [  sdf_pkg::NUM_CARRIERS-1:0] nco_sync,
     input  sdf_pkg::branch_evt_t                                    evt,
     input  sdf_pkg::eng_branch_evt_t                                eng_evt,
     input  sdf_pkg::branch_stat_t                                   stat,
@@ -168,6 +169,10 @@ module sdf_ctrl_branch (
             default: ;
           endcase
         end
+        BR_NCO_PHASE[BLOCK_WORD_W-1:3]: begin
+          mapped = word[CARRIER_W];
+          read_word = cfg.nco_phase[word[CARRIER_W-1:0]];
+        end
         default: ;
       endcase
     end
@@ -272,6 +277,9 @@ module sdf_ctrl_branch (
             default: ;
           endcase
         end
+        BR_NCO_PHASE[BLOCK_WORD_W-1:3]: begin
+          cfg.nco_phase[word[CARRIER_W-1:0]] <= (cfg.nco_phase[word[CARRIER_W-1:0]] & kept) | written;
+        end
         default: ;
       endcase
     end
@@ -295,6 +303,7 @@ module sdf_ctrl_branch (
       cmd <= '0;
     end else begin
       cmd <= '0;
+      cmd.nco_sync <= nco_sync;
       if (host_write && word == BR_CMD) begin
         cmd.swap <= written[CMD_SWAP];
         cmd.rollback <= written[CMD_ROLLBACK];

@@ -40,6 +40,11 @@ package sdf_ctrl_pkg;
   localparam block_word_t GLOBAL_BUILD3 = 'h5;
   localparam block_word_t GLOBAL_IRQ_STATUS = 'h8;
   localparam block_word_t GLOBAL_SCRATCH = 'h9;
+  localparam block_word_t GLOBAL_NCO_SYNC = 'hc;
+
+  // NCO_SYNC fields
+  localparam int unsigned SYNC_BRANCH = 0;
+  localparam int unsigned SYNC_CARRIER = 8;
 
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h5344_4645;
   localparam logic [DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
@@ -64,6 +69,7 @@ package sdf_ctrl_pkg;
   localparam block_word_t BR_PEAK_POWER = 'h29;
   localparam block_word_t BR_GROUP_POWER = 'h2a;
   localparam block_word_t BR_CARRIER_POWER = 'h2c;
+  localparam block_word_t BR_NCO_PHASE = 'h34;
   localparam block_word_t BR_CNT = 'h40;
   localparam block_word_t BR_CNT_PEAK_DROP = 'h48;
   localparam block_word_t BR_CNT_BUDGET_REFUSAL = 'h50;

@@ -97,6 +97,8 @@ module sdf_ctrl_regs #(
   logic local_error;
   logic [DATA_W-1:0] scratch;
   logic scratch_write;
+  logic sync_write;
+  logic [DATA_W-1:0] sync_word;
   logic [NB-1:0] irq_level;
 
   logic [MAX_BRANCHES-1:0][NUM_CARRIERS-1:0] carrier_group;
@@ -290,12 +292,18 @@ module sdf_ctrl_regs #(
       GLOBAL_BUILD3: global_read = CFG.max_capture;
       GLOBAL_IRQ_STATUS: global_read[NB-1:0] = irq_level;
       GLOBAL_SCRATCH: global_read = scratch;
+      GLOBAL_NCO_SYNC: ;
       default: global_mapped = 1'b0;
     endcase
   end
 
   assign scratch_write = decode_q.target == TARGET_GLOBAL && decode_q.write &&
       decode_q.offset[BLOCK_WORD_W-1:0] == GLOBAL_SCRATCH;
+
+  // Send NCO_SYNC to every branch in the same clock
+  assign sync_write = state == EXEC && decode_q.target == TARGET_GLOBAL && decode_q.write &&
+      decode_q.offset[BLOCK_WORD_W-1:0] == GLOBAL_NCO_SYNC;
+  assign sync_word = merge_bytes('0, decode_q.wdata, decode_q.strb);
 
   // Answer global accesses and decode errors
   always_ff @(posedge clk or negedge rst_n) begin
@@ -319,6 +327,10 @@ module sdf_ctrl_regs #(
       logic register_access;
       logic pulse_start;
       logic lut_start;
+      logic [NUM_CARRIERS-1:0] branch_sync;
+
+      assign branch_sync = (sync_write && sync_word[SYNC_BRANCH+branch]) ?
+          sync_word[SYNC_CARRIER+:NUM_CARRIERS] : '0;
 
       assign register_access = state == EXEC && decode_q.branch == BRANCH_W'(branch) &&
           (decode_q.target == TARGET_BRANCH || decode_q.target == TARGET_CARRIER);
@@ -341,6 +353,7 @@ module sdf_ctrl_regs #(
           .error         (branch_error[branch]),
           .cfg           (branch_cfg[branch]),
           .cmd           (branch_cmd[branch]),
+          .nco_sync      (branch_sync),
           .evt           (branch_evt[branch]),
           .eng_evt       (eng_branch_evt[branch]),
           .stat          (branch_stat[branch]),

@@ -66,6 +66,8 @@ module sdf_branch #(
     .carrier_cfg     (cfg.carrier),
     .group_limit_cfg (cfg.group_limit),
     .group_trip_clear(cmd.group_trip_clear),
+    .nco_phase       (cfg.nco_phase),
+    .nco_sync        (cmd.nco_sync),
     .out             (comb_out),
     .underflow       (evt.underflow),
     .sum_saturation  (evt.sum_saturation),

@@ -100,6 +100,8 @@ async def run(dut, stimulus, clocks, label="run", clear_clocks=4):
     dut.s_axis_tvalid.value = 0
     dut.s_axis_tdata.value = 0
     dut.group_trip_clear.value = 0
+    dut.nco_sync.value = 0
+    dut.nco_phase.value = 0
     cfg = {key: list(value) for key, value in stimulus.cfg.items()}
     group_cfg = {key: (list(value) if isinstance(value, list) else value)
                  for key, value in stimulus.group_cfg.items()}
@@ -129,6 +131,8 @@ async def run(dut, stimulus, clocks, label="run", clear_clocks=4):
             change(cfg, group_cfg)
         clear = int(t < clear_clocks or t in stimulus.events.get("clear", ()))
         trip_clear = stimulus.events.get("trip_clear", {}).get(t, [0, 0])
+        sync_mask, sync_phase = stimulus.events.get("sync", {}).get(t, (0, [0] * CARRIERS))
+        nco_sync = [(sync_mask >> c) & 1 for c in range(CARRIERS)]
         if cadence == 1:
             for c in range(CARRIERS):
                 gap[c] = cfg["enable"][c] and stimulus.random.random() < stimulus.gap_rate
@@ -138,6 +142,8 @@ async def run(dut, stimulus, clocks, label="run", clear_clocks=4):
                  for c in range(CARRIERS)]
         dut.clear.value = clear
         dut.group_trip_clear.value = trip_clear[0] | (trip_clear[1] << 1)
+        dut.nco_sync.value = sync_mask
+        dut.nco_phase.value = sum(sync_phase[c] << (32 * c) for c in range(CARRIERS))
         dut.s_axis_tvalid.value = sum(tvalid[c] << c for c in range(CARRIERS))
         dut.s_axis_tdata.value = sum(tdata[c] << (32 * c) for c in range(CARRIERS))
         drive_cfg(dut, cfg, group_cfg)
@@ -156,7 +162,8 @@ async def run(dut, stimulus, clocks, label="run", clear_clocks=4):
         history.append(seen)
 
         model.step(dict(clear=clear, cadence=cadence, tvalid=tvalid, tdata=tdata, cfg=cfg,
-                        group_cfg=group_cfg, group_trip_clear=trip_clear))
+                        group_cfg=group_cfg, group_trip_clear=trip_clear, nco_sync=nco_sync,
+                        nco_phase=sync_phase))
         for c in range(CARRIERS):
             if tready[c] and tvalid[c]:
                 position[c] += 1

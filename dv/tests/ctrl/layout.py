@@ -51,10 +51,11 @@ BRANCH_CFG = Layout([("soft_reset", 1)]
                     + _array("carrier", NUM_CARRIERS, CARRIER_CFG.width)
                     + _array("cfr", NUM_CFR_STAGES, CFR_STAGE_CFG.width)
                     + _array("dpd_term", DPD_TERMS, DPD_TERM_CFG.width)
-                    + [("protect", PROTECT_CFG.width), ("group_limit", GROUP_LIMIT_CFG.width)])
+                    + [("protect", PROTECT_CFG.width), ("group_limit", GROUP_LIMIT_CFG.width)]
+                    + _array("nco_phase", NUM_CARRIERS, 32))
 
 BRANCH_CMD = Layout([("swap", 1), ("rollback", 1), ("trip_clear", 1),
-                     ("group_trip_clear", NUM_GROUPS)])
+                     ("group_trip_clear", NUM_GROUPS)] + _array("nco_sync", NUM_CARRIERS, 1))
 
 BRANCH_EVT = Layout(_array("underflow", NUM_CARRIERS, 1) + [("sum_saturation", 1)]
                     + _array("group_trip", NUM_GROUPS, 1)
