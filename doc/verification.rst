@@ -338,6 +338,17 @@ Test plan
        the shadow bank, and a rollback to the bypass state gives an output
        bit-identical to an untouched branch.
      - passing
+   * - Phase relation of one carrier across the branches
+     - ``top_corner/test_nco_sync.py``
+     - A tone on carrier 0 of every branch, CFR off and DPD in bypass.
+       After ``NCO_SYNC`` the four branches send identical DAC words from
+       access clock 198 of the write and differ in the clock before. A soft
+       reset of one branch restarts its phase, and a sync in the first clock
+       after the clearing write aligns it again. A branch in soft reset
+       ignores a sync that the others take. A sync of the tone on one branch
+       beside an NR carrier leaves the other branches and the earlier
+       samples bit-identical, and changes only the tone.
+     - passing
    * - AXI4-Stream underflow
      - ``top_corner/test_underflow.py``
      - Gaps on two carriers: counters per carrier, sticky flags, pending and
@@ -427,6 +438,10 @@ Cover points
    * - Register access in the first clock after ``rst_n`` and after a soft
        reset
      - ``test_resets``
+     - asserted
+   * - ``NCO_SYNC`` during a soft reset, in the first clock after one, and
+       in traffic
+     - ``test_nco_sync``
      - asserted
 
 Results
@@ -824,6 +839,12 @@ scheduler's expected grants come from ``dv/model/sched.py``.
      - built, ``test_loop_gain_drift.py`` (branch 0, three adaptations,
        then two after the scaling, with the DAC output's gain checked
        against the model)
+   * - Coefficients and table change together
+     - Between the store's commit and the bank's flip after a slot-end
+       swap, ``ENG_BR_STATUS`` shows the old ``CUR``, and a coefficient read
+       waits for the flip and returns the new value, which the bank status
+       read after it matches.
+     - built, ``test_engine_status.py``
 
 Tests of the engine units
 -------------------------
@@ -883,8 +904,10 @@ so all results compare bit for bit unless a tolerance is named.
        its action, rollback on divergence, disable and trip in a slot,
        consecutive slots, builds between slots, no free buffer, a capture
        whose ``done`` meets a cancel, a build during a pending comparison,
-       settings held for the slot, and a trip during a trial, with the
-       units played by the testbench.
+       settings held for the slot, a trip during a trial, and a build slot
+       and an adaptation slot that start late behind a rollback (``BUSY``
+       and ``BRANCH`` in every clock, no trip charged from the rolled-back
+       table), with the units played by the testbench.
      - built, ``test_job_seq.py``
    * - Engine registers
      - Reset values, access types, unmapped neighbours, ``pprot`` rules,
