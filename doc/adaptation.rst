@@ -142,11 +142,16 @@ in which its setting is taken.
 ``ENG_SLOT_STATUS.COUNT`` counts the boundaries and wraps at 65,536.
 ``BUSY`` is high from the clock after the grant, or after the boundary of a
 build slot, to the stop clock, and ``BRANCH`` names the branch of the
-current or last slot. A slot that starts late because the slot before it
-stops after the grant or boundary (see `Outcomes`_) runs from that clock on,
-so ``BUSY`` stays high in clock ``X + 1`` between the two slots, and
-``BRANCH`` names the late slot's branch from clock ``X + 1``. ``BUSY`` is
-therefore never low while a granted slot waits to start.
+current or last slot. A slot starts late when the slot before it stops in
+clock ``X`` at or after the clock of the late slot's grant, or at or after
+the boundary of a late build slot (see `Outcomes`_). A late slot counts as
+running from its grant or boundary, so ``BUSY`` stays high in clock
+``X + 1`` between the two slots, and ``BRANCH`` names the late slot's
+branch from clock ``X + 1``. ``BUSY`` is therefore never low while a
+granted slot waits to start. The scheduler answers in clock ``B + 3`` of a
+boundary ``B`` (see *Observation scheduler*), and a stop comes no later
+than ``E + 1``, so in the full design only a build slot can start late. A slot whose grant comes after
+clock ``X`` is not late, and ``BUSY`` is low from ``X + 1`` to its grant.
 
 The bound of the scheduler counts adaptation slots, that is scheduler
 decisions. A build slot takes its boundary without a decision, so every
@@ -362,17 +367,20 @@ Up to clock ``X``, ``ENG_SLOT_STATUS`` shows ``BUSY`` and the ``BRANCH`` of
 the stopping slot.
 
 A table is on trial from the clock ``E`` of the slot that swapped it in
-until its ``COMPARE_PENDING`` clears, or until clock ``X`` of a slot that
-rolls it back, whichever comes first. The sequencer remembers a trip or
+until its ``COMPARE_PENDING`` clears, or until the clock in which a slot
+that rolls it back records its outcome (clock ``X``) or a build swaps it
+out, whichever comes first. The sequencer remembers a trip or
 soft reset of the branch in any clock of the trial, also outside the
 branch's own slots, and the next adaptation slot on the branch then stops
 with ``OUTCOME_TRIPPED`` from clock ``G + 1`` and rolls the table back, even
 if ``TRIPPED`` has been cleared meanwhile. Outside a trial a trip ends
 nothing, and the next slot stops with ``OUTCOME_TRIPPED`` only if
 ``TRIPPED`` or ``SOFT_RESET`` is high in one of its own clocks from
-``G + 1`` on. A remembered trip is dropped when the trial ends, so a slot
-that starts in clock ``X + 2`` right after a rollback is not charged with a
-trip of the table that was rolled back.
+``G + 1`` on. A remembered trip is dropped when the trial ends, in that
+clock, so a slot that starts right after a rollback or a build swap, before
+the store has cleared ``COMPARE_PENDING``, is not charged with a trip of
+the table that was replaced. Only a trip or soft reset that is high from
+its own clock ``G + 1`` on ends such a slot.
 
 Readback and events
 -------------------
