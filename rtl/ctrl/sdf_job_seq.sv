@@ -158,7 +158,7 @@ module sdf_job_seq #(
   logic [NB-1:0] trip_taken;
   logic [NB-1:0] trip_spent;
   logic [NB-1:0] trial_over;
-  logic [NB-1:0] rolling_back;
+  logic [NB-1:0] trial_ending;
   logic [NB-1:0] trial_live;
 
   always_comb begin
@@ -751,8 +751,8 @@ module sdf_job_seq #(
     for (int unsigned index = 0; index < NB; index++) begin
       trip_taken[index] = go_stop && !build_mode && branch_hot[index] &&
           record_outcome == OUTCOME_TRIPPED;
-      rolling_back[index] = go_stop && stop_rollback && branch_hot[index];
-      trial_live[index] = on_trial[index] && !trial_over[index] && !rolling_back[index];
+      trial_ending[index] = go_stop && branch_hot[index] && (stop_rollback || stop_swap && build_mode);
+      trial_live[index] = on_trial[index] && !trial_over[index] && !trial_ending[index];
     end
   end
 
@@ -770,9 +770,9 @@ module sdf_job_seq #(
           commit_flight[index] <= 1'b0;
         end
 
-        // End the trial at the rollback stop, before the store clears COMPARE_PENDING.
-        // A slot that starts right after the stop must not meet the old table's trip.
-        trial_over[index] <= on_trial[index] && (trial_over[index] || rolling_back[index]);
+        // End the trial at a rollback stop or a build swap, before the store clears
+        // COMPARE_PENDING. A slot that starts right after must not meet the old table's trip.
+        trial_over[index] <= on_trial[index] && (trial_over[index] || trial_ending[index]);
 
         // Ignore the trip that stopped a slot until its rollback has ended the trial
         trip_spent[index] <= on_trial[index] && (trip_spent[index] || trip_taken[index]);

@@ -953,6 +953,46 @@ async def late_slot_after_rollback(dut):
     bench.check_clean()
 
 
+@cocotb.test()
+async def build_ends_trial(dut):
+    """A build swap drops the trip remembered during the trial, before the store clears COMPARE_PENDING."""
+    bench = await new_bench(dut)
+    bench.enable = 1
+    await bench.outcome(0, 1)
+    bench.enable = 0
+    await bench.until(lambda: bench.compare_pending[0] == 1)
+    await bench.until(lambda: not bench.busy(0, bench.cycle) and not int(dut.engine_own.value))
+
+    # Trip between slots while the table is on trial, then build
+    bench.at(bench.cycle + 2, ("tripped", 0), 1)
+    bench.at(bench.cycle + 4, ("tripped", 0), 0)
+    await ClockCycles(dut.clk, 8)
+    after = bench.cycle
+    count = field(int(dut.rb_count.value), 0, 16)
+    bench.build_pulse = 1
+    await bench.until(lambda: bench.find("start", after=after, unit="build") is not None)
+    load = bench.find("start", after=after, unit="solver", op="load")[0]
+    _, _, unit_branch, op = bench.running[BUILD]
+    boundary = load - 2
+    last = boundary + bench.slot_len - 1
+    bench.running[BUILD] = (last - 3, OK, unit_branch, op)
+    bench.at(last - 1, "enable", 1)
+    cycle, details = await bench.outcome(0, count + 1)
+    swap = bench.find("swap", after=after)
+    dut._log.info(f"build load in clock {load}, slot end {last}, outcome {details['outcome']} in clock {cycle}, "
+                  f"swap {swap}")
+    assert details["outcome"] == OK and swap is not None and swap[0] == last - 2
+    swap = swap[0]
+
+    # The next slot on the branch starts before the build's commit clears COMPARE_PENDING
+    cycle, details = await bench.outcome(0, count + 2)
+    bench.enable = 0
+    dut._log.info(f"build swap in clock {swap}, next slot outcome {details['outcome']} in clock {cycle}")
+    assert details["outcome"] != TRIPPED, "the slot after the build was charged with a trip of the replaced table"
+    assert bench.find("rollback", after=after) is None
+    bench.check_clean()
+
+
 def test_job_seq():
     from common.sim import run
     here = Path(__file__).parent
