@@ -18,6 +18,10 @@ The redesigned interpolation taps and tolerances of alignment were reviewed
 the same way before their RTL (A1 to A8), as were the node limit of the LUT
 builder (L1 to L4) and the fast meter, bucket hold and raw-composite split of
 the EVM budget gate (Q1 to Q7).
+The status and store windows of the job sequencer (W1 to W3) and the NCO
+phase sync (N1 and N2) were specified before their RTL, but the RTL was
+built before a review of that specification, so their rows give the cases
+that the change itself fixes.
 Each row gives the failing case, its severity, the fix or the reason for none,
 and the test or run that covers it.
 
@@ -622,3 +626,69 @@ and the test or run that covers it.
      - low
      - Reworded.
      - None.
+   * - W1
+     - A solve that ends with ``OUTCOME_ERROR_GREW``, or is cancelled by a
+       trip, in clock ``E - 1`` rolls back in clock ``X = E + 1``, which is
+       the boundary of a waiting build slot, and the build slot starts in
+       clock ``X + 1``. ``ENG_SLOT_STATUS`` read with access clock 3 in
+       ``X + 1`` shows ``BUSY`` low although the build slot has begun.
+     - medium
+     - A slot granted or begun before the stop of the slot before it
+       counts as running, so ``BUSY`` stays high and ``BRANCH`` names the
+       late slot from clock ``X + 1`` (*Job sequencing and adaptation
+       rules*, section Slot grid).
+     - Sequencer unit tests ``late_build_slot_status`` and
+       ``late_slot_after_rollback`` (``BUSY`` and ``BRANCH`` in every
+       clock).
+   * - W2
+     - The coefficient store commits about 44 clocks after a slot-end swap
+       and the bank flips 65 clocks after it. ``ENG_BR_STATUS`` read in
+       between shows the new ``CUR`` while ``ACTIVE_BANK`` still shows the
+       old table, and a coefficient read returns the new coefficients
+       beside the old table.
+     - medium
+     - ``ENG_BR_STATUS`` (apart from ``BUILD_BUSY``) and
+       ``ENG_BR_NERR_REF`` hold their values while ``SWAP_BUSY`` is high,
+       and coefficient window accesses wait for the flip (*Interface
+       specification*, sections Engine branch registers and Coefficient
+       window).
+     - ``test_engine_status.py`` (reads from clock ``E + 46``), and the
+       sequencer unit tests.
+   * - W3
+     - A trip remembered while a table is on trial outlives the rollback or
+       build swap that replaces the table until the store clears
+       ``COMPARE_PENDING``. A slot on the branch that starts right after a
+       rollback (with a scheduler that answers at once), or within 44
+       clocks of a build swap, stops with ``OUTCOME_TRIPPED`` for a trip of
+       the table that is gone.
+     - medium
+     - The trial ends in the clock of the rollback stop or of the build's
+       swap, and the remembered trip with it (*Job sequencing and adaptation
+       rules*, section Outcomes).
+     - Sequencer unit tests ``late_slot_after_rollback`` and
+       ``build_ends_trial``.
+   * - N1
+     - Every branch's NCO phases start at the release of its reset or soft
+       reset, and nothing aligns them later. After a soft reset of one
+       branch the same carrier has an arbitrary phase on that branch against
+       the other three, which breaks precoding across the branches of a
+       4T4R radio.
+     - high
+     - ``NCO_SYNC`` loads ``BR_NCO_PHASE[c]`` into every selected carrier of
+       every selected branch on one clock boundary, access clock 16 at the
+       combiner output (*Interface specification*, section NCO
+       synchronization, and *Carrier combiner*, section Phase sync).
+     - ``test_combiner_sync.py`` against the model, and
+       ``top_corner/test_nco_sync.py`` (four branches identical after a
+       soft reset and a sync, a sync in traffic).
+   * - N2
+     - A sync that meets a soft reset. During the reset the branch cannot
+       take it, and just after the release the combiner still flushes and
+       would restart the phase from zero at the end of the flush.
+     - medium
+     - A branch in soft reset ignores the sync. A sync after the clearing
+       write, from its next clock on, is taken and its phase runs on
+       through the flush instead of the restart.
+     - ``top_corner/test_nco_sync.py`` (sync during a soft reset and in the
+       first clock after one), ``test_combiner_sync.py`` (during ``clear``,
+       in the first clock after it and in the flush after reset).
