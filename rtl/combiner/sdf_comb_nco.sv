@@ -54,6 +54,12 @@ module sdf_comb_nco (
     freq_reg
   ))
   else $error("sdf_comb_nco: sample phases out of step");
+
+  // A load sets the phase of sample 0 two clocks later
+  assert property (@(posedge clk) disable iff (!rst_n) load && !hold ##1 !hold |=> phase[0] == $past(
+    load_phase, 2
+  ))
+  else $error("sdf_comb_nco: loaded phase lost");
 `endif
 
 endmodule

@@ -336,6 +336,8 @@ module sdf_combiner #(
   else $error("sdf_combiner: underflow without an accepting clock");
   assert property (@(posedge clk) disable iff (!rst_n) !live |-> out == '0)
   else $error("sdf_combiner: output not zero during flush");
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> nco_load == '0 && nco_synced == '0)
+  else $error("sdf_combiner: phase sync taken during clear");
 `endif
 
 endmodule
