@@ -144,7 +144,7 @@ in which its setting is taken.
 build slot, to the stop clock, and ``BRANCH`` names the branch of the
 current or last slot. A slot starts late when the slot before it stops in
 clock ``X`` at or after the clock of the late slot's grant, or at or after
-the boundary of a late build slot (see `Outcomes`_). A late slot counts as
+the boundary of a build slot (see `Outcomes`_). A late slot counts as
 running from its grant or boundary, so ``BUSY`` stays high in clock
 ``X + 1`` between the two slots, and ``BRANCH`` names the late slot's
 branch from clock ``X + 1``. ``BUSY`` is therefore never low while a
@@ -241,9 +241,11 @@ the branch from clock ``G + 1`` to ``E - 1``. The solve of step 9 is the
 only step that can wait for a unit, because the ``OP_COMMIT`` of a slot
 runs into the next one.
 
-The bank flips 65 clocks after the swap of clock ``E`` (see *DPD and PA
-protection*, section Swap and rollback), so ``swap_busy[b]`` is high from
-``E + 1`` to ``E + 65``. If the next slot goes to the same branch, it waits
+The bank takes 65 clocks for the swap of clock ``E`` (see *DPD and PA
+protection*, section Swap and rollback). ``swap_busy[b]`` is high from
+``E + 1`` to ``E + 65``, and the new table shows in ``BR_STATUS`` from clock
+``E + 66``, the first clock in which ``swap_busy[b]`` is low, which this
+document calls the flip. If the next slot goes to the same branch, it waits
 for that swap in step 2. Settle and capture therefore never see the old
 table.
 
@@ -366,8 +368,11 @@ its grant had come in clock ``X + 1``, so its ``engine_own`` rises in clock
 Up to clock ``X``, ``ENG_SLOT_STATUS`` shows ``BUSY`` and the ``BRANCH`` of
 the stopping slot.
 
-A table is on trial from the clock ``E`` of the slot that swapped it in
-until its ``COMPARE_PENDING`` clears, or until the clock in which a slot
+A table is on trial from the clock ``E`` of the slot that swapped it in,
+not from the flip, because the actuator uses the new table from about
+``E + 55`` and a trip near the flip cannot be told apart by cause. Charging
+the new table keeps a diverging table out of service at the cost of one
+adaptation. The trial lasts until its ``COMPARE_PENDING`` clears, or until the clock in which a slot
 that rolls it back records its outcome (clock ``X``) or a build swaps it
 out, whichever comes first. The sequencer remembers a trip or
 soft reset of the branch in any clock of the trial, also outside the
@@ -415,14 +420,18 @@ A build records only ``CODE`` and ``COUNT``, and the other readback
 registers keep the values of the last adaptation slot.
 
 The store commits about 44 clocks after the slot-end swap, and rolls back
-two clocks after a rollback, but the bank flips 65 clocks after either
-request. So that software sees the coefficients and the table change
+two clocks after a rollback, but the bank flips in clock ``E + 66`` or
+``X + 66``, the first clock in which ``swap_busy[b]`` is low again. So that software sees the coefficients and the table change
 together, the sequencer holds the ``coef_state`` part of ``readback[b]`` at
 its value of the last clock in which ``swap_busy[b]`` was low, for as long
 as ``swap_busy[b]`` is high, and passes it through again in the clock in
 which the bank flips. The register file also holds coefficient window
 accesses to the branch in that time (see *Interface specification*,
-section Coefficient window). The sequencer's own decisions use the live
+section Coefficient window). A window access that reaches the solver in the
+clock of the swap or rollback request (``E`` or ``X``) or earlier is served
+before the commit or rollback starts, because the solver claims the store
+only from the next clock, so it returns the coefficients of the table that
+is still active. The sequencer's own decisions use the live
 ``coef_state``. The error power of a
 slot is ``Ee`` of the accumulator, and the solver forms ``ENG_BR_NERR``
 from it.

@@ -227,13 +227,19 @@ other carriers, whose ``nco_sync`` is low, are not touched. The sync does
 not depend on the enable of the carrier.
 
 A sync at a clock ``s`` where ``clear`` is high is ignored. A sync after
-``clear`` has fallen is taken although the flush still runs. The phase then
-advances from ``P(s + 12)`` by the rule above through the rest of the flush,
-instead of the restart of `Reset, clear and flush`_, so ``P(f + 2)`` is
-``nco_phase[c]`` plus ``2 * F`` for every clock from ``s + 12`` to ``f + 1``
-(for a constant ``F``), exactly as in a branch that was not flushing. The
-same holds for a sync during the flush after reset. ``clear`` in a later
-clock drops the load and returns the NCO to the restart from zero.
+``clear`` has fallen is taken although the flush still runs, with ``f`` the
+last flush clock:
+
+* With ``s <= f - 10`` the sync replaces the restart of `Reset, clear and
+  flush`_. The phase advances from ``P(s + 12)`` by the rule above through
+  the rest of the flush, so ``P(f + 2)`` is ``nco_phase[c]`` plus ``2 * F``
+  for every clock from ``s + 12`` to ``f + 1`` (for a constant ``F``),
+  exactly as in a branch that was not flushing.
+* With ``s >= f - 9`` the restart happens as usual (``P(f + 2) = 0``), and
+  the sync then loads ``P(s + 12)`` as in traffic.
+
+The same holds for a sync during the flush after reset. ``clear`` in a
+later clock drops the load and returns the NCO to the restart from zero.
 
 The spurs of the NCO and mixer stay at least 90 dB below the carrier (SFDR
 of 90 dBc), apart from the filter images at multiples of 122.88 MHz from it,
@@ -370,7 +376,8 @@ flush the filter delay lines load zeros, every input is taken as zero,
 ``s_axis_tready`` is low, and ``out`` is zero from the clock after the first
 flush clock up to clock ``f + 1``. Clock ``f + 2`` is the first output clock
 after the flush. It starts the NCO phases at 0, except those loaded by a
-sync after the flush began (see `Phase sync`_), and starts the group power
+sync after ``clear`` fell and at least 10 clocks before ``f`` (see `Phase
+sync`_), and starts the group power
 windows. In a branch, ``clear`` is the registered soft reset and goes low in
 the clock where ``dac_valid`` rises (clock ``r``), so ``f = r + 21`` and the
 NCO phases are 0 at clock ``r + 23``. Nothing in the output depends on the contents of a

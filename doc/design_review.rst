@@ -18,10 +18,9 @@ The redesigned interpolation taps and tolerances of alignment were reviewed
 the same way before their RTL (A1 to A8), as were the node limit of the LUT
 builder (L1 to L4) and the fast meter, bucket hold and raw-composite split of
 the EVM budget gate (Q1 to Q7).
-The status and store windows of the job sequencer (W1 to W3) and the NCO
-phase sync (N1 and N2) were specified before their RTL, but the RTL was
-built before a review of that specification, so their rows give the cases
-that the change itself fixes.
+The status and store windows of the job sequencer and the NCO phase sync
+were reviewed the same way (T1 to T8). Rows W1 to W3, N1 and N2 give the
+cases that this change itself fixes.
 Each row gives the failing case, its severity, the fix or the reason for none,
 and the test or run that covers it.
 
@@ -692,3 +691,76 @@ and the test or run that covers it.
      - ``top_corner/test_nco_sync.py`` (sync during a soft reset and in the
        first clock after one), ``test_combiner_sync.py`` (during ``clear``,
        in the first clock after it and in the flush after reset).
+   * - T1
+     - A sync late in the flush after a soft reset, for example the third
+       transfer after the release (``s = r + 16``), has no defined phase,
+       because the rule that the loaded phase replaces the restart at
+       ``f + 2`` gives a negative clock count.
+     - medium
+     - The rule is given by clock. With ``s <= f - 10`` the sync replaces
+       the restart, and with ``s >= f - 9`` the restart happens and the
+       sync then loads ``P(s + 12)`` (*Carrier combiner*, section Phase
+       sync). The RTL already behaved so.
+     - ``test_combiner_sync.py`` for ``s <= f - 10``. The case
+       ``s >= f - 9`` is not tested.
+   * - T2
+     - A coefficient read presented in the clock of the sequencer's
+       rollback (clock ``X``), before ``SWAP_BUSY`` rises, had no stated
+       outcome, and could have returned the rolled-back coefficients beside
+       the old table.
+     - medium
+     - The read is served first and returns the coefficients from before
+       the rollback, because the solver claims the store only from the
+       clock after the start. The same holds in clock ``E`` (*Interface
+       specification*, section Coefficient window).
+     - None. The case is not tested.
+   * - T3
+     - The trial starts at the swap request in clock ``E``, while the old
+       table drives the PA for about 55 more clocks, so a trip caused by
+       the old table in that time rolls back the new one.
+     - medium
+     - Not changed. A trip near the flip cannot be told apart by cause, and
+       charging the new table keeps a diverging table out of service at the
+       cost of one adaptation. The reason is given in *Job sequencing and
+       adaptation rules*, section Outcomes.
+     - ``trip_on_trial`` (sequencer unit test) for the trip in clock ``E``.
+   * - T4
+     - After a soft reset or retune of one branch, only a sync of every
+       branch restores the phase relation, and it steps the carrier on the
+       branches that kept their phase. A sync of one branch into the
+       running phase of the others needs the clock distance between two
+       syncs, which software cannot know.
+     - medium
+     - Not built. The Interface specification states that restoring the
+       relation steps every selected branch. A common sample counter with a
+       sync at a programmed count would remove the step. Listed in the known
+       issues.
+     - ``top_corner/test_nco_sync.py`` (a sync of every branch after a soft
+       reset).
+   * - T5
+     - *Adaptation engine*, section Coefficient store, still said that the
+       store and the bank change together at a commit.
+     - low
+     - Reworded. The store changes about 22 clocks before the flip, and the
+       readback hides the difference.
+     - None.
+   * - T6
+     - The flip was given as 65 clocks after ``E`` and also as the first
+       clock with ``swap_busy`` low, one clock apart.
+     - low
+     - The flip is clock ``E + 66`` (or ``X + 66``), the first clock with
+       ``swap_busy`` low, everywhere.
+     - ``test_engine_status.py`` reads on both sides of the flip.
+   * - T7
+     - A phase step of a carrier in traffic splatters in the composite and
+       can reach a neighbouring carrier of the other operator.
+     - low
+     - The Interface specification notes the splatter and tells you to
+       sync a carrier before you enable it or while it carries no traffic.
+     - ``top_corner/test_nco_sync.py`` shows that the other carrier's own
+       samples are unchanged. The splatter is not measured.
+   * - T8
+     - The definition of a late build slot used the term it defined.
+     - low
+     - Reworded.
+     - None.

@@ -1317,8 +1317,10 @@ cannot be read over APB.
      - clears ``C_VALID``, ``PREV_VALID`` and ``COMPARE_PENDING``
 
 The sequencer issues ``OP_COMMIT`` in the clock in which it requests the
-slot-end swap or the swap of a software build, so the store and the bank
-change together. Terms from ``B`` to 39 of a committed half are written
+slot-end swap or the swap of a software build. The store changes about 22
+clocks before the bank flips, and the sequencer's readback and the
+register file hide the difference from software (see *Job sequencing and
+adaptation rules*, section Readback and events). Terms from ``B`` to 39 of a committed half are written
 with zero. The build's swap puts the table it replaces into the bank's
 rollback copy, so the store must forget its previous half and the pending
 comparison at the same time, as it does for a software swap.

@@ -1180,7 +1180,8 @@ is at most 120 clocks. The commit or rollback of the store that goes with a
 swap or rollback of the bank ends before the bank flips, so a read returns
 the coefficients of the table that is active in the clock of its
 ``pready``. A read that reaches the solver in the clock of the slot-end
-swap (clock ``E``) or earlier returns the coefficients from before it. Identity coefficients are ``1.0`` (``0x3F800000``) for
+swap or of the sequencer's rollback (clock ``E`` or ``X``) or earlier is
+served first and returns the coefficients from before it. Identity coefficients are ``1.0`` (``0x3F800000``) for
 the basis term with ``TERM`` 0 and ``POWER`` 0, when the lags of DPD term 0
 are both 0, and zero for every other term.
 
@@ -1306,7 +1307,11 @@ advances from there by the carrier's frequency word per sample as before
 reaches the DAC 182 clocks later, in access clock 198, on every branch. Two
 branches that carry a carrier with the same ``CAR_FREQ`` and the same
 ``BR_NCO_PHASE[c]`` therefore mix it with the same phase in every later
-clock, until one of them is retuned or soft reset.
+clock, until one of them is retuned or soft reset. The command has no
+notion of absolute time, so you cannot sync one branch into the running
+phase of the others. To restore the relation after a retune or soft reset
+of one branch, you sync the carrier on every branch, which steps its phase
+on the branches that kept it.
 
 .. list-table::
    :header-rows: 1
@@ -1318,7 +1323,11 @@ clock, until one of them is retuned or soft reset.
      - Its phase, samples and latency are unchanged.
    * - A selected carrier in traffic.
      - Its phase steps to the loaded value in access clock 16 at the
-       combiner output. Latency and every other carrier are unchanged.
+       combiner output. Latency and the samples of every other carrier are
+       unchanged, but the step splatters in the composite for a few samples
+       and can reach the band of a neighbouring carrier. Sync a carrier
+       before you enable it, or while it carries no traffic, to avoid
+       that.
    * - A branch whose ``SOFT_RESET`` is set when the ``NCO_SYNC`` write is
        made.
      - The branch ignores the command. Its NCO phases restart from zero
