@@ -227,7 +227,7 @@ SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
 | `sdf_solver_store` | 1,310 | 2 `fakeram7_2048x39` | +1,758 ps | |
 | `sdf_carrier` (with the phase sync) | 76,487 | none | +761 ps | +761 ps |
 | `sdf_combiner`, `sdf_carrier` kept | 60,863 (and 4 x 77,216 in that run) | none | +744 ps (carrier +1,013 ps) | +744 ps |
-| `sdf_ctrl` (with `NCO_SYNC`, the held coefficient state and the late-slot status) | 49,108 | none | +1,309 ps | +1,309 ps |
+| `sdf_ctrl` (with `NCO_SYNC`, the held coefficient state and the late-slot status) | 48,972 | none | +1,313 ps | +1,313 ps |
 
 The budget gate's fast meter and the raw composite add about 27,800 cells
 and 2 macros per branch. The worst path of stage 0 now runs from `clear` to
