@@ -19,8 +19,9 @@ the same way before their RTL (A1 to A8), as were the node limit of the LUT
 builder (L1 to L4) and the fast meter, bucket hold and raw-composite split of
 the EVM budget gate (Q1 to Q7).
 The status and store windows of the job sequencer and the NCO phase sync
-were reviewed the same way (T1 to T8). Rows W1 to W3, N1 and N2 give the
-cases that this change itself fixes.
+were reviewed the same way (T1 to T8), but the review was made after their
+RTL was built. Rows W1 to W3, N1 and N2 give the cases that this change
+itself fixes.
 Each row gives the failing case, its severity, the fix or the reason for none,
 and the test or run that covers it.
 
