@@ -23,6 +23,10 @@ record and the node margin, was reviewed the same way (M1 to M5), but the
 review arrived after its RTL was built, and L5 records the change. Rows U1
 and U2 record the accumulator's clock allowance and the shared arithmetic,
 which change no architecture.
+The status and store windows of the job sequencer and the NCO phase sync
+were reviewed the same way (T1 to T8), but the review was made after their
+RTL was built. Rows W1 to W3, N1 and N2 give the cases that this change
+itself fixes.
 Each row gives the failing case, its severity, the fix or the reason for none,
 and the test or run that covers it.
 
@@ -708,4 +712,142 @@ and the test or run that covers it.
      - low
      - ``clamped`` counts an entry when its I write is presented, so a
        refused entry is counted.
+   * - W1
+     - A solve that ends with ``OUTCOME_ERROR_GREW``, or is cancelled by a
+       trip, in clock ``E - 1`` rolls back in clock ``X = E + 1``, which is
+       the boundary of a waiting build slot, and the build slot starts in
+       clock ``X + 1``. ``ENG_SLOT_STATUS`` read with access clock 3 in
+       ``X + 1`` shows ``BUSY`` low although the build slot has begun.
+     - medium
+     - A slot granted or begun before the stop of the slot before it
+       counts as running, so ``BUSY`` stays high and ``BRANCH`` names the
+       late slot from clock ``X + 1`` (*Job sequencing and adaptation
+       rules*, section Slot grid).
+     - Sequencer unit tests ``late_build_slot_status`` and
+       ``late_slot_after_rollback`` (``BUSY`` and ``BRANCH`` in every
+       clock).
+   * - W2
+     - The coefficient store commits about 44 clocks after a slot-end swap
+       and the bank flips 65 clocks after it. ``ENG_BR_STATUS`` read in
+       between shows the new ``CUR`` while ``ACTIVE_BANK`` still shows the
+       old table, and a coefficient read returns the new coefficients
+       beside the old table.
+     - medium
+     - ``ENG_BR_STATUS`` (apart from ``BUILD_BUSY``) and
+       ``ENG_BR_NERR_REF`` hold their values while ``SWAP_BUSY`` is high,
+       and coefficient window accesses wait for the flip (*Interface
+       specification*, sections Engine branch registers and Coefficient
+       window).
+     - ``test_engine_status.py`` (reads from clock ``E + 46``), and the
+       sequencer unit tests.
+   * - W3
+     - A trip remembered while a table is on trial outlives the rollback or
+       build swap that replaces the table until the store clears
+       ``COMPARE_PENDING``. A slot on the branch that starts right after a
+       rollback (with a scheduler that answers at once), or within 44
+       clocks of a build swap, stops with ``OUTCOME_TRIPPED`` for a trip of
+       the table that is gone.
+     - medium
+     - The trial ends in the clock of the rollback stop or of the build's
+       swap, and the remembered trip with it (*Job sequencing and adaptation
+       rules*, section Outcomes).
+     - Sequencer unit tests ``late_slot_after_rollback`` and
+       ``build_ends_trial``.
+   * - N1
+     - Every branch's NCO phases start at the release of its reset or soft
+       reset, and nothing aligns them later. After a soft reset of one
+       branch the same carrier has an arbitrary phase on that branch against
+       the other three, which breaks precoding across the branches of a
+       4T4R radio.
+     - high
+     - ``NCO_SYNC`` loads ``BR_NCO_PHASE[c]`` into every selected carrier of
+       every selected branch on one clock boundary, access clock 16 at the
+       combiner output (*Interface specification*, section NCO
+       synchronization, and *Carrier combiner*, section Phase sync).
+     - ``test_combiner_sync.py`` against the model, and
+       ``top_corner/test_nco_sync.py`` (four branches identical after a
+       soft reset and a sync, a sync in traffic).
+   * - N2
+     - A sync that meets a soft reset. During the reset the branch cannot
+       take it, and just after the release the combiner still flushes and
+       would restart the phase from zero at the end of the flush.
+     - medium
+     - A branch in soft reset ignores the sync. A sync after the clearing
+       write, from its next clock on, is taken and its phase runs on
+       through the flush instead of the restart.
+     - ``top_corner/test_nco_sync.py`` (sync during a soft reset and in the
+       first clock after one), ``test_combiner_sync.py`` (during ``clear``,
+       in the first clock after it and in the flush after reset).
+   * - T1
+     - A sync late in the flush after a soft reset, for example the third
+       transfer after the release (``s = r + 16``), has no defined phase,
+       because the rule that the loaded phase replaces the restart at
+       ``f + 2`` gives a negative clock count.
+     - medium
+     - The rule is given by clock. With ``s <= f - 10`` the sync replaces
+       the restart, and with ``s >= f - 9`` the restart happens and the
+       sync then loads ``P(s + 12)`` (*Carrier combiner*, section Phase
+       sync). The RTL already behaved so.
+     - ``test_combiner_sync.py`` for ``s <= f - 10``. The case
+       ``s >= f - 9`` is not tested.
+   * - T2
+     - A coefficient read presented in the clock of the sequencer's
+       rollback (clock ``X``), before ``SWAP_BUSY`` rises, had no stated
+       outcome, and could have returned the rolled-back coefficients beside
+       the old table.
+     - medium
+     - The read is served first and returns the coefficients from before
+       the rollback, because the solver claims the store only from the
+       clock after the start. The same holds in clock ``E`` (*Interface
+       specification*, section Coefficient window).
+     - None. The case is not tested.
+   * - T3
+     - The trial starts at the swap request in clock ``E``, while the old
+       table drives the PA for about 55 more clocks, so a trip caused by
+       the old table in that time rolls back the new one.
+     - medium
+     - Not changed. A trip near the flip cannot be told apart by cause, and
+       charging the new table keeps a diverging table out of service at the
+       cost of one adaptation. The reason is given in *Job sequencing and
+       adaptation rules*, section Outcomes.
+     - ``trip_on_trial`` (sequencer unit test) for the trip in clock ``E``.
+   * - T4
+     - After a soft reset or retune of one branch, only a sync of every
+       branch restores the phase relation, and it steps the carrier on the
+       branches that kept their phase. A sync of one branch into the
+       running phase of the others needs the clock distance between two
+       syncs, which software cannot know.
+     - medium
+     - Not built. The Interface specification states that restoring the
+       relation steps every selected branch. A common sample counter with a
+       sync at a programmed count would remove the step. Listed in the known
+       issues.
+     - ``top_corner/test_nco_sync.py`` (a sync of every branch after a soft
+       reset).
+   * - T5
+     - *Adaptation engine*, section Coefficient store, still said that the
+       store and the bank change together at a commit.
+     - low
+     - Reworded. The store changes about 22 clocks before the flip, and the
+       readback hides the difference.
+     - None.
+   * - T6
+     - The flip was given as 65 clocks after ``E`` and also as the first
+       clock with ``swap_busy`` low, one clock apart.
+     - low
+     - The flip is clock ``E + 66`` (or ``X + 66``), the first clock with
+       ``swap_busy`` low, everywhere.
+     - ``test_engine_status.py`` reads on both sides of the flip.
+   * - T7
+     - A phase step of a carrier in traffic splatters in the composite and
+       can reach a neighbouring carrier of the other operator.
+     - low
+     - The Interface specification notes the splatter and tells you to
+       sync a carrier before you enable it or while it carries no traffic.
+     - ``top_corner/test_nco_sync.py`` shows that the other carrier's own
+       samples are unchanged. The splatter is not measured.
+   * - T8
+     - The definition of a late build slot used the term it defined.
+     - low
+     - Reworded.
      - None.

@@ -31,6 +31,7 @@ module sdf_job_seq_record #(
     input  logic              [sdf_pkg::CLAMP_COUNT_W-1:0] build_clamped,
     // Live state
     input  logic              [                    NB-1:0] swap_complete,
+    input  logic              [                    NB-1:0] swap_busy,
     input  logic              [                    NB-1:0] build_busy,
     input  coef_state_t       [                    NB-1:0] coef_state,
     output readback_t         [                    NB-1:0] readback,
@@ -85,6 +86,25 @@ module sdf_job_seq_record #(
     end
   end
 
+  // Hold the coefficient state until the bank flips
+  // The store commits about 44 clocks after the swap request and the bank
+  // flips after 65, so the readback keeps the old state through the swap.
+  coef_state_t coef_held[NB];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned index = 0; index < NB; index++) begin
+        coef_held[index] <= '0;
+      end
+    end else begin
+      for (int unsigned index = 0; index < NB; index++) begin
+        if (!swap_busy[index]) begin
+          coef_held[index] <= coef_state[index];
+        end
+      end
+    end
+  end
+
   // Assemble the readback
   always_comb begin
     for (int unsigned index = 0; index < NB; index++) begin
@@ -96,7 +116,7 @@ module sdf_job_seq_record #(
       readback[index].e_energy = e_energy[index];
       readback[index].normalized_error = nerr[index];
       readback[index].build_busy = build_busy[index];
-      readback[index].coef = coef_state[index];
+      readback[index].coef = swap_busy[index] ? coef_held[index] : coef_state[index];
     end
   end
 

@@ -163,6 +163,7 @@ eqy reports as passed counts.
 | Scheduler bound, formal | every requesting branch within the bound | proved by abc pdr (four branches, bound 4, any weights and requests) | `make formal` |
 | No generator assigned two peaks, no group's guaranteed share taken, formal | always | proved by abc pdr (eight generators, any requests, shares and clears) | `make formal`, `dv/formal/alloc` |
 | Actuator reads of one clock from one bank, formal | always | proved by abc pdr (any swaps, rollbacks, port accesses and resets, RAM contents free) | `make formal`, `dv/formal/bank` |
+| Phase of one carrier on four branches after a soft reset of one and `NCO_SYNC` (CFR off, DPD in bypass) | equal to the NCO's resolution | DAC words of all four branches identical from access clock 198 of the sync write | `make test`, `dv/tests/top_corner/test_nco_sync.py` |
 | Fault containment (clipped capture, diverging solve, PA trip on one branch) | other branches bit-identical | every other branch's DAC output identical sample by sample | `make test`, `dv/tests/top_sched/test_contain_*.py` |
 | Mutants killed or proved equivalent | all, at most two waived | 39 killed, 5 proved equivalent, 1 waived (m019), of 45 rows (m022 left the table because its line is gone) | `make mutants` |
 | Line and branch coverage of `rtl/`, cover points | at least 90% of lines and of branches, every cover point hit | not measured, the instrumented `make test` did not finish on the shared machine | `make test`, then `make coverage` |
@@ -253,6 +254,9 @@ SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
 | `sdf_fp_newton_finish` | 168 | none | +1,754 ps | |
 | `sdf_basis_accum` | 522,650 | none | +795 ps | +795 ps |
 | `sdf_solver_store` | 1,310 | 2 `fakeram7_2048x39` | +1,758 ps | |
+| `sdf_carrier` (with the phase sync) | 76,487 | none | +761 ps | +761 ps |
+| `sdf_combiner`, `sdf_carrier` kept | 60,863 (and 4 x 77,216 in that run) | none | +744 ps (carrier +1,013 ps) | +744 ps |
+| `sdf_ctrl` (with `NCO_SYNC`, the held coefficient state and the late-slot status) | 48,972 | none | +1,313 ps | +1,313 ps |
 
 The budget gate's fast meter and the raw composite add about 27,800 cells
 and 2 macros per branch. The worst path of stage 0 now runs from `clear` to
@@ -383,7 +387,7 @@ session, so the reset check runs on each job's netlist instead.
 | Accuracy bound at very high condition numbers | With no regularization an oversampled carrier's memory terms give condition numbers of 10^6 and more, where the bound of *Adaptation engine*, section Accuracy, says little. The top-level comparison also allows for the gain hold, because the coefficient window holds the coefficients after it. The reset basis fits an odd-order PA poorly, and `ENG_PIVOT` refuses the memory terms of a 38 MHz carrier without regularization. |
 | Accumulator clock allowance at small basis counts | The specification allows `passes * (Nu + 40)` clocks. At 1 to 5 and 7 to 8 terms the fixed 46 clocks of the last pass's write-out exceed that (2,004 against 1,986 clocks at 8 terms and 1,024 samples). Overlapping the write-out with the last pass cannot close it, because every sum of the last pass needs its last sample and the workspace takes one word per clock. With the first sample 16 clocks after the request, a one-pass accumulation of 5 terms needs 16 clocks plus 25 writes after its samples, over the 40 allowed even with no pipeline. At 7 and 8 terms the two passes leave 48 clocks for the request, the pipeline and 10 or 20 writes, so the 26-clock basis generator would have to lose at least 10 clocks. Tests `test_basis_accum_timing_small` and `test_basis_accum_pass_budget` stay in as expected failures. Default and 40-term sizes are within the allowance. |
 | Alignment on narrow or widely spaced carriers | The eighth-sample search holds only for a reference whose RMS bandwidth about its centroid is at least 28 MHz (*Adaptation engine*, section Accuracy). On one carrier of 80 MHz it missed 36 of 384 delays by more than 1/8 sample, and one 20 MHz carrier is found up to 1.07 samples off or refused (`scripts/gen_align_taps.py --sweep`, `test_align_plans_rtl.py`). On a 100 MHz carrier at 170 MHz a delay of 12.875 is found 1/8 + 0.0009 sample off (`test_fractional_delay[offset-12-0.875]` in `test_align_tolerance.py`, expected failure). The envelope search resolves the fringes of narrow carriers up to about 300 MHz apart (two 20 MHz carriers at -100 and +100 MHz: no delay outside 1/8 sample, review finding A1), but two 20 MHz carriers at -200 and +200 MHz, whose fringes are 1.84 samples apart, were aligned up to 1.91 samples off in 195 of 384 delays without a refusal (`test_far_pair_found_or_refused` in `test_align_tolerance.py`, expected failure). When the lower lag is found for a fraction just above one half, the delay is off by up to 1/4 sample. Dividing each phase's correlation by its own energy would help the narrow cases and is not built. |
-| Sequencer and store corner cases | The coefficient store commits about 44 clocks after the slot end and the bank flips 65 clocks after it, so a coefficient read in between shows the new coefficients beside the old table (software commands are refused then). A build's commit is recognized because a slot commit never targets the current half. A trip still high in the first two clocks of a slot that starts right after a stop is seen by that slot. `ENG_SLOT_STATUS.BUSY` reads low for one clock when a rollback wait delays the next slot. Build slots delay every requesting branch by one slot (review finding E4). |
+| Sequencer and store corner cases | A build's commit is recognized because a slot commit never targets the current half. Build slots delay every requesting branch by one slot (review finding E4). |
 | Slot that starts late not reached in test | A trip or the solver's grown-error outcome in a slot's last clock (`E - 1`) ends the slot as a timeout, where *Job sequencing and adaptation rules*, section Outcomes, gives the event priority and a stop in `X = E + 1`. No stimulus of the tests then makes a slot start late, so `test_late_slot.py` (`BUSY` in clock `X + 1`, and a late slot not charged with a trip cleared before it starts) cannot set up its case. Both cases stay in as expected failures. |
 | Scheduler limits | Decide strobes must be at least two clocks apart (an assertion checks it). The formal proof covers a bound of 4 only, because with the bound free from 0 to 15 abc pdr did not decide the four-branch proof in 25 minutes (800 s of processor time on a loaded machine), nor with the bound free from 0 to 4 in 17 minutes. The proof takes the scheduler alone. The sequencer's decide spacing that it assumes is a concurrent assertion in simulation only. A lowered bound serves overdue branches oldest first. "Within 5%" of a share is read as within 5 percentage points. |
 | Capture unit details | A refused start and a read of a buffer that is not consuming are assertion failures and are not tested. `obs_data` is written in clocks where `obs_valid` is low (the capture is then refused). `ENG_CAP_HOLD` is read when a buffer is released, not at the start. The 2048 x 39 macros leave 14 of every 78 bits unused. |
@@ -392,7 +396,7 @@ session, so the reset check runs on each job's netlist instead.
 | Operator separation needs the interconnect | `pprot` separates the host from the operators, and the group assignment separates carriers, but APB4 carries no manager identity, so the SoC interconnect or MPU must keep each operator's software in its own window. |
 | No APB time-out | A memory window that never answers would hang the transfer. The units behind the windows always answer. |
 | Capture and record proofs undecided | `make formal` is not run in CI. It proves the allocator, the coefficient bank and the scheduler at bound 4. The proofs that a capture is never overwritten before it is consumed and that every slot ends in exactly one outcome record (`dv/formal/engine`, sequencer with the capture unit) were not decided by abc pdr within 30 minutes on a loaded machine, so they are not in `FORMAL_PROOFS` and hold as concurrent assertions in simulation only. `make coverage` does not exist yet. The cover points of `dv/cover` are compiled into every simulation. |
-| Branch phase alignment | NCO phases start at the release of each branch's reset, and software cannot align the phases of two branches. |
+| Phase sync needs every branch | `NCO_SYNC` has no notion of absolute time, so after a soft reset or retune of one branch the phase relation is restored only by a sync of every branch, which steps the carrier's phase on the branches that kept it (review finding T4). A sync late in a flush (`s >= f - 9`) is not tested. |
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
 | Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. With only the x0 path left unmatched, eqy proved 2,133 of 2,134 partitions (`dv/mutants/eqy/unproved/m019.eqy`). The last one holds the x0 and K0 delays of both copies, about 4,000 state bits, and abc pdr reached frame 38, the depth of the pipeline, without finishing in 40 minutes, far past the 900 s of a mutant run. A proof would need invariants per pipeline stage, which eqy cannot take. The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
 | Repeated code | `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen` (square, root and clamp). The split accumulator, the Newton steps of the reciprocal and reciprocal square root, and the arming of the simulation checks are shared modules (`sdf_split_acc`, `sdf_fp_newton_update`, `sdf_fp_newton_finish`, `sdf_check_arm`). |
