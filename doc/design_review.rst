@@ -27,6 +27,8 @@ The status and store windows of the job sequencer and the NCO phase sync
 were reviewed the same way (T1 to T8), but the review was made after their
 RTL was built. Rows W1 to W3, N1 and N2 give the cases that this change
 itself fixes.
+The envelope search of alignment and its envelope check were reviewed the
+same way (H1 to H4), also after their RTL was built.
 Each row gives the failing case, its severity, the fix or the reason for none,
 and the test or run that covers it.
 
@@ -851,3 +853,42 @@ and the test or run that covers it.
      - low
      - Reworded.
      - None.
+   * - H1
+     - The envelope check keeps the delay within one sample of the envelope
+       lag, but nothing bounds the envelope lag's own error. On two 20 MHz
+       carriers at -138.24 and +138.24 MHz (fringes 2.67 samples apart) a
+       float model of the specification accepted 2 to 3 of 384 delays 2.6 to
+       2.75 samples off, and on the -100 and +100 MHz pair 5 of 1,536 one
+       fringe off, with the quality check passed.
+     - high
+     - Open. A refusal when another local peak of the integer correlation
+       reaches about 0.9 of the best one, over the lags that the integer
+       pass now discards, is the proposed fix and is not built.
+     - ``test_align_plans_rtl.py`` runs the -100 and +100 MHz pair at 13
+       delays, all within tolerance. The failing delays of the review's
+       model are not among them. Listed in the README's known issues.
+   * - H2
+     - A single 20 MHz carrier is refused by the envelope check in 25 of 384
+       delays, and during a trial ``OUTCOME_ALIGN_WEAK`` counts as
+       divergence, so a good table can be rolled back.
+     - medium
+     - Open. The refusal shares its outcome code with a failed quality
+       check.
+     - ``test_align_plans_rtl.py`` (one refusal among 13 delays on one 20
+       MHz carrier). Listed in the README's known issues.
+   * - H3
+     - The side-peak condition of the tolerances can be read as a local
+       maximum inside the interval or as the largest value on it, and the
+       two readings put fringes 2.5 to 3.5 samples away inside or outside
+       the conditions.
+     - medium
+     - Open. The sweep of ``scripts/gen_align_taps.py`` uses the local
+       maximum.
+     - None.
+   * - H4
+     - The error quoted for a pair of 20 MHz carriers at -200 and +200 MHz
+       (up to 1.91 samples) is one seed's figure, and a float model of the
+       specification found errors up to 3.625 samples.
+     - low
+     - Open. The README quotes the measured figure with its plan.
+     - ``test_far_pair_found_or_refused`` (expected failure).
