@@ -42,8 +42,9 @@ Ports
    * - ``in``
      - in
      - ``cfr_bus_t``: the composite and its side information (``main``),
-       the raw composite (``raw``) and the cancellation of the stages
-       before this one (``cancel``).
+       the raw composite (``raw``), the cancellation of the stages before
+       this one (``cancel``) and the energy they charged on each peak
+       (``charge``).
    * - ``out``
      - out
      - ``cfr_bus_t`` after this stage.
@@ -66,6 +67,18 @@ and ``in.main.x0`` as the raw composite and does not read ``in.raw``. A later
 stage reads ``in.raw``. Every stage sends the raw composite of each sample
 on ``out.raw`` with the same delay as ``x``. The peak detector uses it for
 the group split (see *CFR peak detection*, section Group split).
+
+``charge[c]`` is a 42-bit unsigned energy per carrier. In a clock that
+holds the sample of a peak, it is the sum of the energies that the stages
+before this one charged for carrier ``c`` on that peak, and in every other
+clock it is zero. At most one peak falls on a clock, so the field is never
+shared. A stage's own charge on a peak is the ``E_c >> 2r`` that its budget
+gate admitted, and it is zero for a refused, disabled or zero part and for
+a dropped or empty peak. Every stage but the last sends ``in.charge`` plus
+its own charge, saturated at 2\ :sup:`42` - 1, on ``out.charge`` with the
+same delay as ``x``. The last stage drives ``out.charge`` to zero. Stage 0
+does not read ``in.charge``, and a later stage counts it in its budget gate
+(see `EVM budget gate`_).
 
 Latency
 -------
@@ -100,6 +113,9 @@ clocks in the stage are named as follows.
    * - ``P``
      - The peak record is valid. The stage picks each carrier's group,
        enable bit and phase word of the peak sample.
+   * - ``P + 7``
+     - The coefficients are known. An empty peak leaves the pipeline (see
+       `Pulse allocator`_).
    * - ``P + 11``
      - The allocator decides.
    * - ``A = P + 12``
@@ -142,10 +158,20 @@ The guaranteed shares are clamped to the generators, group 0 first:
 therefore loses the excess. A group's unused share is ``max(q_g - b_g, 0)``,
 where ``b_g`` counts the busy generators that group ``g`` owns.
 
-In clock ``P + 11`` the peak's owner group ``o`` may take a generator if
-the number of free generators is larger than the unused share of the other
-group. It then takes the lowest-numbered free generator and owns it.
-Otherwise the peak is dropped and ``peak_drop[o]`` is asserted in clock
+A peak is *empty* when none of its parts can carry a pulse, that is when
+every carrier has its ``enable`` bit low at the peak sample or ``gamma_c =
+0``. The stage removes an empty peak in clock ``P + 7``, before it reaches
+the allocator. It takes no generator, is not dropped, asserts neither
+strobe and changes no state of the allocator or the budget gate. Without
+this, peaks whose excess rounds to nothing (an excess of (1, 1) with a CFR
+weight of 0x2000, for example) could hold every generator of their group.
+A peak whose parts the budget gate refuses is not empty and still holds its
+generator.
+
+In clock ``P + 11`` the owner group ``o`` of a peak that is not empty may
+take a generator if the number of free generators is larger than the unused
+share of the other group. It then takes the lowest-numbered free generator
+and owns it. Otherwise the peak is dropped and ``peak_drop[o]`` is asserted in clock
 ``A``. A dropped peak stays in the signal for the next stage.
 
 A generator granted in clock ``A`` for a peak in slot ``s`` is busy in clocks
@@ -252,12 +278,22 @@ The product is formed exactly in 50 bits, and ``M_c`` always fits 48 bits
 because it is at most ``P_c``. After a drop in power ``M_c`` falls with the
 fast meter's time constant, and after a rise it follows ``P_c``.
 
-A fourth register ``F_c`` holds the predicted energy of the admitted parts
-still in flight. A part admitted in clock ``A`` with predicted energy ``E``
-is part of ``F_c`` in clocks ``A + 1`` to ``A + 42``. By then its last
-sample has been measured into ``B_c``::
+A fourth register ``F_c`` holds the predicted energy still in flight. A
+part admitted in clock ``A`` with predicted energy ``E`` is part of ``F_c``
+in clocks ``A + 1`` to ``A + 42``. By then its last sample has been
+measured into ``B_c``::
 
    E_c = ((gamma_c.i**2 + gamma_c.q**2) * eps_c) >> 10
+
+In a later stage ``F_c`` also holds the charges of the earlier stages. The
+``in.charge[c]`` of the input clock ``u`` is part of ``F_c`` in clocks ``u +
+PEAK_LATENCY + 12`` to ``u + PEAK_LATENCY + 54``. For a peak of this stage
+whose sample lies in clock ``u`` these are the clocks ``A`` to ``A + 42``,
+so the stage decides on the peak with the earlier stages' charge for the
+same peak already counted. The earlier pulse on that peak spans input
+clocks ``u - 16`` to ``u + 16``, and its last sample has been measured into
+``B_c`` by the end of that window. ``F_c`` stays below 2\ :sup:`48`
+without saturation.
 
 The allowance is ``Z_c = min(2**48 - 1, (M_c * k_c) >> 30)`` with
 ``k_c = (beta_c**2 * f) >> 16``, where ``beta_c`` is the EVM budget and
@@ -266,15 +302,16 @@ The allowance is ``Z_c = min(2**48 - 1, (M_c * k_c) >> 30)`` with
 of clock ``A - 3``, so ``M_c`` is formed from ``P_c`` and ``Q_c`` of clock
 ``A - 4``. ``k_c`` in a clock uses the settings of three clocks earlier.
 
-The bucket is held at or above seven eighths of the allowance. The hold
-level is a register loaded in every clock from the allowance of that
-clock::
+The bucket is held just below the allowance. The hold level is a register
+loaded in every clock from the allowance and ``lambda`` of that clock::
 
-   H_c <= Z_c - (Z_c >> 3)
+   H_c <= Z_c - (Z_c >> h),   h = max(3, lambda - 9)
 
 so the bucket in clock ``t + 1`` is at least ``H_c`` of clock ``t``, which
-comes from ``Z_c`` of clock ``t - 1``. A carrier can therefore keep at most
-an eighth of its allowance unspent. The registers before ``Z_c`` in its
+comes from ``Z_c`` of clock ``t - 1``. The allowance holds about
+2\ :sup:`lambda` clocks of the carrier's budget, so a carrier can keep at
+most an eighth of its allowance unspent, and never more than about 512
+clocks of its budget. The registers before ``Z_c`` in its
 pipeline are not reset, so ``Z_c`` is held at zero in the three clocks that
 follow a clock with ``clear`` asserted or ``rst_n`` low. ``H_c`` is zero in
 a clock that follows a clock with ``clear`` asserted or ``rst_n`` low.
@@ -327,7 +364,8 @@ within about 2\ :sup:`lambda_f` clocks, well before the held bucket has
 leaked, so no further cancellation is admitted until the bucket has leaked
 below the new allowance. The allowance and the hold level both come from
 ``M_c``, so what a carrier can save follows the fast meter. What it saved
-before the drop is at most an eighth of the old allowance.
+before the drop is at most an eighth of the old allowance and at most 512
+clocks of the old budget.
 
 Stage 0 checks its own cancellation against its share ``f =
 stage_cfg.budget_share``. Every later stage measures the total cancellation
@@ -341,60 +379,46 @@ its own share, two pulses charged at 0.2\ :sup:`2` each would put 0.4\
 :sup:`2` into the carrier and its EVM would pass the budget unnoticed.
 Measuring the sum charges that coherent addition.
 
+The earlier stage's pulse on a peak reaches a later stage's bucket 9 to 41
+clocks after the later stage decides on the same peak. The carried charge
+covers that gap, so a later stage spends only what the earlier stages have
+left of its allowance. The cross term of the two pulses is not predicted.
+It is charged when the pulses reach the bucket, and the limits below
+include it.
+
 Limits after a power drop
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The requirement is that every carrier's EVM stays within its budget plus
 0.3 percentage points over every 0.5 ms slot (184,320 clocks), which at a
-2.5% budget is 1.12 times the budget. The figures below come from a
-clock-by-clock run of a carrier that was quiet until the drop and then
-spends every admitted unit at once (``dv/nr/cfr_study.py credit``). They
-are multiples of ``beta_c * sqrt(f)`` for one stage and of ``beta_c`` for
-both stages together.
+2.5% budget is 1.12 times the budget. The worst case is a carrier that was
+quiet until its power drops and then spends every admitted unit at once.
+The figures below come from a clock-by-clock run of that case
+(``dv/nr/cfr_study.py credit``) and are multiples of ``beta_c``.
 
 For one stage and a drop by a power ratio ``D``, the cancellation energy
-over a window of ``W`` clocks that starts at the drop is at most about an
-eighth of the old allowance, plus the new allowance's steady rate once the
-bucket has leaked below it. The EVM over the window is then at most about
+over a window of ``W`` clocks that starts at the drop is at most about what
+the carrier saved, plus the new allowance's steady rate once the bucket has
+leaked below it. With ``S = min(2**lambda / 8, 512)`` clocks of saved
+budget, the EVM over the window is then at most about
 
-``beta_c * sqrt(f) * sqrt((D * 2**lambda / 8 + max(0, W - 2**lambda * ln D)) / W)``
+``beta_c * sqrt(f) * sqrt((D * S + max(0, W - 2**lambda * ln D)) / W)``
 
 as long as ``2**(lambda - lambda_f) * (1 - 1 / D)`` is at least one, which
-with ``lambda`` of 2 or more covers every drop of more than 1.25 dB.
+with ``lambda`` of 2 or more covers every drop of more than 1.25 dB. The
+saved budget is bounded in clocks because a burst of ``D * S`` clocks of
+the new budget must fit into one slot. With an eighth of the allowance at
+``lambda = 14`` (2,048 clocks), one stage alone reaches 1.31 times the
+budget after a 20 dB drop.
 
-.. list-table:: One stage, ``lambda = 14``, 10 dB drop
-   :header-rows: 1
-   :widths: 40 20 20 20
+With both stages, stage 1 decides with stage 0's charge on the same peak,
+so their saved allowances together are bounded by stage 1's. The two
+pulses on one peak still add in amplitude, which the charges do not
+predict. The next table gives the worst EVM over the slot that starts at
+the drop, over stage 0 shares of 0.25, 0.5, 0.8 and 1. A slot that starts
+earlier holds less cancellation and more carrier energy.
 
-   * - Gate
-     - 16,384 clocks
-     - 65,536 clocks
-     - 184,320 clocks (0.5 ms)
-   * - Without hold or fast meter
-     - 3.319
-     - 1.872
-     - 1.375
-   * - Hold at 3/4, fast meter
-     - 1.586
-     - 1.026
-     - 1.009
-   * - Hold at 7/8, no fast meter
-     - 1.505
-     - 1.147
-     - 1.055
-   * - Hold at 7/8, fast meter (this design)
-     - 1.125
-     - 0.861
-     - 0.953
-
-Both stages save an eighth of their own allowance. Stage 1 measures the
-total cancellation, but the pulse that stage 0 admits on a peak reaches
-stage 1's bucket only 9 to 41 clocks after stage 1 decides on the same peak.
-Right after a drop, both stages can therefore spend their saved eighths on
-the same peaks, and the two pulses add in amplitude. The next table gives
-this case with ``f = 1`` in both stages, which bounds every share.
-
-.. list-table:: Both stages, ``f = 1``, worst EVM over a 0.5 ms slot after a drop
+.. list-table:: Both stages, worst EVM over a 0.5 ms slot after a drop
    :header-rows: 1
    :widths: 16 14 14 14 14 14 14
 
@@ -406,99 +430,113 @@ this case with ``f = 1`` in both stages, which bounds every share.
      - 17 dB
      - 20 dB
    * - 8
-     - 1.006
-     - 1.007
-     - 1.010
-     - 1.016
-     - 1.034
-     - 1.064
-   * - 10
-     - 1.002
-     - 1.004
-     - 1.011
-     - 1.026
-     - 1.072
-     - 1.146
-   * - 12
-     - 1.004
-     - 1.008
-     - 1.032
-     - 1.080
-     - 1.225
-     - 1.438
-   * - 14
-     - 1.015
+     - 1.017
+     - 1.017
+     - 1.018
+     - 1.020
      - 1.028
-     - 1.116
-     - 1.278
-     - 1.706
-     - 2.257
-   * - 16
+     - 1.041
+   * - 10
+     - 1.004
+     - 1.004
+     - 1.005
+     - 1.011
+     - 1.034
+     - 1.072
+   * - 11
+     - 1.001
+     - 1.000
+     - 1.004
+     - 1.015
+     - 1.055
+     - 1.122
+   * - 12
+     - 0.998
+     - 0.996
+     - 1.003
+     - 1.024
+     - 1.098
+     - 1.217
+   * - 13
+     - 0.990
+     - 0.980
+     - 0.977
+     - 0.991
      - 1.057
-     - 1.104
-     - 1.402
-     - 1.886
-     - 2.990
-     - 4.223
+     - 1.174
+   * - 14
+     - 0.974
+     - 0.948
+     - 0.923
+     - 0.921
+     - 0.971
+     - 1.083
+   * - 15
+     - 0.943
+     - 0.881
+     - 0.804
+     - 0.763
+     - 0.771
+     - 0.874
+   * - 16
+     - 0.877
+     - 0.728
+     - 0.487
+     - 0.342
+     - 0.541
+     - 0.765
 
 The requirement therefore holds over every 0.5 ms slot for drops up to
-20 dB at ``lambda = 8``, 17 dB at 10, 13 dB at 12, 10 dB at 14
-and 6 dB at 16, and the hardware does not limit ``lambda``. Choose
-``lambda`` from this table for the largest drop that your carriers can
-make. Over windows as short as one time constant the two stages can reach
-2.2 to 3.0 times the budget after a 10 dB drop (2\ :sup:`lambda` clocks,
-``lambda`` from 8 to 16), so the guarantee is given per slot only.
+20 dB at ``lambda`` of 10 or less and of 14 or more, and up to 17 dB at
+11, 12 and 13. The hardware does not limit ``lambda``, so choose it from
+this table for the largest drop that your carriers can make. Over a window
+of one time constant (2\ :sup:`lambda` clocks) the two stages can still
+reach 2.15 times the budget after a 10 dB drop at ``lambda = 8`` and 0.81
+times at 14, so the guarantee is given per slot only.
 
-The shift of two for the fast meter and the hold at seven eighths were
-chosen in the float study on plan ``mixed`` with every budget at 2.5%
-(``dv/nr/cfr_study.py`` parts ``gate``, ``gatetune``, ``leak10`` and
-``leak10extra``). The PAPR within the budgets is the lowest PAPR at
-thresholds of 6.6, 7.4, 7.8, 8.0 or 8.2 dB (7.0 to 8.4 dB at ``lambda =
-10``) whose worst EVM is at most 2.8%.
+The shift of two for the fast meter was chosen in the float study on plan
+``mixed`` with every budget at 2.5% (``dv/nr/cfr_study.py`` parts
+``gate``, ``gatetune``, ``leak10``, ``leak10extra`` and ``hold``). The
+PAPR within the budgets is the lowest PAPR at thresholds of 7.5 to 8.4 dB
+whose worst EVM is at most 2.8%. The float study does not model the
+carried charge.
 
 .. list-table:: PAPR on plan ``mixed`` (float, 40 symbols)
    :header-rows: 1
    :widths: 28 12 30 30
 
-   * - Gate
+   * - Saved budget
      - ``lambda``
      - PAPR within the budgets
      - At thresholds of 7.5 dB, PAPR and EVMs
-   * - Before this change
+   * - 512 clocks (this design)
      - 14
-     - 8.03 dB (thresholds 8.0 dB)
-     - not run
-   * - This design
+     - 8.42 dB (thresholds 8.4 dB)
+     - 8.80 dB, 2.31, 1.97, 2.22, 2.28%
+   * - An eighth, 2,048 clocks
      - 14
      - 8.08 dB (thresholds 8.0 dB)
-     - not run
-   * - Fast meter four below ``lambda``
+     - 8.71 dB, 2.43, 2.06, 2.36, 2.42%
+   * - 256 clocks
      - 14
-     - 8.19 dB (thresholds 8.0 dB)
-     - not run
-   * - Hold at 31/32 in stage 1
-     - 14
-     - 8.23 dB (thresholds 8.2 dB)
-     - 8.76 dB, 2.36, 2.01, 2.28, 2.33%
-   * - Before this change
-     - 10
-     - 8.26 dB (thresholds 8.2 dB)
-     - 8.87 dB, 2.31, 1.99, 2.24, 2.29%
-   * - This design
+     - 8.60 dB (thresholds 8.4 dB)
+     - 8.89 dB, 2.12, 1.81, 2.04, 2.09%
+   * - An eighth, 128 clocks (this design)
      - 10
      - 8.80 dB (thresholds 8.4 dB)
      - 9.01 dB, 1.87, 1.59, 1.79, 1.85%
-   * - Hold at 1/2
+   * - A half, 512 clocks
      - 10
      - 8.42 dB (thresholds 8.4 dB)
      - 8.82 dB, 2.27, 1.93, 2.18, 2.23%
 
-At ``lambda = 10`` (the reset value of ``LEAK_SHIFT``) an eighth of the
-allowance is about 128 clocks of budget, less than many single pulses, so
-a carrier that was quiet can admit only fractions of its next peaks and the
-PAPR within the budgets rises by 0.54 dB. Use ``lambda = 14``, as the NR tests do, where the
-change costs 0.05 dB. The split of *CFR peak detection* alone changed
-nothing (8.03 dB at ``lambda = 14``).
+The bound on the saved budget costs PAPR, because a carrier can admit a
+pulse larger than its saved budget only as a fraction. At ``lambda = 14``
+the bound of 512 clocks raises the PAPR within the budgets by 0.34 dB
+against an eighth of the allowance, and at ``lambda = 10`` (the reset value
+of ``LEAK_SHIFT``) the eighth of 128 clocks costs more still. Use ``lambda
+= 14``, as the NR tests do, unless your carriers can drop by more than
+17 dB within a slot.
 
 Settings
 --------
@@ -526,8 +564,9 @@ Settings
      - ``f`` of stage 0 (``0x8000`` is one half). Stage 1 ignores it.
    * - ``stage_cfg.leak_shift``
      - 0 to 31
-     - ``lambda``, which also sets the fast meter's ``lambda_f``. Values
-       from 16 up can saturate the buckets at full-scale power.
+     - ``lambda``, which also sets the fast meter's ``lambda_f`` and the
+       hold shift ``h``. Values from 16 up can saturate the buckets at
+       full-scale power.
    * - ``stage_cfg.guaranteed[g]``
      - 0 to 15
      - ``G_g``, generators guaranteed to group ``g``.
@@ -562,8 +601,8 @@ Reset and soft reset
 (``P_c``, ``Q_c``, ``M_c``), the allowance and hold registers (see `EVM
 budget gate`_ for the three clocks after reset) and the in-flight energies. The delay lines are not reset. The stage therefore
 drives ``out`` to zero until a sample taken after reset reaches it, ``L``
-clocks after reset is released, and ignores peak records and bucket inputs
-that refer to samples from before the release.
+clocks after reset is released, and ignores peak records, bucket inputs
+and carried charges that refer to samples from before the release.
 
 While ``clear`` is asserted the stage takes zeros instead of ``in``,
 ignores peak records, and holds the allocator, the generators, the buckets,
@@ -573,7 +612,11 @@ is zero from the clock after ``clear`` is first asserted until the first
 sample taken after its release, ``L`` clocks after the release. Peak
 records that refer to samples taken during ``clear`` are ignored, and such
 samples feed zero into the buckets and meters, which keep leaking. A peak record is
-lost if ``clear`` is asserted in any clock from ``P`` to ``A``.
+lost if ``clear`` is asserted in any clock from ``P`` to ``A``. The carried
+charge of input clock ``u`` is part of ``F_c`` in a clock ``t`` of its
+window only if ``clear`` was low in every clock from ``u`` to ``t - 1``, so
+``F_c`` never gives back a charge that it did not take. ``out.charge`` is
+zero whenever ``out`` is.
 
 Verification
 ------------
@@ -633,3 +676,14 @@ real peak detector and feeds its records to the model.
    * - ``detector_frames``
      - A four-carrier frame through both stages with the real peak
        detector. Every record points at the sample that owns its peak.
+   * - ``empty_peaks``
+     - A stream of peaks whose coefficients all round to zero, mixed with
+       real peaks of the same group that need every generator of the
+       group. No empty peak is granted or dropped, and the real peaks are
+       granted and cancelled exactly as in a run without the empty ones.
+   * - ``slot_after_drop``
+     - Two carriers that were quiet drop by 10 and 20 dB, and dense peaks
+       follow in both stages, with stage 0 at a share of one half, at
+       ``lambda = 10`` and at ``lambda = 14``. Every carrier's EVM over the
+       0.5 ms slot that starts at the drop stays within its budget plus 0.3
+       points, and the stage 1 gate counts stage 0's charges.
