@@ -5,13 +5,14 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .cfr_peak import PEAK_LATENCY, PeakRecord
-from .config import NUM_CARRIERS, NUM_CPG, NUM_GROUPS, PULSE_HALF
+from .config import NUM_CARRIERS, NUM_CFR_STAGES, NUM_CPG, NUM_GROUPS, PULSE_HALF
 from .fixed import saturate
 from .sincos import cos_sin
 
 CANCEL_W = 18
 SAMPLE_W = 16
 BUCKET_MAX = (1 << 48) - 1
+CHARGE_MAX = (1 << 42) - 1
 FULL_SHARE = 1 << 16
 ALLOCATE_DELAY = 11
 GRANT_DELAY = 12
@@ -27,6 +28,11 @@ ALLOWANCE_SHIFT = 30
 MAX_FRACTION_SHIFT = 3
 FAST_METER_SHIFT = 2
 HOLD_SHIFT = 3
+HOLD_CLOCKS_SHIFT = 9
+
+# A charge carried with input clock u is in flight in clocks u + CARRY_FIRST to u + CARRY_LAST
+CARRY_FIRST = PEAK_LATENCY + GRANT_DELAY
+CARRY_LAST = CARRY_FIRST + FLIGHT_CLOCKS
 
 
 def stage_latency(peak_latency=PEAK_LATENCY):
@@ -66,8 +72,11 @@ class StageBus:
     rxq: np.ndarray = None
     rx0i: np.ndarray = None
     rx0q: np.ndarray = None
+    charge: np.ndarray = None
 
     def __post_init__(self):
+        if self.charge is None:
+            self.charge = np.zeros((self.xi.shape[0], NUM_CARRIERS), object)
         # Take the composite as the raw composite where none is given, as stage 0 does
         for raw, own in (("rxi", "xi"), ("rxq", "xq"), ("rx0i", "x0i"), ("rx0q", "x0q")):
             if getattr(self, raw) is None:
@@ -93,6 +102,9 @@ class StageBus:
         raw = np.asarray(bus.get("raw_x", x))
         raw0 = np.asarray(bus.get("raw_x0", x0))
         cancel = np.transpose(np.asarray(bus["cancel"]), (1, 0, 2))
+        charge = None
+        if "charge" in bus:
+            charge = np.asarray(bus["charge"], dtype=object).T.copy()
         return cls(
             xi=x.real.astype(np.int64), xq=x.imag.astype(np.int64),
             x0i=x0.real.astype(np.int64), x0q=x0.imag.astype(np.int64),
@@ -102,7 +114,7 @@ class StageBus:
             group=np.asarray(bus["group"], dtype=np.int64).T.copy(),
             ci=cancel.real.astype(np.int64), cq=cancel.imag.astype(np.int64),
             rxi=raw.real.astype(np.int64), rxq=raw.imag.astype(np.int64),
-            rx0i=raw0.real.astype(np.int64), rx0q=raw0.imag.astype(np.int64))
+            rx0i=raw0.real.astype(np.int64), rx0q=raw0.imag.astype(np.int64), charge=charge)
 
     def to_bus(self, bus, first, count):
         """Copy of a bus dictionary with the fields of clocks first to first + count - 1 of this bus."""
@@ -113,6 +125,7 @@ class StageBus:
         out["raw_x"] = self.rxi[span] + 1j * self.rxq[span]
         out["raw_x0"] = self.rx0i[span] + 1j * self.rx0q[span]
         out["cancel"] = np.transpose(self.ci[span] + 1j * self.cq[span], (1, 0, 2))
+        out["charge"] = self.charge[span].T.copy()
         return out
 
     def __len__(self):
@@ -169,6 +182,10 @@ def shift_toward_zero(value, shift):
 
 def fast_leak(leak):
     return leak - FAST_METER_SHIFT if leak >= FAST_METER_SHIFT else 0
+
+
+def hold_shift(leak):
+    return max(HOLD_SHIFT, leak - HOLD_CLOCKS_SHIFT)
 
 
 def allowance_factor(stage, stage_cfg, carrier_cfg):
@@ -229,6 +246,14 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
     leak = stage_cfg.leak_shift
     short_leak = fast_leak(leak)
     meter_scale = leak - short_leak
+    last_stage = stage == NUM_CFR_STAGES - 1
+    own_charge = {}
+
+    def carried(u, clock):
+        # Charges of samples taken before a clear, or outside the input, never enter
+        if stage == 0 or u < 0 or u >= n_in or clear_between(u, clock):
+            return [0] * NUM_CARRIERS
+        return [int(value) for value in inputs.charge[u]]
 
     def allowance(clock, carrier):
         # The allowance pipeline holds stale values for three clocks after a clear
@@ -283,7 +308,10 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
                     group, enabled, phase = 0, 0, 0
                 gamma = coefficient(peak.alpha[group], carriers[carrier].cfr_weight, phase)
                 parts.append((enabled, gamma))
-            requests[clock + ALLOCATE_DELAY] = (peak, parts)
+
+            # An empty peak carries no pulse and never reaches the allocator
+            if any(enabled and gamma != (0, 0) for enabled, gamma in parts):
+                requests[clock + ALLOCATE_DELAY] = (peak, parts)
 
         # Decide on a generator
         request = requests.pop(clock, None)
@@ -333,6 +361,8 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
                     continue
                 charge = predict >> (2 * shift)
                 admitted[carrier] = charge
+                sample_clock = peak.clock - PEAK_LATENCY
+                own_charge.setdefault(sample_clock, [0] * NUM_CARRIERS)[carrier] = charge
                 retire.setdefault(clock + FLIGHT_CLOCKS, [0] * NUM_CARRIERS)
                 retire[clock + FLIGHT_CLOCKS][carrier] += charge
                 gammas.append((shift_toward_zero(gamma[0], shift), shift_toward_zero(gamma[1], shift)))
@@ -351,6 +381,8 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
         retire_now = retire.pop(clock, [0] * NUM_CARRIERS)
         if clear[clock]:
             retire.clear()
+        carry_in = carried(clock + 1 - CARRY_FIRST, clock)
+        carry_out = carried(clock - CARRY_LAST, clock)
         for carrier in range(NUM_CARRIERS):
             energy = 0
             measured = 0
@@ -378,14 +410,14 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
             meter[clock + 1][carrier] = min(bucket, fast << meter_scale)
             limit = allowance(clock, carrier)
             allowances[clock][carrier] = limit
-            hold[clock + 1][carrier] = limit - (limit >> HOLD_SHIFT)
+            hold[clock + 1][carrier] = limit - (limit >> hold_shift(leak))
 
             # Hold the bucket at the level set from the allowance a clock earlier
             bucket = int(injected_bucket[clock][carrier])
             injected_bucket[clock + 1][carrier] = max(min(BUCKET_MAX, bucket - (bucket >> leak) + measured),
                                                       int(hold[clock][carrier]))
             in_flight[clock + 1][carrier] = (int(in_flight[clock][carrier]) + admitted[carrier]
-                                             - retire_now[carrier])
+                                             - retire_now[carrier] + carry_in[carrier] - carry_out[carrier])
 
         # Upconvert, subtract and register the output
         if clock + 1 < clocks and live and u < n_in:
@@ -416,6 +448,11 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
             else:
                 out.rxi[target], out.rxq[target] = inputs.rxi[u], inputs.rxq[u]
                 out.rx0i[target], out.rx0q[target] = inputs.rx0i[u], inputs.rx0q[u]
+            if not last_stage:
+                earlier = inputs.charge[u] if stage > 0 else [0] * NUM_CARRIERS
+                own_part = own_charge.get(u, [0] * NUM_CARRIERS)
+                for carrier in range(NUM_CARRIERS):
+                    out.charge[target][carrier] = min(CHARGE_MAX, int(earlier[carrier]) + own_part[carrier])
             out.phase[target] = inputs.phase[u]
             out.energy[target] = inputs.energy[u]
             out.enable[target] = inputs.enable[u]
