@@ -556,6 +556,8 @@ DESIGNS["gated"] = replace(BASE, burst_fix=True, bucket_cap=False, fast_shift=2,
 DESIGNS["gated-fast4"] = replace(DESIGNS["gated"], fast_shift=4)
 DESIGNS["gated-hold4"] = replace(DESIGNS["gated"], room_shift=2)
 DESIGNS["gated-hold4-fast4"] = replace(DESIGNS["gated"], room_shift=2, fast_shift=4)
+DESIGNS["gated-hold256"] = replace(DESIGNS["gated"], room_shift=6)
+DESIGNS["gated-hold512"] = replace(DESIGNS["gated"], room_shift=5)
 OPEN_LEVELS = (7.0, 7.4, 7.8)
 GATED_LEVELS = (6.6, 7.4, 7.8, 8.2)
 
@@ -663,6 +665,13 @@ def gate_tune_cases(symbols):
             for level in (7.8, 8.0, 8.2)]
 
 
+def hold_cases(symbols, labels):
+    """Hold level at leak shift 14: an eighth of the allowance against 256 or 512 clocks of budget."""
+    return [case(label, "mixed", symbols, "float", DESIGNS[label], (level, level))
+            for label in ("gated", "gated-hold256", "gated-hold512") for level in (7.5, 7.8, 8.0, 8.2, 8.4)
+            if not labels or label in labels]
+
+
 def split_check_cases(symbols):
     """Group 1 at a 5% budget with group 0 at 1% or 5%. A fair split leaves group 1's cancellation alone."""
     return [case(label, "mixed", symbols, "float",
@@ -713,74 +722,84 @@ def greedy_after_drop(leak, fast_shift, hold, drop_db, windows):
 
 
 STAGE_SEEN_CLOCKS = 41
+CREDIT_SHARES = (0.25, 0.5, 0.8, 1.0)
+CREDIT_DROPS = (3.0, 6.0, 10.0, 13.0, 17.0, 20.0)
 
 
-def greedy_two_stages(leak, holds, share, drop_db, windows, fast_shift=2):
-    """Cancellation energy per unit of allowed energy over windows after a drop, both stages greedy.
+def hold_shift(leak):
+    """Hold shift of the budget gate: at most an eighth of the allowance and 512 clocks of budget."""
+    return max(3, leak - 9)
+
+
+def greedy_two_stages(leak, shares, drops, fast_shift=2):
+    """EVM over one time constant and over a slot after a drop, both stages greedy, per share and drop.
 
     Time runs in the clocks of each stage's own copy of the samples, so both stages see the drop at
-    clock LAG_CLOCKS. Stage 0 spends its room into its own bucket, and stage 1 sees that energy (with
-    the cross term of the two pulses on the same peak) only STAGE_SEEN_CLOCKS later. The pulses of
-    both stages on one peak add in amplitude.
+    clock LAG_CLOCKS. Stage 1 decides with stage 0's charge on the same peak, and the cross term of
+    the two pulses, which add in amplitude, reaches its bucket STAGE_SEEN_CLOCKS later. Energies are
+    per clock with the signal at 1 before the drop. Returns two arrays of shares x drops.
     """
-    ratio = 10 ** (-drop_db / 10)
+    share = np.repeat(np.asarray(shares, float), len(drops))
+    ratio = np.tile(10 ** (-np.asarray(drops, float) / 10), len(shares))
     decay = 1.0 - 2.0 ** -leak
     fast_leak = max(leak - fast_shift, 0)
     fast_decay = 1.0 - 2.0 ** -fast_leak
     scale = 2.0 ** (leak - fast_leak)
-    slow = 2.0 ** leak
-    fast = 2.0 ** fast_leak
-    shares = (share, 1.0)
-    allowance = min(slow, fast * scale)
-    buckets = [(1.0 - 2.0 ** -hold) * allowance * shares[stage] for stage, hold in enumerate(holds)]
-    pending = [0.0] * (STAGE_SEEN_CLOCKS + 1)
-    spent = 0.0
-    signal = 0.0
-    results = {}
-    for clock in range(max(windows)):
+    keep = 1.0 - 2.0 ** -hold_shift(leak)
+    slow = np.full(len(share), 2.0 ** leak)
+    fast = np.full(len(share), 2.0 ** fast_leak)
+    allowance = np.minimum(slow, fast * scale)
+    first = keep * allowance * share
+    second = keep * allowance
+    pending = np.zeros((STAGE_SEEN_CLOCKS + 1, len(share)))
+    spent = np.zeros(len(share))
+    signal = np.zeros(len(share))
+    constant = None
+    for clock in range(SLOT_CLOCKS):
         energy = ratio if clock >= LAG_CLOCKS else 1.0
         slow = slow * decay + energy
         fast = fast * fast_decay + energy
         previous = allowance
-        allowance = min(slow, fast * scale)
-        amounts = []
-        for stage, hold in enumerate(holds):
-            limit = allowance * shares[stage]
-            floor = (1.0 - 2.0 ** -hold) * previous * shares[stage]
-            buckets[stage] = max(buckets[stage] * decay, floor)
-            room = max(limit - buckets[stage], 0.0)
-            buckets[stage] += room
-            amounts.append(room)
+        allowance = np.minimum(slow, fast * scale)
 
-        # Stage 1 learns of stage 0's pulse and the cross term later
-        total = (np.sqrt(amounts[0]) + np.sqrt(amounts[1])) ** 2
-        pending.append(total - amounts[1])
-        buckets[1] += pending.pop(0)
+        # Stage 0 spends its room, and stage 1 what is left after stage 0's charge
+        first = np.maximum(first * decay, keep * previous * share)
+        room0 = np.maximum(allowance * share - first, 0.0)
+        first += room0
+        second = np.maximum(second * decay, keep * previous)
+        room1 = np.maximum(allowance - second - room0, 0.0)
+        second += room0 + room1
+
+        # Stage 1 measures the cross term later
+        total = (np.sqrt(room0) + np.sqrt(room1)) ** 2
+        pending[clock % (STAGE_SEEN_CLOCKS + 1)] = total - room0 - room1
+        second += pending[(clock + 1) % (STAGE_SEEN_CLOCKS + 1)]
         spent += total
         signal += ratio
-        if clock + 1 in windows:
-            results[clock + 1] = spent / signal
-    return results
+        if clock + 1 == 2 ** leak:
+            constant = np.sqrt(spent / signal)
+    shape = (len(shares), len(drops))
+    slot = np.sqrt(spent / signal).reshape(shape)
+    return (constant.reshape(shape) if constant is not None else None), slot
 
 
 def credit_two_stages():
-    """Largest drop in dB whose EVM over a 0.5 ms slot stays within 2.5% plus 0.3 points, by leak shift."""
-    limit = ((0.025 + 0.003) / 0.025) ** 2
-    drops = (3.0, 6.0, 10.0, 13.0, 17.0, 20.0)
+    """Worst EVM over a 0.5 ms slot after a drop, over the stage 0 shares, and the largest drop within
+    2.5% plus 0.3 points, by leak shift."""
+    limit = (0.025 + 0.003) / 0.025
     rows = []
-    for holds in ((3, 3), (3, 4), (3, 5)):
-        for share in (1.0,):
-            for leak in (8, 10, 12, 14, 16):
-                worst = {}
-                for drop_db in drops:
-                    results = greedy_two_stages(leak, holds, share, drop_db, (2 ** leak, SLOT_CLOCKS))
-                    worst[drop_db] = [float(np.sqrt(results[window])) for window in (2 ** leak, SLOT_CLOCKS)]
-                passed = [drop for drop in drops if worst[drop][1] ** 2 <= limit]
-                largest = max(passed) if passed else 0.0
-                rows.append(dict(holds=holds, share=share, leak=leak, worst=worst, largest=largest))
-                print(f"holds {holds}, share {share}, leak {leak}: over a slot "
-                      + ", ".join(f"{drop:.0f} dB {worst[drop][1]:.3f}" for drop in drops)
-                      + f"; over 2^leak clocks 10 dB {worst[10.0][0]:.3f}", flush=True)
+    for leak in (8, 10, 11, 12, 13, 14, 15, 16):
+        constant, slot = greedy_two_stages(leak, CREDIT_SHARES, CREDIT_DROPS)
+        worst = slot.max(axis=0)
+        passed = [drop for drop, value in zip(CREDIT_DROPS, worst) if value <= limit]
+        largest = max(passed) if passed else 0.0
+        at_constant = None if constant is None else float(constant[:, CREDIT_DROPS.index(10.0)].max())
+        rows.append(dict(leak=leak, worst=dict(zip(CREDIT_DROPS, worst.tolist())), largest=largest,
+                         constant_10db=at_constant))
+        print(f"leak {leak}, hold shift {hold_shift(leak)}: over a slot "
+              + ", ".join(f"{drop:.0f} dB {value:.3f}" for drop, value in zip(CREDIT_DROPS, worst))
+              + f"; largest drop {largest:.0f} dB"
+              + ("" if at_constant is None else f"; over 2^leak clocks 10 dB {at_constant:.3f}"), flush=True)
     return rows
 
 
@@ -885,7 +904,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("part", choices=("designs", "extra", "clip", "bittrue", "weights", "split", "drop",
                                          "pulses", "tune", "gate", "gatetune", "splitcheck", "leak10", "leak10extra",
-                                         "credit",
+                                         "hold", "credit",
                                          "summary"))
     parser.add_argument("--plans", default="mixed,single100")
     parser.add_argument("--labels", default="")
@@ -930,6 +949,8 @@ def main():
         cases = leak10_cases(args.symbols)
     elif args.part == "leak10extra":
         cases = leak10_extra_cases(args.symbols)
+    elif args.part == "hold":
+        cases = hold_cases(args.symbols, labels)
     elif args.part == "splitcheck":
         cases = split_check_cases(args.symbols)
     elif args.part == "extra":
