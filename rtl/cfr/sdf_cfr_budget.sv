@@ -17,9 +17,12 @@ module sdf_cfr_budget #(
     input  sdf_pkg::cancel_iq_t                                                gamma,
     input  logic                                                               decide,
     input  logic                         [                        INDEX_W-1:0] decide_index,
+    input  logic                         [   sdf_cfr_stage_pkg::PREDICT_W-1:0] carry_in,
+    input  logic                         [   sdf_cfr_stage_pkg::PREDICT_W-1:0] carry_out,
     output logic                                                               admit,
     output logic                                                               refuse,
-    output logic                         [sdf_cfr_stage_pkg::PART_SHIFT_W-1:0] part_shift
+    output logic                         [sdf_cfr_stage_pkg::PART_SHIFT_W-1:0] part_shift,
+    output logic                         [   sdf_cfr_stage_pkg::PREDICT_W-1:0] admitted
 );
 
   import sdf_pkg::*;
@@ -34,6 +37,7 @@ module sdf_cfr_budget #(
   localparam int unsigned SCALED_FAST_W = BUCKET_W + FAST_STEP;
   localparam int unsigned SETTLE_CLOCKS = 2;
   localparam logic [BUCKET_W-1:0] BUCKET_MAX = '1;
+  localparam logic [4:0] HOLD_LEAK = 5'(HOLD_SHIFT + HOLD_CLOCKS_SHIFT);
 
   typedef logic [BUCKET_W-1:0] bucket_t;
   typedef logic [PREDICT_W-1:0] predict_t;
@@ -59,6 +63,7 @@ module sdf_cfr_budget #(
   logic [SCALED_FAST_W-1:0] fast_scaled;
   bucket_t lower;
   bucket_t hold;
+  logic [4:0] hold_shift;
   logic [SETTLE_CLOCKS-1:0] settle;
 
   logic [2*HALF_W-1:0] budget_square;
@@ -76,7 +81,8 @@ module sdf_cfr_budget #(
   logic [1:0][PARTIAL_W-1:0] predict_partial;
   predict_t predict;
   predict_t predict_held;
-  logic [PART_TRIES-1:0][BUCKET_W:0] measured_plus_predict;
+  logic [PART_TRIES-1:0][BUCKET_W+1:0] measured_plus_predict;
+  bucket_t carried;
   bucket_t in_flight;
   logic [PART_TRIES-1:0][BUCKET_W+1:0] demand;
   logic [PART_TRIES-1:0] fits;
@@ -169,6 +175,9 @@ module sdf_cfr_budget #(
 
   assign allow_full = ALLOW_FULL_W'(allow_low) + (ALLOW_FULL_W'(allow_high) << (2 * HALF_W));
 
+  // Keep at most an eighth of the allowance and at most 2^HOLD_CLOCKS_SHIFT clocks of budget
+  assign hold_shift = leak_shift > HOLD_LEAK ? leak_shift - 5'(HOLD_CLOCKS_SHIFT) : 5'(HOLD_SHIFT);
+
   // Hold the allowance at zero until its pipeline holds values from after reset or soft reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -188,7 +197,7 @@ module sdf_cfr_budget #(
       end else begin
         allow <= BUCKET_W'(allow_full >> SCALE_FRAC);
       end
-      hold <= allow - (allow >> HOLD_SHIFT);
+      hold <= allow - (allow >> hold_shift);
     end
   end
 
@@ -203,14 +212,26 @@ module sdf_cfr_budget #(
                           >> EPSILON_FRAC);
     predict_held <= predict;
     for (int unsigned part = 0; part < PART_TRIES; part++) begin
-      measured_plus_predict[part] <= (BUCKET_W + 1)'(injected_bucket)
-                                   + (BUCKET_W + 1)'(predict >> (2 * part));
+      measured_plus_predict[part] <= (BUCKET_W + 2)'(injected_bucket)
+                                   + (BUCKET_W + 2)'(predict >> (2 * part))
+                                   + (BUCKET_W + 2)'(carried);
+    end
+  end
+
+  // Count the earlier stages' charges a clock ahead, since they reach the test through the sum above
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carried <= '0;
+    end else if (clear) begin
+      carried <= '0;
+    end else begin
+      carried <= carried + BUCKET_W'(carry_in) - BUCKET_W'(carry_out);
     end
   end
 
   // Try the full part and each smaller fraction against the allowance
   for (genvar part = 0; part < PART_TRIES; part++) begin : g_try
-    assign demand[part] = (BUCKET_W + 2)'(measured_plus_predict[part]) + (BUCKET_W + 2)'(in_flight);
+    assign demand[part] = measured_plus_predict[part] + (BUCKET_W + 2)'(in_flight);
     assign fits[part] = demand[part] <= (BUCKET_W + 2)'(allow);
   end
 
@@ -227,6 +248,7 @@ module sdf_cfr_budget #(
   assign admit = decide && fits != '0;
   assign refuse = decide && !fits[0];
   assign charge = predict_held >> (2 * part_shift);
+  assign admitted = admit ? charge : '0;
 
   // Hold each admitted prediction until the pulse has been measured
   assign retire_value = retire_valid[RETIRE_DELAY-1]
@@ -278,6 +300,9 @@ module sdf_cfr_budget #(
   else $error("sdf_cfr_budget: full part counted as refused");
   assert property (@(posedge clk) disable iff (!rst_n) in_flight >= BUCKET_W'(retire_value))
   else $error("sdf_cfr_budget: in-flight energy below its release");
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    (BUCKET_W + 1)'(carried) + (BUCKET_W + 1)'(carry_in) >= (BUCKET_W + 1)'(carry_out))
+  else $error("sdf_cfr_budget: carried charge released before it entered");
   assert property (@(posedge clk) disable iff (!rst_n)
     admit |-> demand[part_shift] <= (BUCKET_W + 2)'(allow))
   else $error("sdf_cfr_budget: pulse admitted past the allowance");

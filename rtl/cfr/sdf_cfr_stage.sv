@@ -28,6 +28,11 @@ module sdf_cfr_stage #(
   localparam int unsigned ROTATED_W = GAMMA_W + SINCOS_W;
   localparam int unsigned TAP_PHASE = TAP_CANCEL - SINCOS_LATENCY;
   localparam int unsigned TAP_SUBTRACT = TAP_CANCEL + 3;
+  localparam int unsigned TAP_RELEASE = TAP_CARRY + CARRY_HOLD;
+  localparam int unsigned LIVE_W = (STAGE > 0) ? TAP_RELEASE : TAP_SUBTRACT;
+  localparam int unsigned EMPTY_DEPTH = GAMMA_LATENCY - 1;
+  localparam int unsigned CHARGE_DELAY = TAP_SUBTRACT - TAP_PEAK - GRANT_DELAY - 1;
+  localparam bit LAST_STAGE = STAGE == NUM_CFR_STAGES - 1;
   localparam logic [SHARE_W-1:0] SHARE_FULL = SHARE_W'(FULL_SHARE);
 
   typedef struct packed {
@@ -46,6 +51,7 @@ module sdf_cfr_stage #(
   typedef logic signed [WEIGHTED_W-1:0] weighted_t;
   typedef logic signed [ROTATED_W-1:0] rotated_t;
   typedef logic signed [QUAD_SUM_W-1:0] quad_t;
+  typedef charge_t [NC-1:0] charges_t;
 
   // Stage 0 takes its own input as the raw composite and leaves in.raw unread
   /* verilator lint_off UNUSEDSIGNAL */
@@ -60,7 +66,7 @@ module sdf_cfr_stage #(
   path_t tap_cancel;
   comb_out_t tap_group;
   comb_out_t tap_subtract;
-  logic [TAP_SUBTRACT-1:0] live;
+  logic [LIVE_W-1:0] live;
   logic live_peak;
   logic live_subtract;
 
@@ -76,6 +82,7 @@ module sdf_cfr_stage #(
   rotated_t [NC-1:0][3:0] rotated;
   cancel_iq_t [NC-1:0][GAMMA_HOLD:0] gamma;
   request_t granted;
+  logic [NC-1:0] carries_pulse;
 
   logic grant;
   logic [CPG_INDEX_W-1:0] grant_index;
@@ -83,6 +90,13 @@ module sdf_cfr_stage #(
   logic [NC-1:0] admit;
   logic [NC-1:0] refuse;
   logic [NC-1:0][PART_SHIFT_W-1:0] part_shift;
+  // The last stage sends no charge on and leaves the admitted energies unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  charges_t admitted;
+  /* verilator lint_on UNUSEDSIGNAL */
+  charges_t carry_in;
+  charges_t carry_out;
+  charges_t charge_out;
   logic [NC-1:0][PART_SHIFT_W-1:0] load_shift;
   logic [1:0] load_valid;
   logic [1:0][CPG_INDEX_W-1:0] load_index;
@@ -191,7 +205,7 @@ module sdf_cfr_stage #(
     end else if (clear) begin
       live <= '0;
     end else begin
-      live <= {live[TAP_SUBTRACT-2:0], 1'b1};
+      live <= {live[LIVE_W-2:0], 1'b1};
     end
   end
 
@@ -230,6 +244,7 @@ module sdf_cfr_stage #(
       for (int unsigned depth = 1; depth < REQUEST_DEPTH; depth++) begin
         request[depth] <= request[depth-1];
       end
+      request[EMPTY_DEPTH+1].valid <= request[EMPTY_DEPTH].valid && carries_pulse != '0;
     end
   end
 
@@ -283,6 +298,13 @@ module sdf_cfr_stage #(
     end
   end
 
+  // Remove a peak whose parts are all disabled or zero before it takes a generator
+  always_comb begin
+    for (int unsigned carrier = 0; carrier < NC; carrier++) begin
+      carries_pulse[carrier] = request[EMPTY_DEPTH].enable[carrier] && gamma[carrier][0] != '0;
+    end
+  end
+
   // Assign generators
   sdf_cfr_alloc #(
       .CFG(CFG)
@@ -320,10 +342,46 @@ module sdf_cfr_stage #(
         .gamma       (gamma[carrier][GAMMA_TO_BUDGET]),
         .decide      (decide[carrier]),
         .decide_index(grant_index),
+        .carry_in    (carry_in[carrier]),
+        .carry_out   (carry_out[carrier]),
         .admit       (admit[carrier]),
         .refuse      (refuse[carrier]),
-        .part_shift  (part_shift[carrier])
+        .part_shift  (part_shift[carrier]),
+        .admitted    (admitted[carrier])
     );
+  end
+
+  // Carry the earlier stages' charge of each sample into the gate and out again
+  if (STAGE > 0) begin : g_carry
+    charges_t carry_enter;
+    charges_t carry_leave;
+
+    sdf_cfr_delay #(
+        .T    (charges_t),
+        .DELAY(TAP_CARRY)
+    ) u_delay_carry_in (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .din  (in_gated.charge),
+        .dout (carry_enter)
+    );
+
+    sdf_cfr_delay #(
+        .T    (charges_t),
+        .DELAY(CARRY_HOLD)
+    ) u_delay_carry_out (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .din  (carry_enter),
+        .dout (carry_leave)
+    );
+
+    // Count only charges of samples taken since the last reset or soft reset
+    assign carry_in  = live[TAP_CARRY-1] ? carry_enter : '0;
+    assign carry_out = live[TAP_RELEASE-1] ? carry_leave : '0;
+  end else begin : g_no_carry
+    assign carry_in  = '0;
+    assign carry_out = '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -331,6 +389,53 @@ module sdf_cfr_stage #(
       budget_refusal <= '0;
     end else begin
       budget_refusal <= clear ? '0 : refuse;
+    end
+  end
+
+  // Send this stage's charge on with the peak sample, except from the last stage
+  if (LAST_STAGE) begin : g_charge_last
+    assign charge_out = '0;
+  end else begin : g_charge_send
+    charges_t own_charge;
+    charges_t own_charge_out;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        own_charge <= '0;
+      end else begin
+        own_charge <= clear ? '0 : admitted;
+      end
+    end
+
+    sdf_delay #(
+        .T    (charges_t),
+        .DELAY(CHARGE_DELAY)
+    ) u_delay_charge (
+        .clk (clk),
+        .din (own_charge),
+        .dout(own_charge_out)
+    );
+
+    if (STAGE > 0) begin : g_charge_sum
+      charges_t charge_earlier;
+
+      sdf_cfr_delay #(
+          .T    (charges_t),
+          .DELAY(TAP_SUBTRACT)
+      ) u_delay_charge_earlier (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .din  (in_gated.charge),
+          .dout (charge_earlier)
+      );
+
+      always_comb begin
+        for (int unsigned carrier = 0; carrier < NC; carrier++) begin
+          charge_out[carrier] = saturate_charge(charge_earlier[carrier], own_charge_out[carrier]);
+        end
+      end
+    end else begin : g_charge_first
+      assign charge_out = own_charge_out;
     end
   end
 
@@ -458,6 +563,7 @@ module sdf_cfr_stage #(
     result.raw    = raw_subtract;
     result.main   = tap_subtract;
     result.cancel = cancel_out;
+    result.charge = charge_out;
     for (int unsigned sample = 0; sample < NS; sample ++) begin
       result.main.x[sample].i =
           saturate_sample(64'(tap_subtract.x[sample].i) - 64'(upconverted[sample].i));

@@ -15,7 +15,7 @@ package sdf_cfr_stage_pkg;
   localparam int unsigned MEASURE_W = 2 * TOTAL_W + 1;
   localparam int unsigned MAGNITUDE_W = 2 * GAMMA_W;
   localparam int unsigned EPSILON_FRAC = 10;
-  localparam int unsigned PREDICT_W = 42;
+  localparam int unsigned PREDICT_W = CHARGE_W;
   localparam int unsigned BUCKET_W = 48;
   localparam int unsigned SCALE_W = 32;
   localparam int unsigned SCALE_FRAC = 30;
@@ -23,9 +23,11 @@ package sdf_cfr_stage_pkg;
   localparam int unsigned FULL_SHARE = 65536;
   localparam int unsigned UPCONVERT_W = 24;
 
-  // Fast meter leaks 2^FAST_STEP times faster, and the bucket is held at 7/8 of the allowance
+  // Fast meter leaks 2^FAST_STEP times faster. The bucket is held at most an eighth and at most
+  // 2^HOLD_CLOCKS_SHIFT clocks of budget below the allowance.
   localparam int unsigned FAST_STEP = 2;
   localparam int unsigned HOLD_SHIFT = 3;
+  localparam int unsigned HOLD_CLOCKS_SHIFT = 9;
 
   // Budget gate tries the full part and a half, a quarter and an eighth
   localparam int unsigned PART_TRIES = 4;
@@ -43,6 +45,11 @@ package sdf_cfr_stage_pkg;
   localparam int unsigned GAMMA_LATENCY = 7;
   localparam int unsigned PREDICT_LATENCY = 5;
   localparam int unsigned RETIRE_DELAY = 42;
+
+  // Taps of the earlier stages' charge, one clock ahead of its entry into and release from the
+  // in-flight energy, because the gate adds it a clock early
+  localparam int unsigned TAP_CARRY = sdf_cfr_pkg::PEAK_LATENCY + GRANT_DELAY - 2;
+  localparam int unsigned CARRY_HOLD = RETIRE_DELAY + 1;
 
   // Taps of the main path, in clocks after the stage input
   localparam int unsigned TAP_PEAK = sdf_cfr_pkg::PEAK_LATENCY;
@@ -89,6 +96,13 @@ package sdf_cfr_stage_pkg;
       biased = biased + (CANCEL_W + 1)'((1 << shift) - 1);
     end
     return CANCEL_W'(biased >>> shift);
+  endfunction
+
+  // Add two charges, saturating at the charge width
+  function automatic charge_t saturate_charge(input charge_t first, input charge_t second);
+    logic [CHARGE_W:0] sum;
+    sum = (CHARGE_W + 1)'(first) + (CHARGE_W + 1)'(second);
+    return sum[CHARGE_W] ? '1 : sum[CHARGE_W-1:0];
   endfunction
 
   // Saturate a wide signed value to the sample width

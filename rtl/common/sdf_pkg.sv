@@ -112,10 +112,15 @@ package sdf_pkg;
     iq2_t x0;
   } cfr_raw_t;
 
+  // Energy that the earlier CFR stages charged on the peak of a clock
+  localparam int unsigned CHARGE_W = 42;
+  typedef logic [CHARGE_W-1:0] charge_t;
+
   typedef struct packed {
     cfr_raw_t raw;
     comb_out_t main;
     cancel_t cancel;
+    charge_t [NUM_CARRIERS-1:0] charge;
   } cfr_bus_t;
 
   // CFR peak record: the peak sits in sample slot `slot` of the stage input

@@ -81,6 +81,7 @@ module sdf_branch #(
     cfr_bus[0].raw.x0 = comb_out.x0;
     cfr_bus[0].main = comb_out;
     cfr_bus[0].cancel = '0;
+    cfr_bus[0].charge = '0;
   end
 
   // Pulse shapes shared by both stages
