@@ -9,6 +9,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, Timer
 from model.cfr_cancel import PeakRecord, StageBus
 from model.config import NUM_CARRIERS
 
+CHARGE_W = 42
+
 CLOCK_PS = 2712
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
@@ -90,10 +92,12 @@ def bus_word(inputs, u):
     for carrier in reversed(range(NUM_CARRIERS)):
         for slot in (1, 0):
             fields += [(inputs.cq[u][carrier][slot], 18), (inputs.ci[u][carrier][slot], 18)]
+    for carrier in reversed(range(NUM_CARRIERS)):
+        fields.append((inputs.charge[u][carrier], CHARGE_W))
     return pack(fields)
 
 
-BUS_WIDTHS = ([16] * 8 + [16] * 8 + [16] * 8 + [32] * 4 + [4, 4] + [18] * 16)
+BUS_WIDTHS = ([16] * 8 + [16] * 8 + [16] * 8 + [32] * 4 + [4, 4] + [18] * 16 + [CHARGE_W] * NUM_CARRIERS)
 
 
 def store_bus(target, clock, word):
@@ -121,6 +125,22 @@ def store_bus(target, clock, word):
             target.cq[clock][carrier][slot] = signed(values[index], 18)
             target.ci[clock][carrier][slot] = signed(values[index + 1], 18)
             index += 2
+    for carrier in reversed(range(NUM_CARRIERS)):
+        target.charge[clock][carrier] = values[index]
+        index += 1
+
+
+CANCEL_SHIFT = CHARGE_W * NUM_CARRIERS
+
+
+def store_cancel(target, clock, word):
+    """Keep only the cancellation fields of a bus word."""
+    word >>= CANCEL_SHIFT
+    for carrier in range(NUM_CARRIERS):
+        for slot in (0, 1):
+            target.ci[clock][carrier][slot] = signed(word & 0x3FFFF, 18)
+            target.cq[clock][carrier][slot] = signed((word >> 18) & 0x3FFFF, 18)
+            word >>= 36
 
 
 def table_request(valid=0, write=0, addr=0, wdata=0):
@@ -176,10 +196,11 @@ class Bench:
                                                 alpha=((signed(i0, 18), signed(q0, 18)),
                                                        (signed(i1, 18), signed(q1, 18)))))
 
-    async def run(self, inputs, peaks, clocks, clear=None, table_writes=None, log=None):
+    async def run(self, inputs, peaks, clocks, clear=None, table_writes=None, log=None, cancel_only=False):
         """Drive `clocks` clocks from clock 0 and capture both stage outputs.
 
         peaks: two dicts clock -> PeakRecord. table_writes: dict clock -> (address, value).
+        cancel_only keeps only the cancellation of stage 1, which long runs need.
         """
         dut = self.dut
         middle = StageBus.zeros(clocks)
@@ -191,8 +212,11 @@ class Bench:
             await FallingEdge(dut.clk)
             if clock == 0:
                 dut.rst_n.value = 1
-            store_bus(middle, clock, int(dut.middle.value))
-            store_bus(out, clock, int(dut.out.value))
+            if cancel_only:
+                store_cancel(out, clock, int(dut.out.value))
+            else:
+                store_bus(middle, clock, int(dut.middle.value))
+                store_bus(out, clock, int(dut.out.value))
             drop_words = (int(dut.peak_drop_0.value), int(dut.peak_drop_1.value))
             refusal_words = (int(dut.budget_refusal_0.value), int(dut.budget_refusal_1.value))
             for stage in range(2):
@@ -211,6 +235,6 @@ class Bench:
                 dut.table_req.value = table_request(1, 1, address, value)
             else:
                 dut.table_req.value = 0
-            if log is not None and clock % 1000 == 0:
+            if log is not None and clock % (20000 if cancel_only else 1000) == 0:
                 log.info("clock %d of %d", clock, clocks)
         return middle, out, drops, refusals

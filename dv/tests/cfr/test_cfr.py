@@ -34,9 +34,9 @@ def static_table(tables):
 
 def compare(log, name, model, rtl, first, last):
     """Every field of the model and RTL buses over clocks [first, last)."""
-    for field in ("xi", "xq", "x0i", "x0q", "phase", "energy", "enable", "group", "ci", "cq"):
-        expected = getattr(model, field)[first:last]
-        seen = getattr(rtl, field)[first:last]
+    for field in ("xi", "xq", "x0i", "x0q", "phase", "energy", "enable", "group", "ci", "cq", "charge"):
+        expected = np.asarray(getattr(model, field)[first:last], dtype=np.int64)
+        seen = np.asarray(getattr(rtl, field)[first:last], dtype=np.int64)
         if not np.array_equal(expected, seen):
             mismatch = np.argwhere(expected != seen)[0]
             clock = first + int(mismatch[0])

@@ -4,7 +4,7 @@ import logging
 
 import numpy as np
 
-from model.cfr_cancel import (BUCKET_MAX, FEED_TAP, HOLD_SHIFT, StageBus, fast_leak, run_stage,
+from model.cfr_cancel import (BUCKET_MAX, FEED_TAP, StageBus, fast_leak, hold_shift, run_stage,
                               shift_toward_zero)
 from model.cfr_peak import detect, split
 from model.config import NUM_CARRIERS, CarrierConfig, CfrStageConfig
@@ -111,10 +111,10 @@ def test_meters_after_drop():
     assert meter[settled] <= 1.02 * target
     assert slow[settled] > 1.5 * target
 
-    # Hold level is seven eighths of the allowance, and the bucket sits on it
+    # Check the hold level and that the bucket sits on it
     for clock in range(10, clocks):
         allowance = state["allowance"][clock - 1, 0]
-        assert state["hold"][clock, 0] == allowance - (allowance >> HOLD_SHIFT)
+        assert state["hold"][clock, 0] == allowance - (allowance >> hold_shift(leak))
         assert state["bucket"][clock + 1, 0] >= state["hold"][clock, 0]
 
 
