@@ -305,12 +305,12 @@ of clock ``A - 3``, so ``M_c`` is formed from ``P_c`` and ``Q_c`` of clock
 The bucket is held just below the allowance. The hold level is a register
 loaded in every clock from the allowance and ``lambda`` of that clock::
 
-   H_c <= Z_c - (Z_c >> h),   h = max(3, lambda - 9)
+   H_c <= Z_c - (Z_c >> h),   h = max(3, lambda - 8)
 
 so the bucket in clock ``t + 1`` is at least ``H_c`` of clock ``t``, which
 comes from ``Z_c`` of clock ``t - 1``. The allowance holds about
 2\ :sup:`lambda` clocks of the carrier's budget, so a carrier can keep at
-most an eighth of its allowance unspent, and never more than about 512
+most an eighth of its allowance unspent, and never more than about 256
 clocks of its budget. The registers before ``Z_c`` in its
 pipeline are not reset, so ``Z_c`` is held at zero in the three clocks that
 follow a clock with ``clear`` asserted or ``rst_n`` low. ``H_c`` is zero in
@@ -364,7 +364,7 @@ within about 2\ :sup:`lambda_f` clocks, well before the held bucket has
 leaked, so no further cancellation is admitted until the bucket has leaked
 below the new allowance. The allowance and the hold level both come from
 ``M_c``, so what a carrier can save follows the fast meter. What it saved
-before the drop is at most an eighth of the old allowance and at most 512
+before the drop is at most an eighth of the old allowance and at most 256
 clocks of the old budget.
 
 Stage 0 checks its own cancellation against its share ``f =
@@ -399,7 +399,7 @@ The figures below come from a clock-by-clock run of that case
 For one stage and a drop by a power ratio ``D``, the cancellation energy
 over a window of ``W`` clocks that starts at the drop is at most about what
 the carrier saved, plus the new allowance's steady rate once the bucket has
-leaked below it. With ``S = min(2**lambda / 8, 512)`` clocks of saved
+leaked below it. With ``S = min(2**lambda / 8, 256)`` clocks of saved
 budget, the EVM over the window is then at most about
 
 ``beta_c * sqrt(f) * sqrt((D * S + max(0, W - 2**lambda * ln D)) / W)``
@@ -451,48 +451,57 @@ earlier holds less cancellation and more carrier energy.
      - 1.055
      - 1.122
    * - 12
-     - 0.998
      - 0.996
-     - 1.003
-     - 1.024
-     - 1.098
-     - 1.217
-   * - 13
-     - 0.990
-     - 0.980
-     - 0.977
      - 0.991
-     - 1.057
-     - 1.174
+     - 0.990
+     - 0.998
+     - 1.033
+     - 1.098
+   * - 13
+     - 0.988
+     - 0.975
+     - 0.963
+     - 0.963
+     - 0.989
+     - 1.050
    * - 14
-     - 0.974
-     - 0.948
-     - 0.923
-     - 0.921
-     - 0.971
-     - 1.083
-   * - 15
+     - 0.972
      - 0.943
-     - 0.881
-     - 0.804
-     - 0.763
-     - 0.771
-     - 0.874
+     - 0.908
+     - 0.891
+     - 0.897
+     - 0.947
+   * - 15
+     - 0.941
+     - 0.875
+     - 0.787
+     - 0.726
+     - 0.676
+     - 0.698
    * - 16
-     - 0.877
-     - 0.728
-     - 0.487
-     - 0.342
-     - 0.541
-     - 0.765
+     - 0.875
+     - 0.721
+     - 0.459
+     - 0.248
+     - 0.392
+     - 0.554
 
 The requirement therefore holds over every 0.5 ms slot for drops up to
-20 dB at ``lambda`` of 10 or less and of 14 or more, and up to 17 dB at
-11, 12 and 13. The hardware does not limit ``lambda``, so choose it from
-this table for the largest drop that your carriers can make. Over a window
-of one time constant (2\ :sup:`lambda` clocks) the two stages can still
-reach 2.15 times the budget after a 10 dB drop at ``lambda = 8`` and 0.81
-times at 14, so the guarantee is given per slot only.
+20 dB at every ``lambda`` of the table except 11, where it holds up to
+17 dB. The hardware does not limit ``lambda``, so choose it from this table
+for the largest drop that your carriers can make. Over a window of one time
+constant (2\ :sup:`lambda` clocks) the two stages can still reach 2.15
+times the budget after a 10 dB drop at ``lambda = 8`` and 0.59 times at 14,
+so the guarantee is given per slot only.
+
+The table assumes that every admitted unit costs what the gate predicts.
+Overlapping pulses of neighbouring peaks in one stage can add in amplitude
+too, and the bucket measures that only up to 42 clocks later, so a dense
+stream of peaks right after a drop spends more than the table shows. The
+tests ``slot_after_drop_leak10`` and ``slot_after_drop_leak14`` measure
+that case (see `Verification`_). The bound of 256 clocks leaves room for
+it at ``lambda = 14``, where a bound of 512 clocks would hold the table's
+worst case (1.08 after a 20 dB drop) but not such a stream.
 
 The shift of two for the fast meter was chosen in the float study on plan
 ``mixed`` with every budget at 2.5% (``dv/nr/cfr_study.py`` parts
@@ -509,7 +518,11 @@ carried charge.
      - ``lambda``
      - PAPR within the budgets
      - At thresholds of 7.5 dB, PAPR and EVMs
-   * - 512 clocks (this design)
+   * - 256 clocks (this design)
+     - 14
+     - 8.60 dB (thresholds 8.4 dB)
+     - 8.89 dB, 2.12, 1.81, 2.04, 2.09%
+   * - 512 clocks
      - 14
      - 8.42 dB (thresholds 8.4 dB)
      - 8.80 dB, 2.31, 1.97, 2.22, 2.28%
@@ -517,10 +530,6 @@ carried charge.
      - 14
      - 8.08 dB (thresholds 8.0 dB)
      - 8.71 dB, 2.43, 2.06, 2.36, 2.42%
-   * - 256 clocks
-     - 14
-     - 8.60 dB (thresholds 8.4 dB)
-     - 8.89 dB, 2.12, 1.81, 2.04, 2.09%
    * - An eighth, 128 clocks (this design)
      - 10
      - 8.80 dB (thresholds 8.4 dB)
@@ -532,11 +541,10 @@ carried charge.
 
 The bound on the saved budget costs PAPR, because a carrier can admit a
 pulse larger than its saved budget only as a fraction. At ``lambda = 14``
-the bound of 512 clocks raises the PAPR within the budgets by 0.34 dB
+the bound of 256 clocks raises the PAPR within the budgets by 0.52 dB
 against an eighth of the allowance, and at ``lambda = 10`` (the reset value
 of ``LEAK_SHIFT``) the eighth of 128 clocks costs more still. Use ``lambda
-= 14``, as the NR tests do, unless your carriers can drop by more than
-17 dB within a slot.
+= 14``, as the NR tests do.
 
 Settings
 --------
@@ -681,9 +689,9 @@ real peak detector and feeds its records to the model.
        real peaks of the same group that need every generator of the
        group. No empty peak is granted or dropped, and the real peaks are
        granted and cancelled exactly as in a run without the empty ones.
-   * - ``slot_after_drop``
+   * - ``slot_after_drop_leak10``, ``slot_after_drop_leak14``
      - Two carriers that were quiet drop by 10 and 20 dB, and dense peaks
        follow in both stages, with stage 0 at a share of one half, at
        ``lambda = 10`` and at ``lambda = 14``. Every carrier's EVM over the
        0.5 ms slot that starts at the drop stays within its budget plus 0.3
-       points, and the stage 1 gate counts stage 0's charges.
+       points.
