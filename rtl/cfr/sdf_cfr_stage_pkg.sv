@@ -27,7 +27,7 @@ package sdf_cfr_stage_pkg;
   // 2^HOLD_CLOCKS_SHIFT clocks of budget below the allowance.
   localparam int unsigned FAST_STEP = 2;
   localparam int unsigned HOLD_SHIFT = 3;
-  localparam int unsigned HOLD_CLOCKS_SHIFT = 9;
+  localparam int unsigned HOLD_CLOCKS_SHIFT = 8;
 
   // Budget gate tries the full part and a half, a quarter and an eighth
   localparam int unsigned PART_TRIES = 4;
