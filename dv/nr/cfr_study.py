@@ -727,8 +727,8 @@ CREDIT_DROPS = (3.0, 6.0, 10.0, 13.0, 17.0, 20.0)
 
 
 def hold_shift(leak):
-    """Hold shift of the budget gate: at most an eighth of the allowance and 512 clocks of budget."""
-    return max(3, leak - 9)
+    """Hold shift of the budget gate: at most an eighth of the allowance and 256 clocks of budget."""
+    return max(3, leak - 8)
 
 
 def greedy_two_stages(leak, shares, drops, fast_shift=2):
