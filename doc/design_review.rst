@@ -570,11 +570,15 @@ and the test or run that covers it.
        to 41 clocks after stage 1 decides. The pulses add in amplitude,
        0.364 of the allowance instead of an eighth.
      - high
-     - Not fixed in hardware. The bound for both stages together is stated
-       per 0.5 ms slot and per drop size. Over one time constant the two
-       stages can reach 2.2 to 3.0 times the budget after a 10 dB drop.
-       Listed in the known issues.
-     - ``credit_after_drop_two_stages`` (``test_cfr_gate.py``).
+     - Each stage but the last sends its charge on each peak beside the
+       peak's sample, and a later stage counts it as in flight when it
+       decides on the same peak. The saved budget is bounded by 256 clocks,
+       without which one stage alone exceeds the budget after a 20 dB drop
+       at a leak shift of 14. *CFR cancellation* gives the largest drop per
+       leak shift (20 dB at 10 and at 14).
+     - ``slot_after_drop_leak10`` and ``slot_after_drop_leak14``
+       (``test_cfr_slot.py``), which failed on the previous gate, and
+       ``credit_after_drop_two_stages`` (``test_cfr_gate.py``).
    * - Q2
      - With a quiet carrier and a 20 dB drop at a leak shift of 14 the EVM
        reaches 1.31 times the budget over a slot, and nothing limits the
@@ -598,9 +602,10 @@ and the test or run that covers it.
        weight of 0x2000 gives zero coefficients) and still holds its
        generator for up to 47 clocks.
      - medium
-     - Not fixed, the behaviour is older than this change. Listed in the
-       known issues.
-     - None.
+     - A peak whose parts are all disabled or zero is removed before the
+       allocator and takes no generator.
+     - ``empty_peaks`` (``test_cfr_alloc.py``), which failed on the
+       previous allocator.
    * - Q5
      - The hold level, the fast meter's edge shifts, rises, other drop
        sizes, saturation and a raw composite that differs from the stage

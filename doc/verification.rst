@@ -290,6 +290,14 @@ Test plan
        default 2.5% budget, both groups, settings over APB. Reports
        thresholds, budgets, drop and refusal counters and figures.
      - failing, see `Results`_
+   * - Every carrier's EVM within its budget plus 0.3 points over a 0.5 ms
+       slot after a power drop
+     - ``cfr/test_cfr_slot.py``, ``slot_after_drop_leak10`` and
+       ``slot_after_drop_leak14``
+     - Drops of 10 and 20 dB on carriers that were quiet, dense peaks in
+       both stages with stage 0 at half the budget, one slot from the drop
+       on the stage testbench.
+     - passing
    * - Identical behaviour on all branches
      - ``top_nr/test_nr_four_branch.py``
      - The same frame and settings on four branches give bit-identical DAC

@@ -204,6 +204,7 @@ LONG_TESTS = [
     "dv/tests/cfr/test_cfr_detector.py",
     "dv/tests/cfr/test_cfr_meters.py",
     "dv/tests/cfr/test_cfr_gate.py",
+    "dv/tests/cfr/test_cfr_slot.py",
     "dv/tests/engine/test_align_tolerance_rtl.py",
     "dv/tests/top_nr/test_nr_one_branch.py",
     "dv/tests/ctrl/test_regfile.py",

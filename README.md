@@ -126,7 +126,7 @@ eqy reports as passed counts.
 | Half-band and 3x passband ripple, +-49 MHz | 0.02 dB | 0.0129 dB | `make test`, `dv/tests/combiner/test_combiner_spectrum.py` |
 | Interpolation image rejection, worst of 70 images | 76 dB | 77.7 dB | `make test`, `dv/tests/combiner/test_combiner_spectrum.py` |
 | NCO and mixer SFDR | 90 dBc | 95.6 dBc | `make test`, `dv/tests/combiner/test_combiner_spectrum.py` |
-| PAPR at 0.01% CCDF, NR-like frame, one branch | 7.5 dB (raw composite 9.55 dB) | 8.15 dB, missed (7.95 dB before the budget gate's fast meter and hold) | `make test`, `dv/tests/top_nr/test_nr_one_branch.py` |
+| PAPR at 0.01% CCDF, NR-like frame, one branch | 7.5 dB (raw composite 9.55 dB) | 8.15 dB, missed (7.95 dB before the budget gate's fast meter and hold), measured before the bound on the saved budget | `make test`, `dv/tests/top_nr/test_nr_one_branch.py` |
 | Carrier EVM on the same frame | budget 2.5% plus 0.3 points | 2.31, 2.01, 2.06, 2.08% | `make test`, `dv/tests/top_nr/test_nr_one_branch.py` |
 | Top-level bit-true comparison with the reference model | every stage, every branch | no mismatch | `make test`, `dv/tests/top_bittrue` |
 | Refused APB accesses (wrong `pprot`, other group's window, aliases) | `PSLVERR`, nothing changed | every access of the map walk refused, map read back unchanged | `make test`, `dv/tests/top_corner/test_top_isolation.py` |
@@ -234,9 +234,8 @@ and was not synthesized again.
 
 | Issue | Reason |
 |---|---|
-| PAPR target missed: 8.15 dB against 7.5 dB at 0.01% CCDF | Two attempts on the present stages gave 7.97 and 7.95 dB with every carrier within its budget, and lower thresholds raise the PAPR. The budget gate's fast meter and hold, which fix the credit burst after a power drop, raise it to 8.15 dB on the same frame and settings (thresholds 7.9 dB, leak shift 14), with EVMs of 2.31, 2.01, 2.06 and 2.08%. A float study of reworked stages (test plan, section CFR study, `dv/nr/cfr_study.py`) found no candidate that reaches 7.5 dB within the budgets on the mixed plan: the present design at its best threshold gives 8.03 dB, a candidate with 128-sample pulses at the quarter-sample peak and raised-level admission 8.19 dB (with a PAPR that no longer rises at lower thresholds), and clip-and-filter with eight iterations 7.69 dB. Each carrier's own in-band cancellation error is the cost: every candidate needs 3.2 to 4.5% EVM for 7.5 dB. The candidate's review found one high and four medium open problems (P1 to P5 in the review table), so it is not built. Tests `test_nr_one_branch_cfr` and `test_nr_four_branch` stay in as expected failures. |
-| Budget gate after a power drop | The fast meter and the bucket hold keep a quiet carrier from spending saved allowance, and every carrier stays within its budget plus 0.3 points over each 0.5 ms slot for drops up to 17 dB at the reset leak shift of 10 (*CFR cancellation*, section Limits after a power drop). Both stages can still spend their saved eighth on the same peak, because stage 0's pulse reaches stage 1's bucket only after stage 1 decides (review finding Q1), so over one time constant the two stages can reach 2.2 to 3.0 times the budget after a 10 dB drop. The hardware does not limit the leak shift, and at 14 the guarantee covers drops up to 10 dB only. At the reset leak shift the hold costs 0.54 dB of PAPR within the budgets in the float study, and 0.05 dB at 14. |
-| Generator held by an empty pulse | A granted peak whose coefficients all round to zero (an excess of (1, 1) with a CFR weight of 0x2000) carries no pulse but holds its generator for up to 47 clocks, so a stream of such peaks can use up its group's generators (review finding Q4). No test covers it. |
+| PAPR target missed: 8.15 dB against 7.5 dB at 0.01% CCDF | Two attempts on the present stages gave 7.97 and 7.95 dB with every carrier within its budget, and lower thresholds raise the PAPR. The budget gate's fast meter and hold, which fix the credit burst after a power drop, raise it to 8.15 dB on the same frame and settings (thresholds 7.9 dB, leak shift 14), with EVMs of 2.31, 2.01, 2.06 and 2.08%. A float study of reworked stages (test plan, section CFR study, `dv/nr/cfr_study.py`) found no candidate that reaches 7.5 dB within the budgets on the mixed plan: the present design at its best threshold gives 8.03 dB, a candidate with 128-sample pulses at the quarter-sample peak and raised-level admission 8.19 dB (with a PAPR that no longer rises at lower thresholds), and clip-and-filter with eight iterations 7.69 dB. Each carrier's own in-band cancellation error is the cost: every candidate needs 3.2 to 4.5% EVM for 7.5 dB. The candidate's review found one high and four medium open problems (P1 to P5 in the review table), so it is not built. Tests `test_nr_one_branch_cfr` and `test_nr_four_branch` stay in as expected failures. These NR figures were measured before the bound of 256 clocks on the saved budget, which raises the float PAPR within the budgets at leak shift 14 by 0.52 dB. |
+| Budget gate after a power drop | The fast meter, the bucket hold of at most an eighth of the allowance and 256 clocks of budget, and the charge that stage 0 sends on beside each peak keep every carrier within its budget plus 0.3 points over each 0.5 ms slot for drops up to 20 dB at every leak shift from 8 to 16 except 11 (17 dB), in the worst case of *CFR cancellation*, section Limits after a power drop. That case assumes each admitted pulse costs its predicted energy. Overlapping pulses of neighbouring peaks and the cross term of two stages' pulses on one peak are measured only when they reach the bucket, and the stage tests measure a dense stream of peaks at leak shifts 10 and 14 only. The hardware does not limit the leak shift. In the float study the bound of 256 clocks raises the PAPR within the budgets by 0.52 dB at leak shift 14 (8.60 against 8.08 dB), and the NR tests were not run again after it. |
 | LUT node limit | A slot's LUTs follow the polynomial up to 12 nodes above the capture's peak node and repeat that node above it. The margin was chosen with the model loop and was not part of the reviewed change. A table that has passed its first comparison and then meets a louder signal (a carrier enabled on the branch) stays in service, and its later slots can clip, trip or diverge without a rollback (review finding L2). With a peak node of 49 or more the limit is node 63 again, where branch 3's PA saturates the table, and no test drives such a signal. The limit kept with the coefficients cannot be read over APB. |
 | `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, and the sequencer ends a slot on the trip first. |
 | Accuracy bound at very high condition numbers | With no regularization an oversampled carrier's memory terms give condition numbers of 10^6 and more, where the bound of *Adaptation engine*, section Accuracy, says little. The top-level comparison also allows for the gain hold, because the coefficient window holds the coefficients after it. The reset basis fits an odd-order PA poorly, and `ENG_PIVOT` refuses the memory terms of a 38 MHz carrier without regularization. |
