@@ -576,9 +576,10 @@ and the test or run that covers it.
        without which one stage alone exceeds the budget after a 20 dB drop
        at a leak shift of 14. *CFR cancellation* gives the largest drop per
        leak shift (20 dB at 10 and at 14).
-     - ``slot_after_drop_leak10`` and ``slot_after_drop_leak14``
-       (``test_cfr_slot.py``), which failed on the previous gate, and
-       ``credit_after_drop_two_stages`` (``test_cfr_gate.py``).
+     - ``slot_after_drop_leak14`` (``test_cfr_slot.py``), which failed on
+       the previous gate with 5.67% after a 20 dB drop,
+       ``slot_after_drop_leak10`` and ``credit_after_drop_two_stages``
+       (``test_cfr_gate.py``).
    * - Q2
      - With a quiet carrier and a 20 dB drop at a leak shift of 14 the EVM
        reaches 1.31 times the budget over a slot, and nothing limits the
