@@ -166,7 +166,9 @@ strobe and changes no state of the allocator or the budget gate. Without
 this, peaks whose excess rounds to nothing (an excess of (1, 1) with a CFR
 weight of 0x2000, for example) could hold every generator of their group.
 A peak whose parts the budget gate refuses is not empty and still holds its
-generator.
+generator. So does a peak whose parts are only one LSB (an excess of (2, 2)
+with a weight of 0x2000), so a stream of such peaks can still hold every
+generator of its group.
 
 In clock ``P + 11`` the owner group ``o`` of a peak that is not empty may
 take a generator if the number of free generators is larger than the unused
@@ -411,8 +413,13 @@ the new budget must fit into one slot. With an eighth of the allowance at
 ``lambda = 14`` (2,048 clocks), one stage alone reaches 1.31 times the
 budget after a 20 dB drop.
 
-With both stages, stage 1 decides with stage 0's charge on the same peak,
-so their saved allowances together are bounded by stage 1's. The two
+With both stages, stage 1 decides with stage 0's charge on a peak whose
+sample lies in the same clock, so their saved allowances together are
+bounded by stage 1's. A stage 1 peak in an earlier clock (one sample
+before stage 0's peak across a clock boundary, for example) is decided
+before the charge counts, and the table does not cover it. With a stage 0
+share of 0.5 at ``lambda = 12`` that case reaches about 1.14 times the
+budget after a 20 dB drop. The two
 pulses on one peak still add in amplitude, which the charges do not
 predict. The next table gives the worst EVM over the slot that starts at
 the drop, over stage 0 shares of 0.25, 0.5, 0.8 and 1. A slot that starts
@@ -486,10 +493,12 @@ earlier holds less cancellation and more carrier energy.
      - 0.392
      - 0.554
 
-The requirement therefore holds over every 0.5 ms slot for drops up to
-20 dB at every ``lambda`` of the table except 11, where it holds up to
-17 dB. The hardware does not limit ``lambda``, so choose it from this table
-for the largest drop that your carriers can make. Over a window of one time
+In this worst case the requirement holds over every 0.5 ms slot for drops
+up to 20 dB at every ``lambda`` of the table except 11, where it holds up
+to 17 dB. It is shown by test only at ``lambda`` of 10 and 14 with a stage 0
+share of 0.5, and at 11 to 13 the table leaves less margin than the dense
+stream below needs. The hardware does not limit ``lambda``, so prefer 10
+or 14. Over a window of one time
 constant (2\ :sup:`lambda` clocks) the two stages can still reach 2.15
 times the budget after a 10 dB drop at ``lambda = 8`` and 0.59 times at 14,
 so the guarantee is given per slot only.
@@ -508,7 +517,8 @@ The shift of two for the fast meter was chosen in the float study on plan
 ``gate``, ``gatetune``, ``leak10``, ``leak10extra`` and ``hold``). The
 PAPR within the budgets is the lowest PAPR at thresholds of 7.5 to 8.4 dB
 whose worst EVM is at most 2.8%. The float study does not model the
-carried charge.
+carried charge, which lowers stage 1's room further, so the rows below
+understate the PAPR of this design.
 
 .. list-table:: PAPR on plan ``mixed`` (float, 40 symbols)
    :header-rows: 1
@@ -518,7 +528,7 @@ carried charge.
      - ``lambda``
      - PAPR within the budgets
      - At thresholds of 7.5 dB, PAPR and EVMs
-   * - 256 clocks (this design)
+   * - 256 clocks
      - 14
      - 8.60 dB (thresholds 8.4 dB)
      - 8.89 dB, 2.12, 1.81, 2.04, 2.09%
@@ -530,7 +540,7 @@ carried charge.
      - 14
      - 8.08 dB (thresholds 8.0 dB)
      - 8.71 dB, 2.43, 2.06, 2.36, 2.42%
-   * - An eighth, 128 clocks (this design)
+   * - An eighth, 128 clocks
      - 10
      - 8.80 dB (thresholds 8.4 dB)
      - 9.01 dB, 1.87, 1.59, 1.79, 1.85%
@@ -542,9 +552,10 @@ carried charge.
 The bound on the saved budget costs PAPR, because a carrier can admit a
 pulse larger than its saved budget only as a fraction. At ``lambda = 14``
 the bound of 256 clocks raises the PAPR within the budgets by 0.52 dB
-against an eighth of the allowance, and at ``lambda = 10`` (the reset value
-of ``LEAK_SHIFT``) the eighth of 128 clocks costs more still. Use ``lambda
-= 14``, as the NR tests do.
+against an eighth of the allowance (2,048 clocks). At ``lambda = 10`` (the
+reset value of ``LEAK_SHIFT``) the eighth is 128 clocks, which gives
+8.80 dB, 0.38 dB above a half of the allowance at the same ``lambda``. Use
+``lambda = 14``, as the NR tests do.
 
 Settings
 --------

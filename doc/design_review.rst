@@ -18,6 +18,10 @@ The redesigned interpolation taps and tolerances of alignment were reviewed
 the same way before their RTL (A1 to A8), as were the node limit of the LUT
 builder (L1 to L4) and the fast meter, bucket hold and raw-composite split of
 the EVM budget gate (Q1 to Q7).
+The removal of empty peaks, the charge carried from stage 0 into stage 1's
+budget gate and the bound of the saved budget were reviewed the same way
+(K1 to K5). That review arrived after the RTL had been built, so its two
+open findings are listed in the known issues.
 Each row gives the failing case, its severity, the fix or the reason for none,
 and the test or run that covers it.
 
@@ -625,6 +629,49 @@ and the test or run that covers it.
    * - Q7
      - Four wording faults in the figures, the leak shift of the tables,
        the reset of the allowance and the stage 0 share.
+     - low
+     - Reworded.
+     - None.
+   * - K1
+     - A stage 1 peak one sample before stage 0's peak across a clock
+       boundary is decided before stage 0's charge counts in its gate, so
+       after a 20 dB drop both stages spend their saved budget on the same
+       lobe (1.14 times the budget at a leak shift of 12 and a share of
+       0.5).
+     - high
+     - Open. The charge should count from 16 clocks earlier (``u +
+       PEAK_LATENCY - 4``). *CFR cancellation* states the gap, and the
+       known issues list it.
+     - None.
+   * - K2
+     - Parts of one LSB (an excess of (2, 2) with a weight of 0x2000) are
+       not empty, so a stream of them still holds a group's generators.
+     - medium
+     - Open. An empty peak should be one whose parts are all at most one
+       LSB or whose predicted energy is below a floor. Stated in *CFR
+       cancellation* and listed in the known issues.
+     - None.
+   * - K3
+     - The bound of 256 clocks raises the float PAPR within the budgets by
+       0.52 dB at a leak shift of 14, and the float study leaves out the
+       carried charge.
+     - high
+     - Kept, because the EVM requirement after a 20 dB drop needs it. The
+       figures are marked as leaving out the carried charge, and the PAPR
+       known issue names the cost. Applying the bound only after a drop is
+       not built.
+     - ``dv/nr/cfr_study.py``, part ``hold``.
+   * - K4
+     - The drops covered at leak shifts 11 to 13 rest on the worst case
+       without overlapping pulses, which the dense stream of the tests
+       exceeds.
+     - medium
+     - *CFR cancellation* states that the requirement is shown by test at
+       leak shifts 10 and 14 with a share of 0.5 only.
+     - ``slot_after_drop_leak10`` and ``slot_after_drop_leak14``.
+   * - K5
+     - The cost of the eighth at a leak shift of 10 was compared with no
+       named reference.
      - low
      - Reworded.
      - None.
