@@ -326,6 +326,8 @@ module sdf_cfr_stage #(
   for (genvar carrier = 0; carrier < NC; carrier++) begin : g_budget
     assign decide[carrier] = grant && granted.enable[carrier] && gamma[carrier][GAMMA_HOLD] != '0;
 
+    // Leave clear out of the feed, because the gate resets on clear anyway and the late clear
+    // input would otherwise reach the bucket adders
     sdf_cfr_budget #(
         .CFG(CFG)
     ) u_budget (
@@ -337,7 +339,7 @@ module sdf_cfr_stage #(
         .share       ((STAGE == 0) ? SHARE_W'(stage_cfg.budget_share) : SHARE_FULL),
         .pulse_energy(carrier_cfg[carrier].pulse_energy),
         .total       (total[carrier]),
-        .feed        (live_subtract && !clear),
+        .feed        (live_subtract),
         .energy      (tap_subtract.energy[carrier]),
         .gamma       (gamma[carrier][GAMMA_TO_BUDGET]),
         .decide      (decide[carrier]),
