@@ -29,6 +29,10 @@ RTL was built. Rows W1 to W3, N1 and N2 give the cases that this change
 itself fixes.
 The envelope search of alignment and its envelope check were reviewed the
 same way (H1 to H4), also after their RTL was built.
+The removal of empty peaks, the charge carried from stage 0 into stage 1's
+budget gate and the bound of the saved budget were reviewed the same way
+(K1 to K5). That review arrived after the RTL had been built, so its two
+open findings are listed in the known issues.
 Each row gives the failing case, its severity, the fix or the reason for none,
 and the test or run that covers it.
 
@@ -584,11 +588,16 @@ and the test or run that covers it.
        to 41 clocks after stage 1 decides. The pulses add in amplitude,
        0.364 of the allowance instead of an eighth.
      - high
-     - Not fixed in hardware. The bound for both stages together is stated
-       per 0.5 ms slot and per drop size. Over one time constant the two
-       stages can reach 2.2 to 3.0 times the budget after a 10 dB drop.
-       Listed in the known issues.
-     - ``credit_after_drop_two_stages`` (``test_cfr_gate.py``).
+     - Each stage but the last sends its charge on each peak beside the
+       peak's sample, and a later stage counts it as in flight when it
+       decides on the same peak. The saved budget is bounded by 256 clocks,
+       without which one stage alone exceeds the budget after a 20 dB drop
+       at a leak shift of 14. *CFR cancellation* gives the largest drop per
+       leak shift (20 dB at 10 and at 14).
+     - ``slot_after_drop_leak14`` (``test_cfr_slot.py``), which failed on
+       the previous gate with 5.67% after a 20 dB drop,
+       ``slot_after_drop_leak10`` and ``credit_after_drop_two_stages``
+       (``test_cfr_gate.py``).
    * - Q2
      - With a quiet carrier and a 20 dB drop at a leak shift of 14 the EVM
        reaches 1.31 times the budget over a slot, and nothing limits the
@@ -612,9 +621,10 @@ and the test or run that covers it.
        weight of 0x2000 gives zero coefficients) and still holds its
        generator for up to 47 clocks.
      - medium
-     - Not fixed, the behaviour is older than this change. Listed in the
-       known issues.
-     - None.
+     - A peak whose parts are all disabled or zero is removed before the
+       allocator and takes no generator.
+     - ``empty_peaks`` (``test_cfr_alloc.py``), which failed on the
+       previous allocator.
    * - Q5
      - The hold level, the fast meter's edge shifts, rises, other drop
        sizes, saturation and a raw composite that differs from the stage
@@ -892,3 +902,46 @@ and the test or run that covers it.
      - low
      - Open. The README quotes the measured figure with its plan.
      - ``test_far_pair_found_or_refused`` (expected failure).
+   * - K1
+     - A stage 1 peak one sample before stage 0's peak across a clock
+       boundary is decided before stage 0's charge counts in its gate, so
+       after a 20 dB drop both stages spend their saved budget on the same
+       lobe (1.14 times the budget at a leak shift of 12 and a share of
+       0.5).
+     - high
+     - Open. The charge should count from 16 clocks earlier (``u +
+       PEAK_LATENCY - 4``). *CFR cancellation* states the gap, and the
+       known issues list it.
+     - None.
+   * - K2
+     - Parts of one LSB (an excess of (2, 2) with a weight of 0x2000) are
+       not empty, so a stream of them still holds a group's generators.
+     - medium
+     - Open. An empty peak should be one whose parts are all at most one
+       LSB or whose predicted energy is below a floor. Stated in *CFR
+       cancellation* and listed in the known issues.
+     - None.
+   * - K3
+     - The bound of 256 clocks raises the float PAPR within the budgets by
+       0.52 dB at a leak shift of 14, and the float study leaves out the
+       carried charge.
+     - high
+     - Kept, because the EVM requirement after a 20 dB drop needs it. The
+       figures are marked as leaving out the carried charge, and the PAPR
+       known issue names the cost. Applying the bound only after a drop is
+       not built.
+     - ``dv/nr/cfr_study.py``, part ``hold``.
+   * - K4
+     - The drops covered at leak shifts 11 to 13 rest on the worst case
+       without overlapping pulses, which the dense stream of the tests
+       exceeds.
+     - medium
+     - *CFR cancellation* states that the requirement is shown by test at
+       leak shifts 10 and 14 with a share of 0.5 only.
+     - ``slot_after_drop_leak10`` and ``slot_after_drop_leak14``.
+   * - K5
+     - The cost of the eighth at a leak shift of 10 was compared with no
+       named reference.
+     - low
+     - Reworded.
+     - None.

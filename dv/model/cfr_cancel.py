@@ -28,7 +28,7 @@ ALLOWANCE_SHIFT = 30
 MAX_FRACTION_SHIFT = 3
 FAST_METER_SHIFT = 2
 HOLD_SHIFT = 3
-HOLD_LEAK_OFFSET = 9
+HOLD_LEAK_OFFSET = 8
 
 # An earlier stage's charge on a peak of input clock u is in flight from clock u + CARRY_FIRST
 # to u + CARRY_LAST, which is A to A + 42 of a peak of this stage on the same sample
