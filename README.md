@@ -97,7 +97,9 @@ none is noticed. `make coverage` reads those files, so you must run
 `make test` first, and it does not run any test again. It reports the whole
 figure and one line per unit (`rtl/<unit>/`) in
 `build/flow/coverage/report.txt`, and lists every line and branch never
-reached in `missed.txt` beside it. Exclusions are kept in
+reached in `missed.txt` beside it. A figure below 90% or a cover point never
+hit on complete data is marked `BELOW TARGET` in the report, and `.ci/run`
+lists it as a known issue, while missing or unreadable data fails the run. Exclusions are kept in
 `dv/coverage/exclusions.txt`, one rule per line with its reason. Cover points
 (`cover property` and covergroups, read with `--coverage-user`) that no test
 hits fail the target unless `dv/coverage/known_misses.txt` lists them with
@@ -396,7 +398,7 @@ session, so the reset check runs on each job's netlist instead.
 | Area | The default build with the engine is 10.1 million cells plus 452 macros in synthesis, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The engine is about 920,000 cells, most in the accumulator (522,000) and alignment (245,000 with its envelope search, `make synth SYNTH_TOP=sdf_align SYNTH_KEEP=`). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
 | Operator separation needs the interconnect | `pprot` separates the host from the operators, and the group assignment separates carriers, but APB4 carries no manager identity, so the SoC interconnect or MPU must keep each operator's software in its own window. |
 | No APB time-out | A memory window that never answers would hang the transfer. The units behind the windows always answer. |
-| Capture and record proofs undecided | `make formal` is not run in CI. It proves the allocator, the coefficient bank and the scheduler at bound 4. The proofs that a capture is never overwritten before it is consumed and that every slot ends in exactly one outcome record (`dv/formal/engine`, sequencer with the capture unit) were not decided by abc pdr within 30 minutes on a loaded machine, so they are not in `FORMAL_PROOFS` and hold as concurrent assertions in simulation only. `make coverage` does not exist yet. The cover points of `dv/cover` are compiled into every simulation. |
+| Capture and record proofs undecided | `make formal` runs in CI and proves the allocator, the coefficient bank and the scheduler at bound 4. The proofs that a capture is never overwritten before it is consumed and that every slot ends in exactly one outcome record (`dv/formal/engine`, sequencer with the capture unit) were not decided by abc pdr within 30 minutes on a loaded machine, so they are not in `FORMAL_PROOFS` and hold as concurrent assertions in simulation only. |
 | Phase sync needs every branch | `NCO_SYNC` has no notion of absolute time, so after a soft reset or retune of one branch the phase relation is restored only by a sync of every branch, which steps the carrier's phase on the branches that kept it (review finding T4). A sync late in a flush (`s >= f - 9`) is not tested. |
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
 | Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. With only the x0 path left unmatched, eqy proved 2,133 of 2,134 partitions (`dv/mutants/eqy/unproved/m019.eqy`). The last one holds the x0 and K0 delays of both copies, about 4,000 state bits, and abc pdr reached frame 38, the depth of the pipeline, without finishing in 40 minutes, far past the 900 s of a mutant run. A proof would need invariants per pipeline stage, which eqy cannot take. The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
