@@ -983,7 +983,7 @@ dv/tests/top_fixes``.
      - expected failure: no slot can be made to start late, because an
        event in a slot's last clock ends it as a timeout (README, known
        issues)
-   * - ``test_nco_sync.py``
+   * - ``test_phase_sync.py``
      - After a soft reset of branch 2 and an ``NCO_SYNC`` of carrier 0 on
        every branch, all four branches carry a constant-input tone with the
        loaded phase, bit for bit against the model, from access clock 198
