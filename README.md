@@ -167,10 +167,11 @@ eqy reports as passed counts.
 | Actuator reads of one clock from one bank, formal | always | proved by abc pdr (any swaps, rollbacks, port accesses and resets, RAM contents free) | `make formal`, `dv/formal/bank` |
 | Phase of one carrier on four branches after a soft reset of one and `NCO_SYNC` (CFR off, DPD in bypass) | equal to the NCO's resolution | DAC words of all four branches identical from access clock 198 of the sync write | `make test`, `dv/tests/top_corner/test_nco_sync.py` |
 | Fault containment (clipped capture, diverging solve, PA trip on one branch) | other branches bit-identical | every other branch's DAC output identical sample by sample | `make test`, `dv/tests/top_sched/test_contain_*.py` |
-| Mutants killed or proved equivalent | all, at most two waived | 39 killed, 5 proved equivalent, 1 waived (m019), of 45 rows (m022 left the table because its line is gone) | `make mutants` |
-| Line and branch coverage of `rtl/`, cover points | at least 90% of lines and of branches, every cover point hit | not measured, the instrumented `make test` did not finish on the shared machine | `make test`, then `make coverage` |
-| CI run time, pinned to two cores | at most 75 min, with lint, test, elab and mutants within about 60 min | to be measured | `taskset -c 0,1 bash .ci/run` |
-| Processor time of the CI targets | lint, test, elab and mutants within about 6,000 s | lint 56 s, elab 210 s, mutants 2,006 s with four jobs, `make test` not measured in full | `make lint`, `make elab`, `make mutants`, `make test` |
+| Mutants killed or proved equivalent | all, at most two waived | 37 killed, 5 proved equivalent, 1 waived (m019), of 43 rows (m022, m036 and m041 left the table because their lines are gone) | `make mutants` in `bash .ci/run` |
+| Line and branch coverage of `rtl/`, cover points | at least 90% of lines and of branches, every cover point hit | lines 97.1%, branches 95.8%, 11 of 11 cover statements hit. By unit (lines, branches): cfr 93.2%, 91.0%; combiner 98.5%, 98.0%; common 82.4%, 80.0%; ctrl 99.0%, 97.5%; dpd 99.3%, 97.1%; engine 97.2%, 96.0%; top 100%, 100% | `make test`, then `make coverage`, in `bash .ci/run` |
+| CI run time, six cores (`taskset -c 0-5`) | about 30 min on eight cores | 2,610 s (lint 46 s, test 2,262 s, elab 142 s, formal 65 s, coverage 4 s, mutants 340 s), with a layout job on the other two cores. That run found the five faults fixed since (a test name used twice, four instance-only files without exclusions, two mutant rows whose line is gone and m035 on a test that no longer reaches its line) | `taskset -c 0-5 bash .ci/run` |
+| CI run time, pinned to two cores | at most 75 min | not measured. About 100 min estimated from the processor times below, so the target is missed | `taskset -c 0,1 bash .ci/run` |
+| Processor time of the CI targets | lint, test, elab and mutants within about 6,000 s | `make test` 9,381 s (builds 3,338 s, of which the four-branch top 1,761 s, and simulations 6,043 s), mutants at most 2,040 s (340 s on six cores), lint, elab and formal about 250 s of wall time | `make test` (`build/sim/times.log`), `make mutants` |
 
 The PAPR and EVM figures come from 8 OFDM symbols (210,816 samples, about 21
 samples beyond the 0.01% point) of the plan `mixed` in
@@ -316,7 +317,7 @@ from a RAM whose contents are not reset is not checked, and each such field is
 listed with its reason in `syn/pnr/reset_x_data.tsv` (the coefficient banks'
 LUT entries and the capture words).
 
-The table holds the results from `make pnr-check`. Slacks are the worst path
+The table holds the results from `make pnr-check` on the RTL of commit 5fa2320. Slacks are the worst path
 of each job in picoseconds. Times are the sum of the flow's steps on two
 cores of a shared machine whose load stayed near four times its core count,
 so an unloaded machine needs less. The jobs marked as not yet run were still
@@ -325,17 +326,17 @@ queued, with their cell counts from the flow's synthesis where it had run.
 | Job | Unit and sizes | Module | Cells | Macros | Area (um2) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | Unrouted | Time |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `obs_sched` | Observation scheduler, four branches | `sdf_obs_sched` | 2,027 | 0 | 250 | +1647 / +12 | +2051 / +26 | 0 | 0 | 32 min |
-| `dpd_term` | DPD actuator, one of 24 term instances | `sdf_dpd_term` | not yet run (10,921 in synthesis) | | | | | | | |
+| `dpd_term` | DPD actuator, one of 24 term instances | `sdf_dpd_term` | stopped in detailed routing, 1,304 violations after the first pass (10,921 in synthesis) | | | | | | | |
 | `comb_halfband` | Carrier combiner, half-band FIR | `sdf_pnr_comb_fir` | not yet run (7,637 in synthesis) | | | | | | | |
 | `comb_phase` | Carrier combiner, first of three 3x phase FIRs | `sdf_pnr_comb_fir` | not yet run (5,947 in synthesis) | | | | | | | |
-| `comb_nco` | Carrier combiner, NCO | `sdf_comb_nco` | not yet run (784 in synthesis) | | | | | | | |
+| `comb_nco` | Carrier combiner, NCO | `sdf_comb_nco` | 1,088 | 0 | 139 | +1892 / +11 | +2049 / +29 | 0 | 0 | 6 min |
 | `power_protect` | Power monitor and PA protection | `sdf_power_protect` | not yet run (18,732 in synthesis) | | | | | | | |
 | `ctrl` | Control, one branch | `sdf_pnr_ctrl` | not yet run (17,320 in synthesis) | | | | | | | |
 | `lut_builder` | LUT builder, 8 terms | `sdf_pnr_lut_builder` | not yet run (19,246 in synthesis) | | | | | | | |
-| `coef_bank` | Coefficient banks, one branch | `sdf_coef_bank` | not yet run (7,378 in synthesis) | | | | | | | |
+| `coef_bank` | Coefficient banks, one branch | `sdf_coef_bank` | failed in clock tree synthesis (DPL-0036), 7,378 in synthesis | | | | | | | |
 | `capture` | Capture, 1,024 samples, one branch | `sdf_pnr_capture` | not yet run (19,782 in synthesis) | | | | | | | |
 | `comb_group_limit` | Carrier combiner, group power limit | `sdf_comb_group_limit` | not yet run (18,901 in synthesis) | | | | | | | |
-| `cfr_alloc` | CFR pulse allocator | `sdf_cfr_alloc` | not yet run (716 in synthesis) | | | | | | | |
+| `cfr_alloc` | CFR pulse allocator | `sdf_cfr_alloc` | 764 | 0 | 92 | +1328 / +10 | +1790 / +29 | 0 | 0 | 7 min |
 | `cfr_interp` | CFR peak detector, 4x interpolator | `sdf_cfr_interp` | not yet run (28,034 in synthesis) | | | | | | | |
 | `cfr_peak_local` | CFR peak detector, local maxima | `sdf_cfr_peak_local` | not yet run (35,456 in synthesis) | | | | | | | |
 | `cfr_nms` | CFR peak detector, merge window | `sdf_cfr_nms` | not yet run (5,664 in synthesis) | | | | | | | |
@@ -389,7 +390,7 @@ session, so the reset check runs on each job's netlist instead.
 | `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, and the sequencer ends a slot on the trip first. |
 | Accuracy bound at very high condition numbers | With no regularization an oversampled carrier's memory terms give condition numbers of 10^6 and more, where the bound of *Adaptation engine*, section Accuracy, says little. The top-level comparison also allows for the gain hold, because the coefficient window holds the coefficients after it. The reset basis fits an odd-order PA poorly, and `ENG_PIVOT` refuses the memory terms of a 38 MHz carrier without regularization. |
 | Accumulator clock allowance at small basis counts | The specification allows `passes * (Nu + 40)` clocks. At 1 to 5 and 7 to 8 terms the fixed 46 clocks of the last pass's write-out exceed that (2,004 against 1,986 clocks at 8 terms and 1,024 samples). Overlapping the write-out with the last pass cannot close it, because every sum of the last pass needs its last sample and the workspace takes one word per clock. With the first sample 16 clocks after the request, a one-pass accumulation of 5 terms needs 16 clocks plus 25 writes after its samples, over the 40 allowed even with no pipeline. At 7 and 8 terms the two passes leave 48 clocks for the request, the pipeline and 10 or 20 writes, so the 26-clock basis generator would have to lose at least 10 clocks. Tests `test_basis_accum_timing_small` and `test_basis_accum_pass_budget` stay in as expected failures. Default and 40-term sizes are within the allowance. |
-| Alignment on narrow or widely spaced carriers | The eighth-sample search holds only for a reference whose RMS bandwidth about its centroid is at least 28 MHz (*Adaptation engine*, section Accuracy). On one carrier of 80 MHz it missed 36 of 384 delays by more than 1/8 sample, and one 20 MHz carrier is found up to 1.07 samples off or refused (`scripts/gen_align_taps.py --sweep`, `test_align_plans_rtl.py`). On a 100 MHz carrier at 170 MHz a delay of 12.875 is found 1/8 + 0.0009 sample off (`test_fractional_delay[offset-12-0.875]` in `test_align_tolerance.py`, expected failure). The envelope search resolves the fringes of narrow carriers up to about 300 MHz apart (two 20 MHz carriers at -100 and +100 MHz: no delay outside 1/8 sample, review finding A1), but two 20 MHz carriers at -200 and +200 MHz, whose fringes are 1.84 samples apart, were aligned up to 1.91 samples off in 195 of 384 delays without a refusal (`test_far_pair_found_or_refused` in `test_align_tolerance.py`, expected failure). When the lower lag is found for a fraction just above one half, the delay is off by up to 1/4 sample. Dividing each phase's correlation by its own energy would help the narrow cases and is not built. |
+| Alignment on narrow or widely spaced carriers | The eighth-sample search holds only for a reference whose RMS bandwidth about its centroid is at least 28 MHz (*Adaptation engine*, section Accuracy). On one carrier of 80 MHz it missed 36 of 384 delays by more than 1/8 sample, and one 20 MHz carrier is found up to 1.07 samples off or refused (`scripts/gen_align_taps.py --sweep`, `test_align_plans_rtl.py`). On a 100 MHz carrier at 170 MHz a delay of 12.875 is found 1/8 + 0.0009 sample off (`test_fractional_delay[offset-12-0.875]` in `test_align_tolerance.py`, expected failure). The envelope search resolves the fringes of narrow carriers up to about 300 MHz apart (two 20 MHz carriers at -100 and +100 MHz: no delay outside 1/8 sample, review finding A1), but two 20 MHz carriers at -200 and +200 MHz, whose fringes are 1.84 samples apart, were aligned up to 1.91 samples off in 195 of 384 delays without a refusal (`test_far_pair_found_or_refused` in `test_align_tolerance.py`, expected failure). When the lower lag is found for a fraction just above one half, the delay is off by up to 1/4 sample. Dividing each phase's correlation by its own energy would help the narrow cases and is not built. A float model of the specification accepted delays one fringe off, without a refusal, on two 20 MHz carriers at -138.24 and +138.24 MHz (2 to 3 of 384 delays) and at -100 and +100 MHz (5 of 1,536), because nothing bounds the envelope lag's own error (review finding H1). During a trial the envelope check's refusal of a single 20 MHz carrier (25 of 384 delays) counts as divergence and can roll back a good table (H2). |
 | Sequencer and store corner cases | A build's commit is recognized because a slot commit never targets the current half. Build slots delay every requesting branch by one slot (review finding E4). |
 | Slot that starts late not reached in test | A trip or the solver's grown-error outcome in a slot's last clock (`E - 1`) ends the slot as a timeout, where *Job sequencing and adaptation rules*, section Outcomes, gives the event priority and a stop in `X = E + 1`. No stimulus of the tests then makes a slot start late, so `test_late_slot.py` (`BUSY` in clock `X + 1`, and a late slot not charged with a trip cleared before it starts) cannot set up its case. Both cases stay in as expected failures. |
 | Scheduler limits | Decide strobes must be at least two clocks apart (an assertion checks it). The formal proof covers a bound of 4 only, because with the bound free from 0 to 15 abc pdr did not decide the four-branch proof in 25 minutes (800 s of processor time on a loaded machine), nor with the bound free from 0 to 4 in 17 minutes. The proof takes the scheduler alone. The sequencer's decide spacing that it assumes is a concurrent assertion in simulation only. A lowered bound serves overdue branches oldest first. "Within 5%" of a share is read as within 5 percentage points. |
@@ -402,6 +403,8 @@ session, so the reset check runs on each job's netlist instead.
 | Phase sync needs every branch | `NCO_SYNC` has no notion of absolute time, so after a soft reset or retune of one branch the phase relation is restored only by a sync of every branch, which steps the carrier's phase on the branches that kept it (review finding T4). A sync late in a flush (`s >= f - 9`) is not tested. |
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
 | Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. With only the x0 path left unmatched, eqy proved 2,133 of 2,134 partitions (`dv/mutants/eqy/unproved/m019.eqy`). The last one holds the x0 and K0 delays of both copies, about 4,000 state bits, and abc pdr reached frame 38, the depth of the pipeline, without finishing in 40 minutes, far past the 900 s of a mutant run. A proof would need invariants per pipeline stage, which eqy cannot take. The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
-| Repeated code | `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen` (square, root and clamp). The split accumulator, the Newton steps of the reciprocal and reciprocal square root, and the arming of the simulation checks are shared modules (`sdf_split_acc`, `sdf_fp_newton_update`, `sdf_fp_newton_finish`, `sdf_check_arm`). |
-| CI time on two cores | The two-core run is to be measured. The instrumented `make test` was not timed in full, because the shared machine gave its run about a fifth of each of its four cores, and after 40 minutes the coverage builds of `sdf_top` and the one-branch top were still compiling. With the counters the four-branch top compiles to 88 MB of C++ and the one-branch top to 35 MB, so the builds of the one-, two-, three- and four-branch tops and the 40-term top, and the four-branch simulations (closed loop, scheduling, corner and bit-true tests), take most of the test time. The coverage counters add to both. |
+| Repeated code | `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen` (square, root and clamp). The split accumulator, the Newton steps of the reciprocal and reciprocal square root, and the arming of the simulation checks are shared modules (`sdf_split_acc`, `sdf_fp_newton_update`, `sdf_fp_newton_finish`, `sdf_check_arm`). The layout wrapper `syn/pnr/sdf_pnr_ctrl.sv` repeats the wiring of the control testbench top `dv/tests/ctrl/sdf_ctrl_one_branch_tb.sv`. |
+| CI time on two cores | Not measured on two cores, and about 100 min by the processor times, over the 75-minute target. `make test` takes 9,381 processor seconds, most of it in the four-branch simulations and the builds of the one- to four-branch tops with their coverage counters. The four-branch top compiled in one process for 971 s while the other workers waited for it, because Verilator groups the C++ files of a model into as many units as build jobs (`--output-groups`), and `Vtop_vm_classes_0.cpp` held every file of that model. Splitting that unit and sharing the one-branch build among more tests are the next steps. |
+| Cover points counted per statement | The cover properties of `dv/cover` sit in generate loops, and without `--coverage-per-instance` Verilator adds every index into one point, so `make coverage` shows 11 cover statements hit but cannot tell that every outcome code, every buffer step or every sequencer state was reached. |
+| Layout jobs not finished | `make pnr` ran 3 of its 30 jobs clean (`obs_sched`, `comb_nco`, `cfr_alloc`). `coef_bank` failed in clock tree synthesis (detailed placement, DPL-0036), and `dpd_term` was stopped after two hours of detailed routing with 1,304 violations left after the first pass. The other jobs were not run. The layout ran on the RTL of commit 5fa2320, before the NCO sync changed `sdf_comb_nco`. No top-level netlist simulation has been run, because the smallest top with every unit is about 2.5 million cells. |
 | Expected failures catch any exception | The expected failures are strict but do not name the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
