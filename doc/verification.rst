@@ -1110,6 +1110,11 @@ so all results compare bit for bit unless a tolerance is named.
        with the ratio of error to bound reported.
      - built, ``test_solver.py`` (on the RTL at 8, 24 and 40 terms with 1,024
        and 2,048 samples, in the model at every listed size)
+   * - FP32 adder
+     - Sums and differences of every pair of infinite, NaN, zero, largest
+       and subnormal operands, and of 2,000 random finite pairs at close
+       and distant exponents, bit-equal to the engine's arithmetic model.
+     - built, ``test_fp_add.py``
    * - Solver refusals
      - A silent term, a duplicated basis entry, a pivot just below and
        just above ``ENG_PIVOT``, a step just above ``ENG_STEP_LIMIT`` and
