@@ -375,8 +375,8 @@ No netlist simulation of a top that contains every unit has been run. The
 smallest such top is the one-branch build with the engine at `CFG_REDUCED`,
 which is more than 2.5 million cells, because one branch alone is about 2.3
 million cells in `make synth` (module cells times instances). That is too
-large to synthesize flat and simulate at gate level in Icarus in one working
-session, so the reset check runs on each job's netlist instead.
+large to synthesize flat and simulate at gate level in Icarus within the
+flow's limits, so the reset check runs on each job's netlist instead.
 
 ## Known issues
 
