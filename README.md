@@ -169,7 +169,7 @@ eqy reports as passed counts.
 | Fault containment (clipped capture, diverging solve, PA trip on one branch) | other branches bit-identical | every other branch's DAC output identical sample by sample | `make test`, `dv/tests/top_sched/test_contain_*.py` |
 | Mutants killed or proved equivalent | all, at most two waived | 37 killed, 5 proved equivalent, 1 waived (m019), of 43 rows (m022, m036 and m041 left the table because their lines are gone) | `make mutants` in `bash .ci/run` |
 | Line and branch coverage of `rtl/`, cover points | at least 90% of lines and of branches, every cover point hit | lines 97.1%, branches 95.8%, 11 of 11 cover statements hit. By unit (lines, branches): cfr 93.2%, 91.0%; combiner 98.5%, 98.0%; common 82.4%, 80.0%; ctrl 99.0%, 97.5%; dpd 99.3%, 97.1%; engine 97.2%, 96.0%; top 100%, 100% | `make test`, then `make coverage`, in `bash .ci/run` |
-| CI run time, six cores (`taskset -c 0-5`) | about 30 min on eight cores | 2,640 s on commit 97c9c47, 411 checks passed, 0 failed, 9 known-issue tests and 1 waived mutant listed (lint 46 s, test 2,290 s, elab 142 s, formal 70 s, coverage 4 s, mutants about 340 s), with a layout job on the other two cores. The eight-core figure was not measured | `taskset -c 0-5 bash .ci/run` |
+| CI run time, six cores (`taskset -c 0-5`) | about 30 min on eight cores | 2,640 s on commit 97c9c47, 411 checks passed, 0 failed, 9 known-issue tests and 1 waived mutant listed (lint 57 s, test 2,292 s, elab 186 s, formal 70 s, coverage 4 s, mutants 340 s), with a layout job on the other two cores. The eight-core figure was not measured | `taskset -c 0-5 bash .ci/run` |
 | CI run time, pinned to two cores | at most 75 min | not measured. About 100 min estimated from the processor times below, so the target is missed | `taskset -c 0,1 bash .ci/run` |
 | Processor time of the CI targets | lint, test, elab and mutants within about 6,000 s | `make test` 9,381 s (builds 3,338 s, of which the four-branch top 1,761 s, and simulations 6,043 s), mutants at most 2,040 s (340 s on six cores), lint, elab and formal about 250 s of wall time | `make test` (`build/sim/times.log`), `make mutants` |
 
