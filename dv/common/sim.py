@@ -26,6 +26,11 @@ COVERAGE = os.environ.get("SDF_COVERAGE", "")
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 coverage_runs = 0
 
+# Compile the generated C++ at -O1 instead of Verilator's -Os
+# The one-branch top took 176 processor seconds to compile at -O1 against more than 330 s
+# at -Os, and its loop test ran 36 s against 38 s.
+CXX_OPT = "-O1"
+
 # Builds whose tests touch only the signals of the top module
 # Making every internal signal visible to cocotb keeps Verilator from optimizing
 # across the hierarchy, and the top level simulated at half the speed with it.
@@ -34,6 +39,13 @@ PORTS_ONLY = ("sdf_top", "sdf_tb_top")
 
 # Limit the C++ compile jobs too, because parallel test workers each build
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(JOBS)
+
+# Compile the top levels on half the cores, in as many C++ units
+# Verilator joins the model's files into --output-groups units, which default to the build
+# jobs, and the four-branch top's two units of about 36 MB each held up every worker that
+# needed it.
+LARGE_BUILDS = PORTS_ONLY + ("sdf_loop_tb_top",)
+LARGE_JOBS = max(int(JOBS), len(os.sched_getaffinity(0)) // 2)
 
 # Compile the Verilator runtime once for every build through ccache, where the machine has it
 # The runtime takes about 30 processor seconds per build, more than many unit benches.
@@ -50,6 +62,9 @@ def child_seconds():
 
 def note_time(line):
     """Print a build or run time and keep it in build/sim/times.log, because pytest hides the output of passing tests."""
+    test = os.environ.get("PYTEST_CURRENT_TEST", "").rsplit(" ", 1)[0]
+    if test:
+        line += f", for {test}"
     print(line, flush=True)
     TIMES.parent.mkdir(parents=True, exist_ok=True)
     with open(TIMES, "a") as log:
@@ -93,15 +108,17 @@ def ports_control(toplevel):
 class SdfVerilator(cocotb_runner.Verilator):
     """Verilator runner that can drop the blanket --public-flat-rw and set the C++ optimization."""
 
-    def __init__(self, ports_only, optimization):
+    def __init__(self, ports_only, optimization, jobs):
         super().__init__()
         self.ports_only = ports_only
         self.optimization = optimization
+        self.jobs = jobs
 
     def _build_command(self):
         commands = super()._build_command()
         if self.ports_only:
             commands[0] = [argument for argument in commands[0] if argument != "--public-flat-rw"]
+        commands[1][commands[1].index("-j") + 1] = str(self.jobs)
         if self.optimization:
             commands[1].append(f"OPT_FAST={self.optimization}")
         if CCACHE:
@@ -146,13 +163,14 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
     ]
     if COVERAGE:
         build_args += COVERAGE_ARGS
-    optimization = os.environ.get("SDF_CXX_OPT") or ("-O0" if quick_build else "")
+    optimization = os.environ.get("SDF_CXX_OPT") or ("-O0" if quick_build else CXX_OPT)
     key = repr((toplevel, [str(source) for source in sources], sorted((parameters or {}).items()),
                 sorted((defines or {}).items()), build_args, optimization))
     digest = hashlib.sha1(key.encode()).hexdigest()[:12]
     build_dir = ROOT / "build" / "sim" / f"{toplevel}-{digest}"
     build_dir.parent.mkdir(parents=True, exist_ok=True)
-    runner = SdfVerilator(ports_only=not hierarchy, optimization=optimization)
+    jobs = LARGE_JOBS if toplevel in LARGE_BUILDS else int(JOBS)
+    runner = SdfVerilator(ports_only=not hierarchy, optimization=optimization, jobs=jobs)
 
     # Build once per configuration
     wait_start = time.monotonic()
@@ -168,7 +186,7 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
                 build_dir=build_dir,
                 parameters=parameters or {},
                 defines=defines or {},
-                build_args=[*build_args, "--build-jobs", JOBS],
+                build_args=[*build_args, "--build-jobs", str(jobs), "--output-groups", str(jobs)],
                 always=False,
             )
         except Exception as error:
@@ -238,13 +256,19 @@ def run_top(test_module, test_dir, branches, **options):
             parameters={"NUM_BRANCHES": branches}, **options)
 
 
-# Long tests, started ahead of the others, with the builds they need spread over the first few
-# pytest-xdist deals the first files to the workers in turn, so the two largest builds
-# (sdf_top and the one-branch sdf_tb_top) start at once.
+# Long tests, started ahead of the others
+# The first file builds sdf_top and the second the one-branch sdf_tb_top. Unit benches with
+# builds of their own come next, so that on many cores the workers do not sit waiting for
+# sdf_top, and the four-branch tests follow, longest first, to keep both cores of a two-core
+# run busy to the end.
 LONG_TESTS = [
     "dv/tests/top_fixes/test_drive.py",
-    "dv/tests/top_loop/test_loop_closed.py",
     "dv/tests/top_loop/test_loop_sweep.py",
+    "dv/tests/cfr/test_cfr.py",
+    "dv/tests/dpd/test_dpd_reset.py",
+    "dv/tests/engine/test_align_tolerance_rtl.py",
+    "dv/tests/ctrl/test_regfile.py",
+    "dv/tests/cfr_peak/test_cfr_peak.py",
     "dv/tests/top_loop/test_loop_slot_time.py",
     "dv/tests/top_loop/test_loop_gain_drift.py",
     "dv/tests/top_sched/test_contain_trip.py",
@@ -254,16 +278,11 @@ LONG_TESTS = [
     "dv/tests/top_sched/test_engine_resets.py",
     "dv/tests/top_bittrue/test_bittrue_four_branches_dpd.py",
     "dv/tests/top_bittrue/test_bittrue_one_branch.py",
-    "dv/tests/dpd/test_dpd_reset.py",
-    "dv/tests/cfr/test_cfr.py",
     "dv/tests/cfr/test_cfr_detector.py",
     "dv/tests/cfr/test_cfr_meters.py",
     "dv/tests/cfr/test_cfr_gate.py",
     "dv/tests/cfr/test_cfr_slot.py",
-    "dv/tests/engine/test_align_tolerance_rtl.py",
     "dv/tests/top_nr/test_nr_one_branch.py",
-    "dv/tests/ctrl/test_regfile.py",
-    "dv/tests/cfr_peak/test_cfr_peak.py",
     "dv/tests/top_bittrue/test_bittrue_four_branches.py",
     "dv/tests/top_latency/test_latency_four_branches.py",
     "dv/tests/top_bittrue/test_bittrue_four_branches_limits.py",
