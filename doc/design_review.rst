@@ -88,7 +88,7 @@ and the test or run that covers it.
        that branch are refused until software writes coefficients and
        commands a build.
      - Top-level test ``entry_loaded_refused`` (``test_engine_ownership.py``),
-       and the identity build of every closed-loop test (``test_loop_closed.py``).
+       and the identity build of every branch in ``test_drive.py``.
    * - R5
      - A trip at sample 6,000 of an 8,192-sample capture gives an accepted
        solve on a near-zero tail and a hot LUT.
@@ -554,7 +554,7 @@ and the test or run that covers it.
        added after the review, chosen with the model loop, and is not
        reviewed: ``L = min(63, K + 13)``.
      - ``test_lut_builder_smoke.py`` (node limits 0 to 63),
-       ``test_loop_saturation_model.py``, ``test_loop_closed.py`` and
+       ``test_loop_saturation_model.py``, ``test_drive.py`` and
        ``test_loop_gain_drift.py``.
    * - L2
      - After a table has passed its first comparison, a louder signal (a

@@ -846,26 +846,26 @@ scheduler's expected grants come from ``dv/model/sched.py``.
        adjacent-channel leakage, measured by Welch PSD through the PA model,
        by at least 20 dB, on every branch of the four-branch build, with
        2,048-sample captures.
-     - built, ``test_loop_closed.py``. Branches 0 to 3 pass (32.0, 31.0,
-       31.0 and 34.1 dB).
+     - built, ``top_fixes/test_drive.py``, which adapts every branch at
+       full drive (see `Tests of peaks, windows, phase and drive`_). The
+       same claim at a lower drive, one branch per simulation, is no longer
+       run, because it repeated this one on the same build.
    * - Solve against lstsq at the top level
      - The capture of an accepted slot is held and read back over APB, the
        reference builds ``Phi`` and ``e`` bit-true from it, and the
        coefficients read back are bit-true against the model and within the
        accuracy bound of *Adaptation engine* against lstsq.
-     - built, ``test_loop_closed.py`` (last adaptation) and
-       ``test_loop_sweep.py``
+     - built, ``test_loop_sweep.py``, one slot per size and branch count
    * - Sweeps
      - 8 and 24 terms at 2,048 samples, 24 terms at 1,024 and 8,192
        samples, 40 terms in a build with ``CFG.max_basis`` 40, and builds
        with one to four branches, each with an accepted adaptation checked
        against lstsq.
-     - built, ``test_loop_sweep.py``. The two- and three-branch builds run
-       the 24-term point at 1,024 samples, the smallest slot of the sweep,
-       because each build needs one complete slot only. The four-branch
-       point is the last adaptation of ``test_loop_closed.py`` (12 terms,
-       2,048 samples), which is checked bit-true against the model and
-       against lstsq on every branch, so the sweep no longer runs it again.
+     - built, ``test_loop_sweep.py``. The two-, three- and four-branch
+       builds run the 24-term point at 1,024 samples, the smallest slot of
+       the sweep, because each build needs one complete slot only. The
+       four-branch point runs on the shared ``sdf_top`` build and checks the
+       last branch.
    * - Slot time
      - One slot at 24 terms and 8,192-sample captures ends within 147,456
        clocks, measured from the write that starts the grid to the outcome
@@ -1370,7 +1370,7 @@ trip, as expected from their stimulus.
      - ``top_sched/test_engine_refusals.py`` (clipped, low power, invalid
        observation), ``test_engine_trips.py`` (tripped),
        ``test_engine_ownership.py`` (cancelled), ``test_engine_rollback.py``
-       and ``top_loop/test_loop_closed.py`` (OK). The remaining codes are
+       and ``top_fixes/test_drive.py`` (OK). The remaining codes are
        reached only in ``ctrl/test_job_seq.py``, where the testbench plays
        the units, and ``OUTCOME_GAIN_CHANGED`` is not reachable at the top
        level (see the known issues).

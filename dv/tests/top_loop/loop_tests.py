@@ -12,7 +12,6 @@ from tb.bench import resolved, unpack_words
 from loop_model import CARRIER_RMS, CHECK_LAMBDA, LOOP_BASIS_COUNT, check_step, measure_aclr, rebuild
 from loop_run import ACLR_SAMPLES, EXPECTED_LAG, OUTCOMES, POLL_CLOCKS, LoopTop
 
-ADAPTATIONS = 10
 MAX_SLOTS = 16
 ACLR_GAIN_DB = 20.0
 SLOT_LIMIT = 147456
@@ -143,76 +142,6 @@ def sweep_test(basis_count, capture_length):
 for _terms, _length in ((8, 2048), (24, 2048), (40, 2048), (24, 1024), (24, 8192)):
     _name, _test = sweep_test(_terms, _length)
     globals()[_name] = _test
-
-
-def closed_loop_test(branch):
-    async def run(dut):
-        started = time.monotonic()
-        branches = branch_count(dut)
-        top = LoopTop(dut, branches, period=LOOP_PERIOD)
-        await top.start()
-        slot_length = await top.program(basis_count=LOOP_BASIS_COUNT, capture_length=2048, lam=0.0,
-                                        slot_length=LOOP_SLOT)
-        await top.load_identity(branch)
-        await top.build(branch)
-        await ClockCycles(dut.clk, 300)
-        first = await top.aclr(branch)
-        dut._log.info(f"branch {branch}: identity coefficients, {first}")
-
-        # Adapt until ten slots are accepted, holding the capture of the last one
-        _, count = await top.outcome(branch)
-        await top.enable(branch)
-        results = []
-        failures = []
-        slots = 0
-        while len(results) < ADAPTATIONS and slots < MAX_SLOTS:
-            readback = await top.wait_outcome(branch, count, timeout=2 * slot_length + 20000)
-            count = readback.count
-            slots += 1
-            nerr = float(fp32.from_bits(readback.nerr))
-            if readback.code != engine.OUTCOME_OK:
-                dut._log.info(f"branch {branch} slot {slots}: {OUTCOMES[readback.code]}, "
-                              f"normalized error {nerr:.3g}")
-                buffer = await top.held_buffer(branch)
-                if buffer is not None:
-                    await top.free(buffer)
-                continue
-            last = len(results) == ADAPTATIONS - 1
-            if last:
-                await top.enable(branch, False)
-            await ClockCycles(dut.clk, 200)
-            measured = await top.aclr(branch)
-            results.append(measured)
-            dut._log.info(f"branch {branch} slot {slots}: adaptation {len(results)}, delay "
-                          f"{readback.delay_eighths / 8} samples, normalized error {nerr:.3g}, {measured}")
-            if last:
-                current = await top.read_coefficients(branch, LOOP_BASIS_COUNT)
-                previous = await top.read_coefficients(branch, LOOP_BASIS_COUNT, previous=True)
-                failures, _ = await check_accepted_slot(top, branch, readback, previous, current)
-            elif len(results) == ADAPTATIONS - 1:
-                await top.write_engine("ENG_CAP_HOLD", 1)
-        await top.enable(branch, False)
-
-        # Report the ACLR per adaptation
-        table = ", ".join(f"{a.worst_db:.1f}" for a in results)
-        dut._log.info(f"branch {branch}: ACLR {first.worst_db:.1f} dBc before, then {table} dBc, "
-                      f"{slots} slots, {top.bench.clock} clocks in {time.monotonic() - started:.0f} s")
-        assert len(results) == ADAPTATIONS, f"branch {branch}: {len(results)} adaptations in {slots} slots"
-        gain = first.worst_db - results[-1].worst_db
-        assert gain >= ACLR_GAIN_DB, f"branch {branch}: ACLR lowered by {gain:.1f} dB"
-        assert not failures, "; ".join(failures)
-    run.__name__ = run.__qualname__ = f"closed_loop_branch_{branch}"
-    run.__doc__ = (f"Ten adaptations lower the ACLR of branch {branch} by at least 20 dB, and the last one "
-                   f"matches lstsq.")
-    return run.__name__, cocotb.test()(run)
-
-
-for _branch in range(4):
-    _name, _test = closed_loop_test(_branch)
-    globals()[_name] = _test
-
-# Drop the loop names, because cocotb would find the last test under _test as well and run it twice
-del _name, _test
 
 
 @cocotb.test()

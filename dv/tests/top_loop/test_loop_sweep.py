@@ -23,8 +23,9 @@ def test_loop_sweep_40_terms():
         hierarchy=False, quick_build=True)
 
 
-# Four branches are checked against lstsq by the last adaptation of test_loop_closed.py
-@pytest.mark.parametrize("branches", [2, 3])
+# The four-branch point runs on the shared default build, so it keeps the optimized compile
+@pytest.mark.parametrize("branches", [2, 3, 4])
 def test_loop_sweep_branches(branches):
-    from common.sim import run_top
-    run_top("loop_tests", HERE, branches, testcase="sweep_24_terms_1024_samples", quick_build=True)
+    from common.sim import DEFAULT_BRANCHES, run_top
+    run_top("loop_tests", HERE, branches, testcase="sweep_24_terms_1024_samples",
+            quick_build=branches != DEFAULT_BRANCHES)
