@@ -275,8 +275,10 @@ def main():
                 print(f"mutants_run: baseline {test}: {baseline[test]} in {seconds_of[test]:.0f} s",
                       flush=True)
 
-        # Start the longest tests first
-        order = sorted(rows, key=lambda row: -seconds_of.get(row["test"], 0))
+        # Start the equivalence proofs first, then the longest tests
+        # A proof takes several minutes, longer than any test, so left to the end it runs alone.
+        order = sorted(rows, key=lambda row: (not (PROOFS / f"{row['id']}.eqy").exists(),
+                                              -seconds_of.get(row["test"], 0)))
         print(f"mutants_run: running {len(rows)} mutants, {args.jobs} at once", flush=True)
         futures = {row["id"]: pool.submit(run_row, row, args, baseline) for row in order}
         outcomes = {row["id"]: futures[row["id"]].result() for row in rows}
