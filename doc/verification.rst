@@ -98,12 +98,26 @@ Verilator from optimizing. With the whole hierarchy visible, the simulation of
 
 With the coverage counters the four-branch top compiles to about 88 MB of
 C++ and the one-branch top to about 35 MB, and the compile of a top level
-costs more processor time than most simulations on it. The two- and three-branch
-builds and the 40-term build each run one sweep point, so they pass
-``quick_build=True`` and compile the model without C++ optimization. The
-Verilator runtime is the same in every build and takes about 30 processor
-seconds to compile, so when ``ccache`` is on the path every build after the
-first takes it from ``build/ccache``. ``.ci/run`` installs ``ccache``.
+costs more processor time than most simulations on it. Every build therefore
+compiles the generated C++ at ``-O1`` instead of Verilator's ``-Os``
+(``CXX_OPT`` in ``dv/common/sim.py``). On the one-branch top with counters
+the compile took 176 processor seconds at ``-O1`` against more than 330 s at
+``-Os``, and the 8-term sweep slot ran in 36 s against 38 s. The two- and
+three-branch builds and the 40-term build each run one sweep point, so they
+pass ``quick_build=True`` and compile the model without C++ optimization,
+which costs about 3.5 times the simulation time of ``-O1``. The Verilator
+runtime is the same in every build and takes about 30 processor seconds to
+compile, so when ``ccache`` is on the path every build after the first takes
+it from ``build/ccache``. ``.ci/run`` installs ``ccache``.
+
+Verilator joins the C++ files of a model into ``--output-groups`` units, one
+per build job by default, and a worker that needs a build waits while another
+compiles it. The top levels (``sdf_top``, ``sdf_tb_top`` and
+``sdf_loop_tb_top``) are therefore compiled with half the cores of the run as
+build jobs and in as many units, and every other build with
+``SDF_SIM_JOBS`` jobs (2 in ``make test``). Every build and every simulation
+adds a line to ``build/sim/times.log`` with its wall time, its processor
+time and the pytest test that started it.
 
 .. list-table::
    :header-rows: 1
