@@ -113,9 +113,9 @@ it from ``build/ccache``. ``.ci/run`` installs ``ccache``.
 Verilator joins the C++ files of a model into ``--output-groups`` units, one
 per build job by default, and a worker that needs a build waits while another
 compiles it. The top levels (``sdf_top``, ``sdf_tb_top`` and
-``sdf_loop_tb_top``) are therefore compiled with half the cores of the run as
-build jobs and in as many units, and every other build with
-``SDF_SIM_JOBS`` jobs (2 in ``make test``). Every build and every simulation
+``sdf_loop_tb_top``) are therefore compiled with one build job for every two
+cores of the run, but no fewer than ``SDF_SIM_JOBS``, and in as many units.
+Every other build uses ``SDF_SIM_JOBS`` jobs (2 in ``make test``). Every build and every simulation
 adds a line to ``build/sim/times.log`` with its wall time, its processor
 time and the pytest test that started it.
 
