@@ -100,9 +100,11 @@ With the coverage counters the four-branch top compiles to about 88 MB of
 C++ and the one-branch top to about 35 MB, and the compile of a top level
 costs more processor time than most simulations on it. Every build therefore
 compiles the generated C++ at ``-O1`` instead of Verilator's ``-Os``
-(``CXX_OPT`` in ``dv/common/sim.py``). On the one-branch top with counters
-the compile took 176 processor seconds at ``-O1`` against more than 330 s at
-``-Os``, and the 8-term sweep slot ran in 36 s against 38 s. The two- and
+(``CXX_OPT`` in ``dv/common/sim.py``). With counters the four-branch top
+compiled in 421 processor seconds at ``-O1`` in four units against 1,716 s at
+``-Os`` in two, and the one-branch top in 176 s against more than 330 s. The
+8-term sweep slot on the one-branch top ran in 36 s at ``-O1`` against 38 s
+at ``-Os``. The two- and
 three-branch builds and the 40-term build each run one sweep point, so they
 pass ``quick_build=True`` and compile the model without C++ optimization,
 which costs about 3.5 times the simulation time of ``-O1``. The Verilator
@@ -115,9 +117,9 @@ per build job by default, and a worker that needs a build waits while another
 compiles it. The top levels (``sdf_top``, ``sdf_tb_top`` and
 ``sdf_loop_tb_top``) are therefore compiled with one build job for every two
 cores of the run, but no fewer than ``SDF_SIM_JOBS``, and in as many units.
-Every other build uses ``SDF_SIM_JOBS`` jobs (2 in ``make test``). Every build and every simulation
-adds a line to ``build/sim/times.log`` with its wall time, its processor
-time and the pytest test that started it.
+Every other build uses ``SDF_SIM_JOBS`` jobs (2 in ``make test``). Every
+build and every simulation adds a line to ``build/sim/times.log`` with its
+wall time, its processor time and the pytest test that started it.
 
 .. list-table::
    :header-rows: 1
@@ -1018,8 +1020,9 @@ dv/tests/top_fixes``.
        service, and four later adaptations bring its ACLR 20 dB below the
        identity ACLR of the louder signal, computed from the model's
        composite.
-     - built, not run with the alignment and LUT builder of this design. A
-       run takes about 1.34 million clocks.
+     - passing in the six-core CI run on commit 97c9c47. A run takes about
+       1.34 million clocks. It also keeps the convergence claim of the test
+       plan for every branch.
    * - ``test_sync_model.py``
      - The frame and clock forms of the combiner model agree on a sync in
        traffic, in the first clock after ``clear`` and during ``clear``.
