@@ -27,8 +27,8 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 coverage_runs = 0
 
 # Compile the generated C++ at -O1 instead of Verilator's -Os
-# The one-branch top took 176 processor seconds to compile at -O1 against more than 330 s
-# at -Os, and its loop test ran 36 s against 38 s.
+# The four-branch top with coverage counters compiled in 421 processor seconds at -O1
+# against 1,716 s at -Os, and a one-branch loop test ran 36 s against 38 s.
 CXX_OPT = "-O1"
 
 # Builds whose tests touch only the signals of the top module
