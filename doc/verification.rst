@@ -98,12 +98,28 @@ Verilator from optimizing. With the whole hierarchy visible, the simulation of
 
 With the coverage counters the four-branch top compiles to about 88 MB of
 C++ and the one-branch top to about 35 MB, and the compile of a top level
-costs more processor time than most simulations on it. The two- and three-branch
-builds and the 40-term build each run one sweep point, so they pass
-``quick_build=True`` and compile the model without C++ optimization. The
-Verilator runtime is the same in every build and takes about 30 processor
-seconds to compile, so when ``ccache`` is on the path every build after the
-first takes it from ``build/ccache``. ``.ci/run`` installs ``ccache``.
+costs more processor time than most simulations on it. Every build therefore
+compiles the generated C++ at ``-O1`` instead of Verilator's ``-Os``
+(``CXX_OPT`` in ``dv/common/sim.py``). With counters the four-branch top
+compiled in 421 processor seconds at ``-O1`` in four units against 1,716 s at
+``-Os`` in two, and the one-branch top in 176 s against more than 330 s. The
+8-term sweep slot on the one-branch top ran in 36 s at ``-O1`` against 38 s
+at ``-Os``. The two- and
+three-branch builds and the 40-term build each run one sweep point, so they
+pass ``quick_build=True`` and compile the model without C++ optimization,
+which costs about 3.5 times the simulation time of ``-O1``. The Verilator
+runtime is the same in every build and takes about 30 processor seconds to
+compile, so when ``ccache`` is on the path every build after the first takes
+it from ``build/ccache``. ``.ci/run`` installs ``ccache``.
+
+Verilator joins the C++ files of a model into ``--output-groups`` units, one
+per build job by default, and a worker that needs a build waits while another
+compiles it. The top levels (``sdf_top``, ``sdf_tb_top`` and
+``sdf_loop_tb_top``) are therefore compiled with one build job for every two
+cores of the run, but no fewer than ``SDF_SIM_JOBS``, and in as many units.
+Every other build uses ``SDF_SIM_JOBS`` jobs (2 in ``make test``). Every
+build and every simulation adds a line to ``build/sim/times.log`` with its
+wall time, its processor time and the pytest test that started it.
 
 .. list-table::
    :header-rows: 1
@@ -846,26 +862,26 @@ scheduler's expected grants come from ``dv/model/sched.py``.
        adjacent-channel leakage, measured by Welch PSD through the PA model,
        by at least 20 dB, on every branch of the four-branch build, with
        2,048-sample captures.
-     - built, ``test_loop_closed.py``. Branches 0 to 3 pass (32.0, 31.0,
-       31.0 and 34.1 dB).
+     - built, ``top_fixes/test_drive.py``, which adapts every branch at
+       full drive (see `Tests of peaks, windows, phase and drive`_). The
+       same claim at a lower drive, one branch per simulation, is no longer
+       run, because it repeated this one on the same build.
    * - Solve against lstsq at the top level
      - The capture of an accepted slot is held and read back over APB, the
        reference builds ``Phi`` and ``e`` bit-true from it, and the
        coefficients read back are bit-true against the model and within the
        accuracy bound of *Adaptation engine* against lstsq.
-     - built, ``test_loop_closed.py`` (last adaptation) and
-       ``test_loop_sweep.py``
+     - built, ``test_loop_sweep.py``, one slot per size and branch count
    * - Sweeps
      - 8 and 24 terms at 2,048 samples, 24 terms at 1,024 and 8,192
        samples, 40 terms in a build with ``CFG.max_basis`` 40, and builds
        with one to four branches, each with an accepted adaptation checked
        against lstsq.
-     - built, ``test_loop_sweep.py``. The two- and three-branch builds run
-       the 24-term point at 1,024 samples, the smallest slot of the sweep,
-       because each build needs one complete slot only. The four-branch
-       point is the last adaptation of ``test_loop_closed.py`` (12 terms,
-       2,048 samples), which is checked bit-true against the model and
-       against lstsq on every branch, so the sweep no longer runs it again.
+     - built, ``test_loop_sweep.py``. The two-, three- and four-branch
+       builds run the 24-term point at 1,024 samples, the smallest slot of
+       the sweep, because each build needs one complete slot only. The
+       four-branch point runs on the shared ``sdf_top`` build and checks the
+       last branch.
    * - Slot time
      - One slot at 24 terms and 8,192-sample captures ends within 147,456
        clocks, measured from the write that starts the grid to the outcome
@@ -1004,8 +1020,9 @@ dv/tests/top_fixes``.
        service, and four later adaptations bring its ACLR 20 dB below the
        identity ACLR of the louder signal, computed from the model's
        composite.
-     - built, not run with the alignment and LUT builder of this design. A
-       run takes about 1.34 million clocks.
+     - passing in the six-core CI run on commit 97c9c47. A run takes about
+       1.34 million clocks. It also keeps the convergence claim of the test
+       plan for every branch.
    * - ``test_sync_model.py``
      - The frame and clock forms of the combiner model agree on a sync in
        traffic, in the first clock after ``clear`` and during ``clear``.
@@ -1370,7 +1387,7 @@ trip, as expected from their stimulus.
      - ``top_sched/test_engine_refusals.py`` (clipped, low power, invalid
        observation), ``test_engine_trips.py`` (tripped),
        ``test_engine_ownership.py`` (cancelled), ``test_engine_rollback.py``
-       and ``top_loop/test_loop_closed.py`` (OK). The remaining codes are
+       and ``top_fixes/test_drive.py`` (OK). The remaining codes are
        reached only in ``ctrl/test_job_seq.py``, where the testbench plays
        the units, and ``OUTCOME_GAIN_CHANGED`` is not reachable at the top
        level (see the known issues).
