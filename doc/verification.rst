@@ -1182,6 +1182,13 @@ proof starts in reset and lets ``rst_n`` fall again in any later clock. The
 RAMs are replaced by the stand-ins in ``dv/formal/common``, whose read words
 are free, because every property here concerns addresses and control.
 
+Some proofs cut registers whose values the property does not depend on, with
+the Yosys ``cutpoint`` command in the proof script. A cut register takes a
+free value in every clock, so the proof covers every value that the register
+can take and holds for the design as built. Where the property needs a little
+of the cut register's behaviour, the harness assumes exactly that much, and
+the table names it.
+
 Each proof is written once more as concurrent SVA in the RTL, so that the
 same property is checked in every simulation of ``make test``.
 
@@ -1214,12 +1221,17 @@ same property is checked in every simulation of ``make test``.
      - no swap or rollback while the bank is busy, which the register file
        refuses
    * - Every requesting branch is served within its bound
-     - ``sdf_obs_sched``, four branches, bound 4 (``dv/formal/sched``)
-     - A requesting branch is granted by its fourth requesting decision.
-       Every decide is answered three clocks later, with a grant exactly
-       when a branch requests, and only to one that does.
+     - ``sdf_obs_sched``, four branches, every bound from 0 to 15
+       (``dv/formal/sched``)
+     - A requesting branch is granted by its ``B``-th requesting decision,
+       where ``B`` is the bound of that decision (1 for 0). Every decide is
+       answered three clocks later, with a grant exactly when a branch
+       requests, and only to one that does.
      - decides at least two clocks apart, which ``sdf_job_seq`` asserts in
-       simulation
+       simulation. The bound is never lowered and at most ``B`` branches
+       request at a decision, the conditions of *Observation scheduler*,
+       section Deadlines and the bound. The credits are cut, because the
+       deadline override alone keeps the bound.
    * - A capture is never overwritten before it is consumed
      - ``sdf_job_seq`` and ``sdf_capture``, two branches, ``max_capture``
        1,024 (``dv/formal/engine``, ``PROVE_CAPTURE``)
@@ -1231,15 +1243,24 @@ same property is checked in every simulation of ``make test``.
      - every decide is answered three clocks later with a grant to a
        requesting branch, a host free is a retire of a held buffer in a
        clock the sequencer leaves idle, and a build is asked only for a
-       branch the engine does not own
-   * - Every slot ends in exactly one outcome record
+       branch the engine does not own. The capture word counters, the settle
+       and slot counters and the latched capture length are cut, so every
+       capture length, settle time and slot length is covered.
+   * - Every granted slot ends in exactly one outcome record
      - as above (``PROVE_RECORD``)
-     - An adaptation slot starts only for the branch of the latest grant
-       and a build slot only for a branch that asked for a build. Every
-       record belongs to the running slot of its branch, the first one
-       closes it, and no slot ends without one. Decides never come in
-       consecutive clocks.
-     - as above
+     - A grant never arrives while an earlier grant waits to be taken up.
+       An adaptation slot starts only for the branch of the waiting or
+       present grant, and a build slot only for a branch that asked for a
+       build. Every record belongs to the running slot of its branch, the
+       first one closes it, and no slot ends without one. Decides never come
+       in consecutive clocks.
+     - as above, except that the slot counter is not free. The harness lets
+       it count down from any length of 256 clocks or more, which holds
+       every length that ``ENG_SLOT_LEN`` gives. ``swap_busy`` rises only in
+       the clock after a bank command or on a branch that the engine does
+       not own, which the register file ensures, and the solver ends a store
+       commit or rollback within 64 clocks (*Job sequencing and adaptation
+       rules*, section Readback and events, gives about 44 and 2).
 
 The engine harness replaces the capture checks with a stand-in whose finish
 strobe and outcome are free, so that any capture result is covered, and the
@@ -1248,11 +1269,8 @@ the scheduler, the alignment, accumulator, solver and builder are not in the
 engine harness. Their answers and ``swap_busy`` are free inputs, which covers
 every timing they can have.
 
-The allocator, bank and scheduler proofs are in ``FORMAL_PROOFS``. The two
-engine proofs are not, because abc pdr did not decide them (see the results
-below), and their properties are checked by the concurrent assertions of
-``sdf_capture`` and ``sdf_job_seq`` in simulation only. You can run one with
-``sby -f -d build/formal/sdf_engine_capture
+Every proof of this table is in ``FORMAL_PROOFS``. You can run one alone
+with ``sby -f -d build/formal/sdf_engine_capture
 dv/formal/engine/sdf_engine_capture.sby`` from the repository root.
 
 Proof results
