@@ -49,7 +49,8 @@ SYNTH_DIR := $(BUILD)/synth
 # Formal proofs, each with a time limit in seconds
 FORMAL_PROOFS := dv/formal/sched/sdf_obs_sched.sby \
   dv/formal/alloc/sdf_cfr_alloc.sby dv/formal/alloc/sdf_cfr_alloc_cover.sby \
-  dv/formal/bank/sdf_coef_bank.sby dv/formal/bank/sdf_coef_bank_cover.sby
+  dv/formal/bank/sdf_coef_bank.sby dv/formal/bank/sdf_coef_bank_cover.sby \
+  dv/formal/engine/sdf_engine_capture.sby
 FORMAL_TIMEOUT ?= 1200
 FORMAL_DIR := $(BUILD)/formal
 

@@ -29,7 +29,8 @@ module sdf_engine_ctrl_formal #(
     input sdf_pkg::cap_rd_req_t                                       rd_req,
     input sdf_pkg::mem_req_t                                          cap_host_req,
     input logic                                                       host_free,
-    input logic                                                       host_free_buffer
+    input logic                                                       host_free_buffer,
+    input logic                                                       slot_shorten
 );
 
   import sdf_pkg::*;
@@ -190,7 +191,21 @@ module sdf_engine_ctrl_formal #(
   // Keep every buffer that ended its capture until it is released
   logic [1:0] kept;
   logic [1:0] released_once;
+  logic [1:0] kept_now;
+  logic [1:0] released_now;
   cap_state_e [1:0] state_last;
+
+  // Take a capture end first, because a retire can meet it in the same clock
+  always_comb begin
+    for (int unsigned index = 0; index < 2; index++) begin
+      kept_now[index] = kept[index];
+      released_now[index] = released_once[index];
+      if (state_last[index] == CAP_FILLING && evt.cap_stat.state[index] != CAP_FILLING) begin
+        kept_now[index] = evt.cap_stat.state[index] != CAP_FREE;
+        released_now[index] = evt.cap_stat.state[index] == CAP_HELD;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,11 +215,10 @@ module sdf_engine_ctrl_formal #(
     end else begin
       state_last <= evt.cap_stat.state;
       for (int unsigned index = 0; index < 2; index++) begin
-        if (state_last[index] == CAP_FILLING && evt.cap_stat.state[index] != CAP_FILLING) begin
-          kept[index] <= evt.cap_stat.state[index] != CAP_FREE;
-          released_once[index] <= evt.cap_stat.state[index] == CAP_HELD;
-        end else if (kept[index] && cap_ctrl.retire && cap_ctrl.buffer == index) begin
-          if (released_once[index] || !cap_cfg.hold) begin
+        kept[index] <= kept_now[index];
+        released_once[index] <= released_now[index];
+        if (kept_now[index] && cap_ctrl.retire && cap_ctrl.buffer == index) begin
+          if (released_now[index] || !cap_cfg.hold) begin
             kept[index] <= 1'b0;
             released_once[index] <= 1'b0;
           end else begin
@@ -244,21 +258,122 @@ module sdf_engine_ctrl_formal #(
 `endif
 
 `ifdef PROVE_RECORD
+  // Count the slot clocks with four abstract values
+  localparam int unsigned MIN_SLOT_LEN = 256;
+  localparam int unsigned SOLVER_STORE_CLOCKS = 64;
+
+  typedef enum logic [1:0] {
+    LEFT_NONE,
+    LEFT_ONE,
+    LEFT_TWO,
+    LEFT_MANY
+  } slot_left_e;
+
+  slot_left_e slot_left_abstract;
+  logic [7:0] slot_age;
+
+  // The proof script cuts slot_left. These assumptions let it count down from any length of
+  // MIN_SLOT_LEN clocks or more, which holds every length that the register accepts.
+  always_comb begin
+    if (rst_n && started) begin
+      unique case (slot_left_abstract)
+        LEFT_NONE: assume (u_seq.u_grid.slot_left == '0);
+        LEFT_ONE:  assume (u_seq.u_grid.slot_left == SLOT_LEN_W'(1));
+        LEFT_TWO:  assume (u_seq.u_grid.slot_left == SLOT_LEN_W'(2));
+        default:   assume (u_seq.u_grid.slot_left > SLOT_LEN_W'(2));
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_left_abstract <= LEFT_NONE;
+      slot_age <= '0;
+    end else if (u_seq.u_grid.boundary_next) begin
+      slot_left_abstract <= LEFT_MANY;
+      slot_age <= 8'd1;
+    end else if (u_seq.u_grid.grid_on && !u_seq.u_grid.slot_last) begin
+      if (slot_age != '1) slot_age <= slot_age + 1'b1;
+      unique case (slot_left_abstract)
+        LEFT_MANY: begin
+          if (slot_shorten && 32'(slot_age) >= MIN_SLOT_LEN - 3) slot_left_abstract <= LEFT_TWO;
+        end
+        LEFT_TWO: slot_left_abstract <= LEFT_ONE;
+        default:  slot_left_abstract <= LEFT_NONE;
+      endcase
+    end
+  end
+
+  // Raise swap_busy only after a bank command or on a branch the engine does not own
+  logic [NB-1:0] swap_busy_last;
+  logic [NB-1:0] bank_command_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swap_busy_last <= '0;
+      bank_command_last <= '0;
+    end else begin
+      swap_busy_last <= swap_busy;
+      for (int unsigned index = 0; index < NB; index++) begin
+        bank_command_last[index] <= bank_cmd[index] != '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned index = 0; index < NB; index++) begin
+      if (rst_n && started && swap_busy[index] && !swap_busy_last[index]) begin
+        assume (bank_command_last[index] || !own_last[index]);
+      end
+    end
+  end
+
+  // Answer a store commit or rollback of the solver within SOLVER_STORE_CLOCKS
+  logic store_running;
+  logic [5:0] store_clocks;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_running <= 1'b0;
+      store_clocks <= '0;
+    end else if (cmd.solver.start) begin
+      store_running <= cmd.solver.op inside {OP_COMMIT, OP_ROLLBACK};
+      store_clocks <= '0;
+    end else if (solver_done.done || cmd.solver.cancel) begin
+      store_running <= 1'b0;
+    end else if (store_running) begin
+      store_clocks <= store_clocks + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && started && store_running && 32'(store_clocks) == SOLVER_STORE_CLOCKS - 1) begin
+      assume (solver_done.done);
+    end
+  end
+
   // Follow every grant to its slot and every slot to its record
   logic waiting;
   logic [BRANCH_INDEX_W-1:0] waiting_branch;
   logic [NB-1:0] slot_open;
   logic [NB-1:0] build_open;
   logic [NB-1:0] build_asked;
-  logic busy_last;
   logic decide_last;
+  logic stopping;
+  logic stop_last;
+  logic grant;
   logic slot_start;
-  logic slot_end;
+  logic start_build;
+  logic [BRANCH_INDEX_W-1:0] start_branch;
   logic build_slot;
 
-  assign slot_start = slot_stat.busy && !busy_last;
-  assign slot_end   = !slot_stat.busy && busy_last;
-  assign build_slot = u_seq.build_mode;
+  // Take the slot starts from the sequencer, because a slot can follow the one before it
+  // with busy held high
+  assign grant        = evt.sched.valid && evt.sched.grant;
+  assign slot_start   = u_seq.pickup_adapt || u_seq.pickup_build;
+  assign start_build  = u_seq.pickup_build;
+  assign start_branch = u_seq.pickup_branch;
+  assign build_slot   = u_seq.build_mode;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -267,21 +382,23 @@ module sdf_engine_ctrl_formal #(
       slot_open <= '0;
       build_open <= '0;
       build_asked <= '0;
-      busy_last <= 1'b0;
       decide_last <= 1'b0;
+      stopping <= 1'b0;
+      stop_last <= 1'b0;
     end else begin
-      busy_last   <= slot_stat.busy;
       decide_last <= cmd.sched.decide;
-      if (evt.sched.valid && evt.sched.grant) begin
+      stopping    <= u_seq.go_stop;
+      stop_last   <= stopping;
+      if (slot_start && !start_build) begin
+        waiting <= 1'b0;
+      end else if (grant) begin
         waiting <= 1'b1;
         waiting_branch <= evt.sched.branch;
-      end else if (slot_start && !build_slot) begin
-        waiting <= 1'b0;
       end
       for (int unsigned index = 0; index < NB; index++) begin
         if (build_request[index]) build_asked[index] <= 1'b1;
-        if (slot_start && 32'(slot_stat.branch) == index) begin
-          if (build_slot) begin
+        if (slot_start && 32'(start_branch) == index) begin
+          if (start_build) begin
             build_open[index]  <= 1'b1;
             build_asked[index] <= 1'b0;
           end else begin
@@ -300,17 +417,20 @@ module sdf_engine_ctrl_formal #(
   always_comb begin
     if (rst_n && started) begin
       if (cmd.sched.decide) assert (!decide_last);
-      if (slot_start && !build_slot) assert (waiting && slot_stat.branch == waiting_branch);
-      if (slot_start && build_slot) assert (build_asked[slot_stat.branch]);
+      if (grant) assert (!waiting);
+      if (slot_start && !start_build) begin
+        assert (waiting ? start_branch == waiting_branch : grant && start_branch == evt.sched.branch);
+      end
+      if (slot_start && start_build) assert (build_asked[start_branch]);
       for (int unsigned index = 0; index < NB; index++) begin
-        if (slot_start && 32'(slot_stat.branch) == index) begin
+        if (slot_start && 32'(start_branch) == index) begin
           assert (!slot_open[index] && !build_open[index]);
         end
         if (branch_evt[index].outcome) begin
           assert (slot_stat.busy && 32'(slot_stat.branch) == index);
           assert (build_slot ? build_open[index] : slot_open[index]);
         end
-        if (slot_end) assert (!slot_open[index] && !build_open[index]);
+        if (stop_last) assert (!slot_open[index] && !build_open[index]);
       end
     end
   end
@@ -319,7 +439,7 @@ module sdf_engine_ctrl_formal #(
   always_comb begin
     if (rst_n && started) begin
       cover (branch_evt[0].outcome && branch_evt[0].rollback);
-      cover (slot_start && build_slot && waiting);
+      cover (slot_start && start_build && waiting);
     end
   end
 `endif

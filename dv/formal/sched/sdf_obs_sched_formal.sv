@@ -5,20 +5,27 @@ module sdf_obs_sched_formal (
     input logic                                                    rst_n,
     input logic                                                    decide,
     input logic [sdf_pkg::MAX_BRANCHES-1:0]                        request,
-    input logic [sdf_pkg::MAX_BRANCHES-1:0][sdf_pkg::WEIGHT_W-1:0] weight
+    input logic [sdf_pkg::MAX_BRANCHES-1:0][sdf_pkg::WEIGHT_W-1:0] weight,
+    input logic [     sdf_pkg::BOUND_W-1:0]                        bound
 );
 
   import sdf_pkg::*;
 
-  localparam int unsigned BOUND = 4;
-  localparam int unsigned WAIT_W = 3;
   localparam int unsigned LATENCY = 3;
+  localparam int unsigned COUNT_W = $clog2(MAX_BRANCHES + 1);
+
+  typedef logic [BOUND_W-1:0] bound_t;
 
   sched_req_t req;
   sched_rsp_t rsp;
   logic [LATENCY-1:0] decide_delay;
   logic [LATENCY-1:0][MAX_BRANCHES-1:0] request_delay;
-  logic [MAX_BRANCHES-1:0][WAIT_W-1:0] wait_count;
+  bound_t [LATENCY-1:0] bound_delay;
+  bound_t bound_effective;
+  bound_t bound_last;
+  bound_t bound_answered;
+  logic [COUNT_W-1:0] request_count;
+  logic [MAX_BRANCHES-1:0][BOUND_W-1:0] wait_count;
   logic [MAX_BRANCHES-1:0] request_answered;
   logic started = 1'b0;
 
@@ -31,7 +38,7 @@ module sdf_obs_sched_formal (
       .clk   (clk),
       .rst_n (rst_n),
       .weight(weight),
-      .bound (BOUND_W'(BOUND)),
+      .bound (bound),
       .req   (req),
       .rsp   (rsp)
   );
@@ -48,18 +55,44 @@ module sdf_obs_sched_formal (
     if (rst_n && decide_delay[0]) assume (!decide);
   end
 
+  // Raise the bound at will, never lower it, and keep the requests within it
+  assign bound_effective = bound == '0 ? bound_t'(1) : bound;
+
+  always_comb begin
+    request_count = '0;
+    for (int i = 0; i < MAX_BRANCHES; i++) request_count += COUNT_W'(request[i]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_last <= '0;
+    end else if (decide) begin
+      bound_last <= bound_effective;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && decide) begin
+      assume (bound_effective >= bound_last);
+      assume (32'(request_count) <= 32'(bound_effective));
+    end
+  end
+
   // Follow each decide to its answer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decide_delay  <= '0;
       request_delay <= '0;
+      bound_delay   <= '0;
     end else begin
       decide_delay  <= {decide_delay[LATENCY-2:0], decide};
       request_delay <= {request_delay[LATENCY-2:0], request};
+      bound_delay   <= {bound_delay[LATENCY-2:0], bound_effective};
     end
   end
 
   assign request_answered = request_delay[LATENCY-1];
+  assign bound_answered   = bound_delay[LATENCY-1];
 
   // Count the decisions each branch waits
   always_ff @(posedge clk or negedge rst_n) begin
@@ -80,7 +113,7 @@ module sdf_obs_sched_formal (
       if (rsp.valid && rsp.grant) assert (request_answered[rsp.branch]);
       if (rsp.valid && request_answered != '0) assert (rsp.grant);
       for (int i = 0; i < MAX_BRANCHES; i++) begin
-        if (rsp.valid && request_answered[i] && 32'(wait_count[i]) >= BOUND - 1) begin
+        if (rsp.valid && request_answered[i] && 32'(wait_count[i]) + 1 >= 32'(bound_answered)) begin
           assert (rsp.grant && 32'(rsp.branch) == i);
         end
       end
