@@ -9,15 +9,24 @@ module sdf_alloc_cover (
     input logic take
 );
 
-  // Find more peaks of a group than generators, in one span
-  for (genvar group = 0; group < sdf_pkg::NUM_GROUPS; group++) begin : g_group
-    c_no_generator :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        request && request_owner == 1'(group) && !found);
+  localparam int unsigned GROUPS = sdf_pkg::NUM_GROUPS;
 
-    c_share_kept :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        request && request_owner == 1'(group) && found && !take);
+  // One bin per operator group
+  covergroup alloc_no_generator with function sample (int unsigned group_code);
+    coverpoint group_code {bins group[] = {[0 : GROUPS - 1]};}
+  endgroup
+
+  covergroup alloc_share_kept with function sample (int unsigned group_code);
+    coverpoint group_code {bins group[] = {[0 : GROUPS - 1]};}
+  endgroup
+
+  alloc_no_generator no_generator = new;
+  alloc_share_kept share_kept = new;
+
+  // Find more peaks of a group than generators, in one span
+  always_ff @(posedge clk) begin
+    if (rst_n && request && !found) no_generator.sample(32'(request_owner));
+    if (rst_n && request && found && !take) share_kept.sample(32'(request_owner));
   end
 
 endmodule

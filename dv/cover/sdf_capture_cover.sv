@@ -8,6 +8,7 @@ module sdf_capture_cover (
 
   import sdf_pkg::*;
 
+  localparam int unsigned BUFFERS = 2;
   localparam int unsigned STEPS = 10;
 
   typedef cap_state_e [STEPS-1:0] step_list_t;
@@ -46,12 +47,21 @@ module sdf_capture_cover (
     live_last  <= rst_n;
   end
 
+  // Bin 10 b + i is step i on buffer b
+  covergroup capture_steps with function sample (int unsigned buffer_step);
+    coverpoint buffer_step {bins step[] = {[0 : BUFFERS * STEPS - 1]};}
+  endgroup
+
+  capture_steps steps = new;
+
   // Take every legal step on both buffers
-  for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
-    for (genvar index = 0; index < STEPS; index++) begin : g_step
-      c_step :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          live_last && state_last[buffer] == FROM[index] && state[buffer] == TO[index]);
+  always_ff @(posedge clk) begin
+    for (int unsigned buffer = 0; buffer < BUFFERS; buffer++) begin
+      for (int unsigned index = 0; index < STEPS; index++) begin
+        if (rst_n && live_last && state_last[buffer] == FROM[index] && state[buffer] == TO[index]) begin
+          steps.sample(buffer * STEPS + index);
+        end
+      end
     end
   end
 

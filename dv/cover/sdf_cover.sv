@@ -66,7 +66,8 @@ bind sdf_power_protect sdf_trip_cover #(
 );
 
 bind sdf_comb_group_limit sdf_trip_cover #(
-    .CAUSES(sdf_pkg::NUM_GROUPS)
+    .CAUSES(sdf_pkg::NUM_GROUPS),
+    .OFFSET(3)
 ) u_trip_cover (
     .clk  (clk),
     .rst_n(rst_n),
@@ -92,7 +93,8 @@ bind sdf_ctrl_regs sdf_refusal_cover #(
 );
 
 bind sdf_ctrl_branch sdf_refusal_cover #(
-    .REASONS(5)
+    .REASONS(5),
+    .OFFSET (9)
 ) u_refusal_cover (
     .clk(clk),
     .rst_n(rst_n),
@@ -106,7 +108,8 @@ bind sdf_ctrl_branch sdf_refusal_cover #(
 );
 
 bind sdf_ctrl_engine sdf_refusal_cover #(
-    .REASONS(5)
+    .REASONS(5),
+    .OFFSET (14)
 ) u_refusal_cover (
     .clk(clk),
     .rst_n(rst_n),

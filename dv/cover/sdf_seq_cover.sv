@@ -26,22 +26,36 @@ module sdf_seq_cover #(
 
   assign swap_start = (swap_busy & ~busy_last) != '0;
 
-  // Record every outcome code
-  for (genvar code = 0; code < OUTCOMES; code++) begin : g_outcome
-    c_record :
-    cover property (@(posedge clk) disable iff (!rst_n) record && 32'(outcome) == code);
-  end
+  // Outcome codes and the steps of a slot, one bin each
+  covergroup seq_outcomes with function sample (int unsigned outcome_code);
+    coverpoint outcome_code {bins code[] = {[0 : OUTCOMES - 1]};}
+  endgroup
 
-  // Reset, soft reset and swap requests in every step of a slot
-  for (genvar index = 0; index < STEPS; index++) begin : g_step
-    c_reset :
-    cover property (@(posedge clk) !rst_n && step_last[index]);
+  covergroup seq_resets with function sample (int unsigned reset_step);
+    coverpoint reset_step {bins state[] = {[0 : STEPS - 1]};}
+  endgroup
 
-    c_soft_reset :
-    cover property (@(posedge clk) disable iff (!rst_n) step[index] && slot_soft_reset);
+  covergroup seq_soft_resets with function sample (int unsigned soft_reset_step);
+    coverpoint soft_reset_step {bins state[] = {[0 : STEPS - 1]};}
+  endgroup
 
-    c_swap :
-    cover property (@(posedge clk) disable iff (!rst_n) step[index] && swap_start);
+  covergroup seq_swaps with function sample (int unsigned swap_step);
+    coverpoint swap_step {bins state[] = {[0 : STEPS - 1]};}
+  endgroup
+
+  seq_outcomes outcomes = new;
+  seq_resets resets = new;
+  seq_soft_resets soft_resets = new;
+  seq_swaps swaps = new;
+
+  // Record every outcome, and resets and swap requests in every step
+  always_ff @(posedge clk) begin
+    if (rst_n && record) outcomes.sample(32'(outcome));
+    for (int unsigned index = 0; index < STEPS; index++) begin
+      if (!rst_n && step_last[index]) resets.sample(index);
+      if (rst_n && step[index] && slot_soft_reset) soft_resets.sample(index);
+      if (rst_n && step[index] && swap_start) swaps.sample(index);
+    end
   end
 
 endmodule
