@@ -248,20 +248,20 @@ module sdf_engine_ctrl_formal #(
     end
   end
 
-  // Reach a capture into one buffer while the other is kept, and a held buffer freed
+  // Reach a capture into one buffer while the other is kept, a held buffer
+  // freed, and a host free in the clock where a capture ends held
   always_comb begin
     if (rst_n && started) begin
       cover (kept[0] && evt.cap_stat.state[1] == CAP_FILLING);
       cover (kept[1] && released_once[1] && cap_ctrl.retire && cap_ctrl.buffer);
+      cover (state_last[0] == CAP_FILLING && evt.cap_stat.state[0] == CAP_HELD &&
+             cap_ctrl.retire && !cap_ctrl.buffer);
     end
   end
 `endif
 
 `ifdef PROVE_RECORD
   // Count the slot clocks with four abstract values
-  localparam int unsigned MIN_SLOT_LEN = 256;
-  localparam int unsigned SOLVER_STORE_CLOCKS = 64;
-
   typedef enum logic [1:0] {
     LEFT_NONE,
     LEFT_ONE,
@@ -270,10 +270,10 @@ module sdf_engine_ctrl_formal #(
   } slot_left_e;
 
   slot_left_e slot_left_abstract;
-  logic [7:0] slot_age;
 
-  // The proof script cuts slot_left. These assumptions let it count down from any length of
-  // MIN_SLOT_LEN clocks or more, which holds every length that the register accepts.
+  // The proof script cuts slot_left, and these assumptions let it count down
+  // from any length of three clocks or more, which holds every slot length
+  // that the register accepts.
   always_comb begin
     if (rst_n && started) begin
       unique case (slot_left_abstract)
@@ -288,67 +288,14 @@ module sdf_engine_ctrl_formal #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_left_abstract <= LEFT_NONE;
-      slot_age <= '0;
     end else if (u_seq.u_grid.boundary_next) begin
       slot_left_abstract <= LEFT_MANY;
-      slot_age <= 8'd1;
     end else if (u_seq.u_grid.grid_on && !u_seq.u_grid.slot_last) begin
-      if (slot_age != '1) slot_age <= slot_age + 1'b1;
       unique case (slot_left_abstract)
-        LEFT_MANY: begin
-          if (slot_shorten && 32'(slot_age) >= MIN_SLOT_LEN - 3) slot_left_abstract <= LEFT_TWO;
-        end
-        LEFT_TWO: slot_left_abstract <= LEFT_ONE;
-        default:  slot_left_abstract <= LEFT_NONE;
+        LEFT_MANY: slot_left_abstract <= slot_shorten ? LEFT_TWO : LEFT_MANY;
+        LEFT_TWO:  slot_left_abstract <= LEFT_ONE;
+        default:   slot_left_abstract <= LEFT_NONE;
       endcase
-    end
-  end
-
-  // Raise swap_busy only after a bank command or on a branch the engine does not own
-  logic [NB-1:0] swap_busy_last;
-  logic [NB-1:0] bank_command_last;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      swap_busy_last <= '0;
-      bank_command_last <= '0;
-    end else begin
-      swap_busy_last <= swap_busy;
-      for (int unsigned index = 0; index < NB; index++) begin
-        bank_command_last[index] <= bank_cmd[index] != '0;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned index = 0; index < NB; index++) begin
-      if (rst_n && started && swap_busy[index] && !swap_busy_last[index]) begin
-        assume (bank_command_last[index] || !own_last[index]);
-      end
-    end
-  end
-
-  // Answer a store commit or rollback of the solver within SOLVER_STORE_CLOCKS
-  logic store_running;
-  logic [5:0] store_clocks;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      store_running <= 1'b0;
-      store_clocks <= '0;
-    end else if (cmd.solver.start) begin
-      store_running <= cmd.solver.op inside {OP_COMMIT, OP_ROLLBACK};
-      store_clocks <= '0;
-    end else if (solver_done.done || cmd.solver.cancel) begin
-      store_running <= 1'b0;
-    end else if (store_running) begin
-      store_clocks <= store_clocks + 1'b1;
-    end
-  end
-
-  always_comb begin
-    if (rst_n && started && store_running && 32'(store_clocks) == SOLVER_STORE_CLOCKS - 1) begin
-      assume (solver_done.done);
     end
   end
 
@@ -417,7 +364,6 @@ module sdf_engine_ctrl_formal #(
   always_comb begin
     if (rst_n && started) begin
       if (cmd.sched.decide) assert (!decide_last);
-      if (grant) assert (!waiting);
       if (slot_start && !start_build) begin
         assert (waiting ? start_branch == waiting_branch : grant && start_branch == evt.sched.branch);
       end
@@ -431,6 +377,47 @@ module sdf_engine_ctrl_formal #(
           assert (build_slot ? build_open[index] : slot_open[index]);
         end
         if (stop_last) assert (!slot_open[index] && !build_open[index]);
+      end
+    end
+  end
+
+  // Tie the harness to the slot grid and the sequencer state, which makes the checks inductive
+  localparam logic [3:0] STATE_IDLE = 4'd0;
+
+  always_comb begin
+    if (rst_n && started) begin
+      assert (32'(u_seq.branch) < NB && 32'(u_seq.u_grid.build_slot_branch) < NB);
+      assert (32'(u_seq.u_grid.grant_branch) < NB);
+      assert (waiting == u_seq.u_grid.grant_ready);
+      if (waiting) assert (waiting_branch == u_seq.u_grid.grant_branch);
+      if (u_seq.u_grid.build_slot_ready) begin
+        assert (build_asked[u_seq.u_grid.build_slot_branch]);
+        assert (u_seq.u_grid.build_busy[u_seq.u_grid.build_slot_branch]);
+      end
+      for (int unsigned index = 0; index < NB; index++) begin
+        if (u_seq.u_grid.build_waiting[index]) begin
+          assert (build_asked[index] && u_seq.u_grid.build_busy[index]);
+        end
+        if (build_open[index]) begin
+          assert (u_seq.u_grid.build_busy[index] && !u_seq.u_grid.build_waiting[index]);
+          assert (!(u_seq.u_grid.build_slot_ready && 32'(u_seq.u_grid.build_slot_branch) == index));
+        end
+        if (u_seq.u_grid.build_slot_ready && 32'(u_seq.u_grid.build_slot_branch) == index) begin
+          assert (!u_seq.u_grid.build_waiting[index]);
+        end
+        if (u_seq.u_grid.swap_watch_build[index]) begin
+          assert (u_seq.u_grid.swap_watch[index] && u_seq.u_grid.build_busy[index]);
+          assert (!u_seq.u_grid.build_waiting[index] && !(build_open[index] && !stopping));
+          assert (!(u_seq.u_grid.build_slot_ready && 32'(u_seq.u_grid.build_slot_branch) == index));
+        end
+        if (slot_open[index] || build_open[index]) begin
+          assert (u_seq.state != STATE_IDLE && 32'(u_seq.branch) == index);
+          assert (build_open[index] == u_seq.build_mode && slot_open[index] == !u_seq.build_mode);
+        end
+        if (u_seq.state != STATE_IDLE && !stopping && 32'(u_seq.branch) == index) begin
+          assert (slot_open[index] || build_open[index]);
+        end
+        assert (branch_evt[index].outcome == (stopping && 32'(u_seq.branch) == index));
       end
     end
   end

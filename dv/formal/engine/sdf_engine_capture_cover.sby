@@ -1,0 +1,28 @@
+# Capture buffers under the sequencer, reachability of the checked cases
+
+# The file paths are taken from the repository root, where make formal runs.
+# The harness and the cut points are those of the capture proof, so a cover
+# reached here shows that the case is not excluded by its assumptions.
+[options]
+mode cover
+depth 30
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D PROVE_CAPTURE sdf_pkg.sv sdf_ram_sp.sv sdf_capture_check.sv sdf_capture.sv sdf_job_seq_grid.sv sdf_job_seq_record.sv sdf_job_seq.sv sdf_engine_ctrl_formal.sv --top sdf_engine_ctrl_formal
+hierarchy -top sdf_engine_ctrl_formal
+setundef -undriven -anyseq
+prep -top sdf_engine_ctrl_formal
+cutpoint w:u_capture.word_index w:u_capture.last_index w:u_seq.settle_left w:u_seq.u_grid.slot_left w:u_seq.words
+
+[files]
+sdf_pkg.sv rtl/common/sdf_pkg.sv
+sdf_ram_sp.sv dv/formal/common/sdf_ram_sp.sv
+sdf_capture_check.sv dv/formal/engine/sdf_capture_check.sv
+sdf_capture.sv rtl/engine/sdf_capture.sv
+sdf_job_seq_grid.sv rtl/ctrl/sdf_job_seq_grid.sv
+sdf_job_seq_record.sv rtl/ctrl/sdf_job_seq_record.sv
+sdf_job_seq.sv rtl/ctrl/sdf_job_seq.sv
+sdf_engine_ctrl_formal.sv dv/formal/engine/sdf_engine_ctrl_formal.sv
