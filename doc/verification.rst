@@ -161,6 +161,10 @@ on any build reached it. Exclusions are listed in
      - Reason
    * - Code inside ```ifndef SYNTHESIS``
      - Simulation-only checks, which are not part of the design
+   * - ``seed_table`` of ``sdf_rsqrt`` (``common``)
+     - A constant function that fills a ``localparam`` table at
+       elaboration. Verilator counts its lines and branches, but a
+       simulation never runs them.
 
 The report lists the whole figure and each unit of ``rtl/`` (``common``,
 ``combiner``, ``cfr``, ``dpd``, ``ctrl``, ``engine`` and ``top``), with the
@@ -1248,19 +1252,15 @@ same property is checked in every simulation of ``make test``.
        capture length, settle time and slot length is covered.
    * - Every granted slot ends in exactly one outcome record
      - as above (``PROVE_RECORD``)
-     - A grant never arrives while an earlier grant waits to be taken up.
-       An adaptation slot starts only for the branch of the waiting or
+     - An adaptation slot starts only for the branch of the waiting or
        present grant, and a build slot only for a branch that asked for a
        build. Every record belongs to the running slot of its branch, the
        first one closes it, and no slot ends without one. Decides never come
-       in consecutive clocks.
+       in consecutive clocks. Lemmas tie the harness state to the slot grid
+       and the sequencer state, and k-induction proves them with the rest.
      - as above, except that the slot counter is not free. The harness lets
-       it count down from any length of 256 clocks or more, which holds
-       every length that ``ENG_SLOT_LEN`` gives. ``swap_busy`` rises only in
-       the clock after a bank command or on a branch that the engine does
-       not own, which the register file ensures, and the solver ends a store
-       commit or rollback within 64 clocks (*Job sequencing and adaptation
-       rules*, section Readback and events, gives about 44 and 2).
+       it count down from any length of three clocks or more, which holds
+       every length that ``ENG_SLOT_LEN`` gives.
 
 The engine harness replaces the capture checks with a stand-in whose finish
 strobe and outcome are free, so that any capture result is covered, and the
@@ -1328,8 +1328,8 @@ The scheduler proof with the bound free from 0 to 15, and with it free from
 Vacuity
 ~~~~~~~
 
-The cover files beside the allocator and bank proofs show that the checked
-cases occur, with ``smtbmc`` over a bounded depth. Faults were also planted by
+The cover files beside the allocator, bank and engine proofs show that the
+checked cases occur, with ``smtbmc`` over a bounded depth. Faults were also planted by
 hand in copies under ``build/`` to see each proof fail, and the product RTL
 never holds them.
 
@@ -1350,30 +1350,42 @@ never holds them.
        lookup bank select toggled on ``swap_done`` instead of ``flip``
        (fails at step 67).
    * - Scheduler
-     - No cover file and no planted fault.
+     - No cover file. Fault: ``>`` for ``>=`` in the deadline test
+       (``tight``), fails at step 6.
+   * - Capture buffers
+     - Covers, depth 30: a capture into one buffer while the other is kept
+       (step 15), a held buffer freed by its second release (step 17), and
+       a host free in the clock where a capture ends held (step 10). Fault:
+       a retire of a full or consuming buffer frees it whatever
+       ``ENG_CAP_HOLD`` says, fails at step 15.
+   * - Outcome records
+     - Covers, depth 30: a record after a rollback wait (step 7), and a
+       build slot starting while a grant waits (step 10). Fault: build slots
+       left out of the records, fails at step 5.
 
 Cover properties
 ----------------
 
-The cover points of this plan are ``cover property`` statements in
-``dv/cover``, bound into the RTL by ``dv/cover/sdf_cover.sv``. Every
-simulation build compiles them through ``dv/cover/sdf_cover.f``, which
-``dv/common/sim.py`` adds to the sources, and a build with
-``--coverage-user`` counts them in its ``coverage.dat``. A bind whose module
-is not in a build is ignored, so unit builds carry only the points of their
-own units. Verilator adds the counts of every index of a generate loop, and
-of every instance, into one point unless the build also has
-``--coverage-per-instance``, so a coverage build needs both options to
-report each point below on its own.
+The cover points of this plan are covergroup bins in ``dv/cover``, bound
+into the RTL by ``dv/cover/sdf_cover.sv``. Every simulation build compiles
+them through ``dv/cover/sdf_cover.f``, which ``dv/common/sim.py`` adds to
+the sources, and a build with ``--coverage-user`` counts every bin on its
+own in its ``coverage.dat``. A bind whose module is not in a build is
+ignored, so unit builds carry only the points of their own units.
 
-Two top-level tests were run with ``--coverage-user`` alone, so their counts
-are per cover statement. ``top_sched/test_engine_resets.py`` (four branches)
-hit the capture steps (41), outcome records (10), resets in a sequencer state
-(66), soft resets in a slot (2), swaps starting in a slot (6), and swap flips
-(5) and resets in a swap (8). ``top_corner/test_apb.py`` (one branch) hit the
-refusals of the register file and the branch and engine blocks (94 and 16)
-and resets in a sequencer state (45). Neither reached an allocator drop or a
-trip, as expected from their stimulus.
+Each cover module has one covergroup for each kind of point, with one bin
+for each index (an outcome code, a state, a group or a cause). The module
+calls ``sample()`` with the index in every clock in which that point is hit,
+from an ``always_ff`` block, so several indices can be hit in one clock.
+Verilator merges the bins of every instance of a module by name, so the
+points of different stages, branches and builds add up. Where one cover
+module is bound into several modules (``sdf_trip_cover`` and
+``sdf_refusal_cover``), every bind uses the same bins and takes its own
+codes from an ``OFFSET`` parameter. ``make coverage`` reads each bin from
+the merged data file, because ``get_coverage()`` returns 0 in Verilator.
+A bin is named in the report and in ``dv/coverage/known_misses.txt`` by
+its covergroup, sample argument and bin, for example
+``capture_steps.buffer_step.step[13]``.
 
 .. list-table::
    :header-rows: 1
@@ -1383,7 +1395,7 @@ trip, as expected from their stimulus.
      - Defined in (bound into)
      - Test expected to hit it
    * - A slot or build recorded with each of the 16 outcome codes
-       (``g_outcome[c].c_record``, ``c`` the code)
+       (``seq_outcomes``, bin ``code[c]``, ``c`` the code)
      - ``sdf_seq_cover`` (``sdf_job_seq``)
      - ``top_sched/test_engine_refusals.py`` (clipped, low power, invalid
        observation), ``test_engine_trips.py`` (tripped),
@@ -1393,58 +1405,62 @@ trip, as expected from their stimulus.
        the units, and ``OUTCOME_GAIN_CHANGED`` is not reachable at the top
        level (see the known issues).
    * - ``rst_n`` asserted in each of the 14 sequencer states
-       (``g_step[i].c_reset``, ``i`` the state code)
+       (``seq_resets``, bin ``state[i]``, ``i`` the state code)
      - ``sdf_seq_cover`` (``sdf_job_seq``)
      - ``top_sched/test_engine_resets.py`` for the states it resets in.
        No test resets in every state.
    * - Soft reset of the slot's branch in each sequencer state
-       (``g_step[i].c_soft_reset``)
+       (``seq_soft_resets``, bin ``state[i]``)
      - ``sdf_seq_cover`` (``sdf_job_seq``)
      - ``top_sched/test_engine_resets.py``
    * - A bank swap starting on any branch in each sequencer state
-       (``g_step[i].c_swap``)
+       (``seq_swaps``, bin ``state[i]``)
      - ``sdf_seq_cover`` (``sdf_job_seq``)
      - ``top_sched/test_engine_slots.py`` and ``test_engine_ownership.py``
    * - Each of the ten buffer state steps on both buffers
-       (``g_buffer[b].g_step[i].c_step``, ``i`` 0 to 9: free to filling,
+       (``capture_steps``, bin ``step[10 b + i]``, ``i`` 0 to 9: free to filling,
        filling to full, free and held, full to consuming, free and held,
        consuming to free and held, held to free)
      - ``sdf_capture_cover`` (``sdf_capture``)
      - ``engine/test_capture.py``, and at the top level
        ``top_sched/test_engine_refusals.py`` and ``test_engine_resets.py``
    * - A peak of each group finding no free generator
-       (``g_group[g].c_no_generator``), and one dropped while generators are
-       kept free for the other group's share (``g_group[g].c_share_kept``)
+       (``alloc_no_generator``, bin ``group[g]``), and one dropped while
+       generators are kept free for the other group's share
+       (``alloc_share_kept``, bin ``group[g]``)
      - ``sdf_alloc_cover`` (``sdf_cfr_alloc``)
      - ``top_corner/test_peak_overload.py``
    * - Every swap kind (swap with copy, swap out of bypass, rollback with
        restore, rollback to bypass, ``k`` 0 to 3) reaching its flip
-       (``g_kind[k].c_flip``) and meeting ``rst_n`` (``g_kind[k].c_reset``)
+       (``swap_flips``, bin ``kind[k]``) and meeting ``rst_n``
+       (``swap_resets``, bin ``kind[k]``)
      - ``sdf_swap_cover`` (``sdf_coef_swap``)
      - ``top_corner/test_resets.py``, ``dpd/test_dpd_reset.py`` and
        ``top_sched/test_engine_rollback.py``
    * - Each trip cause of the PA protection: the peak, the windowed mean and
-       a refused clear (``g_cause[c].c_trip``, ``c`` 0 to 2)
+       a refused clear (``trip_causes``, bin ``cause[c]``, ``c`` 0 to 2)
      - ``sdf_trip_cover`` (``sdf_power_protect``)
      - ``dpd/test_dpd_protect.py``, and ``top_sched/test_contain_trip.py``
        at the top level
-   * - A group limit trip of each group (``g_cause[g].c_trip``)
+   * - A group limit trip of each group (``trip_causes``, bin
+       ``cause[3 + g]``)
      - ``sdf_trip_cover`` (``sdf_comb_group_limit``)
      - ``top_bittrue/test_bittrue_four_branches_limits.py``
    * - Each refusal of the register file: a ``pprot`` refusal of the host
        window, any other decode refusal, and an answer with ``PSLVERR`` from
        the global, branch, pulse, LUT, engine, coefficient and capture
-       targets (``g_reason[r].c_refused``, ``r`` 0 to 8 in that order)
+       targets (``refusal_reasons``, bin ``reason[r]``, ``r`` 0 to 8 in
+       that order)
      - ``sdf_refusal_cover`` (``sdf_ctrl_regs``)
      - ``top_corner/test_apb.py`` and ``test_top_isolation.py``
    * - Each refusal of a branch block: an unmapped word, swap with rollback,
        swap while busy, swap while the engine owns the branch, and rollback
-       without a rollback state (``r`` 0 to 4)
+       without a rollback state (bin ``reason[9 + r]``, ``r`` 0 to 4)
      - ``sdf_refusal_cover`` (``sdf_ctrl_branch``)
      - ``top_corner/test_apb.py``, ``test_resets.py`` and
        ``top_sched/test_engine_ownership.py``
    * - Each refusal of the engine block: an unmapped word, and a build of an
        owned branch, of invalid coefficients, while a build is busy and while
-       the bank is busy (``r`` 0 to 4)
+       the bank is busy (bin ``reason[14 + r]``, ``r`` 0 to 4)
      - ``sdf_refusal_cover`` (``sdf_ctrl_engine``)
      - ``ctrl/test_engine_regs.py`` and ``top_sched/test_engine_ownership.py``

@@ -78,7 +78,7 @@ each target and ends with one line `N passed, N failed`.
 | `make elab` | Yosys `read_slang` of the same builds, failing on latches, loops, undriven or multiply driven nets |
 | `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of `dv/mutants/eqy` |
 | `make synth` | ASAP7 synthesis and static timing of the full four-branch build, each unique module once (outside CI) |
-| `make formal` | SymbiYosys proofs of the pulse allocator, the coefficient bank and the scheduler's bound, with cover checks |
+| `make formal` | SymbiYosys proofs of the pulse allocator, the coefficient bank, the scheduler's bound, and the capture buffers and outcome records under the sequencer, with cover checks |
 | `make cfr-study` | One part of the CFR study in the float model (`CFR_STUDY_PART`, outside CI) |
 | `make pnr` | OpenROAD layout of every unit at both corners, and a netlist simulation of each from X through reset (outside CI) |
 
@@ -162,7 +162,9 @@ eqy reports as passed counts.
 | Solve at the top level against `numpy.linalg.lstsq` on the held capture | within the stated bound | ratio of error to bound 0.003 to 0.014 over the sweeps, 0.004 on the last closed-loop adaptation | `make test`, `dv/tests/top_loop/test_loop_sweep.py`, `test_loop_closed.py` |
 | One adaptation slot at 24 terms and 8,192-sample captures | 147,456 clocks (400 us) | 115,351 clocks | `make test`, `dv/tests/top_loop/test_loop_slot_time.py` |
 | Scheduling with every branch requesting | every branch within 4 slots, shares within 5% over 64 slots | every wait within the bound and every share within 5 points of the specified share, for equal weights, 2,1,1 at bound 4, 4,2,1,1 at bound 8, 15,1,1,1 and 15,15,1,1 at bound 4 | `make test`, `dv/tests/top_sched/test_sched_*.py` |
-| Scheduler bound, formal | every requesting branch within the bound | proved by abc pdr (four branches, bound 4, any weights and requests) | `make formal` |
+| Scheduler bound, formal | every requesting branch within the bound | proved by abc pdr (four branches, every bound from 0 to 15 that is never lowered, at most as many requesting branches as the bound, any weights and requests) | `make formal`, `dv/formal/sched` |
+| Captures never overwritten before they are consumed, formal | always | proved by abc pdr (sequencer and capture unit, two branches, any unit answers, capture results, host frees and resets) | `make formal`, `dv/formal/engine` |
+| One outcome record for every slot, formal | always | proved by k-induction (sequencer and capture unit, two branches, any slot length of three clocks or more) | `make formal`, `dv/formal/engine` |
 | No generator assigned two peaks, no group's guaranteed share taken, formal | always | proved by abc pdr (eight generators, any requests, shares and clears) | `make formal`, `dv/formal/alloc` |
 | Actuator reads of one clock from one bank, formal | always | proved by abc pdr (any swaps, rollbacks, port accesses and resets, RAM contents free) | `make formal`, `dv/formal/bank` |
 | Phase of one carrier on four branches after a soft reset of one and `NCO_SYNC` (CFR off, DPD in bypass) | equal to the NCO's resolution | DAC words of all four branches identical from access clock 198 of the sync write | `make test`, `dv/tests/top_corner/test_nco_sync.py` |
@@ -393,7 +395,7 @@ flow's limits, so the reset check runs on each job's netlist instead.
 | Alignment on narrow or widely spaced carriers | The eighth-sample search holds only for a reference whose RMS bandwidth about its centroid is at least 28 MHz (*Adaptation engine*, section Accuracy). On one carrier of 80 MHz it missed 36 of 384 delays by more than 1/8 sample, and one 20 MHz carrier is found up to 1.07 samples off or refused (`scripts/gen_align_taps.py --sweep`, `test_align_plans_rtl.py`). On a 100 MHz carrier at 170 MHz a delay of 12.875 is found 1/8 + 0.0009 sample off (`test_fractional_delay[offset-12-0.875]` in `test_align_tolerance.py`, expected failure). The envelope search resolves the fringes of narrow carriers up to about 300 MHz apart (two 20 MHz carriers at -100 and +100 MHz: no delay outside 1/8 sample, review finding A1), but two 20 MHz carriers at -200 and +200 MHz, whose fringes are 1.84 samples apart, were aligned up to 1.91 samples off in 195 of 384 delays without a refusal (`test_far_pair_found_or_refused` in `test_align_tolerance.py`, expected failure). When the lower lag is found for a fraction just above one half, the delay is off by up to 1/4 sample. Dividing each phase's correlation by its own energy would help the narrow cases and is not built. A float model of the specification accepted delays one fringe off, without a refusal, on two 20 MHz carriers at -138.24 and +138.24 MHz (2 to 3 of 384 delays) and at -100 and +100 MHz (5 of 1,536), because nothing bounds the envelope lag's own error (review finding H1). During a trial the envelope check's refusal of a single 20 MHz carrier (25 of 384 delays) counts as divergence and can roll back a good table (H2). |
 | Sequencer and store corner cases | A build's commit is recognized because a slot commit never targets the current half. Build slots delay every requesting branch by one slot (review finding E4). |
 | Slot that starts late not reached in test | A trip or the solver's grown-error outcome in a slot's last clock (`E - 1`) ends the slot as a timeout, where *Job sequencing and adaptation rules*, section Outcomes, gives the event priority and a stop in `X = E + 1`. No stimulus of the tests then makes a slot start late, so `test_late_slot.py` (`BUSY` in clock `X + 1`, and a late slot not charged with a trip cleared before it starts) cannot set up its case. Both cases stay in as expected failures. |
-| Scheduler limits | Decide strobes must be at least two clocks apart (an assertion checks it). The formal proof covers a bound of 4 only, because with the bound free from 0 to 15 abc pdr did not decide the four-branch proof in 25 minutes (800 s of processor time on a loaded machine), nor with the bound free from 0 to 4 in 17 minutes. The proof takes the scheduler alone. The sequencer's decide spacing that it assumes is a concurrent assertion in simulation only. A lowered bound serves overdue branches oldest first. "Within 5%" of a share is read as within 5 percentage points. |
+| Scheduler limits | Decide strobes must be at least two clocks apart (an assertion checks it). The formal proof takes the scheduler alone, with its credits cut to free values, and covers the bounds that are never lowered with at most as many requesting branches as the bound, the case in which *Observation scheduler* promises the bound. The sequencer's decide spacing that it assumes is a concurrent assertion in simulation only. A lowered bound serves overdue branches oldest first. "Within 5%" of a share is read as within 5 percentage points. |
 | Capture unit details | A refused start and a read of a buffer that is not consuming are assertion failures and are not tested. `obs_data` is written in clocks where `obs_valid` is low (the capture is then refused). `ENG_CAP_HOLD` is read when a buffer is released, not at the start. The 2048 x 39 macros leave 14 of every 78 bits unused. |
 | Whole-design timing not closed after placement | `make synth` times the whole design before placement only (ideal clock, no wire delays or fan-out buffering, slow corner). `make pnr` lays out units and sub-modules one at a time against port budgets, leaves out the parts listed under Place and route, and had not finished every job when this table was written. No top-level netlist simulation has been run. |
 | Area | The default build with the engine is 10.1 million cells plus 452 macros in synthesis, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The engine is about 920,000 cells, most in the accumulator (522,000) and alignment (245,000 with its envelope search, `make synth SYNTH_TOP=sdf_align SYNTH_KEEP=`). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
@@ -405,6 +407,6 @@ flow's limits, so the reset check runs on each job's netlist instead.
 | Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. With only the x0 path left unmatched, eqy proved 2,133 of 2,134 partitions (`dv/mutants/eqy/unproved/m019.eqy`). The last one holds the x0 and K0 delays of both copies, about 4,000 state bits, and abc pdr reached frame 38, the depth of the pipeline, without finishing in 40 minutes, far past the 900 s of a mutant run. A proof would need invariants per pipeline stage, which eqy cannot take. The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
 | Repeated code | `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen` (square, root and clamp). The split accumulator, the Newton steps of the reciprocal and reciprocal square root, and the arming of the simulation checks are shared modules (`sdf_split_acc`, `sdf_fp_newton_update`, `sdf_fp_newton_finish`, `sdf_check_arm`). The layout wrapper `syn/pnr/sdf_pnr_ctrl.sv` repeats the wiring of the control testbench top `dv/tests/ctrl/sdf_ctrl_one_branch_tb.sv`. |
 | CI time on two cores | Not measured on two cores, and about 100 min by the processor times, over the 75-minute target. `make test` takes 9,381 processor seconds, most of it in the four-branch simulations and the builds of the one- to four-branch tops with their coverage counters. The four-branch top compiled in one process for 971 s while the other workers waited for it, because Verilator groups the C++ files of a model into as many units as build jobs (`--output-groups`), and `Vtop_vm_classes_0.cpp` held every file of that model. Splitting that unit and sharing the one-branch build among more tests are the next steps. |
-| Cover points counted per statement | The cover properties of `dv/cover` sit in generate loops, and without `--coverage-per-instance` Verilator adds every index into one point, so `make coverage` shows 11 cover statements hit but cannot tell that every outcome code, every buffer step or every sequencer state was reached. |
+| Cover bins not measured on a whole run | The cover points are covergroup bins, one per outcome code, state, buffer step, group, swap kind, trip cause and refusal. No whole `make test` has run with them, so the figure above counts cover statements, and only the unit tests named in the test plan's section Cover properties have been read bin by bin. |
 | Layout jobs not finished | `make pnr` ran 3 of its 30 jobs clean (`obs_sched`, `comb_nco`, `cfr_alloc`). `coef_bank` failed in clock tree synthesis (detailed placement, DPL-0036), and `dpd_term` was stopped after two hours of detailed routing with 1,304 violations left after the first pass. The other jobs were not run. The layout ran on the RTL of commit 5fa2320, before the NCO sync changed `sdf_comb_nco`. No top-level netlist simulation has been run, because the smallest top with every unit is about 2.5 million cells. |
 | Expected failures catch any exception | The expected failures are strict but do not name the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
