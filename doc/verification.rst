@@ -1269,6 +1269,12 @@ the scheduler, the alignment, accumulator, solver and builder are not in the
 engine harness. Their answers and ``swap_busy`` are free inputs, which covers
 every timing they can have.
 
+The record proof does not show that a grant never meets an earlier grant
+still waiting to be taken up. That needs the swap and store times of the bank
+and the solver as assumptions. With them, abc pdr had not decided it after
+11 minutes on a loaded machine, so it is checked by the assertions of
+``sdf_job_seq_grid`` in simulation only.
+
 Every proof of this table is in ``FORMAL_PROOFS``. You can run one alone
 with ``sby -f -d build/formal/sdf_engine_capture
 dv/formal/engine/sdf_engine_capture.sby`` from the repository root.
@@ -1387,6 +1393,15 @@ A bin is named in the report and in ``dv/coverage/known_misses.txt`` by
 its covergroup, sample argument and bin, for example
 ``capture_steps.buffer_step.step[13]``.
 
+No whole ``make test`` has been run with the bins. The unit tests
+``engine/test_capture.py``, ``ctrl/test_job_seq.py`` and
+``cfr/test_cfr_alloc.py`` were run with the counters on and read bin by
+bin. Together they hit all 16 outcome codes and 17 of the 20 buffer steps
+(not full to held on buffer 0, nor consuming to free or to held on
+buffer 1).
+The allocator unit test hit neither allocator bin, and the top-level tests
+of the table below were not run with the bins.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 30 36
@@ -1410,7 +1425,9 @@ its covergroup, sample argument and bin, for example
      - ``top_sched/test_engine_resets.py`` for the states it resets in.
        No test resets in every state.
    * - Soft reset of the slot's branch in each sequencer state
-       (``seq_soft_resets``, bin ``state[i]``)
+       (``seq_soft_resets``, bin ``state[i]``). The bin of ``ST_IDLE`` is
+       listed in ``dv/coverage/known_misses.txt``, because an idle
+       sequencer has no slot branch.
      - ``sdf_seq_cover`` (``sdf_job_seq``)
      - ``top_sched/test_engine_resets.py``
    * - A bank swap starting on any branch in each sequencer state
