@@ -382,6 +382,9 @@ module sdf_engine_ctrl_formal #(
   end
 
   // Tie the harness to the slot grid and the sequencer state, which makes the checks inductive
+
+  // Compare with code 0 of the sequencer state, ST_IDLE, because read_slang
+  // does not take an enum member through a hierarchical name.
   localparam logic [3:0] STATE_IDLE = 4'd0;
 
   always_comb begin
