@@ -1282,9 +1282,12 @@ dv/formal/engine/sdf_engine_capture.sby`` from the repository root.
 Proof results
 ~~~~~~~~~~~~~
 
-Measured with ``make formal`` on a shared machine whose load average was
-about 35 on eight cores, so the clock times are several times those of an
-idle machine. The processor time is the one that SymbiYosys reports.
+Measured on a shared machine whose load average was 5 to 30 on eight cores,
+so the clock times are up to several times those of an idle machine. The
+processor time is the one that SymbiYosys reports. The scheduler and engine
+figures come from single ``sby`` runs of the files in ``FORMAL_PROOFS``, and
+the allocator and bank figures from an earlier ``make formal`` on the same
+files.
 
 .. list-table::
    :header-rows: 1
@@ -1296,8 +1299,8 @@ idle machine. The processor time is the one that SymbiYosys reports.
      - Processor time
    * - ``dv/formal/sched/sdf_obs_sched.sby``
      - proved by abc pdr for every depth
-     - 276 s
-     - 60 s
+     - 338 s
+     - 282 s
    * - ``dv/formal/alloc/sdf_cfr_alloc.sby``
      - proved by abc pdr for every depth
      - 44 s
@@ -1314,22 +1317,25 @@ idle machine. The processor time is the one that SymbiYosys reports.
      - every cover reached within 67 steps
      - 10 s
      - 5 s
-   * - Whole ``make formal``
-     - passed
-     - 367 s
-     - 87 s
-   * - ``dv/formal/engine/sdf_engine_capture.sby``, outside ``make formal``
-     - undecided, abc pdr at frame 35 when stopped
-     - 1,800 s
-     - about 530 s
-   * - ``dv/formal/engine/sdf_engine_record.sby``, outside ``make formal``
-     - undecided, abc pdr at frame 81 when stopped
-     - 1,800 s
-     - about 440 s
+   * - ``dv/formal/engine/sdf_engine_capture.sby``
+     - proved by abc pdr for every depth
+     - 10 s
+     - 3 s
+   * - ``dv/formal/engine/sdf_engine_capture_cover.sby``
+     - every cover reached within 17 steps
+     - 13 s
+     - 5 s
+   * - ``dv/formal/engine/sdf_engine_record.sby``
+     - proved by k-induction at depth 12
+     - 10 s
+     - 2 s
+   * - ``dv/formal/engine/sdf_engine_record_cover.sby``
+     - every cover reached within 10 steps
+     - 8 s
+     - 3 s
 
-The scheduler proof with the bound free from 0 to 15, and with it free from
-0 to 4, was not decided either (25 minutes and 800 s of processor time, and
-17 minutes and 260 s), so ``make formal`` proves bound 4 only.
+The processor times add up to about 320 s. The scheduler proof holds most of
+it, because abc pdr has to find the deadline invariant for every bound.
 
 Vacuity
 ~~~~~~~
