@@ -1399,14 +1399,19 @@ A bin is named in the report and in ``dv/coverage/known_misses.txt`` by
 its covergroup, sample argument and bin, for example
 ``capture_steps.buffer_step.step[13]``.
 
-No whole ``make test`` has been run with the bins. The unit tests
-``engine/test_capture.py``, ``ctrl/test_job_seq.py`` and
-``cfr/test_cfr_alloc.py`` were run with the counters on and read bin by
-bin. Together they hit all 16 outcome codes and 17 of the 20 buffer steps
-(not full to held on buffer 0, nor consuming to free or to held on
-buffer 1).
-The allocator unit test hit neither allocator bin, and the top-level tests
-of the table below were not run with the bins.
+No whole ``make test`` has been run with the bins. These unit tests were
+run with the counters on and read bin by bin: ``engine/test_capture.py``,
+``ctrl/test_job_seq.py``, ``cfr/test_cfr_alloc.py``,
+``dpd/test_dpd_reset.py``, ``dpd/test_dpd_protect.py``,
+``ctrl/test_regfile.py``, ``ctrl/test_engine_regs.py`` and
+``combiner/test_combiner_group_limit.py``. Together they hit 76 of the 114
+bins, among them all 16 outcome codes, every swap kind at its flip and at a
+reset, 18 of the 19 refusals (not a swap while the engine owns the branch)
+and 4 of the 5 trip causes (not a group limit trip of group 1). They hit 17
+of the 20 buffer steps (not full to held on buffer 0, nor consuming to free
+or to held on buffer 1) and neither allocator bin. The other misses are
+sequencer states that only the top-level tests of the table below reach,
+and those tests were not run with the bins.
 
 .. list-table::
    :header-rows: 1
