@@ -1335,7 +1335,10 @@ files.
      - 3 s
 
 The processor times add up to about 320 s. The scheduler proof holds most of
-it, because abc pdr has to find the deadline invariant for every bound.
+it, because abc pdr has to find the deadline invariant for every bound. A
+``make formal`` with every proof, at a load average of about 30, stopped at
+the scheduler proof when it reached the limit of 1,200 s. ``make formal``
+with the other eight proofs passed in 80 s of clock time at the same load.
 
 Vacuity
 ~~~~~~~

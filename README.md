@@ -395,7 +395,7 @@ flow's limits, so the reset check runs on each job's netlist instead.
 | Alignment on narrow or widely spaced carriers | The eighth-sample search holds only for a reference whose RMS bandwidth about its centroid is at least 28 MHz (*Adaptation engine*, section Accuracy). On one carrier of 80 MHz it missed 36 of 384 delays by more than 1/8 sample, and one 20 MHz carrier is found up to 1.07 samples off or refused (`scripts/gen_align_taps.py --sweep`, `test_align_plans_rtl.py`). On a 100 MHz carrier at 170 MHz a delay of 12.875 is found 1/8 + 0.0009 sample off (`test_fractional_delay[offset-12-0.875]` in `test_align_tolerance.py`, expected failure). The envelope search resolves the fringes of narrow carriers up to about 300 MHz apart (two 20 MHz carriers at -100 and +100 MHz: no delay outside 1/8 sample, review finding A1), but two 20 MHz carriers at -200 and +200 MHz, whose fringes are 1.84 samples apart, were aligned up to 1.91 samples off in 195 of 384 delays without a refusal (`test_far_pair_found_or_refused` in `test_align_tolerance.py`, expected failure). When the lower lag is found for a fraction just above one half, the delay is off by up to 1/4 sample. Dividing each phase's correlation by its own energy would help the narrow cases and is not built. A float model of the specification accepted delays one fringe off, without a refusal, on two 20 MHz carriers at -138.24 and +138.24 MHz (2 to 3 of 384 delays) and at -100 and +100 MHz (5 of 1,536), because nothing bounds the envelope lag's own error (review finding H1). During a trial the envelope check's refusal of a single 20 MHz carrier (25 of 384 delays) counts as divergence and can roll back a good table (H2). |
 | Sequencer and store corner cases | A build's commit is recognized because a slot commit never targets the current half. Build slots delay every requesting branch by one slot (review finding E4). |
 | Slot that starts late not reached in test | A trip or the solver's grown-error outcome in a slot's last clock (`E - 1`) ends the slot as a timeout, where *Job sequencing and adaptation rules*, section Outcomes, gives the event priority and a stop in `X = E + 1`. No stimulus of the tests then makes a slot start late, so `test_late_slot.py` (`BUSY` in clock `X + 1`, and a late slot not charged with a trip cleared before it starts) cannot set up its case. Both cases stay in as expected failures. |
-| Scheduler limits | Decide strobes must be at least two clocks apart (an assertion checks it). The formal proof takes the scheduler alone, with its credits cut to free values, and covers the bounds that are never lowered with at most as many requesting branches as the bound, the case in which *Observation scheduler* promises the bound. The sequencer's decide spacing that it assumes is a concurrent assertion in simulation only. A lowered bound serves overdue branches oldest first. "Within 5%" of a share is read as within 5 percentage points. |
+| Scheduler limits | Decide strobes must be at least two clocks apart (an assertion checks it). The formal proof takes the scheduler alone, with its credits cut to free values, and covers the bounds that are never lowered with at most as many requesting branches as the bound, the case in which *Observation scheduler* promises the bound. It takes about 280 s of processor time, and on a machine with a load average of about 30 it did not finish within the 1,200 s limit of `make formal`. The sequencer's decide spacing that it assumes is a concurrent assertion in simulation only. A lowered bound serves overdue branches oldest first. "Within 5%" of a share is read as within 5 percentage points. |
 | Capture unit details | A refused start and a read of a buffer that is not consuming are assertion failures and are not tested. `obs_data` is written in clocks where `obs_valid` is low (the capture is then refused). `ENG_CAP_HOLD` is read when a buffer is released, not at the start. The 2048 x 39 macros leave 14 of every 78 bits unused. |
 | Whole-design timing not closed after placement | `make synth` times the whole design before placement only (ideal clock, no wire delays or fan-out buffering, slow corner). `make pnr` lays out units and sub-modules one at a time against port budgets, leaves out the parts listed under Place and route, and had not finished every job when this table was written. No top-level netlist simulation has been run. |
 | Area | The default build with the engine is 10.1 million cells plus 452 macros in synthesis, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The engine is about 920,000 cells, most in the accumulator (522,000) and alignment (245,000 with its envelope search, `make synth SYNTH_TOP=sdf_align SYNTH_KEEP=`). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
