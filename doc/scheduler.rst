@@ -251,9 +251,10 @@ branches stays within it.
      - Result
      - Make target or test
    * - A requesting branch is granted by its ``B``-th requesting decision,
-       four branches, bound 4, free weights, requests and resets, decides
-       two clocks apart or more
-     - proved by PDR for every depth in 61 s
+       four branches, every bound from 0 to 15 that is never lowered, at
+       most ``B`` requesting branches, free weights, requests and resets,
+       decides two clocks apart or more
+     - proved by PDR for every depth in 282 s of processor time
      - ``make formal`` (``dv/formal/sched``)
    * - Every answer against a model of this specification, with random
        request sets, weights and bounds 0 to 15, in the four-branch and
