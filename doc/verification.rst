@@ -177,6 +177,10 @@ on any build reached it. Exclusions are listed in
      - Reason
    * - Code inside ```ifndef SYNTHESIS``
      - Simulation-only checks, which are not part of the design
+   * - ``seed_table`` of ``sdf_rsqrt`` (``common``)
+     - A constant function that fills a ``localparam`` table at
+       elaboration. Verilator counts its lines and branches, but a
+       simulation never runs them.
 
 The report lists the whole figure and each unit of ``rtl/`` (``common``,
 ``combiner``, ``cfr``, ``dpd``, ``ctrl``, ``engine`` and ``top``), with the
@@ -1199,6 +1203,13 @@ proof starts in reset and lets ``rst_n`` fall again in any later clock. The
 RAMs are replaced by the stand-ins in ``dv/formal/common``, whose read words
 are free, because every property here concerns addresses and control.
 
+Some proofs cut registers whose values the property does not depend on, with
+the Yosys ``cutpoint`` command in the proof script. A cut register takes a
+free value in every clock, so the proof covers every value that the register
+can take and holds for the design as built. Where the property needs a little
+of the cut register's behaviour, the harness assumes exactly that much, and
+the table names it.
+
 Each proof is written once more as concurrent SVA in the RTL, so that the
 same property is checked in every simulation of ``make test``.
 
@@ -1231,12 +1242,17 @@ same property is checked in every simulation of ``make test``.
      - no swap or rollback while the bank is busy, which the register file
        refuses
    * - Every requesting branch is served within its bound
-     - ``sdf_obs_sched``, four branches, bound 4 (``dv/formal/sched``)
-     - A requesting branch is granted by its fourth requesting decision.
-       Every decide is answered three clocks later, with a grant exactly
-       when a branch requests, and only to one that does.
+     - ``sdf_obs_sched``, four branches, every bound from 0 to 15
+       (``dv/formal/sched``)
+     - A requesting branch is granted by its ``B``-th requesting decision,
+       where ``B`` is the bound of that decision (1 for 0). Every decide is
+       answered three clocks later, with a grant exactly when a branch
+       requests, and only to one that does.
      - decides at least two clocks apart, which ``sdf_job_seq`` asserts in
-       simulation
+       simulation. The bound is never lowered and at most ``B`` branches
+       request at a decision, the conditions of *Observation scheduler*,
+       section Deadlines and the bound. The credits are cut, because the
+       deadline override alone keeps the bound.
    * - A capture is never overwritten before it is consumed
      - ``sdf_job_seq`` and ``sdf_capture``, two branches, ``max_capture``
        1,024 (``dv/formal/engine``, ``PROVE_CAPTURE``)
@@ -1248,15 +1264,20 @@ same property is checked in every simulation of ``make test``.
      - every decide is answered three clocks later with a grant to a
        requesting branch, a host free is a retire of a held buffer in a
        clock the sequencer leaves idle, and a build is asked only for a
-       branch the engine does not own
-   * - Every slot ends in exactly one outcome record
+       branch the engine does not own. The capture word counters, the settle
+       and slot counters and the latched capture length are cut, so every
+       capture length, settle time and slot length is covered.
+   * - Every granted slot ends in exactly one outcome record
      - as above (``PROVE_RECORD``)
-     - An adaptation slot starts only for the branch of the latest grant
-       and a build slot only for a branch that asked for a build. Every
-       record belongs to the running slot of its branch, the first one
-       closes it, and no slot ends without one. Decides never come in
-       consecutive clocks.
-     - as above
+     - An adaptation slot starts only for the branch of the waiting or
+       present grant, and a build slot only for a branch that asked for a
+       build. Every record belongs to the running slot of its branch, the
+       first one closes it, and no slot ends without one. Decides never come
+       in consecutive clocks. Lemmas tie the harness state to the slot grid
+       and the sequencer state, and k-induction proves them with the rest.
+     - as above, except that the slot counter is not free. The harness lets
+       it count down from any length of three clocks or more, which holds
+       every length that ``ENG_SLOT_LEN`` gives.
 
 The engine harness replaces the capture checks with a stand-in whose finish
 strobe and outcome are free, so that any capture result is covered, and the
@@ -1265,19 +1286,25 @@ the scheduler, the alignment, accumulator, solver and builder are not in the
 engine harness. Their answers and ``swap_busy`` are free inputs, which covers
 every timing they can have.
 
-The allocator, bank and scheduler proofs are in ``FORMAL_PROOFS``. The two
-engine proofs are not, because abc pdr did not decide them (see the results
-below), and their properties are checked by the concurrent assertions of
-``sdf_capture`` and ``sdf_job_seq`` in simulation only. You can run one with
-``sby -f -d build/formal/sdf_engine_capture
+The record proof does not show that a grant never meets an earlier grant
+still waiting to be taken up. That needs the swap and store times of the bank
+and the solver as assumptions. With them, abc pdr had not decided it after
+11 minutes on a loaded machine, so it is checked by the assertions of
+``sdf_job_seq_grid`` in simulation only.
+
+Every proof of this table is in ``FORMAL_PROOFS``. You can run one alone
+with ``sby -f -d build/formal/sdf_engine_capture
 dv/formal/engine/sdf_engine_capture.sby`` from the repository root.
 
 Proof results
 ~~~~~~~~~~~~~
 
-Measured with ``make formal`` on a shared machine whose load average was
-about 35 on eight cores, so the clock times are several times those of an
-idle machine. The processor time is the one that SymbiYosys reports.
+Measured on a shared machine whose load average was 5 to 30 on eight cores,
+so the clock times are up to several times those of an idle machine. The
+processor time is the one that SymbiYosys reports. The scheduler and engine
+figures come from single ``sby`` runs of the files in ``FORMAL_PROOFS``, and
+the allocator and bank figures from an earlier ``make formal`` on the same
+files.
 
 .. list-table::
    :header-rows: 1
@@ -1289,8 +1316,8 @@ idle machine. The processor time is the one that SymbiYosys reports.
      - Processor time
    * - ``dv/formal/sched/sdf_obs_sched.sby``
      - proved by abc pdr for every depth
-     - 276 s
-     - 60 s
+     - 338 s
+     - 282 s
    * - ``dv/formal/alloc/sdf_cfr_alloc.sby``
      - proved by abc pdr for every depth
      - 44 s
@@ -1307,28 +1334,34 @@ idle machine. The processor time is the one that SymbiYosys reports.
      - every cover reached within 67 steps
      - 10 s
      - 5 s
-   * - Whole ``make formal``
-     - passed
-     - 367 s
-     - 87 s
-   * - ``dv/formal/engine/sdf_engine_capture.sby``, outside ``make formal``
-     - undecided, abc pdr at frame 35 when stopped
-     - 1,800 s
-     - about 530 s
-   * - ``dv/formal/engine/sdf_engine_record.sby``, outside ``make formal``
-     - undecided, abc pdr at frame 81 when stopped
-     - 1,800 s
-     - about 440 s
+   * - ``dv/formal/engine/sdf_engine_capture.sby``
+     - proved by abc pdr for every depth
+     - 10 s
+     - 3 s
+   * - ``dv/formal/engine/sdf_engine_capture_cover.sby``
+     - every cover reached within 17 steps
+     - 13 s
+     - 5 s
+   * - ``dv/formal/engine/sdf_engine_record.sby``
+     - proved by k-induction at depth 12
+     - 10 s
+     - 2 s
+   * - ``dv/formal/engine/sdf_engine_record_cover.sby``
+     - every cover reached within 10 steps
+     - 8 s
+     - 3 s
 
-The scheduler proof with the bound free from 0 to 15, and with it free from
-0 to 4, was not decided either (25 minutes and 800 s of processor time, and
-17 minutes and 260 s), so ``make formal`` proves bound 4 only.
+The processor times add up to about 320 s. The scheduler proof holds most of
+it, because abc pdr has to find the deadline invariant for every bound. A
+``make formal`` with every proof, at a load average of about 30, stopped at
+the scheduler proof when it reached the limit of 1,200 s. ``make formal``
+with the other eight proofs passed in 80 s of clock time at the same load.
 
 Vacuity
 ~~~~~~~
 
-The cover files beside the allocator and bank proofs show that the checked
-cases occur, with ``smtbmc`` over a bounded depth. Faults were also planted by
+The cover files beside the allocator, bank and engine proofs show that the
+checked cases occur, with ``smtbmc`` over a bounded depth. Faults were also planted by
 hand in copies under ``build/`` to see each proof fail, and the product RTL
 never holds them.
 
@@ -1349,30 +1382,56 @@ never holds them.
        lookup bank select toggled on ``swap_done`` instead of ``flip``
        (fails at step 67).
    * - Scheduler
-     - No cover file and no planted fault.
+     - No cover file. Fault: ``>`` for ``>=`` in the deadline test
+       (``tight``), fails at step 6.
+   * - Capture buffers
+     - Covers, depth 30: a capture into one buffer while the other is kept
+       (step 15), a held buffer freed by its second release (step 17), and
+       a host free in the clock where a capture ends held (step 10). Fault:
+       a retire of a full or consuming buffer frees it whatever
+       ``ENG_CAP_HOLD`` says, fails at step 15.
+   * - Outcome records
+     - Covers, depth 30: a record after a rollback wait (step 7), and a
+       build slot starting while a grant waits (step 10). Fault: build slots
+       left out of the records, fails at step 5.
 
 Cover properties
 ----------------
 
-The cover points of this plan are ``cover property`` statements in
-``dv/cover``, bound into the RTL by ``dv/cover/sdf_cover.sv``. Every
-simulation build compiles them through ``dv/cover/sdf_cover.f``, which
-``dv/common/sim.py`` adds to the sources, and a build with
-``--coverage-user`` counts them in its ``coverage.dat``. A bind whose module
-is not in a build is ignored, so unit builds carry only the points of their
-own units. Verilator adds the counts of every index of a generate loop, and
-of every instance, into one point unless the build also has
-``--coverage-per-instance``, so a coverage build needs both options to
-report each point below on its own.
+The cover points of this plan are covergroup bins in ``dv/cover``, bound
+into the RTL by ``dv/cover/sdf_cover.sv``. Every simulation build compiles
+them through ``dv/cover/sdf_cover.f``, which ``dv/common/sim.py`` adds to
+the sources, and a build with ``--coverage-user`` counts every bin on its
+own in its ``coverage.dat``. A bind whose module is not in a build is
+ignored, so unit builds carry only the points of their own units.
 
-Two top-level tests were run with ``--coverage-user`` alone, so their counts
-are per cover statement. ``top_sched/test_engine_resets.py`` (four branches)
-hit the capture steps (41), outcome records (10), resets in a sequencer state
-(66), soft resets in a slot (2), swaps starting in a slot (6), and swap flips
-(5) and resets in a swap (8). ``top_corner/test_apb.py`` (one branch) hit the
-refusals of the register file and the branch and engine blocks (94 and 16)
-and resets in a sequencer state (45). Neither reached an allocator drop or a
-trip, as expected from their stimulus.
+Each cover module has one covergroup for each kind of point, with one bin
+for each index (an outcome code, a state, a group or a cause). The module
+calls ``sample()`` with the index in every clock in which that point is hit,
+from an ``always_ff`` block, so several indices can be hit in one clock.
+Verilator merges the bins of every instance of a module by name, so the
+points of different stages, branches and builds add up. Where one cover
+module is bound into several modules (``sdf_trip_cover`` and
+``sdf_refusal_cover``), every bind uses the same bins and takes its own
+codes from an ``OFFSET`` parameter. ``make coverage`` reads each bin from
+the merged data file, because ``get_coverage()`` returns 0 in Verilator.
+A bin is named in the report and in ``dv/coverage/known_misses.txt`` by
+its covergroup, sample argument and bin, for example
+``capture_steps.buffer_step.step[13]``.
+
+No whole ``make test`` has been run with the bins. These unit tests were
+run with the counters on and read bin by bin: ``engine/test_capture.py``,
+``ctrl/test_job_seq.py``, ``cfr/test_cfr_alloc.py``,
+``dpd/test_dpd_reset.py``, ``dpd/test_dpd_protect.py``,
+``ctrl/test_regfile.py``, ``ctrl/test_engine_regs.py`` and
+``combiner/test_combiner_group_limit.py``. Together they hit 76 of the 114
+bins, among them all 16 outcome codes, every swap kind at its flip and at a
+reset, 18 of the 19 refusals (not a swap while the engine owns the branch)
+and 4 of the 5 trip causes (not a group limit trip of group 1). They hit 17
+of the 20 buffer steps (not full to held on buffer 0, nor consuming to free
+or to held on buffer 1) and neither allocator bin. The other misses are
+sequencer states that only the top-level tests of the table below reach,
+and those tests were not run with the bins.
 
 .. list-table::
    :header-rows: 1
@@ -1382,7 +1441,7 @@ trip, as expected from their stimulus.
      - Defined in (bound into)
      - Test expected to hit it
    * - A slot or build recorded with each of the 16 outcome codes
-       (``g_outcome[c].c_record``, ``c`` the code)
+       (``seq_outcomes``, bin ``code[c]``, ``c`` the code)
      - ``sdf_seq_cover`` (``sdf_job_seq``)
      - ``top_sched/test_engine_refusals.py`` (clipped, low power, invalid
        observation), ``test_engine_trips.py`` (tripped),
@@ -1392,58 +1451,64 @@ trip, as expected from their stimulus.
        the units, and ``OUTCOME_GAIN_CHANGED`` is not reachable at the top
        level (see the known issues).
    * - ``rst_n`` asserted in each of the 14 sequencer states
-       (``g_step[i].c_reset``, ``i`` the state code)
+       (``seq_resets``, bin ``state[i]``, ``i`` the state code)
      - ``sdf_seq_cover`` (``sdf_job_seq``)
      - ``top_sched/test_engine_resets.py`` for the states it resets in.
        No test resets in every state.
    * - Soft reset of the slot's branch in each sequencer state
-       (``g_step[i].c_soft_reset``)
+       (``seq_soft_resets``, bin ``state[i]``). The bin of ``ST_IDLE`` is
+       listed in ``dv/coverage/known_misses.txt``, because an idle
+       sequencer has no slot branch.
      - ``sdf_seq_cover`` (``sdf_job_seq``)
      - ``top_sched/test_engine_resets.py``
    * - A bank swap starting on any branch in each sequencer state
-       (``g_step[i].c_swap``)
+       (``seq_swaps``, bin ``state[i]``)
      - ``sdf_seq_cover`` (``sdf_job_seq``)
      - ``top_sched/test_engine_slots.py`` and ``test_engine_ownership.py``
    * - Each of the ten buffer state steps on both buffers
-       (``g_buffer[b].g_step[i].c_step``, ``i`` 0 to 9: free to filling,
+       (``capture_steps``, bin ``step[10 b + i]``, ``i`` 0 to 9: free to filling,
        filling to full, free and held, full to consuming, free and held,
        consuming to free and held, held to free)
      - ``sdf_capture_cover`` (``sdf_capture``)
      - ``engine/test_capture.py``, and at the top level
        ``top_sched/test_engine_refusals.py`` and ``test_engine_resets.py``
    * - A peak of each group finding no free generator
-       (``g_group[g].c_no_generator``), and one dropped while generators are
-       kept free for the other group's share (``g_group[g].c_share_kept``)
+       (``alloc_no_generator``, bin ``group[g]``), and one dropped while
+       generators are kept free for the other group's share
+       (``alloc_share_kept``, bin ``group[g]``)
      - ``sdf_alloc_cover`` (``sdf_cfr_alloc``)
      - ``top_corner/test_peak_overload.py``
    * - Every swap kind (swap with copy, swap out of bypass, rollback with
        restore, rollback to bypass, ``k`` 0 to 3) reaching its flip
-       (``g_kind[k].c_flip``) and meeting ``rst_n`` (``g_kind[k].c_reset``)
+       (``swap_flips``, bin ``kind[k]``) and meeting ``rst_n``
+       (``swap_resets``, bin ``kind[k]``)
      - ``sdf_swap_cover`` (``sdf_coef_swap``)
      - ``top_corner/test_resets.py``, ``dpd/test_dpd_reset.py`` and
        ``top_sched/test_engine_rollback.py``
    * - Each trip cause of the PA protection: the peak, the windowed mean and
-       a refused clear (``g_cause[c].c_trip``, ``c`` 0 to 2)
+       a refused clear (``trip_causes``, bin ``cause[c]``, ``c`` 0 to 2)
      - ``sdf_trip_cover`` (``sdf_power_protect``)
      - ``dpd/test_dpd_protect.py``, and ``top_sched/test_contain_trip.py``
        at the top level
-   * - A group limit trip of each group (``g_cause[g].c_trip``)
+   * - A group limit trip of each group (``trip_causes``, bin
+       ``cause[3 + g]``)
      - ``sdf_trip_cover`` (``sdf_comb_group_limit``)
      - ``top_bittrue/test_bittrue_four_branches_limits.py``
    * - Each refusal of the register file: a ``pprot`` refusal of the host
        window, any other decode refusal, and an answer with ``PSLVERR`` from
        the global, branch, pulse, LUT, engine, coefficient and capture
-       targets (``g_reason[r].c_refused``, ``r`` 0 to 8 in that order)
+       targets (``refusal_reasons``, bin ``reason[r]``, ``r`` 0 to 8 in
+       that order)
      - ``sdf_refusal_cover`` (``sdf_ctrl_regs``)
      - ``top_corner/test_apb.py`` and ``test_top_isolation.py``
    * - Each refusal of a branch block: an unmapped word, swap with rollback,
        swap while busy, swap while the engine owns the branch, and rollback
-       without a rollback state (``r`` 0 to 4)
+       without a rollback state (bin ``reason[9 + r]``, ``r`` 0 to 4)
      - ``sdf_refusal_cover`` (``sdf_ctrl_branch``)
      - ``top_corner/test_apb.py``, ``test_resets.py`` and
        ``top_sched/test_engine_ownership.py``
    * - Each refusal of the engine block: an unmapped word, and a build of an
        owned branch, of invalid coefficients, while a build is busy and while
-       the bank is busy (``r`` 0 to 4)
+       the bank is busy (bin ``reason[14 + r]``, ``r`` 0 to 4)
      - ``sdf_refusal_cover`` (``sdf_ctrl_engine``)
      - ``ctrl/test_engine_regs.py`` and ``top_sched/test_engine_ownership.py``

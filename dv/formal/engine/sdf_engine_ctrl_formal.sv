@@ -29,7 +29,8 @@ module sdf_engine_ctrl_formal #(
     input sdf_pkg::cap_rd_req_t                                       rd_req,
     input sdf_pkg::mem_req_t                                          cap_host_req,
     input logic                                                       host_free,
-    input logic                                                       host_free_buffer
+    input logic                                                       host_free_buffer,
+    input logic                                                       slot_shorten
 );
 
   import sdf_pkg::*;
@@ -190,7 +191,21 @@ module sdf_engine_ctrl_formal #(
   // Keep every buffer that ended its capture until it is released
   logic [1:0] kept;
   logic [1:0] released_once;
+  logic [1:0] kept_now;
+  logic [1:0] released_now;
   cap_state_e [1:0] state_last;
+
+  // Take a capture end first, because a retire can meet it in the same clock
+  always_comb begin
+    for (int unsigned index = 0; index < 2; index++) begin
+      kept_now[index] = kept[index];
+      released_now[index] = released_once[index];
+      if (state_last[index] == CAP_FILLING && evt.cap_stat.state[index] != CAP_FILLING) begin
+        kept_now[index] = evt.cap_stat.state[index] != CAP_FREE;
+        released_now[index] = evt.cap_stat.state[index] == CAP_HELD;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,11 +215,10 @@ module sdf_engine_ctrl_formal #(
     end else begin
       state_last <= evt.cap_stat.state;
       for (int unsigned index = 0; index < 2; index++) begin
-        if (state_last[index] == CAP_FILLING && evt.cap_stat.state[index] != CAP_FILLING) begin
-          kept[index] <= evt.cap_stat.state[index] != CAP_FREE;
-          released_once[index] <= evt.cap_stat.state[index] == CAP_HELD;
-        end else if (kept[index] && cap_ctrl.retire && cap_ctrl.buffer == index) begin
-          if (released_once[index] || !cap_cfg.hold) begin
+        kept[index] <= kept_now[index];
+        released_once[index] <= released_now[index];
+        if (kept_now[index] && cap_ctrl.retire && cap_ctrl.buffer == index) begin
+          if (released_now[index] || !cap_cfg.hold) begin
             kept[index] <= 1'b0;
             released_once[index] <= 1'b0;
           end else begin
@@ -234,31 +248,79 @@ module sdf_engine_ctrl_formal #(
     end
   end
 
-  // Reach a capture into one buffer while the other is kept, and a held buffer freed
+  // Reach a capture into one buffer while the other is kept, a held buffer
+  // freed, and a host free in the clock where a capture ends held
   always_comb begin
     if (rst_n && started) begin
       cover (kept[0] && evt.cap_stat.state[1] == CAP_FILLING);
       cover (kept[1] && released_once[1] && cap_ctrl.retire && cap_ctrl.buffer);
+      cover (state_last[0] == CAP_FILLING && evt.cap_stat.state[0] == CAP_HELD &&
+             cap_ctrl.retire && !cap_ctrl.buffer);
     end
   end
 `endif
 
 `ifdef PROVE_RECORD
+  // Count the slot clocks with four abstract values
+  typedef enum logic [1:0] {
+    LEFT_NONE,
+    LEFT_ONE,
+    LEFT_TWO,
+    LEFT_MANY
+  } slot_left_e;
+
+  slot_left_e slot_left_abstract;
+
+  // The proof script cuts slot_left, and these assumptions let it count down
+  // from any length of three clocks or more, which holds every slot length
+  // that the register accepts.
+  always_comb begin
+    if (rst_n && started) begin
+      unique case (slot_left_abstract)
+        LEFT_NONE: assume (u_seq.u_grid.slot_left == '0);
+        LEFT_ONE:  assume (u_seq.u_grid.slot_left == SLOT_LEN_W'(1));
+        LEFT_TWO:  assume (u_seq.u_grid.slot_left == SLOT_LEN_W'(2));
+        default:   assume (u_seq.u_grid.slot_left > SLOT_LEN_W'(2));
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_left_abstract <= LEFT_NONE;
+    end else if (u_seq.u_grid.boundary_next) begin
+      slot_left_abstract <= LEFT_MANY;
+    end else if (u_seq.u_grid.grid_on && !u_seq.u_grid.slot_last) begin
+      unique case (slot_left_abstract)
+        LEFT_MANY: slot_left_abstract <= slot_shorten ? LEFT_TWO : LEFT_MANY;
+        LEFT_TWO:  slot_left_abstract <= LEFT_ONE;
+        default:   slot_left_abstract <= LEFT_NONE;
+      endcase
+    end
+  end
+
   // Follow every grant to its slot and every slot to its record
   logic waiting;
   logic [BRANCH_INDEX_W-1:0] waiting_branch;
   logic [NB-1:0] slot_open;
   logic [NB-1:0] build_open;
   logic [NB-1:0] build_asked;
-  logic busy_last;
   logic decide_last;
+  logic stopping;
+  logic stop_last;
+  logic grant;
   logic slot_start;
-  logic slot_end;
+  logic start_build;
+  logic [BRANCH_INDEX_W-1:0] start_branch;
   logic build_slot;
 
-  assign slot_start = slot_stat.busy && !busy_last;
-  assign slot_end   = !slot_stat.busy && busy_last;
-  assign build_slot = u_seq.build_mode;
+  // Take the slot starts from the sequencer, because a slot can follow the one before it
+  // with busy held high
+  assign grant        = evt.sched.valid && evt.sched.grant;
+  assign slot_start   = u_seq.pickup_adapt || u_seq.pickup_build;
+  assign start_build  = u_seq.pickup_build;
+  assign start_branch = u_seq.pickup_branch;
+  assign build_slot   = u_seq.build_mode;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -267,21 +329,23 @@ module sdf_engine_ctrl_formal #(
       slot_open <= '0;
       build_open <= '0;
       build_asked <= '0;
-      busy_last <= 1'b0;
       decide_last <= 1'b0;
+      stopping <= 1'b0;
+      stop_last <= 1'b0;
     end else begin
-      busy_last   <= slot_stat.busy;
       decide_last <= cmd.sched.decide;
-      if (evt.sched.valid && evt.sched.grant) begin
+      stopping    <= u_seq.go_stop;
+      stop_last   <= stopping;
+      if (slot_start && !start_build) begin
+        waiting <= 1'b0;
+      end else if (grant) begin
         waiting <= 1'b1;
         waiting_branch <= evt.sched.branch;
-      end else if (slot_start && !build_slot) begin
-        waiting <= 1'b0;
       end
       for (int unsigned index = 0; index < NB; index++) begin
         if (build_request[index]) build_asked[index] <= 1'b1;
-        if (slot_start && 32'(slot_stat.branch) == index) begin
-          if (build_slot) begin
+        if (slot_start && 32'(start_branch) == index) begin
+          if (start_build) begin
             build_open[index]  <= 1'b1;
             build_asked[index] <= 1'b0;
           end else begin
@@ -300,17 +364,63 @@ module sdf_engine_ctrl_formal #(
   always_comb begin
     if (rst_n && started) begin
       if (cmd.sched.decide) assert (!decide_last);
-      if (slot_start && !build_slot) assert (waiting && slot_stat.branch == waiting_branch);
-      if (slot_start && build_slot) assert (build_asked[slot_stat.branch]);
+      if (slot_start && !start_build) begin
+        assert (waiting ? start_branch == waiting_branch : grant && start_branch == evt.sched.branch);
+      end
+      if (slot_start && start_build) assert (build_asked[start_branch]);
       for (int unsigned index = 0; index < NB; index++) begin
-        if (slot_start && 32'(slot_stat.branch) == index) begin
+        if (slot_start && 32'(start_branch) == index) begin
           assert (!slot_open[index] && !build_open[index]);
         end
         if (branch_evt[index].outcome) begin
           assert (slot_stat.busy && 32'(slot_stat.branch) == index);
           assert (build_slot ? build_open[index] : slot_open[index]);
         end
-        if (slot_end) assert (!slot_open[index] && !build_open[index]);
+        if (stop_last) assert (!slot_open[index] && !build_open[index]);
+      end
+    end
+  end
+
+  // Tie the harness to the slot grid and the sequencer state, which makes the checks inductive
+
+  // Compare with code 0 of the sequencer state, ST_IDLE, because read_slang
+  // does not take an enum member through a hierarchical name.
+  localparam logic [3:0] STATE_IDLE = 4'd0;
+
+  always_comb begin
+    if (rst_n && started) begin
+      assert (32'(u_seq.branch) < NB && 32'(u_seq.u_grid.build_slot_branch) < NB);
+      assert (32'(u_seq.u_grid.grant_branch) < NB);
+      assert (waiting == u_seq.u_grid.grant_ready);
+      if (waiting) assert (waiting_branch == u_seq.u_grid.grant_branch);
+      if (u_seq.u_grid.build_slot_ready) begin
+        assert (build_asked[u_seq.u_grid.build_slot_branch]);
+        assert (u_seq.u_grid.build_busy[u_seq.u_grid.build_slot_branch]);
+      end
+      for (int unsigned index = 0; index < NB; index++) begin
+        if (u_seq.u_grid.build_waiting[index]) begin
+          assert (build_asked[index] && u_seq.u_grid.build_busy[index]);
+        end
+        if (build_open[index]) begin
+          assert (u_seq.u_grid.build_busy[index] && !u_seq.u_grid.build_waiting[index]);
+          assert (!(u_seq.u_grid.build_slot_ready && 32'(u_seq.u_grid.build_slot_branch) == index));
+        end
+        if (u_seq.u_grid.build_slot_ready && 32'(u_seq.u_grid.build_slot_branch) == index) begin
+          assert (!u_seq.u_grid.build_waiting[index]);
+        end
+        if (u_seq.u_grid.swap_watch_build[index]) begin
+          assert (u_seq.u_grid.swap_watch[index] && u_seq.u_grid.build_busy[index]);
+          assert (!u_seq.u_grid.build_waiting[index] && !(build_open[index] && !stopping));
+          assert (!(u_seq.u_grid.build_slot_ready && 32'(u_seq.u_grid.build_slot_branch) == index));
+        end
+        if (slot_open[index] || build_open[index]) begin
+          assert (u_seq.state != STATE_IDLE && 32'(u_seq.branch) == index);
+          assert (build_open[index] == u_seq.build_mode && slot_open[index] == !u_seq.build_mode);
+        end
+        if (u_seq.state != STATE_IDLE && !stopping && 32'(u_seq.branch) == index) begin
+          assert (slot_open[index] || build_open[index]);
+        end
+        assert (branch_evt[index].outcome == (stopping && 32'(u_seq.branch) == index));
       end
     end
   end
@@ -319,7 +429,7 @@ module sdf_engine_ctrl_formal #(
   always_comb begin
     if (rst_n && started) begin
       cover (branch_evt[0].outcome && branch_evt[0].rollback);
-      cover (slot_start && build_slot && waiting);
+      cover (slot_start && start_build && waiting);
     end
   end
 `endif
