@@ -73,8 +73,8 @@ holds the sample of a peak, it is the sum of the energies that the stages
 before this one charged for carrier ``c`` on that peak, and in every other
 clock it is zero. At most one peak falls on a clock, so the field is never
 shared. A stage's own charge on a peak is the ``E_c >> 2r`` that its budget
-gate admitted, and it is zero for a refused, disabled or zero part and for
-a dropped or empty peak. Every stage but the last sends ``in.charge`` plus
+gate admitted, and it is zero for a refused part, for a part that carries
+no pulse and for a dropped or empty peak. Every stage but the last sends ``in.charge`` plus
 its own charge, saturated at 2\ :sup:`42` - 1, on ``out.charge`` with the
 same delay as ``x``. The last stage drives ``out.charge`` to zero. Stage 0
 does not read ``in.charge``, and a later stage counts it in its budget gate
@@ -158,17 +158,17 @@ The guaranteed shares are clamped to the generators, group 0 first:
 therefore loses the excess. A group's unused share is ``max(q_g - b_g, 0)``,
 where ``b_g`` counts the busy generators that group ``g`` owns.
 
-A peak is *empty* when none of its parts can carry a pulse, that is when
-every carrier has its ``enable`` bit low at the peak sample or ``gamma_c =
-0``. The stage removes an empty peak in clock ``P + 7``, before it reaches
-the allocator. It takes no generator, is not dropped, asserts neither
-strobe and changes no state of the allocator or the budget gate. Without
-this, peaks whose excess rounds to nothing (an excess of (1, 1) with a CFR
-weight of 0x2000, for example) could hold every generator of their group.
-A peak whose parts the budget gate refuses is not empty and still holds its
-generator. So does a peak whose parts are only one LSB (an excess of (2, 2)
-with a weight of 0x2000), so a stream of such peaks can still hold every
-generator of its group.
+The part of carrier ``c`` *carries a pulse* when the carrier's ``enable``
+bit at the peak sample is high and ``|gamma_c.i| >= 2`` or ``|gamma_c.q| >=
+2``. A part of at most one LSB in both components is treated like a zero
+part, because its pulse would change the carrier by at most one LSB. A peak
+is *empty* when none of its parts carries a pulse. The stage removes an
+empty peak in clock ``P + 7``, before it reaches the allocator. It takes no
+generator, is not dropped, asserts neither strobe and changes no state of
+the allocator or the budget gate. Without this, peaks whose excess rounds to
+one LSB or less (an excess of (2, 2) with a CFR weight of 0x2000, for
+example) could hold every generator of their group. A peak whose parts the
+budget gate refuses is not empty and still holds its generator.
 
 In clock ``P + 11`` the owner group ``o`` of a peak that is not empty may
 take a generator if the number of free generators is larger than the unused
@@ -198,8 +198,8 @@ where ``T_c[k]`` is entry ``k`` of the carrier's pulse table, read in clock
 ``A + 2 + j``. The generator's contribution to carrier ``c`` at offset ``d``
 is the full product ``gamma_c * g_c(d)``, with 34-bit real and imaginary
 parts. ``gamma_c`` is the coefficient that the EVM budget gate lets through,
-which can be a fraction of the one above. A refused or disabled part has
-``gamma_c = 0``.
+which can be a fraction of the one above. A refused part and a part that
+carries no pulse have ``gamma_c = 0``.
 
 The pulse table is read in every count, so a table write takes effect on
 pulses in flight from the next count on. Write the table while the stage is
@@ -289,13 +289,13 @@ measured into ``B_c``::
 
 In a later stage ``F_c`` also holds the charges of the earlier stages. The
 ``in.charge[c]`` of the input clock ``u`` is part of ``F_c`` in clocks ``u +
-PEAK_LATENCY + 12`` to ``u + PEAK_LATENCY + 54``. For a peak of this stage
-whose sample lies in clock ``u`` these are the clocks ``A`` to ``A + 42``,
-so the stage decides on the peak with the earlier stages' charge for the
-same peak already counted. The earlier pulse on that peak spans input
-clocks ``u - 16`` to ``u + 16``, and its last sample has been measured into
-``B_c`` by the end of that window. ``F_c`` stays below 2\ :sup:`48`
-without saturation.
+PEAK_LATENCY - 4`` to ``u + PEAK_LATENCY + 54``. The earlier pulse on that
+peak spans input clocks ``u - 16`` to ``u + 16``. A peak of this stage whose
+sample lies in any of those clocks is decided in clock ``u + PEAK_LATENCY -
+4`` or later, so the stage decides with the earlier stages' charge for the
+same peak already counted in every alignment of the two peaks. The last
+sample of the earlier pulse has been measured into ``B_c`` by the end of the
+window. ``F_c`` stays below 2\ :sup:`48` without saturation.
 
 The allowance is ``Z_c = min(2**48 - 1, (M_c * k_c) >> 30)`` with
 ``k_c = (beta_c**2 * f) >> 16``, where ``beta_c`` is the EVM budget and
@@ -340,11 +340,10 @@ With a floor shift the generator would get ``(-3, -1)``, which predicts 75.
 
 If no shift passes, ``gamma_c`` is set to zero. ``budget_refusal[c]`` is
 asserted in clock ``A + 1`` whenever less than the full part goes in, so it
-counts the fractions as well as the parts set to zero. The enable bit and
-``gamma_c = 0`` are tested first. Parts of a carrier whose ``enable`` bit at
-the peak sample is low, and parts with ``gamma_c = 0``, are neither admitted
-nor refused, and they carry no pulse. A dropped peak does not reach the
-gate. A peak whose parts are all refused still holds its generator.
+counts the fractions as well as the parts set to zero. Whether a part
+carries a pulse (see `Pulse allocator`_) is tested first. A part that
+carries no pulse is neither admitted nor refused, and it adds nothing to
+``F_c`` or to the charge. A dropped peak does not reach the gate. A peak whose parts are all refused still holds its generator.
 
 The fractions matter for the largest peaks. A carrier that runs near its
 allowance has little room left when a large peak arrives, and a part that
@@ -381,10 +380,12 @@ its own share, two pulses charged at 0.2\ :sup:`2` each would put 0.4\
 :sup:`2` into the carrier and its EVM would pass the budget unnoticed.
 Measuring the sum charges that coherent addition.
 
-The earlier stage's pulse on a peak reaches a later stage's bucket 9 to 41
-clocks after the later stage decides on the same peak. The carried charge
-covers that gap, so a later stage spends only what the earlier stages have
-left of its allowance. The cross term of the two pulses is not predicted.
+The earlier stage's pulse on a peak of input clock ``u`` reaches a later
+stage's bucket in clocks ``u + PEAK_LATENCY + 21`` to ``u + PEAK_LATENCY +
+53``, mostly after the later stage has decided on the same peak. The
+carried charge covers the pulse from the earliest such decision until its
+last sample has been measured, so a later stage spends only what the
+earlier stages have left of its allowance. The cross term of the two pulses is not predicted.
 It is charged when the pulses reach the bucket, and the limits below
 include it.
 
@@ -413,15 +414,10 @@ the new budget must fit into one slot. With an eighth of the allowance at
 ``lambda = 14`` (2,048 clocks), one stage alone reaches 1.31 times the
 budget after a 20 dB drop.
 
-With both stages, stage 1 decides with stage 0's charge on a peak whose
-sample lies in the same clock, so their saved allowances together are
-bounded by stage 1's. A stage 1 peak in an earlier clock (one sample
-before stage 0's peak across a clock boundary, for example) is decided
-before the charge counts, and the table does not cover it. With a stage 0
-share of 0.5 at ``lambda = 12`` that case reaches about 1.14 times the
-budget after a 20 dB drop. The two
-pulses on one peak still add in amplitude, which the charges do not
-predict. The next table gives the worst EVM over the slot that starts at
+With both stages, stage 1 decides with stage 0's charge on the same peak
+wherever within stage 0's pulse the stage 1 peak lies, so their saved
+allowances together are bounded by stage 1's. The two pulses on one peak
+still add in amplitude, which the charges do not predict. The next table gives the worst EVM over the slot that starts at
 the drop, over stage 0 shares of 0.25, 0.5, 0.8 and 1. A slot that starts
 earlier holds less cancellation and more carrier energy.
 
