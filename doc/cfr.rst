@@ -491,9 +491,10 @@ earlier holds less cancellation and more carrier energy.
 
 In this worst case the requirement holds over every 0.5 ms slot for drops
 up to 20 dB at every ``lambda`` of the table except 11, where it holds up
-to 17 dB. It is shown by test only at ``lambda`` of 10 and 14 with a stage 0
-share of 0.5, and at 11 to 13 the table leaves less margin than the dense
-stream below needs. The hardware does not limit ``lambda``, so prefer 10
+to 17 dB. It is shown by test only with a stage 0 share of 0.5, at
+``lambda`` of 10 and 14 with both stages on the same peak samples and at 12
+with every stage 1 peak in the clock before stage 0's. At 11 and 13 the
+table leaves less margin than the dense stream below needs. The hardware does not limit ``lambda``, so prefer 10
 or 14. Over a window of one time
 constant (2\ :sup:`lambda` clocks) the two stages can still reach 2.15
 times the budget after a 10 dB drop at ``lambda = 8`` and 0.59 times at 14,
@@ -696,9 +697,18 @@ real peak detector and feeds its records to the model.
        real peaks of the same group that need every generator of the
        group. No empty peak is granted or dropped, and the real peaks are
        granted and cancelled exactly as in a run without the empty ones.
+   * - ``faint_peaks``
+     - The case of ``empty_peaks`` with peaks whose parts are all one LSB
+       (an excess of (2, 2) with a weight of 0x2000) in place of the empty
+       ones.
    * - ``slot_after_drop_leak10``, ``slot_after_drop_leak14``
      - Two carriers that were quiet drop by 10 and 20 dB, and dense peaks
        follow in both stages, with stage 0 at a share of one half, at
        ``lambda = 10`` and at ``lambda = 14``. Every carrier's EVM over the
        0.5 ms slot that starts at the drop stays within its budget plus 0.3
        points.
+   * - ``slot_after_drop_earlier_leak12``
+     - The case above at ``lambda = 12``, with every stage 1 peak on the
+       last sample of the clock before stage 0's peak, so that the stage 1
+       peak of a stage 0 peak in slot 0 lies one sample earlier across a
+       clock boundary.
