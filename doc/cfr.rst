@@ -161,14 +161,23 @@ where ``b_g`` counts the busy generators that group ``g`` owns.
 The part of carrier ``c`` *carries a pulse* when the carrier's ``enable``
 bit at the peak sample is high and ``|gamma_c.i| >= 2`` or ``|gamma_c.q| >=
 2``. A part of at most one LSB in both components is treated like a zero
-part, because its pulse would change the carrier by at most one LSB. A peak
-is *empty* when none of its parts carries a pulse. The stage removes an
+part, because with table entries below 1.5 (24,576) its pulse changes each
+component of the carrier's cancellation by at most one LSB. A peak is
+*empty* when none of its parts carries a pulse. The stage removes an
 empty peak in clock ``P + 7``, before it reaches the allocator. It takes no
 generator, is not dropped, asserts neither strobe and changes no state of
 the allocator or the budget gate. Without this, peaks whose excess rounds to
 one LSB or less (an excess of (2, 2) with a CFR weight of 0x2000, for
 example) could hold every generator of their group. A peak whose parts the
 budget gate refuses is not empty and still holds its generator.
+
+The part of a carrier belongs to the group of the carrier's group bit at
+the peak sample. If no part of the owner group ``o`` carries a pulse while a
+part of the other group does, the peak is handed to the other group in
+clock ``P + 7``. That group is then the peak's owner group for the
+allocator and for ``peak_drop``. Without this, a stream of peaks whose
+owner group's parts are one LSB would hold the owner group's generators
+for pulses of the other group only.
 
 In clock ``P + 11`` the owner group ``o`` of a peak that is not empty may
 take a generator if the number of free generators is larger than the unused
@@ -180,8 +189,9 @@ A generator granted in clock ``A`` for a peak in slot ``s`` is busy in clocks
 ``A`` to ``A + 30 + s`` and can be granted again from clock ``A + 32 + s``.
 Its last pulse sample leaves the generator in clock ``A + 32 + s``, and
 the next peak's first sample follows in the clock after. The allocator never
-grants a busy generator. The stage checks this, and that no generator is
-granted twice within 31 clocks, with concurrent assertions.
+grants a busy generator. The stage checks this, and that a generator
+granted in clock ``A`` is not granted again before clock ``A + 32``, with
+concurrent assertions.
 
 Pulse generators
 ----------------
@@ -415,10 +425,21 @@ the new budget must fit into one slot. With an eighth of the allowance at
 budget after a 20 dB drop.
 
 With both stages, stage 1 decides with stage 0's charge on the same peak
-wherever within stage 0's pulse the stage 1 peak lies, so their saved
-allowances together are bounded by stage 1's. The two pulses on one peak
-still add in amplitude, which the charges do not predict. The next table gives the worst EVM over the slot that starts at
-the drop, over stage 0 shares of 0.25, 0.5, 0.8 and 1. A slot that starts
+wherever within stage 0's pulse the stage 1 peak lies. Their saved
+allowances on one peak are then bounded by stage 1's, but the two pulses on
+that peak add in amplitude, which the charges do not predict. A stage 1 peak
+more than 16 clocks before stage 0's peak is decided before the charge
+counts, and a stage 1 peak more than 76 clocks before it is decided even
+before stage 0 decides. Both stages can then spend their saved allowance,
+``(1 + f) * S`` clocks of saved budget together, but on two peaks whose
+pulses add in power. The clock-by-clock run covers both cases, stage 1 with
+the charge and with pulses that add in amplitude, and stage 1 without the
+charge and with pulses that add in power. The first case is the worse in
+every entry of the next table. A stage 1 peak 17 to 32 clocks before stage
+0's peak has a pulse that overlaps stage 0's in part, and the run leaves
+out that partial cross term. The next table gives the worst EVM over the
+slot that starts at the drop, over both cases and over stage 0 shares of
+0.25, 0.5, 0.8 and 1, with the same ``lambda`` in both stages. A slot that starts
 earlier holds less cancellation and more carrier energy.
 
 .. list-table:: Both stages, worst EVM over a 0.5 ms slot after a drop
@@ -489,13 +510,18 @@ earlier holds less cancellation and more carrier energy.
      - 0.392
      - 0.554
 
-In this worst case the requirement holds over every 0.5 ms slot for drops
-up to 20 dB at every ``lambda`` of the table except 11, where it holds up
-to 17 dB. It is shown by test only with a stage 0 share of 0.5, at
-``lambda`` of 10 and 14 with both stages on the same peak samples and at 12
-with every stage 1 peak in the clock before stage 0's. At 11 and 13 the
-table leaves less margin than the dense stream below needs. The hardware does not limit ``lambda``, so prefer 10
-or 14. Over a window of one time
+The entries are multiples of the budget. For a budget of ``b`` percent the
+requirement is a multiple of at most ``1 + 0.3 / b``, which is 1.12 at
+2.5%, 1.06 at 5% and 1.03 at 10%. At a 2.5% budget the requirement holds
+in this worst case over every 0.5 ms slot for drops up to 20 dB at every
+``lambda`` of the table except 11, where it holds up to 17 dB. After a 20
+dB drop it holds for budgets up to 4.1% at ``lambda = 10`` (1.072), up to
+3.0% at 12 (1.098) and for every budget at 14 (0.947). It is shown by test
+only at a 2.5% budget with a stage 0 share of 0.5, at ``lambda`` of 10 and
+14 with both stages on the same peak samples and at 12 with every stage 1
+peak in the clock before stage 0's. At 11 and 13 the table leaves less
+margin than the dense stream below needs. The hardware does not limit
+``lambda``, so use 14. Over a window of one time
 constant (2\ :sup:`lambda` clocks) the two stages can still reach 2.15
 times the budget after a 10 dB drop at ``lambda = 8`` and 0.59 times at 14,
 so the guarantee is given per slot only.
@@ -644,6 +670,18 @@ through a test version of the peak detector, so that every peak position,
 slot, group and excess is chosen by the test. ``detector_frames`` runs the
 real peak detector and feeds its records to the model.
 
+The EVM of a carrier in these tests is ``sqrt(sum |t_c|**2 / sum |s_c|**2)``
+over the clocks of the window, where ``t_c`` is the carrier's baseband
+cancellation on ``out.cancel[c]`` of stage 1 and ``s_c`` is the carrier's
+own baseband signal of the same input clocks. The four carriers are
+band-limited noise at -180, -60, +50 and +170 MHz with bandwidths of 40, 20,
+40 and 20 MHz, an rms of 1500, groups 0, 0, 1 and 1, budgets of ``0x0666``
+and pulse tables fitted to their bands. In the slot tests carriers 1 and 3
+drop by 10 and 20 dB after ``4 * 2**lambda`` clocks without peaks. Every
+local maximum of the composite above 1.5 times its rms after the drop, at
+least 4 samples from the last, is then a peak in both stages with the
+excess above that level.
+
 .. list-table:: Stage tests
    :header-rows: 1
    :widths: 26 74
@@ -662,8 +700,8 @@ real peak detector and feeds its records to the model.
    * - ``dense_peaks``
      - More qualifying peaks of both groups than generators within one
        span, and a group reassignment with pulses in flight. Drops per
-       group match the model, and no generator is granted twice within 32
-       clocks.
+       group match the model, and a generator granted in clock ``A`` is not
+       granted again before clock ``A + 32``.
    * - ``guaranteed_shares``
      - One group floods the stage while the other group's peaks take their
        guaranteed generators, with shares (6, 2), (3, 5), (0, 0) and (12, 7).
@@ -701,12 +739,25 @@ real peak detector and feeds its records to the model.
      - The case of ``empty_peaks`` with peaks whose parts are all one LSB
        (an excess of (2, 2) with a weight of 0x2000) in place of the empty
        ones.
+   * - ``faint_owner_peaks``
+     - Real group 0 peaks with a peak of excess (4, 0) in each group between
+       them, owned by group 0, whose three carriers have weights of
+       0x2AAB, while the one group 1 carrier has 0x8000. Every such peak
+       goes to group 1, no group 0 peak is dropped, and the group 0
+       carriers are cancelled exactly as without those peaks.
    * - ``slot_after_drop_leak10``, ``slot_after_drop_leak14``
      - Two carriers that were quiet drop by 10 and 20 dB, and dense peaks
        follow in both stages, with stage 0 at a share of one half, at
        ``lambda = 10`` and at ``lambda = 14``. Every carrier's EVM over the
        0.5 ms slot that starts at the drop stays within its budget plus 0.3
        points.
+   * - ``charge_alignments``
+     - Pairs of peaks at ``lambda = 8`` with steady carrier energies, one
+       in stage 0 and one in stage 1 at -76, -17, -16, -1, 0 and +15 clocks
+       from it. The part of carrier 0 is 0.6 of stage 1's room and fits
+       stage 0's share of 0.75 whole. Stage 0 admits it whole every time,
+       and stage 1 refuses the full part exactly when its peak lies under
+       stage 0's pulse (-16 to +15).
    * - ``slot_after_drop_earlier_leak12``
      - The case above at ``lambda = 12``, with every stage 1 peak on the
        last sample of the clock before stage 0's peak, so that the stage 1

@@ -32,7 +32,8 @@ same way (H1 to H4), also after their RTL was built.
 The removal of empty peaks, the charge carried from stage 0 into stage 1's
 budget gate and the bound of the saved budget were reviewed the same way
 (K1 to K5). That review arrived after the RTL had been built, so its two
-open findings are listed in the known issues.
+open findings were listed in the known issues until the fixes of K1 and K2,
+whose specification was reviewed before their RTL (K6 to K12).
 Each row gives the failing case, its severity, the fix or the reason for none,
 and the test or run that covers it.
 
@@ -909,18 +910,23 @@ and the test or run that covers it.
        lobe (1.14 times the budget at a leak shift of 12 and a share of
        0.5).
      - high
-     - Open. The charge should count from 16 clocks earlier (``u +
-       PEAK_LATENCY - 4``). *CFR cancellation* states the gap, and the
-       known issues list it.
-     - None.
+     - Fixed. The charge of input clock ``u`` counts from ``u +
+       PEAK_LATENCY - 4`` to ``u + PEAK_LATENCY + 54`` (``TAP_CARRY`` 32,
+       ``CARRY_HOLD`` 59, model ``CARRY_FIRST``), so every stage 1 peak
+       under stage 0's pulse is decided with it. *CFR cancellation*,
+       section EVM budget gate.
+     - ``charge_alignments`` (fails before the fix at -16 and -1 clocks),
+       ``slot_after_drop_earlier_leak12``, ``slot_after_drop_leak10`` and
+       ``slot_after_drop_leak14``.
    * - K2
      - Parts of one LSB (an excess of (2, 2) with a weight of 0x2000) are
        not empty, so a stream of them still holds a group's generators.
      - medium
-     - Open. An empty peak should be one whose parts are all at most one
-       LSB or whose predicted energy is below a floor. Stated in *CFR
-       cancellation* and listed in the known issues.
-     - None.
+     - Fixed. A part carries a pulse only when its carrier is enabled and
+       a component of ``gamma_c`` is 2 or more in magnitude, and a peak
+       without such a part is empty. *CFR cancellation*, section Pulse
+       allocator.
+     - ``faint_peaks`` (fails before the fix with 40 drops per stage).
    * - K3
      - The bound of 256 clocks raises the float PAPR within the budgets by
        0.52 dB at a leak shift of 14, and the float study leaves out the
@@ -945,3 +951,72 @@ and the test or run that covers it.
      - low
      - Reworded.
      - None.
+   * - K6
+     - A stage 1 peak 17 to 76 clocks before stage 0's peak is decided
+       before stage 0's charge counts (and one further back before stage 0
+       decides), so both stages spend their saved allowance, ``(1 + f) *
+       S`` together.
+     - high
+     - The claim is corrected, and the hardware is not changed. Passing
+       stage 0's charge straight into stage 1's gate would still leave
+       every stage 1 peak more than 76 clocks earlier, so it does not bound
+       the burst. Such peaks are not the same peak, so their pulses add in
+       power. The clock-by-clock run (``dv/nr/cfr_study.py credit``) now
+       also runs stage 1 without the charge and with pulses that add in
+       power, and the case with the charge is the worse in every entry of
+       the table. The partial cross term of a stage 1 peak 17 to 32 clocks
+       earlier is not in the run and is stated.
+     - ``charge_alignments`` (-76 and -17 clocks admitted whole, as
+       specified). The partial overlap is not tested.
+   * - K7
+     - The pass limit of budget plus 0.3 points is 1.12 times only at a
+       2.5% budget, and the table's figures at 20 dB pass only up to 4.1%
+       at a leak shift of 10 and 3.0% at 12.
+     - high
+     - *CFR cancellation* states the limit as ``1 + 0.3 / b`` for a budget
+       of ``b`` percent, gives the budget range per leak shift and
+       recommends a leak shift of 14 only, where every budget passes. No 5%
+       case was added, because each slot test takes about 2.5 minutes.
+     - None at other budgets than 2.5%.
+   * - K8
+     - The PAPR within the budgets (8.60 dB at a leak shift of 14) misses
+       the 7.5 dB target, and the gate counts a part in ``F_c`` in full
+       while its samples already enter ``B_c`` (and a carried charge from
+       ``u + PEAK_LATENCY + 21`` to ``u + PEAK_LATENCY + 54``).
+     - high
+     - Open. It belongs to the rework of the CFR gate, and this change
+       does not alter the PAPR behaviour for it. Listed in the README's
+       known issues.
+     - None.
+   * - K9
+     - A peak whose owner group's parts are all one LSB still takes a
+       generator of the owner group for the other group's pulse (three
+       group 0 carriers at 0x2AAB, one group 1 carrier at 0x8000, an
+       excess of (4, 0) in each group).
+     - medium
+     - Fixed. Such a peak is handed to the other group in clock ``P + 7``.
+       *CFR cancellation*, section Pulse allocator.
+     - ``faint_owner_peaks``.
+   * - K10
+     - "At most one LSB" does not hold for table entries of 1.5 or more.
+     - low
+     - The reason now names table entries below 1.5 (24,576).
+     - None.
+   * - K11
+     - The spacing of grants of one generator was given as 31 clocks in
+       one place and 32 in another.
+     - low
+     - Both now say that a generator granted in clock ``A`` is not granted
+       again before clock ``A + 32``, which is what the allocator's
+       assertion checks.
+     - ``dense_peaks``.
+   * - K12
+     - The EVM measure, the stimulus of the slot tests, the leak shift of
+       each stage in the table and the share at which each entry is worst
+       were not given.
+     - low
+     - *CFR cancellation* defines the EVM and the stimulus, and states the
+       same leak shift in both stages. The share of each worst entry is
+       not given, and the table gives the worst over the shares.
+     - ``slot_after_drop_leak10``, ``slot_after_drop_leak14``,
+       ``slot_after_drop_earlier_leak12``.

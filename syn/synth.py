@@ -103,6 +103,7 @@ def prepare(out):
             raise Failure(f"{model} is not in rtl/sdf.f, so the RAM models cannot be replaced")
     sources = [name for name in sources if name not in RAM_MODELS] + expand("syn/ram_asap7.f")
     sources.append("syn/sdf_top_one_branch.sv")
+    sources.append("syn/sdf_cfr_stage_pair.sv")
     (out / "sources.f").write_text("\n".join(sources) + "\n")
 
     match = re.search(r"^set clock_period ([0-9.]+)$", (SYN / "constraints.sdc").read_text(), re.MULTILINE)

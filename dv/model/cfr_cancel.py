@@ -31,9 +31,15 @@ HOLD_SHIFT = 3
 HOLD_LEAK_OFFSET = 8
 
 # An earlier stage's charge on a peak of input clock u is in flight from clock u + CARRY_FIRST
-# to u + CARRY_LAST, which is A to A + 42 of a peak of this stage on the same sample
-CARRY_FIRST = PEAK_LATENCY + GRANT_DELAY
-CARRY_LAST = CARRY_FIRST + FLIGHT_CLOCKS
+# to u + CARRY_LAST, from the grant of a peak of this stage half a pulse span earlier to A + 42
+# of a peak of this stage on the same sample
+CARRY_FIRST = PEAK_LATENCY + GRANT_DELAY - SPAN_CLOCKS // 2
+CARRY_LAST = PEAK_LATENCY + GRANT_DELAY + FLIGHT_CLOCKS
+
+
+def carries_pulse(enabled, gamma):
+    """An enabled part carries a pulse when a component of its coefficient is 2 or more in magnitude."""
+    return bool(enabled) and (abs(gamma[0]) >= 2 or abs(gamma[1]) >= 2)
 
 
 def hold_shift(leak):
@@ -153,6 +159,7 @@ class StageResult:
     pulses: list = field(default_factory=list)
     grants: list = field(default_factory=list)
     admissions: list = field(default_factory=list)
+    owners: dict = field(default_factory=dict)
     state: dict = field(default_factory=dict)
 
 
@@ -304,27 +311,31 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
                 else:
                     group, enabled, phase = 0, 0, 0
                 gamma = coefficient(peak.alpha[group], carriers[carrier].cfr_weight, phase)
-                parts.append((enabled, gamma))
+                parts.append((enabled, gamma, group))
 
-            # Remove an empty peak before the allocator
-            if any(enabled and gamma != (0, 0) for enabled, gamma in parts):
-                requests[clock + ALLOCATE_DELAY] = (peak, parts)
+            # Remove an empty peak before the allocator, and hand a peak to the other group when only
+            # that group's parts carry a pulse
+            carrying = [group for enabled, gamma, group in parts if carries_pulse(enabled, gamma)]
+            if carrying:
+                owner_group = peak.owner if peak.owner in carrying else 1 - peak.owner
+                result.owners[peak.clock] = owner_group
+                requests[clock + ALLOCATE_DELAY] = (peak, parts, owner_group)
 
         # Decide on a generator
         request = requests.pop(clock, None)
         take = None
         if request is not None and not clear_between(request[0].clock, clock):
-            peak = request[0]
+            peak, _, owner_group = request
             busy = [value != 0 for value in remaining]
             used = [sum(1 for index in range(NUM_CPG) if busy[index] and owner[index] == group)
                     for group in range(NUM_GROUPS)]
             unused = [max(shares[group] - used[group], 0) for group in range(NUM_GROUPS)]
             free = [index for index in range(NUM_CPG) if not busy[index]]
-            if free and len(free) > unused[1 - peak.owner]:
+            if free and len(free) > unused[1 - owner_group]:
                 take = free[0]
                 grants[clock + 1] = (take, request)
             else:
-                drop[clock + 1][peak.owner] = 1
+                drop[clock + 1][owner_group] = 1
         if clear[clock]:
             remaining = [0] * NUM_CPG
             owner = [0] * NUM_CPG
@@ -332,17 +343,17 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
             remaining = [max(value - 1, 0) for value in remaining]
             if take is not None:
                 remaining[take] = SPAN_CLOCKS - 1 + request[0].slot
-                owner[take] = request[0].owner
+                owner[take] = request[2]
 
         # Gate the budget and start the generator
         admitted = [0] * NUM_CARRIERS
         grant = grants.pop(clock, None)
         if grant is not None and not clear[clock]:
-            index, (peak, parts) = grant
+            index, (peak, parts, _) = grant
             gammas = []
             for carrier in range(NUM_CARRIERS):
-                enabled, gamma = parts[carrier]
-                if not enabled or gamma == (0, 0):
+                enabled, gamma, _ = parts[carrier]
+                if not carries_pulse(enabled, gamma):
                     gammas.append((0, 0))
                     continue
                 predict = ((gamma[0] ** 2 + gamma[1] ** 2) * carriers[carrier].pulse_energy) >> 10
@@ -497,7 +508,7 @@ class CfrCancelModel:
 
         # List the events by the clock of their strobe
         events = StageEvents()
-        owners = {peak.clock: peak.owner for peak in peaks}
+        owners = result.owners
         events.drops = [(int(clock), int(group)) for clock, group in np.argwhere(result.drop)]
         events.refusals = [(int(clock), int(carrier)) for clock, carrier in np.argwhere(result.refusal)]
         events.grants = [(clock, unit, owners[record]) for clock, unit, record in result.grants]

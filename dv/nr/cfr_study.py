@@ -731,13 +731,16 @@ def hold_shift(leak):
     return max(3, leak - 8)
 
 
-def greedy_two_stages(leak, shares, drops, fast_shift=2):
+def greedy_two_stages(leak, shares, drops, fast_shift=2, charged=True):
     """EVM over one time constant and over a slot after a drop, both stages greedy, per share and drop.
 
     Time runs in the clocks of each stage's own copy of the samples, so both stages see the drop at
     clock LAG_CLOCKS. Stage 1 decides with stage 0's charge on the same peak, and the cross term of
     the two pulses, which add in amplitude, reaches its bucket STAGE_SEEN_CLOCKS later. Energies are
     per clock with the signal at 1 before the drop. Returns two arrays of shares x drops.
+
+    With charged false, stage 1 decides before stage 0's charge counts, on a peak of its own, so it
+    spends its room without the charge and the two pulses add in power.
     """
     share = np.repeat(np.asarray(shares, float), len(drops))
     ratio = np.tile(10 ** (-np.asarray(drops, float) / 10), len(shares))
@@ -767,11 +770,11 @@ def greedy_two_stages(leak, shares, drops, fast_shift=2):
         room0 = np.maximum(allowance * share - first, 0.0)
         first += room0
         second = np.maximum(second * decay, keep * previous)
-        room1 = np.maximum(allowance - second - room0, 0.0)
+        room1 = np.maximum(allowance - second - (room0 if charged else 0.0), 0.0)
         second += room0 + room1
 
         # Stage 1 measures the cross term later
-        total = (np.sqrt(room0) + np.sqrt(room1)) ** 2
+        total = (np.sqrt(room0) + np.sqrt(room1)) ** 2 if charged else room0 + room1
         pending[clock % (STAGE_SEEN_CLOCKS + 1)] = total - room0 - room1
         second += pending[(clock + 1) % (STAGE_SEEN_CLOCKS + 1)]
         spent += total
@@ -784,13 +787,17 @@ def greedy_two_stages(leak, shares, drops, fast_shift=2):
 
 
 def credit_two_stages():
-    """Worst EVM over a 0.5 ms slot after a drop, over the stage 0 shares, and the largest drop within
-    2.5% plus 0.3 points, by leak shift."""
+    """Worst EVM over a 0.5 ms slot after a drop, over the stage 0 shares and over a stage 1 that decides
+    with or without stage 0's charge, and the largest drop within 2.5% plus 0.3 points, by leak shift."""
     limit = (0.025 + 0.003) / 0.025
     rows = []
     for leak in (8, 10, 11, 12, 13, 14, 15, 16):
         constant, slot = greedy_two_stages(leak, CREDIT_SHARES, CREDIT_DROPS)
-        worst = slot.max(axis=0)
+        _, uncharged = greedy_two_stages(leak, CREDIT_SHARES, CREDIT_DROPS, charged=False)
+        print(f"leak {leak}: stage 1 without the charge, by share "
+              + "; ".join(f"{share}: " + ", ".join(f"{value:.3f}" for value in row)
+                          for share, row in zip(CREDIT_SHARES, uncharged)), flush=True)
+        worst = np.maximum(slot, uncharged).max(axis=0)
         passed = [drop for drop, value in zip(CREDIT_DROPS, worst) if value <= limit]
         largest = max(passed) if passed else 0.0
         at_constant = None if constant is None else float(constant[:, CREDIT_DROPS.index(10.0)].max())

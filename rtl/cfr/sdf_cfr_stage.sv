@@ -40,6 +40,7 @@ module sdf_cfr_stage #(
     logic slot;
     logic owner;
     logic [NC-1:0] enable;
+    logic [NC-1:0] group;
   } request_t;
 
   // Main path without the raw composite, which has its own delay
@@ -81,8 +82,13 @@ module sdf_cfr_stage #(
   cancel_iq_t [NC-1:0][2:0] scaled;
   rotated_t [NC-1:0][3:0] rotated;
   cancel_iq_t [NC-1:0][GAMMA_HOLD:0] gamma;
+  // The group bits of a request are used only by the empty test
+  /* verilator lint_off UNUSEDSIGNAL */
   request_t granted;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NC-1:0] carries_pulse;
+  logic [NUM_GROUPS-1:0] group_pulse;
+  logic request_owner;
 
   logic grant;
   logic [CPG_INDEX_W-1:0] grant_index;
@@ -241,10 +247,12 @@ module sdf_cfr_stage #(
       request[0].slot   <= peak.slot;
       request[0].owner  <= peak.owner;
       request[0].enable <= tap_peak.main.enable;
+      request[0].group  <= tap_peak.main.group;
       for (int unsigned depth = 1; depth < REQUEST_DEPTH; depth++) begin
         request[depth] <= request[depth-1];
       end
       request[EMPTY_DEPTH+1].valid <= request[EMPTY_DEPTH].valid && carries_pulse != '0;
+      request[EMPTY_DEPTH+1].owner <= request_owner;
     end
   end
 
@@ -298,10 +306,24 @@ module sdf_cfr_stage #(
     end
   end
 
-  // Remove a peak whose parts are all disabled or zero before it takes a generator
+  // Remove a peak whose parts are all disabled or at most one LSB before it takes a generator
   always_comb begin
     for (int unsigned carrier = 0; carrier < NC; carrier++) begin
-      carries_pulse[carrier] = request[EMPTY_DEPTH].enable[carrier] && gamma[carrier][0] != '0;
+      carries_pulse[carrier] = request[EMPTY_DEPTH].enable[carrier] && !faint(gamma[carrier][0]);
+    end
+  end
+
+  // Hand a peak to the other group when only that group's parts carry a pulse
+  always_comb begin
+    group_pulse = '0;
+    for (int unsigned carrier = 0; carrier < NC; carrier++) begin
+      if (carries_pulse[carrier]) begin
+        group_pulse[request[EMPTY_DEPTH].group[carrier]] = 1'b1;
+      end
+    end
+    request_owner = request[EMPTY_DEPTH].owner;
+    if (!group_pulse[request_owner]) begin
+      request_owner = !request_owner;
     end
   end
 
@@ -324,7 +346,7 @@ module sdf_cfr_stage #(
 
   // Gate each carrier's part against its budget
   for (genvar carrier = 0; carrier < NC; carrier++) begin : g_budget
-    assign decide[carrier] = grant && granted.enable[carrier] && gamma[carrier][GAMMA_HOLD] != '0;
+    assign decide[carrier] = grant && granted.enable[carrier] && !faint(gamma[carrier][GAMMA_HOLD]);
 
     // Leave clear out of the feed, because the gate resets on clear anyway and the late clear
     // input would otherwise reach the bucket adders

@@ -47,9 +47,11 @@ package sdf_cfr_stage_pkg;
   localparam int unsigned RETIRE_DELAY = 42;
 
   // Taps of the earlier stages' charge, one clock ahead of its entry into and release from the
-  // in-flight energy, because the gate adds it a clock early
-  localparam int unsigned TAP_CARRY = sdf_cfr_pkg::PEAK_LATENCY + GRANT_DELAY - 2;
-  localparam int unsigned CARRY_HOLD = RETIRE_DELAY + 1;
+  // in-flight energy, because the gate adds it a clock early. The charge enters half a pulse span
+  // before the grant of a peak on the same sample, so that a later peak under the earlier pulse
+  // is decided with it, and leaves once the earlier pulse has been measured.
+  localparam int unsigned TAP_CARRY = sdf_cfr_pkg::PEAK_LATENCY + GRANT_DELAY - SPAN_CLOCKS / 2 - 2;
+  localparam int unsigned CARRY_HOLD = RETIRE_DELAY + SPAN_CLOCKS / 2 + 1;
 
   // Taps of the main path, in clocks after the stage input
   localparam int unsigned TAP_PEAK = sdf_cfr_pkg::PEAK_LATENCY;
@@ -96,6 +98,16 @@ package sdf_cfr_stage_pkg;
       biased = biased + (CANCEL_W + 1)'((1 << shift) - 1);
     end
     return CANCEL_W'(biased >>> shift);
+  endfunction
+
+  // Tell whether a coefficient is at most one LSB in both components
+  function automatic logic faint(input cancel_iq_t value);
+    logic [CANCEL_W-1:0] real_part;
+    logic [CANCEL_W-1:0] imaginary_part;
+    real_part = value.i;
+    imaginary_part = value.q;
+    return (real_part[CANCEL_W-1:1] == '0 || real_part == '1)
+        && (imaginary_part[CANCEL_W-1:1] == '0 || imaginary_part == '1);
   endfunction
 
   // Add two charges, saturating at the charge width

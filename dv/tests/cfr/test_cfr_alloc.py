@@ -26,14 +26,14 @@ EMPTY_OFFSET = 4
 REAL_PEAKS = 40
 
 
-def empty_case(with_empty):
+def empty_case(with_empty, empty_alpha=EMPTY_ALPHA):
     """Peak records of both stages: real group 0 peaks, with or without empty peaks between them."""
     peaks = {}
     for index in range(REAL_PEAKS):
         sample_clock = FIRST_PEAK + SPACING * index
         records = [(sample_clock, REAL_ALPHA)]
         if with_empty:
-            records.append((sample_clock + EMPTY_OFFSET, EMPTY_ALPHA))
+            records.append((sample_clock + EMPTY_OFFSET, empty_alpha))
         for record_sample, alpha in records:
             clock = record_sample + PEAK_LATENCY
             peaks[clock] = PeakRecord(clock=clock, slot=index % 2 if alpha is REAL_ALPHA else 1 - index % 2,
@@ -43,9 +43,7 @@ def empty_case(with_empty):
     return [peaks, second]
 
 
-@cocotb.test()
-async def empty_peaks(dut):
-    """Empty peaks between real peaks of the same group take no generator and change nothing."""
+async def mixed_peaks(dut, empty_alpha, kind):
     log = dut._log
     clocks = FIRST_PEAK + SPACING * REAL_PEAKS + 2 * LATENCY + 120
     inputs = quiet_inputs(clocks, seed=17)
@@ -55,10 +53,10 @@ async def empty_peaks(dut):
     tables = [np.full(32, 8192, np.int64) for _ in range(NUM_CARRIERS)]
     for table in tables:
         table[0] = 16384
-    mixed = empty_case(True)
+    mixed = empty_case(True, empty_alpha)
     plain = empty_case(False)
-    log.info("%d real peaks of group 0 every %d clocks, %d empty peaks between them, in both stages",
-             REAL_PEAKS, SPACING, len(mixed[0]) - REAL_PEAKS)
+    log.info("%d real peaks of group 0 every %d clocks, %d %s peaks of excess %s between them, in both stages",
+             REAL_PEAKS, SPACING, len(mixed[0]) - REAL_PEAKS, kind, empty_alpha[0])
 
     # Run with and without the empty peaks
     bench = Bench(dut)
@@ -91,6 +89,12 @@ async def empty_peaks(dut):
     compare_events(log, "stage 1 budget_refusal", model1.refusal, refusals[1], 0, clocks)
     assert len(model0.grants) == REAL_PEAKS and len(model1.grants) == REAL_PEAKS, "the model granted empty peaks"
     log.info("%d grants per stage, every one a real peak", REAL_PEAKS)
+
+
+@cocotb.test()
+async def empty_peaks(dut):
+    """Empty peaks between real peaks of the same group take no generator and change nothing."""
+    await mixed_peaks(dut, EMPTY_ALPHA, "empty")
 
 
 def test_cfr_empty_peaks():

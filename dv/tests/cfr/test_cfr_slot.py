@@ -23,7 +23,17 @@ PEAK_LEVEL = 1.5
 STAGE0_SHARE = 0x8000
 
 
-async def slot_after_drop(dut, leak):
+def earlier_records(peaks, clocks):
+    """Stage 1 records on the last sample of the clock before each stage 0 peak's clock."""
+    second = {}
+    for clock, peak in peaks.items():
+        record = clock + LATENCY - 1
+        if record < clocks - LATENCY - 40:
+            second[record] = PeakRecord(clock=record, slot=1, owner=peak.owner, alpha=peak.alpha)
+    return second
+
+
+async def slot_after_drop(dut, leak, earlier=False):
     log = dut._log
     drop = SETTLE_CONSTANTS << leak
     clocks = drop + SLOT_CLOCKS + 2 * LATENCY + 40
@@ -40,10 +50,15 @@ async def slot_after_drop(dut, leak):
     peaks = find_peaks(inputs, threshold=PEAK_LEVEL * rms, spacing=4, first=drop, last=usable - 40)
 
     # Give stage 1 the same peaks, so that both stages cancel each of them
-    second = {clock + LATENCY: PeakRecord(clock=clock + LATENCY, slot=peak.slot, owner=peak.owner, alpha=peak.alpha)
-              for clock, peak in peaks.items() if clock + LATENCY < clocks - LATENCY - 40}
-    log.info("leak shift %d: drops %s in clock %d, %d peaks in each stage over a slot of %d clocks, "
-             "stage 0 share %#06x", leak, DROPS, drop, len(peaks), SLOT_CLOCKS, STAGE0_SHARE)
+    if earlier:
+        second = earlier_records(peaks, clocks)
+    else:
+        second = {clock + LATENCY: PeakRecord(clock=clock + LATENCY, slot=peak.slot, owner=peak.owner,
+                                              alpha=peak.alpha)
+                  for clock, peak in peaks.items() if clock + LATENCY < clocks - LATENCY - 40}
+    log.info("leak shift %d: drops %s in clock %d, %d peaks in stage 0 and %d in stage 1%s over a slot of "
+             "%d clocks, stage 0 share %#06x", leak, DROPS, drop, len(peaks), len(second),
+             " one clock earlier" if earlier else "", SLOT_CLOCKS, STAGE0_SHARE)
 
     bench = Bench(dut)
     await bench.start(cfg_words(settings), carriers, tables)
@@ -82,6 +97,12 @@ async def slot_after_drop_leak14(dut):
     await slot_after_drop(dut, 14)
 
 
+@cocotb.test()
+async def slot_after_drop_earlier_leak12(dut):
+    """Drops of 10 and 20 dB at leak shift 12, with each stage 1 peak in the clock before stage 0's."""
+    await slot_after_drop(dut, 12, earlier=True)
+
+
 def test_cfr_slot_after_drop_leak10():
     from common.sim import run
     run("sdf_cfr_tb", "test_cfr_slot", HERE, filelists=(), extra_sources=stage_sources(), build_name="cfr-stage",
@@ -92,3 +113,9 @@ def test_cfr_slot_after_drop_leak14():
     from common.sim import run
     run("sdf_cfr_tb", "test_cfr_slot", HERE, filelists=(), extra_sources=stage_sources(), build_name="cfr-stage",
         testcase="slot_after_drop_leak14")
+
+
+def test_cfr_slot_after_drop_earlier_leak12():
+    from common.sim import run
+    run("sdf_cfr_tb", "test_cfr_slot", HERE, filelists=(), extra_sources=stage_sources(), build_name="cfr-stage",
+        testcase="slot_after_drop_earlier_leak12")
