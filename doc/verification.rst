@@ -361,12 +361,28 @@ Test plan
      - failing, see `Results`_
    * - Every carrier's EVM within its budget plus 0.3 points over a 0.5 ms
        slot after a power drop
-     - ``cfr/test_cfr_slot.py``, ``slot_after_drop_leak10`` and
-       ``slot_after_drop_leak14``
+     - ``cfr/test_cfr_slot.py``, ``slot_after_drop_leak10``,
+       ``slot_after_drop_leak14`` and ``slot_after_drop_earlier_leak12``
      - Drops of 10 and 20 dB on carriers that were quiet, dense peaks in
        both stages with stage 0 at half the budget, one slot from the drop
-       on the stage testbench.
+       on the stage testbench. The third test runs at leak shift 12 with
+       every stage 1 peak in the clock before stage 0's. It also passes on
+       the stage from before the earlier count of the carried charge
+       (2.47% on the carrier that drops 20 dB), so the next row is the
+       test that shows that fix.
      - passing
+   * - Stage 1 decides with stage 0's charge on the same peak
+     - ``cfr/test_cfr_carry.py``, ``charge_alignments``
+     - Pairs of peaks with stage 1 at -76, -17, -16, -1, 0 and +15 clocks
+       from stage 0, sized so that the part fits stage 1 whole only
+       without the charge. About 80 s with the model.
+     - passing, and failing at -16 and -1 on the stage from before the fix
+   * - Peaks of one LSB take no generator
+     - ``cfr/test_cfr_faint.py``, ``faint_peaks`` and ``faint_owner_peaks``
+     - One-LSB peaks between real peaks of one group, and peaks whose only
+       pulse is in the other group. No real peak is dropped, and the real
+       peaks are cancelled as without the others. About 20 s each.
+     - passing, and failing on the stage from before the fix
    * - Identical behaviour on all branches
      - ``top_nr/test_nr_four_branch.py``
      - The same frame and settings on four branches give bit-identical DAC
