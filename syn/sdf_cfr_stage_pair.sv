@@ -1,15 +1,15 @@
 // Both CFR stages for synthesis
 
 module sdf_cfr_stage_pair (
-    input  logic                                                   clk,
-    input  logic                                                   rst_n,
-    input  logic                                                   clear,
-    input  sdf_pkg::cfr_stage_cfg_t [sdf_pkg::NUM_CFR_STAGES-1:0]  stage_cfg,
-    input  sdf_pkg::carrier_cfg_t   [   sdf_pkg::NUM_CARRIERS-1:0] carrier_cfg,
-    input  sdf_pkg::pulse_table_t                                  pulse_table,
-    input  sdf_pkg::cfr_bus_t                                      in,
-    output sdf_pkg::cfr_bus_t                                      out,
-    output logic [sdf_pkg::NUM_CFR_STAGES-1:0][sdf_pkg::NUM_GROUPS-1:0]   peak_drop,
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input sdf_pkg::cfr_stage_cfg_t [sdf_pkg::NUM_CFR_STAGES-1:0] stage_cfg,
+    input sdf_pkg::carrier_cfg_t [sdf_pkg::NUM_CARRIERS-1:0] carrier_cfg,
+    input sdf_pkg::pulse_table_t pulse_table,
+    input sdf_pkg::cfr_bus_t in,
+    output sdf_pkg::cfr_bus_t out,
+    output logic [sdf_pkg::NUM_CFR_STAGES-1:0][sdf_pkg::NUM_GROUPS-1:0] peak_drop,
     output logic [sdf_pkg::NUM_CFR_STAGES-1:0][sdf_pkg::NUM_CARRIERS-1:0] budget_refusal
 );
 
