@@ -114,8 +114,9 @@ clocks in the stage are named as follows.
      - The peak record is valid. The stage picks each carrier's group,
        enable bit and phase word of the peak sample.
    * - ``P + 7``
-     - The coefficients are known. An empty peak leaves the pipeline (see
-       `Pulse allocator`_).
+     - The coefficients are known. An empty peak leaves the pipeline, and a
+       peak whose pulses are all in the other group passes to that group
+       (see `Pulse allocator`_).
    * - ``P + 11``
      - The allocator decides.
    * - ``A = P + 12``
