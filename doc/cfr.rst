@@ -74,7 +74,8 @@ before this one charged for carrier ``c`` on that peak, and in every other
 clock it is zero. At most one peak falls on a clock, so the field is never
 shared. A stage's own charge on a peak is the ``E_c >> 2r`` that its budget
 gate admitted, and it is zero for a refused part, for a part that carries
-no pulse and for a dropped or empty peak. Every stage but the last sends ``in.charge`` plus
+no pulse and for a dropped or empty peak. Every stage but the last sends
+``in.charge`` plus
 its own charge, saturated at 2\ :sup:`42` - 1, on ``out.charge`` with the
 same delay as ``x``. The last stage drives ``out.charge`` to zero. Stage 0
 does not read ``in.charge``, and a later stage counts it in its budget gate
@@ -354,7 +355,8 @@ asserted in clock ``A + 1`` whenever less than the full part goes in, so it
 counts the fractions as well as the parts set to zero. Whether a part
 carries a pulse (see `Pulse allocator`_) is tested first. A part that
 carries no pulse is neither admitted nor refused, and it adds nothing to
-``F_c`` or to the charge. A dropped peak does not reach the gate. A peak whose parts are all refused still holds its generator.
+``F_c`` or to the charge. A dropped peak does not reach the gate. A peak
+whose parts are all refused still holds its generator.
 
 The fractions matter for the largest peaks. A carrier that runs near its
 allowance has little room left when a large peak arrives, and a part that
@@ -396,7 +398,8 @@ stage's bucket in clocks ``u + PEAK_LATENCY + 21`` to ``u + PEAK_LATENCY +
 53``, mostly after the later stage has decided on the same peak. The
 carried charge covers the pulse from the earliest such decision until its
 last sample has been measured, so a later stage spends only what the
-earlier stages have left of its allowance. The cross term of the two pulses is not predicted.
+earlier stages have left of its allowance. The cross term of the two
+pulses is not predicted.
 It is charged when the pulses reach the bucket, and the limits below
 include it.
 
@@ -440,7 +443,8 @@ every entry of the next table. A stage 1 peak 17 to 32 clocks before stage
 0's peak has a pulse that overlaps stage 0's in part, and the run leaves
 out that partial cross term. The next table gives the worst EVM over the
 slot that starts at the drop, over both cases and over stage 0 shares of
-0.25, 0.5, 0.8 and 1, with the same ``lambda`` in both stages. A slot that starts
+0.25, 0.5, 0.8 and 1, with the same ``lambda`` in both stages. A slot that
+starts
 earlier holds less cancellation and more carrier energy.
 
 .. list-table:: Both stages, worst EVM over a 0.5 ms slot after a drop
