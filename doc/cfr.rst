@@ -438,8 +438,9 @@ before stage 0 decides. Both stages can then spend their saved allowance,
 ``(1 + f) * S`` clocks of saved budget together, but on two peaks whose
 pulses add in power. The clock-by-clock run covers both cases, stage 1 with
 the charge and with pulses that add in amplitude, and stage 1 without the
-charge and with pulses that add in power. The first case is the worse in
-every entry of the next table. A stage 1 peak 17 to 32 clocks before stage
+charge and with pulses that add in power. The next table gives the worse
+of the two in each entry, and the case without the charge is the worse only
+at ``lambda = 16`` after drops of 3 and 6 dB, by 0.001. A stage 1 peak 17 to 32 clocks before stage
 0's peak has a pulse that overlaps stage 0's in part, and the run leaves
 out that partial cross term. The next table gives the worst EVM over the
 slot that starts at the drop, over both cases and over stage 0 shares of
@@ -483,7 +484,7 @@ earlier holds less cancellation and more carrier energy.
      - 0.996
      - 0.991
      - 0.990
-     - 0.998
+     - 0.997
      - 1.033
      - 1.098
    * - 13
@@ -494,7 +495,7 @@ earlier holds less cancellation and more carrier energy.
      - 0.989
      - 1.050
    * - 14
-     - 0.972
+     - 0.973
      - 0.943
      - 0.908
      - 0.891
@@ -508,8 +509,8 @@ earlier holds less cancellation and more carrier energy.
      - 0.676
      - 0.698
    * - 16
-     - 0.875
-     - 0.721
+     - 0.876
+     - 0.722
      - 0.459
      - 0.248
      - 0.392

@@ -964,7 +964,7 @@ and the test or run that covers it.
        power. The clock-by-clock run (``dv/nr/cfr_study.py credit``) now
        also runs stage 1 without the charge and with pulses that add in
        power, and the case with the charge is the worse in every entry of
-       the table. The partial cross term of a stage 1 peak 17 to 32 clocks
+       the table but two at a leak shift of 16 (by 0.001). The partial cross term of a stage 1 peak 17 to 32 clocks
        earlier is not in the run and is stated.
      - ``charge_alignments`` (-76 and -17 clocks admitted whole, as
        specified). The partial overlap is not tested.
