@@ -73,8 +73,9 @@ holds the sample of a peak, it is the sum of the energies that the stages
 before this one charged for carrier ``c`` on that peak, and in every other
 clock it is zero. At most one peak falls on a clock, so the field is never
 shared. A stage's own charge on a peak is the ``E_c >> 2r`` that its budget
-gate admitted, and it is zero for a refused, disabled or zero part and for
-a dropped or empty peak. Every stage but the last sends ``in.charge`` plus
+gate admitted, and it is zero for a refused part, for a part that carries
+no pulse and for a dropped or empty peak. Every stage but the last sends
+``in.charge`` plus
 its own charge, saturated at 2\ :sup:`42` - 1, on ``out.charge`` with the
 same delay as ``x``. The last stage drives ``out.charge`` to zero. Stage 0
 does not read ``in.charge``, and a later stage counts it in its budget gate
@@ -114,8 +115,9 @@ clocks in the stage are named as follows.
      - The peak record is valid. The stage picks each carrier's group,
        enable bit and phase word of the peak sample.
    * - ``P + 7``
-     - The coefficients are known. An empty peak leaves the pipeline (see
-       `Pulse allocator`_).
+     - The coefficients are known. An empty peak leaves the pipeline, and a
+       peak whose pulses are all in the other group passes to that group
+       (see `Pulse allocator`_).
    * - ``P + 11``
      - The allocator decides.
    * - ``A = P + 12``
@@ -158,17 +160,26 @@ The guaranteed shares are clamped to the generators, group 0 first:
 therefore loses the excess. A group's unused share is ``max(q_g - b_g, 0)``,
 where ``b_g`` counts the busy generators that group ``g`` owns.
 
-A peak is *empty* when none of its parts can carry a pulse, that is when
-every carrier has its ``enable`` bit low at the peak sample or ``gamma_c =
-0``. The stage removes an empty peak in clock ``P + 7``, before it reaches
-the allocator. It takes no generator, is not dropped, asserts neither
-strobe and changes no state of the allocator or the budget gate. Without
-this, peaks whose excess rounds to nothing (an excess of (1, 1) with a CFR
-weight of 0x2000, for example) could hold every generator of their group.
-A peak whose parts the budget gate refuses is not empty and still holds its
-generator. So does a peak whose parts are only one LSB (an excess of (2, 2)
-with a weight of 0x2000), so a stream of such peaks can still hold every
-generator of its group.
+The part of carrier ``c`` *carries a pulse* when the carrier's ``enable``
+bit at the peak sample is high and ``|gamma_c.i| >= 2`` or ``|gamma_c.q| >=
+2``. A part of at most one LSB in both components is treated like a zero
+part, because with table entries below 1.5 (24,576) its pulse changes each
+component of the carrier's cancellation by at most one LSB. A peak is
+*empty* when none of its parts carries a pulse. The stage removes an
+empty peak in clock ``P + 7``, before it reaches the allocator. It takes no
+generator, is not dropped, asserts neither strobe and changes no state of
+the allocator or the budget gate. Without this, peaks whose excess rounds to
+one LSB or less (an excess of (2, 2) with a CFR weight of 0x2000, for
+example) could hold every generator of their group. A peak whose parts the
+budget gate refuses is not empty and still holds its generator.
+
+The part of a carrier belongs to the group of the carrier's group bit at
+the peak sample. If no part of the owner group ``o`` carries a pulse while a
+part of the other group does, the peak is handed to the other group in
+clock ``P + 7``. That group is then the peak's owner group for the
+allocator and for ``peak_drop``. Without this, a stream of peaks whose
+owner group's parts are one LSB would hold the owner group's generators
+for pulses of the other group only.
 
 In clock ``P + 11`` the owner group ``o`` of a peak that is not empty may
 take a generator if the number of free generators is larger than the unused
@@ -180,8 +191,9 @@ A generator granted in clock ``A`` for a peak in slot ``s`` is busy in clocks
 ``A`` to ``A + 30 + s`` and can be granted again from clock ``A + 32 + s``.
 Its last pulse sample leaves the generator in clock ``A + 32 + s``, and
 the next peak's first sample follows in the clock after. The allocator never
-grants a busy generator. The stage checks this, and that no generator is
-granted twice within 31 clocks, with concurrent assertions.
+grants a busy generator. The stage checks this, and that a generator
+granted in clock ``A`` is not granted again before clock ``A + 32``, with
+concurrent assertions.
 
 Pulse generators
 ----------------
@@ -198,8 +210,8 @@ where ``T_c[k]`` is entry ``k`` of the carrier's pulse table, read in clock
 ``A + 2 + j``. The generator's contribution to carrier ``c`` at offset ``d``
 is the full product ``gamma_c * g_c(d)``, with 34-bit real and imaginary
 parts. ``gamma_c`` is the coefficient that the EVM budget gate lets through,
-which can be a fraction of the one above. A refused or disabled part has
-``gamma_c = 0``.
+which can be a fraction of the one above. A refused part and a part that
+carries no pulse have ``gamma_c = 0``.
 
 The pulse table is read in every count, so a table write takes effect on
 pulses in flight from the next count on. Write the table while the stage is
@@ -289,13 +301,13 @@ measured into ``B_c``::
 
 In a later stage ``F_c`` also holds the charges of the earlier stages. The
 ``in.charge[c]`` of the input clock ``u`` is part of ``F_c`` in clocks ``u +
-PEAK_LATENCY + 12`` to ``u + PEAK_LATENCY + 54``. For a peak of this stage
-whose sample lies in clock ``u`` these are the clocks ``A`` to ``A + 42``,
-so the stage decides on the peak with the earlier stages' charge for the
-same peak already counted. The earlier pulse on that peak spans input
-clocks ``u - 16`` to ``u + 16``, and its last sample has been measured into
-``B_c`` by the end of that window. ``F_c`` stays below 2\ :sup:`48`
-without saturation.
+PEAK_LATENCY - 4`` to ``u + PEAK_LATENCY + 54``. The earlier pulse on that
+peak spans input clocks ``u - 16`` to ``u + 16``. A peak of this stage whose
+sample lies in any of those clocks is decided in clock ``u + PEAK_LATENCY -
+4`` or later, so the stage decides with the earlier stages' charge for the
+same peak already counted in every alignment of the two peaks. The last
+sample of the earlier pulse has been measured into ``B_c`` by the end of the
+window. ``F_c`` stays below 2\ :sup:`48` without saturation.
 
 The allowance is ``Z_c = min(2**48 - 1, (M_c * k_c) >> 30)`` with
 ``k_c = (beta_c**2 * f) >> 16``, where ``beta_c`` is the EVM budget and
@@ -340,11 +352,11 @@ With a floor shift the generator would get ``(-3, -1)``, which predicts 75.
 
 If no shift passes, ``gamma_c`` is set to zero. ``budget_refusal[c]`` is
 asserted in clock ``A + 1`` whenever less than the full part goes in, so it
-counts the fractions as well as the parts set to zero. The enable bit and
-``gamma_c = 0`` are tested first. Parts of a carrier whose ``enable`` bit at
-the peak sample is low, and parts with ``gamma_c = 0``, are neither admitted
-nor refused, and they carry no pulse. A dropped peak does not reach the
-gate. A peak whose parts are all refused still holds its generator.
+counts the fractions as well as the parts set to zero. Whether a part
+carries a pulse (see `Pulse allocator`_) is tested first. A part that
+carries no pulse is neither admitted nor refused, and it adds nothing to
+``F_c`` or to the charge. A dropped peak does not reach the gate. A peak
+whose parts are all refused still holds its generator.
 
 The fractions matter for the largest peaks. A carrier that runs near its
 allowance has little room left when a large peak arrives, and a part that
@@ -381,10 +393,13 @@ its own share, two pulses charged at 0.2\ :sup:`2` each would put 0.4\
 :sup:`2` into the carrier and its EVM would pass the budget unnoticed.
 Measuring the sum charges that coherent addition.
 
-The earlier stage's pulse on a peak reaches a later stage's bucket 9 to 41
-clocks after the later stage decides on the same peak. The carried charge
-covers that gap, so a later stage spends only what the earlier stages have
-left of its allowance. The cross term of the two pulses is not predicted.
+The earlier stage's pulse on a peak of input clock ``u`` reaches a later
+stage's bucket in clocks ``u + PEAK_LATENCY + 21`` to ``u + PEAK_LATENCY +
+53``, mostly after the later stage has decided on the same peak. The
+carried charge covers the pulse from the earliest such decision until its
+last sample has been measured, so a later stage spends only what the
+earlier stages have left of its allowance. The cross term of the two
+pulses is not predicted.
 It is charged when the pulses reach the bucket, and the limits below
 include it.
 
@@ -413,16 +428,24 @@ the new budget must fit into one slot. With an eighth of the allowance at
 ``lambda = 14`` (2,048 clocks), one stage alone reaches 1.31 times the
 budget after a 20 dB drop.
 
-With both stages, stage 1 decides with stage 0's charge on a peak whose
-sample lies in the same clock, so their saved allowances together are
-bounded by stage 1's. A stage 1 peak in an earlier clock (one sample
-before stage 0's peak across a clock boundary, for example) is decided
-before the charge counts, and the table does not cover it. With a stage 0
-share of 0.5 at ``lambda = 12`` that case reaches about 1.14 times the
-budget after a 20 dB drop. The two
-pulses on one peak still add in amplitude, which the charges do not
-predict. The next table gives the worst EVM over the slot that starts at
-the drop, over stage 0 shares of 0.25, 0.5, 0.8 and 1. A slot that starts
+With both stages, stage 1 decides with stage 0's charge on the same peak
+wherever within stage 0's pulse the stage 1 peak lies. Their saved
+allowances on one peak are then bounded by stage 1's, but the two pulses on
+that peak add in amplitude, which the charges do not predict. A stage 1 peak
+more than 16 clocks before stage 0's peak is decided before the charge
+counts, and a stage 1 peak more than 76 clocks before it is decided even
+before stage 0 decides. Both stages can then spend their saved allowance,
+``(1 + f) * S`` clocks of saved budget together, but on two peaks whose
+pulses add in power. The clock-by-clock run covers both cases, stage 1 with
+the charge and with pulses that add in amplitude, and stage 1 without the
+charge and with pulses that add in power. The next table gives the worse
+of the two in each entry, and the case without the charge is the worse only
+at ``lambda = 16`` after drops of 3 and 6 dB, by 0.001. A stage 1 peak 17 to 32 clocks before stage
+0's peak has a pulse that overlaps stage 0's in part, and the run leaves
+out that partial cross term. The next table gives the worst EVM over the
+slot that starts at the drop, over both cases and over stage 0 shares of
+0.25, 0.5, 0.8 and 1, with the same ``lambda`` in both stages. A slot that
+starts
 earlier holds less cancellation and more carrier energy.
 
 .. list-table:: Both stages, worst EVM over a 0.5 ms slot after a drop
@@ -461,7 +484,7 @@ earlier holds less cancellation and more carrier energy.
      - 0.996
      - 0.991
      - 0.990
-     - 0.998
+     - 0.997
      - 1.033
      - 1.098
    * - 13
@@ -472,7 +495,7 @@ earlier holds less cancellation and more carrier energy.
      - 0.989
      - 1.050
    * - 14
-     - 0.972
+     - 0.973
      - 0.943
      - 0.908
      - 0.891
@@ -486,19 +509,25 @@ earlier holds less cancellation and more carrier energy.
      - 0.676
      - 0.698
    * - 16
-     - 0.875
-     - 0.721
+     - 0.876
+     - 0.722
      - 0.459
      - 0.248
      - 0.392
      - 0.554
 
-In this worst case the requirement holds over every 0.5 ms slot for drops
-up to 20 dB at every ``lambda`` of the table except 11, where it holds up
-to 17 dB. It is shown by test only at ``lambda`` of 10 and 14 with a stage 0
-share of 0.5, and at 11 to 13 the table leaves less margin than the dense
-stream below needs. The hardware does not limit ``lambda``, so prefer 10
-or 14. Over a window of one time
+The entries are multiples of the budget. For a budget of ``b`` percent the
+requirement is a multiple of at most ``1 + 0.3 / b``, which is 1.12 at
+2.5%, 1.06 at 5% and 1.03 at 10%. At a 2.5% budget the requirement holds
+in this worst case over every 0.5 ms slot for drops up to 20 dB at every
+``lambda`` of the table except 11, where it holds up to 17 dB. After a 20
+dB drop it holds for budgets up to 4.1% at ``lambda = 10`` (1.072), up to
+3.0% at 12 (1.098) and for every budget at 14 (0.947). It is shown by test
+only at a 2.5% budget with a stage 0 share of 0.5, at ``lambda`` of 10 and
+14 with both stages on the same peak samples and at 12 with every stage 1
+peak in the clock before stage 0's. At 11 and 13 the table leaves less
+margin than the dense stream below needs. The hardware does not limit
+``lambda``, so use 14. Over a window of one time
 constant (2\ :sup:`lambda` clocks) the two stages can still reach 2.15
 times the budget after a 10 dB drop at ``lambda = 8`` and 0.59 times at 14,
 so the guarantee is given per slot only.
@@ -647,6 +676,18 @@ through a test version of the peak detector, so that every peak position,
 slot, group and excess is chosen by the test. ``detector_frames`` runs the
 real peak detector and feeds its records to the model.
 
+The EVM of a carrier in these tests is ``sqrt(sum |t_c|**2 / sum |s_c|**2)``
+over the clocks of the window, where ``t_c`` is the carrier's baseband
+cancellation on ``out.cancel[c]`` of stage 1 and ``s_c`` is the carrier's
+own baseband signal of the same input clocks. The four carriers are
+band-limited noise at -180, -60, +50 and +170 MHz with bandwidths of 40, 20,
+40 and 20 MHz, an rms of 1500, groups 0, 0, 1 and 1, budgets of ``0x0666``
+and pulse tables fitted to their bands. In the slot tests carriers 1 and 3
+drop by 10 and 20 dB after ``4 * 2**lambda`` clocks without peaks. Every
+local maximum of the composite above 1.5 times its rms after the drop, at
+least 4 samples from the last, is then a peak in both stages with the
+excess above that level.
+
 .. list-table:: Stage tests
    :header-rows: 1
    :widths: 26 74
@@ -665,8 +706,8 @@ real peak detector and feeds its records to the model.
    * - ``dense_peaks``
      - More qualifying peaks of both groups than generators within one
        span, and a group reassignment with pulses in flight. Drops per
-       group match the model, and no generator is granted twice within 32
-       clocks.
+       group match the model, and a generator granted in clock ``A`` is not
+       granted again before clock ``A + 32``.
    * - ``guaranteed_shares``
      - One group floods the stage while the other group's peaks take their
        guaranteed generators, with shares (6, 2), (3, 5), (0, 0) and (12, 7).
@@ -700,9 +741,31 @@ real peak detector and feeds its records to the model.
        real peaks of the same group that need every generator of the
        group. No empty peak is granted or dropped, and the real peaks are
        granted and cancelled exactly as in a run without the empty ones.
+   * - ``faint_peaks``
+     - The case of ``empty_peaks`` with peaks whose parts are all one LSB
+       (an excess of (2, 2) with a weight of 0x2000) in place of the empty
+       ones.
+   * - ``faint_owner_peaks``
+     - Real group 0 peaks with a peak of excess (4, 0) in each group between
+       them, owned by group 0, whose three carriers have weights of
+       0x2AAB, while the one group 1 carrier has 0x8000. Every such peak
+       goes to group 1, no group 0 peak is dropped, and the group 0
+       carriers are cancelled exactly as without those peaks.
    * - ``slot_after_drop_leak10``, ``slot_after_drop_leak14``
      - Two carriers that were quiet drop by 10 and 20 dB, and dense peaks
        follow in both stages, with stage 0 at a share of one half, at
        ``lambda = 10`` and at ``lambda = 14``. Every carrier's EVM over the
        0.5 ms slot that starts at the drop stays within its budget plus 0.3
        points.
+   * - ``charge_alignments``
+     - Pairs of peaks at ``lambda = 8`` with steady carrier energies, one
+       in stage 0 and one in stage 1 at -76, -17, -16, -1, 0 and +15 clocks
+       from it. The part of carrier 0 is 0.6 of stage 1's room and fits
+       stage 0's share of 0.75 whole. Stage 0 admits it whole every time,
+       and stage 1 refuses the full part exactly when its peak lies under
+       stage 0's pulse (-16 to +15).
+   * - ``slot_after_drop_earlier_leak12``
+     - The case above at ``lambda = 12``, with every stage 1 peak on the
+       last sample of the clock before stage 0's peak, so that the stage 1
+       peak of a stage 0 peak in slot 0 lies one sample earlier across a
+       clock boundary.
