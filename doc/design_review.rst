@@ -725,6 +725,7 @@ and the test or run that covers it.
      - low
      - ``clamped`` counts an entry when its I write is presented, so a
        refused entry is counted.
+     - None.
    * - W1
      - A solve that ends with ``OUTCOME_ERROR_GREW``, or is cancelled by a
        trip, in clock ``E - 1`` rolls back in clock ``X = E + 1``, which is
