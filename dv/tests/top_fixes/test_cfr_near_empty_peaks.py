@@ -1,0 +1,13 @@
+"""One-LSB CFR peaks beside real ones on the one-branch build"""
+
+from pathlib import Path
+
+import pytest
+
+
+@pytest.mark.xfail(strict=True, reason="known issue: a peak whose coefficient parts are one LSB takes a "
+                                       "generator for 32 clocks, so a stream of them starves the real peaks")
+def test_cfr_near_empty_peaks():
+    from common.sim import run_top
+    run_top("cfr_near_empty_tests", Path(__file__).parent, 1, build_name="fixes-empty-peaks",
+            testcase="one_lsb_peaks_hold_no_generator")
