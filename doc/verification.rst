@@ -934,7 +934,7 @@ Tests of peaks, windows, phase and drive
 These top-level tests are in ``dv/tests/top_fixes``. Each checks one rule of
 the unit documents on the whole block, with the expected values from the
 reference model or from an independent computation. The one-branch build
-runs the CFR test, and the four-branch build runs the others. You can run
+runs the CFR tests, and the four-branch build runs the others. You can run
 them with ``PYTHONPATH=dv python3 -m pytest -p common.sim
 dv/tests/top_fixes``.
 
@@ -953,6 +953,17 @@ dv/tests/top_fixes``.
        the level of a run without the empty peaks, and both runs match the
        model bit for bit with every counter.
      - passing (one-branch build)
+   * - ``test_cfr_near_empty_peaks.py``
+     - The same stream with each quiet lobe trimmed so that every part of
+       its coefficient is one LSB (at most 1 in both components, not zero).
+       Taking a part of one LSB as one that carries no pulse, both stages
+       must take no generator for such a peak and drop no peak, stage 0 grants exactly the real peaks that it
+       grants without the one-LSB peaks, every real peak leaves within 4
+       LSBs of that run, and both runs match the model bit for bit with
+       every counter. It shares the one-branch build and runs in about
+       10 s.
+     - expected failure: stage 0 grants 26 of the 51 real peaks and drops
+       125 peaks of group 0 (README, known issues)
    * - ``test_bittrue_*`` (existing)
      - The stage 1 budget gate decides with stage 0's charge on the same
        peak, and the hold level follows ``h = max(3, lambda - 9)``. The

@@ -384,7 +384,7 @@ flow's limits, so the reset check runs on each job's netlist instead.
 |---|---|
 | PAPR target missed: 8.15 dB against 7.5 dB at 0.01% CCDF | Two attempts on the present stages gave 7.97 and 7.95 dB with every carrier within its budget, and lower thresholds raise the PAPR. The budget gate's fast meter and hold, which fix the credit burst after a power drop, raise it to 8.15 dB on the same frame and settings (thresholds 7.9 dB, leak shift 14), with EVMs of 2.31, 2.01, 2.06 and 2.08%. A float study of reworked stages (test plan, section CFR study, `dv/nr/cfr_study.py`) found no candidate that reaches 7.5 dB within the budgets on the mixed plan: the present design at its best threshold gives 8.03 dB, a candidate with 128-sample pulses at the quarter-sample peak and raised-level admission 8.19 dB (with a PAPR that no longer rises at lower thresholds), and clip-and-filter with eight iterations 7.69 dB. Each carrier's own in-band cancellation error is the cost: every candidate needs 3.2 to 4.5% EVM for 7.5 dB. The candidate's review found one high and four medium open problems (P1 to P5 in the review table), so it is not built. Tests `test_nr_one_branch_cfr` and `test_nr_four_branch` stay in as expected failures. These NR figures were measured before the bound of 256 clocks on the saved budget, which raises the float PAPR within the budgets at leak shift 14 by 0.52 dB. |
 | Budget gate after a power drop | The fast meter, the bucket hold of at most an eighth of the allowance and 256 clocks of budget, and the charge that stage 0 sends on beside each peak keep every carrier within its budget plus 0.3 points over each 0.5 ms slot for drops up to 20 dB at every leak shift from 8 to 16 except 11 (17 dB), in the worst case of *CFR cancellation*, section Limits after a power drop. That case assumes each admitted pulse costs its predicted energy. Overlapping pulses of neighbouring peaks and the cross term of two stages' pulses on one peak are measured only when they reach the bucket, and the stage tests measure a dense stream of peaks at leak shifts 10 and 14 only. The hardware does not limit the leak shift. In the float study the bound of 256 clocks raises the PAPR within the budgets by 0.52 dB at leak shift 14 (8.60 against 8.08 dB), and the NR tests were not run again after it. A stage 1 peak one sample before stage 0's peak across a clock boundary is decided before stage 0's charge counts, which reaches 1.14 times the budget at leak shift 12 (review finding K1). |
-| Empty peaks of one LSB | A peak is removed before the allocator only when every part is zero. Parts of one LSB (an excess of (2, 2) with a weight of 0x2000) still take a generator for 32 clocks, so a stream of them can hold every generator of a group (review finding K2). |
+| Empty peaks of one LSB | A peak is removed before the allocator only when every part is zero. Parts of one LSB (an excess of (2, 2) with a weight of 0x2000) still take a generator for 32 clocks, so a stream of them can hold every generator of a group (review finding K2). At the top level, `test_cfr_near_empty_peaks` (expected failure) has 200 such peaks between 51 real ones of the same group, and stage 0 grants 26 of the real peaks and drops 125 peaks. |
 | CFR stage timing after the carried charge | `make synth SYNTH_TOP=sdf_cfr_stage SYNTH_KEEP="sdf_cfr_cpg sdf_cfr_budget sdf_cfr_peak_detect"` on the stage with the carried charge (before the hold bound of 256 clocks and the feed change) gave 211,028 cells, 22 macros and -149 ps on the path from `clear` to a budget gate's feed input. The feed no longer takes `clear`, which the gate's own reset already covers, and the stage was not synthesized again. Stage 1 with its two new charge delays was not synthesized. |
 | LUT node limit | A slot's LUTs follow the polynomial up to 12 nodes above the fit node (the node above the capture's peak node) and hold that node's entry above it. An entry above the fit node that passes the entry range is clamped in its own phase and counted in `ENG_BR_OUTCOME.CLAMPED`, and one at or below it refuses the slot. The 12-node margin rests on the peak statistics of a noise-like signal and on the model loop. A table that has passed its first comparison and then meets a louder signal is not put on trial again, so the louder signal is adapted to only while its observation stays below `ENG_CLIP` (review finding L2). If the table in service clamps an entry at or below the louder signal's fit node, the update cannot pull the coefficients back into range there, and every later slot ends diverging until you write new coefficients or roll back (review finding M1, no test). The fit node kept with the coefficients cannot be read over APB, so coefficients read from the window and written back build only if their table clamps no entry (M3). |
 | `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, and the sequencer ends a slot on the trip first. |
