@@ -387,6 +387,7 @@ flow's limits, so the reset check runs on each job's netlist instead.
 | Empty peaks of one LSB | A peak is removed before the allocator only when every part is zero. Parts of one LSB (an excess of (2, 2) with a weight of 0x2000) still take a generator for 32 clocks, so a stream of them can hold every generator of a group (review finding K2). At the top level, `test_cfr_near_empty_peaks` (expected failure) has 200 such peaks between 51 real ones of the same group, and stage 0 grants 26 of the real peaks and drops 125 peaks. |
 | CFR stage timing after the carried charge | `make synth SYNTH_TOP=sdf_cfr_stage SYNTH_KEEP="sdf_cfr_cpg sdf_cfr_budget sdf_cfr_peak_detect"` on the stage with the carried charge (before the hold bound of 256 clocks and the feed change) gave 211,028 cells, 22 macros and -149 ps on the path from `clear` to a budget gate's feed input. The feed no longer takes `clear`, which the gate's own reset already covers, and the stage was not synthesized again. Stage 1 with its two new charge delays was not synthesized. |
 | LUT node limit | A slot's LUTs follow the polynomial up to 12 nodes above the fit node (the node above the capture's peak node) and hold that node's entry above it. An entry above the fit node that passes the entry range is clamped in its own phase and counted in `ENG_BR_OUTCOME.CLAMPED`, and one at or below it refuses the slot. The 12-node margin rests on the peak statistics of a noise-like signal and on the model loop. A table that has passed its first comparison and then meets a louder signal is not put on trial again, so the louder signal is adapted to only while its observation stays below `ENG_CLIP` (review finding L2). If the table in service clamps an entry at or below the louder signal's fit node, the update cannot pull the coefficients back into range there, and every later slot ends diverging until you write new coefficients or roll back (review finding M1, no test). The fit node kept with the coefficients cannot be read over APB, so coefficients read from the window and written back build only if their table clamps no entry (M3). |
+| Louder signal after a clamped table not tested at the top level | With the PA models of the loop tests, a table clamps above its fit node only near the PA's saturation. In the model loop this took `ENG_GAIN_RE` 1.35, the PA saturation raised 1.3 times and 11 slots from identity on a carrier whose captures peak at node 39 to 40. A second carrier that lifts every capture to node 56 then needs more gain than the entry range holds, and the model's louder slots end diverging with no ACLR gain, with the present rule and also in a model that keeps a held node with the coefficients. The first louder slot also ends with `OUTCOME_ERROR_GREW` and rolls the clamped table back, because the comparison of the table swapped in by the last quiet slot is still pending. On the one-branch top, 12 slots from the model's second-slot coefficients (the last ones whose software build clamps no entry) swapped in no clamped table in 304,045 clocks, so the case was not set up and no test is in the suite. |
 | `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, and the sequencer ends a slot on the trip first. |
 | Accuracy bound at very high condition numbers | With no regularization an oversampled carrier's memory terms give condition numbers of 10^6 and more, where the bound of *Adaptation engine*, section Accuracy, says little. The top-level comparison also allows for the gain hold, because the coefficient window holds the coefficients after it. The reset basis fits an odd-order PA poorly, and `ENG_PIVOT` refuses the memory terms of a 38 MHz carrier without regularization. |
 | Accumulator clock allowance at small basis counts | The specification allows `passes * (Nu + 40)` clocks. At 1 to 5 and 7 to 8 terms the fixed 46 clocks of the last pass's write-out exceed that (2,004 against 1,986 clocks at 8 terms and 1,024 samples). Overlapping the write-out with the last pass cannot close it, because every sum of the last pass needs its last sample and the workspace takes one word per clock. With the first sample 16 clocks after the request, a one-pass accumulation of 5 terms needs 16 clocks plus 25 writes after its samples, over the 40 allowed even with no pipeline. At 7 and 8 terms the two passes leave 48 clocks for the request, the pipeline and 10 or 20 writes, so the 26-clock basis generator would have to lose at least 10 clocks. Tests `test_basis_accum_timing_small` and `test_basis_accum_pass_budget` stay in as expected failures. Default and 40-term sizes are within the allowance. |
