@@ -3,20 +3,12 @@
 import cocotb
 import numpy as np
 
-from model.branch import documented_latency
-from tb.scenario import mismatches, recorded
 from tb.top import TopEnv
 from tests.top_bittrue.bittrue_tests import run_case
 
 import empty_peaks
 import near_empty_peaks
-
-
-def dac_samples(env, first, count):
-    """DAC samples of branch 0 by model bus clock, NaN where none was recorded."""
-    expected = np.zeros((count, 2))
-    _, got, _ = mismatches(recorded(env, 0), first, documented_latency(), expected)
-    return got.reshape(-1)
+from cfr_fix_tests import dac_samples
 
 
 @cocotb.test()

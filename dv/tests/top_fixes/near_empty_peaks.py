@@ -6,7 +6,7 @@ from model import cfr_peak, combiner
 from model.cfr_cancel import GRANT_DELAY, coefficient
 
 import empty_peaks
-from empty_peaks import COMPOSITE_OFFSET, QUIET_GAIN, THRESHOLD, WEIGHT, branch_config, quantize
+from empty_peaks import COMPOSITE_OFFSET, QUIET_GAIN, THRESHOLD, WEIGHT, quantize
 
 # Excess of a near-empty lobe, where every part of the coefficient is one LSB
 NEAR_EMPTY_EXCESS = 4.5 * np.sqrt(2)
@@ -53,8 +53,10 @@ def stimulus(config, iterations=12):
     else:
         raise RuntimeError(f"{untrimmed} quiet lobes still miss a one-LSB coefficient after {iterations} trims")
 
+    # Lower only the lobes that were trimmed, so that the two runs differ nowhere else
     with_lsb = [carrier0, plain, plain, plain]
-    without_lsb = [np.where(real, c, quantize(c * QUIET_GAIN)) for c in with_lsb]
+    keep = real | (ramp < 1)
+    without_lsb = [np.where(keep, c, quantize(c * QUIET_GAIN)) for c in with_lsb]
     return with_lsb, without_lsb, len(quiet)
 
 
