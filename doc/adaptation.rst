@@ -548,10 +548,12 @@ capture has larger peaks than the capture, and a gain held flat just above
 the fit node costs ACLR on them. An entry above the fit node that the
 polynomial drives past the entry range is clamped to the largest magnitude
 in its own phase and counted, and the slot goes on. A clamped entry at or
-below the fit node ends the slot as diverging. The fit node is kept with
-the committed coefficients, so a later software build of them gives the
-same table. *Adaptation engine*, section LUT builder, gives the rule and
-the margin.
+below the fit node ends the slot as diverging only where the table in
+service followed its polynomial, that is below its held node, the lowest
+node at which it is clamped or held. The fit node and the held node are
+kept with the committed coefficients, so a later software build of them
+gives the same table. *Adaptation engine*, section LUT builder, gives the
+rule and the margin.
 
 Once a table has passed its trial, nothing reopens the trial when the
 signal grows. If the signal then reaches amplitudes above the table's
@@ -562,10 +564,10 @@ adapts to the louder signal within the slots that follow. This holds only
 while the louder observation stays below the capture's clip level, because
 a clipped capture is refused and, outside a trial, nothing rolls the table
 back. You must therefore set ``ENG_CLIP`` for the loudest signal that the
-branch can carry. It also holds only while the table in service clamps no
-entry at or below the new fit node. Otherwise the solve can clamp there
-again, and every later slot ends diverging (*Adaptation engine*, section
-LUT builder).
+branch can carry. Where the table in service clamps or holds an entry at
+or below the new fit node, the new table can clamp there too, and the slot
+still swaps it in. The following slots see the error of the clamped
+entries and pull the coefficients back into range.
 
 Linear gain hold
 ~~~~~~~~~~~~~~~~

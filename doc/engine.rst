@@ -153,15 +153,21 @@ file.
      - in, out
      - fit node ``F`` of the slot, stored by ``OP_COMMIT``, and the
        stored ``F_b`` of every branch's current coefficients
+   * - ``sdf_solver``
+     - ``commit_held``, ``held_node``
+     - in, out
+     - held node ``H`` of the last build, stored by ``OP_COMMIT``, and the
+       stored ``H_b`` of every branch's current coefficients
    * - ``sdf_lut_builder``
-     - ``fit_node``
+     - ``fit_node``, ``held_in``
      - in
-     - fit node ``F`` of the build, which ``sdf_engine`` chooses
+     - fit node ``F`` of the build, which ``sdf_engine`` chooses, and the
+       ``H_b`` of the branch
    * - ``sdf_lut_builder``
-     - ``clamped``
+     - ``clamped``, ``held_node``
      - out
-     - number of clamped entries of the last build, held from ``done``
-       until the next ``start``
+     - number of clamped entries and held node ``H`` of the last build,
+       held from ``done`` until the next ``start``
    * - ``sdf_lut_builder``
      - ``ws_req``, ``ws_rsp``
      - out, in
@@ -1355,10 +1361,12 @@ holds term ``t`` of half ``h`` of branch ``b``, and a per-branch bit
 ``CUR`` names the current half. Each branch also has the flags
 ``C_VALID``, ``PREV_VALID`` and ``COMPARE_PENDING`` and the value
 ``eps_ref``, all reset to zero, with ``CUR`` reset to 0. Each half of every
-branch also keeps a fit node (6 bits, reset to 63), and ``F_b`` on
-``fit_node`` is the fit node of the current half. A rollback therefore
-returns to the fit node of the previous coefficients with them. The fit
-node cannot be read over APB.
+branch also keeps a fit node (6 bits, reset to 63) and a held node (7
+bits, reset to 64). ``F_b`` on ``fit_node`` and ``H_b`` on ``held_node``
+are those of the current half, so a rollback returns to the nodes of the
+previous coefficients with them. Both nodes of a half can be read and
+written over APB in the node word of the coefficient window (see
+*Interface*, section Coefficient window).
 
 .. list-table:: Operations on the coefficient store
    :header-rows: 1
@@ -1373,18 +1381,24 @@ node cannot be read over APB.
        builder, with no update and no gain hold
    * - ``OP_COMMIT`` after a slot
      - copies workspace ``940 .. 979`` into the other half, stores
-       ``commit_fit`` (the slot's ``F``, see `LUT builder`_) as its fit node, flips
-       ``CUR``, sets ``PREV_VALID`` to the old ``C_VALID``, sets ``C_VALID``
-       and ``COMPARE_PENDING`` and stores ``eps_ref``
+       ``commit_fit`` (the slot's ``F``, see `LUT builder`_) and
+       ``commit_held`` (the build's ``H``) as its nodes, flips ``CUR``, sets
+       ``PREV_VALID`` to the old ``C_VALID``, sets ``C_VALID`` and
+       ``COMPARE_PENDING`` and stores ``eps_ref``
    * - ``OP_COMMIT`` after a software build
      - keeps ``CUR``, the coefficients and their fit node, ``C_VALID`` and
-       ``eps_ref``, and clears ``PREV_VALID`` and ``COMPARE_PENDING``
+       ``eps_ref``, stores ``commit_held`` as the held node of the current
+       half, and clears ``PREV_VALID`` and ``COMPARE_PENDING``
    * - ``OP_ROLLBACK`` (engine or ``BR_CMD.ROLLBACK``)
      - flips ``CUR`` and clears ``PREV_VALID`` and ``COMPARE_PENDING`` if
        ``PREV_VALID`` is set, and clears ``C_VALID`` otherwise
    * - host write of the current half
-     - writes the part, sets the fit node of the current half to 63, sets
-       ``C_VALID``, clears ``PREV_VALID`` and ``COMPARE_PENDING``
+     - writes the part, sets the fit node of the current half to 63 and
+       its held node to 64, sets ``C_VALID``, clears ``PREV_VALID`` and
+       ``COMPARE_PENDING``
+   * - host write of the node word of the current half
+     - sets the fit node and the held node of the current half and changes
+       nothing else
    * - software swap of a LUT bank (``BR_CMD.SWAP``)
      - clears ``C_VALID``, ``PREV_VALID`` and ``COMPARE_PENDING``
 
@@ -1528,11 +1542,13 @@ always gets a positive normal input. A part that is NaN or whose magnitude
 is ``2^126`` or more, infinity included, makes the entry invalid instead,
 and an invalid entry is written as zero in both parts.
 
-Two nodes bound the table. The fit node ``F`` is the highest node that the
-solve saw. Nodes above the node limit ``L`` hold the entry of node ``L``,
-because ``alpha`` stops at ``L / 64``, so every entry above ``L`` is a
-copy of the entry at ``L``, clamping included. ``sdf_engine`` sets ``F``
-at the builder's ``start``, and the builder derives ``L`` from it:
+Three nodes bound the table. The fit node ``F`` is the highest node that
+the solve saw. Nodes above the node limit ``L`` hold the entry of node
+``L``, because ``alpha`` stops at ``L / 64``, so every entry above ``L`` is
+a copy of the entry at ``L``, clamping included. The held node ``H_b`` is
+the lowest node at which the table in service on the branch does not follow
+the polynomial of its coefficients. ``sdf_engine`` sets ``F`` and ``H_b``
+at the builder's ``start``, and the builder derives ``L`` from ``F``:
 
 .. code-block:: text
 
@@ -1541,11 +1557,11 @@ at the builder's ``start``, and the builder derives ``L`` from it:
    L = min(F + M, 63)    M = 12
 
 with ``K`` the peak node of the slot's accumulation (``peak_node``), ``M``
-the node margin (``sdf_pkg::LUT_NODE_MARGIN``) and ``F_b`` the fit node
-stored with the current coefficients of the branch (see `Coefficient
-store`_). ``K + 1`` is the upper node of the interpolation at index ``K``,
-so the actuator reads no node above ``F`` for any sample of the slot's
-stream.
+the node margin (``sdf_pkg::LUT_NODE_MARGIN``), and ``F_b`` and ``H_b``
+the nodes stored with the current coefficients of the branch (see
+`Coefficient store`_). ``K + 1`` is the upper node of the interpolation at
+index ``K``, so the actuator reads no node above ``F`` for any sample of
+the slot's stream.
 
 Each entry counts toward ``clamped`` and the outcome as follows, and the
 build ends with ``OUTCOME_DIVERGING`` if any entry calls for it:
@@ -1560,49 +1576,58 @@ build ends with ``OUTCOME_DIVERGING`` if any entry calls for it:
    * - fits
      - no
      - ``OUTCOME_OK``
-   * - clamped, ``i > F``
+   * - clamped, ``i > F`` or ``i >= H_b``
      - yes
      - ``OUTCOME_OK``
-   * - clamped, ``i <= F``
+   * - clamped, ``i <= F`` and ``i < H_b``
      - yes
      - ``OUTCOME_DIVERGING``
    * - invalid, any node
      - no
      - ``OUTCOME_DIVERGING``
 
+The build reports its own held node ``H`` on ``held_node``. ``H`` is the
+lowest node of any LUT with a clamped entry, and ``L + 1`` when no entry
+is clamped, so it lies from 0 to 64. The store keeps it with the
+coefficients at ``OP_COMMIT``, and it becomes ``H_b`` of the next build on
+the branch.
+
 ``clamped`` counts a clamped entry when the builder presents its I write,
 the copies above ``L`` included, so it is at most 768. An entry whose
-write the bank refuses is therefore counted. ``clamped`` reads zero from
-the clock after ``start`` and takes its final value in the clock of
-``done``. A ``cancel`` leaves it at a partial count.
+write the bank refuses is therefore counted. ``clamped`` and ``held_node``
+read 0 and 64 from the clock after ``start`` and take their final values
+in the clock of ``done``. A ``cancel`` leaves them at partial values.
 
 Above ``F`` the polynomial is an extrapolation. A strongly compressing PA
 asks for a gain that grows fast near the top of the signal, so once the
 loop has converged the polynomial can pass the entry range a few nodes
 above ``F``, which a signal with larger peaks than the capture will reach.
 The clamp gives those nodes the largest gain the entry allows, in the
-phase that the polynomial gives, and adaptation goes on. Within the range
-that the solve saw, a clamped entry means the fit itself asks for more gain
-than the table holds, which is divergence. A software build of
-coefficients that a slot committed uses the slot's ``F`` and therefore
-writes the slot's table bit for bit, and coefficients that software wrote
-have ``F_b = 63``, so any clamped entry refuses their build. Coefficients
-that you read from the window and write back therefore build only if their
-table clamps no entry.
+phase that the polynomial gives, and adaptation goes on.
+
+Within the range that the solve saw, a clamp is divergence only where the
+table in service followed its polynomial. The update corrects the response
+that the actuator applied, which is the polynomial below ``H_b`` and a
+clamped or held entry from ``H_b`` up. Below ``H_b`` a clamp therefore
+means that the fit itself asks for more gain than the table holds, and the
+slot is refused. From ``H_b`` up the coefficients carry an excess that the
+actuator never applied and the update cannot see, so a clamp there is
+counted and the slot goes on. This is what happens when a louder signal (a
+carrier enabled on the branch) raises ``F`` over ``H_b``. The new table
+applies the clamped entries, whose error the following slots see, and
+those slots pull the coefficients back into range node by node.
+
+A software build of coefficients that a slot committed uses the slot's
+``F`` and the slot's own ``H``, so it writes the slot's table bit for bit
+and clamps nowhere below ``H``. Coefficients that software wrote have
+``F_b = 63`` and ``H_b = 64``, so any clamped entry refuses their build.
+To rebuild coefficients that you read from the window, write the node word
+back after the coefficients.
 
 ``K`` is taken over every stream sample, while the sums start at the
 fourth (see `Summed samples`_). With lags of zero the three leading
 samples enter no sum, so ``F`` can lie above the nodes that the fit saw
 by their amplitude.
-
-A clamp at or below ``F`` refuses the slot even where the table in use
-was already clamped at that node. The update corrects the response that
-the actuator applied, which at a clamped node is the clamped entry and not
-the polynomial, so the extrapolated excess of the coefficients stays.
-When a louder signal raises ``F`` over a node where the table in service
-clamps, the next solve can clamp there again and end diverging, and every
-later slot starts from the same coefficients. The branch then keeps its
-table until you write new coefficients or roll it back.
 
 The margin ``M`` keeps the polynomial for 12 nodes above ``F`` because
 the signal outside the capture has larger peaks than the capture, and a
