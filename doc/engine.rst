@@ -1594,9 +1594,10 @@ the branch.
 
 ``clamped`` counts a clamped entry when the builder presents its I write,
 the copies above ``L`` included, so it is at most 768. An entry whose
-write the bank refuses is therefore counted. ``clamped`` and ``held_node``
-read 0 and 64 from the clock after ``start`` and take their final values
-in the clock of ``done``. A ``cancel`` leaves them at partial values.
+write the bank refuses is therefore counted. From the clock after
+``start``, ``clamped`` reads zero and ``held_node`` reads ``L + 1``, and
+both take their final values in the clock of ``done``. A ``cancel`` leaves
+them at partial values.
 
 Above ``F`` the polynomial is an extrapolation. A strongly compressing PA
 asks for a gain that grows fast near the top of the signal, so once the

@@ -370,6 +370,7 @@ class BranchState:
     compare_pending: bool = False
     error_ref: int = 0
     fits: list = field(default_factory=lambda: [63, 63])
+    helds: list = field(default_factory=lambda: [64, 64])
 
     def coefficients(self, count):
         return [fp32.from_cbits(self.halves[self.current][t] or 0) for t in range(count)]
@@ -378,6 +379,11 @@ class BranchState:
     def fit(self):
         """F_b, the fit node of the current coefficients."""
         return self.fits[self.current]
+
+    @property
+    def held(self):
+        """H_b, the held node of the current coefficients."""
+        return self.helds[self.current]
 
     @property
     def limit(self):
@@ -403,26 +409,38 @@ class Solver:
         self.max_basis = max_basis
         self.normalized_error = 0
         self.last = None
+        self.loaded = None
 
     # Serve the host window and strobes
     def host_write(self, branch, half, term, part, word, engine_own=False):
         """Returns True when the write is refused."""
-        if branch >= len(self.branches) or term >= self.max_basis or half == 1 or engine_own:
+        if branch >= len(self.branches) or half == 1 or engine_own:
             return True
         state = self.branches[branch]
+        if term == NODE_TERM and part == 0:
+            state.fits[state.current] = word & 0x3F
+            state.helds[state.current] = min((word >> 8) & 0x7F, 64)
+            return False
+        if term >= self.max_basis:
+            return True
         old = state.halves[state.current][term] or 0
         shift = 32 * part
         state.halves[state.current][term] = (old & ~(0xFFFFFFFF << shift)) | ((word & 0xFFFFFFFF) << shift)
         state.fits[state.current] = 63
+        state.helds[state.current] = 64
         state.valid = True
         state.previous_valid = False
         state.compare_pending = False
         return False
 
     def host_read(self, branch, half, term, part):
-        if branch >= len(self.branches) or term >= self.max_basis:
+        if branch >= len(self.branches):
             return True, 0
         state = self.branches[branch]
+        if term == NODE_TERM and part == 0:
+            return False, state.fits[state.current ^ half] | state.helds[state.current ^ half] << 8
+        if term >= self.max_basis:
+            return True, 0
         word = state.halves[state.current ^ half][term]
         return False, None if word is None else (word >> (32 * part)) & 0xFFFFFFFF
 
@@ -450,40 +468,53 @@ class Solver:
         for t in range(MAX_BASIS):
             workspace[WS_COEF + t] = state.halves[state.current][t]
         self.last = None
+        self.loaded = branch
         return OUTCOME_OK
 
-    def commit(self, branch, settings, workspace, fit=63):
-        """Commit after an accepted solve of the same branch, otherwise no change.
+    def commit(self, branch, settings, workspace, fit=63, held=64):
+        """Commit after an accepted solve of the same branch, otherwise a software build's commit.
 
         Terms from B to 39 are written with zero and the others from the
         workspace, where the accepted solve left c_out. fit is the slot's
-        commit_fit, min(K + 1, 63), and is kept with the new half.
+        commit_fit, min(K + 1, 63), and held the held node H of the build,
+        both kept with the new half. A software build's commit keeps only
+        its held node.
         """
         # A BR_CMD.ROLLBACK strobe between the solve and the commit is taken not to void
         # the commit, because only OP_ROLLBACK and cancel are named for that.
         if self.last is None or self.last[0] != branch:
+            if self.loaded == branch:
+                state = self.branches[branch]
+                state.helds[state.current] = held
+                state.previous_valid = False
+                state.compare_pending = False
             self.last = None
+            self.loaded = None
             return OUTCOME_OK
         state = self.branches[branch]
         other = state.current ^ 1
         for t in range(MAX_BASIS):
             state.halves[other][t] = workspace.get(WS_COEF + t, 0) if t < settings.basis_count else 0
         state.fits[other] = fit
+        state.helds[other] = held
         state.current = other
         state.previous_valid = state.valid
         state.valid = True
         state.compare_pending = True
         state.error_ref = self.last[1]
         self.last = None
+        self.loaded = None
         return OUTCOME_OK
 
     def rollback_op(self, branch):
         self.rollback(branch)
         self.last = None
+        self.loaded = None
         return OUTCOME_OK
 
     def cancel(self):
         self.last = None
+        self.loaded = None
 
     def solve(self, branch, settings, accum, workspace):
         """OP_SOLVE on the workspace words and the accumulator result.
@@ -492,6 +523,7 @@ class Solver:
         solver writes. accum gives x_energy, e_energy and diag_log2.
         """
         self.last = None
+        self.loaded = None
         result = solve(settings, accum.x_energy, accum.e_energy, accum.diag_log2, workspace,
                        self.branches[branch])
         self.normalized_error = result.normalized_error
@@ -648,6 +680,9 @@ def solve_clocks_bound(basis_count):
 # signal, and a gain held flat just above the fit node costs ACLR on them.
 NODE_MARGIN = 12
 
+# Term of the coefficient window that holds the node word
+NODE_TERM = 63
+
 ENTRY_MAX = 131071
 ENTRY_MIN = -131072
 CLAMP_SCALE = np.float32(131071 / 65536)
@@ -675,6 +710,7 @@ class LutBuild:
     clamped: int
     limit: int
     fit: int
+    held: int = 64
 
 
 def _entry(acc):
@@ -694,16 +730,20 @@ def _entry(acc):
     return parts, True, False
 
 
-def build_table(coefficients, basis, basis_count, fit=63, limit=None):
-    """LUT entries (term, node, part), outcome and clamped count of a build with fit node F.
+def build_table(coefficients, basis, basis_count, fit=63, limit=None, held_in=64):
+    """LUT entries (term, node, part), outcome, clamped count and held node of a build.
 
     Nodes above the node limit, min(F + NODE_MARGIN, 63) unless given,
-    repeat the entry of the limit node.
+    repeat the entry of the limit node. A clamped entry refuses the build
+    only at or below the fit node F and below held_in, the held node H_b of
+    the table in service. The build's own held node is its lowest clamped
+    node, or the limit plus one.
     """
     limit = limit_of_fit(fit) if limit is None else limit
     entries = np.zeros((DPD_TERMS, 64, 2), dtype=np.int64)
     outcome = OUTCOME_OK
     clamped = 0
+    held = limit + 1
     for node in range(64):
         alpha = np.float32(min(node, limit) / 64)
         powers = [np.float32(1.0)]
@@ -718,9 +758,11 @@ def build_table(coefficients, basis, basis_count, fit=63, limit=None):
                            fp32.add(acc[1], fp32.mul(c[1], powers[basis[t][1]])))
             entries[term, node], was_clamped, invalid = _entry(acc)
             clamped += was_clamped
-            if invalid or (was_clamped and node <= fit):
+            if was_clamped:
+                held = min(held, node)
+            if invalid or (was_clamped and node <= fit and node < held_in):
                 outcome = OUTCOME_DIVERGING
-    return LutBuild(entries, outcome, clamped, limit, fit)
+    return LutBuild(entries, outcome, clamped, limit, fit, held)
 
 
 def build_luts(coefficients, basis, basis_count, limit=63, fit=None):

@@ -154,6 +154,9 @@ package sdf_pkg;
 
   typedef logic [LUT_ADDR_W-1:0] lut_index_t;
 
+  // Held node of a table, from 0 to LUT_ENTRIES
+  typedef logic [LUT_ADDR_W:0] held_node_t;
+
   typedef struct packed {
     lut_index_t [SAMPLES_PER_CLK-1:0][DPD_TERMS-1:0] index;
   } lut_rd_req_t;

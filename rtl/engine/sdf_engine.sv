@@ -55,6 +55,8 @@ module sdf_engine #(
   lut_index_t slot_fit;
   lut_index_t [NB-1:0] stored_fit;
   lut_index_t build_fit;
+  held_node_t [NB-1:0] stored_held;
+  held_node_t build_held;
 
   // Observation scheduler
   sdf_obs_sched #(
@@ -137,6 +139,7 @@ module sdf_engine #(
       .settings        (eng_cfg),
       .accum_result    (accum_result),
       .commit_fit      (slot_fit),
+      .commit_held     (build_held),
       .accum_ws_req    (accum_ws_req),
       .accum_ws_rsp    (accum_ws_rsp),
       .build_ws_req    (build_ws_req),
@@ -148,6 +151,7 @@ module sdf_engine #(
       .rollback        (bank_rollback),
       .coef_state      (coef_state),
       .fit_node        (stored_fit),
+      .held_node       (stored_held),
       .normalized_error(normalized_error)
   );
 
@@ -155,17 +159,19 @@ module sdf_engine #(
   sdf_lut_builder #(
       .CFG(CFG)
   ) u_lut_builder (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .start   (cmd.build),
-      .done    (evt.build),
-      .settings(eng_cfg),
-      .fit_node(build_fit),
-      .clamped (evt.build_clamped),
-      .ws_req  (build_ws_req),
-      .ws_rsp  (build_ws_rsp),
-      .bank_req(build_bank_req),
-      .bank_rsp(build_bank_rsp)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (cmd.build),
+      .done     (evt.build),
+      .settings (eng_cfg),
+      .fit_node (build_fit),
+      .held_in  (stored_held[cmd.build.branch[BRANCH_W-1:0]]),
+      .clamped  (evt.build_clamped),
+      .held_node(build_held),
+      .ws_req   (build_ws_req),
+      .ws_rsp   (build_ws_rsp),
+      .bank_req (build_bank_req),
+      .bank_rsp (build_bank_rsp)
   );
 
   // Steer the builder's writes to the bank of the branch it was started on

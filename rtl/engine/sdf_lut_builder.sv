@@ -10,23 +10,25 @@ module sdf_lut_builder #(
     parameter type bank_req_t = sdf_pkg::mem_req_t,
     parameter type bank_rsp_t = sdf_pkg::mem_rsp_t
 ) (
-    input  logic                                   clk,
+    input  logic                                             clk,
     // Assertions sample rst_n in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                   rst_n,
+    input  logic                                             rst_n,
     /* verilator lint_on SYNCASYNCNET */
     // The builder needs neither the capture fields of a start command, nor
     // the settings of the other units, nor read data from the bank
     /* verilator lint_off UNUSEDSIGNAL */
-    input  start_t                                 start,
-    output done_t                                  done,
-    input  settings_t                              settings,
-    input  logic      [   sdf_pkg::LUT_ADDR_W-1:0] fit_node,
-    output logic      [sdf_pkg::CLAMP_COUNT_W-1:0] clamped,
-    output ws_req_t                                ws_req,
-    input  ws_rsp_t                                ws_rsp,
-    output bank_req_t                              bank_req,
-    input  bank_rsp_t                              bank_rsp
+    input  start_t                                           start,
+    output done_t                                            done,
+    input  settings_t                                        settings,
+    input  logic                [   sdf_pkg::LUT_ADDR_W-1:0] fit_node,
+    input  sdf_pkg::held_node_t                              held_in,
+    output logic                [sdf_pkg::CLAMP_COUNT_W-1:0] clamped,
+    output sdf_pkg::held_node_t                              held_node,
+    output ws_req_t                                          ws_req,
+    input  ws_rsp_t                                          ws_rsp,
+    output bank_req_t                                        bank_req,
+    input  bank_rsp_t                                        bank_rsp
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -189,6 +191,7 @@ module sdf_lut_builder #(
   basis_term_t [NT-1:0] basis;
   term_mask_t used;
   logic [LUT_ADDR_W-1:0] fit;
+  held_node_t held_limit;
   logic [LUT_ADDR_W-1:0] last_node;
   logic [LUT_ADDR_W:0] reach;
 
@@ -199,6 +202,7 @@ module sdf_lut_builder #(
       basis <= '0;
       used <= '0;
       fit <= '0;
+      held_limit <= '0;
       last_node <= '0;
     end else if (state == ST_IDLE && start.start && !start.cancel) begin
       for (int unsigned term = 0; term < NT; term++) begin
@@ -206,6 +210,7 @@ module sdf_lut_builder #(
         used[term]  <= term < 32'(settings.basis_count);
       end
       fit <= fit_node;
+      held_limit <= held_in;
       last_node <= reach[LUT_ADDR_W] ? '1 : reach[LUT_ADDR_W-1:0];
     end
   end
@@ -318,7 +323,7 @@ module sdf_lut_builder #(
           valid: sched_valid,
           first: sched_first,
           last: sched_last,
-          fitted: sched_node <= fit
+          fitted: sched_node <= fit && {1'b0, sched_node} < held_limit
       };
       for (int unsigned stage = 2; stage <= PUSH_STAGE; stage++) begin
         ctrl[stage] <= ctrl[stage-1];
@@ -564,6 +569,9 @@ module sdf_lut_builder #(
   logic signed [LUT_W-1:0] pending_q;
   logic diverging;
   logic [CLAMP_COUNT_W-1:0] clamp_count;
+  logic clamp_seen;
+  logic [LUT_ADDR_W-1:0] lowest_clamp;
+  logic [LUT_ADDR_W-1:0] head_node;
   logic accepted;
   logic refused;
 
@@ -575,6 +583,10 @@ module sdf_lut_builder #(
       request_entry == ENTRY_INDEX_W'(LAST_ENTRY);
   assign stop = running && (start.cancel || refused || finish);
 
+  // Name the node of the entry that the next pop presents
+  assign head_node = request_valid ? request_entry[LUT_ADDR_W-1:0] + 1'b1 :
+      request_entry[LUT_ADDR_W-1:0];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_valid <= 1'b0;
@@ -584,10 +596,14 @@ module sdf_lut_builder #(
       pending_q     <= '0;
       diverging     <= 1'b0;
       clamp_count   <= '0;
+      clamp_seen    <= 1'b0;
+      lowest_clamp  <= '0;
     end else if (state == ST_IDLE && start.start && !start.cancel) begin
       request_entry <= '0;
       diverging     <= 1'b0;
       clamp_count   <= '0;
+      clamp_seen    <= 1'b0;
+      lowest_clamp  <= '0;
     end else if (state == ST_DRAIN || stop) begin
       // A presented write is held until its response, even on a cancel
       if (accepted) begin
@@ -600,6 +616,10 @@ module sdf_lut_builder #(
       pending_q     <= queue_head.q;
       diverging     <= diverging || queue_head.diverging;
       clamp_count   <= clamp_count + CLAMP_COUNT_W'(queue_head.clamped);
+      if (queue_head.clamped && (!clamp_seen || head_node < lowest_clamp)) begin
+        clamp_seen   <= 1'b1;
+        lowest_clamp <= head_node;
+      end
       if (request_valid) begin
         request_entry <= request_entry + 1'b1;
       end
@@ -622,6 +642,15 @@ module sdf_lut_builder #(
   // Sequence the build
   assign finish_outcome = refused || diverging ? OUTCOME_DIVERGING : OUTCOME_OK;
   assign clamped = clamp_count;
+
+  // Report the lowest clamped node, or the node above the limit
+  always_comb begin
+    if (clamp_seen) begin
+      held_node = {1'b0, lowest_clamp};
+    end else begin
+      held_node = {1'b0, last_node} + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

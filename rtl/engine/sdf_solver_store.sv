@@ -26,14 +26,20 @@ module sdf_solver_store #(
     input  logic                                               commit_half,
     input  sdf_pkg::fp32_t                                     commit_error,
     input  sdf_pkg::lut_index_t                                commit_fit,
+    input  sdf_pkg::held_node_t                                commit_held,
     input  logic                                               op_rollback,
-    output sdf_pkg::lut_index_t  [                     NB-1:0] fit_node
+    output sdf_pkg::lut_index_t  [                     NB-1:0] fit_node,
+    output sdf_pkg::held_node_t  [                     NB-1:0] held_node
 );
 
   import sdf_pkg::*;
 
   localparam int unsigned TERM_W = 6;
   localparam int unsigned HOST_ADDR_W = BRANCH_INDEX_W + 1 + TERM_W + 1;
+
+  // Term 63 of each half is the node word, fit node in 5:0 and held node in 14:8
+  localparam logic [TERM_W-1:0] NODE_TERM = '1;
+  localparam int unsigned HELD_LSB = 8;
 
   typedef logic [COEF_ADDR_W-1:0] coef_addr_t;
 
@@ -53,6 +59,8 @@ module sdf_solver_store #(
   logic host_accept;
   logic host_write;
   logic host_current;
+  logic host_node;
+  logic node_write;
   logic [MAX_BRANCHES-1:0] owned;
 
   always_comb begin
@@ -66,10 +74,11 @@ module sdf_solver_store #(
   assign host_branch = host_req.addr[HOST_ADDR_W-1-:BRANCH_INDEX_W];
   assign host_current = 32'(host_branch) < NB ? coef_state[host_branch].current_half : 1'b0;
   assign host_accept = host_req.valid && !host_pending && !claim;
+  assign host_node = host_term == NODE_TERM && !host_part;
 
   always_comb begin
     host_error = 1'b0;
-    if (32'(host_branch) >= NB || 32'(host_term) >= CFG.max_basis) begin
+    if (32'(host_branch) >= NB || (32'(host_term) >= CFG.max_basis && !host_node)) begin
       host_error = 1'b1;
     end else if (host_req.addr[MEM_ADDR_W-1:HOST_ADDR_W] != '0) begin
       host_error = 1'b1;
@@ -78,22 +87,30 @@ module sdf_solver_store #(
     end
   end
 
-  assign host_write = host_accept && !host_error && host_req.write;
+  assign host_write = host_accept && !host_error && host_req.write && !host_node;
+  assign node_write = host_accept && !host_error && host_req.write && host_node;
 
   // Answer in the clock after acceptance
   logic answer_part;
   logic answer_error;
+  logic answer_node;
+  logic [DATA_W-1:0] node_rdata;
+  logic [DATA_W-1:0] node_word;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_pending <= 1'b0;
       answer_error <= 1'b0;
       answer_part  <= 1'b0;
+      answer_node  <= 1'b0;
+      node_word    <= '0;
     end else begin
       host_pending <= host_accept;
       answer_error <= host_accept && host_error;
       if (host_accept) begin
         answer_part <= host_part;
+        answer_node <= host_node;
+        node_word   <= node_rdata;
       end
     end
   end
@@ -117,7 +134,7 @@ module sdf_solver_store #(
       re_wdata  = access_wdata.re;
       im_wdata  = access_wdata.im;
     end else begin
-      re_enable = host_accept && !host_error && !host_part;
+      re_enable = host_accept && !host_error && !host_part && !host_node;
       im_enable = host_accept && !host_error && host_part;
       ram_write = host_req.write;
       ram_addr  = word_addr(host_branch, host_half ^ host_current, host_term);
@@ -152,8 +169,16 @@ module sdf_solver_store #(
 
   assign host_rsp.ready = host_pending;
   assign host_rsp.error = answer_error;
-  assign host_rsp.rdata = host_pending && !answer_error ? (answer_part ? im_rdata : re_rdata) : '0;
-  assign access_rdata   = '{re: re_rdata, im: im_rdata};
+  assign host_rsp.rdata = !host_pending || answer_error ? '0 :
+      answer_node ? node_word : answer_part ? im_rdata : re_rdata;
+  assign access_rdata = '{re: re_rdata, im: im_rdata};
+
+  typedef struct packed {
+    lut_index_t [1:0] fit;
+    held_node_t [1:0] held;
+  } node_pair_t;
+
+  node_pair_t [NB-1:0] branch_nodes;
 
   // Update the flags of each branch, operations first and strobes last
   for (genvar branch = 0; branch < NB; branch++) begin : g_branch
@@ -220,23 +245,48 @@ module sdf_solver_store #(
 
     assign coef_state[branch] = state;
 
-    // Keep the fit node of each half, written with its coefficients
+    // Keep the fit node and held node of each half with its coefficients
     lut_index_t [1:0] fit;
+    held_node_t [1:0] held;
+    held_node_t written_held;
+
+    assign written_held = host_req.wdata[HELD_LSB+:LUT_ADDR_W+1] > held_node_t'(LUT_ENTRIES) ?
+        held_node_t'(LUT_ENTRIES) : host_req.wdata[HELD_LSB+:LUT_ADDR_W+1];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        fit <= '{default: '1};
+        fit  <= '{default: '1};
+        held <= '{default: held_node_t'(LUT_ENTRIES)};
       end else begin
         if (selected && commit && commit_half != state.current_half) begin
-          fit[commit_half] <= commit_fit;
+          fit[commit_half]  <= commit_fit;
+          held[commit_half] <= commit_held;
+        end else if (selected && commit) begin
+          held[commit_half] <= commit_held;
         end
         if (host_write && host_branch == BRANCH_INDEX_W'(branch)) begin
-          fit[state.current_half] <= '1;
+          fit[state.current_half]  <= '1;
+          held[state.current_half] <= held_node_t'(LUT_ENTRIES);
+        end
+        if (node_write && host_branch == BRANCH_INDEX_W'(branch)) begin
+          fit[state.current_half]  <= host_req.wdata[LUT_ADDR_W-1:0];
+          held[state.current_half] <= written_held;
         end
       end
     end
 
     assign fit_node[branch] = fit[state.current_half];
+    assign held_node[branch] = held[state.current_half];
+    assign branch_nodes[branch] = {fit, held};
+  end
+
+  // Read the node word of the half that a host access names
+  always_comb begin
+    node_rdata = '0;
+    if (32'(host_branch) < NB) begin
+      node_rdata[LUT_ADDR_W-1:0] = branch_nodes[host_branch].fit[host_half^host_current];
+      node_rdata[HELD_LSB+:LUT_ADDR_W+1] = branch_nodes[host_branch].held[host_half^host_current];
+    end
   end
 
 `ifndef SYNTHESIS

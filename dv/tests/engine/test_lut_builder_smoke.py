@@ -1,4 +1,4 @@
-"""LUT builder smoke test: identity, random, clamped and refused builds against numpy."""
+"""LUT builder smoke test: identity, random, clamped, held and refused builds against numpy."""
 
 import math
 import random
@@ -131,12 +131,13 @@ def node_limit(fit):
     return min(fit + NODE_MARGIN, LAST_NODE)
 
 
-def expected_build(coefs, basis, basis_count, fit=LAST_NODE):
-    """Writes, the diverging flag and the clamped count of a build with fit node F."""
+def expected_build(coefs, basis, basis_count, fit=LAST_NODE, held_in=ENTRIES):
+    """Writes, the diverging flag, the clamped count and the held node of a build with nodes F and H_b."""
     powers = node_powers(node_limit(fit))
     writes = []
     diverging = False
     clamped = 0
+    held = node_limit(fit) + 1
     for lut in range(TERMS):
         terms = [t for t in range(min(basis_count, CFG_MAX_BASIS)) if basis[t][0] == lut]
         for node in range(ENTRIES):
@@ -148,10 +149,12 @@ def expected_build(coefs, basis, basis_count, fit=LAST_NODE):
                 acc_im = fadd(acc_im, fmul(np.float32(coefs[t].imag), p))
             parts, was_clamped, invalid = to_entry(acc_re, acc_im)
             clamped += was_clamped
-            diverging |= invalid or (was_clamped and node <= fit)
+            if was_clamped:
+                held = min(held, node)
+            diverging |= invalid or (was_clamped and node <= fit and node < held_in)
             for part in range(2):
                 writes.append(((lut << 7) | (node << 1) | part, parts[part]))
-    return writes, diverging, clamped
+    return writes, diverging, clamped, held
 
 
 class Bench:
@@ -164,7 +167,9 @@ class Bench:
         self.rng = random.Random(5)
         dut.start.value = pack_start(start=0)
         dut.fit_node.value = LAST_NODE
+        dut.held_in.value = ENTRIES
         self.fit = LAST_NODE
+        self.held_in = ENTRIES
         dut.settings.value = pack_settings(reset_basis(), BUILD_BASIS)
         dut.ws_rsp.value = 0
         dut.bank_rsp.value = 0
@@ -228,23 +233,26 @@ class Bench:
         for t, z in enumerate(coefs):
             self.workspace[WS_COEF + t] = cbits(z)
 
-    async def build(self, coefs, basis, basis_count, cancel_after=None, fit=LAST_NODE):
+    async def build(self, coefs, basis, basis_count, cancel_after=None, fit=LAST_NODE, held_in=ENTRIES):
         """Run one build and return the outcome (None when cancelled) and its clocks.
 
-        The fit node is changed after the start clock, because the builder
-        must take it at its start.
+        The fit node and held node are changed after the start clock,
+        because the builder must take them at its start.
         """
         dut = self.dut
         self.load(coefs)
         self.writes = []
         self.fit = fit
+        self.held_in = held_in
         dut.settings.value = pack_settings(basis, basis_count)
         dut.fit_node.value = fit
+        dut.held_in.value = held_in
         await FallingEdge(dut.clk)
         dut.start.value = pack_start()
         await FallingEdge(dut.clk)
         dut.start.value = pack_start(start=0)
         dut.fit_node.value = (fit + 17) % ENTRIES
+        dut.held_in.value = (held_in + 29) % (ENTRIES + 1)
         for clock in range(1, TIMEOUT):
             if cancel_after is not None and clock == cancel_after:
                 dut.start.value = pack_start(start=0, cancel=1)
@@ -258,7 +266,7 @@ class Bench:
         raise AssertionError(f"no done within {TIMEOUT} clocks")
 
     def check(self, name, coefs, basis, basis_count, outcome):
-        expected, diverging, clamped = expected_build(coefs, basis, basis_count, self.fit)
+        expected, diverging, clamped, held = expected_build(coefs, basis, basis_count, self.fit, self.held_in)
         assert len(self.writes) == WRITES, f"{name}: {len(self.writes)} writes"
         for index, (got, want) in enumerate(zip(self.writes, expected)):
             assert got == want, f"{name}: write {index} is {got}, expected {want}"
@@ -266,6 +274,8 @@ class Bench:
         assert outcome == want_outcome, f"{name}: outcome {outcome}, expected {want_outcome}"
         seen = int(self.dut.clamped.value)
         assert seen == clamped, f"{name}: {seen} entries counted as clamped, expected {clamped}"
+        seen = int(self.dut.held_node.value)
+        assert seen == held, f"{name}: held node {seen}, expected {held}"
         return diverging
 
 
@@ -390,6 +400,44 @@ async def saturation(dut):
 
 
 @cocotb.test()
+async def held_node(dut):
+    """A louder signal over a table that clamps or holds, and a clamp below the held node."""
+    bench = Bench(dut)
+    await bench.reset()
+    basis = [(0, 0), (1, 0), (2, 0), (3, 0), (4, 1)] + [(0, 0)] * 35
+
+    # LUT 4 reaches 2.5 * i / 64 and first passes the range at node 52
+    coefs = [1 + 0j, 0j, 0j, 0j, complex(2.5, -0.5)] + [0j] * 35
+    dut._log.info("a table clamped from node 52 meets a louder signal with fit node 56")
+    cases = (
+        ("clamped in service from node 52", 56, 52, OUTCOME_OK, 52),
+        ("clamped in service from node 53", 56, 53, OUTCOME_DIVERGING, 52),
+        ("held in service from node 45", 56, 45, OUTCOME_OK, 52),
+        ("software coefficients", 56, ENTRIES, OUTCOME_DIVERGING, 52),
+        ("no clamp, fit node 30", 30, 50, OUTCOME_OK, 43),
+        ("no clamp, fit node 39", 39, ENTRIES, OUTCOME_OK, 52),
+        ("clamp at the limit, fit node 40", 40, 0, OUTCOME_OK, 52),
+        ("node 0 held", 63, 0, OUTCOME_OK, 52),
+    )
+    for name, fit, held_in, want, held in cases:
+        outcome, clocks = await bench.build(coefs, basis, 5, fit=fit, held_in=held_in)
+        bench.check(name, coefs, basis, 5, outcome)
+        dut._log.info("%s: fit node %d, held node in %d, outcome %s, %d clamped, held node out %d, %d clocks",
+                      name, fit, held_in, OUTCOMES[outcome], int(dut.clamped.value), int(dut.held_node.value),
+                      clocks)
+        assert outcome == want, f"{name}: outcome {OUTCOMES[outcome]}"
+        assert int(dut.held_node.value) == held, f"{name}: held node {int(dut.held_node.value)}"
+
+    dut._log.info("the lowest clamped node over all LUTs")
+    coefs = [1 + 0j, 0j, complex(0.0, 3.0), 0j, complex(2.5, -0.5)] + [0j] * 35
+    basis = [(0, 0), (1, 0), (2, 1), (3, 0), (4, 1)] + [(0, 0)] * 35
+    outcome, clocks = await bench.build(coefs, basis, 5, fit=40, held_in=ENTRIES)
+    bench.check("two LUTs", coefs, basis, 5, outcome)
+    dut._log.info("two LUTs: outcome %s, held node %d", OUTCOMES[outcome], int(dut.held_node.value))
+    assert outcome == OUTCOME_OK and int(dut.held_node.value) == 43
+
+
+@cocotb.test()
 async def refusal_and_cancel(dut):
     """A refused write stops the build, a cancel ends it without done, and a build follows."""
     bench = Bench(dut)
@@ -430,4 +478,4 @@ def test_lut_builder_smoke():
     here = Path(__file__).parent
     run("sdf_lut_builder", "test_lut_builder_smoke", here,
         filelists=("rtl/common.f", "rtl/engine.f"),
-        build_name="lut-builder-smoke", testcase=["builds", "saturation", "refusal_and_cancel"])
+        build_name="lut-builder-smoke", testcase=["builds", "saturation", "held_node", "refusal_and_cancel"])
