@@ -156,18 +156,19 @@ file.
    * - ``sdf_solver``
      - ``commit_held``, ``held_node``
      - in, out
-     - held node ``H`` of the last build, stored by ``OP_COMMIT``, and the
-       stored ``H_b`` of every branch's current coefficients
+     - held nodes ``H[j]`` of the last build, stored by ``OP_COMMIT``, and
+       the stored ``H_b[j]`` of every branch's current coefficients
+       (``sdf_pkg::lut_held_t``, 12 x 7 bits)
    * - ``sdf_lut_builder``
      - ``fit_node``, ``held_in``
      - in
      - fit node ``F`` of the build, which ``sdf_engine`` chooses, and the
-       ``H_b`` of the branch
+       ``H_b[j]`` of the branch
    * - ``sdf_lut_builder``
      - ``clamped``, ``held_node``
      - out
-     - number of clamped entries and held node ``H`` of the last build,
-       held from ``done`` until the next ``start``
+     - number of clamped entries and held nodes ``H[j]`` of the last
+       build, held from ``done`` until the next ``start``
    * - ``sdf_lut_builder``
      - ``ws_req``, ``ws_rsp``
      - out, in
@@ -1361,12 +1362,12 @@ holds term ``t`` of half ``h`` of branch ``b``, and a per-branch bit
 ``CUR`` names the current half. Each branch also has the flags
 ``C_VALID``, ``PREV_VALID`` and ``COMPARE_PENDING`` and the value
 ``eps_ref``, all reset to zero, with ``CUR`` reset to 0. Each half of every
-branch also keeps a fit node (6 bits, reset to 63) and a held node (7
-bits, reset to 64). ``F_b`` on ``fit_node`` and ``H_b`` on ``held_node``
-are those of the current half, so a rollback returns to the nodes of the
-previous coefficients with them. Both nodes of a half can be read and
-written over APB in the node word of the coefficient window (see
-*Interface*, section Coefficient window).
+branch also keeps a fit node (6 bits, reset to 63) and a held node for
+each of the 12 LUTs (7 bits each, reset to 64), in flip-flops. ``F_b`` on
+``fit_node`` and ``H_b[j]`` on ``held_node`` are those of the current
+half, so a rollback returns to the nodes of the previous coefficients
+with them. The nodes of a half can be read and written over APB in the
+node words of the coefficient window (see `Host accesses`_).
 
 .. list-table:: Operations on the coefficient store
    :header-rows: 1
@@ -1382,23 +1383,24 @@ written over APB in the node word of the coefficient window (see
    * - ``OP_COMMIT`` after a slot
      - copies workspace ``940 .. 979`` into the other half, stores
        ``commit_fit`` (the slot's ``F``, see `LUT builder`_) and
-       ``commit_held`` (the build's ``H``) as its nodes, flips ``CUR``, sets
+       ``commit_held`` (the build's ``H[j]``) as its nodes, flips ``CUR``, sets
        ``PREV_VALID`` to the old ``C_VALID``, sets ``C_VALID`` and
        ``COMPARE_PENDING`` and stores ``eps_ref``
    * - ``OP_COMMIT`` after a software build
      - keeps ``CUR``, the coefficients and their fit node, ``C_VALID`` and
-       ``eps_ref``, stores ``commit_held`` as the held node of the current
-       half, and clears ``PREV_VALID`` and ``COMPARE_PENDING``
+       ``eps_ref``, stores ``commit_held`` as the held nodes of the current
+       half, ignores ``commit_fit``, and clears ``PREV_VALID`` and
+       ``COMPARE_PENDING``
    * - ``OP_ROLLBACK`` (engine or ``BR_CMD.ROLLBACK``)
      - flips ``CUR`` and clears ``PREV_VALID`` and ``COMPARE_PENDING`` if
        ``PREV_VALID`` is set, and clears ``C_VALID`` otherwise
    * - host write of the current half
      - writes the part, sets the fit node of the current half to 63 and
-       its held node to 64, sets ``C_VALID``, clears ``PREV_VALID`` and
+       its held nodes to 64, sets ``C_VALID``, clears ``PREV_VALID`` and
        ``COMPARE_PENDING``
-   * - host write of the node word of the current half
-     - sets the fit node and the held node of the current half and changes
-       nothing else
+   * - host write of a node word of the current half
+     - sets the nodes of that word in the current half and changes nothing
+       else, also while ``C_VALID`` is low
    * - software swap of a LUT bank (``BR_CMD.SWAP``)
      - clears ``C_VALID``, ``PREV_VALID`` and ``COMPARE_PENDING``
 
@@ -1419,8 +1421,10 @@ of them was an ``OP_LOAD`` of the same branch that completed, with no other
 start or ``cancel`` between. Any other commit changes nothing. Every commit
 ends with ``OUTCOME_OK``. A commit after a build reaches the store as a
 commit into the current half, which is how the store tells it apart. The half that a commit writes is chosen at its start.
-``CUR``, the flags and ``eps_ref`` take their new values in the clock after
-``done`` of ``OP_COMMIT`` or ``OP_ROLLBACK``. A solve that passes check 2
+``CUR``, the flags, ``eps_ref`` and the nodes of the written half take
+their new values in the clock after ``done`` of ``OP_COMMIT`` or
+``OP_ROLLBACK``, and ``OP_COMMIT`` samples ``commit_fit`` and
+``commit_held`` in the clock of its ``done``. A solve that passes check 2
 clears ``COMPARE_PENDING`` before its ``done``.
 
 The store takes these inputs for each branch:
@@ -1450,10 +1454,33 @@ Host accesses
 
 ``host_req.addr`` is the word offset from the start of the coefficient
 windows (``0x0C000``), so bits 9:0 are ``{b[1:0], half, t[5:0], part}`` and
-the bits above them must be zero. The solver answers with ``error`` set,
-and changes nothing, for a branch that the build does not have, for a term
-at or above ``CFG.max_basis``, for set upper bits, for a write to the
-previous half and for a write while ``engine_own`` of the branch is high.
+the bits above them must be zero. Terms 62 and 63 of each half are the
+node words, which the solver serves from the node flip-flops and never
+from the RAMs:
+
+.. list-table:: Node words
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Word ``{t, part}``
+     - Contents
+   * - ``{62, 0}``
+     - ``F_b`` in bits 5:0
+   * - ``{62, 1}``
+     - ``H_b[0]`` to ``H_b[3]``
+   * - ``{63, 0}``
+     - ``H_b[4]`` to ``H_b[7]``
+   * - ``{63, 1}``
+     - ``H_b[8]`` to ``H_b[11]``
+
+Held node ``H_b[4 w + k]`` of word ``w`` lies in bits ``8 k + 6 .. 8 k``.
+Other bits read as zero and are ignored when written, and a written held
+node above 64 is stored as 64. ``CFG.max_basis`` must be at most 40, the
+size of a half, so no coefficient term reaches the node words. The solver
+answers with ``error`` set, and changes nothing, for a branch that the
+build does not have, for any other term at or above ``CFG.max_basis``,
+for set upper bits, for a write to the previous half and for a write while
+``engine_own`` of the branch is high.
 It accepts a request only while no operation uses the store, and it answers
 with ``ready`` in the clock after it accepts. An access therefore completes
 in its second clock when the store is free. ``OP_LOAD`` and ``OP_COMMIT``
@@ -1542,13 +1569,13 @@ always gets a positive normal input. A part that is NaN or whose magnitude
 is ``2^126`` or more, infinity included, makes the entry invalid instead,
 and an invalid entry is written as zero in both parts.
 
-Three nodes bound the table. The fit node ``F`` is the highest node that
-the solve saw. Nodes above the node limit ``L`` hold the entry of node
-``L``, because ``alpha`` stops at ``L / 64``, so every entry above ``L`` is
-a copy of the entry at ``L``, clamping included. The held node ``H_b`` is
-the lowest node at which the table in service on the branch does not follow
-the polynomial of its coefficients. ``sdf_engine`` sets ``F`` and ``H_b``
-at the builder's ``start``, and the builder derives ``L`` from ``F``:
+Three kinds of node bound the table. The fit node ``F`` is the highest
+node that the solve saw. Nodes above the node limit ``L`` hold the entry of
+node ``L``, because ``alpha`` stops at ``L / 64``, so every entry above
+``L`` is a copy of the entry at ``L``, clamping included. The held nodes
+``H_b[j]`` are the values stored with the current coefficients of the
+branch, one for each LUT ``j``. ``sdf_engine`` sets ``F`` and ``H_b`` at
+the builder's ``start``, and the builder derives ``L`` from ``F``:
 
 .. code-block:: text
 
@@ -1557,11 +1584,10 @@ at the builder's ``start``, and the builder derives ``L`` from ``F``:
    L = min(F + M, 63)    M = 12
 
 with ``K`` the peak node of the slot's accumulation (``peak_node``), ``M``
-the node margin (``sdf_pkg::LUT_NODE_MARGIN``), and ``F_b`` and ``H_b``
-the nodes stored with the current coefficients of the branch (see
-`Coefficient store`_). ``K + 1`` is the upper node of the interpolation at
-index ``K``, so the actuator reads no node above ``F`` for any sample of
-the slot's stream.
+the node margin (``sdf_pkg::LUT_NODE_MARGIN``) and ``F_b`` the fit node
+stored with the current coefficients (see `Coefficient store`_). ``K + 1``
+is the upper node of the interpolation at index ``K``, so the actuator
+reads no node above ``F`` for any sample of the slot's stream.
 
 Each entry counts toward ``clamped`` and the outcome as follows, and the
 build ends with ``OUTCOME_DIVERGING`` if any entry calls for it:
@@ -1570,34 +1596,38 @@ build ends with ``OUTCOME_DIVERGING`` if any entry calls for it:
    :header-rows: 1
    :widths: 40 30 30
 
-   * - Entry at node ``i``
+   * - Entry at node ``i`` of LUT ``j``
      - Counted in ``clamped``
      - Outcome of the build
    * - fits
      - no
      - ``OUTCOME_OK``
-   * - clamped, ``i > F`` or ``i >= H_b``
+   * - clamped, ``i > F`` or ``i >= H_b[j]``
      - yes
      - ``OUTCOME_OK``
-   * - clamped, ``i <= F`` and ``i < H_b``
+   * - clamped, ``i <= F`` and ``i < H_b[j]``
      - yes
      - ``OUTCOME_DIVERGING``
    * - invalid, any node
      - no
      - ``OUTCOME_DIVERGING``
 
-The build reports its own held node ``H`` on ``held_node``. ``H`` is the
-lowest node of any LUT with a clamped entry, and ``L + 1`` when no entry
-is clamped, so it lies from 0 to 64. The store keeps it with the
-coefficients at ``OP_COMMIT``, and it becomes ``H_b`` of the next build on
-the branch.
+The build reports its own held nodes on ``held_node``. ``H[j]`` is the
+lowest node from which every entry of LUT ``j`` up to node 63 is clamped,
+and ``L + 1`` when the entry at node 63 is not clamped. From ``H[j]`` up
+the table therefore applies no entry of the polynomial, because every entry
+there is clamped or, above ``L``, held. A build that clamps at node 45 of
+LUT 5 and nowhere else, with ``L`` of 53, gives ``H[5] = L + 1 = 54`` and
+leaves node 45 to be refused once a fit covers it. The store keeps ``H[j]``
+with the coefficients at ``OP_COMMIT``, and they become ``H_b[j]`` of the
+next build on the branch. ``held_node`` reads 64 for every LUT after reset.
 
 ``clamped`` counts a clamped entry when the builder presents its I write,
 the copies above ``L`` included, so it is at most 768. An entry whose
 write the bank refuses is therefore counted. From the clock after
-``start``, ``clamped`` reads zero and ``held_node`` reads ``L + 1``, and
-both take their final values in the clock of ``done``. A ``cancel`` leaves
-them at partial values.
+``start``, ``clamped`` reads zero, and ``H[j]`` takes its final value in
+the clock in which the I write of node 63 of LUT ``j`` is presented. A
+``cancel`` leaves both at partial values.
 
 Above ``F`` the polynomial is an extrapolation. A strongly compressing PA
 asks for a gain that grows fast near the top of the signal, so once the
@@ -1608,22 +1638,29 @@ phase that the polynomial gives, and adaptation goes on.
 
 Within the range that the solve saw, a clamp is divergence only where the
 table in service followed its polynomial. The update corrects the response
-that the actuator applied, which is the polynomial below ``H_b`` and a
-clamped or held entry from ``H_b`` up. Below ``H_b`` a clamp therefore
-means that the fit itself asks for more gain than the table holds, and the
-slot is refused. From ``H_b`` up the coefficients carry an excess that the
-actuator never applied and the update cannot see, so a clamp there is
-counted and the slot goes on. This is what happens when a louder signal (a
-carrier enabled on the branch) raises ``F`` over ``H_b``. The new table
-applies the clamped entries, whose error the following slots see, and
-those slots pull the coefficients back into range node by node.
+that the actuator applied, which in LUT ``j`` is the polynomial below
+``H_b[j]`` and a clamped or held entry from ``H_b[j]`` up. Below ``H_b[j]``
+a clamp therefore means that the fit itself asks for more gain than the
+table holds, and the slot is refused. From ``H_b[j]`` up the coefficients
+carry an excess that the actuator never applied and the update cannot
+see, so a clamp there is counted and the slot goes on. This is what
+happens when a louder signal (a carrier enabled on the branch) raises
+``F`` over ``H_b[j]``. The new table applies the clamped entries, whose
+error the following slots see, and those slots pull the coefficients back
+into range node by node.
 
-A software build of coefficients that a slot committed uses the slot's
-``F`` and the slot's own ``H``, so it writes the slot's table bit for bit
-and clamps nowhere below ``H``. Coefficients that software wrote have
-``F_b = 63`` and ``H_b = 64``, so any clamped entry refuses their build.
-To rebuild coefficients that you read from the window, write the node word
-back after the coefficients.
+``H_b[j]`` is trusted as stored. After a host write of the coefficients it
+is 64, also while the table built from the old coefficients is still in
+service, so any clamped entry at or below ``F`` refuses the next build. A
+node word that you write is used as written, and a held node of 0 turns
+the check off for its LUT. A software build of coefficients that a slot
+committed uses the slot's ``F`` and ``H[j]``, so it writes the slot's
+table bit for bit as long as ``ENG_BASIS`` and ``ENG_BASIS_COUNT`` are
+unchanged since the slot. It can still refuse a clamp at or below ``F``
+that the slot accepted, where the LUT comes back into range above that
+clamp, because the slot's own ``H[j]`` then lies above it.
+To rebuild coefficients that you read from the window, write the node
+words back after the coefficients.
 
 ``K`` is taken over every stream sample, while the sums start at the
 fourth (see `Summed samples`_). With lags of zero the three leading

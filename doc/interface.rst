@@ -1153,11 +1153,14 @@ expands the current coefficients with the basis table and
 ``ENG_BASIS_COUNT`` that the sequencer takes once the bank is free. If its outcome is ok, it swaps the
 banks as a software swap would, except that ``C_VALID`` stays set, so
 ``PREV_VALID`` and ``COMPARE_PENDING`` clear. Coefficients written through the window
-build with a fit node of 63 and a held node of 64, so their build is refused if any
-entry is clamped, unless you write the node word after them.
-The outcome (ok or diverging) is
+build with a fit node of 63 and held nodes of 64, so their build is refused if any
+entry is clamped, unless you write the node words after them.
+The outcome is
 recorded, and ``BUILD_BUSY`` falls when the swap has completed or the build
-has been refused.
+has ended without one. Besides ok and diverging, a build can end with any
+other outcome that *Job sequencing and adaptation rules*, section Software
+build, gives, such as ``OUTCOME_TIMEOUT`` when ``ENG_SLOT_LEN`` is too short
+for the ``OP_LOAD`` and the build.
 
 Coefficient window
 ~~~~~~~~~~~~~~~~~~
@@ -1168,41 +1171,50 @@ and holds 256 words. The word offset ``w = (paddr - base) / 4`` is
 the previous coefficients, ``t`` is the basis term and ``part`` is 0 for the
 real and 1 for the imaginary part. A word holds one FP32 value.
 
-Term 63 of each half is the node word, which holds the fit node and the
-held node kept with the coefficients of that half (see *Adaptation engine*,
-sections Coefficient store and LUT builder). Its real part is at offset
-``0x1F8`` for the current and ``0x3F8`` for the previous half, and its
-imaginary part completes with ``PSLVERR``.
+Terms 62 and 63 of each half are the node words, which hold the fit node
+and the 12 held nodes kept with the coefficients of that half (see
+*Adaptation engine*, sections Coefficient store and LUT builder). The
+offsets below are those of the current half, and the previous half's lie
+``0x200`` higher.
 
-.. list-table:: Node word (``ENG_COEF_NODES``)
+.. list-table:: Node words
    :header-rows: 1
-   :widths: 14 12 10 64
+   :widths: 12 22 14 52
 
-   * - Field
-     - Bits
+   * - Offset
+     - Name
      - Reset
-     - Meaning
-   * - ``FIT``
-     - 5:0
-     - 63
-     - fit node ``F_b``
-   * - ``HELD``
-     - 14:8
-     - 64
-     - held node ``H_b``, from 0 to 64
+     - Fields
+   * - ``0x1F0``
+     - ``ENG_COEF_FIT``
+     - ``0x0000003F``
+     - ``FIT`` (5:0), the fit node ``F_b``
+   * - ``0x1F4``
+     - ``ENG_COEF_HELD0``
+     - ``0x40404040``
+     - ``HELD0`` (6:0) to ``HELD3`` (30:24), the held nodes of LUTs 0 to 3
+   * - ``0x1F8``
+     - ``ENG_COEF_HELD1``
+     - ``0x40404040``
+     - ``HELD4`` (6:0) to ``HELD7`` (30:24)
+   * - ``0x1FC``
+     - ``ENG_COEF_HELD2``
+     - ``0x40404040``
+     - ``HELD8`` (6:0) to ``HELD11`` (30:24)
 
-A write of a ``HELD`` value above 64 stores 64. Other bits read as zero.
-To save and restore a table, read the coefficients and the node word, and
-write the node word back after the coefficients, because a coefficient
-write sets ``FIT`` to 63 and ``HELD`` to 64.
+A held node runs from 0 to 64, and a written value above 64 is stored as
+64. Other bits read as zero. To save and restore a table, read the
+coefficients and the node words, and write the node words back after the
+coefficients, because a coefficient write sets ``FIT`` to 63 and every
+held node to 64.
 
 An access to any other term at or above ``CFG.max_basis`` completes with
 ``PSLVERR``. The previous half is read only, and a write to it completes
 with ``PSLVERR``. A write to the current half completes with ``PSLVERR``
 and changes nothing while the engine owns the branch or ``BUILD_BUSY`` is
 high. An accepted write of a coefficient stores the value, sets ``C_VALID``
-and clears ``PREV_VALID`` and ``COMPARE_PENDING``. An accepted write of the
-node word stores both nodes and changes no flag. Every other rule of a memory
+and clears ``PREV_VALID`` and ``COMPARE_PENDING``. An accepted write of a
+node word stores its nodes and changes no flag. Every other rule of a memory
 window applies, including the strobe rule. Neither half is reset, so you
 must write every term up to ``CFG.max_basis - 1`` before the first build.
 
