@@ -1625,7 +1625,8 @@ next build on the branch. ``held_node`` reads 64 for every LUT after reset.
 ``clamped`` counts a clamped entry when the builder presents its I write,
 the copies above ``L`` included, so it is at most 768. An entry whose
 write the bank refuses is therefore counted. From the clock after
-``start``, ``clamped`` reads zero, and ``H[j]`` takes its final value in
+``start``, ``clamped`` reads zero and every ``H[j]`` reads 64, and ``H[j]``
+takes its final value in
 the clock in which the I write of node 63 of LUT ``j`` is presented. A
 ``cancel`` leaves both at partial values.
 

@@ -469,13 +469,17 @@
 #define SDF_COEF_PART_RE                0u
 #define SDF_COEF_PART_IM                1u
 
-/* Node word of a half, the real part of term 63: write it after the coefficients, because a coefficient write resets it */
-#define SDF_COEF_NODES                  0x1f8u /* RW */
-#define SDF_COEF_NODES_RESET            0x0000403fu
-#define SDF_COEF_NODES_FIT_SHIFT        0u
-#define SDF_COEF_NODES_FIT_MASK         0x0000003fu
-#define SDF_COEF_NODES_HELD_SHIFT       8u
-#define SDF_COEF_NODES_HELD_MASK        0x00007f00u
+/* Node words of a half, terms 62 and 63: write them after the coefficients, because a coefficient write resets them */
+#define SDF_COEF_FIT                    0x1f0u /* RW */
+#define SDF_COEF_FIT_RESET              0x0000003fu
+#define SDF_COEF_FIT_FIT_SHIFT          0u
+#define SDF_COEF_FIT_FIT_MASK           0x0000003fu
+#define SDF_COEF_HELD(w)                (0x1f4u + 0x004u * (w)) /* RW */
+#define SDF_COEF_HELD_RESET             0x40404040u
+#define SDF_COEF_HELD_WORDS             3u
+#define SDF_COEF_HELD_SHIFT(j)          (8u * ((j) % 4u))
+#define SDF_COEF_HELD_MASK(j)           (0x7fu << SDF_COEF_HELD_SHIFT(j))
+#define SDF_COEF_HELD_WORD(j)           ((j) / 4u)
 
 /* Capture window, offsets from SDF_CAP_WINDOW_BASE: sample PAGE * 2048 + w of the page that ENG_CAP_PAGE selects */
 #define SDF_CAP_WINDOW_OFFSET(w)        (0x004u * (w)) /* RO */

@@ -370,7 +370,7 @@ class BranchState:
     compare_pending: bool = False
     error_ref: int = 0
     fits: list = field(default_factory=lambda: [63, 63])
-    helds: list = field(default_factory=lambda: [64, 64])
+    helds: list = field(default_factory=lambda: [[64] * DPD_TERMS, [64] * DPD_TERMS])
 
     def coefficients(self, count):
         return [fp32.from_cbits(self.halves[self.current][t] or 0) for t in range(count)]
@@ -382,7 +382,7 @@ class BranchState:
 
     @property
     def held(self):
-        """H_b, the held node of the current coefficients."""
+        """H_b, the held nodes of the current coefficients, one for each LUT."""
         return self.helds[self.current]
 
     @property
@@ -417,9 +417,15 @@ class Solver:
         if branch >= len(self.branches) or half == 1 or engine_own:
             return True
         state = self.branches[branch]
-        if term == NODE_TERM and part == 0:
-            state.fits[state.current] = word & 0x3F
-            state.helds[state.current] = min((word >> 8) & 0x7F, 64)
+        if term in NODE_TERMS:
+            index = 2 * (term - NODE_TERMS[0]) + part
+            if index == 0:
+                state.fits[state.current] = word & 0x3F
+            else:
+                helds = list(state.helds[state.current])
+                for slot in range(4):
+                    helds[4 * (index - 1) + slot] = min((word >> (8 * slot)) & 0x7F, 64)
+                state.helds[state.current] = helds
             return False
         if term >= self.max_basis:
             return True
@@ -427,7 +433,7 @@ class Solver:
         shift = 32 * part
         state.halves[state.current][term] = (old & ~(0xFFFFFFFF << shift)) | ((word & 0xFFFFFFFF) << shift)
         state.fits[state.current] = 63
-        state.helds[state.current] = 64
+        state.helds[state.current] = [64] * DPD_TERMS
         state.valid = True
         state.previous_valid = False
         state.compare_pending = False
@@ -437,8 +443,12 @@ class Solver:
         if branch >= len(self.branches):
             return True, 0
         state = self.branches[branch]
-        if term == NODE_TERM and part == 0:
-            return False, state.fits[state.current ^ half] | state.helds[state.current ^ half] << 8
+        if term in NODE_TERMS:
+            index = 2 * (term - NODE_TERMS[0]) + part
+            if index == 0:
+                return False, state.fits[state.current ^ half]
+            helds = state.helds[state.current ^ half]
+            return False, sum(helds[4 * (index - 1) + slot] << (8 * slot) for slot in range(4))
         if term >= self.max_basis:
             return True, 0
         word = state.halves[state.current ^ half][term]
@@ -471,12 +481,12 @@ class Solver:
         self.loaded = branch
         return OUTCOME_OK
 
-    def commit(self, branch, settings, workspace, fit=63, held=64):
+    def commit(self, branch, settings, workspace, fit=63, held=None):
         """Commit after an accepted solve of the same branch, otherwise a software build's commit.
 
         Terms from B to 39 are written with zero and the others from the
         workspace, where the accepted solve left c_out. fit is the slot's
-        commit_fit, min(K + 1, 63), and held the held node H of the build,
+        commit_fit, min(K + 1, 63), and held the held nodes H of the build,
         both kept with the new half. A software build's commit keeps only
         its held node.
         """
@@ -485,7 +495,7 @@ class Solver:
         if self.last is None or self.last[0] != branch:
             if self.loaded == branch:
                 state = self.branches[branch]
-                state.helds[state.current] = held
+                state.helds[state.current] = list(held or [64] * DPD_TERMS)
                 state.previous_valid = False
                 state.compare_pending = False
             self.last = None
@@ -496,7 +506,7 @@ class Solver:
         for t in range(MAX_BASIS):
             state.halves[other][t] = workspace.get(WS_COEF + t, 0) if t < settings.basis_count else 0
         state.fits[other] = fit
-        state.helds[other] = held
+        state.helds[other] = list(held or [64] * DPD_TERMS)
         state.current = other
         state.previous_valid = state.valid
         state.valid = True
@@ -680,8 +690,8 @@ def solve_clocks_bound(basis_count):
 # signal, and a gain held flat just above the fit node costs ACLR on them.
 NODE_MARGIN = 12
 
-# Term of the coefficient window that holds the node word
-NODE_TERM = 63
+# Terms of the coefficient window that hold the node words
+NODE_TERMS = (62, 63)
 
 ENTRY_MAX = 131071
 ENTRY_MIN = -131072
@@ -710,7 +720,7 @@ class LutBuild:
     clamped: int
     limit: int
     fit: int
-    held: int = 64
+    held: list = field(default_factory=lambda: [64] * DPD_TERMS)
 
 
 def _entry(acc):
@@ -730,20 +740,22 @@ def _entry(acc):
     return parts, True, False
 
 
-def build_table(coefficients, basis, basis_count, fit=63, limit=None, held_in=64):
-    """LUT entries (term, node, part), outcome, clamped count and held node of a build.
+def build_table(coefficients, basis, basis_count, fit=63, limit=None, held_in=None):
+    """LUT entries (term, node, part), outcome, clamped count and held nodes of a build.
 
     Nodes above the node limit, min(F + NODE_MARGIN, 63) unless given,
-    repeat the entry of the limit node. A clamped entry refuses the build
-    only at or below the fit node F and below held_in, the held node H_b of
-    the table in service. The build's own held node is its lowest clamped
-    node, or the limit plus one.
+    repeat the entry of the limit node. A clamped entry of LUT j refuses the
+    build only at or below the fit node F and below held_in[j], the held
+    node H_b[j] of the table in service. The build's own held node of a LUT
+    is where its run of clamped entries up to node 63 starts, or the limit
+    plus one.
     """
+    held_in = [64] * DPD_TERMS if held_in is None else held_in
     limit = limit_of_fit(fit) if limit is None else limit
     entries = np.zeros((DPD_TERMS, 64, 2), dtype=np.int64)
     outcome = OUTCOME_OK
     clamped = 0
-    held = limit + 1
+    clamps = np.zeros((DPD_TERMS, 64), dtype=bool)
     for node in range(64):
         alpha = np.float32(min(node, limit) / 64)
         powers = [np.float32(1.0)]
@@ -758,10 +770,15 @@ def build_table(coefficients, basis, basis_count, fit=63, limit=None, held_in=64
                            fp32.add(acc[1], fp32.mul(c[1], powers[basis[t][1]])))
             entries[term, node], was_clamped, invalid = _entry(acc)
             clamped += was_clamped
-            if was_clamped:
-                held = min(held, node)
-            if invalid or (was_clamped and node <= fit and node < held_in):
+            clamps[term, node] = was_clamped
+            if invalid or (was_clamped and node <= fit and node < held_in[term]):
                 outcome = OUTCOME_DIVERGING
+    held = []
+    for term in range(DPD_TERMS):
+        start = 64
+        while start > 0 and clamps[term, start - 1]:
+            start -= 1
+        held.append(start if start < 64 else limit + 1)
     return LutBuild(entries, outcome, clamped, limit, fit, held)
 
 

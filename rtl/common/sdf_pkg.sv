@@ -156,6 +156,7 @@ package sdf_pkg;
 
   // Held node of a table, from 0 to LUT_ENTRIES
   typedef logic [LUT_ADDR_W:0] held_node_t;
+  typedef held_node_t [DPD_TERMS-1:0] lut_held_t;
 
   typedef struct packed {
     lut_index_t [SAMPLES_PER_CLK-1:0][DPD_TERMS-1:0] index;

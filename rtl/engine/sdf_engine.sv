@@ -55,8 +55,8 @@ module sdf_engine #(
   lut_index_t slot_fit;
   lut_index_t [NB-1:0] stored_fit;
   lut_index_t build_fit;
-  held_node_t [NB-1:0] stored_held;
-  held_node_t build_held;
+  lut_held_t [NB-1:0] stored_held;
+  lut_held_t build_held;
 
   // Observation scheduler
   sdf_obs_sched #(

@@ -10,25 +10,25 @@ module sdf_lut_builder #(
     parameter type bank_req_t = sdf_pkg::mem_req_t,
     parameter type bank_rsp_t = sdf_pkg::mem_rsp_t
 ) (
-    input  logic                                             clk,
+    input  logic                                            clk,
     // Assertions sample rst_n in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                             rst_n,
+    input  logic                                            rst_n,
     /* verilator lint_on SYNCASYNCNET */
     // The builder needs neither the capture fields of a start command, nor
     // the settings of the other units, nor read data from the bank
     /* verilator lint_off UNUSEDSIGNAL */
-    input  start_t                                           start,
-    output done_t                                            done,
-    input  settings_t                                        settings,
-    input  logic                [   sdf_pkg::LUT_ADDR_W-1:0] fit_node,
-    input  sdf_pkg::held_node_t                              held_in,
-    output logic                [sdf_pkg::CLAMP_COUNT_W-1:0] clamped,
-    output sdf_pkg::held_node_t                              held_node,
-    output ws_req_t                                          ws_req,
-    input  ws_rsp_t                                          ws_rsp,
-    output bank_req_t                                        bank_req,
-    input  bank_rsp_t                                        bank_rsp
+    input  start_t                                          start,
+    output done_t                                           done,
+    input  settings_t                                       settings,
+    input  logic               [   sdf_pkg::LUT_ADDR_W-1:0] fit_node,
+    input  sdf_pkg::lut_held_t                              held_in,
+    output logic               [sdf_pkg::CLAMP_COUNT_W-1:0] clamped,
+    output sdf_pkg::lut_held_t                              held_node,
+    output ws_req_t                                         ws_req,
+    input  ws_rsp_t                                         ws_rsp,
+    output bank_req_t                                       bank_req,
+    input  bank_rsp_t                                       bank_rsp
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -191,7 +191,7 @@ module sdf_lut_builder #(
   basis_term_t [NT-1:0] basis;
   term_mask_t used;
   logic [LUT_ADDR_W-1:0] fit;
-  held_node_t held_limit;
+  lut_held_t held_limit;
   logic [LUT_ADDR_W-1:0] last_node;
   logic [LUT_ADDR_W:0] reach;
 
@@ -234,6 +234,7 @@ module sdf_lut_builder #(
   logic [GROUP_W-1:0] sched_group;
   logic [SLOT_W-1:0] sched_slot;
   logic [LUT_ADDR_W-1:0] sched_node;
+  lut_index_t sched_lut;
   term_mask_t sched_rest;
 
   logic step_end;
@@ -267,6 +268,7 @@ module sdf_lut_builder #(
       sched_term  <= '0;
       sched_power <= '0;
       sched_group <= '0;
+      sched_lut   <= '0;
       sched_slot  <= '0;
       sched_rest  <= '0;
     end else if (state == ST_IDLE && start.start && !start.cancel) begin
@@ -295,6 +297,7 @@ module sdf_lut_builder #(
       sched_term  <= next_term;
       sched_power <= basis[next_term].power;
       sched_group <= next_group[GROUP_W-1:0];
+      sched_lut   <= next_lut;
       sched_rest  <= next_rest;
       next_group  <= next_group + 1'b1;
       groups_left <= next_group != GROUP_INDEX_W'(LAST_GROUP);
@@ -323,7 +326,7 @@ module sdf_lut_builder #(
           valid: sched_valid,
           first: sched_first,
           last: sched_last,
-          fitted: sched_node <= fit && {1'b0, sched_node} < held_limit
+          fitted: sched_node <= fit && {1'b0, sched_node} < held_limit[sched_lut]
       };
       for (int unsigned stage = 2; stage <= PUSH_STAGE; stage++) begin
         ctrl[stage] <= ctrl[stage-1];
@@ -569,9 +572,11 @@ module sdf_lut_builder #(
   logic signed [LUT_W-1:0] pending_q;
   logic diverging;
   logic [CLAMP_COUNT_W-1:0] clamp_count;
-  logic clamp_seen;
-  logic [LUT_ADDR_W-1:0] lowest_clamp;
+  logic clamp_run;
+  lut_held_t held_from;
+  entry_index_t head_entry;
   logic [LUT_ADDR_W-1:0] head_node;
+  lut_index_t head_lut;
   logic accepted;
   logic refused;
 
@@ -583,9 +588,10 @@ module sdf_lut_builder #(
       request_entry == ENTRY_INDEX_W'(LAST_ENTRY);
   assign stop = running && (start.cancel || refused || finish);
 
-  // Name the node of the entry that the next pop presents
-  assign head_node = request_valid ? request_entry[LUT_ADDR_W-1:0] + 1'b1 :
-      request_entry[LUT_ADDR_W-1:0];
+  // Name the entry that the next pop presents
+  assign head_entry = request_valid ? request_entry + 1'b1 : request_entry;
+  assign head_node = head_entry[LUT_ADDR_W-1:0];
+  assign head_lut = head_entry[ENTRY_INDEX_W-1-:TERM_INDEX_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -596,14 +602,14 @@ module sdf_lut_builder #(
       pending_q     <= '0;
       diverging     <= 1'b0;
       clamp_count   <= '0;
-      clamp_seen    <= 1'b0;
-      lowest_clamp  <= '0;
+      clamp_run     <= 1'b0;
+      held_from     <= '{default: held_node_t'(LUT_ENTRIES)};
     end else if (state == ST_IDLE && start.start && !start.cancel) begin
       request_entry <= '0;
       diverging     <= 1'b0;
       clamp_count   <= '0;
-      clamp_seen    <= 1'b0;
-      lowest_clamp  <= '0;
+      clamp_run     <= 1'b0;
+      held_from     <= '{default: held_node_t'(LUT_ENTRIES)};
     end else if (state == ST_DRAIN || stop) begin
       // A presented write is held until its response, even on a cancel
       if (accepted) begin
@@ -616,9 +622,13 @@ module sdf_lut_builder #(
       pending_q     <= queue_head.q;
       diverging     <= diverging || queue_head.diverging;
       clamp_count   <= clamp_count + CLAMP_COUNT_W'(queue_head.clamped);
-      if (queue_head.clamped && (!clamp_seen || head_node < lowest_clamp)) begin
-        clamp_seen   <= 1'b1;
-        lowest_clamp <= head_node;
+
+      // Track where the run of clamped entries that ends at node 63 starts
+      clamp_run     <= queue_head.clamped;
+      if (!queue_head.clamped) begin
+        held_from[head_lut] <= {1'b0, last_node} + 1'b1;
+      end else if (!clamp_run || head_node == '0) begin
+        held_from[head_lut] <= {1'b0, head_node};
       end
       if (request_valid) begin
         request_entry <= request_entry + 1'b1;
@@ -643,14 +653,7 @@ module sdf_lut_builder #(
   assign finish_outcome = refused || diverging ? OUTCOME_DIVERGING : OUTCOME_OK;
   assign clamped = clamp_count;
 
-  // Report the lowest clamped node, or the node above the limit
-  always_comb begin
-    if (clamp_seen) begin
-      held_node = {1'b0, lowest_clamp};
-    end else begin
-      held_node = {1'b0, last_node} + 1'b1;
-    end
-  end
+  assign held_node = held_from;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

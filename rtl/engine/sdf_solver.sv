@@ -23,7 +23,7 @@ module sdf_solver #(
     input  settings_t                    settings,
     input  accum_result_t                accum_result,
     input  sdf_pkg::lut_index_t          commit_fit,
-    input  sdf_pkg::held_node_t          commit_held,
+    input  sdf_pkg::lut_held_t           commit_held,
     input  ws_req_t                      accum_ws_req,
     output ws_rsp_t                      accum_ws_rsp,
     input  ws_req_t                      build_ws_req,
@@ -35,7 +35,7 @@ module sdf_solver #(
     input  logic                [NB-1:0] rollback,
     output coef_state_t         [NB-1:0] coef_state,
     output sdf_pkg::lut_index_t [NB-1:0] fit_node,
-    output sdf_pkg::held_node_t [NB-1:0] held_node,
+    output sdf_pkg::lut_held_t  [NB-1:0] held_node,
     output sdf_pkg::fp32_t               normalized_error
 );
 

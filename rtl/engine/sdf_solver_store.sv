@@ -26,10 +26,10 @@ module sdf_solver_store #(
     input  logic                                               commit_half,
     input  sdf_pkg::fp32_t                                     commit_error,
     input  sdf_pkg::lut_index_t                                commit_fit,
-    input  sdf_pkg::held_node_t                                commit_held,
+    input  sdf_pkg::lut_held_t                                 commit_held,
     input  logic                                               op_rollback,
     output sdf_pkg::lut_index_t  [                     NB-1:0] fit_node,
-    output sdf_pkg::held_node_t  [                     NB-1:0] held_node
+    output sdf_pkg::lut_held_t   [                     NB-1:0] held_node
 );
 
   import sdf_pkg::*;
@@ -37,9 +37,11 @@ module sdf_solver_store #(
   localparam int unsigned TERM_W = 6;
   localparam int unsigned HOST_ADDR_W = BRANCH_INDEX_W + 1 + TERM_W + 1;
 
-  // Term 63 of each half is the node word, fit node in 5:0 and held node in 14:8
-  localparam logic [TERM_W-1:0] NODE_TERM = '1;
-  localparam int unsigned HELD_LSB = 8;
+  // Terms 62 and 63 of each half are the node words: the fit node, then
+  // four held nodes a word, one a byte
+  localparam logic [TERM_W-1:0] NODE_TERM = TERM_W'(62);
+  localparam int unsigned HELD_PER_WORD = 4;
+  localparam int unsigned HELD_WORDS = DPD_TERMS / HELD_PER_WORD;
 
   typedef logic [COEF_ADDR_W-1:0] coef_addr_t;
 
@@ -60,6 +62,7 @@ module sdf_solver_store #(
   logic host_write;
   logic host_current;
   logic host_node;
+  logic [1:0] host_node_word;
   logic node_write;
   logic [MAX_BRANCHES-1:0] owned;
 
@@ -74,7 +77,8 @@ module sdf_solver_store #(
   assign host_branch = host_req.addr[HOST_ADDR_W-1-:BRANCH_INDEX_W];
   assign host_current = 32'(host_branch) < NB ? coef_state[host_branch].current_half : 1'b0;
   assign host_accept = host_req.valid && !host_pending && !claim;
-  assign host_node = host_term == NODE_TERM && !host_part;
+  assign host_node = host_term[TERM_W-1:1] == NODE_TERM[TERM_W-1:1];
+  assign host_node_word = {host_term[0], host_part};
 
   always_comb begin
     host_error = 1'b0;
@@ -135,7 +139,7 @@ module sdf_solver_store #(
       im_wdata  = access_wdata.im;
     end else begin
       re_enable = host_accept && !host_error && !host_part && !host_node;
-      im_enable = host_accept && !host_error && host_part;
+      im_enable = host_accept && !host_error && host_part && !host_node;
       ram_write = host_req.write;
       ram_addr  = word_addr(host_branch, host_half ^ host_current, host_term);
       re_wdata  = host_req.wdata;
@@ -173,9 +177,21 @@ module sdf_solver_store #(
       answer_node ? node_word : answer_part ? im_rdata : re_rdata;
   assign access_rdata = '{re: re_rdata, im: im_rdata};
 
+  // Limit each held node of a written word to 64
+  held_node_t [HELD_PER_WORD-1:0] written_held;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < HELD_PER_WORD; slot++) begin
+      written_held[slot] = host_req.wdata[8*slot+:LUT_ADDR_W+1];
+      if (written_held[slot] > held_node_t'(LUT_ENTRIES)) begin
+        written_held[slot] = held_node_t'(LUT_ENTRIES);
+      end
+    end
+  end
+
   typedef struct packed {
     lut_index_t [1:0] fit;
-    held_node_t [1:0] held;
+    lut_held_t [1:0]  held;
   } node_pair_t;
 
   node_pair_t [NB-1:0] branch_nodes;
@@ -247,16 +263,12 @@ module sdf_solver_store #(
 
     // Keep the fit node and held node of each half with its coefficients
     lut_index_t [1:0] fit;
-    held_node_t [1:0] held;
-    held_node_t written_held;
-
-    assign written_held = host_req.wdata[HELD_LSB+:LUT_ADDR_W+1] > held_node_t'(LUT_ENTRIES) ?
-        held_node_t'(LUT_ENTRIES) : host_req.wdata[HELD_LSB+:LUT_ADDR_W+1];
+    lut_held_t  [1:0] held;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         fit  <= '{default: '1};
-        held <= '{default: held_node_t'(LUT_ENTRIES)};
+        held <= {2{lut_held_t'({DPD_TERMS{held_node_t'(LUT_ENTRIES)}})}};
       end else begin
         if (selected && commit && commit_half != state.current_half) begin
           fit[commit_half]  <= commit_fit;
@@ -266,11 +278,17 @@ module sdf_solver_store #(
         end
         if (host_write && host_branch == BRANCH_INDEX_W'(branch)) begin
           fit[state.current_half]  <= '1;
-          held[state.current_half] <= held_node_t'(LUT_ENTRIES);
+          held[state.current_half] <= '{default: held_node_t'(LUT_ENTRIES)};
         end
-        if (node_write && host_branch == BRANCH_INDEX_W'(branch)) begin
-          fit[state.current_half]  <= host_req.wdata[LUT_ADDR_W-1:0];
-          held[state.current_half] <= written_held;
+        if (node_write && host_branch == BRANCH_INDEX_W'(branch) && host_node_word == '0) begin
+          fit[state.current_half] <= host_req.wdata[LUT_ADDR_W-1:0];
+        end
+        for (int unsigned word = 1; word <= HELD_WORDS; word++) begin
+          if (node_write && host_branch == BRANCH_INDEX_W'(branch) && 32'(host_node_word) == word) begin
+            for (int unsigned slot = 0; slot < HELD_PER_WORD; slot++) begin
+              held[state.current_half][(word-1)*HELD_PER_WORD+slot] <= written_held[slot];
+            end
+          end
         end
       end
     end
@@ -281,11 +299,23 @@ module sdf_solver_store #(
   end
 
   // Read the node word of the half that a host access names
+  lut_index_t read_fit;
+  lut_held_t  read_held;
+
   always_comb begin
-    node_rdata = '0;
+    read_fit  = '1;
+    read_held = '{default: held_node_t'(LUT_ENTRIES)};
     if (32'(host_branch) < NB) begin
-      node_rdata[LUT_ADDR_W-1:0] = branch_nodes[host_branch].fit[host_half^host_current];
-      node_rdata[HELD_LSB+:LUT_ADDR_W+1] = branch_nodes[host_branch].held[host_half^host_current];
+      read_fit  = branch_nodes[host_branch].fit[host_half^host_current];
+      read_held = branch_nodes[host_branch].held[host_half^host_current];
+    end
+    node_rdata = '0;
+    if (host_node_word == '0) begin
+      node_rdata[LUT_ADDR_W-1:0] = read_fit;
+    end else begin
+      for (int unsigned slot = 0; slot < HELD_PER_WORD; slot++) begin
+        node_rdata[8*slot+:LUT_ADDR_W+1] = read_held[(32'(host_node_word)-1)*HELD_PER_WORD+slot];
+      end
     end
   end
 

@@ -129,7 +129,7 @@ class SolverBench:
     async def reset(self):
         dut = self.dut
         dut.rst_n.value = 0
-        for name in ("start", "settings", "accum_result", "commit_fit", "accum_ws_req", "build_ws_req",
+        for name in ("start", "settings", "accum_result", "commit_fit", "commit_held", "accum_ws_req", "build_ws_req",
                      "host_req", "engine_own", "swap", "rollback"):
             getattr(dut, name).value = 0
         await Timer(1, unit="ns")
@@ -182,6 +182,11 @@ class SolverBench:
 
     def fit_node(self, branch):
         return int(self.dut.fit_node.value) >> (6 * branch) & 63
+
+    def held_node(self, branch):
+        """Held nodes of the branch's current half, LUT 0 first."""
+        word = int(self.dut.held_node.value) >> (84 * branch)
+        return [(word >> (7 * lut)) & 0x7F for lut in range(12)]
 
     async def strobe(self, name, branch):
         dut = self.dut

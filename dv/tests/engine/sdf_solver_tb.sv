@@ -25,6 +25,7 @@ module sdf_solver_tb #(
     input  sdf_pkg::eng_cfg_t               settings,
     input  sdf_pkg::accum_result_t          accum_result,
     input  sdf_pkg::lut_index_t             commit_fit,
+    input  sdf_pkg::lut_held_t              commit_held,
     input  sdf_pkg::ws_req_t                accum_ws_req,
     output sdf_pkg::ws_rsp_t                accum_ws_rsp,
     input  sdf_pkg::ws_req_t                build_ws_req,
@@ -36,6 +37,7 @@ module sdf_solver_tb #(
     input  logic                   [NB-1:0] rollback,
     output sdf_pkg::coef_state_t   [NB-1:0] coef_state,
     output sdf_pkg::lut_index_t    [NB-1:0] fit_node,
+    output sdf_pkg::lut_held_t     [NB-1:0] held_node,
     output sdf_pkg::fp32_t                  normalized_error
 );
 
@@ -49,6 +51,7 @@ module sdf_solver_tb #(
       .settings        (settings),
       .accum_result    (accum_result),
       .commit_fit      (commit_fit),
+      .commit_held     (commit_held),
       .accum_ws_req    (accum_ws_req),
       .accum_ws_rsp    (accum_ws_rsp),
       .build_ws_req    (build_ws_req),
@@ -60,6 +63,7 @@ module sdf_solver_tb #(
       .rollback        (rollback),
       .coef_state      (coef_state),
       .fit_node        (fit_node),
+      .held_node       (held_node),
       .normalized_error(normalized_error)
   );
 

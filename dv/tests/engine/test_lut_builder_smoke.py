@@ -51,6 +51,15 @@ def pack(fields):
     return word
 
 
+def pack_held(nodes):
+    """Held nodes of LUTs 0 to 11, LUT 0 in the low bits."""
+    return pack([(7, node) for node in reversed(nodes)])
+
+
+def unpack_held(word):
+    return [(word >> (7 * lut)) & 0x7F for lut in range(TERMS)]
+
+
 def pack_start(start=1, cancel=0):
     return pack([(1, start), (2, 0), (1, cancel), (2, 0), (1, 0), (13, 4096)])
 
@@ -131,15 +140,17 @@ def node_limit(fit):
     return min(fit + NODE_MARGIN, LAST_NODE)
 
 
-def expected_build(coefs, basis, basis_count, fit=LAST_NODE, held_in=ENTRIES):
-    """Writes, the diverging flag, the clamped count and the held node of a build with nodes F and H_b."""
+def expected_build(coefs, basis, basis_count, fit=LAST_NODE, held_in=None):
+    """Writes, the diverging flag, the clamped count and the held nodes of a build with nodes F and H_b."""
+    held_in = held_in or [ENTRIES] * TERMS
     powers = node_powers(node_limit(fit))
     writes = []
     diverging = False
     clamped = 0
-    held = node_limit(fit) + 1
+    held = []
     for lut in range(TERMS):
         terms = [t for t in range(min(basis_count, CFG_MAX_BASIS)) if basis[t][0] == lut]
+        run = node_limit(fit) + 1
         for node in range(ENTRIES):
             acc_re = np.float32(0.0)
             acc_im = np.float32(0.0)
@@ -149,11 +160,14 @@ def expected_build(coefs, basis, basis_count, fit=LAST_NODE, held_in=ENTRIES):
                 acc_im = fadd(acc_im, fmul(np.float32(coefs[t].imag), p))
             parts, was_clamped, invalid = to_entry(acc_re, acc_im)
             clamped += was_clamped
-            if was_clamped:
-                held = min(held, node)
-            diverging |= invalid or (was_clamped and node <= fit and node < held_in)
+            if not was_clamped:
+                run = node_limit(fit) + 1
+            elif run > node:
+                run = node
+            diverging |= invalid or (was_clamped and node <= fit and node < held_in[lut])
             for part in range(2):
                 writes.append(((lut << 7) | (node << 1) | part, parts[part]))
+        held.append(run)
     return writes, diverging, clamped, held
 
 
@@ -167,9 +181,9 @@ class Bench:
         self.rng = random.Random(5)
         dut.start.value = pack_start(start=0)
         dut.fit_node.value = LAST_NODE
-        dut.held_in.value = ENTRIES
+        dut.held_in.value = pack_held([ENTRIES] * TERMS)
         self.fit = LAST_NODE
-        self.held_in = ENTRIES
+        self.held_in = [ENTRIES] * TERMS
         dut.settings.value = pack_settings(reset_basis(), BUILD_BASIS)
         dut.ws_rsp.value = 0
         dut.bank_rsp.value = 0
@@ -233,7 +247,7 @@ class Bench:
         for t, z in enumerate(coefs):
             self.workspace[WS_COEF + t] = cbits(z)
 
-    async def build(self, coefs, basis, basis_count, cancel_after=None, fit=LAST_NODE, held_in=ENTRIES):
+    async def build(self, coefs, basis, basis_count, cancel_after=None, fit=LAST_NODE, held_in=None):
         """Run one build and return the outcome (None when cancelled) and its clocks.
 
         The fit node and held node are changed after the start clock,
@@ -243,16 +257,16 @@ class Bench:
         self.load(coefs)
         self.writes = []
         self.fit = fit
-        self.held_in = held_in
+        self.held_in = held_in or [ENTRIES] * TERMS
         dut.settings.value = pack_settings(basis, basis_count)
         dut.fit_node.value = fit
-        dut.held_in.value = held_in
+        dut.held_in.value = pack_held(self.held_in)
         await FallingEdge(dut.clk)
         dut.start.value = pack_start()
         await FallingEdge(dut.clk)
         dut.start.value = pack_start(start=0)
         dut.fit_node.value = (fit + 17) % ENTRIES
-        dut.held_in.value = (held_in + 29) % (ENTRIES + 1)
+        dut.held_in.value = pack_held([(node + 29) % (ENTRIES + 1) for node in self.held_in])
         for clock in range(1, TIMEOUT):
             if cancel_after is not None and clock == cancel_after:
                 dut.start.value = pack_start(start=0, cancel=1)
@@ -274,8 +288,8 @@ class Bench:
         assert outcome == want_outcome, f"{name}: outcome {outcome}, expected {want_outcome}"
         seen = int(self.dut.clamped.value)
         assert seen == clamped, f"{name}: {seen} entries counted as clamped, expected {clamped}"
-        seen = int(self.dut.held_node.value)
-        assert seen == held, f"{name}: held node {seen}, expected {held}"
+        seen = unpack_held(int(self.dut.held_node.value))
+        assert seen == held, f"{name}: held nodes {seen}, expected {held}"
         return diverging
 
 
@@ -401,40 +415,51 @@ async def saturation(dut):
 
 @cocotb.test()
 async def held_node(dut):
-    """A louder signal over a table that clamps or holds, and a clamp below the held node."""
+    """A louder signal over a table that clamps or holds, and a clamp below the held node of its LUT."""
     bench = Bench(dut)
     await bench.reset()
     basis = [(0, 0), (1, 0), (2, 0), (3, 0), (4, 1)] + [(0, 0)] * 35
+
+    def held_at(lut4, others=ENTRIES):
+        return [lut4 if lut == 4 else others for lut in range(TERMS)]
 
     # LUT 4 reaches 2.5 * i / 64 and first passes the range at node 52
     coefs = [1 + 0j, 0j, 0j, 0j, complex(2.5, -0.5)] + [0j] * 35
     dut._log.info("a table clamped from node 52 meets a louder signal with fit node 56")
     cases = (
-        ("clamped in service from node 52", 56, 52, OUTCOME_OK, 52),
-        ("clamped in service from node 53", 56, 53, OUTCOME_DIVERGING, 52),
-        ("held in service from node 45", 56, 45, OUTCOME_OK, 52),
-        ("software coefficients", 56, ENTRIES, OUTCOME_DIVERGING, 52),
-        ("no clamp, fit node 30", 30, 50, OUTCOME_OK, 43),
-        ("no clamp, fit node 39", 39, ENTRIES, OUTCOME_OK, 52),
-        ("clamp at the limit, fit node 40", 40, 0, OUTCOME_OK, 52),
-        ("node 0 held", 63, 0, OUTCOME_OK, 52),
+        ("LUT 4 clamped in service from node 52", 56, held_at(52), OUTCOME_OK, 52),
+        ("LUT 4 clamped in service from node 53", 56, held_at(53), OUTCOME_DIVERGING, 52),
+        ("LUT 4 held in service from node 45", 56, held_at(45), OUTCOME_OK, 52),
+        ("other LUTs held from node 0", 56, held_at(ENTRIES, 0), OUTCOME_DIVERGING, 52),
+        ("software coefficients", 56, held_at(ENTRIES), OUTCOME_DIVERGING, 52),
+        ("no clamp, fit node 30", 30, held_at(50), OUTCOME_OK, 43),
+        ("no clamp, fit node 39", 39, held_at(ENTRIES), OUTCOME_OK, 52),
+        ("clamp at the limit, fit node 40", 40, held_at(0, 0), OUTCOME_OK, 52),
+        ("every node held", 63, held_at(0, 0), OUTCOME_OK, 52),
     )
     for name, fit, held_in, want, held in cases:
         outcome, clocks = await bench.build(coefs, basis, 5, fit=fit, held_in=held_in)
         bench.check(name, coefs, basis, 5, outcome)
-        dut._log.info("%s: fit node %d, held node in %d, outcome %s, %d clamped, held node out %d, %d clocks",
-                      name, fit, held_in, OUTCOMES[outcome], int(dut.clamped.value), int(dut.held_node.value),
-                      clocks)
+        seen = unpack_held(int(dut.held_node.value))
+        dut._log.info("%s: fit node %d, outcome %s, %d clamped, held nodes %s, %d clocks",
+                      name, fit, OUTCOMES[outcome], int(dut.clamped.value), seen, clocks)
         assert outcome == want, f"{name}: outcome {OUTCOMES[outcome]}"
-        assert int(dut.held_node.value) == held, f"{name}: held node {int(dut.held_node.value)}"
+        assert seen[4] == held, f"{name}: held node of LUT 4 is {seen[4]}"
 
-    dut._log.info("the lowest clamped node over all LUTs")
-    coefs = [1 + 0j, 0j, complex(0.0, 3.0), 0j, complex(2.5, -0.5)] + [0j] * 35
-    basis = [(0, 0), (1, 0), (2, 1), (3, 0), (4, 1)] + [(0, 0)] * 35
-    outcome, clocks = await bench.build(coefs, basis, 5, fit=40, held_in=ENTRIES)
+    dut._log.info("a LUT that clamps one node and comes back into range, beside one that clamps to the top")
+    # LUT 2 is 2.1 - 3 alpha^2 and passes the range only at nodes 0 to 11
+    basis = [(0, 0), (1, 0), (2, 0), (2, 2), (4, 1)] + [(0, 0)] * 35
+    coefs = [1 + 0j, 0j, complex(2.1, 0.0), complex(-3.0, 0.0), complex(2.5, -0.5)] + [0j] * 35
+    outcome, clocks = await bench.build(coefs, basis, 5, fit=40)
     bench.check("two LUTs", coefs, basis, 5, outcome)
-    dut._log.info("two LUTs: outcome %s, held node %d", OUTCOMES[outcome], int(dut.held_node.value))
-    assert outcome == OUTCOME_OK and int(dut.held_node.value) == 43
+    seen = unpack_held(int(dut.held_node.value))
+    dut._log.info("two LUTs: outcome %s, held nodes %s", OUTCOMES[outcome], seen)
+    assert outcome == OUTCOME_DIVERGING and seen[2] == 53 and seen[4] == 52
+
+    dut._log.info("the same table in service: the clamp at node 0 of LUT 2 still refuses")
+    outcome, clocks = await bench.build(coefs, basis, 5, fit=40, held_in=seen)
+    bench.check("two LUTs again", coefs, basis, 5, outcome)
+    assert outcome == OUTCOME_DIVERGING
 
 
 @cocotb.test()

@@ -318,7 +318,7 @@ async def store_operations(dut):
     dut._log.info("refused window accesses")
     for write, address, label in ((1, coef_address(2, 1, 0, 0), "write to the previous half"),
                                   (1, coef_address(2, 0, bench.max_basis, 0), "term above the build"),
-                                  (0, coef_address(2, 0, 63, 1), "read of term 63"),
+                                  (0, coef_address(2, 0, 61, 1), "read of term 61"),
                                   (1, coef_address(2, 0, 0, 0) | (1 << 10), "upper address bit")):
         error, _ = await bench.host(write, address, fbits(1.0))
         if not error:
@@ -463,6 +463,93 @@ async def store_operations(dut):
     assert not failures, "; ".join(failures)
 
 
+def pack_held(nodes):
+    return sum(node << (7 * lut) for lut, node in enumerate(nodes))
+
+
+@cocotb.test()
+async def node_words(dut):
+    """Node words of the window, the nodes kept by commits and rollbacks, and their reset by a coefficient write."""
+    bench = start_bench(dut)
+    await bench.reset()
+    model = bench.model
+    rng = np.random.default_rng(77)
+    failures = []
+    words = [(62, 0), (62, 1), (63, 0), (63, 1)]
+
+    async def compare(branch, label):
+        for half in range(2):
+            for term, part in words:
+                error, data = await bench.host(0, coef_address(branch, half, term, part))
+                _, expected = model.host_read(branch, half, term, part)
+                if error or data != expected:
+                    failures.append(f"{label}: half {half} word ({term}, {part}) reads {data:#x} error {error}, "
+                                    f"expected {expected:#x}")
+        state = model.branches[branch]
+        if bench.fit_node(branch) != state.fit or bench.held_node(branch) != state.held:
+            failures.append(f"{label}: ports give fit node {bench.fit_node(branch)} and held nodes "
+                            f"{bench.held_node(branch)}, expected {state.fit} and {state.held}")
+        dut._log.info("%s: branch %d fit node %d, held nodes %s", label, branch, bench.fit_node(branch),
+                      bench.held_node(branch))
+
+    await compare(1, "after reset")
+
+    dut._log.info("write the node words of branch 1, a held node over 64 among them")
+    values = [0x1234_5629, 0x7F41_2A05, 0x0000_3F00, 0x0102_0340]
+    for (term, part), value in zip(words, values):
+        error, _ = await bench.host(1, coef_address(1, 0, term, part), value)
+        model.host_write(1, 0, term, part, value)
+        if error:
+            failures.append(f"node word ({term}, {part}) refused")
+    await compare(1, "after node writes")
+    if bench.state(1)["valid"]:
+        failures.append("a node write set C_VALID")
+
+    dut._log.info("refused node writes: previous half and engine ownership")
+    error, _ = await bench.host(1, coef_address(1, 1, 62, 0), 5)
+    if not error:
+        failures.append("node write to the previous half accepted")
+    dut.engine_own.value = 1 << 1
+    error, _ = await bench.host(1, coef_address(1, 0, 63, 0), 0)
+    dut.engine_own.value = 0
+    if not error:
+        failures.append("node write accepted while the engine owns the branch")
+    await compare(1, "after refused node writes")
+
+    dut._log.info("a coefficient write resets the nodes of the current half")
+    coefficients = list(rng.normal(0, 0.3, bench.max_basis) + 1j * rng.normal(0, 0.3, bench.max_basis))
+    await bench.write_coefficients(1, coefficients)
+    await compare(1, "after coefficient writes")
+
+    dut._log.info("slot commit with fit node 46 and LUT held nodes 36 to 47, then a rollback")
+    basis_count = 8
+    settings = engine.Settings(basis_count=basis_count, step_limit=1.0e6)
+    dut.settings.value = pack_settings(settings)
+    phi, e, accum = random_problem(rng, basis_count, 1024, error_scale=0.02)
+    found, _ = await solve_case(bench, "solve of branch 1", settings, accum, 1)
+    failures += found
+    held = [36 + lut for lut in range(12)]
+    dut.commit_fit.value = 46
+    dut.commit_held.value = pack_held(held)
+    await bench.run(engine.OP_COMMIT, 1)
+    model.commit(1, settings, bench.workspace, fit=46, held=held)
+    await compare(1, "after slot commit")
+    await bench.run(engine.OP_ROLLBACK, 1)
+    model.rollback_op(1)
+    await compare(1, "after rollback")
+
+    dut._log.info("a software build's commit keeps the fit node and stores the held nodes")
+    await bench.run(engine.OP_LOAD, 1)
+    model.load(1, bench.workspace)
+    held = [64 - lut for lut in range(12)]
+    dut.commit_fit.value = 9
+    dut.commit_held.value = pack_held(held)
+    await bench.run(engine.OP_COMMIT, 1)
+    model.commit(1, settings, bench.workspace, fit=9, held=held)
+    await compare(1, "after build commit")
+    assert not failures, "; ".join(failures)
+
+
 # Sweep the accuracy on the model alone
 @pytest.mark.parametrize("basis_count", [8, 24, 40])
 @pytest.mark.parametrize("length", [1024, 2048, 8192])
@@ -533,3 +620,7 @@ def test_solver_edges():
 
 def test_solver_store():
     run_solver("store_operations")
+
+
+def test_solver_node_words():
+    run_solver("node_words")
