@@ -29,6 +29,9 @@ RTL was built. Rows W1 to W3, N1 and N2 give the cases that this change
 itself fixes.
 The envelope search of alignment and its envelope check were reviewed the
 same way (H1 to H4), also after their RTL was built.
+The held nodes of the LUT builder and the node words of the coefficient
+window were reviewed the same way before their RTL (V1 to V5), and rows M1
+and M3 give the cases that they fix.
 The removal of empty peaks, the charge carried from stage 0 into stage 1's
 budget gate and the bound of the saved budget were reviewed the same way
 (K1 to K5). That review arrived after the RTL had been built, so its two
@@ -562,10 +565,14 @@ and the test or run that covers it.
        captures clip, trip or diverge, and none of them rolls the table
        back, because no comparison is pending.
      - high
-     - The hold removes the overdrive. Reopening the trial when a capture's
-       peak passes the table's limit is not built, and the adaptation rules
-       state what happens. Listed in the known issues.
-     - None.
+     - The hold removes the overdrive. A clamp that a louder fit meets
+       where the table in service was clamped or held no longer refuses
+       the slot (M1), so a louder signal whose observation stays below
+       ``ENG_CLIP`` is adapted to. Reopening the trial when a capture's
+       peak passes the table's limit is not built, and a clipped capture
+       still rolls nothing back. Listed in the known issues.
+     - ``held_node`` (``test_lut_builder_smoke.py``) and ``test_louder.py``
+       for the louder signal, none for the clip.
    * - L3
      - A software build of the coefficients that a slot committed counts
        all 64 nodes and refuses them as diverging.
@@ -689,11 +696,14 @@ and the test or run that covers it.
        below the fit node, and every later slot ends diverging without a
        rollback.
      - high
-     - Not fixed in hardware. Keeping the lowest clamped node with the
-       coefficients and refusing only where the table in use fitted would
-       fix it. *Adaptation engine* and the adaptation rules state the
-       limit, and it is listed in the known issues.
-     - None. The model loop near full drive clamps no entry.
+     - The store keeps a held node for each LUT with the coefficients, the
+       node from which every entry of that LUT up to node 63 is clamped or
+       held, and a clamp at or below the fit node refuses a build only
+       below the held node of its LUT in the table in service.
+     - ``held_node`` (``test_lut_builder_smoke.py``), which names the held
+       nodes on ports that today's RTL lacks and whose first case (clamped
+       from node 52, fit node 56) ends diverging under the rule it
+       replaces, and ``test_louder.py`` at the top level.
    * - M2
      - ``CLAMPED`` after a cancelled build could read the partial count or
        zero, and a ``done`` in the clock of the record was not placed.
@@ -708,10 +718,12 @@ and the test or run that covers it.
        of 63, so a converged table that clamps above its fit node cannot be
        rebuilt by software.
      - medium
-     - Not fixed. The fit node stays unreadable, and the Interface
-       specification and *Adaptation engine* state that such coefficients
-       build only if their table clamps no entry.
-     - None.
+     - Terms 62 and 63 of each half of the coefficient window are node
+       words that hold the fit node and the held nodes. You read them with
+       the coefficients and write them back after the coefficients, and the
+       C header gives their offsets and fields.
+     - ``node_words`` (``test_solver.py``), which fails on today's RTL
+       because term 62 is refused there.
    * - M4
      - ``K`` counts the three leading stream samples, which no sum sees with
        lags of zero, so ``F`` can lie above the fitted nodes.
@@ -724,6 +736,59 @@ and the test or run that covers it.
      - low
      - ``clamped`` counts an entry when its I write is presented, so a
        refused entry is counted.
+   * - V1
+     - The solver section on host accesses still refused every term at or
+       above ``CFG.max_basis``, so the node word could not be read, and it
+       mapped term 63 into the RAM, where it would hit another half's
+       coefficients.
+     - high
+     - *Adaptation engine*, section Host accesses, serves terms 62 and 63
+       from the node flip-flops and never from the RAMs, refuses their
+       writes to the previous half and while the engine owns the branch,
+       and states that ``CFG.max_basis`` is at most 40.
+     - ``node_words`` (``test_solver.py``).
+   * - V2
+     - One held node for all 12 LUTs exempts nodes where the table in
+       service followed its polynomial. A clamp at node 45 of LUT 5 with
+       ``L = 53`` let a later clamp at node 46 of LUT 0 pass with a fit
+       node of 48, and a LUT that comes back into range above its lowest
+       clamp opened the same hole.
+     - medium
+     - Each LUT keeps its own held node, the start of the run of clamped
+       entries that ends at node 63, or ``L + 1`` when the entry at node 63
+       fits. The node words hold the 12 held nodes.
+     - ``held_node`` (``test_lut_builder_smoke.py``, LUT 2 clamped at nodes
+       0 to 11 only, and a held node of 64 in LUT 4 beside 0 in the
+       others).
+   * - V3
+     - The software build paragraph gave only the ok and diverging
+       outcomes, while a build slot too short for ``OP_LOAD`` and the build
+       ends with ``OUTCOME_TIMEOUT``.
+     - low
+     - *Interface*, section Engine branch registers, names the other
+       outcomes of the software build section and the timeout.
+     - None.
+   * - V4
+     - The definition of ``H_b`` as the node where the table in service
+       leaves its polynomial does not hold after a host coefficient write,
+       after a node word write, or after a change of the basis table.
+     - low
+     - ``H_b`` is defined as the value stored with the coefficients and is
+       trusted as written. *Adaptation engine* states the effect of a host
+       write and of a held node of 0, and the condition for a software
+       build to repeat a slot's table bit for bit.
+     - ``node_words`` (``test_solver.py``) for the stored values.
+   * - V5
+     - Missing rules: the clock in which a commit samples and stores the
+       nodes, the builder's held nodes after reset, reserved bits of a node
+       word, node writes while ``C_VALID`` is low, and what ``commit_fit``
+       carries for a commit after a build.
+     - low
+     - Stated in *Adaptation engine*, sections Coefficient store, Host
+       accesses and LUT builder, and in *Interface*, section Coefficient
+       window.
+     - ``node_words`` (``test_solver.py``, a node write leaves ``C_VALID``
+       low, the build commit keeps the fit node).
    * - W1
      - A solve that ends with ``OUTCOME_ERROR_GREW``, or is cancelled by a
        trip, in clock ``E - 1`` rolls back in clock ``X = E + 1``, which is

@@ -1006,6 +1006,15 @@ dv/tests/top_fixes``.
        composite.
      - built, not run with the alignment and LUT builder of this design. A
        run takes about 1.34 million clocks.
+   * - ``test_louder.py``
+     - On the one-branch build, a table adapted four times to one wide
+       carrier whose captures peak at node 30, with the saturation of the
+       loop PA model lowered to 0.8 times, meets the same carrier at a gain
+       of 1.9, where every 2,048-sample capture peaks at node 56 or more.
+       Within 8 slots at least 3 adaptations are accepted, the fit node
+       read from the node word of the coefficient window lies above 56, and
+       the ACLR falls below that of the quiet table at the louder drive.
+     - see the README, section Known issues, for the result
    * - ``test_sync_model.py``
      - The frame and clock forms of the combiner model agree on a sync in
        traffic, in the first clock after ``clear`` and during ``clear``.
@@ -1141,6 +1150,16 @@ so all results compare bit for bit unless a tolerance is named.
      - built, ``test_lut_builder_smoke.py`` (``saturation``),
        ``test_job_seq.py`` (``clamped_count_recorded``) and the model tests
        of ``test_loop_saturation_model.py``
+   * - Held nodes
+     - A table clamped from node 52 of one LUT meets a fit node of 56 and
+       builds, while a clamp one node below the held node of its LUT, a
+       held node of 64 in that LUT alone, or coefficients from software
+       refuse the build. The held node of every LUT follows the run of
+       clamped entries that ends at node 63, and a LUT that clamps at nodes
+       0 to 11 only and then fits gives ``L + 1``, so its clamps still
+       refuse when that table is in service.
+     - built, ``test_lut_builder_smoke.py`` (``held_node``), bit-true
+       against the float32 evaluation
    * - Model loop near full drive
      - Ten adaptations from identity at a capture peak node of 56 or more
        with the PA compressing lower the ACLR by 20 dB on every branch, and
@@ -1152,6 +1171,14 @@ so all results compare bit for bit unless a tolerance is named.
        ``CFG.max_basis``, and a software build from identity.
      - built, ``test_solver.py`` (``store_operations``), without a software
        build at the top level
+   * - Node words
+     - Reset values of both halves, writes of the four node words with a
+       held node above 64 and ignored bits, refused writes to the previous
+       half and while the engine owns the branch, the reset by a
+       coefficient write, the nodes of a slot commit and of a rollback, and
+       the held nodes of a software build's commit, against the model and
+       on the ``fit_node`` and ``held_node`` ports.
+     - built, ``test_solver.py`` (``node_words``)
    * - Clock counts
      - Every unit meets its clock bound at 24 terms and 8,192 samples, and
        the slot time at 40 terms fits 280,000 clocks.

@@ -249,7 +249,7 @@ class DriveLoop:
             self.log.info(f"branch {branch} {label}: ACLR {result[branch]:.1f} dBc, DAC peak node {node}")
         return result
 
-    async def adapt(self, branches, wanted):
+    async def adapt(self, branches, wanted, max_slots=MAX_SLOTS):
         """Adapt the branches together until each has `wanted` accepted slots; returns slots and accepts."""
         counts = {branch: (await self.outcome(branch))[1] for branch in branches}
         accepted = {branch: 0 for branch in branches}
@@ -257,7 +257,7 @@ class DriveLoop:
         for branch in branches:
             await self.enable(branch)
         active = set(branches)
-        limit = self.bench.clock + (MAX_SLOTS * len(branches) + 2) * SLOT
+        limit = self.bench.clock + (max_slots * len(branches) + 2) * SLOT
         while active:
             assert self.bench.clock < limit, f"adaptation did not finish by clock {limit}"
             await ClockCycles(self.dut.clk, POLL_CLOCKS)
@@ -270,7 +270,7 @@ class DriveLoop:
                 accepted[branch] += code == engine.OUTCOME_OK
                 self.log.info(f"branch {branch} slot {slots[branch]}: outcome {code}, "
                               f"{accepted[branch]} accepted, clock {self.bench.clock}")
-                if accepted[branch] >= wanted or slots[branch] >= MAX_SLOTS:
+                if accepted[branch] >= wanted or slots[branch] >= max_slots:
                     await self.enable(branch, False)
                     active.discard(branch)
         await ClockCycles(self.dut.clk, 500)

@@ -29,12 +29,13 @@ def ramp_entry(node):
 
 
 class BuildingSolver(engine.Solver):
-    """Solver followed by the LUT builder and the commit of the slot's fit node."""
+    """Solver followed by the LUT builder and the commit of the slot's fit node and held nodes."""
 
     beyond = 0
     fit = 63
     limit = 63
     clamped = 0
+    held = None
     table = None
 
     def solve(self, branch, settings, accum, workspace):
@@ -45,11 +46,12 @@ class BuildingSolver(engine.Solver):
         # Build with the slot's fit node, and count the slots whose polynomial passes the range above it
         coefficients = [fp32.from_cbits(workspace[engine.WS_COEF + t]) for t in range(settings.basis_count)]
         self.fit = engine.fit_node(engine.OP_SOLVE, accum.peak_node, None)
-        build = engine.build_table(coefficients, settings.basis, settings.basis_count, fit=self.fit)
-        self.limit, self.table, self.clamped = build.limit, build.entries, build.clamped
+        build = engine.build_table(coefficients, settings.basis, settings.basis_count, fit=self.fit,
+                                   held_in=self.branches[branch].held)
+        self.limit, self.table, self.clamped, self.held = build.limit, build.entries, build.clamped, build.held
         if build.outcome != engine.OUTCOME_OK:
             result.outcome = build.outcome
-            result.stage = f"LUT entry clamped at or below fit node {self.fit}"
+            result.stage = f"LUT entry clamped at or below fit node {self.fit} and below its held node"
             self.last = None
         elif engine.build_table(coefficients, settings.basis, settings.basis_count, fit=self.fit, limit=63).clamped:
             result.stage = f"polynomial past the range above node limit {self.limit}"
@@ -57,7 +59,7 @@ class BuildingSolver(engine.Solver):
         return result
 
     def commit(self, branch, settings, workspace):
-        return super().commit(branch, settings, workspace, fit=self.fit)
+        return super().commit(branch, settings, workspace, fit=self.fit, held=self.held)
 
 
 class HeldLoop(ModelLoop):
