@@ -1626,9 +1626,8 @@ next build on the branch. ``held_node`` reads 64 for every LUT after reset.
 the copies above ``L`` included, so it is at most 768. An entry whose
 write the bank refuses is therefore counted. From the clock after
 ``start``, ``clamped`` reads zero and every ``H[j]`` reads 64, and ``H[j]``
-takes its final value in
-the clock in which the I write of node 63 of LUT ``j`` is presented. A
-``cancel`` leaves both at partial values.
+takes its final value in the clock in which the I write of node 63 of LUT
+``j`` is presented. A ``cancel`` leaves both at partial values.
 
 Above ``F`` the polynomial is an extrapolation. A strongly compressing PA
 asks for a gain that grows fast near the top of the signal, so once the
