@@ -252,11 +252,11 @@ SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
 | `sdf_cfr_peak_detect` | 110,212 | none | +850 ps | |
 | `sdf_cfr_budget` | 45,261 | none | +920 ps | +474 ps |
 | `sdf_align` | 234,335 | none | +617 ps | +617 ps |
-| `sdf_lut_builder`, with the clamp | 52,671 | none | +1,185 ps | +1,185 ps |
+| `sdf_lut_builder`, with the clamp and the held nodes | 53,626 | none | +1,151 ps | |
 | `sdf_fp_newton_update` | 5,543 | none | +1,450 ps | |
 | `sdf_fp_newton_finish` | 168 | none | +1,754 ps | |
 | `sdf_basis_accum` | 522,650 | none | +795 ps | +795 ps |
-| `sdf_solver_store` | 1,310 | 2 `fakeram7_2048x39` | +1,758 ps | |
+| `sdf_solver_store`, with the node words | 7,630 | 2 `fakeram7_2048x39` | +1,683 ps | |
 | `sdf_carrier` (with the phase sync) | 76,487 | none | +761 ps | +761 ps |
 | `sdf_combiner`, `sdf_carrier` kept | 60,863 (and 4 x 77,216 in that run) | none | +744 ps (carrier +1,013 ps) | +744 ps |
 | `sdf_ctrl` (with `NCO_SYNC`, the held coefficient state and the late-slot status) | 48,972 | none | +1,313 ps | +1,313 ps |
@@ -267,8 +267,11 @@ a budget gate's feed input. `sdf_basis_accum`, with its 6-bit peak register,
 took 4,834 s alone.
 
 The clamp of the LUT builder (a reciprocal, three multipliers and a deeper
-entry queue) adds about 32,200 cells. `sdf_check_arm` holds simulation
-checks only and has no netlist.
+entry queue) adds about 32,200 cells. The held nodes add about 950 cells to
+the builder and, as 720 flip-flops for the fit and held nodes of both halves
+of four branches with their read multiplexer, about 6,300 cells to the
+coefficient store. `sdf_check_arm` holds simulation checks only and has no
+netlist.
 
 ## Place and route
 
