@@ -700,10 +700,11 @@ and the test or run that covers it.
        node from which every entry of that LUT up to node 63 is clamped or
        held, and a clamp at or below the fit node refuses a build only
        below the held node of its LUT in the table in service.
-     - ``held_node`` (``test_lut_builder_smoke.py``), which names the held
-       nodes on ports that today's RTL lacks and whose first case (clamped
-       from node 52, fit node 56) ends diverging under the rule it
-       replaces, and ``test_louder.py`` at the top level.
+     - ``held_node`` (``test_lut_builder_smoke.py``). It was not run on the
+       builder before the change, which lacks the held node ports and
+       refuses its first case (clamped from node 52, fit node 56) as the
+       ``saturation`` case at fit node 52 shows. ``test_louder.py`` covers
+       the top level.
    * - M2
      - ``CLAMPED`` after a cancelled build could read the partial count or
        zero, and a ``done`` in the clock of the record was not placed.
@@ -722,8 +723,8 @@ and the test or run that covers it.
        words that hold the fit node and the held nodes. You read them with
        the coefficients and write them back after the coefficients, and the
        C header gives their offsets and fields.
-     - ``node_words`` (``test_solver.py``), which fails on today's RTL
-       because term 62 is refused there.
+     - ``node_words`` (``test_solver.py``). It was not run on the store
+       before the change, which refuses term 62 and so cannot pass it.
    * - M4
      - ``K`` counts the three leading stream samples, which no sum sees with
        lags of zero, so ``F`` can lie above the fitted nodes.
