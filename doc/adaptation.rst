@@ -549,9 +549,10 @@ the fit node costs ACLR on them. An entry above the fit node that the
 polynomial drives past the entry range is clamped to the largest magnitude
 in its own phase and counted, and the slot goes on. A clamped entry at or
 below the fit node ends the slot as diverging only where the table in
-service followed its polynomial, that is below its held node, the lowest
-node at which it is clamped or held. The fit node and the held node are
-kept with the committed coefficients, so a later software build of them
+service followed its polynomial, that is below the held node of its LUT,
+from which that LUT of the table in service is clamped or held up to node
+63. The fit node and the held nodes are kept with the committed
+coefficients, so a later software build of them
 gives the same table. *Adaptation engine*, section LUT builder, gives the
 rule and the margin.
 

@@ -1012,7 +1012,7 @@ dv/tests/top_fixes``.
        loop PA model lowered to 0.8 times, meets the same carrier at a gain
        of 1.9, where every 2,048-sample capture peaks at node 56 or more.
        Within 8 slots at least 3 adaptations are accepted, the fit node
-       read from the node word of the coefficient window lies above 56, and
+       read from the node words of the coefficient window lies above 56, and
        the ACLR falls below that of the quiet table at the louder drive.
      - see the README, section Known issues, for the result
    * - ``test_sync_model.py``
