@@ -261,7 +261,7 @@ module sdf_solver_store #(
 
     assign coef_state[branch] = state;
 
-    // Keep the fit node and held node of each half with its coefficients
+    // Keep the fit node and held nodes of each half with its coefficients
     lut_index_t [1:0] fit;
     lut_held_t  [1:0] held;
 
