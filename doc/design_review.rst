@@ -571,8 +571,8 @@ and the test or run that covers it.
        ``ENG_CLIP`` is adapted to. Reopening the trial when a capture's
        peak passes the table's limit is not built, and a clipped capture
        still rolls nothing back. Listed in the known issues.
-     - ``held_node`` (``test_lut_builder_smoke.py``) and ``test_louder.py``
-       for the louder signal, none for the clip.
+     - ``held_node`` (``test_lut_builder_smoke.py``) for the louder signal,
+       none for the clip. ``test_louder.py`` is a strict expected failure.
    * - L3
      - A software build of the coefficients that a slot committed counts
        all 64 nodes and refuses them as diverging.
@@ -703,8 +703,9 @@ and the test or run that covers it.
      - ``held_node`` (``test_lut_builder_smoke.py``). It was not run on the
        builder before the change, which lacks the held node ports and
        refuses its first case (clamped from node 52, fit node 56) as the
-       ``saturation`` case at fit node 52 shows. ``test_louder.py`` covers
-       the top level.
+       ``saturation`` case at fit node 52 shows. The top-level test
+       ``test_louder.py`` fails before the louder signal and is a strict
+       expected failure (see the known issues).
    * - M2
      - ``CLAMPED`` after a cancelled build could read the partial count or
        zero, and a ``done`` in the clock of the record was not placed.

@@ -1014,7 +1014,8 @@ dv/tests/top_fixes``.
        Within 8 slots at least 3 adaptations are accepted, the fit node
        read from the node words of the coefficient window lies above 56, and
        the ACLR falls below that of the quiet table at the louder drive.
-     - written, not run
+     - fails as a known issue before the louder signal, every slot of the
+       quiet carrier ends diverging (strict expected failure)
    * - ``test_sync_model.py``
      - The frame and clock forms of the combiner model agree on a sync in
        traffic, in the first clock after ``clear`` and during ``clear``.
