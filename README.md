@@ -391,7 +391,7 @@ flow's limits, so the reset check runs on each job's netlist instead.
 | Empty peaks of one LSB | A peak is removed before the allocator only when every part is zero. Parts of one LSB (an excess of (2, 2) with a weight of 0x2000) still take a generator for 32 clocks, so a stream of them can hold every generator of a group (review finding K2). |
 | CFR stage timing after the carried charge | `make synth SYNTH_TOP=sdf_cfr_stage SYNTH_KEEP="sdf_cfr_cpg sdf_cfr_budget sdf_cfr_peak_detect"` on the stage with the carried charge (before the hold bound of 256 clocks and the feed change) gave 211,028 cells, 22 macros and -149 ps on the path from `clear` to a budget gate's feed input. The feed no longer takes `clear`, which the gate's own reset already covers, and the stage was not synthesized again. Stage 1 with its two new charge delays was not synthesized. |
 | LUT node limit | A slot's LUTs follow the polynomial up to 12 nodes above the fit node (the node above the capture's peak node) and hold that node's entry above it. An entry above the fit node that passes the entry range is clamped in its own phase and counted in `ENG_BR_OUTCOME.CLAMPED`. One at or below the fit node refuses the slot only below the held node of its LUT, the node from which the table in service is clamped or held up to node 63, so a louder signal can be adapted to while its observation stays below `ENG_CLIP` (review findings M1 and L2). A table that has passed its first comparison and then meets a louder signal is not put on trial again, so a clipped capture of that signal rolls nothing back. The 12-node margin rests on the peak statistics of a noise-like signal and on the model loop. The coefficients carry the excess of the polynomial above the held node, and the following slots pull it back only as fast as the error of the clamped entries shows it, which was not measured. A held node is trusted as written, so a node word with a held node of 0 turns the clamp check off for that LUT. |
-| Louder-signal test at the top level | `test_louder.py` (one-branch build, loop PA saturation lowered to 0.8 times, one wide carrier whose captures peak at node 30) fails before it reaches the louder signal. All 16 slots from identity end with `OUTCOME_DIVERGING` and `CLAMPED` of 0, so the refusal comes from the solver's step or finiteness checks and not from the LUT builder, which was not investigated. The test stays in as a strict expected failure, and the louder signal is shown only by the builder's unit test `held_node`. |
+| Louder-signal test at the top level | `test_louder.py` (one-branch build, loop PA saturation lowered to 0.8 times, one wide carrier whose captures peak at node 30) fails before it reaches the louder signal. All 16 slots from identity end with `OUTCOME_DIVERGING` and `CLAMPED` of 0, so the refusal comes from the solver's step or finiteness checks and not from the LUT builder, which was not investigated. A copy of the test with the nominal loop PA (saturation 1.0 times), run once and not committed, adapted four times to the quiet carrier (fit node 31, no clamped entry). At the louder gain one slot was rolled back with `OUTCOME_ERROR_GREW`, the next was accepted with fit node 58, and the six after it ended with `OUTCOME_DIVERGING` and `CLAMPED` of 0 while the DAC peaked at node 81, and the ACLR moved from -35.5 to -38.0 dBc. The solver's refusals at the louder drive were not investigated either. The test stays in as a strict expected failure, and the louder signal is shown only by the builder's unit test `held_node`. |
 | `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, and the sequencer ends a slot on the trip first. |
 | Accuracy bound at very high condition numbers | With no regularization an oversampled carrier's memory terms give condition numbers of 10^6 and more, where the bound of *Adaptation engine*, section Accuracy, says little. The top-level comparison also allows for the gain hold, because the coefficient window holds the coefficients after it. The reset basis fits an odd-order PA poorly, and `ENG_PIVOT` refuses the memory terms of a 38 MHz carrier without regularization. |
 | Accumulator clock allowance at small basis counts | The specification allows `passes * (Nu + 40)` clocks. At 1 to 5 and 7 to 8 terms the fixed 46 clocks of the last pass's write-out exceed that (2,004 against 1,986 clocks at 8 terms and 1,024 samples). Overlapping the write-out with the last pass cannot close it, because every sum of the last pass needs its last sample and the workspace takes one word per clock. With the first sample 16 clocks after the request, a one-pass accumulation of 5 terms needs 16 clocks plus 25 writes after its samples, over the 40 allowed even with no pipeline. At 7 and 8 terms the two passes leave 48 clocks for the request, the pipeline and 10 or 20 writes, so the 26-clock basis generator would have to lose at least 10 clocks. Tests `test_basis_accum_timing_small` and `test_basis_accum_pass_budget` stay in as expected failures. Default and 40-term sizes are within the allowance. |
