@@ -1,4 +1,4 @@
-"""LUT builder smoke test: identity, random, clamped and refused builds against numpy."""
+"""LUT builder smoke test: identity, random, clamped, held and refused builds against numpy."""
 
 import math
 import random
@@ -49,6 +49,15 @@ def pack(fields):
     for width, field in fields:
         word = (word << width) | (int(field) & ((1 << width) - 1))
     return word
+
+
+def pack_held(nodes):
+    """Held nodes of LUTs 0 to 11, LUT 0 in the low bits."""
+    return pack([(7, node) for node in reversed(nodes)])
+
+
+def unpack_held(word):
+    return [(word >> (7 * lut)) & 0x7F for lut in range(TERMS)]
 
 
 def pack_start(start=1, cancel=0):
@@ -131,14 +140,17 @@ def node_limit(fit):
     return min(fit + NODE_MARGIN, LAST_NODE)
 
 
-def expected_build(coefs, basis, basis_count, fit=LAST_NODE):
-    """Writes, the diverging flag and the clamped count of a build with fit node F."""
+def expected_build(coefs, basis, basis_count, fit=LAST_NODE, held_in=None):
+    """Writes, the diverging flag, the clamped count and the held nodes of a build with nodes F and H_b."""
+    held_in = held_in or [ENTRIES] * TERMS
     powers = node_powers(node_limit(fit))
     writes = []
     diverging = False
     clamped = 0
+    held = []
     for lut in range(TERMS):
         terms = [t for t in range(min(basis_count, CFG_MAX_BASIS)) if basis[t][0] == lut]
+        run = node_limit(fit) + 1
         for node in range(ENTRIES):
             acc_re = np.float32(0.0)
             acc_im = np.float32(0.0)
@@ -148,10 +160,15 @@ def expected_build(coefs, basis, basis_count, fit=LAST_NODE):
                 acc_im = fadd(acc_im, fmul(np.float32(coefs[t].imag), p))
             parts, was_clamped, invalid = to_entry(acc_re, acc_im)
             clamped += was_clamped
-            diverging |= invalid or (was_clamped and node <= fit)
+            if not was_clamped:
+                run = node_limit(fit) + 1
+            elif run > node:
+                run = node
+            diverging |= invalid or (was_clamped and node <= fit and node < held_in[lut])
             for part in range(2):
                 writes.append(((lut << 7) | (node << 1) | part, parts[part]))
-    return writes, diverging, clamped
+        held.append(run)
+    return writes, diverging, clamped, held
 
 
 class Bench:
@@ -164,7 +181,9 @@ class Bench:
         self.rng = random.Random(5)
         dut.start.value = pack_start(start=0)
         dut.fit_node.value = LAST_NODE
+        dut.held_in.value = pack_held([ENTRIES] * TERMS)
         self.fit = LAST_NODE
+        self.held_in = [ENTRIES] * TERMS
         dut.settings.value = pack_settings(reset_basis(), BUILD_BASIS)
         dut.ws_rsp.value = 0
         dut.bank_rsp.value = 0
@@ -228,23 +247,26 @@ class Bench:
         for t, z in enumerate(coefs):
             self.workspace[WS_COEF + t] = cbits(z)
 
-    async def build(self, coefs, basis, basis_count, cancel_after=None, fit=LAST_NODE):
+    async def build(self, coefs, basis, basis_count, cancel_after=None, fit=LAST_NODE, held_in=None):
         """Run one build and return the outcome (None when cancelled) and its clocks.
 
-        The fit node is changed after the start clock, because the builder
-        must take it at its start.
+        The fit node and held node are changed after the start clock,
+        because the builder must take them at its start.
         """
         dut = self.dut
         self.load(coefs)
         self.writes = []
         self.fit = fit
+        self.held_in = held_in or [ENTRIES] * TERMS
         dut.settings.value = pack_settings(basis, basis_count)
         dut.fit_node.value = fit
+        dut.held_in.value = pack_held(self.held_in)
         await FallingEdge(dut.clk)
         dut.start.value = pack_start()
         await FallingEdge(dut.clk)
         dut.start.value = pack_start(start=0)
         dut.fit_node.value = (fit + 17) % ENTRIES
+        dut.held_in.value = pack_held([(node + 29) % (ENTRIES + 1) for node in self.held_in])
         for clock in range(1, TIMEOUT):
             if cancel_after is not None and clock == cancel_after:
                 dut.start.value = pack_start(start=0, cancel=1)
@@ -258,7 +280,7 @@ class Bench:
         raise AssertionError(f"no done within {TIMEOUT} clocks")
 
     def check(self, name, coefs, basis, basis_count, outcome):
-        expected, diverging, clamped = expected_build(coefs, basis, basis_count, self.fit)
+        expected, diverging, clamped, held = expected_build(coefs, basis, basis_count, self.fit, self.held_in)
         assert len(self.writes) == WRITES, f"{name}: {len(self.writes)} writes"
         for index, (got, want) in enumerate(zip(self.writes, expected)):
             assert got == want, f"{name}: write {index} is {got}, expected {want}"
@@ -266,6 +288,8 @@ class Bench:
         assert outcome == want_outcome, f"{name}: outcome {outcome}, expected {want_outcome}"
         seen = int(self.dut.clamped.value)
         assert seen == clamped, f"{name}: {seen} entries counted as clamped, expected {clamped}"
+        seen = unpack_held(int(self.dut.held_node.value))
+        assert seen == held, f"{name}: held nodes {seen}, expected {held}"
         return diverging
 
 
@@ -390,6 +414,55 @@ async def saturation(dut):
 
 
 @cocotb.test()
+async def held_node(dut):
+    """A louder signal over a table that clamps or holds, and a clamp below the held node of its LUT."""
+    bench = Bench(dut)
+    await bench.reset()
+    basis = [(0, 0), (1, 0), (2, 0), (3, 0), (4, 1)] + [(0, 0)] * 35
+
+    def held_at(lut4, others=ENTRIES):
+        return [lut4 if lut == 4 else others for lut in range(TERMS)]
+
+    # LUT 4 reaches 2.5 * i / 64 and first passes the range at node 52
+    coefs = [1 + 0j, 0j, 0j, 0j, complex(2.5, -0.5)] + [0j] * 35
+    dut._log.info("a table clamped from node 52 meets a louder signal with fit node 56")
+    cases = (
+        ("LUT 4 clamped in service from node 52", 56, held_at(52), OUTCOME_OK, 52),
+        ("LUT 4 clamped in service from node 53", 56, held_at(53), OUTCOME_DIVERGING, 52),
+        ("LUT 4 held in service from node 45", 56, held_at(45), OUTCOME_OK, 52),
+        ("other LUTs held from node 0", 56, held_at(ENTRIES, 0), OUTCOME_DIVERGING, 52),
+        ("software coefficients", 56, held_at(ENTRIES), OUTCOME_DIVERGING, 52),
+        ("no clamp, fit node 30", 30, held_at(50), OUTCOME_OK, 43),
+        ("no clamp, fit node 39", 39, held_at(ENTRIES), OUTCOME_OK, 52),
+        ("clamp at the limit, fit node 40", 40, held_at(0, 0), OUTCOME_OK, 52),
+        ("every node held", 63, held_at(0, 0), OUTCOME_OK, 52),
+    )
+    for name, fit, held_in, want, held in cases:
+        outcome, clocks = await bench.build(coefs, basis, 5, fit=fit, held_in=held_in)
+        bench.check(name, coefs, basis, 5, outcome)
+        seen = unpack_held(int(dut.held_node.value))
+        dut._log.info("%s: fit node %d, outcome %s, %d clamped, held nodes %s, %d clocks",
+                      name, fit, OUTCOMES[outcome], int(dut.clamped.value), seen, clocks)
+        assert outcome == want, f"{name}: outcome {OUTCOMES[outcome]}"
+        assert seen[4] == held, f"{name}: held node of LUT 4 is {seen[4]}"
+
+    dut._log.info("a LUT that clamps one node and comes back into range, beside one that clamps to the top")
+    # LUT 2 is 2.1 - 3 alpha^2 and passes the range only at nodes 0 to 11
+    basis = [(0, 0), (1, 0), (2, 0), (2, 2), (4, 1)] + [(0, 0)] * 35
+    coefs = [1 + 0j, 0j, complex(2.1, 0.0), complex(-3.0, 0.0), complex(2.5, -0.5)] + [0j] * 35
+    outcome, clocks = await bench.build(coefs, basis, 5, fit=40)
+    bench.check("two LUTs", coefs, basis, 5, outcome)
+    seen = unpack_held(int(dut.held_node.value))
+    dut._log.info("two LUTs: outcome %s, held nodes %s", OUTCOMES[outcome], seen)
+    assert outcome == OUTCOME_DIVERGING and seen[2] == 53 and seen[4] == 52
+
+    dut._log.info("the same table in service: the clamp at node 0 of LUT 2 still refuses")
+    outcome, clocks = await bench.build(coefs, basis, 5, fit=40, held_in=seen)
+    bench.check("two LUTs again", coefs, basis, 5, outcome)
+    assert outcome == OUTCOME_DIVERGING
+
+
+@cocotb.test()
 async def refusal_and_cancel(dut):
     """A refused write stops the build, a cancel ends it without done, and a build follows."""
     bench = Bench(dut)
@@ -430,4 +503,4 @@ def test_lut_builder_smoke():
     here = Path(__file__).parent
     run("sdf_lut_builder", "test_lut_builder_smoke", here,
         filelists=("rtl/common.f", "rtl/engine.f"),
-        build_name="lut-builder-smoke", testcase=["builds", "saturation", "refusal_and_cancel"])
+        build_name="lut-builder-smoke", testcase=["builds", "saturation", "held_node", "refusal_and_cancel"])

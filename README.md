@@ -263,11 +263,12 @@ SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
 | `sdf_cfr_peak_detect` | 110,212 | none | +850 ps | |
 | `sdf_cfr_budget` | 45,261 | none | +920 ps | +474 ps |
 | `sdf_align` | 234,335 | none | +617 ps | +617 ps |
-| `sdf_lut_builder`, with the clamp | 52,671 | none | +1,185 ps | +1,185 ps |
+| `sdf_lut_builder`, with the clamp and the held nodes | 53,626 | none | +1,151 ps | |
 | `sdf_fp_newton_update` | 5,543 | none | +1,450 ps | |
 | `sdf_fp_newton_finish` | 168 | none | +1,754 ps | |
 | `sdf_basis_accum` | 522,650 | none | +795 ps | +795 ps |
-| `sdf_solver_store` | 1,310 | 2 `fakeram7_2048x39` | +1,758 ps | |
+| `sdf_solver_store`, with the node words | 7,630 | 2 `fakeram7_2048x39` | +1,683 ps | |
+| `sdf_solver`, with the node words | 120,998 | 4 `fakeram7_2048x39` | +1,071 ps | |
 | `sdf_carrier` (with the phase sync) | 76,487 | none | +761 ps | +761 ps |
 | `sdf_combiner`, `sdf_carrier` kept | 60,863 (and 4 x 77,216 in that run) | none | +744 ps (carrier +1,013 ps) | +744 ps |
 | `sdf_ctrl` (with `NCO_SYNC`, the held coefficient state and the late-slot status) | 48,972 | none | +1,313 ps | +1,313 ps |
@@ -278,8 +279,11 @@ a budget gate's feed input. `sdf_basis_accum`, with its 6-bit peak register,
 took 4,834 s alone.
 
 The clamp of the LUT builder (a reciprocal, three multipliers and a deeper
-entry queue) adds about 32,200 cells. `sdf_check_arm` holds simulation
-checks only and has no netlist.
+entry queue) adds about 32,200 cells. The held nodes add about 950 cells to
+the builder and, as 720 flip-flops for the fit and held nodes of both halves
+of four branches with their read multiplexer, about 6,300 cells to the
+coefficient store. `sdf_check_arm` holds simulation checks only and has no
+netlist.
 
 ## Place and route
 
@@ -396,8 +400,8 @@ flow's limits, so the reset check runs on each job's netlist instead.
 | PAPR target missed: 8.15 dB against 7.5 dB at 0.01% CCDF | Two attempts on the present stages gave 7.97 and 7.95 dB with every carrier within its budget, and lower thresholds raise the PAPR. The budget gate's fast meter and hold, which fix the credit burst after a power drop, raise it to 8.15 dB on the same frame and settings (thresholds 7.9 dB, leak shift 14), with EVMs of 2.31, 2.01, 2.06 and 2.08%. A float study of reworked stages (test plan, section CFR study, `dv/nr/cfr_study.py`) found no candidate that reaches 7.5 dB within the budgets on the mixed plan: the present design at its best threshold gives 8.03 dB, a candidate with 128-sample pulses at the quarter-sample peak and raised-level admission 8.19 dB (with a PAPR that no longer rises at lower thresholds), and clip-and-filter with eight iterations 7.69 dB. Each carrier's own in-band cancellation error is the cost: every candidate needs 3.2 to 4.5% EVM for 7.5 dB. The candidate's review found one high and four medium open problems (P1 to P5 in the review table), so it is not built. Tests `test_nr_one_branch_cfr` and `test_nr_four_branch` stay in as expected failures. These NR figures were measured before the bound of 256 clocks on the saved budget, which raises the float PAPR within the budgets at leak shift 14 by 0.52 dB. The gate also counts an admitted part in full in its in-flight energy while the part's samples already enter the bucket, and a carried charge for the last 34 clocks of its window, which lowers the room of both stages (review finding K8, left to the rework of the gate). |
 | Budget gate after a power drop | The fast meter, the bucket hold of at most an eighth of the allowance and 256 clocks of budget, and the charge that stage 0 sends on beside each peak keep every carrier within its budget plus 0.3 points over each 0.5 ms slot for drops up to 20 dB at every leak shift from 8 to 16 except 11 (17 dB), in the worst case of *CFR cancellation*, section Limits after a power drop. That case assumes each admitted pulse costs its predicted energy. Overlapping pulses of neighbouring peaks and the cross term of two stages' pulses on one peak are measured only when they reach the bucket, and the stage tests measure a dense stream of peaks at leak shifts 10 and 14 only. The hardware does not limit the leak shift. In the float study the bound of 256 clocks raises the PAPR within the budgets by 0.52 dB at leak shift 14 (8.60 against 8.08 dB), and the NR tests were not run again after it. A stage 1 peak more than 16 clocks before stage 0's peak is decided without stage 0's charge. The worst case covers it with pulses that add in power but leaves out the partial overlap of a stage 1 peak 17 to 32 clocks earlier (review finding K6). The limit of budget plus 0.3 points after a 20 dB drop holds only for budgets up to 4.1% at leak shift 10 and 3.0% at 12, and at every budget at 14 (K7). |
 | CFR stage timing after the carried charge | `make synth SYNTH_TOP=sdf_cfr_stage SYNTH_KEEP="sdf_cfr_cpg sdf_cfr_budget sdf_cfr_peak_detect"` on the stage with the carried charge (before the hold bound of 256 clocks and the feed change) gave 211,028 cells, 22 macros and -149 ps on the path from `clear` to a budget gate's feed input. The feed no longer takes `clear`. Both stages with the feed change, the earlier count of the carried charge, the one-LSB rule and the group handover are synthesized together by `make synth SYNTH_TOP=sdf_cfr_stage_pair SYNTH_KEEP="sdf_cfr_stage sdf_cfr_cpg sdf_cfr_budget sdf_cfr_peak_detect"` (stage 1 takes its index as a parameter, so it is a module of its own), but that run had not finished, so neither stage has been timed since. The budget gate alone (`make synth SYNTH_TOP=sdf_cfr_budget SYNTH_KEEP=`) gave 47,696 cells and +422 ps. |
-| LUT node limit | A slot's LUTs follow the polynomial up to 12 nodes above the fit node (the node above the capture's peak node) and hold that node's entry above it. An entry above the fit node that passes the entry range is clamped in its own phase and counted in `ENG_BR_OUTCOME.CLAMPED`, and one at or below it refuses the slot. The 12-node margin rests on the peak statistics of a noise-like signal and on the model loop. A table that has passed its first comparison and then meets a louder signal is not put on trial again, so the louder signal is adapted to only while its observation stays below `ENG_CLIP` (review finding L2). If the table in service clamps an entry at or below the louder signal's fit node, the update cannot pull the coefficients back into range there, and every later slot ends diverging until you write new coefficients or roll back (review finding M1, no test). The fit node kept with the coefficients cannot be read over APB, so coefficients read from the window and written back build only if their table clamps no entry (M3). |
-| Louder signal after a clamped table not tested at the top level | With the PA models of the loop tests, a table clamps above its fit node only near the PA's saturation. In the model loop this took `ENG_GAIN_RE` 1.35, the PA saturation raised 1.3 times and 11 slots from identity on a carrier whose captures peak at node 39 to 40. A second carrier that lifts every capture to node 56 then needs more gain than the entry range holds, and the model's louder slots end diverging with no ACLR gain, with the present rule and also in a model that keeps a held node with the coefficients. The first louder slot also ends with `OUTCOME_ERROR_GREW` and rolls the clamped table back, because the comparison of the table swapped in by the last quiet slot is still pending. On the one-branch top, 12 slots from the model's second-slot coefficients (the last ones whose software build clamps no entry) swapped in no clamped table in 304,045 clocks, so the case was not set up and no test is in the suite. |
+| LUT node limit | A slot's LUTs follow the polynomial up to 12 nodes above the fit node (the node above the capture's peak node) and hold that node's entry above it. An entry above the fit node that passes the entry range is clamped in its own phase and counted in `ENG_BR_OUTCOME.CLAMPED`. One at or below the fit node refuses the slot only below the held node of its LUT, the node from which the table in service is clamped or held up to node 63, so a louder signal can be adapted to while its observation stays below `ENG_CLIP` (review findings M1 and L2). A table that has passed its first comparison and then meets a louder signal is not put on trial again, so a clipped capture of that signal rolls nothing back. The 12-node margin rests on the peak statistics of a noise-like signal and on the model loop. The coefficients carry the excess of the polynomial above the held node, and the following slots pull it back only as fast as the error of the clamped entries shows it, which was not measured. A held node is trusted as written, so a node word with a held node of 0 turns the clamp check off for that LUT. |
+| Louder-signal test at the top level | `test_louder.py` (one-branch build, loop PA saturation lowered to 0.8 times, one wide carrier whose captures peak at node 30) fails before it reaches the louder signal. All 16 slots from identity end with `OUTCOME_DIVERGING` and `CLAMPED` of 0, so the refusal comes from the solver's step or finiteness checks and not from the LUT builder, which was not investigated. A copy of the test with the nominal loop PA (saturation 1.0 times), run once and not committed, adapted four times to the quiet carrier (fit node 31, no clamped entry). At the louder gain one slot was rolled back with `OUTCOME_ERROR_GREW`, the next was accepted with fit node 58, and the six after it ended with `OUTCOME_DIVERGING` and `CLAMPED` of 0 while the DAC peaked at node 81, and the ACLR moved from -35.5 to -38.0 dBc. The solver's refusals at the louder drive were not investigated either. The test stays in as a strict expected failure, and the louder signal is shown only by the builder's unit test `held_node`. In the model loop with the loop PA models, a table clamps above its fit node only near the PA's saturation, and a signal lifted to node 56 then needs more gain than the entry range holds, so the model's louder slots also end diverging. |
 | `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, and the sequencer ends a slot on the trip first. |
 | Accuracy bound at very high condition numbers | With no regularization an oversampled carrier's memory terms give condition numbers of 10^6 and more, where the bound of *Adaptation engine*, section Accuracy, says little. The top-level comparison also allows for the gain hold, because the coefficient window holds the coefficients after it. The reset basis fits an odd-order PA poorly, and `ENG_PIVOT` refuses the memory terms of a 38 MHz carrier without regularization. |
 | Accumulator clock allowance at small basis counts | The specification allows `passes * (Nu + 40)` clocks. At 1 to 5 and 7 to 8 terms the fixed 46 clocks of the last pass's write-out exceed that (2,004 against 1,986 clocks at 8 terms and 1,024 samples). Overlapping the write-out with the last pass cannot close it, because every sum of the last pass needs its last sample and the workspace takes one word per clock. With the first sample 16 clocks after the request, a one-pass accumulation of 5 terms needs 16 clocks plus 25 writes after its samples, over the 40 allowed even with no pipeline. At 7 and 8 terms the two passes leave 48 clocks for the request, the pipeline and 10 or 20 writes, so the 26-clock basis generator would have to lose at least 10 clocks. Tests `test_basis_accum_timing_small` and `test_basis_accum_pass_budget` stay in as expected failures. Default and 40-term sizes are within the allowance. |
