@@ -20,7 +20,11 @@ export ADDITIONAL_LEFS = $(foreach macro,$(FAKE_MACROS),$(FLOW_HOME)/platforms/a
   $(PNR_BLOCK_LEFS)
 export ADDITIONAL_LIBS = $(FAKE_LIBS) $(PNR_BLOCK_WC_LIBS)
 export ADDITIONAL_GDS = $(PNR_BLOCK_GDS)
-export MACRO_PLACE_HALO = 2 2
+# Keep a halo of 4 um around each macro, twice the platform's row halo, so
+# that rows of standard cells remain between neighbouring macros. With a 2 um
+# halo no row is left, and a clock buffer placed among the coefficient bank's
+# macros finds no legal site (DPL-0036).
+export MACRO_PLACE_HALO = 4 4
 export GDS_ALLOW_EMPTY = fake.*
 
 # Corners
