@@ -24,6 +24,10 @@ def log(message):
     print(f"check: {message}", flush=True)
 
 
+def shown(path):
+    return path.relative_to(ROOT) if path.is_relative_to(ROOT) else path
+
+
 def read_job(out, name):
     work = out / name
     reports = work / "reports" / "asap7" / name / "base"
@@ -34,7 +38,7 @@ def read_job(out, name):
     # Read the summary written after the final report
     summary_path = reports / "pnr_summary.txt"
     if not summary_path.exists():
-        raise Missing(f"no {summary_path.relative_to(ROOT)}")
+        raise Missing(f"no {shown(summary_path)}")
     result = {"slack": {}}
     for line in summary_path.read_text().splitlines():
         fields = line.split()
@@ -61,7 +65,7 @@ def read_job(out, name):
     # Read the router's last violation count
     route_log = logs / "5_2_route.log"
     if not route_log.exists():
-        raise Missing(f"no {route_log.relative_to(ROOT)}")
+        raise Missing(f"no {shown(route_log)}")
     counts = VIOLATIONS.findall(route_log.read_text())
     if not counts:
         raise Missing("5_2_route.log has no violation count")
@@ -70,7 +74,12 @@ def read_job(out, name):
     # Read the netlist simulation from X through reset
     sim_log = work / "reset_x" / "sim.log"
     if not sim_log.exists():
-        raise Missing(f"no {sim_log.relative_to(ROOT)}, run syn/pnr/reset_x.py {name}")
+        raise Missing(f"no {shown(sim_log)}, run syn/pnr/reset_x.py {name}")
+    netlist = work / "results" / "asap7" / name / "base" / "6_final.v"
+    if not netlist.exists():
+        raise Missing(f"no {shown(netlist)}")
+    if sim_log.stat().st_mtime < netlist.stat().st_mtime:
+        raise Missing(f"reset check is older than {netlist.name}, run syn/pnr/reset_x.py {name}")
     result["reset_x"] = "reset_x: PASS" in sim_log.read_text().splitlines()
 
     # Add up the elapsed time of every step
