@@ -291,7 +291,11 @@ sizes are fixed by package constants, the repeated sub-modules are laid out
 alone, and the unit's remainder job places their abstracts as hard blocks. A
 block job routes on M2 to M5 and brings its power out on M5, and the parent's
 grid connects to it from M6. The flow's `generate_abstract` step writes each
-block's LEF and one timing model per corner.
+block's LEF and one timing model per corner. The DPD term block is placed at
+30% utilization, because its four multipliers do not route on four layers at
+45%. Every macro and block keeps a halo of 4 um, twice the platform's row
+halo, so that rows of standard cells, and the clock buffers placed in them,
+remain between neighbouring macros.
 
 | Command | What it does |
 |---|---|
@@ -301,7 +305,8 @@ block's LEF and one timing model per corner.
 
 `syn/pnr/check_reports.py` prints the table below and fails on a missing
 report or section, an unrouted net, a router DRC violation, a negative setup
-or hold slack at either corner, or a failed reset check. You can name jobs to
+or hold slack at either corner, or a failed reset check or one older than
+the routed netlist. You can name jobs to
 check only those.
 Each job keeps its results in `build/flow/pnr/<job>`, and a job that is run
 again continues from its last finished step. On a shared machine, pin and
@@ -371,12 +376,33 @@ The accumulator is laid out at 2 of its 32 MAC lanes, and the solver at 8
 terms and one branch. Every job is timed against the port budgets only, so
 paths between units are not timed after placement.
 
-No netlist simulation of a top that contains every unit has been run. The
-smallest such top is the one-branch build with the engine at `CFG_REDUCED`,
-which is more than 2.5 million cells, because one branch alone is about 2.3
-million cells in `make synth` (module cells times instances). That is too
-large to synthesize flat and simulate at gate level in Icarus within the
-flow's limits, so the reset check runs on each job's netlist instead.
+No netlist simulation of a top that contains every unit has been run. Only
+four fields of `sdf_pkg::cfg_t` can shrink (`num_branches`, `max_basis`,
+`max_capture` and `mac_lanes`), because every other field sizes package types
+and is checked against its package constant. The smallest such top is
+therefore `sdf_top` at `sdf_pnr_pkg::CFG_REDUCED`, and it was not
+synthesized. By the module counts of `make synth` one branch is about 2.28
+million cells, most of it in the two CFR stages (16 pulse generators, 8 budget
+gates and 2 peak detectors), the four carriers and the 24 DPD terms, whose
+sizes are fixed. The engine at reduced size adds at least 290,000 cells (the
+alignment at 232,670 and the capture, control and LUT builder jobs at about
+19,000 each in synthesis) before the accumulator and the solver, so the top is
+at least 2.57 million cells.
+
+Icarus needs memory in proportion to the cells. The table gives two synthesized
+job netlists run through `syn/pnr/reset_x.py` (300 clocks) on a loaded machine.
+
+| Netlist | Cells | `iverilog` memory | `iverilog` time | `vvp` memory | `vvp` time |
+|---|---|---|---|---|---|
+| `coef_bank` | 7,314 | 115 MB | 3.2 s | 36 MB | 2.7 s |
+| `comb_group_limit` | 18,901 | 227 MB | 6.3 s | 84 MB | 6.1 s |
+
+About 9.7 kB per cell in `iverilog` and 4.2 kB in `vvp` put the smallest top
+near 25 GB and 11 GB, past the 23 GB of the machine, so the reset check runs
+on each job's netlist instead. Verilator reads the ASAP7 cell models with
+their specify blocks ignored and simulates in two states, so it could run a
+top-level test such as `dv/tests/smoke` on the netlist but cannot show that
+reset clears every X. It was not tried on a top-level netlist.
 
 ## Known issues
 
