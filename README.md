@@ -292,8 +292,8 @@ alone, and the unit's remainder job places their abstracts as hard blocks. A
 block job routes on M2 to M5 and brings its power out on M5, and the parent's
 grid connects to it from M6. The flow's `generate_abstract` step writes each
 block's LEF and one timing model per corner. The DPD term block is placed at
-30% utilization, because its four multipliers do not route on four layers at
-45%. Every macro and block keeps a halo of 4 um, twice the platform's row
+30% utilization to give its multipliers more room on four routing layers,
+because at 45% its detailed routing had not converged after two hours. Every macro and block keeps a halo of 4 um, twice the platform's row
 halo, so that rows of standard cells, and the clock buffers placed in them,
 remain between neighbouring macros.
 
@@ -421,7 +421,7 @@ reset clears every X. It was not tried on a top-level netlist.
 | Slot that starts late not reached in test | A trip or the solver's grown-error outcome in a slot's last clock (`E - 1`) ends the slot as a timeout, where *Job sequencing and adaptation rules*, section Outcomes, gives the event priority and a stop in `X = E + 1`. No stimulus of the tests then makes a slot start late, so `test_late_slot.py` (`BUSY` in clock `X + 1`, and a late slot not charged with a trip cleared before it starts) cannot set up its case. Both cases stay in as expected failures. |
 | Scheduler limits | Decide strobes must be at least two clocks apart (an assertion checks it). The formal proof covers a bound of 4 only, because with the bound free from 0 to 15 abc pdr did not decide the four-branch proof in 25 minutes (800 s of processor time on a loaded machine), nor with the bound free from 0 to 4 in 17 minutes. The proof takes the scheduler alone. The sequencer's decide spacing that it assumes is a concurrent assertion in simulation only. A lowered bound serves overdue branches oldest first. "Within 5%" of a share is read as within 5 percentage points. |
 | Capture unit details | A refused start and a read of a buffer that is not consuming are assertion failures and are not tested. `obs_data` is written in clocks where `obs_valid` is low (the capture is then refused). `ENG_CAP_HOLD` is read when a buffer is released, not at the start. The 2048 x 39 macros leave 14 of every 78 bits unused. |
-| Whole-design timing not closed after placement | `make synth` times the whole design before placement only (ideal clock, no wire delays or fan-out buffering, slow corner). `make pnr` lays out units and sub-modules one at a time against port budgets, leaves out the parts listed under Place and route, and had not finished every job when this table was written. No top-level netlist simulation has been run. |
+| Whole-design timing not closed after placement | `make synth` times the whole design before placement only (ideal clock, no wire delays or fan-out buffering, slow corner). `make pnr` lays out units and sub-modules one at a time against port budgets and leaves out the parts listed under Place and route, so paths between units are not timed after placement. No top-level netlist simulation has been run, because the smallest top with every unit is at least 2.57 million cells, whose Icarus build needs about 25 GB (Place and route). |
 | Area | The default build with the engine is 10.1 million cells plus 452 macros in synthesis, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The engine is about 920,000 cells, most in the accumulator (522,000) and alignment (245,000 with its envelope search, `make synth SYNTH_TOP=sdf_align SYNTH_KEEP=`). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
 | Operator separation needs the interconnect | `pprot` separates the host from the operators, and the group assignment separates carriers, but APB4 carries no manager identity, so the SoC interconnect or MPU must keep each operator's software in its own window. |
 | No APB time-out | A memory window that never answers would hang the transfer. The units behind the windows always answer. |
@@ -432,5 +432,5 @@ reset clears every X. It was not tried on a top-level netlist.
 | Repeated code | `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen` (square, root and clamp). The split accumulator, the Newton steps of the reciprocal and reciprocal square root, and the arming of the simulation checks are shared modules (`sdf_split_acc`, `sdf_fp_newton_update`, `sdf_fp_newton_finish`, `sdf_check_arm`). The layout wrapper `syn/pnr/sdf_pnr_ctrl.sv` repeats the wiring of the control testbench top `dv/tests/ctrl/sdf_ctrl_one_branch_tb.sv`. |
 | CI time on two cores | Not measured on two cores, and about 100 min by the processor times, over the 75-minute target. `make test` takes 9,381 processor seconds, most of it in the four-branch simulations and the builds of the one- to four-branch tops with their coverage counters. The four-branch top compiled in one process for 971 s while the other workers waited for it, because Verilator groups the C++ files of a model into as many units as build jobs (`--output-groups`), and `Vtop_vm_classes_0.cpp` held every file of that model. Splitting that unit and sharing the one-branch build among more tests are the next steps. |
 | Cover points counted per statement | The cover properties of `dv/cover` sit in generate loops, and without `--coverage-per-instance` Verilator adds every index into one point, so `make coverage` shows 11 cover statements hit but cannot tell that every outcome code, every buffer step or every sequencer state was reached. |
-| Layout jobs not finished | `make pnr` ran 3 of its 30 jobs clean (`obs_sched`, `comb_nco`, `cfr_alloc`). `coef_bank` failed in clock tree synthesis (detailed placement, DPL-0036), and `dpd_term` was stopped after two hours of detailed routing with 1,304 violations left after the first pass. The other jobs were not run. The layout ran on the RTL of commit 5fa2320, before the NCO sync changed `sdf_comb_nco`. No top-level netlist simulation has been run, because the smallest top with every unit is about 2.5 million cells. |
+| Layout jobs not finished | `make pnr` ran 3 of its 30 jobs clean (`obs_sched`, `comb_nco`, `cfr_alloc`) on the RTL of commit 5fa2320, before the NCO sync changed `sdf_comb_nco`. `coef_bank` failed in clock tree synthesis (DPL-0036), because its 64 macros were packed with no row between them, and a leaf clock buffer placed among them had no legal site. With a macro halo of 4 um the clock buffers were placed, and the job now stops in the hold repair of clock tree synthesis (RSZ-0060, buffer limit reached after 8,071 hold buffers). It found 1,370 hold violations, the worst -764 ps at the read addresses of the point RAMs. Those addresses come combinationally from the `lut_req` input, whose minimum input delay (50 ps) is counted from an ideal clock, while the macros' propagated clock arrives several hundred picoseconds later on a 271 um die. Either the port budget must model the launching unit's own clock latency, or the bank must register the index, which adds a clock to the actuator's LUT read. Neither is done. `dpd_term` was stopped after two hours of detailed routing with 1,304 violations left after the first pass, and its utilization is now 30%, which has not been laid out. The other jobs had not been run. |
 | Expected failures catch any exception | The expected failures are strict but do not name the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
