@@ -306,7 +306,11 @@ sizes are fixed by package constants, the repeated sub-modules are laid out
 alone, and the unit's remainder job places their abstracts as hard blocks. A
 block job routes on M2 to M5 and brings its power out on M5, and the parent's
 grid connects to it from M6. The flow's `generate_abstract` step writes each
-block's LEF and one timing model per corner.
+block's LEF and one timing model per corner. The DPD term block is placed at
+30% utilization to give its multipliers more room on four routing layers,
+because at 45% its detailed routing had not converged after two hours. Every macro and block keeps a halo of 4 um, twice the platform's row
+halo, so that rows of standard cells, and the clock buffers placed in them,
+remain between neighbouring macros.
 
 | Command | What it does |
 |---|---|
@@ -316,7 +320,8 @@ block's LEF and one timing model per corner.
 
 `syn/pnr/check_reports.py` prints the table below and fails on a missing
 report or section, an unrouted net, a router DRC violation, a negative setup
-or hold slack at either corner, or a failed reset check. You can name jobs to
+or hold slack at either corner, or a failed reset check or one older than
+the routed netlist. You can name jobs to
 check only those.
 Each job keeps its results in `build/flow/pnr/<job>`, and a job that is run
 again continues from its last finished step. On a shared machine, pin and
@@ -386,12 +391,33 @@ The accumulator is laid out at 2 of its 32 MAC lanes, and the solver at 8
 terms and one branch. Every job is timed against the port budgets only, so
 paths between units are not timed after placement.
 
-No netlist simulation of a top that contains every unit has been run. The
-smallest such top is the one-branch build with the engine at `CFG_REDUCED`,
-which is more than 2.5 million cells, because one branch alone is about 2.3
-million cells in `make synth` (module cells times instances). That is too
-large to synthesize flat and simulate at gate level in Icarus within the
-flow's limits, so the reset check runs on each job's netlist instead.
+No netlist simulation of a top that contains every unit has been run. Only
+four fields of `sdf_pkg::cfg_t` can shrink (`num_branches`, `max_basis`,
+`max_capture` and `mac_lanes`), because every other field sizes package types
+and is checked against its package constant. The smallest such top is
+therefore `sdf_top` at `sdf_pnr_pkg::CFG_REDUCED`, and it was not
+synthesized. By the module counts of `make synth` one branch is about 2.28
+million cells, most of it in the two CFR stages (16 pulse generators, 8 budget
+gates and 2 peak detectors), the four carriers and the 24 DPD terms, whose
+sizes are fixed. The engine at reduced size adds at least 290,000 cells (the
+alignment at 232,670 and the capture, control and LUT builder jobs at about
+19,000 each in synthesis) before the accumulator and the solver, so the top is
+at least 2.57 million cells.
+
+Icarus needs memory in proportion to the cells. The table gives two synthesized
+job netlists run through `syn/pnr/reset_x.py` (300 clocks) on a loaded machine.
+
+| Netlist | Cells | `iverilog` memory | `iverilog` time | `vvp` memory | `vvp` time |
+|---|---|---|---|---|---|
+| `coef_bank` | 7,314 | 115 MB | 3.2 s | 36 MB | 2.7 s |
+| `comb_group_limit` | 18,901 | 227 MB | 6.3 s | 84 MB | 6.1 s |
+
+About 9.7 kB per cell in `iverilog` and 4.2 kB in `vvp` put the smallest top
+near 25 GB and 11 GB, past the 23 GB of the machine, so the reset check runs
+on each job's netlist instead. Verilator reads the ASAP7 cell models with
+their specify blocks ignored and simulates in two states, so it could run a
+top-level test such as `dv/tests/smoke` on the netlist but cannot show that
+reset clears every X. It was not tried on a top-level netlist.
 
 ## Known issues
 
@@ -410,7 +436,7 @@ flow's limits, so the reset check runs on each job's netlist instead.
 | Slot that starts late not reached in test | A trip or the solver's grown-error outcome in a slot's last clock (`E - 1`) ends the slot as a timeout, where *Job sequencing and adaptation rules*, section Outcomes, gives the event priority and a stop in `X = E + 1`. No stimulus of the tests then makes a slot start late, so `test_late_slot.py` (`BUSY` in clock `X + 1`, and a late slot not charged with a trip cleared before it starts) cannot set up its case. Both cases stay in as expected failures. |
 | Scheduler limits | Decide strobes must be at least two clocks apart (an assertion checks it). The formal proof takes the scheduler alone, with its credits cut to free values, and covers the bounds that are never lowered with at most as many requesting branches as the bound, the case in which *Observation scheduler* promises the bound. It takes about 280 s of processor time, and on a machine with a load average of about 30 it did not finish within the 1,200 s limit of `make formal`. The sequencer's decide spacing that it assumes is a concurrent assertion in simulation only. A lowered bound serves overdue branches oldest first. "Within 5%" of a share is read as within 5 percentage points. |
 | Capture unit details | A refused start and a read of a buffer that is not consuming are assertion failures and are not tested. `obs_data` is written in clocks where `obs_valid` is low (the capture is then refused). `ENG_CAP_HOLD` is read when a buffer is released, not at the start. The 2048 x 39 macros leave 14 of every 78 bits unused. |
-| Whole-design timing not closed after placement | `make synth` times the whole design before placement only (ideal clock, no wire delays or fan-out buffering, slow corner). `make pnr` lays out units and sub-modules one at a time against port budgets, leaves out the parts listed under Place and route, and had not finished every job when this table was written. No top-level netlist simulation has been run. |
+| Whole-design timing not closed after placement | `make synth` times the whole design before placement only (ideal clock, no wire delays or fan-out buffering, slow corner). `make pnr` lays out units and sub-modules one at a time against port budgets and leaves out the parts listed under Place and route, so paths between units are not timed after placement. No top-level netlist simulation has been run, because the smallest top with every unit is at least 2.57 million cells, whose Icarus build needs about 25 GB (Place and route). |
 | Area | The default build with the engine is 10.1 million cells plus 452 macros in synthesis, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The engine is about 920,000 cells, most in the accumulator (522,000) and alignment (245,000 with its envelope search, `make synth SYNTH_TOP=sdf_align SYNTH_KEEP=`). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
 | Operator separation needs the interconnect | `pprot` separates the host from the operators, and the group assignment separates carriers, but APB4 carries no manager identity, so the SoC interconnect or MPU must keep each operator's software in its own window. |
 | No APB time-out | A memory window that never answers would hang the transfer. The units behind the windows always answer. |
@@ -421,5 +447,5 @@ flow's limits, so the reset check runs on each job's netlist instead.
 | Repeated code | `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen` (square, root and clamp). The split accumulator, the Newton steps of the reciprocal and reciprocal square root, and the arming of the simulation checks are shared modules (`sdf_split_acc`, `sdf_fp_newton_update`, `sdf_fp_newton_finish`, `sdf_check_arm`). The layout wrapper `syn/pnr/sdf_pnr_ctrl.sv` repeats the wiring of the control testbench top `dv/tests/ctrl/sdf_ctrl_one_branch_tb.sv`. |
 | CI time on two cores | Not measured on two cores. By the processor times `.ci/run` needs about 71 min on two cores, within the 75-minute limit but with no room for the further coverage and formal work and the growth of `make test` that the limit must also hold, and about 28 min on eight cores. `make test` is estimated at about 6,900 processor seconds, of which about 1,900 s are builds and 5,000 s simulations, most of them on the four-branch top. `make mutants` took 1,279 processor seconds, and close to half of its wall time went to the five equivalence proofs (80 to 340 s each). The four register-file proofs (m014, m015, m016 and m018) each split into 1,936 partitions that eqy proves one process at a time. Fewer partitions in those proofs and sizing the four-branch simulations against `build/sim/times.log` are the next steps. |
 | Cover bins not measured on a whole run | The cover points are covergroup bins, one per outcome code, state, buffer step, group, swap kind, trip cause and refusal. No whole `make test` has run with them, so the figure above counts cover statements, and only the unit tests named in the test plan's section Cover properties have been read bin by bin. |
-| Layout jobs not finished | `make pnr` ran 3 of its 30 jobs clean (`obs_sched`, `comb_nco`, `cfr_alloc`). `coef_bank` failed in clock tree synthesis (detailed placement, DPL-0036), and `dpd_term` was stopped after two hours of detailed routing with 1,304 violations left after the first pass. The other jobs were not run. The layout ran on the RTL of commit 5fa2320, before the NCO sync changed `sdf_comb_nco`. No top-level netlist simulation has been run, because the smallest top with every unit is about 2.5 million cells. |
+| Layout jobs not finished | `make pnr` ran 3 of its 30 jobs clean (`obs_sched`, `comb_nco`, `cfr_alloc`) on the RTL of commit 5fa2320, before the NCO sync changed `sdf_comb_nco`. `coef_bank` failed in clock tree synthesis (DPL-0036), because its 64 macros were packed with no row between them, and a leaf clock buffer placed among them had no legal site. With a macro halo of 4 um the clock buffers were placed, and the job now stops in the hold repair of clock tree synthesis (RSZ-0060, buffer limit reached after 8,071 hold buffers). It found 1,370 hold violations, the worst -764 ps at the read addresses of the point RAMs. Those addresses come combinationally from the `lut_req` input, whose minimum input delay (50 ps) is counted from an ideal clock, while the macros' propagated clock arrives several hundred picoseconds later on a 271 um die. After clock tree synthesis on the placed job, with the input delays counted from a register's clock pin (`set_input_delay -reference_pin`) the worst hold slack was -269 ps and the setup slack +633 ps, against -756 ps with the present constraints. Either the port budget must model the launching unit's own clock latency, or the bank must register the index, which adds a clock to the actuator's LUT read. Neither is done. `dpd_term` was stopped after two hours of detailed routing with 1,304 violations left after the first pass, and its utilization is now 30%, which has not been laid out. The other jobs had not been run. |
 | Expected failures catch any exception | The expected failures are strict but do not name the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
