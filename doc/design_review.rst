@@ -37,6 +37,8 @@ budget gate and the bound of the saved budget were reviewed the same way
 (K1 to K5). That review arrived after the RTL had been built, so its two
 open findings were listed in the known issues until the fixes of K1 and K2,
 whose specification was reviewed before their RTL (K6 to K12).
+Row Y1 records a fault that only synthesis showed, which changes no
+architecture.
 Each row gives the failing case, its severity, the fix or the reason for none,
 and the test or run that covers it.
 
@@ -1088,3 +1090,17 @@ and the test or run that covers it.
        not given, and the table gives the worst over the shares.
      - ``slot_after_drop_leak10``, ``slot_after_drop_leak14``,
        ``slot_after_drop_earlier_leak12``.
+   * - Y1
+     - The quality check of alignment split the 46-bit energy product into
+       four 12-bit chunks, so the top chunk selected bits 47 and 46 past the
+       end of the product. Verilator reads them as 0, but Yosys with
+       read_slang reads them as X, the multiply by the quality word turns
+       the whole chunk into X, and the optimizer then folds the check.
+       Every alignment was refused in the netlist of ``sdf_align_gain``,
+       and its gain outputs were constant.
+     - high
+     - The product is zero-extended to whole chunks before the split. The
+       simulation results are unchanged.
+     - ``make synth SYNTH_TOP=sdf_align_gain SYNTH_KEEP=``, whose constants
+       report lists no output, and ``test_align_smoke.py``,
+       ``test_align_tolerance_rtl.py``.

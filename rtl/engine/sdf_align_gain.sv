@@ -81,6 +81,7 @@ module sdf_align_gain #(
   logic [SCALED_W+HALF_W-1:0] energy_low;
   logic [SCALED_W+HALF_W-1:0] energy_high;
   logic [PRODUCT_W-1:0] energy_product;
+  logic [CHUNKS*CHUNK_W-1:0] energy_chunks;
   logic [CHUNKS-1:0][CHUNK_PRODUCT_W-1:0] bound_part;
   logic [1:0][QUALITY_BOUND_W-1:0] bound_pair;
   logic [QUALITY_BOUND_W-1:0] bound;
@@ -100,9 +101,14 @@ module sdf_align_gain #(
     energy_product <= PRODUCT_W'(energy_low) + (PRODUCT_W'(energy_high) << HALF_W);
   end
 
+  // Zero-extend the product to whole chunks, because the top chunk would
+  // otherwise select bits past its end. Yosys reads those bits as X, which
+  // spreads through the multiply and lets the quality check fold away.
+  assign energy_chunks = (CHUNKS * CHUNK_W)'(energy_product);
+
   always_ff @(posedge clk) begin
     for (int unsigned c = 0; c < CHUNKS; c++) begin
-      bound_part[c] <= CHUNK_PRODUCT_W'(energy_product[CHUNK_W*c+:CHUNK_W]) * CHUNK_PRODUCT_W'(quality);
+      bound_part[c] <= CHUNK_PRODUCT_W'(energy_chunks[CHUNK_W*c+:CHUNK_W]) * CHUNK_PRODUCT_W'(quality);
     end
   end
 
