@@ -143,6 +143,37 @@ def read_hierarchy(out, top):
     return modules
 
 
+def undefined_inputs(path):
+    # Muxes take X as the value of unassigned branches and asynchronous read
+    # ports leave the clock undefined, so only other cells are reported. An X
+    # elsewhere is usually an out-of-range select, which simulators read as 0
+    # but the optimizer is free to fold to any constant.
+    found = []
+    module = cell = kind = source = None
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "module":
+            module = words[1]
+        elif words[0] == "attribute" and words[1] == "\\src":
+            source = words[2].strip('"')
+        elif words[0] == "wire":
+            source = None
+        elif words[0] == "cell":
+            kind, cell = words[1], words[2]
+        elif words[0] == "end":
+            cell = source = None
+        elif words[0] == "connect" and cell is not None:
+            if kind in ("$mux", "$pmux", "$bmux", "$bwmux"):
+                continue
+            if kind.startswith("$mem") and re.fullmatch(r"\\(RD_)?(CLK|EN|ARST|SRST)", words[1]):
+                continue
+            if re.search(r"\d+'[01]*x", " ".join(words[2:])):
+                found.append(f"{module} {kind} {words[1][1:]} at {source}")
+    return found
+
+
 def read_cells(out, name, module):
     stat = json.loads((out / "modules" / name / "stat.json").read_text())
     entries = [value for key, value in stat["modules"].items() if key.lstrip("\\") == name]
@@ -232,6 +263,14 @@ def main():
         print(line, flush=True)
     modules = read_hierarchy(out, args.top)
     log(f"{len(modules)} modules, {sum(module['instances'] for module in modules.values())} instances")
+
+    # Refuse undefined inputs before they are folded away
+    undefined = [entry for name in modules for entry in undefined_inputs(out / "modules" / name / "rtl.il")]
+    for entry in undefined:
+        log(f"undefined input: {entry}")
+    if undefined:
+        raise Failure(f"{len(undefined)} cell inputs are undefined after elaboration")
+    log("no undefined cell inputs after elaboration")
 
     # Key each module by its elaborated RTL, its children's ports and the scripts
     versions = tool_version(["yosys", "-V"]) + tool_version(["sta", "-version"])
