@@ -29,10 +29,14 @@ gate-nomatch decode*
 gold-nomatch state
 gate-nomatch state
 
-[strategy sat]
-use sat
-depth 5
+# Group the matched signals into one partition
+# Split per bit, the register file made close to 500 partitions, each a
+# process of its own, and the run time went to starting them.
+[collect *]
+group *
 
+# Go straight to PDR, because induction at depth 5 leaves the decode partitions
+# unknown
 [strategy pdr]
 use sby
 engine abc pdr

@@ -22,6 +22,12 @@ blackbox sdf_ctrl_branch* sdf_ctrl_mem_port* sdf_apb_slave* sdf_ctrl_engine*
 gold-nomatch carrier_group
 gate-nomatch carrier_group
 
+# Group the matched signals into one partition
+# Split per bit, the register file made close to 500 partitions, each a
+# process of its own, and the run time went to starting them.
+[collect *]
+group *
+
 [strategy sat]
 use sat
 depth 5
