@@ -874,14 +874,16 @@ scheduler's expected grants come from ``dv/model/sched.py``.
      - built, ``test_loop_sweep.py``, one slot per size and branch count
    * - Sweeps
      - 8 and 24 terms at 2,048 samples, 24 terms at 1,024 and 8,192
-       samples, 40 terms in a build with ``CFG.max_basis`` 40, and builds
-       with one to four branches, each with an accepted adaptation checked
-       against lstsq.
+       samples, 40 terms at 1,024 samples in a build with
+       ``CFG.max_basis`` 40, and builds with one to four branches, each
+       with an accepted adaptation checked against lstsq.
      - built, ``test_loop_sweep.py``. The two-, three- and four-branch
        builds run the 24-term point at 1,024 samples, the smallest slot of
        the sweep, because each build needs one complete slot only. The
        four-branch point runs on the shared ``sdf_top`` build and checks the
-       last branch.
+       last branch. The 40-term point runs one slot at 1,024 samples, the
+       shorter capture of the sweep, which still holds 25 samples per term
+       and halves the length of every accumulation pass.
    * - Slot time
      - One slot at 24 terms and 8,192-sample captures ends within 147,456
        clocks, measured from the write that starts the grid to the outcome

@@ -139,7 +139,7 @@ def sweep_test(basis_count, capture_length):
     return run.__name__, cocotb.test()(run)
 
 
-for _terms, _length in ((8, 2048), (24, 2048), (40, 2048), (24, 1024), (24, 8192)):
+for _terms, _length in ((8, 2048), (24, 2048), (40, 1024), (24, 1024), (24, 8192)):
     _name, _test = sweep_test(_terms, _length)
     globals()[_name] = _test
 

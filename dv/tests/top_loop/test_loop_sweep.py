@@ -19,7 +19,7 @@ def test_loop_sweep_40_terms():
     # CFG.max_basis of 40 needs its own wrapper, because sdf_pkg has no such named config
     from common.sim import run
     run("sdf_loop_tb_top", "loop_tests", HERE, extra_sources=[HERE / "sdf_loop_tb_top.sv"],
-        parameters={"NUM_BRANCHES": 1, "MAX_BASIS": 40}, testcase="sweep_40_terms_2048_samples",
+        parameters={"NUM_BRANCHES": 1, "MAX_BASIS": 40}, testcase="sweep_40_terms_1024_samples",
         hierarchy=False, quick_build=True)
 
 
