@@ -12,6 +12,12 @@ prep -top sdf_cfr_budget
 read_slang --dir-prefix gate/ -f gate/rtl/common.f -f gate/rtl/cfr_peak.f -f gate/rtl/cfr.f --top sdf_cfr_budget
 prep -top sdf_cfr_budget
 
+# Keep the bits of each signal in one partition
+# Split per bit, it made over 130 partitions, each a process of its own. All
+# of it in one partition left induction running for minutes.
+[collect *]
+join *
+
 [strategy sat]
 use sat
 depth 5

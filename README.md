@@ -149,7 +149,13 @@ product RTL never contains them. Rows are drawn per unit with
 faults from a fixed operator list) once the unit's own tests pass, and are
 only ever added. A row whose fault no documented access can observe is
 proved equivalent with eqy (`dv/mutants/eqy/<id>.eqy`), and only a proof that
-eqy reports as passed counts.
+eqy reports as passed counts. Split per bit, the proofs made 130 to 500
+partitions each, every one proved in a process of its own. The register-file
+proofs (m014, m015, m016 and m018) therefore collect the matched signals of
+`sdf_ctrl_regs` into one partition, and the budget gate proof (m029) keeps the
+bits of each signal together. The three tie-off proofs whose decode stays
+inside the partitions go straight to PDR, because induction leaves those
+partitions undecided.
 
 ## Measured results
 
@@ -179,8 +185,8 @@ eqy reports as passed counts.
 | Mutants killed or proved equivalent | all, at most two waived | 37 killed, 5 proved equivalent, 1 waived (m019), of 43 rows (m022, m036 and m041 left the table because their lines are gone) | `make mutants` in `bash .ci/run` |
 | Line and branch coverage of `rtl/`, cover points | at least 90% of lines and of branches, every cover point hit | lines 97.1%, branches 95.8%, 11 of 11 cover statements hit. By unit (lines, branches): cfr 93.2%, 91.0%; combiner 98.5%, 98.0%; common 82.4%, 80.0%; ctrl 99.0%, 97.5%; dpd 99.3%, 97.1%; engine 97.2%, 96.0%; top 100%, 100% | `make test`, then `make coverage`, in `bash .ci/run` |
 | CI run time, six cores (`taskset -c 0-5`) | about 30 min on eight cores | 2,640 s on commit 97c9c47, 411 checks passed, 0 failed, 9 known-issue tests and 1 waived mutant listed (lint 57 s, test 2,292 s, elab 186 s, formal 70 s, coverage 4 s, mutants 340 s), with a layout job on the other two cores. The eight-core figure was not measured | `taskset -c 0-5 bash .ci/run` |
-| CI run time, pinned to two cores | at most 75 min | not measured. About 71 min estimated from the processor times below (about 8,500 processor seconds over two cores), within the limit but over the aim of about 55 min | `taskset -c 0,1 bash .ci/run` |
-| Processor time of the CI targets | lint, test, elab and mutants within about 6,000 s | `make test` 9,381 s on commit 97c9c47 (builds 3,338 s, of which the four-branch top 1,761 s, and simulations 6,043 s), lint, elab and formal about 250 s of wall time. At `-O1` the four-branch top with coverage counters compiled in 421 s (1,716 s at `-Os` on the same RTL) and the one-branch top in 176 s, and the four-branch sweep slot ran in 59 s. `make mutants` took 1,279 s on two cores (`MUTANT_JOBS=2`, 43 rows) | `make test` (`build/sim/times.log`), `make mutants` |
+| CI run time, pinned to two cores | at most 75 min | not measured. About 73 min estimated from the processor times below (about 8,700 processor seconds over two cores, with about 600 s of tests added since the last measured run), within the limit but over the aim of about 55 min | `taskset -c 0,1 bash .ci/run` |
+| Processor time of the CI targets | lint, test, elab and mutants within about 6,000 s | `make test` 9,381 s on commit 97c9c47 (builds 3,338 s, of which the four-branch top 1,761 s, and simulations 6,043 s), lint, elab and formal about 250 s of wall time. At `-O1` the four-branch top with coverage counters compiled in 421 s (1,716 s at `-Os` on the same RTL) and the one-branch top in 176 s, and the four-branch sweep slot ran in 59 s. `make mutants` took 1,279 processor seconds on two cores (`MUTANT_JOBS=2`, 43 rows), of which the five equivalence proofs took 621 s. Proved again with the partitions grouped, they took 32, 31, 31, 10 and 54 s (m014, m015, m016, m018, m029, eqy's process time with `scripts/mutants_run.py --only`). The 40-term sweep slot ran in 185 s at 1,024 samples against 342 s at 2,048, both without C++ optimization (`pytest` on `test_loop_sweep.py::test_loop_sweep_40_terms`) | `make test` (`build/sim/times.log`), `make mutants` |
 
 The PAPR and EVM figures come from 8 OFDM symbols (210,816 samples, about 21
 samples beyond the 0.01% point) of the plan `mixed` in
@@ -413,7 +419,7 @@ flow's limits, so the reset check runs on each job's netlist instead.
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
 | Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. With only the x0 path left unmatched, eqy proved 2,133 of 2,134 partitions (`dv/mutants/eqy/unproved/m019.eqy`). The last one holds the x0 and K0 delays of both copies, about 4,000 state bits, and abc pdr reached frame 38, the depth of the pipeline, without finishing in 40 minutes, far past the 900 s of a mutant run. A proof would need invariants per pipeline stage, which eqy cannot take. The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
 | Repeated code | `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen` (square, root and clamp). The split accumulator, the Newton steps of the reciprocal and reciprocal square root, and the arming of the simulation checks are shared modules (`sdf_split_acc`, `sdf_fp_newton_update`, `sdf_fp_newton_finish`, `sdf_check_arm`). The layout wrapper `syn/pnr/sdf_pnr_ctrl.sv` repeats the wiring of the control testbench top `dv/tests/ctrl/sdf_ctrl_one_branch_tb.sv`. |
-| CI time on two cores | Not measured on two cores. By the processor times `.ci/run` needs about 71 min on two cores, within the 75-minute limit but with no room for the further coverage and formal work and the growth of `make test` that the limit must also hold, and about 28 min on eight cores. `make test` is estimated at about 6,900 processor seconds, of which about 1,900 s are builds and 5,000 s simulations, most of them on the four-branch top. `make mutants` took 1,279 processor seconds, and close to half of its wall time went to the five equivalence proofs (80 to 340 s each). The four register-file proofs (m014, m015, m016 and m018) each split into 1,936 partitions that eqy proves one process at a time. Fewer partitions in those proofs and sizing the four-branch simulations against `build/sim/times.log` are the next steps. |
+| CI time on two cores | Not measured on two cores. By the processor times `.ci/run` needs about 73 min on two cores, within the 75-minute limit but with no room for the further coverage and formal work and the growth of `make test` that the limit must also hold, and about 29 min on eight cores. `make test` is estimated at about 7,300 processor seconds, most of them simulations on the four-branch top, `make mutants` at about 820 s, and lint, elab and formal at about 560 s. The aim of about 55 min needs about 2,100 processor seconds fewer, which only the four-branch simulations can give. They have not yet been sized against `build/sim/times.log`, because no complete `make test` of the current tree has been timed. |
 | Cover points counted per statement | The cover properties of `dv/cover` sit in generate loops, and without `--coverage-per-instance` Verilator adds every index into one point, so `make coverage` shows 11 cover statements hit but cannot tell that every outcome code, every buffer step or every sequencer state was reached. |
 | Layout jobs not finished | `make pnr` ran 3 of its 30 jobs clean (`obs_sched`, `comb_nco`, `cfr_alloc`). `coef_bank` failed in clock tree synthesis (detailed placement, DPL-0036), and `dpd_term` was stopped after two hours of detailed routing with 1,304 violations left after the first pass. The other jobs were not run. The layout ran on the RTL of commit 5fa2320, before the NCO sync changed `sdf_comb_nco`. No top-level netlist simulation has been run, because the smallest top with every unit is about 2.5 million cells. |
 | Expected failures catch any exception | The expected failures are strict but do not name the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
