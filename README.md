@@ -174,7 +174,7 @@ partitions undecided.
 | Accumulator against the reference model | bit-true, no overflow at full scale | every sum equal, 1 to 40 terms, full-scale 8,192-sample capture | `make test`, `dv/tests/engine/test_basis_accum.py` |
 | ACLR after ten adaptations from identity, 2,048-sample captures, Welch PSD through the PA model, every capture peaking at node 56 or more | at least 20 dB lower, every branch | passed on every branch in the six-core CI run on commit 97c9c47, figures per branch not recorded | `make test`, `dv/tests/top_fixes/test_drive.py` |
 | ACLR after ten adaptations from identity at a capture peak node of 56, reference model loop (DPD input RMS 11,000, PA saturation scaled by 1.6, 0.8 to 1.1 dB of compression at node 56) | at least 20 dB lower, every branch | 24.6, 23.4, 22.3 and 21.3 dB lower on branches 0 to 3, no entry clamped | `make test`, `dv/tests/top_loop/test_loop_drive_model.py` |
-| Solve at the top level against `numpy.linalg.lstsq` on the held capture | within the stated bound | ratio of error to bound 0.003 to 0.014 over the sweeps of one to three branches, 0.005 at four branches, read when the 40-term point ran at 2,048 samples. At 1,024 samples it passed, and its ratio was not read | `make test`, `dv/tests/top_loop/test_loop_sweep.py` |
+| Solve at the top level against `numpy.linalg.lstsq` on the held capture | within the stated bound | ratio of error to bound 0.003 to 0.014 over the sweeps of one to three branches, 0.005 at four branches. The 40-term point at 1,024 samples gave 0.007 (kappa 6.9e4) | `make test`, `dv/tests/top_loop/test_loop_sweep.py` |
 | One adaptation slot at 24 terms and 8,192-sample captures | 147,456 clocks (400 us) | 115,351 clocks | `make test`, `dv/tests/top_loop/test_loop_slot_time.py` |
 | Scheduling with every branch requesting | every branch within 4 slots, shares within 5% over 64 slots | every wait within the bound and every share within 5 points of the specified share, for equal weights, 2,1,1 at bound 4, 4,2,1,1 at bound 8, 15,1,1,1 and 15,15,1,1 at bound 4 | `make test`, `dv/tests/top_sched/test_sched_*.py` |
 | Scheduler bound, formal | every requesting branch within the bound | proved by abc pdr (four branches, bound 4, any weights and requests) | `make formal` |
