@@ -186,7 +186,7 @@ partitions undecided.
 | Line and branch coverage of `rtl/`, cover points | at least 90% of lines and of branches, every cover point hit | lines 97.1%, branches 95.8%, 11 of 11 cover statements hit. By unit (lines, branches): cfr 93.2%, 91.0%; combiner 98.5%, 98.0%; common 82.4%, 80.0%; ctrl 99.0%, 97.5%; dpd 99.3%, 97.1%; engine 97.2%, 96.0%; top 100%, 100% | `make test`, then `make coverage`, in `bash .ci/run` |
 | CI run time, six cores (`taskset -c 0-5`) | about 30 min on eight cores | 2,640 s on commit 97c9c47, 411 checks passed, 0 failed, 9 known-issue tests and 1 waived mutant listed (lint 57 s, test 2,292 s, elab 186 s, formal 70 s, coverage 4 s, mutants 340 s), with a layout job on the other two cores. The eight-core figure was not measured | `taskset -c 0-5 bash .ci/run` |
 | CI run time, pinned to two cores | at most 75 min | not measured. About 73 min estimated from the processor times below (about 8,700 processor seconds over two cores, with about 600 s of tests added since the last measured run), within the limit but over the aim of about 55 min | `taskset -c 0,1 bash .ci/run` |
-| Processor time of the CI targets | lint, test, elab and mutants within about 6,000 s | `make test` 9,381 s on commit 97c9c47 (builds 3,338 s, of which the four-branch top 1,761 s, and simulations 6,043 s), lint, elab and formal about 250 s of wall time. At `-O1` the four-branch top with coverage counters compiled in 421 s (1,716 s at `-Os` on the same RTL) and the one-branch top in 176 s, and the four-branch sweep slot ran in 59 s. `make mutants` took 1,279 processor seconds on two cores (`MUTANT_JOBS=2`, 43 rows), of which the five equivalence proofs took 621 s. Proved again with the partitions grouped, they took 32, 31, 31, 10 and 54 s (m014, m015, m016, m018, m029, eqy's process time with `scripts/mutants_run.py --only`). The 40-term sweep slot ran in 185 s at 1,024 samples against 342 s at 2,048, both without C++ optimization (`pytest` on `test_loop_sweep.py::test_loop_sweep_40_terms`) | `make test` (`build/sim/times.log`), `make mutants` |
+| Processor time of the CI targets | lint, test, elab and mutants within about 6,000 s | `make test` 9,381 s on commit 97c9c47 (builds 3,338 s, of which the four-branch top 1,761 s, and simulations 6,043 s), lint, elab and formal about 250 s of wall time. At `-O1` the four-branch top with coverage counters compiled in 421 s (1,716 s at `-Os` on the same RTL) and the one-branch top in 176 s, and the four-branch sweep slot ran in 59 s. `make mutants` took 1,279 processor seconds on two cores (`MUTANT_JOBS=2`, 43 rows), of which the five equivalence proofs took 621 s. Proved again with the partitions grouped, they took 32, 31, 31, 10 and 54 s (m014, m015, m016, m018, m029, eqy's process time with `scripts/mutants_run.py --only`). The 40-term sweep slot ran in 185 s at 1,024 samples against 342 s at 2,048, both without C++ optimization (`pytest` on `test_loop_sweep.py::test_loop_sweep_40_terms`). On the four-branch top with counters the simulations took 281 s (`test_loop_gain_drift.py`), 150 s (`test_engine_slots.py`), 131 s (`test_contain_capture.py`), 130 s (`test_loop_slot_time.py`), 109 s (`test_contain_trip.py`) and 87 s (`test_engine_resets.py`), and the build 514 s, on a loaded machine (`pytest` on those files, `build/sim/times.log`) | `make test` (`build/sim/times.log`), `make mutants` |
 
 The PAPR and EVM figures come from 8 OFDM symbols (210,816 samples, about 21
 samples beyond the 0.01% point) of the plan `mixed` in
