@@ -352,7 +352,7 @@ from a RAM whose contents are not reset is not checked, and each such field is
 listed with its reason in `syn/pnr/reset_x_data.tsv` (the coefficient banks'
 LUT entries and the capture words).
 
-The table holds the results from `make pnr-check` on the RTL of commit 5fa2320. Slacks are the worst path
+The table holds the results from `make pnr-check`, on the RTL of commit 5fa2320 for `obs_sched`, `comb_nco` and `cfr_alloc` and of commit 97f8147 for `comb_group_limit`. Slacks are the worst path
 of each job in picoseconds. Times are the sum of the flow's steps on two
 cores of a shared machine whose load stayed near four times its core count,
 so an unloaded machine needs less. The jobs marked as not yet run were still
@@ -370,7 +370,7 @@ queued, with their cell counts from the flow's synthesis where it had run.
 | `lut_builder` | LUT builder, 8 terms | `sdf_pnr_lut_builder` | not yet run (19,246 in synthesis) | | | | | | | |
 | `coef_bank` | Coefficient banks, one branch | `sdf_coef_bank` | failed in clock tree synthesis (DPL-0036), 7,378 in synthesis | | | | | | | |
 | `capture` | Capture, 1,024 samples, one branch | `sdf_pnr_capture` | not yet run (19,782 in synthesis) | | | | | | | |
-| `comb_group_limit` | Carrier combiner, group power limit | `sdf_comb_group_limit` | not yet run (18,901 in synthesis) | | | | | | | |
+| `comb_group_limit` | Carrier combiner, group power limit | `sdf_comb_group_limit` | 18,783 | 0 | 2,276 | +312 / +21 | +1321 / +21 | 0 | 0 | 65 min |
 | `cfr_alloc` | CFR pulse allocator | `sdf_cfr_alloc` | 764 | 0 | 92 | +1328 / +10 | +1790 / +29 | 0 | 0 | 7 min |
 | `cfr_interp` | CFR peak detector, 4x interpolator | `sdf_cfr_interp` | not yet run (28,034 in synthesis) | | | | | | | |
 | `cfr_peak_local` | CFR peak detector, local maxima | `sdf_cfr_peak_local` | not yet run (35,456 in synthesis) | | | | | | | |
