@@ -535,6 +535,28 @@ in that time, also between the branch's slots and when software clears it
 before the next slot. A silent or low-power capture leaves the comparison
 pending.
 
+Step limit and drive level
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The step limit compares the squared norm of the damped step with
+``ENG_STEP_LIMIT`` in coefficient units. A term of envelope power ``p``
+gives ``c_t * (K / 64)^p`` at the capture's peak node ``K``, so the
+coefficient that a given correction needs grows as ``(64 / K)^p`` on a
+quieter signal, and its share of the step norm as ``(64 / K)^(2 p)``. On a
+compressing PA at low drive, the first steps from identity are carried
+mostly by the highest powers, and the reset value of 0.25 can refuse a
+sound step as diverging.
+
+You must therefore set ``ENG_STEP_LIMIT`` for the lowest drive at which
+the branch adapts. With the loop PA model at a saturation of 0.72 of full
+scale, the 12-term odd-order basis of the closed-loop tests and a carrier
+whose captures peak at node 30, the first step from identity is 0.41, of
+which the power-4 terms carry 0.37. A limit of 1.0 lets every slot of that
+carrier commit and lowers the ACLR by more than 10 dB in four slots
+(``make test TEST_ARGS=dv/tests/top_loop/test_loop_step_limit_model.py``).
+A higher limit also passes a larger step from a faulty capture, and such a
+table is then rolled back by the error comparison of the next slot.
+
 LUT entries beyond the signal
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

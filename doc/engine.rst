@@ -1280,6 +1280,9 @@ any ``delta`` or ``c_new`` value is infinite or NaN. The solver checks all
 of them after the update and then skips the gain hold, so the outcome does
 not depend on which check failed first. ``c`` is read from the current half
 when the update starts.
+The limit is in coefficient units, so its setting depends on the drive.
+*Job sequencing and adaptation rules*, section Step limit and drive
+level, says how to set it.
 
 Linear gain hold
 ~~~~~~~~~~~~~~~~
