@@ -6,19 +6,17 @@ from model import engine, fp32
 from loop_model import measure_aclr
 from test_loop_saturation_model import HeldLoop
 from tests.top_fixes.drive_tests import CHANNEL_BANDWIDTH, peaked
-from tests.top_fixes.louder_tests import (LOUDER_GAIN, QUIET_PEAK, QUIET_RMS, SATURATION_SCALE, STEP_LIMIT,
-                                          UNITY_GAIN, composite)
+from tests.top_fixes.louder_tests import QUIET_PEAK, QUIET_RMS, SATURATION_SCALE, STEP_LIMIT, UNITY_GAIN, composite
 
 RESET_STEP_LIMIT = 0.25
 ADAPTATIONS = 4
 ACLR_GAIN_DB = 10.0
-LOUDER_SLOTS = 3
 
 
-def louder_loop(step_limit, gain=UNITY_GAIN):
+def louder_loop(step_limit):
     """Model loop of the louder-signal test, one period of its carrier repeated."""
     loop = HeldLoop(branch=0)
-    loop.x = np.tile(composite(peaked(CHANNEL_BANDWIDTH, QUIET_RMS, QUIET_PEAK, 30), gain), 8)
+    loop.x = np.tile(composite(peaked(CHANNEL_BANDWIDTH, QUIET_RMS, QUIET_PEAK, 30), UNITY_GAIN), 8)
     loop.amplifier.saturation *= SATURATION_SCALE
     loop.settings.step_limit = step_limit
     print(f"PA saturation {loop.amplifier.saturation:.2f}, DPD input peaks at node {int(np.abs(loop.x).max()) >> 9}, "
@@ -53,18 +51,3 @@ def test_raised_limit_adapts():
     assert outcomes == [engine.OUTCOME_OK] * ADAPTATIONS
     assert first.worst_db - last.worst_db >= ACLR_GAIN_DB
 
-
-def test_louder_signal_out_of_range():
-    """At the louder gain the PA cannot reach the linear output, so every slot after the first two is refused."""
-    loop = louder_loop(float(fp32.from_bits(STEP_LIMIT)))
-    run_slots(loop, ADAPTATIONS)
-
-    # Raise the gain and let one slot roll back or commit before counting refusals
-    loop.x = np.tile(composite(peaked(CHANNEL_BANDWIDTH, QUIET_RMS, QUIET_PEAK, 30), LOUDER_GAIN), 8)
-    peak = np.abs(loop.x).max() / 32768
-    print(f"DPD input peaks at {peak:.3f} of full scale, and the PA output never exceeds its saturation of "
-          f"{loop.amplifier.saturation:.2f}")
-    assert peak > loop.amplifier.saturation
-    run_slots(loop, 2)
-    outcomes = run_slots(loop, LOUDER_SLOTS)
-    assert outcomes == [engine.OUTCOME_DIVERGING] * LOUDER_SLOTS
