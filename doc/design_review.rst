@@ -37,6 +37,8 @@ budget gate and the bound of the saved budget were reviewed the same way
 (K1 to K5). That review arrived after the RTL had been built, so its two
 open findings were listed in the known issues until the fixes of K1 and K2,
 whose specification was reviewed before their RTL (K6 to K12).
+Row D1 records a step limit set too low for a test's drive, which changes no
+architecture.
 Each row gives the failing case, its severity, the fix or the reason for none,
 and the test or run that covers it.
 
@@ -573,7 +575,8 @@ and the test or run that covers it.
        peak passes the table's limit is not built, and a clipped capture
        still rolls nothing back. Listed in the known issues.
      - ``held_node`` (``test_lut_builder_smoke.py``) for the louder signal,
-       none for the clip. ``test_louder.py`` is a strict expected failure.
+       none for the clip. ``test_louder.py`` passes with ``ENG_STEP_LIMIT``
+       set for its quiet carrier's drive.
    * - L3
      - A software build of the coefficients that a slot committed counts
        all 64 nodes and refuses them as diverging.
@@ -705,8 +708,8 @@ and the test or run that covers it.
        builder before the change, which lacks the held node ports and
        refuses its first case (clamped from node 52, fit node 56) as the
        ``saturation`` case at fit node 52 shows. The top-level test
-       ``test_louder.py`` fails before the louder signal and is a strict
-       expected failure (see the known issues).
+       ``test_louder.py`` passes with ``ENG_STEP_LIMIT`` set for its quiet
+       carrier's drive.
    * - M2
      - ``CLAMPED`` after a cancelled build could read the partial count or
        zero, and a ``done`` in the clock of the record was not placed.
@@ -1088,3 +1091,15 @@ and the test or run that covers it.
        not given, and the table gives the worst over the shares.
      - ``slot_after_drop_leak10``, ``slot_after_drop_leak14``,
        ``slot_after_drop_earlier_leak12``.
+   * - D1
+     - A carrier whose captures peak at node 30, on a loop PA that
+       saturates at 0.72 of full scale, ends every slot from identity with
+       ``OUTCOME_DIVERGING`` and no clamped entry. The first step is 0.41
+       against the reset ``ENG_STEP_LIMIT`` of 0.25, most of it in the
+       power-4 coefficients, which are large at low drive.
+     - medium
+     - The limit is in coefficient units. *Job sequencing and adaptation
+       rules*, section Step limit and drive level, says how to set it for
+       the lowest drive, and the test sets 1.0. A limit relative to the
+       signal energy is not built and is listed in the known issues.
+     - ``test_loop_step_limit_model.py`` and ``test_louder.py``.

@@ -1057,13 +1057,16 @@ dv/tests/top_fixes``.
    * - ``test_louder.py``
      - On the one-branch build, a table adapted four times to one wide
        carrier whose captures peak at node 30, with the saturation of the
-       loop PA model lowered to 0.8 times, meets the same carrier at a gain
-       of 1.9, where every 2,048-sample capture peaks at node 56 or more.
-       Within 8 slots at least 3 adaptations are accepted, the fit node
-       read from the node words of the coefficient window lies above 56, and
-       the ACLR falls below that of the quiet table at the louder drive.
-     - fails as a known issue before the louder signal, every slot of the
-       quiet carrier ends diverging (strict expected failure)
+       loop PA model lowered to 0.8 times and ``ENG_STEP_LIMIT`` at 1.0,
+       meets the same carrier at a gain of 1.9, where every 2,048-sample
+       capture peaks at node 56 or more. Within 8 slots at least 3
+       adaptations are accepted, the fit node read from the node words of
+       the coefficient window lies above 56, and the ACLR falls below that
+       of the quiet table at the louder drive.
+     - passing. The quiet carrier adapted in 4 of 4 slots with fit node 31,
+       and the louder signal in 3 of 5 slots with fit node 58, the ACLR
+       moving from -31.5 to -32.6 dBc in 278,571 clocks. The small gain is
+       listed in the known issues.
    * - ``test_sync_model.py``
      - The frame and clock forms of the combiner model agree on a sync in
        traffic, in the first clock after ``clear`` and during ``clear``.
@@ -1214,6 +1217,12 @@ so all results compare bit for bit unless a tolerance is named.
        with the PA compressing lower the ACLR by 20 dB on every branch, and
        a table adapted at the closed-loop drive adapts to the louder signal.
      - built in the reference model only, ``test_loop_drive_model.py``
+   * - Step limit at low drive
+     - On the loop PA model of ``test_louder.py`` and its quiet carrier, the
+       first step from identity ends diverging at the reset limit of 0.25,
+       and at 1.0 four slots from identity are accepted and lower the ACLR
+       by 10 dB or more.
+     - built in the reference model only, ``test_loop_step_limit_model.py``
    * - Coefficient store and window
      - Commit, rollback with and without a previous half, host writes
        while the engine owns the branch and during a build, terms beyond

@@ -401,7 +401,8 @@ flow's limits, so the reset check runs on each job's netlist instead.
 | Budget gate after a power drop | The fast meter, the bucket hold of at most an eighth of the allowance and 256 clocks of budget, and the charge that stage 0 sends on beside each peak keep every carrier within its budget plus 0.3 points over each 0.5 ms slot for drops up to 20 dB at every leak shift from 8 to 16 except 11 (17 dB), in the worst case of *CFR cancellation*, section Limits after a power drop. That case assumes each admitted pulse costs its predicted energy. Overlapping pulses of neighbouring peaks and the cross term of two stages' pulses on one peak are measured only when they reach the bucket, and the stage tests measure a dense stream of peaks at leak shifts 10 and 14 only. The hardware does not limit the leak shift. In the float study the bound of 256 clocks raises the PAPR within the budgets by 0.52 dB at leak shift 14 (8.60 against 8.08 dB), and the NR tests were not run again after it. A stage 1 peak more than 16 clocks before stage 0's peak is decided without stage 0's charge. The worst case covers it with pulses that add in power but leaves out the partial overlap of a stage 1 peak 17 to 32 clocks earlier (review finding K6). The limit of budget plus 0.3 points after a 20 dB drop holds only for budgets up to 4.1% at leak shift 10 and 3.0% at 12, and at every budget at 14 (K7). |
 | CFR stage timing after the carried charge | `make synth SYNTH_TOP=sdf_cfr_stage SYNTH_KEEP="sdf_cfr_cpg sdf_cfr_budget sdf_cfr_peak_detect"` on the stage with the carried charge (before the hold bound of 256 clocks and the feed change) gave 211,028 cells, 22 macros and -149 ps on the path from `clear` to a budget gate's feed input. The feed no longer takes `clear`. Both stages with the feed change, the earlier count of the carried charge, the one-LSB rule and the group handover are synthesized together by `make synth SYNTH_TOP=sdf_cfr_stage_pair SYNTH_KEEP="sdf_cfr_stage sdf_cfr_cpg sdf_cfr_budget sdf_cfr_peak_detect"` (stage 1 takes its index as a parameter, so it is a module of its own), but that run had not finished, so neither stage has been timed since. The budget gate alone (`make synth SYNTH_TOP=sdf_cfr_budget SYNTH_KEEP=`) gave 47,696 cells and +422 ps. |
 | LUT node limit | A slot's LUTs follow the polynomial up to 12 nodes above the fit node (the node above the capture's peak node) and hold that node's entry above it. An entry above the fit node that passes the entry range is clamped in its own phase and counted in `ENG_BR_OUTCOME.CLAMPED`. One at or below the fit node refuses the slot only below the held node of its LUT, the node from which the table in service is clamped or held up to node 63, so a louder signal can be adapted to while its observation stays below `ENG_CLIP` (review findings M1 and L2). A table that has passed its first comparison and then meets a louder signal is not put on trial again, so a clipped capture of that signal rolls nothing back. The 12-node margin rests on the peak statistics of a noise-like signal and on the model loop. The coefficients carry the excess of the polynomial above the held node, and the following slots pull it back only as fast as the error of the clamped entries shows it, which was not measured. A held node is trusted as written, so a node word with a held node of 0 turns the clamp check off for that LUT. |
-| Louder-signal test at the top level | `test_louder.py` (one-branch build, loop PA saturation lowered to 0.8 times, one wide carrier whose captures peak at node 30) fails before it reaches the louder signal. All 16 slots from identity end with `OUTCOME_DIVERGING` and `CLAMPED` of 0, so the refusal comes from the solver's step or finiteness checks and not from the LUT builder, which was not investigated. A copy of the test with the nominal loop PA (saturation 1.0 times), run once and not committed, adapted four times to the quiet carrier (fit node 31, no clamped entry). At the louder gain one slot was rolled back with `OUTCOME_ERROR_GREW`, the next was accepted with fit node 58, and the six after it ended with `OUTCOME_DIVERGING` and `CLAMPED` of 0 while the DAC peaked at node 81, and the ACLR moved from -35.5 to -38.0 dBc. The solver's refusals at the louder drive were not investigated either. The test stays in as a strict expected failure, and the louder signal is shown only by the builder's unit test `held_node`. In the model loop with the loop PA models, a table clamps above its fit node only near the PA's saturation, and a signal lifted to node 56 then needs more gain than the entry range holds, so the model's louder slots also end diverging. |
+| Step limit in coefficient units | `ENG_STEP_LIMIT` bounds the squared norm of the damped step in coefficient units, so a sound step grows as (64 / K)^(2p) in a term of power p when the captures peak lower, at node K. At the reset value of 0.25, every slot of the quiet carrier in `test_louder.py` (loop PA saturation 0.72 of full scale, captures peaking at node 30) ended with `OUTCOME_DIVERGING` and `CLAMPED` of 0, and the model gives a first step of 0.41 there, 0.37 of it in the power-4 terms. The test now sets the limit to 1.0 and passes, and *Job sequencing and adaptation rules*, section Step limit and drive level, says how to set it. A branch whose drive falls below the one its limit was set for is refused in the same way, and a limit relative to the signal energy was not built. |
+| Louder signal on a deeply compressing PA | In `test_louder.py` the louder signal (captures at node 57 or more, PA saturation 0.72 of full scale) was adapted to three times in five slots, with one `OUTCOME_ERROR_GREW` rollback and one slot ending diverging, but the ACLR moved only from -31.5 to -32.6 dBc with the DAC peaking at node 90, because the PA's output never exceeds 0.72 of full scale and cannot follow the signal's peaks. In the model loop with the nominal loop PA at the same louder gain, a step limit of 1.0 gave accepted slots alternating with `OUTCOME_ERROR_GREW` rollbacks and an ACLR near -39 dBc, and at 0.25 three of eight slots ended at the step limit with steps of 0.34 to 0.59, mostly in the power-4 terms of lags 1 and 2. Why the loop does not settle there was not investigated. |
 | `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, and the sequencer ends a slot on the trip first. |
 | Accuracy bound at very high condition numbers | With no regularization an oversampled carrier's memory terms give condition numbers of 10^6 and more, where the bound of *Adaptation engine*, section Accuracy, says little. The top-level comparison also allows for the gain hold, because the coefficient window holds the coefficients after it. The reset basis fits an odd-order PA poorly, and `ENG_PIVOT` refuses the memory terms of a 38 MHz carrier without regularization. |
 | Accumulator clock allowance at small basis counts | The specification allows `passes * (Nu + 40)` clocks. At 1 to 5 and 7 to 8 terms the fixed 46 clocks of the last pass's write-out exceed that (2,004 against 1,986 clocks at 8 terms and 1,024 samples). Overlapping the write-out with the last pass cannot close it, because every sum of the last pass needs its last sample and the workspace takes one word per clock. With the first sample 16 clocks after the request, a one-pass accumulation of 5 terms needs 16 clocks plus 25 writes after its samples, over the 40 allowed even with no pipeline. At 7 and 8 terms the two passes leave 48 clocks for the request, the pipeline and 10 or 20 writes, so the 26-clock basis generator would have to lose at least 10 clocks. Tests `test_basis_accum_timing_small` and `test_basis_accum_pass_budget` stay in as expected failures. Default and 40-term sizes are within the allowance. |
