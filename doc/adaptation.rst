@@ -551,11 +551,12 @@ You must therefore set ``ENG_STEP_LIMIT`` for the lowest drive at which
 the branch adapts. With the loop PA model at a saturation of 0.72 of full
 scale, the 12-term odd-order basis of the closed-loop tests and a carrier
 whose captures peak at node 30, the first step from identity is 0.41, of
-which the power-4 terms carry 0.37. A limit of 1.0 lets every slot of that
-carrier commit and lowers the ACLR by more than 10 dB in four slots
+which the power-4 terms carry 0.37. With a limit of 1.0 the first four
+slots from identity commit and lower the ACLR by more than 10 dB
 (``make test TEST_ARGS=dv/tests/top_loop/test_loop_step_limit_model.py``).
 A higher limit also passes a larger step from a faulty capture, and such a
-table is then rolled back by the error comparison of the next slot.
+table is rolled back only if the next slot's error grows by more than
+``ENG_ERR_RATIO``.
 
 LUT entries beyond the signal
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
