@@ -553,7 +553,7 @@ scale, the 12-term odd-order basis of the closed-loop tests and a carrier
 whose captures peak at node 30, the first step from identity is 0.41, of
 which the power-4 terms carry 0.37. With a limit of 1.0 the first four
 slots from identity commit and lower the ACLR by more than 10 dB
-(``make test TEST_ARGS=dv/tests/top_loop/test_loop_step_limit_model.py``).
+(``make test TEST_ARGS="-k step_limit_model"``).
 A higher limit also passes a larger step from a faulty capture, and such a
 table is rolled back only if the next slot's error grows by more than
 ``ENG_ERR_RATIO``.
