@@ -535,6 +535,29 @@ in that time, also between the branch's slots and when software clears it
 before the next slot. A silent or low-power capture leaves the comparison
 pending.
 
+Step limit and drive level
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The step limit compares the squared norm of the damped step with
+``ENG_STEP_LIMIT`` in coefficient units. A term of envelope power ``p``
+gives ``c_t * (K / 64)^p`` at the capture's peak node ``K``, so the
+coefficient that a given correction needs grows as ``(64 / K)^p`` on a
+quieter signal, and its share of the step norm as ``(64 / K)^(2 p)``. On a
+compressing PA at low drive, the first steps from identity are carried
+mostly by the highest powers, and the reset value of 0.25 can refuse a
+sound step as diverging.
+
+You must therefore set ``ENG_STEP_LIMIT`` for the lowest drive at which
+the branch adapts. With the loop PA model at a saturation of 0.72 of full
+scale, the 12-term odd-order basis of the closed-loop tests and a carrier
+whose captures peak at node 30, the first step from identity is 0.41, of
+which the power-4 terms carry 0.37. With a limit of 1.0 the first four
+slots from identity commit and lower the ACLR by more than 10 dB
+(``make test TEST_ARGS="-k step_limit_model"``).
+A higher limit also passes a larger step from a faulty capture, and such a
+table is rolled back only if the next slot's error grows by more than
+``ENG_ERR_RATIO``.
+
 LUT entries beyond the signal
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
