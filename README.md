@@ -264,10 +264,10 @@ SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
 
 | Module | Cells | Macros | Setup slack | With port budgets |
 |---|---|---|---|---|
-| `sdf_cfr_stage`, stage 0 | 207,064 | 22 | +181 ps | |
-| `sdf_cfr_stage`, stage 1 | 207,460 | 24 (2 more `fakeregfile_128x64` for the raw composite) | +213 ps | |
-| `sdf_cfr_peak_detect` | 110,212 | none | +850 ps | |
-| `sdf_cfr_budget` | 45,261 | none | +920 ps | +474 ps |
+| `sdf_cfr_stage`, stage 0, with the carried charge counted half a pulse early and the faint parts | 212,122 | 22 | +517 ps | +327 ps |
+| `sdf_cfr_stage`, stage 1, the same | 208,761 | 30 | +491 ps | +300 ps |
+| `sdf_cfr_peak_detect` | 110,530 | none | +967 ps | +967 ps |
+| `sdf_cfr_budget` | 47,551 | none | +835 ps | +341 ps |
 | `sdf_align` | 234,335 | none | +617 ps | +617 ps |
 | `sdf_align_gain` | 49,796 | none | +725 ps | +725 ps |
 | `sdf_lut_builder`, with the clamp and the held nodes | 53,626 | none | +1,151 ps | |
@@ -281,8 +281,11 @@ SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
 | `sdf_ctrl` (with `NCO_SYNC`, the held coefficient state and the late-slot status) | 48,972 | none | +1,313 ps | +1,313 ps |
 
 The budget gate's fast meter and the raw composite add about 27,800 cells
-and 2 macros per branch. The worst path of stage 0 now runs from `clear` to
-a budget gate's feed input. `sdf_basis_accum`, with its 6-bit peak register,
+and 2 macros per branch. The two stages, the peak detector and the budget
+gate were synthesized together by `make synth SYNTH_TOP=sdf_cfr_stage_pair
+SYNTH_KEEP="sdf_cfr_stage sdf_cfr_cpg sdf_cfr_budget sdf_cfr_peak_detect"`
+(1,656,639 cells in 3,885 s), whose worst path runs from a carrier setting
+into stage 1 at +277 ps with port budgets on both ends. `sdf_basis_accum`, with its 6-bit peak register,
 took 4,834 s alone.
 
 Every `sdf_align` count above was taken while the quality check of
@@ -440,7 +443,6 @@ reset clears every X. It was not tried on a top-level netlist.
 |---|---|
 | PAPR target missed: 8.15 dB against 7.5 dB at 0.01% CCDF | Two attempts on the present stages gave 7.97 and 7.95 dB with every carrier within its budget, and lower thresholds raise the PAPR. The budget gate's fast meter and hold, which fix the credit burst after a power drop, raise it to 8.15 dB on the same frame and settings (thresholds 7.9 dB, leak shift 14), with EVMs of 2.31, 2.01, 2.06 and 2.08%. A float study of reworked stages (test plan, section CFR study, `dv/nr/cfr_study.py`) found no candidate that reaches 7.5 dB within the budgets on the mixed plan: the present design at its best threshold gives 8.03 dB, a candidate with 128-sample pulses at the quarter-sample peak and raised-level admission 8.19 dB (with a PAPR that no longer rises at lower thresholds), and clip-and-filter with eight iterations 7.69 dB. Each carrier's own in-band cancellation error is the cost: every candidate needs 3.2 to 4.5% EVM for 7.5 dB. The candidate's review found one high and four medium open problems (P1 to P5 in the review table), so it is not built. Tests `test_nr_one_branch_cfr` and `test_nr_four_branch` stay in as expected failures. These NR figures were measured before the bound of 256 clocks on the saved budget, which raises the float PAPR within the budgets at leak shift 14 by 0.52 dB. The gate also counts an admitted part in full in its in-flight energy while the part's samples already enter the bucket, and a carried charge for the last 34 clocks of its window, which lowers the room of both stages (review finding K8, left to the rework of the gate). |
 | Budget gate after a power drop | The fast meter, the bucket hold of at most an eighth of the allowance and 256 clocks of budget, and the charge that stage 0 sends on beside each peak keep every carrier within its budget plus 0.3 points over each 0.5 ms slot for drops up to 20 dB at every leak shift from 8 to 16 except 11 (17 dB), in the worst case of *CFR cancellation*, section Limits after a power drop. That case assumes each admitted pulse costs its predicted energy. Overlapping pulses of neighbouring peaks and the cross term of two stages' pulses on one peak are measured only when they reach the bucket, and the stage tests measure a dense stream of peaks at leak shifts 10 and 14 only. The hardware does not limit the leak shift. In the float study the bound of 256 clocks raises the PAPR within the budgets by 0.52 dB at leak shift 14 (8.60 against 8.08 dB), and the NR tests were not run again after it. A stage 1 peak more than 16 clocks before stage 0's peak is decided without stage 0's charge. The worst case covers it with pulses that add in power but leaves out the partial overlap of a stage 1 peak 17 to 32 clocks earlier (review finding K6). The limit of budget plus 0.3 points after a 20 dB drop holds only for budgets up to 4.1% at leak shift 10 and 3.0% at 12, and at every budget at 14 (K7). |
-| CFR stage timing after the carried charge | `make synth SYNTH_TOP=sdf_cfr_stage SYNTH_KEEP="sdf_cfr_cpg sdf_cfr_budget sdf_cfr_peak_detect"` on the stage with the carried charge (before the hold bound of 256 clocks and the feed change) gave 211,028 cells, 22 macros and -149 ps on the path from `clear` to a budget gate's feed input. The feed no longer takes `clear`. Both stages with the feed change, the earlier count of the carried charge, the one-LSB rule and the group handover are synthesized together by `make synth SYNTH_TOP=sdf_cfr_stage_pair SYNTH_KEEP="sdf_cfr_stage sdf_cfr_cpg sdf_cfr_budget sdf_cfr_peak_detect"` (stage 1 takes its index as a parameter, so it is a module of its own), but that run had not finished, so neither stage has been timed since. The budget gate alone (`make synth SYNTH_TOP=sdf_cfr_budget SYNTH_KEEP=`) gave 47,696 cells and +422 ps. |
 | LUT node limit | A slot's LUTs follow the polynomial up to 12 nodes above the fit node (the node above the capture's peak node) and hold that node's entry above it. An entry above the fit node that passes the entry range is clamped in its own phase and counted in `ENG_BR_OUTCOME.CLAMPED`. One at or below the fit node refuses the slot only below the held node of its LUT, the node from which the table in service is clamped or held up to node 63, so a louder signal can be adapted to while its observation stays below `ENG_CLIP` (review findings M1 and L2). A table that has passed its first comparison and then meets a louder signal is not put on trial again, so a clipped capture of that signal rolls nothing back. The 12-node margin rests on the peak statistics of a noise-like signal and on the model loop. The coefficients carry the excess of the polynomial above the held node, and the following slots pull it back only as fast as the error of the clamped entries shows it, which was not measured. A held node is trusted as written, so a node word with a held node of 0 turns the clamp check off for that LUT. |
 | Step limit in coefficient units | `ENG_STEP_LIMIT` bounds the squared norm of the damped step in coefficient units, so a sound step grows as (64 / K)^(2p) in a term of power p when the captures peak lower, at node K. At the reset value of 0.25, every slot of the quiet carrier in `test_louder.py` (loop PA saturation 0.72 of full scale, captures peaking at node 30) ended with `OUTCOME_DIVERGING` and `CLAMPED` of 0, and the model gives a first step of 0.41 there, 0.37 of it in the power-4 terms. The test now sets the limit to 1.0 and passes, and *Job sequencing and adaptation rules*, section Step limit and drive level, says how to set it. A branch whose drive falls below the one its limit was set for is refused in the same way, and a limit relative to the signal energy was not built. |
 | Louder signal on a deeply compressing PA | In `test_louder.py` the louder signal (captures at node 57 or more, PA saturation 0.72 of full scale) was adapted to three times in five slots, with one `OUTCOME_ERROR_GREW` rollback and one slot ending diverging, but the ACLR moved only from -31.5 to -32.6 dBc with the DAC peaking at node 90, because the PA's output never exceeds 0.72 of full scale and cannot follow the signal's peaks. In the model loop with the nominal loop PA at the same louder gain, a step limit of 1.0 gave accepted slots alternating with `OUTCOME_ERROR_GREW` rollbacks and an ACLR near -39 dBc, and at 0.25 three of eight slots ended at the step limit with steps of 0.34 to 0.59, mostly in the power-4 terms of lags 1 and 2. Why the loop does not settle there was not investigated. |
