@@ -110,9 +110,9 @@ reached in `missed.txt` beside it. A figure below 90% or a cover point never
 hit on complete data is marked `BELOW TARGET` in the report, and `.ci/run`
 lists it as a known issue, while missing or unreadable data fails the run. Exclusions are kept in
 `dv/coverage/exclusions.txt`, one rule per line with its reason. Cover points
-(`cover property` and covergroups, read with `--coverage-user`) that no test
-hits fail the target unless `dv/coverage/known_misses.txt` lists them with
-the reason. A line or branch counts only in the builds that contain it, so an
+(covergroup bins, read with `--coverage-user`) that no test hits are marked
+`BELOW TARGET` unless `dv/coverage/known_misses.txt` lists them with the
+reason. A line or branch counts only in the builds that contain it, so an
 RTL file that no build compiles fails the target.
 
 A mutant row names the shortest test that kills it. A test written as
