@@ -452,7 +452,7 @@ reset clears every X. It was not tried on a top-level netlist.
 | Lost grant not proved | The record proof shows one record for every slot that starts, but not that a grant never meets an earlier grant still waiting to be taken up, which would overwrite it. That holds because a stopping slot waits at most 66 clocks for the bank and the solver and a slot lasts 256 clocks or more, so a proof needs the swap and store times of the bank and the solver as assumptions. With them, abc pdr had not decided it after 11 minutes on a machine with a load average of about 30, when it was stopped. The slot grid asserts it in simulation (`sdf_job_seq_grid: scheduler answered twice`). |
 | Phase sync needs every branch | `NCO_SYNC` has no notion of absolute time, so after a soft reset or retune of one branch the phase relation is restored only by a sync of every branch, which steps the carrier's phase on the branches that kept it (review finding T4). A sync late in a flush (`s >= f - 9`) is not tested. |
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
-| Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. With only the x0 path left unmatched, eqy proved 2,133 of 2,134 partitions (`dv/mutants/eqy/unproved/m019.eqy`). The last one holds the x0 and K0 delays of both copies, about 4,000 state bits, and abc pdr reached frame 38, the depth of the pipeline, without finishing in 40 minutes, far past the 900 s of a mutant run. A proof would need invariants per pipeline stage, which eqy cannot take. The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
+| Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. With only the x0 path left unmatched, eqy proved 2,133 of 2,134 partitions (`dv/mutants/eqy/unproved/m019.eqy`). The last one holds the x0 and K0 delays of both copies, about 4,000 state bits, and abc pdr reached frame 38, the depth of the pipeline, without finishing in 40 minutes, far past the 900 s of a mutant run. A yosys equivalence run over both flattened copies, with the forward cone of `x0_in` left unmatched, did not finish either. Its `equiv_simple` step needs over 10 minutes for the 43,000 matched bits, and a 40-step `equiv_induct` without it gave no result in 8 minutes (about 6 GB). A proof would need invariants per pipeline stage, which eqy cannot take. The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
 | Repeated code | `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen` (square, root and clamp). The split accumulator, the Newton steps of the reciprocal and reciprocal square root, and the arming of the simulation checks are shared modules (`sdf_split_acc`, `sdf_fp_newton_update`, `sdf_fp_newton_finish`, `sdf_check_arm`). The layout wrapper `syn/pnr/sdf_pnr_ctrl.sv` repeats the wiring of the control testbench top `dv/tests/ctrl/sdf_ctrl_one_branch_tb.sv`. |
 | CI time on two cores | Not measured on two cores. By the processor times `.ci/run` needs about 71 min on two cores, within the 75-minute limit but with no room for the further coverage and formal work and the growth of `make test` that the limit must also hold, and about 28 min on eight cores. `make test` is estimated at about 6,900 processor seconds, of which about 1,900 s are builds and 5,000 s simulations, most of them on the four-branch top. `make mutants` took 1,279 processor seconds, and close to half of its wall time went to the five equivalence proofs (80 to 340 s each). The four register-file proofs (m014, m015, m016 and m018) each split into 1,936 partitions that eqy proves one process at a time. Fewer partitions in those proofs and sizing the four-branch simulations against `build/sim/times.log` are the next steps. |
 | Cover bins not measured on a whole run | The cover points are covergroup bins, one per outcome code, state, buffer step, group, swap kind, trip cause and refusal. No whole `make test` has run with them, so the figure above counts cover statements, and only the unit tests named in the test plan's section Cover properties have been read bin by bin. |
