@@ -465,5 +465,5 @@ reset clears every X. It was not tried on a top-level netlist.
 | Repeated code | `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen` (square, root and clamp). The split accumulator, the Newton steps of the reciprocal and reciprocal square root, and the arming of the simulation checks are shared modules (`sdf_split_acc`, `sdf_fp_newton_update`, `sdf_fp_newton_finish`, `sdf_check_arm`). The layout wrapper `syn/pnr/sdf_pnr_ctrl.sv` repeats the wiring of the control testbench top `dv/tests/ctrl/sdf_ctrl_one_branch_tb.sv`. |
 | CI time on two cores | Not measured on two cores. By the processor times `.ci/run` needs about 73 min on two cores, within the 75-minute limit but with no room for the further coverage and formal work and the growth of `make test` that the limit must also hold, and about 29 min on eight cores. `make test` is estimated at about 7,300 processor seconds, most of them simulations on the four-branch top, `make mutants` at about 820 s, and lint, elab and formal at about 560 s. The aim of about 55 min needs about 2,100 processor seconds fewer, which only the four-branch simulations can give. They have not yet been sized against `build/sim/times.log`, because no complete `make test` of the current tree has been timed. |
 | Cover bins not measured on a whole run | The cover points are covergroup bins, one per outcome code, state, buffer step, group, swap kind, trip cause and refusal. No whole `make test` has run with them, so the figure above counts cover statements, and only the unit tests named in the test plan's section Cover properties have been read bin by bin. |
-| Layout jobs not finished | `make pnr` ran 3 of its 30 jobs clean (`obs_sched`, `comb_nco`, `cfr_alloc`) on the RTL of commit 5fa2320, before the NCO sync changed `sdf_comb_nco`. `coef_bank` failed in clock tree synthesis (DPL-0036), because its 64 macros were packed with no row between them, and a leaf clock buffer placed among them had no legal site. With a macro halo of 4 um the clock buffers were placed, and the job now stops in the hold repair of clock tree synthesis (RSZ-0060, buffer limit reached after 8,071 hold buffers). It found 1,370 hold violations, the worst -764 ps at the read addresses of the point RAMs. Those addresses come combinationally from the `lut_req` input, whose minimum input delay (50 ps) is counted from an ideal clock, while the macros' propagated clock arrives several hundred picoseconds later on a 271 um die. After clock tree synthesis on the placed job, with the input delays counted from a register's clock pin (`set_input_delay -reference_pin`) the worst hold slack was -269 ps and the setup slack +633 ps, against -756 ps with the present constraints. Either the port budget must model the launching unit's own clock latency, or the bank must register the index, which adds a clock to the actuator's LUT read. Neither is done. `dpd_term` was stopped after two hours of detailed routing with 1,304 violations left after the first pass, and its utilization is now 30%, which has not been laid out. The other jobs had not been run. |
+| Layout jobs not finished | `make pnr` ran 4 of its 30 jobs clean, `obs_sched`, `comb_nco` and `cfr_alloc` on the RTL of commit 5fa2320 (before the NCO sync changed `sdf_comb_nco`) and `comb_group_limit` on that of commit 97f8147. `coef_bank` failed in clock tree synthesis (DPL-0036), because its 64 macros were packed with no row between them, and a leaf clock buffer placed among them had no legal site. With a macro halo of 4 um the clock buffers were placed, and the job now stops in the hold repair of clock tree synthesis (RSZ-0060, buffer limit reached after 8,071 hold buffers). It found 1,370 hold violations, the worst -764 ps at the read addresses of the point RAMs. Those addresses come combinationally from the `lut_req` input, whose minimum input delay (50 ps) is counted from an ideal clock, while the macros' propagated clock arrives several hundred picoseconds later on a 271 um die. After clock tree synthesis on the placed job, with the input delays counted from a register's clock pin (`set_input_delay -reference_pin`) the worst hold slack was -269 ps and the setup slack +633 ps, against -756 ps with the present constraints. Either the port budget must model the launching unit's own clock latency, or the bank must register the index, which adds a clock to the actuator's LUT read. Neither is done. `dpd_term` was stopped after two hours of detailed routing with 1,304 violations left after the first pass, and its utilization is now 30%, which has not been laid out. `cfr_budget` was in detailed routing when this table was written, and the other jobs had not been run. |
 | Expected failures catch any exception | The expected failures are strict but do not name the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
