@@ -943,9 +943,14 @@ and the test or run that covers it.
        2.75 samples off, and on the -100 and +100 MHz pair 5 of 1,536 one
        fringe off, with the quality check passed.
      - high
-     - Open. A refusal when another local peak of the integer correlation
-       reaches about 0.9 of the best one, over the lags that the integer
-       pass now discards, is the proposed fix and is not built.
+     - Open. A refusal when a local peak of the integer correlation one
+       to two lags from the best reaches 7/8 of it was specified and
+       reviewed. The review's model still accepted the -100 and +100 MHz
+       pair one fringe off in 8 of 3,072 delays, and with the reach widened
+       to four lags the float sweep refused that plan at 3,454 of 3,456
+       delays, which would stop the closed loop of ``test_drive.py`` on it.
+       The refusal is therefore not built. An integer lag held from an
+       earlier confident alignment, or set by software, is needed.
      - ``test_align_plans_rtl.py`` runs the -100 and +100 MHz pair at 13
        delays, all within tolerance. The failing delays of the review's
        model are not among them. Listed in the README's known issues.
