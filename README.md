@@ -172,7 +172,7 @@ partitions undecided.
 | Solver against the reference model | bit-true | every output word equal at 8, 24 and 40 terms | `make test`, `dv/tests/engine/test_solver.py` |
 | Solve against `numpy.linalg.lstsq`, relative error over the specification's bound | at most 1 | at most 0.125 on the RTL (8 to 40 terms), at most 0.123 in the model at 8, 24 and 40 terms and 1,024, 2,048 and 8,192 samples | `make test`, `dv/tests/engine/test_solver.py` |
 | Accumulator against the reference model | bit-true, no overflow at full scale | every sum equal, 1 to 40 terms, full-scale 8,192-sample capture | `make test`, `dv/tests/engine/test_basis_accum.py` |
-| ACLR after ten adaptations from identity, 2,048-sample captures, Welch PSD through the PA model, every capture peaking at node 56 or more | at least 20 dB lower, every branch | passed on every branch in the six-core CI run on commit 97c9c47, figures per branch not recorded | `make test`, `dv/tests/top_fixes/test_drive.py` |
+| ACLR after ten adaptations from identity, 2,048-sample captures, Welch PSD through the PA model, every capture peaking at node 56 or more | at least 20 dB lower, every branch | passed on every branch in the two-core and eight-core CI runs on commit cf3f002, figures per branch not recorded | `make test`, `dv/tests/top_fixes/test_drive.py` |
 | ACLR after ten adaptations from identity at a capture peak node of 56, reference model loop (DPD input RMS 11,000, PA saturation scaled by 1.6, 0.8 to 1.1 dB of compression at node 56) | at least 20 dB lower, every branch | 24.6, 23.4, 22.3 and 21.3 dB lower on branches 0 to 3, no entry clamped | `make test`, `dv/tests/top_loop/test_loop_drive_model.py` |
 | Solve at the top level against `numpy.linalg.lstsq` on the held capture | within the stated bound | ratio of error to bound 0.003 to 0.014 over the sweeps of one to three branches, 0.005 at four branches. The 40-term point at 1,024 samples gave 0.007 (kappa 6.9e4) | `make test`, `dv/tests/top_loop/test_loop_sweep.py` |
 | One adaptation slot at 24 terms and 8,192-sample captures | 147,456 clocks (400 us) | 115,351 clocks | `make test`, `dv/tests/top_loop/test_loop_slot_time.py` |
@@ -186,7 +186,7 @@ partitions undecided.
 | Fault containment (clipped capture, diverging solve, PA trip on one branch) | other branches bit-identical | every other branch's DAC output identical sample by sample | `make test`, `dv/tests/top_sched/test_contain_*.py` |
 | Mutants killed or proved equivalent | all, at most two waived | 37 killed, 5 proved equivalent, 1 waived (m019), of 43 rows (m022, m036 and m041 left the table because their lines are gone) | `make mutants` in `bash .ci/run` |
 | Line and branch coverage of `rtl/`, cover points | at least 90% of lines and of branches, every cover point hit | lines 97.5%, branches 96.1%, 88 of 114 cover bins hit and 1 listed as unreachable, on commit cf3f002. By unit (lines, branches): cfr 93.4%, 91.1%; combiner 98.5%, 98.0%; common 100%, 100%; ctrl 99.0%, 97.5%; dpd 99.3%, 97.1%; engine 97.2%, 96.0%; top 100%, 100%. The 25 bins never hit are listed in the known issues | `make test`, then `make coverage`, in `bash .ci/run` |
-| CI run time, six cores (`taskset -c 0-5`) | about 30 min on eight cores | 2,640 s on commit 97c9c47, 411 checks passed, 0 failed, 9 known-issue tests and 1 waived mutant listed (lint 57 s, test 2,292 s, elab 186 s, formal 70 s, coverage 4 s, mutants 340 s), with a layout job on the other two cores. The eight-core figure was not measured | `taskset -c 0-5 bash .ci/run` |
+| CI run time, eight cores | about 30 min on eight cores | 1,962 s (32.7 min) on commit cf3f002, 416 checks passed, 0 failed, 35 known issues listed (lint 69 s, test 1,749 s, elab 200 s, formal 528 s, coverage 5 s, mutants 203 s), from a clean clone with an empty `HOME`, with the layout queue stopped. The longest chain is the four-branch top's build followed by `test_drive.py` | `bash .ci/run` |
 | CI run time, pinned to two cores | at most 75 min | 5,694 s (94.9 min) on commit cf3f002, 416 checks passed, 0 failed, 35 known issues listed (lint 67 s, test 5,128 s, elab 401 s, formal 598 s, coverage 5 s, mutants 557 s; lint, elab and formal run beside the tests), from a clean clone with an empty `HOME`, with the layout queue stopped | `taskset -c 0,1 bash .ci/run` |
 | Processor time of the CI targets | lint, test, elab and mutants within about 6,000 s | `make test` 8,583 s in the two-core run on commit cf3f002 (builds 2,019 s, simulations 6,564 s). The largest items are `test_drive.py` (1,179 s), the four-branch top's build (560 s), the 24-term 8,192-sample sweep slot (345 s), `test_loop_gain_drift.py` (326 s) and the three-branch and two-branch sweep slots built without C++ optimization (323 s and 216 s, and 239 s and 176 s to build). With coverage counters the 24-term 8,192-sample sweep slot took 345 s against 259 s without them, and without counters it took 241 s at `-Os` against 259 s at `-O1` (`pytest` on `test_loop_sweep.py`, one core each) | `make test` (`build/sim/times.log`) |
 
@@ -463,7 +463,7 @@ reset clears every X. It was not tried on a top-level netlist.
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
 | Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. With only the x0 path left unmatched, eqy proved 2,133 of 2,134 partitions (`dv/mutants/eqy/unproved/m019.eqy`). The last one holds the x0 and K0 delays of both copies, about 4,000 state bits, and abc pdr reached frame 38, the depth of the pipeline, without finishing in 40 minutes, far past the 900 s of a mutant run. A yosys equivalence run over both flattened copies, with the forward cone of `x0_in` left unmatched, did not finish either. Its `equiv_simple` step needs over 10 minutes for the 43,000 matched bits, and a 40-step `equiv_induct` without it gave no result in 8 minutes (about 6 GB). A proof would need invariants per pipeline stage, which eqy cannot take. The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
 | Repeated code | `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen` (square, root and clamp). The split accumulator, the Newton steps of the reciprocal and reciprocal square root, and the arming of the simulation checks are shared modules (`sdf_split_acc`, `sdf_fp_newton_update`, `sdf_fp_newton_finish`, `sdf_check_arm`). The layout wrapper `syn/pnr/sdf_pnr_ctrl.sv` repeats the wiring of the control testbench top `dv/tests/ctrl/sdf_ctrl_one_branch_tb.sv`. |
-| CI time on two cores | Not measured on two cores. By the processor times `.ci/run` needs about 73 min on two cores, within the 75-minute limit but with no room for the further coverage and formal work and the growth of `make test` that the limit must also hold, and about 29 min on eight cores. `make test` is estimated at about 7,300 processor seconds, most of them simulations on the four-branch top, `make mutants` at about 820 s, and lint, elab and formal at about 560 s. The aim of about 55 min needs about 2,100 processor seconds fewer, which only the four-branch simulations can give. They have not yet been sized against `build/sim/times.log`, because no complete `make test` of the current tree has been timed. |
+| CI time on two cores | Pinned to two cores, `.ci/run` took 5,694 s (94.9 min) on commit cf3f002, over the 75-minute target after two rounds of cuts, and within the 120-minute limit of a run. On eight cores it took 1,962 s (32.7 min), against the aim of half an hour. `make test` needs 8,583 processor seconds, of which 6,564 s are simulations. The coverage counters slow a simulation by about a third (the 24-term, 8,192-sample sweep slot took 345 s with them and 259 s without), simulations compiled at `-O1` run about 7% slower than at `-Os`, `test_drive.py` is one simulation of 1,179 s, and the two- and three-branch sweep slots, built without C++ optimization, take 954 s with their builds. These are where the next cuts lie. |
 | Cover bins not hit | In the two-core CI run on commit cf3f002, 25 of the 114 cover bins were never hit, because no test creates their case. No test requests a swap while the sequencer is in any state but `ST_IDLE` (13 bins of `seq_swaps`), and no test soft-resets the slot's branch in `ST_WAIT_BANK` or in `ST_ALIGN` to `ST_LOAD` (9 bins of `seq_soft_resets`, which are hit in `ST_SETTLE`, `ST_CAPTURE`, `ST_ROLLBACK_WAIT` and `ST_STOP`). Of the capture's buffer steps, full to held on buffer 0 and consuming to free and consuming to held on buffer 1 are taken by no test. Every outcome code, trip cause, refusal of the register file, reset step and group of the allocator bins was hit. |
 | Layout jobs not finished | `make pnr` ran 4 of its 30 jobs clean, `obs_sched`, `comb_nco` and `cfr_alloc` on the RTL of commit 5fa2320 (before the NCO sync changed `sdf_comb_nco`) and `comb_group_limit` on that of commit 97f8147. `coef_bank` failed in clock tree synthesis (DPL-0036), because its 64 macros were packed with no row between them, and a leaf clock buffer placed among them had no legal site. With a macro halo of 4 um the clock buffers were placed, and the job now stops in the hold repair of clock tree synthesis (RSZ-0060, buffer limit reached after 8,071 hold buffers). It found 1,370 hold violations, the worst -764 ps at the read addresses of the point RAMs. Those addresses come combinationally from the `lut_req` input, whose minimum input delay (50 ps) is counted from an ideal clock, while the macros' propagated clock arrives several hundred picoseconds later on a 271 um die. After clock tree synthesis on the placed job, with the input delays counted from a register's clock pin (`set_input_delay -reference_pin`) the worst hold slack was -269 ps and the setup slack +633 ps, against -756 ps with the present constraints. Either the port budget must model the launching unit's own clock latency, or the bank must register the index, which adds a clock to the actuator's LUT read. Neither is done. `dpd_term` was stopped after two hours of detailed routing with 1,304 violations left after the first pass, and its utilization is now 30%, which has not been laid out. `cfr_budget` was in detailed routing when this table was written, and the other jobs had not been run. |
 | Expected failures catch any exception | The expected failures are strict but do not name the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
