@@ -8,13 +8,15 @@ the scheduler answers with at most one grant. Branches share the slots in
 proportion to their weights by smooth weighted round-robin, and a deadline
 check overrides the round-robin whenever a branch would otherwise wait
 longer than the scheduling bound. Every decision depends only on the request
-bits, the weights and the bound. The scheduler never learns the outcome of a
-slot, so a slot that faults or is refused counts as a grant like any other.
+bits, the weights and the bound. The scheduler does not see the outcome of
+a slot, and a slot that faults or is refused counts as a grant like any
+other.
 
-In the engine the request bits are the ``ENABLE`` bits of ``ENG_BR_CTRL``,
-the weights are its ``WEIGHT`` fields and the bound is ``ENG_BOUND``, all
-taken from ``sdf_pkg::sched_cfg_t`` by the sequencer and the engine wrapper
-(see *Interface*, section Adaptation engine registers).
+In the engine you set the request bits with the ``ENABLE`` bits of
+``ENG_BR_CTRL``, the weights with its ``WEIGHT`` fields and the bound with
+``ENG_BOUND``. The sequencer and the engine wrapper pass them on in
+``sdf_pkg::sched_cfg_t`` (see *Interface specification*, section Adaptation
+engine registers).
 
 Ports
 -----
@@ -33,19 +35,19 @@ request and response structs as the type parameters ``req_t`` and ``rsp_t``.
    * - ``weight``
      - in
      - ``[MAX_BRANCHES][WEIGHT_W]``
-     - weight of each branch, 0 to 15
+     - Weight of each branch, 0 to 15
    * - ``bound``
      - in
      - ``[BOUND_W]``
-     - scheduling bound in slots, 0 to 15, with 0 acting as 1
+     - Scheduling bound in slots, 0 to 15 (0 acts as 1)
    * - ``req``
      - in
      - ``sched_req_t``
-     - ``decide`` strobe and one ``request`` bit per branch
+     - The ``decide`` strobe and one ``request`` bit per branch
    * - ``rsp``
      - out
      - ``sched_rsp_t``
-     - ``valid`` strobe, ``grant`` and the granted ``branch``
+     - The ``valid`` strobe, ``grant`` and the granted ``branch``
 
 Request bits of branches at or above ``CFG.num_branches`` are ignored.
 
@@ -78,14 +80,14 @@ The scheduler keeps three registers per branch.
      - Meaning
    * - ``age[i]``
      - 0 to 15
-     - decisions the branch has requested without a grant since its last
+     - Decisions the branch has requested without a grant since its last
        grant or the start of its request
    * - ``credit[i]``
      - -128 to 63
-     - round-robin credit
+     - Round-robin credit
    * - ``active[i]``
      - 0 or 1
-     - the branch requested at the previous decision
+     - The branch requested at the previous decision
 
 Reset clears every register of every branch and any decision in flight.
 
@@ -128,7 +130,7 @@ override is charged to its branch in the same way, so a branch that the
 deadlines serve more often than its weight runs into debt and the others
 build up credit. The subtraction of 64 keeps that credit in range without
 changing the order of the branches that still compete, and the floor of
--128 holds the debt. Both steps are meant for weights that cannot be met.
+-128 holds the debt. Both limits only act when the weights cannot be met.
 
 A branch that starts requesting begins with age 0 and, like every other
 branch, with credit 0 at that decision. A branch that stops requesting
@@ -188,10 +190,10 @@ exactly ``1 / B``. For example, weights 15, 1, 1, 1 at bound 8 give
 12.5% each. When every requesting weight is 0, the branches are served in
 turn, each with ``1 / n``.
 
-The steps of `Decision`_ decide every grant, and the shares are their
-outcome. The table applies the rules to the weight sets that the engine is
-tested with. At bound 4 with four requesting branches, every branch is granted once
-in every four decisions whatever the weights.
+The steps of `Decision`_ decide every grant, and the shares follow from
+them. The table below gives the shares of the weight sets that the engine is
+tested with. At bound 4 with four requesting branches, every branch is
+granted once in every four decisions whatever the weights.
 
 .. list-table:: Long-run shares
    :header-rows: 1
@@ -237,11 +239,11 @@ in every four decisions whatever the weights.
 Checks
 ------
 
-The module asserts in simulation that a decide never follows a decide in
-the next clock, that a decision grants at most one branch and only a
-requesting one, that requesting branches always get a grant, and that no
-requesting branch waits past the bound while the count of requesting
-branches stays within it.
+The module carries concurrent assertions, checked in simulation, that a
+decide never follows a decide in the next clock, that a decision grants at
+most one branch and only a requesting one, that a decision with a
+requesting branch always grants, and that no requesting branch waits past
+the bound while the count of requesting branches stays within it.
 
 .. list-table:: Results
    :header-rows: 1
@@ -254,20 +256,20 @@ branches stays within it.
        four branches, every bound from 0 to 15 that is never lowered, at
        most ``B`` requesting branches, free weights, requests and resets,
        decides two clocks apart or more
-     - proved by PDR for every depth in 282 s of processor time
+     - Proved by PDR for every depth in 282 s of processor time
      - ``make formal`` (``dv/formal/sched``)
    * - Every answer against a model of this specification, with random
        request sets, weights and bounds 0 to 15, in the four-branch and
        one-branch builds
-     - no mismatch
-     - ``dv/tests/engine/test_obs_sched.py``
+     - No mismatch
+     - ``make test`` (``dv/tests/engine/test_obs_sched.py``)
    * - Shares of the weight sets of the table above (weights 7, 7, 7 and
        3, 3 added), where the weights can be met, over 64 decisions
-     - at most 3.1% from the long-run share (weights 7, 7, 7)
-     - ``dv/tests/engine/test_obs_sched.py``
+     - At most 3.1% from the long-run share (weights 7, 7, 7)
+     - ``make test`` (``dv/tests/engine/test_obs_sched.py``)
    * - Shares of the same sets over 512 decisions
-     - at most 1.6% from the long-run share (weights 4, 0, 0, 12)
-     - ``dv/tests/engine/test_obs_sched.py``
+     - At most 1.6% from the long-run share (weights 4, 0, 0, 12)
+     - ``make test`` (``dv/tests/engine/test_obs_sched.py``)
    * - Synthesis alone, slow ASAP7 corner, 368.64 MHz, before placement
      - 1,876 cells, setup slack +1,831 ps
      - ``make synth SYNTH_TOP=sdf_obs_sched SYNTH_KEEP=``
