@@ -11,16 +11,16 @@ clipping, low power, an invalid observation and a change of the protection
 gain, and reports the result to the job sequencer with the outcome codes of
 *Adaptation engine*, section Sequencing and outcomes.
 
-A buffer goes through a fixed cycle. The sequencer starts a capture
-into a free buffer, consumes the full buffer for alignment and retires it
-at the end of the slot. With ``ENG_CAP_HOLD`` set, a retired buffer is held
-instead of freed, so that you can read it over APB through the capture
-window and free it with ``ENG_CAP_CMD``.
+A buffer goes through a fixed cycle. The sequencer starts a capture into
+a free buffer, consumes the full buffer for alignment and retires it at the
+end of the slot. When you set ``ENG_CAP_HOLD``, a retired buffer is held
+instead of freed. You can then read it over APB through the capture window
+and free it with ``ENG_CAP_CMD``.
 
-Samples and timing follow *DPD and PA protection*. The pair that the unit
-samples at clock edge ``t`` is presented at edge ``t``, element 0 being the
-earlier sample. ``W`` is the capture length in words (``start.capture_words``)
-and ``N = 2 * W`` the length in samples.
+Sample timing follows the convention of *DPD and PA protection*. The pair
+that the unit samples at clock edge ``t`` is presented at edge ``t``, and
+element 0 is the earlier sample. ``W`` is the capture length in words
+(``start.capture_words``) and ``N = 2 * W`` the length in samples.
 
 Ports
 -----
@@ -181,8 +181,9 @@ again between the end of its capture and its retirement.
 
 A transition takes effect at the edge that samples its trigger, and
 ``stat`` shows the new state from the next clock. ``cfg.hold`` is read at
-the edge of the transition. ``ctrl`` strobes that name a buffer in any
-other state change nothing and are assertion failures. The sequencer turns
+the edge of the transition, not at the start of the capture. ``ctrl``
+strobes that name a buffer in any other state change nothing and are
+assertion failures. The sequencer turns
 a one in ``ENG_CAP_CMD.FREE`` into a ``ctrl.retire`` of that buffer, which
 is how you free a held buffer. ``stat.branch`` gives the branch of the last
 capture started into each buffer.
@@ -192,8 +193,9 @@ Capture
 
 The start command is accepted when the unit is idle, the named buffer is
 free, ``start.branch`` is below ``NB`` and ``W`` lies between 1 and
-``CFG.max_capture / 2``. The unit takes ``cfg`` at the accepting edge and
-keeps it until ``done``.
+``CFG.max_capture / 2``. The unit takes the clip level, clip limit and
+power floors of ``cfg`` at the accepting edge and keeps them until
+``done``.
 
 If ``start`` is sampled high at edge ``t``, the pairs presented at edges
 ``t`` to ``t + W - 1`` are captured. Both streams start in the same clock.
@@ -278,9 +280,10 @@ reach the memory and is answered with zero words.
 Host readback
 -------------
 
-The host port serves the capture window of *Interface*. The register file
-forms the request address from ``ENG_CAP_PAGE`` and the window offset.
-Each 32-bit word is one sample as ``{Q, I}``.
+The host port serves the capture window (*Interface specification*,
+section Capture window). The register file forms the request address from
+``ENG_CAP_PAGE`` and the window offset. Each 32-bit word is one sample as
+``{Q, I}``.
 
 .. list-table:: Host address (``host_req.addr``)
    :header-rows: 1
@@ -298,8 +301,8 @@ Each 32-bit word is one sample as ``{Q, I}``.
      - sample index
 
 ``host_rsp.ready`` is high for one clock, two clocks after the request
-first appears, with ``rdata`` in that clock. These requests complete with
-``host_rsp.error`` high and ``rdata`` at zero:
+first appears, and ``rdata`` is valid in that clock. The following requests
+complete with ``host_rsp.error`` high and ``rdata`` at zero:
 
 * a write,
 * a read of a buffer that is not held,
@@ -318,8 +321,8 @@ capture has filled it.
 Assertions
 ----------
 
-The module ends with these concurrent assertions. Each is checked in
-simulation.
+The module ends with the following concurrent assertions, which are
+checked in simulation.
 
 .. list-table:: Assertions of ``sdf_capture``
    :header-rows: 1
