@@ -112,9 +112,9 @@ separately::
      - 25
      - -7
 
-Every phase sums to 512, so the filter has unity gain at DC. It was designed
-by least squares for frequencies up to 0.35 of the sample rate, where each
-phase is within 2.6% of an ideal fractional delay. The sum of the magnitudes
+Every phase sums to 512, so the filter has unity gain at DC. It is a
+least-squares design for frequencies up to 0.35 of the sample rate, where
+each phase is within 2.6% of an ideal fractional delay. The sum of the magnitudes
 of a phase is at most 888, so ``|u|`` is at most 56,832 per component and
 fits in 17 signed bits.
 
@@ -184,8 +184,8 @@ no divider. The steps are exactly:
 
 After the second step ``y`` is within 2 LSBs of ``2**(34 - e) / sqrt(P)``,
 and ``b`` stays between ``0.96 * 2**18`` and ``1.04 * 2**18`` in both steps,
-so the ``mod`` operations never change a value. Both bounds were checked
-over every value of ``m``. Because ``P > T**2 >= 1``,
+for every value of ``m``, so the ``mod`` operations never change a value.
+Because ``P > T**2 >= 1``,
 ``e`` is at most 16. ``|alpha|`` is never larger than ``|p|``.
 
 A peak whose ``alpha`` is zero in both I and Q produces no record. This
@@ -236,17 +236,8 @@ For example, take ``r[n] = (1000, 0)`` split equally between the groups
 cancelled 150 of its part, so stage 1 sees ``x[n] = (850, 0)``, ``K = (150,
 0)`` and ``K0 = (0, 0)``. With an excess of ``alpha = (120, 0)``, ``a0 =
 135`` is clipped to 120. Group 0 gets ``alpha_0 = (120, 0)`` and owns the
-peak, and group 1 gets nothing. The split of stage 1's own input would have
-charged group 1 with about 49 of it.
-
-The float study shows the effect on plan ``mixed`` with both thresholds at
-7.4 dB and group 1 at a 5% budget (``dv/nr/cfr_study.py splitcheck``).
-With the split of each stage's own input, group 1's EVM rose from 3.40% and
-3.36% to 4.17% and 4.18% when group 0's budget was cut from 5% to 1%, because
-the second stage charged group 1 with group 0's refused residuals. With
-the split against the raw composite, group 1's EVM was 3.37% and 3.31% with
-group 0 at 5%, and 3.34% and 3.29% with group 0 at 1%. The PAPR is higher when one group is refused (8.61 dB
-against 8.29 dB), since the other group no longer cancels its peaks.
+peak, and group 1 gets nothing. Group 1 is therefore never charged for the
+residual that group 0's budget left in stage 0.
 
 ``K`` and ``a0`` use the widths below, so nothing overflows.
 
@@ -394,7 +385,8 @@ Verification
 
 The unit tests in ``dv/tests/cfr_peak`` drive ``sdf_cfr_peak_detect``
 through a wrapper and compare every clock of its output with a Python
-computation written from this document. They run with
+computation written from this document. Run them with
+``make test TEST_ARGS=dv/tests/cfr_peak`` or with
 ``PYTHONPATH=dv python3 -m pytest -q dv/tests/cfr_peak``.
 
 .. list-table:: Unit tests
@@ -436,5 +428,10 @@ computation written from this document. They run with
      - Clears of one and five clocks in a composite stream.
    * - ``reset_mid_stream``
      - ``rst_n`` low for three clocks in a composite stream.
+   * - ``raw_split``
+     - Isolated peaks whose raw composite and group-0 part differ from the
+       detector input (``test_cfr_peak_raw.py``), with shares of zero and
+       one, clips at zero and at the excess, rounding ties, ``K`` and
+       ``K0`` of both signs and excesses of one LSB owned by either group.
 
 Every test also checks that a clock without a record shows all fields zero.
