@@ -10,7 +10,7 @@ Three modules make up the path: ``sdf_dpd_actuator``, ``sdf_coef_bank`` and
 ``sdf_power_protect``.
 
 Samples arrive two per clock. The pair that a unit samples at clock edge
-``t`` is said to be presented at edge ``t``. It holds samples ``n = 2t``
+``t`` is presented at edge ``t``. It holds samples ``n = 2t``
 (element 0) and ``n = 2t + 1`` (element 1), and a value shown after edge
 ``t`` is the one a register took at that edge. Unless
 said otherwise, ``>>`` below is an arithmetic shift (floor), and every
@@ -122,21 +122,21 @@ on no register and not on bypass.
    * - Edge
      - Stage
    * - ``t``
-     - input register, zeroed while ``clear`` is high
+     - Input register, zeroed while ``clear`` is high
    * - ``t + 1`` to ``t + 10``
-     - squares, their sum and the square root
+     - Squares, their sum and the square root
    * - ``t + 11``
-     - envelope selection and LUT index on ``lut_req``
+     - Envelope selection and LUT index on ``lut_req``
    * - ``t + 12``
      - LUT read in the coefficient bank, on ``lut_rsp``
    * - ``t + 13`` to ``t + 15``
-     - interpolation and memory selection
+     - Interpolation and memory selection
    * - ``t + 16``
-     - complex products
+     - Complex products
    * - ``t + 17`` to ``t + 19``
-     - sum over the terms and rounding
+     - Sum over the terms and rounding
    * - ``t + 20``
-     - saturation, bypass selection and output register
+     - Saturation, bypass selection and output register
 
 The bank answers a ``lut_rd_req_t`` after one clock. Entry ``[s][j][0]`` of
 the response is entry ``index[s][j]`` of LUT ``j`` and entry ``[s][j][1]`` is
@@ -187,29 +187,29 @@ all terms places term ``j`` in bits ``36j + 35`` to ``36j``.
      - ASAP7 macros
    * - Lower point, one per term ``j`` and sample ``s`` (24)
      - ``sdf_ram_1r1w``, 128 by 36
-     - entry ``e`` of term ``j``
-     - the actuator, ``index[s][j]``
-     - one ``fakeregfile_128x64`` each
+     - Entry ``e`` of term ``j``
+     - The actuator, ``index[s][j]``
+     - One ``fakeregfile_128x64`` each
    * - Upper point, one per term ``j`` and sample ``s`` (24)
      - ``sdf_ram_1r1w``, 128 by 36
-     - entry ``e + 1`` of term ``j`` (word 63 is not used)
-     - the actuator, ``index[s][j]``
-     - one ``fakeregfile_128x64`` each
+     - Entry ``e + 1`` of term ``j`` (word 63 is not used)
+     - The actuator, ``index[s][j]``
+     - One ``fakeregfile_128x64`` each
    * - Write replica
      - ``sdf_ram_1r1w``, 128 by 432
-     - entry ``e`` of every term
-     - shadow writes
-     - seven ``fakeregfile_128x64``
+     - Entry ``e`` of every term
+     - Shadow writes
+     - Seven ``fakeregfile_128x64``
    * - Read replica
      - ``sdf_ram_1r1w``, 128 by 432
-     - entry ``e`` of every term
-     - host reads and the copy into the rollback copy
-     - seven ``fakeregfile_128x64``
+     - Entry ``e`` of every term
+     - Host reads and the copy into the rollback copy
+     - Seven ``fakeregfile_128x64``
    * - Rollback copy (2)
      - ``sdf_ram_sp``, 64 by 216
-     - entry ``e`` of terms 0 to 5, or 6 to 11 (word ``e``, no bank bit)
-     - the restore in a rollback
-     - one ``fakeram7_64x256`` each
+     - Entry ``e`` of terms 0 to 5, or 6 to 11 (word ``e``, no bank bit)
+     - The restore in a rollback
+     - One ``fakeram7_64x256`` each
 
 A branch therefore uses 62 ``fakeregfile_128x64`` and two
 ``fakeram7_64x256`` macros, and no LUT entry is held in flip-flops.
@@ -223,8 +223,8 @@ edge and nothing else. At each edge the lower RAM of term ``j`` and sample
 same word, except that index 63 reads word 62. Word 62 of the upper RAM
 holds entry 63, so entry 63 becomes its own upper neighbour without a word of
 its own. The response is taken straight from the RAM outputs, together with
-the registered ``bypass`` and ``bank``, so the bank still answers a
-``lut_rd_req_t`` after one clock and the actuator timing above is unchanged.
+the registered ``bypass`` and ``bank``, so the bank answers a
+``lut_rd_req_t`` after one clock as the actuator timing above requires.
 Only the shadow half of a RAM is ever written, so a lookup never reads a word
 in the clock that it is written.
 
@@ -241,16 +241,16 @@ for Q.
    * - Address bits
      - Meaning
    * - 15:12
-     - must be 0
+     - Must be 0
    * - 11
      - 0 for the shadow bank (read and write), 1 for the active bank (read
        only)
    * - 10:7
-     - term, 0 to 11
+     - Term, 0 to 11
    * - 6:1
-     - entry, 0 to 63
+     - Entry, 0 to 63
    * - 0
-     - part, 0 for I and 1 for Q
+     - Part, 0 for I and 1 for Q
 
 A write takes bits 17:0 of the data and a read returns the 18-bit value
 sign-extended to 32 bits. The following accesses complete with ``error``
@@ -268,12 +268,12 @@ clock, and ``error`` and ``rdata`` are valid in it.
    * - Access
      - ``ready`` after the edge that accepts it
    * - Refused access
-     - the same edge, even while a swap is pending
+     - The same edge, even while a swap is pending
    * - Write
-     - the same edge, and the RAMs take the write at the next edge
+     - The same edge, and the RAMs take the write at the next edge
    * - Read
-     - edge + 2, with the contents the bank held just after the accepting
-       edge, including a write accepted at that same edge
+     - Two edges later, with the contents that the bank held just after
+       the accepting edge, including a write accepted at that same edge
 
 An access other than a refused one is accepted only at an edge where
 ``busy`` is low and neither ``swap`` nor ``rollback`` is sampled high.
@@ -384,17 +384,17 @@ request, whatever its kind. With the command sampled at edge ``k``:
      - Work during the 65 clocks
      - State after the flip
    * - ``swap`` outside bypass
-     - copies the active bank into the rollback copy, ``rollback_valid``
+     - Copies the active bank into the rollback copy, ``rollback_valid``
        low from edge ``k``
      - ``bypass`` low, ``rollback_valid`` high, ``rollback_bypass`` low
    * - ``swap`` in bypass
-     - none
+     - None
      - ``bypass`` low, ``rollback_valid`` high, ``rollback_bypass`` high
    * - ``rollback``, ``rollback_bypass`` low
-     - copies the rollback copy into the shadow
+     - Copies the rollback copy into the shadow
      - ``bypass`` low, rollback flags unchanged
    * - ``rollback``, ``rollback_bypass`` high
-     - none
+     - None
      - ``bypass`` high, rollback flags unchanged
 
 A swap makes the old active bank the shadow. A rollback with a table as its
@@ -416,11 +416,11 @@ clock, for ``e`` from 0 to 63:
      - Read at edge ``k + 1 + e``
      - Write at edge ``k + 2 + e``
    * - Copy (``swap`` outside bypass)
-     - read replica at ``{active_bank, e}``
-     - rollback copy word ``e``
+     - Read replica at ``{active_bank, e}``
+     - Rollback copy word ``e``
    * - Restore (``rollback`` to a table)
-     - rollback copy word ``e``
-     - every replica, as for a shadow write of all 12 terms of entry ``e``
+     - Rollback copy word ``e``
+     - Every replica, as for a shadow write of all 12 terms of entry ``e``
 
 The last copy or restore write is at edge ``k + 65``, the edge of the flip,
 and the first actuator read of the new bank is at edge ``k + 66``. No access
@@ -590,16 +590,16 @@ Ports
      - Description
    * - ``clk``, ``rst_n``
      - in
-     - clock and asynchronous active-low reset
+     - Clock and asynchronous active-low reset
    * - ``clear``
      - in
-     - branch soft reset
+     - Branch soft reset
    * - ``x``
      - in
      - ``sdf_pkg::iq2_t``, two input samples
    * - ``term_cfg``
      - in
-     - memory and envelope lag of each of the 12 terms
+     - Memory and envelope lag of each of the 12 terms
    * - ``lut_req``
      - out
      - ``sdf_pkg::lut_rd_req_t``, one index per sample and term
@@ -611,7 +611,7 @@ Ports
      - ``sdf_pkg::iq2_t``, two output samples
    * - ``saturation``
      - out
-     - single-clock event, an output part was clamped
+     - Single-clock event, an output part was clamped
 
 .. list-table:: Parameters of ``sdf_coef_bank``
    :header-rows: 1
@@ -635,16 +635,16 @@ Ports
      - Description
    * - ``clk``, ``rst_n``
      - in
-     - clock and asynchronous active-low reset
+     - Clock and asynchronous active-low reset
    * - ``host_req``, ``host_rsp``
      - in, out
      - ``access_req_t`` and ``access_rsp_t``, coefficient window
    * - ``swap``, ``rollback``
      - in
-     - single-clock commands
+     - Single-clock commands
    * - ``engine_own``
      - in
-     - the adaptation engine owns the shadow bank
+     - The adaptation engine owns the shadow bank
    * - ``engine_req``, ``engine_rsp``
      - in, out
      - ``access_req_t`` and ``access_rsp_t``, shadow writes of the LUT
@@ -654,22 +654,22 @@ Ports
      - ``lut_req_t`` and ``lut_rsp_t``, actuator reads
    * - ``busy``
      - out
-     - a swap or rollback is pending
+     - A swap or rollback is pending
    * - ``active_bank``
      - out
-     - index of the active bank
+     - Index of the active bank
    * - ``bypass``
      - out
-     - the actuator passes ``x`` unchanged
+     - The actuator passes ``x`` unchanged
    * - ``rollback_valid``
      - out
-     - a rollback state is saved
+     - A rollback state is saved
    * - ``rollback_bypass``
      - out
-     - the saved rollback state is bypass
+     - The saved rollback state is bypass
    * - ``swap_done``
      - out
-     - single-clock event, a swap or rollback took effect
+     - Single-clock event, a swap or rollback took effect
 
 .. list-table:: Ports of ``sdf_power_protect``
    :header-rows: 1
@@ -679,32 +679,32 @@ Ports
      - Description
    * - ``clk``, ``rst_n``
      - in
-     - clock and asynchronous active-low reset
+     - Clock and asynchronous active-low reset
    * - ``clear``
      - in
-     - branch soft reset
+     - Branch soft reset
    * - ``u``
      - in
-     - actuator output
+     - Actuator output
    * - ``cfg``
      - in
      - ``sdf_pkg::protect_cfg_t``: ``window_log2``, ``mean_limit``,
        ``peak_limit``, ``ramp_len``
    * - ``trip_clear``
      - in
-     - single-clock command, clears a trip
+     - Single-clock command that clears a trip
    * - ``dac``
      - out
-     - registered DAC samples
+     - Registered DAC samples
    * - ``trip``
      - out
-     - single-clock event, the branch tripped
+     - Single-clock event, the branch tripped
    * - ``tripped``
      - out
-     - the branch is tripped
+     - The branch is tripped
    * - ``mean_power``, ``peak_power``
      - out
-     - results of the last window
+     - Results of the last window
 
 Verification
 ------------
@@ -721,25 +721,25 @@ while a table is active.
    * - Test
      - What it drives
    * - ``random_luts_and_lags``
-     - random LUTs in both banks, lags changed every 120 clocks, four input
+     - Random LUTs in both banks, lags changed every 120 clocks, four input
        levels, saturation
    * - ``rollback_to_bypass``
-     - first swap out of bypass, then a rollback, output compared with
+     - First swap out of bypass, then a rollback, output compared with
        ``x``
    * - ``restart_on_table``
      - ``rst_n`` and ``clear`` of the actuator and monitor alone while a
        table is active, with lags of 3
    * - ``host_map``
-     - read-back, sign extension, refused addresses, engine ownership and
+     - Read-back, sign extension, refused addresses, engine ownership and
        the engine port, a rollback without a copy
    * - ``swap_atomicity``
      - 16 swaps and rollbacks back to back, each output matched to exactly
        one bank
    * - ``write_after_swap_request``
-     - a shadow write in the clock after a swap request, then a rollback
+     - A shadow write in the clock after a swap request, then a rollback
        read back through the active window
    * - ``random_traffic``
-     - random host and engine accesses, refused ones included, against 40
+     - Random host and engine accesses, refused ones included, against 40
        random swaps and rollbacks, some requested together
    * - ``reset_during_swap``
      - ``rst_n`` at every clock of all four kinds of swap, an access in the
@@ -748,10 +748,10 @@ while a table is active.
      - ``clear`` at every clock of all four kinds of swap, an access in the
        first clock after
    * - ``write_forwarding``
-     - a host write and an engine write to one entry at consecutive edges, in
+     - A host write and an engine write to one entry at consecutive edges, in
        both orders, every replica compared after each pair
    * - ``read_forwarding``
-     - a host read and an engine write to one entry accepted at one edge
+     - A host read and an engine write to one entry accepted at one edge
    * - ``write_before_reset``
      - ``rst_n`` asserted between the edge that accepts a write and the
        next, with bank 1 and then bank 0 as the shadow, every replica
@@ -760,11 +760,11 @@ while a table is active.
      - ``engine_own`` rising while a host write and an engine write wait on
        a swap
    * - ``windows``
-     - window lengths 2 to 128 samples and the clamped ones
+     - Window lengths 2 to 128 samples and the clamped ones
    * - ``peak_trip_ramp``
-     - peak trips with ramp lengths 0, 1, 2, 37 and 200, and ``trip_clear``
+     - Peak trips with ramp lengths 0, 1, 2, 37 and 200, and ``trip_clear``
    * - ``mean_trip``
-     - mean trip on a rising level, a refused ``trip_clear`` and an accepted
+     - Mean trip on a rising level, a refused ``trip_clear`` and an accepted
        one
    * - ``retrip_with_clear``
      - ``trip_clear`` while every pair is over the peak limit, which is
@@ -773,15 +773,15 @@ while a table is active.
      - ``ramp_len`` raised from 64 to 1000 after the ramp ended, and changed
        to 4, 65535 and 0 during a ramp of 1000
    * - ``clear_while_over_limit``
-     - refused ``trip_clear`` during and after a ramp on the peak limit, and
+     - Refused ``trip_clear`` during and after a ramp on the peak limit, and
        at several points of the window on the mean limit
    * - ``clear_after_cause_gone``
-     - accepted ``trip_clear`` during and after a ramp, unity at once
+     - Accepted ``trip_clear`` during and after a ramp, unity at once
    * - ``clear_and_reset``
      - ``clear`` and ``rst_n`` during a ramp
    * - ``clear_around_trip``
-     - a one-clock ``clear`` at each clock from 2 before to 11 after a peak
+     - A one-clock ``clear`` at each clock from 2 before to 11 after a peak
        reaches the monitor
 
-Run them from the repository root with
-``PYTHONPATH=dv python3 -m pytest -q dv/tests/dpd``.
+Run them from the repository root with ``make test TEST_ARGS=dv/tests/dpd``
+or with ``PYTHONPATH=dv python3 -m pytest -q dv/tests/dpd``.
