@@ -75,9 +75,8 @@ clock it is zero. At most one peak falls on a clock, so the field is never
 shared. A stage's own charge on a peak is the ``E_c >> 2r`` that its budget
 gate admitted, and it is zero for a refused part, for a part that carries
 no pulse and for a dropped or empty peak. Every stage but the last sends
-``in.charge`` plus
-its own charge, saturated at 2\ :sup:`42` - 1, on ``out.charge`` with the
-same delay as ``x``. The last stage drives ``out.charge`` to zero. Stage 0
+``in.charge`` plus its own charge, saturated at 2\ :sup:`42` - 1, on
+``out.charge`` with the same delay as ``x``. The last stage drives ``out.charge`` to zero. Stage 0
 does not read ``in.charge``, and a later stage counts it in its budget gate
 (see `EVM budget gate`_).
 
@@ -139,16 +138,16 @@ where ``g`` is the carrier's group bit, ``w_c`` its CFR weight and
 before the record). The weight is read in clock ``P + 1``. With ``>>`` an
 arithmetic shift (floor), ``sat18`` a clamp to the signed 18-bit range and
 ``cos``, ``sin`` the outputs of ``sdf_sincos`` for ``theta_c``
-(see *Carrier combiner*, *Sine and cosine generator*)::
+(see *Carrier combiner*, section Sine and cosine generator)::
 
    v_i = sat18((alpha_g.i * w_c + 2**14) >> 15)
    v_q = sat18((alpha_g.q * w_c + 2**14) >> 15)
    gamma_c.i = sat18((v_i * cos + v_q * sin + 2**14) >> 15)
    gamma_c.q = sat18((v_q * cos - v_i * sin + 2**14) >> 15)
 
-``alpha`` has the scale of the composite samples. The weights of a group's
-enabled carriers should sum to one (32768), so the pulses of a group add up
-to ``alpha_g`` at the peak sample.
+``alpha`` has the scale of the composite samples. Set the weights of the
+enabled carriers of a group to sum to one (32768), so that the pulses of the
+group add up to ``alpha_g`` at the peak sample.
 
 Pulse allocator
 ---------------
@@ -157,7 +156,7 @@ The allocator keeps the busy state and owner group of the eight generators.
 The guaranteed shares are clamped to the generators, group 0 first:
 ``q_0 = min(G_0, 8)`` and ``q_1 = min(G_1, 8 - q_0)``, where ``G_g`` is
 ``stage_cfg.guaranteed[g]``. If the programmed shares sum past eight, group 1
-therefore loses the excess. A group's unused share is ``max(q_g - b_g, 0)``,
+loses the excess. A group's unused share is ``max(q_g - b_g, 0)``,
 where ``b_g`` counts the busy generators that group ``g`` owns.
 
 The part of carrier ``c`` *carries a pulse* when the carrier's ``enable``
@@ -168,24 +167,25 @@ component of the carrier's cancellation by at most one LSB. A peak is
 *empty* when none of its parts carries a pulse. The stage removes an
 empty peak in clock ``P + 7``, before it reaches the allocator. It takes no
 generator, is not dropped, asserts neither strobe and changes no state of
-the allocator or the budget gate. Without this, peaks whose excess rounds to
+the allocator or the budget gate. This keeps peaks whose excess rounds to
 one LSB or less (an excess of (2, 2) with a CFR weight of 0x2000, for
-example) could hold every generator of their group. A peak whose parts the
-budget gate refuses is not empty and still holds its generator.
+example) from holding every generator of their group. A peak whose parts
+the budget gate refuses is not empty and holds its generator.
 
 The part of a carrier belongs to the group of the carrier's group bit at
 the peak sample. If no part of the owner group ``o`` carries a pulse while a
 part of the other group does, the peak is handed to the other group in
 clock ``P + 7``. That group is then the peak's owner group for the
-allocator and for ``peak_drop``. Without this, a stream of peaks whose
-owner group's parts are one LSB would hold the owner group's generators
-for pulses of the other group only.
+allocator and for ``peak_drop``. This keeps a stream of peaks whose owner
+group's parts are one LSB from holding the owner group's generators for
+pulses of the other group only.
 
 In clock ``P + 11`` the owner group ``o`` of a peak that is not empty may
 take a generator if the number of free generators is larger than the unused
 share of the other group. It then takes the lowest-numbered free generator
-and owns it. Otherwise the peak is dropped and ``peak_drop[o]`` is asserted in clock
-``A``. A dropped peak stays in the signal for the next stage.
+and owns it. Otherwise the peak is dropped and ``peak_drop[o]`` is
+asserted in clock ``A``. A dropped peak stays in the signal for the next
+stage.
 
 A generator granted in clock ``A`` for a peak in slot ``s`` is busy in clocks
 ``A`` to ``A + 30 + s`` and can be granted again from clock ``A + 32 + s``.
@@ -214,8 +214,9 @@ which can be a fraction of the one above. A refused part and a part that
 carries no pulse have ``gamma_c = 0``.
 
 The pulse table is read in every count, so a table write takes effect on
-pulses in flight from the next count on. Write the table while the stage is
-idle (threshold at its largest) if that matters.
+pulses in flight from the next count on. To avoid a pulse built from two
+tables, write the table while the peak detector is off (see *CFR peak
+detection*, section Settings).
 
 Cancellation signal
 -------------------
@@ -269,8 +270,8 @@ In clocks without a sample to feed, ``e_c`` and ``m_c`` are zero and both
 still leak. ``H_c`` is the hold level defined below.
 
 ``e_c(u)`` is ``in.main.energy[c]`` of clock ``u``, which holds a quarter
-of the energy of the carrier's two samples (see *Carrier combiner*, *Sums
-and output*). The allowance below makes up for that factor. ``m_c(u)`` is the
+of the energy of the carrier's two samples (see *Carrier combiner*,
+section Sums and output). The allowance below makes up for that factor. ``m_c(u)`` is the
 energy of the cancellation ``t_c`` over both samples of clock ``u``,
 ``sum(t.i**2 + t.q**2)``. In stage 0, ``t_c = c_c``. In a later stage,
 ``t_c = in.cancel[c] + c_c`` without saturation, the total that the carrier
@@ -292,12 +293,13 @@ The product is formed exactly in 50 bits, and ``M_c`` always fits 48 bits
 because it is at most ``P_c``. After a drop in power ``M_c`` falls with the
 fast meter's time constant, and after a rise it follows ``P_c``.
 
-A fourth register ``F_c`` holds the predicted energy still in flight. A
-part admitted in clock ``A`` with predicted energy ``E`` is part of ``F_c``
-in clocks ``A + 1`` to ``A + 42``. By then its last sample has been
-measured into ``B_c``::
+A fourth register ``F_c`` holds the predicted energy still in flight. The
+predicted energy of the part of carrier ``c`` is::
 
    E_c = ((gamma_c.i**2 + gamma_c.q**2) * eps_c) >> 10
+
+A part admitted in clock ``A`` is part of ``F_c`` in clocks ``A + 1`` to
+``A + 42``, by which time its last sample has been measured into ``B_c``.
 
 In a later stage ``F_c`` also holds the charges of the earlier stages. The
 ``in.charge[c]`` of the input clock ``u`` is part of ``F_c`` in clocks ``u +
@@ -325,10 +327,10 @@ so the bucket in clock ``t + 1`` is at least ``H_c`` of clock ``t``, which
 comes from ``Z_c`` of clock ``t - 1``. The allowance holds about
 2\ :sup:`lambda` clocks of the carrier's budget, so a carrier can keep at
 most an eighth of its allowance unspent, and never more than about 256
-clocks of its budget. The registers before ``Z_c`` in its
-pipeline are not reset, so ``Z_c`` is held at zero in the three clocks that
-follow a clock with ``clear`` asserted or ``rst_n`` low. ``H_c`` is zero in
-a clock that follows a clock with ``clear`` asserted or ``rst_n`` low.
+clocks of its budget. The registers before ``Z_c`` in its pipeline are not
+reset, so ``Z_c`` is held at zero in the three clocks that follow a clock
+with ``clear`` asserted or ``rst_n`` low. ``H_c`` is zero in a clock that
+follows a clock with ``clear`` asserted or ``rst_n`` low.
 
 In clock ``A`` the gate tries the part of carrier ``c`` of a granted peak at
 the full size and at a half, a quarter and an eighth of it. For the shift
@@ -347,16 +349,16 @@ and ``E_c >> 2r`` enters ``F_c``. Rounding toward zero keeps the charge at
 or above the predicted energy of the coefficient that goes in, because
 ``|gamma_c|**2`` falls by at least ``4**r``. For example, ``gamma_c = (-9,
 -3)`` with ``eps_c = 7680`` has ``E_c = 675``. At ``r = 2`` the generator
-gets ``(-2, 0)`` and ``F_c`` is charged 42, where ``(-2, 0)`` alone predicts 30.
-With a floor shift the generator would get ``(-3, -1)``, which predicts 75.
+gets ``(-2, 0)`` and ``F_c`` is charged 42, where ``(-2, 0)`` alone
+predicts 30. A floor shift would give ``(-3, -1)``, which predicts 75 and
+would exceed the charge.
 
 If no shift passes, ``gamma_c`` is set to zero. ``budget_refusal[c]`` is
 asserted in clock ``A + 1`` whenever less than the full part goes in, so it
 counts the fractions as well as the parts set to zero. Whether a part
 carries a pulse (see `Pulse allocator`_) is tested first. A part that
 carries no pulse is neither admitted nor refused, and it adds nothing to
-``F_c`` or to the charge. A dropped peak does not reach the gate. A peak
-whose parts are all refused still holds its generator.
+``F_c`` or to the charge. A dropped peak does not reach the gate.
 
 The fractions matter for the largest peaks. A carrier that runs near its
 allowance has little room left when a large peak arrives, and a part that
@@ -384,11 +386,11 @@ clocks of the old budget.
 Stage 0 checks its own cancellation against its share ``f =
 stage_cfg.budget_share``. Every later stage measures the total cancellation
 of the carrier, its own and that of the stages before it, and checks it
-against the full budget (``budget_share`` is ignored). The reason
-is that two stages can cancel the same peak. With the first threshold above
-the second, the second stage finds what is left of a peak at the same
-position and cancels it with a pulse of the same phase and shape, so the two
-pulses add in amplitude. If each stage checked only its own pulses against
+against the full budget (``budget_share`` is ignored), because two stages
+can cancel the same peak. With the first threshold above the second, the
+second stage finds what is left of a peak at the same position and cancels
+it with a pulse of the same phase and shape, so the two pulses add in
+amplitude. If each stage checked only its own pulses against
 its own share, two pulses charged at 0.2\ :sup:`2` each would put 0.4\
 :sup:`2` into the carrier and its EVM would pass the budget unnoticed.
 Measuring the sum charges that coherent addition.
@@ -399,54 +401,54 @@ stage's bucket in clocks ``u + PEAK_LATENCY + 21`` to ``u + PEAK_LATENCY +
 carried charge covers the pulse from the earliest such decision until its
 last sample has been measured, so a later stage spends only what the
 earlier stages have left of its allowance. The cross term of the two
-pulses is not predicted.
-It is charged when the pulses reach the bucket, and the limits below
-include it.
+pulses is not predicted. It is charged when the pulses reach the bucket,
+and the limits below include it.
 
 Limits after a power drop
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The requirement is that every carrier's EVM stays within its budget plus
-0.3 percentage points over every 0.5 ms slot (184,320 clocks), which at a
-2.5% budget is 1.12 times the budget. The worst case is a carrier that was
+Every carrier's EVM must stay within its budget plus 0.3 percentage points
+over every 0.5 ms slot (184,320 clocks). For a budget of ``b`` percent this
+is a multiple of at most ``1 + 0.3 / b`` of the budget, which is 1.12 at
+2.5%, 1.06 at 5% and 1.03 at 10%. The worst case is a carrier that was
 quiet until its power drops and then spends every admitted unit at once.
 The figures below come from a clock-by-clock run of that case
-(``dv/nr/cfr_study.py credit``) and are multiples of ``beta_c``.
+(``make cfr-study CFR_STUDY_PART=credit``) and are multiples of
+``beta_c``.
 
 For one stage and a drop by a power ratio ``D``, the cancellation energy
 over a window of ``W`` clocks that starts at the drop is at most about what
-the carrier saved, plus the new allowance's steady rate once the bucket has
-leaked below it. With ``S = min(2**lambda / 8, 256)`` clocks of saved
-budget, the EVM over the window is then at most about
+the carrier saved, plus the steady rate of the new allowance once the
+bucket has leaked below it. With ``S = min(2**lambda / 8, 256)`` clocks of
+saved budget, the EVM over the window is then at most about
 
 ``beta_c * sqrt(f) * sqrt((D * S + max(0, W - 2**lambda * ln D)) / W)``
 
 as long as ``2**(lambda - lambda_f) * (1 - 1 / D)`` is at least one, which
 with ``lambda`` of 2 or more covers every drop of more than 1.25 dB. The
 saved budget is bounded in clocks because a burst of ``D * S`` clocks of
-the new budget must fit into one slot. With an eighth of the allowance at
-``lambda = 14`` (2,048 clocks), one stage alone reaches 1.31 times the
-budget after a 20 dB drop.
+the new budget must fit into one slot.
 
 With both stages, stage 1 decides with stage 0's charge on the same peak
-wherever within stage 0's pulse the stage 1 peak lies. Their saved
-allowances on one peak are then bounded by stage 1's, but the two pulses on
-that peak add in amplitude, which the charges do not predict. A stage 1 peak
-more than 16 clocks before stage 0's peak is decided before the charge
-counts, and a stage 1 peak more than 76 clocks before it is decided even
-before stage 0 decides. Both stages can then spend their saved allowance,
-``(1 + f) * S`` clocks of saved budget together, but on two peaks whose
-pulses add in power. The clock-by-clock run covers both cases, stage 1 with
-the charge and with pulses that add in amplitude, and stage 1 without the
-charge and with pulses that add in power. The next table gives the worse
-of the two in each entry, and the case without the charge is the worse only
-at ``lambda = 16`` after drops of 3 and 6 dB, by 0.001. A stage 1 peak 17 to 32 clocks before stage
-0's peak has a pulse that overlaps stage 0's in part, and the run leaves
-out that partial cross term. The next table gives the worst EVM over the
-slot that starts at the drop, over both cases and over stage 0 shares of
-0.25, 0.5, 0.8 and 1, with the same ``lambda`` in both stages. A slot that
-starts
-earlier holds less cancellation and more carrier energy.
+wherever the stage 1 peak lies within stage 0's pulse. Their saved
+allowances on one peak are then bounded by stage 1's, but the two pulses
+on that peak add in amplitude, which the charges do not predict. A stage 1
+peak more than 16 clocks before stage 0's peak is decided before the charge
+counts, and one more than 76 clocks before it is decided even before stage
+0 decides. Both stages can then spend their saved allowance, ``(1 + f) *
+S`` clocks of saved budget together, on two peaks whose pulses add in
+power.
+
+The run covers both cases, stage 1 with the charge and pulses that add in
+amplitude, and stage 1 without the charge and pulses that add in power. It
+leaves out the partial cross term of a stage 1 peak 17 to 32 clocks before
+stage 0's peak, whose pulse overlaps stage 0's in part. The next table
+gives the worse of the two cases in each entry, as the worst EVM over the
+slot that starts at the drop, over stage 0 shares of 0.25, 0.5, 0.8 and 1
+and with the same ``lambda`` in both stages. The case without the charge
+is the worse only at ``lambda = 16`` after drops of 3 and 6 dB, by 0.001.
+A slot that starts earlier holds less cancellation and more carrier
+energy.
 
 .. list-table:: Both stages, worst EVM over a 0.5 ms slot after a drop
    :header-rows: 1
@@ -516,75 +518,57 @@ earlier holds less cancellation and more carrier energy.
      - 0.392
      - 0.554
 
-The entries are multiples of the budget. For a budget of ``b`` percent the
-requirement is a multiple of at most ``1 + 0.3 / b``, which is 1.12 at
-2.5%, 1.06 at 5% and 1.03 at 10%. At a 2.5% budget the requirement holds
-in this worst case over every 0.5 ms slot for drops up to 20 dB at every
-``lambda`` of the table except 11, where it holds up to 17 dB. After a 20
-dB drop it holds for budgets up to 4.1% at ``lambda = 10`` (1.072), up to
-3.0% at 12 (1.098) and for every budget at 14 (0.947). It is shown by test
-only at a 2.5% budget with a stage 0 share of 0.5, at ``lambda`` of 10 and
-14 with both stages on the same peak samples and at 12 with every stage 1
-peak in the clock before stage 0's. At 11 and 13 the table leaves less
-margin than the dense stream below needs. The hardware does not limit
-``lambda``, so use 14. Over a window of one time
-constant (2\ :sup:`lambda` clocks) the two stages can still reach 2.15
-times the budget after a 10 dB drop at ``lambda = 8`` and 0.59 times at 14,
-so the guarantee is given per slot only.
+At a 2.5% budget the requirement holds in this worst case over every 0.5 ms
+slot for drops up to 20 dB at every ``lambda`` of the table except 11,
+where it holds up to 17 dB. After a 20 dB drop it holds for budgets up to
+4.1% at ``lambda = 10`` (1.072), up to 3.0% at 12 (1.098) and for every
+budget at 14 (0.947). Over a window of one time constant (2\ :sup:`lambda`
+clocks) the two stages can still reach 2.15 times the budget after a 10 dB
+drop at ``lambda = 8`` and 0.59 times at 14, so the limit is given per
+slot only.
 
 The table assumes that every admitted unit costs what the gate predicts.
 Overlapping pulses of neighbouring peaks in one stage can add in amplitude
 too, and the bucket measures that only up to 42 clocks later, so a dense
 stream of peaks right after a drop spends more than the table shows. The
-tests ``slot_after_drop_leak10`` and ``slot_after_drop_leak14`` measure
-that case (see `Verification`_). The bound of 256 clocks leaves room for
-it at ``lambda = 14``, where a bound of 512 clocks would hold the table's
-worst case (1.08 after a 20 dB drop) but not such a stream.
+bound of 256 clocks leaves room for such a stream at ``lambda = 14``. At 11
+and 13 the table leaves less margin than the stream needs. The requirement
+is shown by test only at a 2.5% budget with a stage 0 share of 0.5, at
+``lambda`` of 10 and 14 with both stages on the same peak samples, and at
+12 with every stage 1 peak in the clock before stage 0's (see
+`Verification`_). The hardware does not limit ``lambda``, and you should
+set it to 14.
 
-The shift of two for the fast meter was chosen in the float study on plan
-``mixed`` with every budget at 2.5% (``dv/nr/cfr_study.py`` parts
-``gate``, ``gatetune``, ``leak10``, ``leak10extra`` and ``hold``). The
-PAPR within the budgets is the lowest PAPR at thresholds of 7.5 to 8.4 dB
-whose worst EVM is at most 2.8%. The float study does not model the
-carried charge, which lowers stage 1's room further, so the rows below
-understate the PAPR of this design.
+PAPR within the budgets
+~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table:: PAPR on plan ``mixed`` (float, 40 symbols)
+The float model of the two stages gives the PAPR of the next table on plan
+``mixed`` (40 symbols) with every budget at 2.5%. The PAPR within the
+budgets is the lowest PAPR at thresholds of 7.5 to 8.4 dB whose worst EVM
+is at most 2.8%. The float model leaves out the carried charge, which
+lowers the room of stage 1 further, so the figures understate the PAPR of
+the hardware. They are one more reason to use ``lambda = 14``, as the NR
+tests do.
+
+.. list-table:: PAPR on plan ``mixed`` in the float model
    :header-rows: 1
-   :widths: 28 12 30 30
+   :widths: 10 16 22 30 22
 
-   * - Saved budget
-     - ``lambda``
+   * - ``lambda``
+     - Saved budget
      - PAPR within the budgets
      - At thresholds of 7.5 dB, PAPR and EVMs
-   * - 256 clocks
-     - 14
+     - Make target
+   * - 14
+     - 256 clocks
      - 8.60 dB (thresholds 8.4 dB)
      - 8.89 dB, 2.12, 1.81, 2.04, 2.09%
-   * - 512 clocks
-     - 14
-     - 8.42 dB (thresholds 8.4 dB)
-     - 8.80 dB, 2.31, 1.97, 2.22, 2.28%
-   * - An eighth, 2,048 clocks
-     - 14
-     - 8.08 dB (thresholds 8.0 dB)
-     - 8.71 dB, 2.43, 2.06, 2.36, 2.42%
-   * - An eighth, 128 clocks
-     - 10
+     - ``make cfr-study CFR_STUDY_PART=hold``
+   * - 10
+     - 128 clocks (an eighth of the allowance)
      - 8.80 dB (thresholds 8.4 dB)
      - 9.01 dB, 1.87, 1.59, 1.79, 1.85%
-   * - A half, 512 clocks
-     - 10
-     - 8.42 dB (thresholds 8.4 dB)
-     - 8.82 dB, 2.27, 1.93, 2.18, 2.23%
-
-The bound on the saved budget costs PAPR, because a carrier can admit a
-pulse larger than its saved budget only as a fraction. At ``lambda = 14``
-the bound of 256 clocks raises the PAPR within the budgets by 0.52 dB
-against an eighth of the allowance (2,048 clocks). At ``lambda = 10`` (the
-reset value of ``LEAK_SHIFT``) the eighth is 128 clocks, which gives
-8.80 dB, 0.38 dB above a half of the allowance at the same ``lambda``. Use
-``lambda = 14``, as the NR tests do.
+     - ``make cfr-study``, parts ``leak10`` and ``leak10extra``
 
 Settings
 --------
@@ -647,20 +631,21 @@ Reset and soft reset
 
 ``rst_n`` resets the allocator, the generators, the buckets, the meters
 (``P_c``, ``Q_c``, ``M_c``), the allowance and hold registers (see `EVM
-budget gate`_ for the three clocks after reset) and the in-flight energies. The delay lines are not reset. The stage therefore
-drives ``out`` to zero until a sample taken after reset reaches it, ``L``
-clocks after reset is released, and ignores peak records, bucket inputs
-and carried charges that refer to samples from before the release.
+budget gate`_ for the three clocks after reset) and the in-flight energies.
+The delay lines are not reset. The stage therefore drives ``out`` to zero
+until a sample taken after reset reaches it, ``L`` clocks after reset is
+released, and ignores peak records, bucket inputs and carried charges that
+refer to samples from before the release.
 
 While ``clear`` is asserted the stage takes zeros instead of ``in``,
 ignores peak records, and holds the allocator, the generators, the buckets,
 the meters, the hold levels, the in-flight energies and the peak pipeline
-at their reset state. ``out``
-is zero from the clock after ``clear`` is first asserted until the first
-sample taken after its release, ``L`` clocks after the release. Peak
-records that refer to samples taken during ``clear`` are ignored, and such
-samples feed zero into the buckets and meters, which keep leaking. A peak record is
-lost if ``clear`` is asserted in any clock from ``P`` to ``A``. The carried
+at their reset state. ``out`` is zero from the clock after ``clear`` is
+first asserted until the first sample taken after its release, ``L`` clocks
+after the release. Peak records that refer to samples taken during
+``clear`` are ignored, and such samples feed zero into the buckets and
+meters, which keep leaking. A peak record is lost if ``clear`` is asserted
+in any clock from ``P`` to ``A``. The carried
 charge of input clock ``u`` is part of ``F_c`` in a clock ``t`` of its
 window only if ``clear`` was low in every clock from ``u`` to ``t - 1``, so
 ``F_c`` never gives back a charge that it did not take. ``out.charge`` is
@@ -673,8 +658,9 @@ The testbench in ``dv/tests/cfr`` compares both stages bit for bit against
 a Python model written from this document, on every output field and every
 event strobe. Most tests drive the peak records directly into the stages
 through a test version of the peak detector, so that every peak position,
-slot, group and excess is chosen by the test. ``detector_frames`` runs the
-real peak detector and feeds its records to the model.
+slot, group and excess is chosen by the test. ``detector_frames`` and
+``refused_group_split`` run the real peak detector and feed its records to
+the model. Run the tests with ``make test TEST_ARGS=dv/tests/cfr``.
 
 The EVM of a carrier in these tests is ``sqrt(sum |t_c|**2 / sum |s_c|**2)``
 over the clocks of the window, where ``t_c`` is the carrier's baseband
@@ -717,18 +703,17 @@ excess above that level.
    * - ``budget_step``
      - A carrier's power steps down 10 dB and another carrier is disabled
        in mid-frame, with dense overlapping pulses, ``lambda = 10`` and
-       stage 0 at the full budget. Every carrier's EVM stays within its budget plus 0.3 points
-       before and after each change, the disabled carrier receives no
-       cancellation, and some parts go in as fractions.
+       stage 0 at the full budget. Every carrier's EVM stays within its
+       budget plus 0.3 points before and after each change, the disabled
+       carrier receives no cancellation, and some parts go in as
+       fractions.
    * - ``small_fractions``
      - Excesses of a few LSB against a budget of ``0x0030``, so that most
        parts go in as fractions. Among them are coefficients with parts of
        -1, -3 and -9, which check the rounding toward zero.
    * - ``two_stage_overlap``
      - Both stages cancel the same peaks with the same pulses. The EVM of
-       the summed cancellation stays within the budget plus 0.3 points,
-       where checks of each stage's own pulses against its share would
-       exceed the budget.
+       the summed cancellation stays within the budget plus 0.3 points.
    * - ``clear_midstream``
      - Soft reset with pulses in flight and with peak records that refer
        to samples before it, then a restart. The output is zero over the
@@ -757,6 +742,11 @@ excess above that level.
        ``lambda = 10`` and at ``lambda = 14``. Every carrier's EVM over the
        0.5 ms slot that starts at the drop stays within its budget plus 0.3
        points.
+   * - ``slot_after_drop_earlier_leak12``
+     - The slot case at ``lambda = 12``, with every stage 1 peak on the
+       last sample of the clock before stage 0's peak, so that the stage 1
+       peak of a stage 0 peak in slot 0 lies one sample earlier across a
+       clock boundary.
    * - ``charge_alignments``
      - Pairs of peaks at ``lambda = 8`` with steady carrier energies, one
        in stage 0 and one in stage 1 at -76, -17, -16, -1, 0 and +15 clocks
@@ -764,8 +754,34 @@ excess above that level.
        stage 0's share of 0.75 whole. Stage 0 admits it whole every time,
        and stage 1 refuses the full part exactly when its peak lies under
        stage 0's pulse (-16 to +15).
-   * - ``slot_after_drop_earlier_leak12``
-     - The case above at ``lambda = 12``, with every stage 1 peak on the
-       last sample of the clock before stage 0's peak, so that the stage 1
-       peak of a stage 0 peak in slot 0 lies one sample earlier across a
-       clock boundary.
+   * - ``credit_after_drop``
+     - A carrier that was quiet at full power drops 10 dB at
+       ``lambda = 10``, and peaks at 1.5 times the rms follow in stage 0.
+       The carrier receives no cancellation before the drop, the gate
+       refuses some of its parts, and every carrier's EVM over the
+       11 * 2\ :sup:`lambda` clocks after the drop stays within its budget
+       plus 0.3 points.
+   * - ``credit_after_drop_two_stages``
+     - The case of ``credit_after_drop`` with stage 0 at a share of one
+       half and stage 1 cancelling the same peaks.
+   * - ``refused_group_split``
+     - Coherent peaks on noise through both stages with the real peak
+       detector, group 0 at a budget of ``0x0020`` and group 1 at
+       ``0xFFFF``. Group 0 is refused on every peak and receives no
+       cancellation, group 1 is never refused, and the cancellation of
+       group 1 stays within its own share of each peak.
+   * - ``leak_extremes``
+     - ``lambda`` of 0, 1, 2 and 31 with a power rise and a drop under
+       dense peaks, bit-true against the model.
+   * - ``power_steps``
+     - A rise of 10 dB and drops of 3, 13 and 20 dB on quiet carriers at
+       ``lambda = 8``, then dense peaks, bit-true against the model.
+   * - ``meter_saturation``
+     - Full-scale energy for 2\ :sup:`16` clocks at ``lambda = 31``, which
+       saturates both meters, then peaks, bit-true against the model.
+
+The model itself is checked without the RTL in ``test_cfr_model.py`` on
+the worked examples of this document (the group split of *CFR peak
+detection* and the charge of ``(-9, -3)``), on the parts of the split
+against the excess, on the meters and the hold after a 10 dB drop, on the
+allowance after a clear and on the cases of ``test_cfr_gate.py``.
