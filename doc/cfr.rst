@@ -88,8 +88,8 @@ the stage latency
 
 ``L = STAGE_LATENCY = PEAK_LATENCY + 38``
 
-clocks (``sdf_cfr_stage_pkg::STAGE_LATENCY``, 76 clocks with the present peak
-detector). ``L`` does not depend on any setting. It is the latency from a
+clocks (``sdf_cfr_stage_pkg::STAGE_LATENCY``, 76 clocks). ``L`` does not
+depend on any setting. It is the latency from a
 peak's sample at the stage input to the first sample of its pulse at the
 subtractor, plus half of the pulse span, so the centre of every pulse lands
 on the sample of its peak.
@@ -99,9 +99,10 @@ segments of this delay, up to the peak record and from there to the
 upconversion, are held in ``sdf_ram_1r1w`` register files, and the short
 segments near the subtractor in flip-flops.
 
-Sample ``n`` of the stage input is slot ``n mod 2`` of clock ``floor(n /
-2)``. A peak record that leaves the peak detector in clock ``P`` with slot
-``s`` refers to the peak sample ``n_k = 2 * (P - PEAK_LATENCY) + s``. Its
+Samples and slots are numbered as in *CFR peak detection*, section Ports,
+counting clocks at the stage input. A peak record that leaves the peak
+detector in clock ``P`` with slot ``s`` refers to the peak sample
+``n_k = 2 * (P - PEAK_LATENCY) + s``. Its
 clocks in the stage are named as follows.
 
 .. list-table:: Clocks of one peak

@@ -351,10 +351,9 @@ phases and energies stay exactly as they would be without the excess.
 carriers return to ``out`` at ``t + 4``. A trip in the same clock wins over
 the clear. If the group is still too loud, the next window trips it again.
 
-The group limit must act before the branch power monitor (*DPD and PA
-protection*, section Power monitor and PA protection) sees the excess. That
-monitor trips as soon as the energy of its current window exceeds
-``mean_limit * 2^Wb``. A group that jumps above its limit is removed from
+The group limit must act before the branch power monitor sees the excess.
+The monitor trips as soon as the energy of its current window exceeds
+``mean_limit * 2^Wb`` (see *DPD and PA protection*, section Trip). A group that jumps above its limit is removed from
 ``out`` at most ``2^(Wg+1) + 16`` samples after the jump, because the first
 window that lies entirely after the jump exceeds the limit and trips it.
 The monitor is therefore safe if::
