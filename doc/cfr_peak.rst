@@ -236,8 +236,8 @@ For example, take ``r[n] = (1000, 0)`` split equally between the groups
 cancelled 150 of its part, so stage 1 sees ``x[n] = (850, 0)``, ``K = (150,
 0)`` and ``K0 = (0, 0)``. With an excess of ``alpha = (120, 0)``, ``a0 =
 135`` is clipped to 120. Group 0 gets ``alpha_0 = (120, 0)`` and owns the
-peak, and group 1 gets nothing. Group 1 is therefore never charged for the
-residual that group 0's budget left in stage 0.
+peak, and group 1 gets nothing. Group 1 is not charged for the residual
+that the refusal of group 0 left in stage 0.
 
 ``K`` and ``a0`` use the widths below, so nothing overflows.
 
