@@ -41,10 +41,10 @@ Ports
      - The branch's pulse table from ``sdf_pulse_table``.
    * - ``in``
      - in
-     - ``cfr_bus_t``: the composite and its side information (``main``),
-       the raw composite (``raw``), the cancellation of the stages before
-       this one (``cancel``) and the energy they charged on each peak
-       (``charge``).
+     - ``cfr_bus_t`` with the composite and its side information
+       (``main``), the raw composite (``raw``), the cancellation of the
+       stages before this one (``cancel``) and the energy they charged on
+       each peak (``charge``).
    * - ``out``
      - out
      - ``cfr_bus_t`` after this stage.
@@ -76,9 +76,9 @@ shared. A stage's own charge on a peak is the ``E_c >> 2r`` that its budget
 gate admitted, and it is zero for a refused part, for a part that carries
 no pulse and for a dropped or empty peak. Every stage but the last sends
 ``in.charge`` plus its own charge, saturated at 2\ :sup:`42` - 1, on
-``out.charge`` with the same delay as ``x``. The last stage drives ``out.charge`` to zero. Stage 0
-does not read ``in.charge``, and a later stage counts it in its budget gate
-(see `EVM budget gate`_).
+``out.charge`` with the same delay as ``x``. The last stage drives
+``out.charge`` to zero. Stage 0 does not read ``in.charge``, and a later
+stage counts it in its budget gate (see `EVM budget gate`_).
 
 Latency
 -------
