@@ -477,6 +477,71 @@ async def longest_capture(dut):
     dut._log.info("8,192-sample capture read back")
 
 
+@cocotb.test()
+async def release_steps(dut):
+    harness = Harness(dut, 16)
+    await harness.reset()
+    rng = harness.rng
+
+    async def settle(expected, label):
+        # Hold the clock two more cycles, because the cover point counts a step one clock after it
+        await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        assert harness.states() == expected, f"{label}: states {[STATE_NAMES[s] for s in harness.states()]}"
+
+    async def cancel_idle():
+        dut.start.value = pack([(1, 0), (2, 0), (1, 1), (2, 0), (1, 0), (13, 512)])
+        await FallingEdge(dut.clk)
+        dut.start.value = 0
+
+    # Retire a full buffer 0 with hold read in the clock of the retire
+    first = Stimulus(rng, 512)
+    await capture_checked(harness, first, 0, 1, OUTCOME_OK)
+    assert harness.states() == [FULL, FREE]
+    harness.configure(Settings(hold=1))
+    await harness.strobe(retire=1, buffer=0)
+    harness.configure(Settings(hold=0))
+    await settle([HELD, FREE], "full buffer 0 retired with hold")
+    await harness.check_by_host(0, first, 1, 16)
+    dut._log.info("full buffer 0 held by the retire and read back over the host port")
+
+    # Consume buffer 1 and retire it without hold
+    second = Stimulus(rng, 1024)
+    await capture_checked(harness, second, 1, 2, OUTCOME_OK)
+    await harness.strobe(consume=1, buffer=1)
+    assert harness.states() == [HELD, CONSUMING]
+    requests = read_pattern(rng, 1024, 256)
+    harness.check_words(await harness.read(1, requests), requests, second, 2)
+    await cancel_idle()
+    assert harness.states() == [HELD, CONSUMING], "a cancel with no capture running moved a buffer"
+    await harness.strobe(retire=1, buffer=1)
+    await settle([HELD, FREE], "consuming buffer 1 retired without hold")
+    error, data = await harness.host_read(1, REFERENCE, 0)
+    assert error and data == 0, "host read of the freed buffer 1 not refused"
+    dut._log.info("consuming buffer 1 freed by the retire, host read refused")
+
+    # Consume buffer 1 again and retire it with hold
+    third = Stimulus(rng, 512)
+    await capture_checked(harness, third, 1, 3, OUTCOME_OK)
+    await harness.strobe(consume=1, buffer=1)
+    requests = read_pattern(rng, 512, 128)
+    harness.check_words(await harness.read(1, requests), requests, third, 3)
+    harness.configure(Settings(hold=1))
+    await harness.strobe(retire=1, buffer=1)
+    await settle([HELD, HELD], "consuming buffer 1 retired with hold")
+    await cancel_idle()
+    assert harness.states() == [HELD, HELD], "a cancel moved a held buffer"
+    await harness.check_by_host(1, third, 3, 16)
+    await harness.check_by_host(0, first, 1, 4)
+    dut._log.info("consuming buffer 1 held by the retire, both held buffers read back")
+
+    # Free both held buffers, hold still set
+    await harness.strobe(retire=1, buffer=0)
+    await harness.strobe(retire=1, buffer=1)
+    await settle([FREE, FREE], "held buffers freed")
+    dut._log.info("held buffers freed with hold set")
+
+
 def test_capture():
     from common.sim import run
     here = Path(__file__).resolve().parent
