@@ -4,8 +4,9 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from corner_tests import adapting
-from engine_top import CANCELLED, OK, SLOT_FULL, SWAP_CLOCKS, TRIPPED, now_clock, outcome_text
+from corner_tests import CARRIERS, check_unchanged, snapshot
+from engine_top import (BRANCHES, CANCELLED, SETTLE, SLOT_FULL, SWAP_CLOCKS, TIMEOUT, TRIPPED, TopRun, now_clock,
+                        outcome_text)
 from tb.bench import CLOCK_PS
 from tests.top_corner.corner_util import branch_address, value
 
@@ -26,6 +27,16 @@ SWEEP_START = 24
 # LUT entries read back from every term
 LUT_ENTRIES = (0, 21, 42, 63)
 TERMS = 12
+
+
+async def adapting_branch_zero(dut, settle=SETTLE, first=True):
+    """Reset, carriers on branches 0 and 1, and the engine programmed with identity coefficients on branch 0."""
+    run = TopRun(dut)
+    await run.start(first=first, carriers=CARRIERS, carrier_branches=(0, 1))
+    await run.program(SLOT_FULL, settle=settle, valid=(0,))
+    for branch in range(BRANCHES):
+        await run.engine.write(branch_address(branch, "SDF_BR_EVT_FLAG"), 0xFFFFFFFF)
+    return run
 
 
 class Schedule:
@@ -146,7 +157,7 @@ async def swaps_across_slot(dut):
     a swap of branch 0 is refused while the engine owns it, and the slot ends as without them."""
     records = []
     for sweep in (False, True):
-        run = await adapting(dut, [], SLOT_FULL, settle=SETTLE_SWEEP, first=not sweep)
+        run = await adapting_branch_zero(dut, settle=SETTLE_SWEEP, first=not sweep)
         await run.engine.control(0, True)
         first = await run.next_strobe(0)
         last = first - 8 + SLOT_FULL
@@ -185,3 +196,108 @@ async def swaps_across_slot(dut):
     for branch in range(2):
         same_dac(reference["dac"][branch], swept["dac"][branch], branch, "sweep")
     dut._log.info("branch 0 outcomes, readback, coefficients, table and DAC output as in the reference run")
+
+
+# Soft resets, with the strobe s of each slot: ready at E - 600 of a full slot, alignment
+# at s + 2,516 of a 3,072-clock slot, held into the wait for the bank of a 256-clock slot
+READY_BEFORE_END = 600
+ALIGN_AFTER_STROBE = 2516
+SHORT_SLOTS = (3072, 256, 2048)
+HOLD_AFTER_BOUNDARY = 20
+
+
+async def soft_reset(run, level):
+    await run.engine.write(branch_address(0, "SDF_BR_CTRL"), int(level), label="BR_CTRL of branch 0")
+
+
+async def readback(run, branch):
+    engine = run.engine
+    return {name: await engine.get_branch(branch, name)
+            for name in ("ENG_BR_DELAY", "ENG_BR_X_ENERGY_LO", "ENG_BR_NERR")}
+
+
+async def soft_reset_run(dut, resets, first):
+    """Slots of branch 0 with soft resets in the ready step, in alignment and before a slot's start.
+
+    Without resets the run makes the same accesses, so it is the reference for the other branches.
+    Returns the DAC output of branches 1 to 3 and, with resets, the outcomes and readback of each slot.
+    """
+    run = await adapting_branch_zero(dut, first=first)
+    engine = run.engine
+    before = await snapshot(run, 0, 8)
+    await engine.control(0, True)
+    results = []
+
+    # Slot 1, reset in its ready step
+    strobe = await run.next_strobe(0)
+    end = strobe - 8 + SLOT_FULL
+    await engine.set("ENG_SLOT_LEN", SHORT_SLOTS[0])
+    await run.wait_until(end - READY_BEFORE_END)
+    if resets:
+        await soft_reset(run, 1)
+        run.log.info(f"soft reset of branch 0 in clock {now_clock()}, slot 1 strobed in {strobe}, ends in {end}")
+        await ClockCycles(dut.clk, 200)
+        await soft_reset(run, 0)
+        results.append(("ready", await engine.outcome(0), await readback(run, 0),
+                        await snapshot(run, 0, 8)))
+
+    # Slot 2, reset in its alignment and held into slot 3
+    strobe = await run.next_strobe(0, timeout=2 * SLOT_FULL)
+    end = strobe - 8 + SHORT_SLOTS[0]
+    await engine.set("ENG_SLOT_LEN", SHORT_SLOTS[1])
+    await run.wait_until(strobe + ALIGN_AFTER_STROBE)
+    if resets:
+        await soft_reset(run, 1)
+        run.log.info(f"soft reset of branch 0 in clock {now_clock()}, slot 2 strobed in {strobe}, ends in {end}")
+        await ClockCycles(dut.clk, 200)
+        results.append(("alignment", await engine.outcome(0), await readback(run, 0), None))
+    await run.wait_until(end + HOLD_AFTER_BOUNDARY)
+    if resets:
+        await soft_reset(run, 0)
+    await engine.set("ENG_SLOT_LEN", SHORT_SLOTS[2])
+    await run.wait_until(end + SHORT_SLOTS[1] // 2)
+    if resets:
+        results.append(("slot start", await engine.outcome(0), await readback(run, 0), None))
+
+    # Slot 4 runs as a short slot, and slot 5 is cancelled after its record is read
+    third = (end + 1, end + SHORT_SLOTS[1])
+    fourth = await run.next_strobe(0, timeout=2 * SHORT_SLOTS[2])
+    await run.wait_until(fourth - 8 + SHORT_SLOTS[2] + 64)
+    results.append(("short slot", await engine.outcome(0), await readback(run, 0), await snapshot(run, 0, 8)))
+    await engine.control(0, False)
+    strobes = [clock for clock, branch in run.monitor.strobes if third[0] <= clock <= third[1]]
+    await ClockCycles(dut.clk, 256)
+    record = {"before": before, "results": results, "strobes": strobes,
+              "dac": {branch: run.dac(branch) for branch in (1, 2, 3)}}
+    run.stop()
+    return record
+
+
+@cocotb.test()
+async def soft_resets_across_slots(dut):
+    """A soft reset of branch 0 in its slot's ready step, in alignment and at a slot's start ends each
+    slot as tripped with no swap and no coefficient change, the next slot runs, and the other
+    branches' output is bit-identical to a run without the resets."""
+    reference = await soft_reset_run(dut, resets=False, first=True)
+    seen = await soft_reset_run(dut, resets=True, first=False)
+
+    # Outcomes and readback of every slot
+    before = seen["before"]
+    expected = {"ready": TRIPPED, "alignment": TRIPPED, "slot start": TRIPPED, "short slot": TIMEOUT}
+    for count, (name, (code, recorded), registers, state) in enumerate(seen["results"], start=1):
+        dut._log.info(f"{name}: outcome {outcome_text(code)}, count {recorded}, "
+                      + ", ".join(f"{key} 0x{word:x}" for key, word in registers.items()))
+        assert recorded == count and code == expected[name], (
+            f"{name}: outcome {outcome_text(code)} as record {recorded}, expected {outcome_text(expected[name])}")
+        if state is not None:
+            check_unchanged(before, state, name)
+    registers = {name: values for name, _, values, _ in seen["results"]}
+    assert registers["ready"]["ENG_BR_NERR"] != 0, "the ready reset came before the solve ended"
+    assert registers["alignment"]["ENG_BR_DELAY"] == 0, "the alignment reset came after alignment ended"
+    assert registers["slot start"] == {"ENG_BR_DELAY": 0, "ENG_BR_X_ENERGY_LO": 0, "ENG_BR_NERR": 0}
+    assert not seen["strobes"], f"the slot that started in soft reset turned the switch in clocks {seen['strobes']}"
+
+    # Other branches against the run without resets
+    for branch in (1, 2, 3):
+        same_dac(reference["dac"][branch], seen["dac"][branch], branch, "soft resets")
+    dut._log.info("branches 1 to 3 sent the same DAC output as in the run without soft resets")
