@@ -938,6 +938,40 @@ scheduler's expected grants come from ``dv/model/sched.py``.
        ``PSLVERR``. Adaptation disabled in mid-slot cancels the swap, and a
        software load and swap afterwards succeed.
      - built, ``test_engine_ownership.py``
+   * - Swaps of other branches in a slot
+     - Branch 0 adapts alone in two consecutive slots with a settle of 128
+       clocks, and the second slot is cancelled in its capture. From the
+       settle of the first slot to the capture of the second, branches 2
+       and 3 swap every 40 clocks on average (330 swaps), and each swap is
+       followed by a ``BR_STATUS`` read placed in the swap's last busy
+       clock or in the clock of its flip. ``SWAP_BUSY`` is high with the
+       old bank until access clock 4 plus 65 clocks of the ``BR_CMD``
+       write, and the bank has flipped one clock later, for every swap.
+       A swap of branch 0 in each period while the engine owns it
+       completes with ``PSLVERR`` (165 writes). The outcomes, readback
+       registers, coefficients, event flags, bank status, 96 LUT words of
+       the active bank and the switch strobes of branch 0, and the DAC
+       output of branches 0 and 1, are the same as in a run without the
+       swaps. The swaps start in ``ST_WAIT_BANK`` to ``ST_READY`` except
+       ``ST_SOLVE_WAIT`` (bins ``state[1]`` to ``state[5]`` and
+       ``state[7]`` to ``state[9]`` of ``seq_swaps``).
+     - built, ``test_engine_swap_states.py``, 42 s of simulation
+   * - Soft resets of the slot's branch
+     - Branch 0 adapts alone. A soft reset 600 clocks before the end of a
+       full slot, after the solve, a soft reset in the alignment of a
+       3,072-clock slot, held into the start of a 256-clock slot, and a
+       short slot after them. The first three slots end with
+       ``OUTCOME_TRIPPED`` as records 1, 2 and 3, the first with
+       ``ENG_BR_NERR`` set and the others with the readback of a slot that
+       did not align. None of them swaps, the coefficients, ``ENG_BR_STATUS``
+       and the active bank are unchanged, the slot that starts in soft
+       reset never turns the switch, and the short slot after them ends
+       with ``OUTCOME_TIMEOUT`` as in any 2,048-clock slot. The DAC output
+       of branches 1 to 3 is the same as in a run without the soft resets.
+       The resets fall in ``ST_WAIT_BANK``, ``ST_ALIGN`` and ``ST_READY``
+       (bins ``state[1]``, ``state[4]`` and ``state[9]`` of
+       ``seq_soft_resets``).
+     - built, ``test_engine_soft_reset_states.py``, 45 s of simulation
    * - Consecutive slots and retune
      - One branch alone gets consecutive slots, and the active table after
        each swap is the one its slot built. A carrier is retuned and
@@ -1130,7 +1164,11 @@ so all results compare bit for bit unless a tolerance is named.
      - Fill and read back through the alignment port and the host port,
        every refusal at and just past its limit with its precedence, cancel
        around ``done``, hold and free, and a capture beside a read of the
-       other buffer.
+       other buffer. A full buffer 0 retired with ``cfg.hold`` set in the
+       clock of the retire and cleared in the next is held and reads back
+       over the host port. A consuming buffer 1 is freed by a retire
+       without hold (the host read is then refused) and held by one with
+       hold, and a cancel with no capture running moves no buffer.
      - built, ``test_capture.py``
    * - Observation scheduler
      - Every grant of random decisions against the scheduler model, in the
@@ -1148,6 +1186,25 @@ so all results compare bit for bit unless a tolerance is named.
        and ``BRANCH`` in every clock, no trip charged from the rolled-back
        table), with the units played by the testbench.
      - built, ``test_job_seq.py``
+   * - Job sequencer in every state
+     - Four slots that pass through every state: an adaptation of branch 0,
+       one of branch 1 with fast units whose solve waits for the commit
+       before it, a build of branch 0 whose load waits for the commit of
+       slot 2, and a slot of branch 1 whose solve ends with
+       ``OUTCOME_ERROR_GREW``. The run is repeated 33 times with branches 2
+       and 3 busy for 65 of every 66 clocks, shifted by one clock each
+       time, so a swap of another branch starts in every clock of the
+       slots. Every event of the sequencer (commands, strobes, ownership,
+       status and records) is in the same clock as in the run without the
+       swaps, and no command goes to branches 2 and 3. A second test soft
+       resets the slot's branch for two clocks inside each of its states,
+       in the same four slots without the rollback. Each adaptation slot
+       ends with ``OUTCOME_TRIPPED`` and no swap or rollback, the build
+       slot swaps with ``OUTCOME_OK``, and the next slot of the branch
+       swaps. The two tests hit every bin of ``seq_swaps`` and of
+       ``seq_soft_resets`` except ``ST_IDLE`` of the soft resets.
+     - built, ``test_job_seq_states.py``, on the build of
+       ``test_job_seq.py``, 17 s of simulation
    * - Engine registers
      - Reset values, access types, unmapped neighbours, ``pprot`` rules,
        the build and free commands and the coefficient and capture windows.
@@ -1499,6 +1556,30 @@ or to held on buffer 1) and neither allocator bin. The other misses are
 sequencer states that only the top-level tests of the table below reach,
 and those tests were not run with the bins.
 
+The tests of swaps and soft resets across a slot were run alone with the
+counters on, and their bins were read from their own data files with
+``scripts/coverage_report.py --data``. ``ctrl/test_job_seq_states.py`` hits
+all 14 bins of ``seq_swaps`` and the 13 bins of ``seq_soft_resets`` outside
+``ST_IDLE``. At the top level ``top_sched/test_engine_swap_states.py`` hits
+``seq_swaps`` in states 1 to 5 and 7 to 9, and
+``top_sched/test_engine_soft_reset_states.py`` hits ``seq_soft_resets`` in
+states 1, 4, 9, 12 and 13. ``engine/test_capture.py`` now hits all 20 buffer
+steps. A capture step is counted one clock after it, because the cover
+module compares the state with its value of the clock before. The
+consuming to free step on buffer 1 that ``capture_while_reading`` takes in
+its last clock was therefore never counted, and ``release_steps`` runs two
+more clocks after each step that it must count.
+
+The top-level sweep started no swap in ``ST_SOLVE_WAIT``. By *Job
+sequencing and adaptation rules*, section Slot sequence, the solve waits
+only for a commit of the slot before, which takes at most 100 clocks and has
+ended long before any accumulation at the top level, so there the state
+lasts a clock or two at most, and a swap every 40 clocks misses it. The swaps in ``ST_LOAD_WAIT``,
+``ST_LOAD``, ``ST_ROLLBACK_WAIT`` and ``ST_STOP`` and the soft resets in
+``ST_ACCUM`` to ``ST_BUILD``, ``ST_LOAD_WAIT`` and ``ST_LOAD`` are left to
+the sequencer's unit test, because each needs a slot of its own at the top
+level, of up to 13,312 clocks in these tests.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 30 36
@@ -1526,11 +1607,14 @@ and those tests were not run with the bins.
        listed in ``dv/coverage/known_misses.txt``, because an idle
        sequencer has no slot branch.
      - ``sdf_seq_cover`` (``sdf_job_seq``)
-     - ``top_sched/test_engine_resets.py``
+     - ``ctrl/test_job_seq_states.py`` for every state,
+       ``top_sched/test_engine_soft_reset_states.py`` and
+       ``test_engine_resets.py`` at the top level
    * - A bank swap starting on any branch in each sequencer state
        (``seq_swaps``, bin ``state[i]``)
      - ``sdf_seq_cover`` (``sdf_job_seq``)
-     - ``top_sched/test_engine_slots.py`` and ``test_engine_ownership.py``
+     - ``ctrl/test_job_seq_states.py`` for every state,
+       ``top_sched/test_engine_swap_states.py`` at the top level
    * - Each of the ten buffer state steps on both buffers
        (``capture_steps``, bin ``step[10 b + i]``, ``i`` 0 to 9: free to filling,
        filling to full, free and held, full to consuming, free and held,
