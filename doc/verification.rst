@@ -1570,15 +1570,15 @@ consuming to free step on buffer 1 that ``capture_while_reading`` takes in
 its last clock was therefore never counted, and ``release_steps`` runs two
 more clocks after each step that it must count.
 
-The top-level sweep started no swap in ``ST_SOLVE_WAIT``. By *Job
-sequencing and adaptation rules*, section Slot sequence, the solve waits
-only for a commit of the slot before, which takes at most 100 clocks and has
-ended long before any accumulation at the top level, so there the state
-lasts a clock or two at most, and a swap every 40 clocks misses it. The swaps in ``ST_LOAD_WAIT``,
-``ST_LOAD``, ``ST_ROLLBACK_WAIT`` and ``ST_STOP`` and the soft resets in
-``ST_ACCUM`` to ``ST_BUILD``, ``ST_LOAD_WAIT`` and ``ST_LOAD`` are left to
-the sequencer's unit test, because each needs a slot of its own at the top
-level, of up to 13,312 clocks in these tests.
+The top-level sweep started no swap in ``ST_SOLVE_WAIT``. By *Job sequencing
+and adaptation rules*, section Slot sequence, the solve waits only for a
+commit of the slot before, which takes at most 100 clocks and has ended long
+before any accumulation at the top level, so there the state lasts a clock
+or two at most, and a swap every 40 clocks misses it. The swaps in
+``ST_LOAD_WAIT``, ``ST_LOAD``, ``ST_ROLLBACK_WAIT`` and ``ST_STOP`` and the
+soft resets in ``ST_ACCUM`` to ``ST_BUILD``, ``ST_LOAD_WAIT`` and
+``ST_LOAD`` are left to the sequencer's unit test, because each needs a slot
+of its own at the top level, of up to 13,312 clocks in these tests.
 
 .. list-table::
    :header-rows: 1
