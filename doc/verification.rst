@@ -1199,7 +1199,8 @@ so all results compare bit for bit unless a tolerance is named.
        swaps, and no command goes to branches 2 and 3. A second test soft
        resets the slot's branch for two clocks inside each of its states,
        in the same four slots without the rollback. Each adaptation slot
-       ends with ``OUTCOME_TRIPPED`` and no swap or rollback, the build
+       ends with ``OUTCOME_TRIPPED``, the running unit cancelled and no
+       swap or rollback, the build
        slot swaps with ``OUTCOME_OK``, and the next slot of the branch
        swaps. The two tests hit every bin of ``seq_swaps`` and of
        ``seq_soft_resets`` except ``ST_IDLE`` of the soft resets.

@@ -123,6 +123,11 @@ async def other_branch_swaps(dut):
         dut._log.info(f"phase {phase}: swaps of branches 2 and 3 from clock {2 + phase}, the slots unchanged")
 
 
+# Unit that the stop of each state cancels
+RUNNING_UNIT = {"capture": "capture", "alignment": "align", "accumulation": "accum", "solve": "solver",
+                "build": "build"}
+
+
 def windows(bench):
     """A clock inside each state of the reference run, with the slot and branch of that state."""
     first = lambda kind, **match: bench.find(kind, **match)[0]
@@ -189,6 +194,10 @@ async def soft_reset_in_every_state(dut):
             assert code == OK and swaps == [stop], f"{name}: build ended {code} with swaps {swaps}"
         else:
             assert code == TRIPPED, f"{name}: outcome {code}, expected {TRIPPED}"
+            running = RUNNING_UNIT.get(name)
+            cancels = [d["unit"] for c, d in bench.find_all("cancel") if clock < c <= stop]
+            if running:
+                assert running in cancels, f"{name}: {running} not cancelled, cancels {cancels}"
             assert not swaps, f"{name}: swap in clock {swaps} after the soft reset"
             assert stop < clock + SLOT_LEN, f"{name}: outcome in clock {stop}, reset in {clock}"
             assert bench.find("strobe", after=clock + 1, branch=branch) is None or \
