@@ -434,4 +434,165 @@ module sdf_engine_ctrl_formal #(
   end
 `endif
 
+`ifdef PROVE_GRANT
+  // Bank and solver limits of the specification
+  localparam int unsigned SWAP_CLOCKS = 65;
+  localparam int unsigned STORE_CLOCKS = 100;
+  localparam int unsigned OWN_SETTLE = 2;
+  localparam int unsigned MIN_SLOT_LEFT = 255;
+
+  // The stopping wait ends within this many clocks, set by the store time
+  localparam int unsigned WAIT_CLOCKS = STORE_CLOCKS + 1;
+  localparam int unsigned PENDING_LEFT = MIN_SLOT_LEFT - WAIT_CLOCKS - 4;
+
+  localparam logic [3:0] STATE_IDLE = 4'd0;
+  localparam logic [3:0] STATE_SOLVE = 4'd7;
+  localparam logic [3:0] STATE_LOAD = 4'd11;
+  localparam logic [3:0] STATE_ROLLBACK_WAIT = 4'd12;
+  localparam logic [3:0] STATE_STOP = 4'd13;
+  localparam int unsigned UNIT_SOLVER = 3;
+
+  logic [NB-1:0] busy_last;
+  logic [NB-1:0] own_before;
+  logic [NB-1:0] bank_cmd_last;
+  logic [NB-1:0][6:0] busy_run;
+  logic store_job;
+  logic store_open;
+  logic store_pending;
+  logic [7:0] store_count;
+  logic [7:0] store_age;
+  logic stopping_wait;
+  logic [7:0] stop_wait;
+  logic late;
+  logic [BRANCH_INDEX_W-1:0] branch;
+  logic waiting_slot;
+  logic [SLOT_LEN_W:0] late_sum;
+  logic [LATENCY:0] in_flight;
+
+  assign branch = u_seq.branch;
+  assign in_flight = {decide_delay, cmd.sched.decide};
+  assign stopping_wait = u_seq.state == STATE_ROLLBACK_WAIT || u_seq.state == STATE_STOP;
+  assign waiting_slot = u_seq.u_grid.grant_ready || u_seq.u_grid.build_slot_ready;
+  assign late_sum = (SLOT_LEN_W + 1)'(u_seq.u_grid.slot_left) + (SLOT_LEN_W + 1)'(stop_wait);
+
+  // Count the busy clocks of each bank and the age of a commit or rollback
+  assign store_job = cmd.solver.start && cmd.solver.op inside {OP_COMMIT, OP_ROLLBACK};
+  assign store_open = store_pending || store_job;
+  assign store_age = cmd.solver.start ? '0 : store_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_last <= '0;
+      own_before <= '0;
+      bank_cmd_last <= '0;
+      busy_run <= '0;
+      store_pending <= 1'b0;
+      store_count <= '0;
+      stop_wait <= '0;
+      late <= 1'b0;
+    end else begin
+      busy_last <= swap_busy;
+      own_before <= own_last;
+      for (int unsigned index = 0; index < NB; index++) begin
+        bank_cmd_last[index] <= bank_cmd[index] != '0;
+        if (!swap_busy[index]) begin
+          busy_run[index] <= '0;
+        end else if (busy_run[index] != '1) begin
+          busy_run[index] <= busy_run[index] + 1'b1;
+        end
+      end
+      store_pending <= store_open && !evt.solver.done;
+      if (cmd.solver.start) begin
+        store_count <= 8'd1;
+      end else if (store_count != '1) begin
+        store_count <= store_count + 1'b1;
+      end
+      stop_wait <= (stopping_wait && stop_wait != '1) ? stop_wait + 1'b1 : '0;
+      late <= stopping_wait && (late || u_seq.u_grid.boundary_next);
+    end
+  end
+
+  // Hold the bank and the store to their times. The bank turns busy only
+  // after its own command or, for a host command, before the engine has held
+  // the branch for two clocks.
+  always_comb begin
+    if (rst_n && started) begin
+      for (int unsigned index = 0; index < NB; index++) begin
+        if (swap_busy[index]) assume (32'(busy_run[index]) < SWAP_CLOCKS);
+        if (swap_busy[index] && !busy_last[index]) begin
+          assume (bank_cmd_last[index] || !own_last[index] || !own_before[index]);
+        end
+      end
+      if (store_open) assume (32'(store_age) <= STORE_CLOCKS);
+    end
+  end
+
+  // Check that a grant or a build slot never meets one still waiting
+  always_comb begin
+    if (rst_n && started) begin
+      if (evt.sched.valid && evt.sched.grant) assert (!u_seq.u_grid.grant_ready);
+      if (u_seq.u_grid.boundary_next) assert (!waiting_slot);
+    end
+  end
+
+  // Bound the stopping wait by the bank, the ownership age and the store
+  always_comb begin
+    if (rst_n && started) begin
+      assert (32'(branch) < NB && 32'(u_seq.u_grid.grant_branch) < NB);
+      assert (32'(u_seq.u_grid.build_slot_branch) < NB);
+      assert (u_seq.slot_own == (u_seq.state != STATE_IDLE ? u_seq.branch_hot : '0));
+      for (int unsigned index = 0; index < NB; index++) begin
+        if (bank_cmd[index] != '0) assert (u_seq.state == STATE_STOP);
+      end
+      if (cmd.solver.start) assert (!stopping_wait || u_seq.state == STATE_STOP);
+      assert ((u_seq.unit_busy[UNIT_SOLVER] && cmd.solver.op inside {OP_COMMIT, OP_ROLLBACK}) ==
+              store_open);
+      if (u_seq.unit_busy[UNIT_SOLVER]) begin
+        assert (store_open != (u_seq.state == STATE_SOLVE || u_seq.state == STATE_LOAD));
+      end
+      if (u_seq.state == STATE_ROLLBACK_WAIT) begin
+        assert (u_seq.own_age[branch] == '1 || stop_wait < 8'(u_seq.own_age[branch]));
+        if (swap_busy[branch]) assert (stop_wait <= 8'(busy_run[branch]));
+        if (u_seq.unit_busy[UNIT_SOLVER]) assert (store_open && stop_wait <= store_age);
+        assert (32'(stop_wait) <= WAIT_CLOCKS);
+      end
+      if (u_seq.state == STATE_STOP) assert (32'(stop_wait) <= WAIT_CLOCKS + 1);
+    end
+  end
+
+  // Tie the slot grid to the decides in flight, the waiting slots and the late stop
+  always_comb begin
+    if (rst_n && started) begin
+      if (!u_seq.u_grid.grid_on) assert (u_seq.u_grid.slot_left == '0);
+      if (u_seq.working) assert (u_seq.u_grid.grid_on && u_seq.u_grid.slot_left != '0);
+      assert ((in_flight & (in_flight - 1'b1)) == '0);
+      if (cmd.sched.decide) assert (u_seq.u_grid.slot_left >= SLOT_LEN_W'(MIN_SLOT_LEFT));
+      for (int unsigned stage = 0; stage < LATENCY; stage++) begin
+        if (decide_delay[stage]) begin
+          assert (u_seq.u_grid.grid_on);
+          assert (u_seq.u_grid.slot_left >= SLOT_LEN_W'(MIN_SLOT_LEFT - 1 - stage));
+        end
+      end
+      if (cmd.sched.decide || decide_delay != '0) begin
+        assert (u_seq.u_grid.grid_on && !waiting_slot && !u_seq.working);
+        assert (u_seq.state == STATE_IDLE || late);
+      end
+      assert (!(u_seq.u_grid.grant_ready && u_seq.u_grid.build_slot_ready));
+      if (waiting_slot) begin
+        assert (u_seq.u_grid.grid_on && !u_seq.working);
+        assert (u_seq.u_grid.slot_left >= SLOT_LEN_W'(PENDING_LEFT));
+        assert (u_seq.state == STATE_IDLE || late);
+      end
+      if (late) assert (u_seq.u_grid.grid_on && late_sum >= (SLOT_LEN_W + 1)'(MIN_SLOT_LEFT));
+    end
+  end
+
+  // Reach a stopping slot that waits for the bank
+  always_comb begin
+    if (rst_n && started) begin
+      cover (u_seq.state == STATE_ROLLBACK_WAIT && swap_busy[branch] && stop_wait > 8'd8);
+    end
+  end
+`endif
+
 endmodule

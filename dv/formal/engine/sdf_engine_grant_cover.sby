@@ -1,0 +1,31 @@
+# Sequencer grants, reachability of the checked cases
+
+# The file paths are taken from the repository root, where make formal runs.
+# The harness is the one of the capture and record proofs, with the grant
+# checks selected. The slot counter is not cut, because the property rests
+# on the slot length of 256 clocks or more. Lemmas bound the stopping wait by
+# the swap and store times and tie it to the slot grid, so k-induction proves
+# the checks for every depth.
+[options]
+mode cover
+depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D PROVE_GRANT sdf_pkg.sv sdf_ram_sp.sv sdf_capture_check.sv sdf_capture.sv sdf_job_seq_grid.sv sdf_job_seq_record.sv sdf_job_seq.sv sdf_engine_ctrl_formal.sv --top sdf_engine_ctrl_formal
+hierarchy -top sdf_engine_ctrl_formal
+setundef -undriven -anyseq
+prep -top sdf_engine_ctrl_formal
+cutpoint w:u_capture.word_index w:u_capture.last_index w:u_seq.settle_left w:u_seq.words
+
+[files]
+sdf_pkg.sv rtl/common/sdf_pkg.sv
+sdf_ram_sp.sv dv/formal/common/sdf_ram_sp.sv
+sdf_capture_check.sv dv/formal/engine/sdf_capture_check.sv
+sdf_capture.sv rtl/engine/sdf_capture.sv
+sdf_job_seq_grid.sv rtl/ctrl/sdf_job_seq_grid.sv
+sdf_job_seq_record.sv rtl/ctrl/sdf_job_seq_record.sv
+sdf_job_seq.sv rtl/ctrl/sdf_job_seq.sv
+sdf_engine_ctrl_formal.sv dv/formal/engine/sdf_engine_ctrl_formal.sv

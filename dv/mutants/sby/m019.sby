@@ -1,0 +1,40 @@
+# Peak detector clear gating, mutant m019
+
+[tasks]
+counter
+miter
+
+[options]
+mode prove
+counter: depth 2
+miter: depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+!sed 's/^module sdf_cfr_peak_detect /module sdf_cfr_peak_detect_gate /' gate_detect.sv > sdf_cfr_peak_detect_gate.sv
+counter: read_slang -D SYNTHESIS -D PROVE_COUNTER sdf_pkg.sv sdf_cfr_pkg.sv sdf_delay.sv sdf_rsqrt.sv sdf_fraction.sv sdf_cfr_interp.sv sdf_cfr_peak_local.sv sdf_cfr_nms.sv sdf_cfr_excess.sv sdf_cfr_peak_detect.sv sdf_cfr_peak_detect_gate.sv sdf_cfr_peak_miter.sv --top sdf_cfr_peak_miter
+miter: read_slang -D SYNTHESIS sdf_pkg.sv sdf_cfr_pkg.sv sdf_delay.sv sdf_rsqrt.sv sdf_fraction.sv sdf_cfr_interp.sv sdf_cfr_peak_local.sv sdf_cfr_nms.sv sdf_cfr_excess.sv sdf_cfr_peak_detect.sv sdf_cfr_peak_detect_gate.sv sdf_cfr_peak_miter.sv --top sdf_cfr_peak_miter
+prep -top sdf_cfr_peak_miter
+flatten
+miter: memory
+miter: memory_map
+miter: delete w:u_gate.flush_count %ci1 c:* %i
+miter: connect -set u_gate.flush_count u_gold.flush_count
+miter: techmap t:$*dff*
+miter: opt -fast
+
+[files]
+sdf_pkg.sv gold/rtl/common/sdf_pkg.sv
+sdf_cfr_pkg.sv gold/rtl/cfr/sdf_cfr_pkg.sv
+sdf_delay.sv gold/rtl/common/sdf_delay.sv
+sdf_rsqrt.sv gold/rtl/common/sdf_rsqrt.sv
+sdf_fraction.sv gold/rtl/common/sdf_fraction.sv
+sdf_cfr_interp.sv gold/rtl/cfr/sdf_cfr_interp.sv
+sdf_cfr_peak_local.sv gold/rtl/cfr/sdf_cfr_peak_local.sv
+sdf_cfr_nms.sv gold/rtl/cfr/sdf_cfr_nms.sv
+sdf_cfr_excess.sv gold/rtl/cfr/sdf_cfr_excess.sv
+sdf_cfr_peak_detect.sv gold/rtl/cfr/sdf_cfr_peak_detect.sv
+gate_detect.sv gate/rtl/cfr/sdf_cfr_peak_detect.sv
+sdf_cfr_peak_miter.sv gold/dv/mutants/sby/sdf_cfr_peak_miter.sv
