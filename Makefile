@@ -51,7 +51,8 @@ FORMAL_PROOFS := dv/formal/sched/sdf_obs_sched.sby \
   dv/formal/alloc/sdf_cfr_alloc.sby dv/formal/alloc/sdf_cfr_alloc_cover.sby \
   dv/formal/bank/sdf_coef_bank.sby dv/formal/bank/sdf_coef_bank_cover.sby \
   dv/formal/engine/sdf_engine_capture.sby dv/formal/engine/sdf_engine_capture_cover.sby \
-  dv/formal/engine/sdf_engine_record.sby dv/formal/engine/sdf_engine_record_cover.sby
+  dv/formal/engine/sdf_engine_record.sby dv/formal/engine/sdf_engine_record_cover.sby \
+  dv/formal/engine/sdf_engine_grant.sby dv/formal/engine/sdf_engine_grant_cover.sby
 FORMAL_TIMEOUT ?= 1200
 FORMAL_DIR := $(BUILD)/formal
 

@@ -17,6 +17,7 @@ ROOT = Path(__file__).resolve().parents[1]
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
 COPY_IGNORE = shutil.ignore_patterns("build", ".git", "__pycache__", ".pytest_cache", "*.result.xml")
 PROOFS = ROOT / "dv" / "mutants" / "eqy"
+MITERS = ROOT / "dv" / "mutants" / "sby"
 CORES = len(os.sched_getaffinity(0))
 
 
@@ -103,8 +104,16 @@ def run_test(tree, test, log_path, timeout, jobs):
     return "failed", seconds
 
 
+def proof_of(name):
+    """Return the equivalence proof of a row, an eqy file or a SymbiYosys miter, or None."""
+    for path in (PROOFS / f"{name}.eqy", MITERS / f"{name}.sby"):
+        if path.exists():
+            return path
+    return None
+
+
 def run_proof(row, copy, args):
-    """Prove the planted copy equivalent to the tree with eqy; return (outcome, seconds)."""
+    """Prove the planted copy equivalent to the tree with eqy or sby; return (outcome, seconds)."""
     name = row["id"]
     folder = args.work / f"{name}-proof"
     shutil.rmtree(folder, ignore_errors=True)
@@ -114,7 +123,12 @@ def run_proof(row, copy, args):
     # Link both trees under the names the proof reads
     (folder / "gold").symlink_to(ROOT)
     (folder / "gate").symlink_to(copy)
-    command = ["eqy", "-j", "2", "-f", str(PROOFS / f"{name}.eqy"), "-d", "work"]
+    proof = proof_of(name)
+    tool = "eqy" if proof.suffix == ".eqy" else "sby"
+    if tool == "eqy":
+        command = ["eqy", "-j", "2", "-f", str(proof), "-d", "work"]
+    else:
+        command = ["sby", "-j", "2", "--sequential", "-f", "--prefix", "work", str(proof)]
     print(f"mutants_run: {name} proving equivalence with {' '.join(command)}", flush=True)
 
     start = time.monotonic()
@@ -130,17 +144,20 @@ def run_proof(row, copy, args):
                 process.wait()
                 return "proof-timeout", time.monotonic() - start
     except FileNotFoundError:
-        return "proof-error (eqy not found)", 0.0
+        return f"proof-error ({tool} not found)", 0.0
     seconds = time.monotonic() - start
 
-    # Count only a proof that eqy itself reports as passed
+    # Count only a proof that the tool itself reports as passed, every sby task included
     text = log_path.read_text(errors="replace")
-    if status == 0 and "DONE (PASS, rc=0)" in text and (folder / "work" / "PASS").exists():
+    verdicts = re.findall(r"DONE \((\w+), rc=(\d+)\)", text)
+    folders = [work for work in sorted(folder.glob("work*")) if (work / "status").exists() or tool == "eqy"]
+    if (status == 0 and verdicts and all(verdict[0] == "PASS" for verdict in verdicts) and folders
+            and all((work / "PASS").exists() for work in folders)):
         return "equivalent", seconds
-    verdict = re.search(r"DONE \((\w+), rc=(\d+)\)", text)
-    if verdict:
-        return f"proof-{verdict.group(1).lower()}", seconds
-    return f"proof-error (eqy status {status})", seconds
+    failed = [verdict[0] for verdict in verdicts if verdict[0] != "PASS"]
+    if failed:
+        return f"proof-{failed[0].lower()}", seconds
+    return f"proof-error ({tool} status {status})", seconds
 
 
 def earlier_results(path, tests):
@@ -206,7 +223,7 @@ def run_row(row, args, baseline):
     print(f"mutants_run: {name} planted at {where} ({row['operator']}), running {row['test']}",
           flush=True)
 
-    if (PROOFS / f"{name}.eqy").exists():
+    if proof_of(name):
         outcome, seconds = run_proof(row, copy, args)
     else:
         outcome, seconds = run_test(copy, row["test"], args.work / f"{name}.log", args.timeout,
@@ -251,7 +268,7 @@ def main():
         return
 
     # Take fault-free runs from an earlier run of this tree
-    tests = sorted({row["test"] for row in rows if not (PROOFS / f"{row['id']}.eqy").exists()})
+    tests = sorted({row["test"] for row in rows if not proof_of(row["id"])})
     baseline, seconds_of = {}, {}
     if args.baseline_results and not args.no_baseline:
         args.baseline_results = ROOT / args.baseline_results
@@ -277,7 +294,7 @@ def main():
 
         # Start the equivalence proofs first, then the longest tests
         # A proof takes several minutes, longer than any test, so left to the end it runs alone.
-        order = sorted(rows, key=lambda row: (not (PROOFS / f"{row['id']}.eqy").exists(),
+        order = sorted(rows, key=lambda row: (not proof_of(row["id"]),
                                               -seconds_of.get(row["test"], 0)))
         print(f"mutants_run: running {len(rows)} mutants, {args.jobs} at once", flush=True)
         futures = {row["id"]: pool.submit(run_row, row, args, baseline) for row in order}

@@ -1,5 +1,18 @@
 # Peak detector clear gating, mutant m019
 
+# scripts/mutants_run.py links the tree as gold/ and the planted copy as gate/
+# in an otherwise empty folder and runs both tasks there. The first script
+# line renames the planted detector, so that the miter can hold both copies.
+# The other files come from the tree, because the fault is in the detector.
+# The counter task proves that the two flush counters never part. The miter
+# task then drives the planted copy's counter from the tree's and merges every
+# register that both copies compute alike, which leaves only the x0 path and
+# its part of the excess unit twice. Lemmas per stage of that path let
+# k-induction prove the outputs equal at every depth.
+# Memories are mapped and the flip-flops split into single bits before the
+# merge, because a shift register held in one wide flip-flop feeds itself and
+# opt_merge never merges a cell in a loop.
+
 [tasks]
 counter
 miter
