@@ -1344,6 +1344,22 @@ same property is checked in every simulation of ``make test``.
      - as above, except that the slot counter is not free. The harness lets
        it count down from any length of three clocks or more, which holds
        every length that ``ENG_SLOT_LEN`` gives.
+   * - No grant meets an earlier grant still waiting to be taken up
+     - as above (``PROVE_GRANT``)
+     - A grant never comes while ``grant_ready`` of the slot grid is set, and
+       a boundary never finds ``grant_ready`` or ``build_slot_ready`` set.
+       Lemmas bound the wait of a stopping slot by the bank, the ownership
+       age and the store, and tie the decides in flight, the waiting slots
+       and a stop that runs past a boundary to the slot counter, so
+       k-induction proves the checks for every depth.
+     - as for the capture proof, except that the slot counter is not cut, so
+       every slot lasts 256 clocks or more. A bank stays busy for at most 65
+       clocks in a row, and turns busy only in the clock after a bank
+       command of its branch or while the engine has held the branch for
+       fewer than two clocks (a host command). Every ``OP_COMMIT`` and
+       ``OP_ROLLBACK`` sends its ``done`` within 100 clocks of its start.
+       These are the limits of *DPD and PA protection*, section Swap and
+       rollback, and *Adaptation engine*, section Timing of the solver.
 
 The engine harness replaces the capture checks with a stand-in whose finish
 strobe and outcome are free, so that any capture result is covered, and the
@@ -1352,11 +1368,9 @@ the scheduler, the alignment, accumulator, solver and builder are not in the
 engine harness. Their answers and ``swap_busy`` are free inputs, which covers
 every timing they can have.
 
-The record proof does not show that a grant never meets an earlier grant
-still waiting to be taken up. That needs the swap and store times of the bank
-and the solver as assumptions. With them, abc pdr had not decided it after
-11 minutes on a loaded machine, so it is checked by the assertions of
-``sdf_job_seq_grid`` in simulation only.
+The grant proof holds only while the bank and the store keep their times,
+because a stopping slot that waits longer than a slot would meet the next
+grant. With the limits above the wait is at most 101 clocks.
 
 Every proof of this table is in ``FORMAL_PROOFS``. You can run one alone
 with ``sby -f -d build/formal/sdf_engine_capture
@@ -1416,6 +1430,14 @@ files.
      - every cover reached within 10 steps
      - 8 s
      - 3 s
+   * - ``dv/formal/engine/sdf_engine_grant.sby``
+     - proved by k-induction at depth 8
+     - 2 s
+     - 2 s
+   * - ``dv/formal/engine/sdf_engine_grant_cover.sby``
+     - every cover reached within 16 steps
+     - 4 s
+     - 3 s
 
 The processor times add up to about 320 s. The scheduler proof holds most of
 it, because abc pdr has to find the deadline invariant for every bound. A
@@ -1460,6 +1482,13 @@ never holds them.
      - Covers, depth 30: a record after a rollback wait (step 7), and a
        build slot starting while a grant waits (step 10). Fault: build slots
        left out of the records, fails at step 5.
+   * - Grants
+     - Cover, depth 24: a stopping slot that has waited more than 8 clocks
+       for its bank (step 16). Faults, each of which leaves the induction
+       failed: the store limit left out, ``grant_ready`` kept at the pickup
+       of its slot, and no time-out in ``ST_SOLVE``. A stop that runs past a
+       boundary lies about 260 clocks deep, and no cover reaches it, because
+       ``smtbmc`` took 16 minutes to reach step 110.
 
 Cover properties
 ----------------

@@ -76,7 +76,7 @@ each target and ends with one line `N passed, N failed`.
 | `make test` | Every cocotb test under `dv/tests` on fixed seeds, assertions on, random initial state, with line, branch and cover-point counters in every build (`COVERAGE=0` leaves them out) |
 | `make coverage` | Merges the coverage data of the last `make test` with `verilator_coverage` and fails below 90% of the lines or branches of `rtl/`, on a missing data file or on a cover point never hit |
 | `make elab` | Yosys `read_slang` of the same builds, failing on latches, loops, undriven or multiply driven nets |
-| `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of `dv/mutants/eqy` |
+| `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of `dv/mutants/eqy` and `dv/mutants/sby` |
 | `make synth` | ASAP7 synthesis and static timing of the full four-branch build, each unique module once (outside CI) |
 | `make formal` | SymbiYosys proofs of the pulse allocator, the coefficient bank, the scheduler's bound, and the capture buffers and outcome records under the sequencer, with cover checks |
 | `make cfr-study` | One part of the CFR study in the float model (`CFR_STUDY_PART`, outside CI) |
@@ -155,7 +155,10 @@ proofs (m014, m015, m016 and m018) therefore collect the matched signals of
 `sdf_ctrl_regs` into one partition, and the budget gate proof (m029) keeps the
 bits of each signal together. The three tie-off proofs whose decode stays
 inside the partitions go straight to PDR, because induction leaves those
-partitions undecided.
+partitions undecided. The clear gating fault (m019) is proved instead by a
+SymbiYosys miter of both copies (`dv/mutants/sby/m019.sby`) with a lemma for
+every stage of the x0 path, which eqy cannot take, and counts only if both of
+its tasks pass.
 
 ## Measured results
 
@@ -458,10 +461,8 @@ reset clears every X. It was not tried on a top-level netlist.
 | Area | The default build with the engine is 10.1 million cells plus 452 macros in synthesis, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The engine is about 920,000 cells, most in the accumulator (522,000) and alignment (245,000 with its envelope search, `make synth SYNTH_TOP=sdf_align SYNTH_KEEP=`, measured without the gain datapath of about 50,000 cells). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
 | Operator separation needs the interconnect | `pprot` separates the host from the operators, and the group assignment separates carriers, but APB4 carries no manager identity, so the SoC interconnect or MPU must keep each operator's software in its own window. |
 | No APB time-out | A memory window that never answers would hang the transfer. The units behind the windows always answer. |
-| Lost grant not proved | The record proof shows one record for every slot that starts, but not that a grant never meets an earlier grant still waiting to be taken up, which would overwrite it. That holds because a stopping slot waits at most 66 clocks for the bank and the solver and a slot lasts 256 clocks or more, so a proof needs the swap and store times of the bank and the solver as assumptions. With them, abc pdr had not decided it after 11 minutes on a machine with a load average of about 30, when it was stopped. The slot grid asserts it in simulation (`sdf_job_seq_grid: scheduler answered twice`). |
 | Phase sync needs every branch | `NCO_SYNC` has no notion of absolute time, so after a soft reset or retune of one branch the phase relation is restored only by a sync of every branch, which steps the carrier's phase on the branches that kept it (review finding T4). A sync late in a flush (`s >= f - 9`) is not tested. |
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
-| Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. With only the x0 path left unmatched, eqy proved 2,133 of 2,134 partitions (`dv/mutants/eqy/unproved/m019.eqy`). The last one holds the x0 and K0 delays of both copies, about 4,000 state bits, and abc pdr reached frame 38, the depth of the pipeline, without finishing in 40 minutes, far past the 900 s of a mutant run. A yosys equivalence run over both flattened copies, with the forward cone of `x0_in` left unmatched, did not finish either. Its `equiv_simple` step needs over 10 minutes for the 43,000 matched bits, and a 40-step `equiv_induct` without it gave no result in 8 minutes (about 6 GB). A proof would need invariants per pipeline stage, which eqy cannot take. The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
 | Repeated code | `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen` (square, root and clamp). The split accumulator, the Newton steps of the reciprocal and reciprocal square root, and the arming of the simulation checks are shared modules (`sdf_split_acc`, `sdf_fp_newton_update`, `sdf_fp_newton_finish`, `sdf_check_arm`). The layout wrapper `syn/pnr/sdf_pnr_ctrl.sv` repeats the wiring of the control testbench top `dv/tests/ctrl/sdf_ctrl_one_branch_tb.sv`. The top-level test of one-LSB CFR peaks repeats about 20 lines of the empty-peak test's stimulus and readout (`near_empty_peaks.py` and `cfr_near_empty_tests.py` against `empty_peaks.py` and `cfr_fix_tests.py`). |
 | CI time on two cores | Pinned to two cores, `.ci/run` took 5,694 s (94.9 min) on commit cf3f002, over the 75-minute target after two rounds of cuts, and within the 120-minute limit of a run. On eight cores it took 1,962 s (32.7 min), against the aim of half an hour. `make test` needs 8,583 processor seconds, of which 6,564 s are simulations. The coverage counters slow a simulation by about a third (the 24-term, 8,192-sample sweep slot took 345 s with them and 259 s without), simulations compiled at `-O1` run about 7% slower than at `-Os`, `test_drive.py` is one simulation of 1,179 s, and the two- and three-branch sweep slots, built without C++ optimization, take 954 s with their builds. These are where the next cuts lie. |
 | Cover bins not hit | In the two-core CI run on commit cf3f002, 25 of the 114 cover bins were never hit, because no test creates their case. No test requests a swap while the sequencer is in any state but `ST_IDLE` (13 bins of `seq_swaps`), and no test soft-resets the slot's branch in `ST_WAIT_BANK` or in `ST_ALIGN` to `ST_LOAD` (9 bins of `seq_soft_resets`, which are hit in `ST_SETTLE`, `ST_CAPTURE`, `ST_ROLLBACK_WAIT` and `ST_STOP`). Of the capture's buffer steps, full to held on buffer 0 and consuming to free and consuming to held on buffer 1 are taken by no test. Every outcome code, trip cause, refusal of the register file, reset step and group of the allocator bins was hit. |
