@@ -435,10 +435,9 @@ module sdf_engine_ctrl_formal #(
 `endif
 
 `ifdef PROVE_GRANT
-  // Bank and solver limits of the specification
+  // Bank and solver limits of the specification, and the slot counter after a boundary
   localparam int unsigned SWAP_CLOCKS = 65;
   localparam int unsigned STORE_CLOCKS = 100;
-  localparam int unsigned OWN_SETTLE = 2;
   localparam int unsigned MIN_SLOT_LEFT = 255;
 
   // The stopping wait ends within this many clocks, set by the store time
