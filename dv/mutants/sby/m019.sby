@@ -7,8 +7,10 @@
 # The counter task proves that the two flush counters never part. The miter
 # task then drives the planted copy's counter from the tree's and merges every
 # register that both copies compute alike, which leaves only the x0 path and
-# its part of the excess unit twice. Lemmas per stage of that path let
-# k-induction prove the outputs equal at every depth.
+# its part of the excess unit twice. A merged register starts with one value
+# for both copies, as every register does in the eqy proofs, while the x0 path
+# of each copy starts free. Lemmas per stage of that path let k-induction prove
+# the outputs equal at every depth.
 # Memories are mapped and the flip-flops split into single bits before the
 # merge, because a shift register held in one wide flip-flop feeds itself and
 # opt_merge never merges a cell in a loop.
