@@ -158,7 +158,8 @@ inside the partitions go straight to PDR, because induction leaves those
 partitions undecided. The clear gating fault (m019) is proved instead by a
 SymbiYosys miter of both copies (`dv/mutants/sby/m019.sby`) with a lemma for
 every stage of the x0 path, which eqy cannot take, and counts only if both of
-its tasks pass.
+its tasks pass. It took 66 s in its own run
+(`scripts/mutants_run.py --only m019`).
 
 ## Measured results
 
