@@ -1348,10 +1348,13 @@ same property is checked in every simulation of ``make test``.
      - as above (``PROVE_GRANT``)
      - A grant never comes while ``grant_ready`` of the slot grid is set, and
        a boundary never finds ``grant_ready`` or ``build_slot_ready`` set.
-       Lemmas bound the wait of a stopping slot by the bank, the ownership
-       age and the store, and tie the decides in flight, the waiting slots
-       and a stop that runs past a boundary to the slot counter, so
-       k-induction proves the checks for every depth.
+       In fact ``grant_ready`` never rises, so an adaptation slot never
+       starts late, and a build slot waits only behind a stop that has
+       lasted at most three clocks. Lemmas bound the wait of a stopping slot
+       by the bank, the ownership age and the store, tie the bank and store
+       that block it to the start of the slot, and tie the decides in
+       flight, the waiting slots and a stop that runs past a boundary to the
+       slot counter, so k-induction proves the checks for every depth.
      - as for the capture proof, except that the slot counter is not cut, so
        every slot lasts 256 clocks or more. A bank stays busy for at most 65
        clocks in a row, and turns busy only in the clock after a bank
@@ -1370,7 +1373,9 @@ every timing they can have.
 
 The grant proof holds only while the bank and the store keep their times,
 because a stopping slot that waits longer than a slot would meet the next
-grant. With the limits above the wait is at most 101 clocks.
+grant. With the limits above the wait is at most 101 clocks, and only a stop
+early in its slot can wait that long, because the bank and the store are
+busy only with the commands of the slot before and of the host.
 
 Every proof of this table is in ``FORMAL_PROOFS``. You can run one alone
 with ``sby -f -d build/formal/sdf_engine_capture
@@ -1487,11 +1492,12 @@ never holds them.
        left out of the records, fails at step 5.
    * - Grants
      - Cover, depth 24: a stopping slot that has waited more than 8 clocks
-       for its bank (step 16). Faults, each of which leaves the induction
-       failed: the store limit left out, ``grant_ready`` kept at the pickup
-       of its slot, and no time-out in ``ST_SOLVE``. A stop that runs past a
-       boundary lies about 260 clocks deep, and no cover reaches it, because
-       ``smtbmc`` took 16 minutes to reach step 110.
+       for its bank (step 16). Faults: the store limit left out (the
+       induction fails), no time-out in ``ST_SOLVE`` (the induction fails),
+       and a shortest slot of 64 clocks in ``sdf_job_seq_grid`` (fails at
+       step 2). A stop that runs past a boundary lies about 260 clocks deep,
+       and no cover reaches it, because ``smtbmc`` took 16 minutes to reach
+       step 110.
 
 Cover properties
 ----------------

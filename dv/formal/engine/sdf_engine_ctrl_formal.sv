@@ -444,6 +444,12 @@ module sdf_engine_ctrl_formal #(
   localparam int unsigned WAIT_CLOCKS = STORE_CLOCKS + 1;
   localparam int unsigned PENDING_LEFT = MIN_SLOT_LEFT - WAIT_CLOCKS - 4;
 
+  // A slot is taken up within four clocks of its boundary, and a stop that
+  // starts this late finds the bank and the store free
+  localparam int unsigned PICKUP_LEFT = MIN_SLOT_LEFT - 5;
+  localparam int unsigned BLOCKED_AGE = STORE_CLOCKS + 4;
+  localparam int unsigned LATE_WAIT = 3;
+
   localparam logic [3:0] STATE_IDLE = 4'd0;
   localparam logic [3:0] STATE_SOLVE = 4'd7;
   localparam logic [3:0] STATE_LOAD = 4'd11;
@@ -467,12 +473,15 @@ module sdf_engine_ctrl_formal #(
   logic waiting_slot;
   logic [SLOT_LEN_W:0] late_sum;
   logic [LATENCY:0] in_flight;
+  logic [8:0] slot_age;
+  logic [SLOT_LEN_W:0] pickup_left;
 
   assign branch = u_seq.branch;
   assign in_flight = {decide_delay, cmd.sched.decide};
   assign stopping_wait = u_seq.state == STATE_ROLLBACK_WAIT || u_seq.state == STATE_STOP;
   assign waiting_slot = u_seq.u_grid.grant_ready || u_seq.u_grid.build_slot_ready;
   assign late_sum = (SLOT_LEN_W + 1)'(u_seq.u_grid.slot_left) + (SLOT_LEN_W + 1)'(stop_wait);
+  assign pickup_left = (SLOT_LEN_W + 1)'(u_seq.u_grid.slot_left) + (SLOT_LEN_W + 1)'(slot_age);
 
   // Count the busy clocks of each bank and the age of a commit or rollback
   assign store_job = cmd.solver.start && cmd.solver.op inside {OP_COMMIT, OP_ROLLBACK};
@@ -485,6 +494,7 @@ module sdf_engine_ctrl_formal #(
       own_before <= '0;
       bank_cmd_last <= '0;
       busy_run <= '0;
+      slot_age <= '0;
       store_pending <= 1'b0;
       store_count <= '0;
       stop_wait <= '0;
@@ -499,6 +509,11 @@ module sdf_engine_ctrl_formal #(
         end else if (busy_run[index] != '1) begin
           busy_run[index] <= busy_run[index] + 1'b1;
         end
+      end
+      if (u_seq.pickup_adapt || u_seq.pickup_build) begin
+        slot_age <= '0;
+      end else if (slot_age != '1) begin
+        slot_age <= slot_age + 1'b1;
       end
       store_pending <= store_open && !evt.solver.done;
       if (cmd.solver.start) begin
@@ -583,6 +598,33 @@ module sdf_engine_ctrl_formal #(
         assert (u_seq.state == STATE_IDLE || late);
       end
       if (late) assert (u_seq.u_grid.grid_on && late_sum >= (SLOT_LEN_W + 1)'(MIN_SLOT_LEFT));
+    end
+  end
+
+  // Check that no grant waits and a build slot waits only for a short stop
+  always_comb begin
+    if (rst_n && started) begin
+      assert (!u_seq.u_grid.grant_ready);
+      if (u_seq.u_grid.build_slot_ready && u_seq.state != STATE_IDLE) begin
+        assert (32'(stop_wait) <= LATE_WAIT);
+      end
+    end
+  end
+
+  // Tie the blocking bank and store to the start of the slot
+  always_comb begin
+    if (rst_n && started) begin
+      if (u_seq.working) assert (pickup_left >= (SLOT_LEN_W + 1)'(PICKUP_LEFT));
+      if (u_seq.state != STATE_IDLE) begin
+        assert (9'(stop_wait) <= slot_age);
+        if (!late) assert (pickup_left >= (SLOT_LEN_W + 1)'(PICKUP_LEFT));
+        if (swap_busy[branch]) assert (32'(slot_age) <= 32'(busy_run[branch]) + 2);
+        if (store_open && u_seq.state != STATE_STOP) assert (slot_age <= 9'(store_age));
+      end
+      if (u_seq.state == STATE_ROLLBACK_WAIT && stop_wait >= 8'd2) begin
+        assert (32'(slot_age) <= BLOCKED_AGE);
+      end
+      if (late) assert (32'(stop_wait) <= LATE_WAIT && 32'(slot_age) >= PICKUP_LEFT);
     end
   end
 
