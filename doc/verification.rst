@@ -1386,10 +1386,10 @@ Proof results
 
 Measured on a shared machine whose load average was 5 to 30 on eight cores,
 so the clock times are up to several times those of an idle machine. The
-processor time is the one that SymbiYosys reports. The grant figures come
-from the two-core ``make formal`` below, the other scheduler and engine
-figures from single ``sby`` runs of the files in ``FORMAL_PROOFS``, and the
-allocator and bank figures from an earlier ``make formal`` on the same files.
+processor time is the one that SymbiYosys reports. The scheduler and engine
+figures come from single ``sby`` runs of the files in ``FORMAL_PROOFS`` (the
+grant files pinned to two cores), and the allocator and bank figures from an
+earlier ``make formal`` on the same files.
 
 .. list-table::
    :header-rows: 1
@@ -1441,7 +1441,7 @@ allocator and bank figures from an earlier ``make formal`` on the same files.
      - 2 s
    * - ``dv/formal/engine/sdf_engine_grant_cover.sby``
      - every cover reached within 16 steps
-     - 3 s
+     - 4 s
      - 3 s
 
 The processor times add up to about 325 s. The scheduler proof holds most of
@@ -1451,7 +1451,7 @@ the scheduler proof when it reached the limit of 1,200 s. ``make formal``
 with the other eight proofs passed in 80 s of clock time at the same load.
 ``make formal`` with all eleven proofs, pinned to two cores
 (``taskset -c 0,1``) at a load average of about 9, passed in 504 s, of which
-the scheduler proof took 456 s and the grant proof and its covers 5 s.
+the scheduler proof took 456 s.
 
 Vacuity
 ~~~~~~~
