@@ -500,7 +500,7 @@ module sdf_engine_ctrl_formal #(
       stop_wait <= '0;
       late <= 1'b0;
     end else begin
-      busy_last <= swap_busy;
+      busy_last  <= swap_busy;
       own_before <= own_last;
       for (int unsigned index = 0; index < NB; index++) begin
         bank_cmd_last[index] <= bank_cmd[index] != '0;

@@ -1,15 +1,15 @@
 // Peak detector clear gating miter
 
 module sdf_cfr_peak_miter (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  clear,
-    input sdf_pkg::iq2_t         x,
-    input sdf_pkg::iq2_t         x0,
-    input sdf_pkg::iq2_t         raw_x,
-    input sdf_pkg::iq2_t         raw_x0,
-    input logic           [15:0] threshold,
-    input logic           [ 4:0] pulse_len
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 clear,
+    input sdf_pkg::iq2_t        x,
+    input sdf_pkg::iq2_t        x0,
+    input sdf_pkg::iq2_t        raw_x,
+    input sdf_pkg::iq2_t        raw_x0,
+    input logic          [15:0] threshold,
+    input logic          [ 4:0] pulse_len
 );
 
   import sdf_pkg::*;
