@@ -159,7 +159,8 @@ partitions undecided. The clear gating fault (m019) is proved instead by a
 SymbiYosys miter of both copies (`dv/mutants/sby/m019.sby`) with a lemma for
 every stage of the x0 path, which eqy cannot take, and counts only if both of
 its tasks pass. It took 66 s in its own run
-(`scripts/mutants_run.py --only m019`).
+(`scripts/mutants_run.py --only m019`). A copy that never gates x0 during the
+flush (`x0_in <= clear ? '0 : x0;`) fails the same miter at step 2.
 
 ## Measured results
 
