@@ -1402,6 +1402,25 @@ same property is checked in every simulation of ``make test``.
      - as above, except that the slot counter is not free. The harness lets
        it count down from any length of three clocks or more, which holds
        every length that ``ENG_SLOT_LEN`` gives.
+   * - No grant meets an earlier grant still waiting to be taken up
+     - as above (``PROVE_GRANT``)
+     - A grant never comes while ``grant_ready`` of the slot grid is set, and
+       a boundary never finds ``grant_ready`` or ``build_slot_ready`` set.
+       In fact ``grant_ready`` never rises, so an adaptation slot never
+       starts late, and a build slot waits only behind a stop that has
+       lasted at most three clocks. Lemmas bound the wait of a stopping slot
+       by the bank, the ownership age and the store, tie the bank and store
+       that block it to the start of the slot, and tie the decides in
+       flight, the waiting slots and a stop that runs past a boundary to the
+       slot counter, so k-induction proves the checks for every depth.
+     - as for the capture proof, except that the slot counter is not cut, so
+       every slot lasts 256 clocks or more. A bank stays busy for at most 65
+       clocks in a row, and turns busy only in the clock after a bank
+       command of its branch or while the engine has held the branch for
+       fewer than two clocks (a host command). Every ``OP_COMMIT`` and
+       ``OP_ROLLBACK`` sends its ``done`` within 100 clocks of its start.
+       These are the limits of *DPD and PA protection*, section Swap and
+       rollback, and *Adaptation engine*, section Timing of the solver.
 
 The engine harness replaces the capture checks with a stand-in whose finish
 strobe and outcome are free, so that any capture result is covered, and the
@@ -1410,11 +1429,11 @@ the scheduler, the alignment, accumulator, solver and builder are not in the
 engine harness. Their answers and ``swap_busy`` are free inputs, which covers
 every timing they can have.
 
-The record proof does not show that a grant never meets an earlier grant
-still waiting to be taken up. That needs the swap and store times of the bank
-and the solver as assumptions. With them, abc pdr had not decided it after
-11 minutes on a loaded machine, so it is checked by the assertions of
-``sdf_job_seq_grid`` in simulation only.
+The grant proof holds only while the bank and the store keep their times,
+because a stopping slot that waits longer than a slot would meet the next
+grant. With the limits above the wait is at most 101 clocks, and only a stop
+early in its slot can wait that long, because the bank and the store are
+busy only with the commands of the slot before and of the host.
 
 Every proof of this table is in ``FORMAL_PROOFS``. You can run one alone
 with ``sby -f -d build/formal/sdf_engine_capture
@@ -1426,9 +1445,9 @@ Proof results
 Measured on a shared machine whose load average was 5 to 30 on eight cores,
 so the clock times are up to several times those of an idle machine. The
 processor time is the one that SymbiYosys reports. The scheduler and engine
-figures come from single ``sby`` runs of the files in ``FORMAL_PROOFS``, and
-the allocator and bank figures from an earlier ``make formal`` on the same
-files.
+figures come from single ``sby`` runs of the files in ``FORMAL_PROOFS`` (the
+grant files pinned to two cores), and the allocator and bank figures from an
+earlier ``make formal`` on the same files.
 
 .. list-table::
    :header-rows: 1
@@ -1474,12 +1493,23 @@ files.
      - every cover reached within 10 steps
      - 8 s
      - 3 s
+   * - ``dv/formal/engine/sdf_engine_grant.sby``
+     - proved by k-induction at depth 8
+     - 2 s
+     - 2 s
+   * - ``dv/formal/engine/sdf_engine_grant_cover.sby``
+     - every cover reached within 16 steps
+     - 4 s
+     - 3 s
 
-The processor times add up to about 320 s. The scheduler proof holds most of
+The processor times add up to about 325 s. The scheduler proof holds most of
 it, because abc pdr has to find the deadline invariant for every bound. A
 ``make formal`` with every proof, at a load average of about 30, stopped at
 the scheduler proof when it reached the limit of 1,200 s. ``make formal``
 with the other eight proofs passed in 80 s of clock time at the same load.
+``make formal`` with all eleven proofs, pinned to two cores
+(``taskset -c 0,1``) at a load average of about 9, passed in 504 s, of which
+the scheduler proof took 456 s.
 
 Vacuity
 ~~~~~~~
@@ -1518,6 +1548,14 @@ never holds them.
      - Covers, depth 30: a record after a rollback wait (step 7), and a
        build slot starting while a grant waits (step 10). Fault: build slots
        left out of the records, fails at step 5.
+   * - Grants
+     - Cover, depth 24: a stopping slot that has waited more than 8 clocks
+       for its bank (step 16). Faults: the store limit left out (the
+       induction fails), no time-out in ``ST_SOLVE`` (the induction fails),
+       and a shortest slot of 64 clocks in ``sdf_job_seq_grid`` (fails at
+       step 2). A stop that runs past a boundary lies about 260 clocks deep,
+       and no cover reaches it, because ``smtbmc`` took 16 minutes to reach
+       step 110.
 
 Cover properties
 ----------------
