@@ -105,6 +105,16 @@ def ports_control(toplevel):
     return path
 
 
+class CheckFailed(AssertionError):
+    """A cocotb test ended on a failed check (AssertionError)."""
+
+
+class TestError(RuntimeError):
+    """A cocotb test ended on any other exception, such as a Python error or a timeout."""
+
+    __test__ = False
+
+
 class SdfVerilator(cocotb_runner.Verilator):
     """Verilator runner that can drop the blanket --public-flat-rw and set the C++ optimization."""
 
@@ -234,13 +244,23 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
         raise
     note_time(f"ran {test_module} ({testcase or 'all'}) on {build_dir.name} in {time.monotonic() - build_end:.0f} s "
               f"({child_seconds() - test_cpu:.0f} s processor)")
-    failures = [case.get("name") for case in tree.iter("testcase")
-                if case.find("failure") is not None or case.find("error") is not None]
+    failures = {}
+    for case in tree.iter("testcase"):
+        for element in (case.find("failure"), case.find("error")):
+            if element is not None:
+                failures[case.get("name")] = element.get("type", "unknown")
     total = len(list(tree.iter("testcase")))
     if total == 0:
         note_crash(test_module, toplevel, seed, "no test ran")
     assert total > 0, f"{test_module}: no test ran"
-    assert not failures, f"{test_module}: failed {failures}"
+    if not failures:
+        return
+
+    # Tell a failed check from any other exception, so an expected failure names the check
+    message = f"{test_module}: failed {sorted(failures)} ({', '.join(sorted(set(failures.values())))})"
+    if all(kind == "AssertionError" for kind in failures.values()):
+        raise CheckFailed(message)
+    raise TestError(message)
 
 
 def run_top(test_module, test_dir, branches, **options):
