@@ -113,7 +113,8 @@ file.
    * - ``sdf_basis_accum``
      - ``ws_req``, ``ws_rsp``
      - out, in
-     - ``ws_req_t``, ``ws_rsp_t``, workspace writes
+     - two ``ws_req_t`` per clock (``WS_BANKS``), ``ws_rsp_t``, workspace
+       writes
    * - ``sdf_basis_accum``
      - ``result``
      - out
@@ -125,7 +126,7 @@ file.
    * - ``sdf_solver``
      - ``accum_ws_req``, ``accum_ws_rsp``
      - in, out
-     - workspace port of the accumulator
+     - workspace port of the accumulator, two requests per clock
    * - ``sdf_solver``
      - ``build_ws_req``, ``build_ws_rsp``
      - in, out
@@ -1032,11 +1033,11 @@ the next pass in the clock after the last sample of the current pass is on
 ``stream``. Alignment must send the first sample of a pass at least one
 clock after the clock of its request, and at most 16 clocks after it.
 
-The lane selects of a pass are set up one lane per clock, so the first
-request goes out 9 clocks after ``start``, while the selects of the first
-pass are still being filled. A stream sample outside a pass, a gap inside
-a pass and a first sample in the clock after a last one are assertion
-failures.
+The lane selects of a pass are set up two lanes per clock. The first
+request goes out in the clock after ``start``, and the selects of the
+first pass are complete before its first sample reaches the lanes. A
+stream sample outside a pass, a gap inside a pass and a first sample in
+the clock after a last one are assertion failures.
 
 Results
 ~~~~~~~
@@ -1060,11 +1061,21 @@ of the slot's data. The first three and the last ``D_last + 5`` samples of
 the capture are not in the stream and do not count.
 
 The sums of a pass are written while the next pass streams, and those of
-the last pass after its final sample. They go out one word per clock in
-lane order, so the workspace sees the addresses in the order of ``q``.
+the last pass after its final sample. They go out in pairs of lanes
+``(2p, 2p + 1)``, which hold the sums ``q`` and ``q + 1`` for an even
+``q``. Both words of a pair are written in one clock, the one of lower
+``q`` on ``ws_req[0]``, unless their addresses have the same bit 0 and
+therefore fall in one workspace bank. Such a pair takes two clocks, lower
+``q`` first. This happens only where ``R`` meets ``r`` with ``G`` odd and
+where ``r`` meets ``h`` with ``G`` even and ``B`` odd. A pair whose second
+sum has no workspace word takes one clock, and the write-out of a pass
+stops after its last word. The workspace therefore sees the addresses in
+the order of ``q``.
+
 Every word of ``R``, ``r`` and ``h`` is written exactly once in an
-accumulation (``G + 2B`` writes), and no other address is written. The
-conversion rounds once to nearest even, and a zero sum is written as
+accumulation (``G + 2B`` writes), and no other address is written. A
+reader must not rely on the clock of a single write, only on every word
+being written by the clock of ``done``. The conversion rounds once to nearest even, and a zero sum is written as
 ``+0`` in both parts. ``L_i`` for ``i`` from ``B`` to 39 is 0. ``result``
 changes only in the clock of ``done``.
 
@@ -1085,19 +1096,21 @@ A pass takes ``Nu + 40`` clocks, so accumulation takes ``passes * (Nu +
 40)`` clocks, 89,771 at default settings.
 
 With ``d`` the clocks from a pass request to the first sample of that pass
-and ``W`` the words written after the last pass (``G + 2B - 32 (passes -
-1)``, or 0 if that is negative), ``done`` comes exactly
+and ``P`` the clocks in which the last pass writes (its pairs, counting
+two for a pair in one bank, and 1 if the last pass writes no word),
+``done`` comes exactly
 
 .. code-block:: text
 
-   passes * (Nu + d) + W + 46
+   passes * (Nu + d) + P + 37
 
-clocks after the clock of ``start``. At ``d = 16`` this is 89,581 clocks
-at default settings and stays within ``passes * (Nu + 40)`` for every ``B``
-except 1 to 5 and 7 to 8. There the fixed 46 clocks and ``W`` exceed the
-24 clocks per pass that the allowance leaves after ``d``, by up to 47
-clocks at 5 terms and 18 clocks at 8 terms. The smoke test (``make test TEST_ARGS="-k
-basis_accum"``) measures these counts:
+clocks after the clock of ``start``, one clock after the last write. At
+``d = 16`` this stays within ``passes * (Nu + 40)`` for every ``B`` from 6
+to 40. An accumulation of 1 to 5 terms has one pass and needs 40 to 51
+clocks after its samples (``P`` of 3 to 14), against the 24 that the
+allowance leaves at ``d = 16``, so it exceeds the allowance by 16 to 27
+clocks. The smoke test (``make test TEST_ARGS="-k basis_accum"``) measures
+these counts:
 
 .. list-table:: Measured accumulation time
    :header-rows: 1
@@ -1111,17 +1124,17 @@ basis_accum"``) measures these counts:
    * - 8 terms, 2 passes
      - 1,001
      - 16
-     - 2,100
+     - 2,081
      - 2,082
    * - 24 terms, 11 passes
      - 8,121
      - 16
-     - 89,581
+     - 89,558
      - 89,771
    * - 12 terms, 4 passes
      - 512
      - 1
-     - 2,104
+     - 2,092
      - 2,208
 
 Solver
@@ -1742,12 +1755,17 @@ at default sizes when the bank never holds a write. The smoke test
 Workspace
 ---------
 
-The workspace is a single-port SRAM of 1,024 complex FP32 words behind
-``sdf_ram_sp``, with a read latency of one clock (``sdf_pkg::ws_req_t`` and
-``ws_rsp_t``). It is placed in ``sdf_solver``, which gives the accumulator
-its write port during accumulation and the builder its read port during
-the build. A workspace request from a unit that is not running is an
-assertion failure.
+The workspace holds 1,024 complex FP32 words in two banks of 512, each a
+single-port SRAM behind ``sdf_ram_sp``. Bit 0 of the address picks the
+bank (even or odd) and the bits above it the word in the bank. Every
+request has a read latency of one clock (``sdf_pkg::ws_req_t`` and
+``ws_rsp_t``). The workspace is placed in ``sdf_solver``, which gives the
+accumulator its write port during accumulation and the builder its read
+port during the build. The solver and the builder issue at most one
+request per clock. The accumulator issues up to two (``ws_req[0]`` and
+``ws_req[1]``), which must address different banks, and it only writes.
+Two accumulator requests in one bank and a workspace request from a unit
+that is not running are assertion failures.
 
 .. list-table:: Workspace layout
    :header-rows: 1
