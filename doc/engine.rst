@@ -113,8 +113,8 @@ file.
    * - ``sdf_basis_accum``
      - ``ws_req``, ``ws_rsp``
      - out, in
-     - two ``ws_req_t`` per clock (``WS_BANKS``), ``ws_rsp_t``, workspace
-       writes
+     - ``ws_req_t [1:0]`` (``WS_BANKS`` of 2), workspace writes, and one
+       ``ws_rsp_t``, which the accumulator does not use
    * - ``sdf_basis_accum``
      - ``result``
      - out
@@ -126,7 +126,8 @@ file.
    * - ``sdf_solver``
      - ``accum_ws_req``, ``accum_ws_rsp``
      - in, out
-     - workspace port of the accumulator, two requests per clock
+     - workspace port of the accumulator, ``ws_req_t [1:0]`` and one
+       ``ws_rsp_t`` that answers a read on ``accum_ws_req[0]``
    * - ``sdf_solver``
      - ``build_ws_req``, ``build_ws_rsp``
      - in, out
@@ -1033,11 +1034,20 @@ the next pass in the clock after the last sample of the current pass is on
 ``stream``. Alignment must send the first sample of a pass at least one
 clock after the clock of its request, and at most 16 clocks after it.
 
-The lane selects of a pass are set up two lanes per clock. The first
-request goes out in the clock after ``start``, and the selects of the
-first pass are complete before its first sample reaches the lanes. A
-stream sample outside a pass, a gap inside a pass and a first sample in
-the clock after a last one are assertion failures.
+The first request goes out in the clock after an accepted ``start``. A
+refused ``start`` raises no request.
+
+A sample reaches the operand selects of the lanes 27 clocks after the
+clock in which it is on ``stream``. Every lane selects its operands
+``(a, b)`` from registers that switch, all at once, for the first sample
+of a pass. The selects of the next pass are filled beforehand into a
+shadow copy, two lanes per clock, in 16 clocks. The fill for the first
+pass runs from the clock after ``start``, and the fill for each later pass
+from the clock in which the first sample of the current pass reaches the
+selects. A
+stream sample outside a pass, a gap inside a pass, a first sample in the
+clock after a last one and a request after a refused ``start`` are
+assertion failures.
 
 Results
 ~~~~~~~
@@ -1063,14 +1073,15 @@ the capture are not in the stream and do not count.
 The sums of a pass are written while the next pass streams, and those of
 the last pass after its final sample. They go out in pairs of lanes
 ``(2p, 2p + 1)``, which hold the sums ``q`` and ``q + 1`` for an even
-``q``. Both words of a pair are written in one clock, the one of lower
-``q`` on ``ws_req[0]``, unless their addresses have the same bit 0 and
-therefore fall in one workspace bank. Such a pair takes two clocks, lower
-``q`` first. This happens only where ``R`` meets ``r`` with ``G`` odd and
-where ``r`` meets ``h`` with ``G`` even and ``B`` odd. A pair whose second
-sum has no workspace word takes one clock, and the write-out of a pass
-stops after its last word. The workspace therefore sees the addresses in
-the order of ``q``.
+``q``. Both words of a pair are written in one clock, ``q`` on
+``ws_req[0]`` and ``q + 1`` on ``ws_req[1]``, unless their addresses have
+the same bit 0 and therefore fall in one workspace bank. Such a pair takes
+two clocks, ``q`` on ``ws_req[0]`` first and ``q + 1`` on ``ws_req[1]`` in
+the next clock. This happens only where ``R`` meets ``r`` with ``G`` odd
+and where ``r`` meets ``h`` with ``G`` even and ``B`` odd. A pair whose
+second sum has no workspace word writes ``q`` on ``ws_req[0]`` in one
+clock, and the write-out of a pass stops after its last word. The
+workspace therefore sees the addresses in the order of ``q``.
 
 Every word of ``R``, ``r`` and ``h`` is written exactly once in an
 accumulation (``G + 2B`` writes), and no other address is written. A
@@ -1095,22 +1106,28 @@ Timing
 A pass takes ``Nu + 40`` clocks, so accumulation takes ``passes * (Nu +
 40)`` clocks, 89,771 at default settings.
 
-With ``d`` the clocks from a pass request to the first sample of that pass
+With ``d_s`` the clocks from the request of pass ``s`` to its first sample
 and ``P`` the clocks in which the last pass writes (its pairs, counting
 two for a pair in one bank, and 1 if the last pass writes no word),
 ``done`` comes exactly
 
 .. code-block:: text
 
-   passes * (Nu + d) + P + 37
+   sum over s of (Nu + d_s)  +  P + 37
 
-clocks after the clock of ``start``, one clock after the last write. At
-``d = 16`` this stays within ``passes * (Nu + 40)`` for every ``B`` from 6
-to 40. An accumulation of 1 to 5 terms has one pass and needs 40 to 51
-clocks after its samples (``P`` of 3 to 14), against the 24 that the
-allowance leaves at ``d = 16``, so it exceeds the allowance by 16 to 27
-clocks. The smoke test (``make test TEST_ARGS="-k basis_accum"``) measures
-these counts:
+clocks after the clock of ``start``, which is ``P + 37`` clocks after the
+last sample of the last pass. When the last pass writes a word, ``done``
+is one clock after the last write. Only at 9 terms does the last pass hold
+no word (its only sum is ``Ee``), and the last write then comes in the
+pass before it.
+
+With every ``d_s`` at most 16 this stays within ``passes * (Nu + 40)``
+for every ``B`` from 6 to 40, by 1 clock at 8 terms. An accumulation of 1
+to 5 terms has one pass and takes ``Nu + d + P + 37`` clocks, with ``P``
+of 3, 5, 7, 9 and 14. It therefore exceeds the allowance by ``d + P - 3``
+clocks at every ``d``, by 1 to 12 clocks at ``d = 1`` and 16 to 27 at
+``d = 16``. The smoke test (``make test TEST_ARGS="-k basis_accum"``)
+measures these counts, with one ``d`` for every pass:
 
 .. list-table:: Measured accumulation time
    :header-rows: 1
@@ -1764,8 +1781,9 @@ accumulator its write port during accumulation and the builder its read
 port during the build. The solver and the builder issue at most one
 request per clock. The accumulator issues up to two (``ws_req[0]`` and
 ``ws_req[1]``), which must address different banks, and it only writes.
-Two accumulator requests in one bank and a workspace request from a unit
-that is not running are assertion failures.
+Two accumulator requests in one bank, a read on ``accum_ws_req[1]`` and a
+workspace request from a unit that is not running are assertion
+failures.
 
 .. list-table:: Workspace layout
    :header-rows: 1
