@@ -331,6 +331,10 @@ package sdf_pkg;
   localparam int unsigned WS_SCRATCH_BASE = 1020;
   localparam int unsigned WS_READ_LATENCY = 1;
 
+  // Address bit 0 picks the bank, so the accumulator can write two words per clock
+  localparam int unsigned WS_BANKS = 2;
+  localparam int unsigned WS_BANK_DEPTH = WS_DEPTH / WS_BANKS;
+
   typedef logic [WS_ADDR_W-1:0] ws_addr_t;
 
   typedef struct packed {

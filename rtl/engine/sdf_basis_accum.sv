@@ -10,28 +10,29 @@ module sdf_basis_accum #(
     parameter  type           ws_req_t   = sdf_pkg::ws_req_t,
     parameter  type           ws_rsp_t   = sdf_pkg::ws_rsp_t,
     parameter  type           result_t   = sdf_pkg::accum_result_t,
-    localparam int unsigned   NT         = sdf_pkg::DPD_TERMS
+    localparam int unsigned   NT         = sdf_pkg::DPD_TERMS,
+    localparam int unsigned   WS_PORTS   = sdf_pkg::WS_BANKS
 ) (
-    input  logic                clk,
+    input  logic                     clk,
     // Assertions sample rst_n in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                rst_n,
+    input  logic                     rst_n,
     /* verilator lint_on SYNCASYNCNET */
     // Only the fields that the accumulator uses are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  start_t              start,
-    output done_t               done,
-    input  settings_t           settings,
+    input  start_t                   start,
+    output done_t                    done,
+    input  settings_t                settings,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  term_cfg_t  [NT-1:0] term_cfg,
-    output logic                pass_request,
-    input  stream_t             stream,
-    output ws_req_t             ws_req,
+    input  term_cfg_t [NT-1:0]       term_cfg,
+    output logic                     pass_request,
+    input  stream_t                  stream,
+    output ws_req_t   [WS_PORTS-1:0] ws_req,
     // The accumulator only writes the workspace
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ws_rsp_t             ws_rsp,
+    input  ws_rsp_t                  ws_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
-    output result_t             result
+    output result_t                  result
 );
 
   import sdf_pkg::*;
@@ -40,7 +41,8 @@ module sdf_basis_accum #(
   localparam int unsigned NB = CFG.max_basis;
   localparam int unsigned NL = CFG.mac_lanes;
   localparam int unsigned SEL_W = $clog2(NB + 1);
-  localparam int unsigned LANE_W = $clog2(NL);
+  localparam int unsigned PAIRS = NL / 2;
+  localparam int unsigned PAIR_W = (PAIRS > 1) ? $clog2(PAIRS) : 1;
   localparam int unsigned WARMUP_W = $clog2(WARMUP + 1);
   localparam int unsigned POS_W = $clog2(ACC_W);
 
@@ -50,10 +52,6 @@ module sdf_basis_accum #(
   localparam int unsigned TAG_TRANSFER = TAG_ACC + 2;
   localparam int unsigned TAG_ENERGY = 2;
 
-  // The first pass is requested while its selects are still being filled,
-  // late enough that the fill ends before its first sample needs them.
-  localparam int unsigned REQUEST_FILL = (NL > TAG_PRE) ? NL - TAG_PRE : 0;
-
   localparam int unsigned X_SQUARE_W = 2 * SAMPLE_W;
   localparam int unsigned E_SQUARE_W = 2 * ERROR_W;
 
@@ -62,7 +60,6 @@ module sdf_basis_accum #(
 
   typedef enum logic [1:0] {
     ST_IDLE,
-    ST_PREPARE,
     ST_STREAM,
     ST_DRAIN
   } state_e;
@@ -248,16 +245,11 @@ module sdf_basis_accum #(
     end
   end
 
-  // Fill the lane selects of the next pass, one lane per clock
-  sum_kind_e fill_kind;
-  // The top row bit is unused when the basis is small
-  /* verilator lint_off UNUSEDSIGNAL */
-  index_t fill_row;
-  index_t fill_column;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Fill the lane selects of the next pass, two lanes per clock
+  sum_entry_t [1:0] fill_entry;
   logic fill_exhausted;
   logic fill_run;
-  logic [LANE_W-1:0] fill_count;
+  logic [PAIR_W-1:0] fill_count;
   logic fill_start;
   logic select_load;
   logic last_pass;
@@ -265,8 +257,8 @@ module sdf_basis_accum #(
   select_t [NL-1:0] b_shadow;
   select_t [NL-1:0] a_select;
   select_t [NL-1:0] b_select;
-  select_t a_next;
-  select_t b_next;
+  select_t [1:0] a_next;
+  select_t [1:0] b_next;
 
   /* verilator lint_off PINCONNECTEMPTY */
   sdf_basis_schedule u_fill (
@@ -275,35 +267,35 @@ module sdf_basis_accum #(
       .restart    (accept),
       .step       (fill_run),
       .basis_count(basis_count),
-      .kind       (fill_kind),
-      .row        (fill_row),
-      .column     (fill_column),
-      .addr       (),
+      .entry      (fill_entry),
       .diagonal   (),
       .writes     (),
+      .more       (),
       .exhausted  (fill_exhausted)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   always_comb begin
-    unique case (fill_kind)
-      SUM_GRAM: begin
-        a_next = select_t'(fill_row);
-        b_next = select_t'(fill_column);
-      end
-      SUM_CORR: begin
-        a_next = select_t'(fill_row);
-        b_next = select_t'(NB);
-      end
-      SUM_GAIN: begin
-        a_next = select_t'(NB);
-        b_next = select_t'(fill_row);
-      end
-      default: begin
-        a_next = '0;
-        b_next = '0;
-      end
-    endcase
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      unique case (fill_entry[slot].kind)
+        SUM_GRAM: begin
+          a_next[slot] = select_t'(fill_entry[slot].row);
+          b_next[slot] = select_t'(fill_entry[slot].column);
+        end
+        SUM_CORR: begin
+          a_next[slot] = select_t'(fill_entry[slot].row);
+          b_next[slot] = select_t'(NB);
+        end
+        SUM_GAIN: begin
+          a_next[slot] = select_t'(NB);
+          b_next[slot] = select_t'(fill_entry[slot].row);
+        end
+        default: begin
+          a_next[slot] = '0;
+          b_next[slot] = '0;
+        end
+      endcase
+    end
   end
 
   assign select_load = tag[TAG_PRE].first;
@@ -323,7 +315,7 @@ module sdf_basis_accum #(
         fill_count <= '0;
       end else if (fill_run) begin
         fill_count <= fill_count + 1'b1;
-        if (32'(fill_count) == NL - 1) begin
+        if (32'(fill_count) == PAIRS - 1) begin
           fill_run <= 1'b0;
         end
       end
@@ -337,8 +329,12 @@ module sdf_basis_accum #(
 
   always_ff @(posedge clk) begin
     if (fill_run) begin
-      a_shadow <= {a_next, a_shadow[NL-1:1]};
-      b_shadow <= {b_next, b_shadow[NL-1:1]};
+      for (int unsigned lane = 0; lane + 2 < NL; lane++) begin
+        a_shadow[lane] <= a_shadow[lane+2];
+        b_shadow[lane] <= b_shadow[lane+2];
+      end
+      a_shadow[NL-1-:2] <= a_next;
+      b_shadow[NL-1-:2] <= b_next;
     end
     if (select_load) begin
       a_select <= a_shadow;
@@ -365,14 +361,21 @@ module sdf_basis_accum #(
     );
   end
 
-  // Hold the finished sums and write them out one lane per clock
+  // Hold the finished sums and write them out one pair of lanes per clock
   acc_iq_t [NL-1:0] hold;
   logic transfer;
   logic drain_run;
-  logic [LANE_W-1:0] drain_count;
+  logic [PAIR_W-1:0] drain_count;
+  logic drain_half;
+  logic drain_split;
+  logic pair_done;
   logic drain_last;
   logic final_pass;
-  write_meta_t drain_meta;
+  sum_entry_t [1:0] drain_entry;
+  logic [1:0] drain_diagonal;
+  logic [1:0] drain_writes;
+  logic drain_more;
+  write_meta_t [WS_PORTS-1:0] drain_meta;
 
   assign transfer = tag[TAG_TRANSFER].last;
 
@@ -381,23 +384,28 @@ module sdf_basis_accum #(
       .clk        (clk),
       .rst_n      (rst_n),
       .restart    (accept),
-      .step       (drain_run),
+      .step       (drain_run && pair_done),
       .basis_count(basis_count),
-      .kind       (),
-      .row        (drain_meta.row),
-      .column     (),
-      .addr       (drain_meta.addr),
-      .diagonal   (drain_meta.diagonal),
-      .writes     (drain_meta.write),
+      .entry      (drain_entry),
+      .diagonal   (drain_diagonal),
+      .writes     (drain_writes),
+      .more       (drain_more),
       .exhausted  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // Write two words of one bank in two clocks, the lower sum first
+  assign drain_split = drain_writes[0] && drain_writes[1]
+      && drain_entry[0].addr[0] == drain_entry[1].addr[0];
+  assign pair_done = !drain_split || drain_half;
+
   always_ff @(posedge clk) begin
     if (transfer) begin
       hold <= sum;
-    end else if (drain_run) begin
-      hold[NL-2:0] <= hold[NL-1:1];
+    end else if (drain_run && pair_done) begin
+      for (int unsigned lane = 0; lane + 2 < NL; lane++) begin
+        hold[lane] <= hold[lane+2];
+      end
     end
   end
 
@@ -405,50 +413,70 @@ module sdf_basis_accum #(
     if (!rst_n) begin
       drain_run <= 1'b0;
       drain_count <= '0;
+      drain_half <= 1'b0;
       final_pass <= 1'b0;
     end else if (cancel) begin
       drain_run <= 1'b0;
       drain_count <= '0;
+      drain_half <= 1'b0;
       final_pass <= 1'b0;
     end else if (transfer) begin
       drain_run <= 1'b1;
       drain_count <= '0;
+      drain_half <= 1'b0;
       final_pass <= state == ST_DRAIN;
     end else if (drain_run) begin
-      drain_count <= drain_count + 1'b1;
+      drain_half <= !pair_done;
+      if (pair_done) begin
+        drain_count <= drain_count + 1'b1;
+      end
       if (drain_last) begin
         drain_run <= 1'b0;
       end
     end
   end
 
-  // Stop at the first sum without a workspace word, because every later one
-  // of the accumulation is an energy or unused.
-  assign drain_last = drain_run && (32'(drain_count) == NL - 1 || !drain_meta.write);
+  // Stop after the last workspace word, because every later sum of the
+  // accumulation is an energy or unused.
+  assign drain_last = drain_run && pair_done
+      && (32'(drain_count) == PAIRS - 1 || !drain_writes[1] || !drain_more);
+
+  always_comb begin
+    for (int unsigned port = 0; port < WS_PORTS; port++) begin
+      drain_meta[port].row = drain_entry[port].row;
+      drain_meta[port].addr = drain_entry[port].addr;
+      drain_meta[port].diagonal = drain_diagonal[port];
+    end
+    drain_meta[0].write = drain_run && drain_writes[0] && !drain_half;
+    drain_meta[1].write = drain_run && drain_writes[1] && (drain_half || !drain_split);
+  end
 
   // Convert and write
-  fp32_t result_re;
-  fp32_t result_im;
-  logic [POS_W-1:0] leading;
+  fp32_t [WS_PORTS-1:0] result_re;
+  fp32_t [WS_PORTS-1:0] result_im;
+  logic [WS_PORTS-1:0][POS_W-1:0] leading;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [POS_W-1:0] leading_im;
+  logic [WS_PORTS-1:0][POS_W-1:0] leading_im;
   /* verilator lint_on UNUSEDSIGNAL */
-  write_meta_t [CONVERT_LATENCY:1] write_meta;
+  write_meta_t [CONVERT_LATENCY:1][WS_PORTS-1:0] write_meta;
+  write_meta_t [WS_PORTS-1:0] write_out;
   logic [CONVERT_LATENCY:1] finish;
 
-  sdf_basis_convert u_convert_re (
-      .clk    (clk),
-      .value  (hold[0].re),
-      .result (result_re),
-      .leading(leading)
-  );
+  for (genvar port = 0; port < WS_PORTS; port++) begin : g_port
+    sdf_basis_convert u_convert_re (
+        .clk    (clk),
+        .value  (hold[port].re),
+        .result (result_re[port]),
+        .leading(leading[port])
+    );
 
-  sdf_basis_convert u_convert_im (
-      .clk    (clk),
-      .value  (hold[0].im),
-      .result (result_im),
-      .leading(leading_im)
-  );
+    sdf_basis_convert u_convert_im (
+        .clk    (clk),
+        .value  (hold[port].im),
+        .result (result_im[port]),
+        .leading(leading_im[port])
+    );
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -459,7 +487,6 @@ module sdf_basis_accum #(
       finish <= '0;
     end else begin
       write_meta[1] <= drain_meta;
-      write_meta[1].write <= drain_run && drain_meta.write;
       finish[1] <= drain_last && final_pass;
       for (int unsigned stage = 2; stage <= CONVERT_LATENCY; stage++) begin
         write_meta[stage] <= write_meta[stage-1];
@@ -468,13 +495,17 @@ module sdf_basis_accum #(
     end
   end
 
+  assign write_out = write_meta[CONVERT_LATENCY];
+
   always_comb begin
     ws_req = '0;
-    ws_req.valid = write_meta[CONVERT_LATENCY].write;
-    ws_req.write = write_meta[CONVERT_LATENCY].write;
-    ws_req.addr = write_meta[CONVERT_LATENCY].addr;
-    ws_req.wdata.re = result_re;
-    ws_req.wdata.im = result_im;
+    for (int unsigned port = 0; port < WS_PORTS; port++) begin
+      ws_req[port].valid = write_out[port].write;
+      ws_req[port].write = write_out[port].write;
+      ws_req[port].addr = write_out[port].addr;
+      ws_req[port].wdata.re = result_re[port];
+      ws_req[port].wdata.im = result_im[port];
+    end
   end
 
   // Record the leading one of every diagonal sum
@@ -485,8 +516,12 @@ module sdf_basis_accum #(
       diag_log2 <= '0;
     end else if (start.start && !running) begin
       diag_log2 <= '0;
-    end else if (write_meta[CONVERT_LATENCY].write && write_meta[CONVERT_LATENCY].diagonal) begin
-      diag_log2[write_meta[CONVERT_LATENCY].row] <= leading;
+    end else begin
+      for (int unsigned port = 0; port < WS_PORTS; port++) begin
+        if (write_out[port].write && write_out[port].diagonal) begin
+          diag_log2[write_out[port].row] <= leading[port];
+        end
+      end
     end
   end
 
@@ -506,17 +541,12 @@ module sdf_basis_accum #(
         unique case (state)
           ST_IDLE: begin
             if (start.start && settings_ok) begin
-              state <= ST_PREPARE;
+              pass_request <= 1'b1;
+              state <= ST_STREAM;
             end else if (start.start) begin
               done.done <= 1'b1;
               done.outcome <= OUTCOME_BAD_SETTINGS;
               result <= '0;
-            end
-          end
-          ST_PREPARE: begin
-            if (!fill_run || 32'(fill_count) >= REQUEST_FILL) begin
-              pass_request <= 1'b1;
-              state <= ST_STREAM;
             end
           end
           ST_STREAM: begin
@@ -547,6 +577,13 @@ module sdf_basis_accum #(
   end
 
 `ifndef SYNTHESIS
+  // The first pass is requested in the clock after start, so its selects
+  // must be filled before its first sample can reach the lanes.
+  initial begin
+    assert (NL % 2 == 0 && PAIRS <= TAG_PRE && WS_PORTS == 2)
+    else $error("sdf_basis_accum: lane count not supported");
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) stream.valid |-> state == ST_STREAM)
   else $error("sdf_basis_accum: stream sample outside a pass");
   assert property (@(posedge clk) disable iff (!rst_n) tag[0].last |=> !tag[0].first)
@@ -561,10 +598,19 @@ module sdf_basis_accum #(
   else $error("sdf_basis_accum: pass ended before the previous one was written");
   assert property (@(posedge clk) disable iff (!rst_n) tag[TAG_ACC].first |-> !tag[TAG_ACC + 1].last)
   else $error("sdf_basis_accum: accumulators cleared before the sums were held");
-  assert property (@(posedge clk) disable iff (!rst_n) ws_req.valid |-> running)
+  assert property (@(posedge clk) disable iff (!rst_n) (ws_req[0].valid || ws_req[1].valid) |-> running)
   else $error("sdf_basis_accum: workspace write while not running");
+  assert property (@(posedge clk) disable iff (!rst_n) ws_req[0].valid && ws_req[1].valid
+      |-> ws_req[0].addr[0] != ws_req[1].addr[0])
+  else $error("sdf_basis_accum: two workspace writes in one bank");
+  assert property (@(posedge clk) disable iff (!rst_n) ws_req[0].valid && ws_req[1].valid
+      |-> ws_req[0].addr < ws_req[1].addr)
+  else $error("sdf_basis_accum: pair written out of order");
   assert property (@(posedge clk) disable iff (!rst_n) pass_request |-> running)
   else $error("sdf_basis_accum: pass request while not running");
+  assert property (@(posedge clk) disable iff (!rst_n) start.start && !running && !settings_ok
+      |=> !pass_request)
+  else $error("sdf_basis_accum: pass request after a refused start");
   assert property (@(posedge clk) disable iff (!rst_n) start.start |-> !running)
   else $error("sdf_basis_accum: start while running");
   assert property (@(posedge clk) disable iff (!rst_n) done.done |=> !done.done)

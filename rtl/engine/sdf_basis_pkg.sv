@@ -54,4 +54,12 @@ package sdf_basis_pkg;
     SUM_NONE
   } sum_kind_e;
 
+  // One entry of the sum list
+  typedef struct packed {
+    sum_kind_e kind;
+    logic [sdf_pkg::BASIS_INDEX_W-1:0] row;
+    logic [sdf_pkg::BASIS_INDEX_W-1:0] column;
+    sdf_pkg::ws_addr_t addr;
+  } sum_entry_t;
+
 endpackage

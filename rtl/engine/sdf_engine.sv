@@ -46,7 +46,7 @@ module sdf_engine #(
   cap_rd_rsp_t cap_rd_rsp;
   logic pass_request;
   aligned_t stream;
-  ws_req_t accum_ws_req;
+  ws_req_t [WS_BANKS-1:0] accum_ws_req;
   ws_rsp_t accum_ws_rsp;
   ws_req_t build_ws_req;
   ws_rsp_t build_ws_rsp;

@@ -11,7 +11,8 @@ module sdf_solver #(
     parameter type host_req_t = sdf_pkg::mem_req_t,
     parameter type host_rsp_t = sdf_pkg::mem_rsp_t,
     parameter type coef_state_t = sdf_pkg::coef_state_t,
-    localparam int unsigned NB = CFG.num_branches
+    localparam int unsigned NB = CFG.num_branches,
+    localparam int unsigned NW = sdf_pkg::WS_BANKS
 ) (
     input  logic                         clk,
     // Assertions sample rst_n in their disable condition
@@ -24,7 +25,7 @@ module sdf_solver #(
     input  accum_result_t                accum_result,
     input  sdf_pkg::lut_index_t          commit_fit,
     input  sdf_pkg::lut_held_t           commit_held,
-    input  ws_req_t                      accum_ws_req,
+    input  ws_req_t             [NW-1:0] accum_ws_req,
     output ws_rsp_t                      accum_ws_rsp,
     input  ws_req_t                      build_ws_req,
     output ws_rsp_t                      build_ws_rsp,
@@ -179,12 +180,18 @@ module sdf_solver #(
   );
 
   // Give the workspace to the solver while it runs, else to the accumulator or the builder
+  localparam int unsigned BANK_ADDR_W = $clog2(WS_BANK_DEPTH);
+
+  logic accum_valid;
   logic ws_enable;
   logic ws_write;
   ws_addr_t ws_addr;
   cfp32_t ws_wdata;
+  logic second_enable;
   logic accum_read;
   logic build_read;
+
+  assign accum_valid = accum_ws_req[0].valid || accum_ws_req[1].valid;
 
   always_comb begin
     if (busy) begin
@@ -192,11 +199,11 @@ module sdf_solver #(
       ws_write  = op.write;
       ws_addr   = op.addr;
       ws_wdata  = op.x_operand;
-    end else if (accum_ws_req.valid) begin
-      ws_enable = 1'b1;
-      ws_write  = accum_ws_req.write;
-      ws_addr   = accum_ws_req.addr;
-      ws_wdata  = accum_ws_req.wdata;
+    end else if (accum_valid) begin
+      ws_enable = accum_ws_req[0].valid;
+      ws_write  = accum_ws_req[0].write;
+      ws_addr   = accum_ws_req[0].addr;
+      ws_wdata  = accum_ws_req[0].wdata;
     end else begin
       ws_enable = build_ws_req.valid;
       ws_write  = build_ws_req.write;
@@ -205,25 +212,62 @@ module sdf_solver #(
     end
   end
 
-  sdf_ram_sp #(
-      .T    (cfp32_t),
-      .DEPTH(WS_DEPTH)
-  ) u_workspace (
-      .clk  (clk),
-      .en   (ws_enable),
-      .we   (ws_write),
-      .addr (ws_addr),
-      .wdata(ws_wdata),
-      .rdata(ws_rdata)
-  );
+  // Only the accumulator sends a second request, always a write
+  assign second_enable = !busy && accum_ws_req[1].valid && accum_ws_req[1].write;
+
+  // Steer each request to the bank of its address bit 0
+  logic [NW-1:0] bank_enable;
+  logic [NW-1:0] bank_write;
+  logic [NW-1:0][BANK_ADDR_W-1:0] bank_addr;
+  cfp32_t [NW-1:0] bank_wdata;
+  cfp32_t [NW-1:0] bank_rdata;
+  logic read_bank;
+
+  for (genvar bank = 0; bank < NW; bank++) begin : g_bank
+    always_comb begin
+      if (second_enable && accum_ws_req[1].addr[0] == 1'(bank)) begin
+        bank_enable[bank] = 1'b1;
+        bank_write[bank]  = 1'b1;
+        bank_addr[bank]   = accum_ws_req[1].addr[WS_ADDR_W-1:1];
+        bank_wdata[bank]  = accum_ws_req[1].wdata;
+      end else begin
+        bank_enable[bank] = ws_enable && ws_addr[0] == 1'(bank);
+        bank_write[bank]  = ws_write;
+        bank_addr[bank]   = ws_addr[WS_ADDR_W-1:1];
+        bank_wdata[bank]  = ws_wdata;
+      end
+    end
+
+    sdf_ram_sp #(
+        .T    (cfp32_t),
+        .DEPTH(WS_BANK_DEPTH)
+    ) u_workspace (
+        .clk  (clk),
+        .en   (bank_enable[bank]),
+        .we   (bank_write[bank]),
+        .addr (bank_addr[bank]),
+        .wdata(bank_wdata[bank]),
+        .rdata(bank_rdata[bank])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_bank <= 1'b0;
+    end else if (ws_enable && !ws_write) begin
+      read_bank <= ws_addr[0];
+    end
+  end
+
+  assign ws_rdata = bank_rdata[read_bank];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accum_read <= 1'b0;
       build_read <= 1'b0;
     end else begin
-      accum_read <= !busy && accum_ws_req.valid && !accum_ws_req.write;
-      build_read <= !busy && !accum_ws_req.valid && build_ws_req.valid && !build_ws_req.write;
+      accum_read <= !busy && accum_ws_req[0].valid && !accum_ws_req[0].write;
+      build_read <= !busy && !accum_valid && build_ws_req.valid && !build_ws_req.write;
     end
   end
 
@@ -231,10 +275,15 @@ module sdf_solver #(
   assign build_ws_rsp = '{valid: build_read, rdata: build_read ? ws_rdata : '0};
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) busy |-> !accum_ws_req.valid && !build_ws_req.valid)
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> !accum_valid && !build_ws_req.valid)
   else $error("sdf_solver: workspace request while the solver runs");
-  assert property (@(posedge clk) disable iff (!rst_n) !(accum_ws_req.valid && build_ws_req.valid))
+  assert property (@(posedge clk) disable iff (!rst_n) !(accum_valid && build_ws_req.valid))
   else $error("sdf_solver: accumulator and builder request the workspace together");
+  assert property (@(posedge clk) disable iff (!rst_n) accum_ws_req[1].valid |-> accum_ws_req[1].write)
+  else $error("sdf_solver: read on the second accumulator port");
+  assert property (@(posedge clk) disable iff (!rst_n) accum_ws_req[0].valid && accum_ws_req[1].valid
+      |-> accum_ws_req[0].addr[0] != accum_ws_req[1].addr[0])
+  else $error("sdf_solver: two accumulator requests in one bank");
   assert property (@(posedge clk) disable iff (!rst_n) NB <= MAX_BRANCHES)
   else $error("sdf_solver: more branches than the coefficient store holds");
   assert property (@(posedge clk) disable iff (!rst_n) CFG.max_basis <= MAX_BASIS_LIMIT)

@@ -9,7 +9,7 @@ module sdf_pnr_basis_accum (
     input  sdf_pkg::dpd_term_cfg_t [sdf_pkg::DPD_TERMS-1:0] term_cfg,
     output logic                                            pass_request,
     input  sdf_pkg::aligned_t                               stream,
-    output sdf_pkg::ws_req_t                                ws_req,
+    output sdf_pkg::ws_req_t       [ sdf_pkg::WS_BANKS-1:0] ws_req,
     input  sdf_pkg::ws_rsp_t                                ws_rsp,
     output sdf_pkg::accum_result_t                          result
 );

@@ -8,7 +8,7 @@ module sdf_pnr_solver (
     input  sdf_pkg::eng_cfg_t            settings,
     input  sdf_pkg::accum_result_t       accum_result,
     input  sdf_pkg::lut_index_t          commit_limit,
-    input  sdf_pkg::ws_req_t             accum_ws_req,
+    input  sdf_pkg::ws_req_t [sdf_pkg::WS_BANKS-1:0] accum_ws_req,
     output sdf_pkg::ws_rsp_t             accum_ws_rsp,
     input  sdf_pkg::ws_req_t             build_ws_req,
     output sdf_pkg::ws_rsp_t             build_ws_rsp,

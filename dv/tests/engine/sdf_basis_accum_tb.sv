@@ -29,7 +29,7 @@ module sdf_basis_accum_tb #(
 
   logic pass_request;
   aligned_t stream;
-  ws_req_t ws_req;
+  ws_req_t [WS_BANKS-1:0] ws_req;
   ws_rsp_t ws_rsp;
 
   sdf_basis_accum #(
@@ -113,8 +113,10 @@ module sdf_basis_accum_tb #(
   cfp32_t workspace[WS_DEPTH];
 
   always_ff @(posedge clk) begin
-    if (ws_req.valid && ws_req.write) begin
-      workspace[ws_req.addr] <= ws_req.wdata;
+    for (int unsigned port = 0; port < WS_BANKS; port++) begin
+      if (ws_req[port].valid && ws_req[port].write) begin
+        workspace[ws_req[port].addr] <= ws_req[port].wdata;
+      end
     end
   end
 
@@ -123,8 +125,9 @@ module sdf_basis_accum_tb #(
       write_count <= '0;
     end else if (start.start) begin
       write_count <= '0;
-    end else if (ws_req.valid && ws_req.write) begin
-      write_count <= write_count + 1'b1;
+    end else begin
+      write_count <= write_count + 16'(ws_req[0].valid && ws_req[0].write)
+          + 16'(ws_req[1].valid && ws_req[1].write);
     end
   end
 
