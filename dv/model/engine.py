@@ -190,11 +190,27 @@ def accumulate_clocks(basis_count, usable):
     return pass_count(basis_count) * (usable + 40)
 
 
+def workspace_addresses(basis_count):
+    """Workspace address of every written sum, in the order of the sum index q."""
+    gram = basis_count * (basis_count + 1) // 2
+    return (list(range(gram)) + [WS_CORR + i for i in range(basis_count)]
+            + [WS_GAIN + t for t in range(basis_count)])
+
+
+def last_pass_write_clocks(basis_count):
+    """Clocks of the last pass's write-out, two words per clock unless they share a bank."""
+    addresses = workspace_addresses(basis_count)[LANES * (pass_count(basis_count) - 1):]
+    clocks = 0
+    for index in range(0, len(addresses), 2):
+        pair = addresses[index:index + 2]
+        clocks += 2 if len(pair) == 2 and pair[0] % 2 == pair[1] % 2 else 1
+    return max(clocks, 1)
+
+
 def accumulate_clocks_exact(basis_count, usable, delay):
     """Clocks from start to done with the first sample delay clocks after each request."""
     passes = pass_count(basis_count)
-    words = basis_count * (basis_count + 1) // 2 + 2 * basis_count
-    return passes * (usable + delay) + max(words - LANES * (passes - 1), 0) + 46
+    return passes * (usable + delay) + last_pass_write_clocks(basis_count) + 37
 
 
 # Align the observation

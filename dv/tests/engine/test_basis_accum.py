@@ -16,6 +16,8 @@ HERE = Path(__file__).parent
 HARNESS = HERE / "sdf_basis_accum_tb.sv"
 WIDE_HARNESS = HERE / "sdf_basis_accum_wide_tb.sv"
 ACCUM_FILES = ("rtl/common.f", "rtl/dpd.f", "rtl/engine.f")
+WS_PORTS = 2
+REQUEST_BITS = 76
 
 
 def pack_lags(lags):
@@ -72,9 +74,12 @@ class AccumBench:
         dut.start.value = 0
         order = []
         for clocks in range(1, watchdog):
-            request = int(self.harness.ws_req.value)
-            if request >> 75 & 1:
-                order.append((request >> 64 & 1023, request >> 74 & 1))
+            # Record both write ports, the lower one first
+            requests = int(self.harness.ws_req.value)
+            for port in range(WS_PORTS):
+                request = requests >> (REQUEST_BITS * port)
+                if request >> 75 & 1:
+                    order.append((request >> 64 & 1023, request >> 74 & 1))
             done = int(dut.done.value)
             if done >> 4 & 1:
                 result = unpack_accum(int(dut.result.value))
@@ -245,6 +250,35 @@ async def random_tables(dut):
     assert not failures, "; ".join(failures)
 
 
+async def timing_counts(dut, counts, seed):
+    """Shortest streams at the latest first sample, each count within passes * (Nu + 40) clocks."""
+    bench = AccumBench(dut)
+    await bench.reset()
+    rng = np.random.default_rng(seed)
+    length = 512 + 1024 - engine.usable_count(1024, engine.Settings())
+    failures = []
+    for basis_count in counts:
+        basis = [(int(rng.integers(0, 12)), int(rng.integers(0, 8))) for _ in range(40)]
+        lags = [(int(rng.integers(0, 4)), int(rng.integers(0, 4))) for _ in range(12)]
+        x = rng.integers(-32768, 32768, length) + 1j * rng.integers(-32768, 32768, length)
+        e = rng.integers(-131072, 131072, length) + 1j * rng.integers(-131072, 131072, length)
+        failures += await accumulate_case(bench, "shortest stream", basis_count, length, x, e, lags, basis,
+                                          delay=16, check_bound=True)
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test()
+async def timing_sweep(dut):
+    """6 to 17 and 40 terms over 512 samples, with split pairs and an empty last write-out."""
+    await timing_counts(dut, list(range(6, 18)) + [40], 30)
+
+
+@cocotb.test()
+async def timing_one_pass(dut):
+    """1 to 5 terms, one pass, over 512 samples."""
+    await timing_counts(dut, range(1, 6), 31)
+
+
 @cocotb.test()
 async def bad_settings_and_cancel(dut):
     """A start with 0 or too many terms and a cancelled accumulation."""
@@ -282,7 +316,8 @@ async def bad_settings_and_cancel(dut):
     writes = requests = done = 0
     for _ in range(3000):
         await FallingEdge(dut.clk)
-        writes += int(bench.harness.ws_req.value) >> 75 & 1
+        requests_now = int(bench.harness.ws_req.value)
+        writes += sum(requests_now >> (REQUEST_BITS * port + 75) & 1 for port in range(WS_PORTS))
         requests += int(bench.harness.pass_request.value)
         done += int(dut.done.value) >> 4 & 1
     result = unpack_accum(int(dut.result.value))
@@ -324,10 +359,19 @@ def test_basis_accum_timing_default():
     run_accum("timing_default")
 
 
-@pytest.mark.xfail(reason="known issue: at 8 terms the accumulation takes passes * (Nu + d) + W + 46 "
-                          "clocks, 18 more than passes * (Nu + 40) at d = 16", strict=True)
 def test_basis_accum_timing_small():
     run_accum("timing_small")
+
+
+def test_basis_accum_timing_sweep():
+    run_accum("timing_sweep", wide=True)
+
+
+@pytest.mark.xfail(reason="known issue: one pass of 1 to 5 terms takes Nu + d + P + 37 clocks, "
+                          "d + P - 3 over the allowance at every d, below the required sweep of 8 to 40",
+                   strict=True)
+def test_basis_accum_timing_one_pass():
+    run_accum("timing_one_pass", wide=True)
 
 
 def test_basis_accum_40():

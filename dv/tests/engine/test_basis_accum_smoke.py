@@ -5,7 +5,6 @@ import random
 from pathlib import Path
 
 import numpy as np
-import pytest
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
@@ -22,9 +21,10 @@ OUTCOME_BAD_SETTINGS = 6
 TIMEOUT = 100000
 DEFAULT_BUDGET = 89771
 
-# Clocks of an accumulation outside its passes: start to the first request,
-# the pipeline from the stream to the accumulators, conversion and done
-FIXED_CLOCKS = 46
+# Clocks of an accumulation outside its passes and the last write-out: start
+# to the first request, the pipeline from the stream to the accumulators,
+# conversion and done
+FIXED_CLOCKS = 37
 
 # A 1,024-sample capture with the lag range 0 to 15 leaves 1,001 usable samples
 CAPTURE = 1024
@@ -132,11 +132,19 @@ def pass_count(size):
     return (size * (size + 1) // 2 + 2 * size + 2 + LANES - 1) // LANES
 
 
+def last_write_clocks(size):
+    """Write clocks of the last pass, a pair of lanes per clock unless both words are in one bank."""
+    gram = size * (size + 1) // 2
+    addresses = list(range(gram)) + [WS_CORR + i for i in range(size)] + [WS_GAIN + t for t in range(size)]
+    last = addresses[LANES * (pass_count(size) - 1):]
+    pairs = [last[index:index + 2] for index in range(0, len(last), 2)]
+    return max(1, sum(2 if len(pair) == 2 and pair[0] % 2 == pair[1] % 2 else 1 for pair in pairs))
+
+
 def accumulation_clocks(size, count, delay):
     """Clocks from start to done with alignment answering each request after delay clocks."""
     passes = pass_count(size)
-    last_writes = max(0, size * (size + 1) // 2 + 2 * size - LANES * (passes - 1))
-    return passes * (count + delay) + last_writes + FIXED_CLOCKS
+    return passes * (count + delay) + last_write_clocks(size) + FIXED_CLOCKS
 
 
 class Bench:
@@ -361,8 +369,6 @@ def test_basis_accum_smoke():
         testcase=["sums_8_terms", "default_size_full_scale", "cancel_and_settings"])
 
 
-@pytest.mark.xfail(reason="known issue: at two passes the fixed pipeline, conversion and the "
-                          "16-clock request latency do not fit in 40 clocks per pass", strict=True)
 def test_basis_accum_pass_budget():
     from common.sim import run
     here = Path(__file__).parent
