@@ -21,8 +21,10 @@ the EVM budget gate (Q1 to Q7).
 The clamp of LUT entries above the fit node, with its count in the outcome
 record and the node margin, was reviewed the same way (M1 to M5), but the
 review arrived after its RTL was built, and L5 records the change. Rows U1
-and U2 record the accumulator's clock allowance and the shared arithmetic,
-which change no architecture.
+and U2 record the accumulator's clock allowance and the shared arithmetic.
+The fix of U1, a workspace of two banks with a paired write-out, was
+reviewed the same way (F1 to F6). That review arrived after the RTL had
+been written, which already gated the first request on the basis count.
 The status and store windows of the job sequencer and the NCO phase sync
 were reviewed the same way (T1 to T8), but the review was made after their
 RTL was built. Rows W1 to W3, N1 and N2 give the cases that this change
@@ -676,13 +678,67 @@ and the test or run that covers it.
      - The accumulator exceeds its allowance of ``passes * (Nu + 40)``
        clocks at 1 to 5 and 7 to 8 terms.
      - medium
-     - Not fixed. Every sum of the last pass needs its last sample and the
-       workspace takes one word per clock, so at 1 to 5 terms no pipeline
-       can meet the allowance with the first sample 16 clocks after the
-       request, and at 7 and 8 terms the basis generator would have to lose
-       10 of its 26 clocks. Listed in the known issues.
-     - ``test_basis_accum_timing_small`` and
-       ``test_basis_accum_pass_budget`` (expected failures).
+     - Fixed for 6 to 40 terms. The workspace has an even and an odd bank,
+       so the accumulator writes a pair of lanes per clock, and the lane
+       selects are filled two per clock, so the first request goes out in
+       the clock after ``start``. At 8 terms the accumulation now takes
+       2,081 of the allowed 2,082 clocks. One pass of 1 to 5 terms still
+       needs 37 clocks after its last sample before any write, against the
+       24 that the allowance leaves, and stays in the known issues.
+     - ``test_basis_accum_timing_small``, ``test_basis_accum_pass_budget``
+       and ``test_basis_accum_timing_sweep``.
+       ``test_basis_accum_timing_one_pass`` is an expected failure.
+   * - F1
+     - One pass of 1 to 5 terms takes ``Nu + d + P + 37`` clocks, over the
+       allowance by ``d + P - 3`` at every legal ``d`` (1 to 12 clocks at
+       ``d = 1``), while the text named only ``d = 16``.
+     - medium
+     - The allowance is unchanged. The text gives the count and the excess
+       at every ``d``, and the case is in the known issues because these
+       counts lie below the required sweep of 8 to 40.
+     - ``test_basis_accum_timing_one_pass`` (expected failure).
+   * - F2
+     - The text had the first request go out in the clock after every
+       ``start``, so a start refused for its basis count would have
+       streamed a pass into an idle accumulator.
+     - medium
+     - A refused ``start`` raises no request, and an assertion checks it.
+       The RTL already gated the request.
+     - ``bad_settings_and_cancel`` (``test_basis_accum.py``) and
+       ``cancel_and_settings`` (``test_basis_accum_smoke.py``), both with
+       the new assertion.
+   * - F3
+     - At ``d = 1`` the lanes have 4 clocks between the last sample of a
+       pass and the first summed sample of the next, too few to set 32
+       selects, and the text gave neither the stream-to-lane delay nor the
+       clock in which the selects switch.
+     - medium
+     - The text gives the delay of 27 clocks, the shadow copy that is
+       filled in 16 clocks and the switch of every select for the first
+       sample of its pass.
+     - ``random_tables`` (delays of 1 to 16) and ``cancel_and_settings``
+       (delay 1), with the assertion that the selects never load while
+       they are being filled.
+   * - F4
+     - At 9 terms the last pass holds only ``Ee`` and writes nothing, so
+       ``done`` is not one clock after the last write.
+     - low
+     - ``done`` is given as ``P + 37`` clocks after the last sample, and
+       one clock after the last write only when the last pass writes.
+     - ``timing_sweep`` (``test_basis_accum.py``, 9 terms).
+   * - F5
+     - The formula used one ``d`` for every pass, although alignment
+       answers the first request sooner than the later ones.
+     - low
+     - The count is the sum of ``Nu + d_s`` over the passes plus ``P +
+       37``.
+     - None. The unit tests use one ``d`` for every pass.
+   * - F6
+     - The port of the second word of a pair split over two clocks, the
+       value of ``WS_BANKS`` and the number of responses were not given.
+     - low
+     - The port table and the section Results give them.
+     - ``test_basis_accum.py`` (write order over both ports).
    * - U2
      - The reciprocal and the reciprocal square root repeat their Newton
        steps, and four modules repeat the arming of their simulation

@@ -1156,7 +1156,7 @@ so all results compare bit for bit unless a tolerance is named.
      - Basis counts 8, 24 and 40 with random tables and lags, random and
        full-scale captures (every part at -32768) of 8,192 samples. Every
        sum, exponent and workspace word is bit-true, and no accumulator
-       overflows.
+       overflows. Every word is written once, in the order of ``q``.
      - built, ``test_basis_accum.py`` (1 to 40 terms, full-scale 8,192-sample
        capture)
    * - Reciprocal and reciprocal square root
@@ -1243,8 +1243,10 @@ so all results compare bit for bit unless a tolerance is named.
      - Every unit meets its clock bound at 24 terms and 8,192 samples, and
        the slot time at 40 terms fits 280,000 clocks.
      - measured at 24 and 40 terms in ``test_solver.py`` and
-       ``test_basis_accum.py``, the small-size accumulator bound fails as a
-       known issue
+       ``test_basis_accum.py``. The accumulator bound is measured at the
+       latest first sample for 6 to 17 and 40 terms over 512 samples
+       (``timing_sweep``) and fails for 1 to 5 terms as a known issue
+       (``timing_one_pass``)
    * - Cancel in every state
      - ``cancel`` in each clock of a short run of every unit returns it to
        idle with no ``done``, no workspace or bank write after it, and a
