@@ -1044,10 +1044,9 @@ of a pass. The selects of the next pass are filled beforehand into a
 shadow copy, two lanes per clock, in 16 clocks. The fill for the first
 pass runs from the clock after ``start``, and the fill for each later pass
 from the clock in which the first sample of the current pass reaches the
-selects. A
-stream sample outside a pass, a gap inside a pass, a first sample in the
-clock after a last one and a request after a refused ``start`` are
-assertion failures.
+selects. A stream sample outside a pass, a gap inside a pass, a first
+sample in the clock after a last one and a request after a refused
+``start`` are assertion failures.
 
 Results
 ~~~~~~~
@@ -1086,8 +1085,8 @@ workspace therefore sees the addresses in the order of ``q``.
 Every word of ``R``, ``r`` and ``h`` is written exactly once in an
 accumulation (``G + 2B`` writes), and no other address is written. A
 reader must not rely on the clock of a single write, only on every word
-being written by the clock of ``done``. The conversion rounds once to nearest even, and a zero sum is written as
-``+0`` in both parts. ``L_i`` for ``i`` from ``B`` to 39 is 0. ``result``
+being written by the clock of ``done``. The conversion rounds once to
+nearest even, and a zero sum is written as ``+0`` in both parts. ``L_i`` for ``i`` from ``B`` to 39 is 0. ``result``
 changes only in the clock of ``done``.
 
 Start and cancel
@@ -1103,8 +1102,8 @@ no request, and it keeps the ``result`` of its last ``done``.
 Timing
 ~~~~~~
 
-A pass takes ``Nu + 40`` clocks, so accumulation takes ``passes * (Nu +
-40)`` clocks, 89,771 at default settings.
+The allowance is ``Nu + 40`` clocks per pass, so an accumulation may take
+``passes * (Nu + 40)`` clocks, 89,771 at default settings.
 
 With ``d_s`` the clocks from the request of pass ``s`` to its first sample
 and ``P`` the clocks in which the last pass writes (its pairs, counting
@@ -1122,7 +1121,7 @@ no word (its only sum is ``Ee``), and the last write then comes in the
 pass before it.
 
 With every ``d_s`` at most 16 this stays within ``passes * (Nu + 40)``
-for every ``B`` from 6 to 40, by 1 clock at 8 terms. An accumulation of 1
+for every ``B`` from 6 to 40, with 1 clock to spare at 8 terms. An accumulation of 1
 to 5 terms has one pass and takes ``Nu + d + P + 37`` clocks, with ``P``
 of 3, 5, 7, 9 and 14. It therefore exceeds the allowance by ``d + P - 3``
 clocks at every ``d``, by 1 to 12 clocks at ``d = 1`` and 16 to 27 at
