@@ -257,7 +257,9 @@ banks, 62 per branch), 176 `fakeregfile_64x64` (CFR main-path delays), 8
 `fakeram7_64x256` (rollback copies) and 20 `fakeram7_2048x39` (capture
 buffers, solver workspace and coefficient store). The read data of each
 branch's engine port is tied to zero, and the timing check lists those 32
-outputs as tied instead of counting them as unconstrained endpoints.
+outputs as tied instead of counting them as unconstrained endpoints. The
+solver workspace has since been split into two banks of 512 words, which the
+wrapper places in four `fakeram7_256x256` instead of two `fakeram7_2048x39`.
 
 The modules changed since that run were synthesized alone (`make synth
 SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
@@ -275,7 +277,7 @@ SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
 | `sdf_fp_newton_finish` | 168 | none | +1,754 ps | |
 | `sdf_basis_accum` | 522,650 | none | +795 ps | +795 ps |
 | `sdf_solver_store`, with the node words | 7,630 | 2 `fakeram7_2048x39` | +1,683 ps | |
-| `sdf_solver`, with the node words | 120,998 | 4 `fakeram7_2048x39` | +1,071 ps | |
+| `sdf_solver`, with the node words and the workspace in two banks | 122,005 | 2 `fakeram7_2048x39`, 4 `fakeram7_256x256` | +1,085 ps | |
 | `sdf_carrier` (with the phase sync) | 76,487 | none | +761 ps | +761 ps |
 | `sdf_combiner`, `sdf_carrier` kept | 60,863 (and 4 x 77,216 in that run) | none | +744 ps (carrier +1,013 ps) | +744 ps |
 | `sdf_ctrl` (with `NCO_SYNC`, the held coefficient state and the late-slot status) | 48,972 | none | +1,313 ps | +1,313 ps |
