@@ -275,7 +275,7 @@ SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
 | `sdf_lut_builder`, with the clamp and the held nodes | 53,626 | none | +1,151 ps | |
 | `sdf_fp_newton_update` | 5,543 | none | +1,450 ps | |
 | `sdf_fp_newton_finish` | 168 | none | +1,754 ps | |
-| `sdf_basis_accum` | 522,650 | none | +795 ps | +795 ps |
+| `sdf_basis_accum`, with the paired write-out | 522,408 | none | +832 ps | +832 ps |
 | `sdf_solver_store`, with the node words | 7,630 | 2 `fakeram7_2048x39` | +1,683 ps | |
 | `sdf_solver`, with the node words and the workspace in two banks | 122,005 | 2 `fakeram7_2048x39`, 4 `fakeram7_256x256` | +1,085 ps | |
 | `sdf_carrier` (with the phase sync) | 76,487 | none | +761 ps | +761 ps |
@@ -288,7 +288,7 @@ gate were synthesized together by `make synth SYNTH_TOP=sdf_cfr_stage_pair
 SYNTH_KEEP="sdf_cfr_stage sdf_cfr_cpg sdf_cfr_budget sdf_cfr_peak_detect"`
 (1,656,639 cells in 3,885 s), whose worst path runs from a carrier setting
 into stage 1 at +277 ps with port budgets on both ends. `sdf_basis_accum`, with its 6-bit peak register,
-took 4,834 s alone.
+took 4,834 s alone, and 3,318 s with the paired write-out.
 
 Every `sdf_align` count above was taken while the quality check of
 `sdf_align_gain` folded to a constant in synthesis, which refused every
