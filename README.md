@@ -203,7 +203,9 @@ alignment, accumulator, solver and LUT builder counts are measured in their
 unit tests, and settle and capture are programmed or fixed lengths. The whole
 slot measured at the top level, from the grid start to the outcome record of
 a slot whose builder ends at once, took 115,351 clocks
-(`dv/tests/top_loop/test_loop_slot_time.py`).
+(`dv/tests/top_loop/test_loop_slot_time.py`). That run was made before the
+accumulator's paired write-out, which shortens the accumulation by 23 clocks,
+and has not been repeated since.
 
 | Step | Clocks | Source |
 |---|---|---|
