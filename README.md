@@ -208,17 +208,19 @@ alignment, accumulator, solver and LUT builder counts are measured in their
 unit tests, and settle and capture are programmed or fixed lengths. The whole
 slot measured at the top level, from the grid start to the outcome record of
 a slot whose builder ends at once, took 115,351 clocks
-(`dv/tests/top_loop/test_loop_slot_time.py`).
+(`dv/tests/top_loop/test_loop_slot_time.py`). That run was made before the
+accumulator's paired write-out, which shortens the accumulation by 23 clocks,
+and has not been repeated since.
 
 | Step | Clocks | Source |
 |---|---|---|
 | Settle (5 us) | 1,843 | programmed |
 | Capture, 8,192 samples | 4,096 | two samples per clock |
 | Alignment | 12,637 | `dv/tests/engine/test_align_smoke.py` |
-| Accumulation, 11 passes | 89,581 | `dv/tests/engine/test_basis_accum.py` |
+| Accumulation, 11 passes | 89,558 | `dv/tests/engine/test_basis_accum.py` |
 | Solve, 24 terms | 5,371 | `dv/tests/engine/test_solver.py` |
 | LUT build and shadow write | 3,125 | `dv/tests/engine/test_lut_builder_smoke.py` |
-| Total | 116,653 | against 147,456 |
+| Total | 116,630 | against 147,456 |
 
 A 40-term solve takes 16,691 clocks and its accumulation 29 passes, so a
 40-term build needs a slot of at least 280,000 clocks, as the specification
@@ -262,7 +264,9 @@ banks, 62 per branch), 176 `fakeregfile_64x64` (CFR main-path delays), 8
 `fakeram7_64x256` (rollback copies) and 20 `fakeram7_2048x39` (capture
 buffers, solver workspace and coefficient store). The read data of each
 branch's engine port is tied to zero, and the timing check lists those 32
-outputs as tied instead of counting them as unconstrained endpoints.
+outputs as tied instead of counting them as unconstrained endpoints. The
+solver workspace has since been split into two banks of 512 words, which the
+wrapper places in four `fakeram7_256x256` instead of two `fakeram7_2048x39`.
 
 The modules changed since that run were synthesized alone (`make synth
 SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
@@ -278,9 +282,9 @@ SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
 | `sdf_lut_builder`, with the clamp and the held nodes | 53,626 | none | +1,151 ps | |
 | `sdf_fp_newton_update` | 5,543 | none | +1,450 ps | |
 | `sdf_fp_newton_finish` | 168 | none | +1,754 ps | |
-| `sdf_basis_accum` | 522,650 | none | +795 ps | +795 ps |
+| `sdf_basis_accum`, with the paired write-out | 522,408 | none | +832 ps | +832 ps |
 | `sdf_solver_store`, with the node words | 7,630 | 2 `fakeram7_2048x39` | +1,683 ps | |
-| `sdf_solver`, with the node words | 120,998 | 4 `fakeram7_2048x39` | +1,071 ps | |
+| `sdf_solver`, with the node words and the workspace in two banks | 122,005 | 2 `fakeram7_2048x39`, 4 `fakeram7_256x256` | +1,085 ps | |
 | `sdf_carrier` (with the phase sync) | 76,487 | none | +761 ps | +761 ps |
 | `sdf_combiner`, `sdf_carrier` kept | 60,863 (and 4 x 77,216 in that run) | none | +744 ps (carrier +1,013 ps) | +744 ps |
 | `sdf_ctrl` (with `NCO_SYNC`, the held coefficient state and the late-slot status) | 48,972 | none | +1,313 ps | +1,313 ps |
@@ -291,7 +295,7 @@ gate were synthesized together by `make synth SYNTH_TOP=sdf_cfr_stage_pair
 SYNTH_KEEP="sdf_cfr_stage sdf_cfr_cpg sdf_cfr_budget sdf_cfr_peak_detect"`
 (1,656,639 cells in 3,885 s), whose worst path runs from a carrier setting
 into stage 1 at +277 ps with port budgets on both ends. `sdf_basis_accum`, with its 6-bit peak register,
-took 4,834 s alone.
+took 4,834 s alone, and 3,318 s with the paired write-out.
 
 Every `sdf_align` count above was taken while the quality check of
 `sdf_align_gain` folded to a constant in synthesis, which refused every
@@ -453,7 +457,7 @@ reset clears every X. It was not tried on a top-level netlist.
 | Louder signal on a deeply compressing PA | In `test_louder.py` the louder signal (captures at node 57 or more, PA saturation 0.72 of full scale) was adapted to three times in five slots, with one `OUTCOME_ERROR_GREW` rollback and one slot ending diverging, but the ACLR moved only from -31.5 to -32.6 dBc with the DAC peaking at node 90, because the PA's output never exceeds 0.72 of full scale and cannot follow the signal's peaks. In the model loop with the nominal loop PA at the same louder gain, a step limit of 1.0 gave accepted slots alternating with `OUTCOME_ERROR_GREW` rollbacks and an ACLR near -39 dBc, and at 0.25 three of eight slots ended at the step limit with steps of 0.34 to 0.59, mostly in the power-4 terms of lags 1 and 2. Why the loop does not settle there was not investigated. |
 | `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, and the sequencer ends a slot on the trip first. |
 | Accuracy bound at very high condition numbers | With no regularization an oversampled carrier's memory terms give condition numbers of 10^6 and more, where the bound of *Adaptation engine*, section Accuracy, says little. The top-level comparison also allows for the gain hold, because the coefficient window holds the coefficients after it. The reset basis fits an odd-order PA poorly, and `ENG_PIVOT` refuses the memory terms of a 38 MHz carrier without regularization. |
-| Accumulator clock allowance at small basis counts | The specification allows `passes * (Nu + 40)` clocks. At 1 to 5 and 7 to 8 terms the fixed 46 clocks of the last pass's write-out exceed that (2,004 against 1,986 clocks at 8 terms and 1,024 samples). Overlapping the write-out with the last pass cannot close it, because every sum of the last pass needs its last sample and the workspace takes one word per clock. With the first sample 16 clocks after the request, a one-pass accumulation of 5 terms needs 16 clocks plus 25 writes after its samples, over the 40 allowed even with no pipeline. At 7 and 8 terms the two passes leave 48 clocks for the request, the pipeline and 10 or 20 writes, so the 26-clock basis generator would have to lose at least 10 clocks. Tests `test_basis_accum_timing_small` and `test_basis_accum_pass_budget` stay in as expected failures. Default and 40-term sizes are within the allowance. |
+| Accumulator clock allowance at 1 to 5 terms | The specification allows `passes * (Nu + 40)` clocks. One pass of 1 to 5 terms takes `Nu + d + P + 37` clocks, with `d` the clocks from the request to the first sample and `P` the 3 to 14 clocks of its write-out, so it is over the allowance by `d + P - 3` at every `d` (16 to 27 clocks at the latest first sample). Every sum needs the last sample, and the basis generator, the lanes and the conversion take 37 clocks after it. These counts lie below the required sweep of 8 to 40, and from 6 to 40 terms the accumulation is within the allowance (`test_basis_accum_timing_sweep`). Test `test_basis_accum_timing_one_pass` stays in as an expected failure. |
 | Alignment on narrow or widely spaced carriers | The eighth-sample search holds only for a reference whose RMS bandwidth about its centroid is at least 28 MHz (*Adaptation engine*, section Accuracy). On one carrier of 80 MHz it missed 36 of 384 delays by more than 1/8 sample, and one 20 MHz carrier is found up to 1.07 samples off or refused (`scripts/gen_align_taps.py --sweep`, `test_align_plans_rtl.py`). On a 100 MHz carrier at 170 MHz a delay of 12.875 is found 1/8 + 0.0009 sample off (`test_fractional_delay[offset-12-0.875]` in `test_align_tolerance.py`, expected failure). The envelope search resolves the fringes of narrow carriers up to about 300 MHz apart (two 20 MHz carriers at -100 and +100 MHz: no delay outside 1/8 sample, review finding A1), but two 20 MHz carriers at -200 and +200 MHz, whose fringes are 1.84 samples apart, were aligned up to 1.91 samples off in 195 of 384 delays without a refusal (`test_far_pair_found_or_refused` in `test_align_tolerance.py`, expected failure). When the lower lag is found for a fraction just above one half, the delay is off by up to 1/4 sample. Dividing each phase's correlation by its own energy would help the narrow cases and is not built. A float model of the specification accepted delays one fringe off, without a refusal, on two 20 MHz carriers at -138.24 and +138.24 MHz (2 to 3 of 384 delays) and at -100 and +100 MHz (5 of 1,536), because nothing bounds the envelope lag's own error (review finding H1). During a trial the envelope check's refusal of a single 20 MHz carrier (25 of 384 delays) counts as divergence and can roll back a good table (H2). A refusal when a local peak of the integer correlation one to four lags from the best reaches 7/8 of it was modelled: in the float sweep it refused the -100 and +100 MHz pair at 3,454 of 3,456 delays, which would stop the closed loop on that plan (`test_drive.py`, branch 2), so it is not in the design. These plans need an integer lag held from an earlier confident alignment or set by software, which is not built. |
 | Sequencer and store corner cases | A build's commit is recognized because a slot commit never targets the current half. Build slots delay every requesting branch by one slot (review finding E4). |
 | Slot that starts late not reached in test | A trip or the solver's grown-error outcome in a slot's last clock (`E - 1`) ends the slot as a timeout, where *Job sequencing and adaptation rules*, section Outcomes, gives the event priority and a stop in `X = E + 1`. No stimulus of the tests then makes a slot start late, so `test_late_slot.py` (`BUSY` in clock `X + 1`, and a late slot not charged with a trip cleared before it starts) cannot set up its case. Both cases stay in as expected failures. |
