@@ -7,7 +7,8 @@ module sdf_pnr_solver (
     output sdf_pkg::eng_done_t           done,
     input  sdf_pkg::eng_cfg_t            settings,
     input  sdf_pkg::accum_result_t       accum_result,
-    input  sdf_pkg::lut_index_t          commit_limit,
+    input  sdf_pkg::lut_index_t          commit_fit,
+    input  sdf_pkg::lut_held_t           commit_held,
     input  sdf_pkg::ws_req_t [sdf_pkg::WS_BANKS-1:0] accum_ws_req,
     output sdf_pkg::ws_rsp_t             accum_ws_rsp,
     input  sdf_pkg::ws_req_t             build_ws_req,
@@ -18,7 +19,8 @@ module sdf_pnr_solver (
     input  logic                   [0:0] swap,
     input  logic                   [0:0] rollback,
     output sdf_pkg::coef_state_t   [0:0] coef_state,
-    output sdf_pkg::lut_index_t    [0:0] node_limit,
+    output sdf_pkg::lut_index_t    [0:0] fit_node,
+    output sdf_pkg::lut_held_t     [0:0] held_node,
     output sdf_pkg::fp32_t               normalized_error
 );
 
@@ -31,7 +33,8 @@ module sdf_pnr_solver (
       .done            (done),
       .settings        (settings),
       .accum_result    (accum_result),
-      .commit_limit    (commit_limit),
+      .commit_fit      (commit_fit),
+      .commit_held     (commit_held),
       .accum_ws_req    (accum_ws_req),
       .accum_ws_rsp    (accum_ws_rsp),
       .build_ws_req    (build_ws_req),
@@ -42,7 +45,8 @@ module sdf_pnr_solver (
       .swap            (swap),
       .rollback        (rollback),
       .coef_state      (coef_state),
-      .node_limit      (node_limit),
+      .fit_node        (fit_node),
+      .held_node       (held_node),
       .normalized_error(normalized_error)
   );
 
