@@ -538,25 +538,67 @@ pending.
 Step limit and drive level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The step limit compares the squared norm of the damped step with
-``ENG_STEP_LIMIT`` in coefficient units. A term of envelope power ``p``
-gives ``c_t * (K / 64)^p`` at the capture's peak node ``K``, so the
-coefficient that a given correction needs grows as ``(64 / K)^p`` on a
-quieter signal, and its share of the step norm as ``(64 / K)^(2 p)``. On a
-compressing PA at low drive, the first steps from identity are carried
-mostly by the highest powers, and the reset value of 0.25 can refuse a
-sound step as diverging.
+The step limit compares the diagonal energy of the damped step, relative
+to the energy of basis term 0, with ``ENG_STEP_LIMIT`` (*Adaptation
+engine*, section Update and step limit). A term of envelope power ``p``
+gives ``c_t * (K / 64)^p`` at the capture's peak node ``K``, so its
+coefficients grow as ``(64 / K)^p`` on a quieter signal while the energy
+of its basis term falls as ``(K / 64)^(2 p)``. The two cancel, and one
+limit serves every drive. Basis term 0 must be a term that carries the
+signal, such as the linear term of memory lag 0 in the reset basis table,
+because a weak term 0 scales the limit up.
 
-You must therefore set ``ENG_STEP_LIMIT`` for the lowest drive at which
-the branch adapts. With the loop PA model at a saturation of 0.72 of full
-scale, the 12-term odd-order basis of the closed-loop tests and a carrier
-whose captures peak at node 30, the first step from identity is 0.41, of
-which the power-4 terms carry 0.37. With a limit of 1.0 the first four
-slots from identity commit and lower the ACLR by more than 10 dB
-(``make test TEST_ARGS="-k step_limit_model"``).
-A higher limit also passes a larger step from a faulty capture, and such a
-table is rolled back only if the next slot's error grows by more than
-``ENG_ERR_RATIO``.
+The table gives the first ``step`` from identity coefficients with the
+loop PA models, the 12-term odd-order basis of the closed-loop tests,
+``mu`` of 0.5 and 2,048-sample captures. A delay fault shifts the result
+of the alignment by the amount given, and the compression is applied to
+the observation before the alignment.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 32
+
+   * - Capture
+     - Peak node
+     - ``step``
+   * - Nominal loop PA, branches 0 to 3
+     - 29 to 30
+     - 0.0072 to 0.0097
+   * - PA saturation 0.72 of full scale
+     - 30
+     - 0.0071
+   * - PA saturation 0.72 of full scale, carrier gain 1.9
+     - 57
+     - 0.023
+   * - PA saturation 1.6 times nominal, branches 0 to 3
+     - 56
+     - 0.0089 to 0.013
+   * - Delay off by 1/8 sample
+     - 29 to 58
+     - 0.032 to 0.041
+   * - Delay off by 1/4 sample
+     - 29 to 58
+     - 0.23 to 0.25
+   * - Delay off by 1/2 sample
+     - 29 to 58
+     - 1.5 to 1.7
+   * - Delay off by one sample
+     - 29 to 58
+     - 12 to 13
+   * - Observation compressed to 0.6 of its peak
+     - 29 to 58
+     - 0.11 to 0.28
+
+The reset value of 1/16 (``0x3D800000``) lies 2.7 times above the largest
+sound step and 1.8 times below the smallest step of a compressed
+observation. A delay off by 1/8 sample passes, because the alignment may
+leave that much error on a sound capture. Note that a delay off by 1/4
+sample is refused, although the alignment allows that much when the
+fraction of the true delay lies just above one half and the lower integer
+delay is chosen. The figures are measured by ``make test TEST_ARGS="-k
+step_limit_model"``. A limit raised above 0.11 passes a step from a
+compressed observation, and such a table is rolled back only if the next
+slot's error grows by more than ``ENG_ERR_RATIO``.
 
 LUT entries beyond the signal
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1259,8 +1259,9 @@ Forward substitution solves ``U^H z = b`` and back substitution
 The order of ``k`` is part of the definition. Finally ``delta[i] =
 delta'[i] * 2^-k_i`` by exponent, with flush to zero.
 
-The solver keeps ``delta'[i]`` in a register and writes only ``delta[i]``
-to workspace address ``900 + i``, and ``z[i]`` goes to ``860 + i``.
+The solver writes the scaled step ``delta'[i]`` to workspace address
+``900 + i`` and ``z[i]`` to ``860 + i``. The update forms ``delta[i]`` when
+it reads the word.
 
 Update and step limit
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1271,18 +1272,30 @@ With ``mu = ENG_MU`` and ``c`` the branch's current coefficients:
 
    n2 = 0
    for t = 0 .. B - 1:
-       n2 = fl(n2 + fl(fl(delta[t].re * delta[t].re) + fl(delta[t].im * delta[t].im)))
-   step = fl(fl(mu * mu) * n2)
+       n2 = fl(n2 + fl(fl(delta'[t].re * delta'[t].re) + fl(delta'[t].im * delta'[t].im)))
+   g = fl(mu * mu) * 2^(-2 k_0)
+   step = fl(g * n2)
    c_new[t] = (fl(c[t].re + fl(mu * delta[t].re)), fl(c[t].im + fl(mu * delta[t].im)))
 
-The solve ends with ``OUTCOME_DIVERGING`` if ``step > ENG_STEP_LIMIT`` or if
-any ``delta`` or ``c_new`` value is infinite or NaN. The solver checks all
-of them after the update and then skips the gain hold, so the outcome does
-not depend on which check failed first. ``c`` is read from the current half
-when the update starts.
-The limit is in coefficient units, so its setting depends on the drive.
+``g`` is formed by exponent, with flush to zero. The solve ends with
+``OUTCOME_DIVERGING`` if ``step > ENG_STEP_LIMIT`` or if any ``delta`` or
+``c_new`` value is infinite or NaN. The solver checks all of them after
+the update and then skips the gain hold, so the outcome does not depend on
+which check failed first. ``c`` is read from the current half when the
+update starts.
+
+``step`` is the energy that the damped step adds to the output through
+the diagonal of ``R``, relative to the energy of basis term 0. Because
+``2^(2 k_i) <= R[i][i] < 2^(2 k_i + 2)``, it lies within a factor of 4
+either way of ``mu^2 * sum R[t][t] |delta[t]|^2 / R[0][0]``. When basis term
+0 is the linear term of memory lag 0, as in the reset basis table,
+``R[0][0]`` is ``Ex``, and a step of a given effect on the output gives
+the same ``step`` at every drive. The cross terms of ``R`` are left out on
+purpose. A step that a misaligned or
+clipped capture produces is made of large terms that cancel in the output,
+and the limit must refuse it although its exact output energy is small.
 *Job sequencing and adaptation rules*, section Step limit and drive
-level, says how to set it.
+level, gives the figures behind the reset value.
 
 Linear gain hold
 ~~~~~~~~~~~~~~~~
@@ -1763,7 +1776,7 @@ assertion failure.
    * - ``860 .. 899``
      - forward substitution ``z[i]``
    * - ``900 .. 939``
-     - ``delta'[i]``, then ``delta[i]``
+     - scaled step ``delta'[i]``
    * - ``940 .. 979``
      - ``c_out[t]`` for the builder and the commit
    * - ``980 .. 1019``

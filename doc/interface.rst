@@ -877,8 +877,9 @@ above ``CFG.max_basis``.
      - ``ENG_STEP_LIMIT``
      - RW
      - FP32 (31:0)
-     - ``0x3E800000``
-     - Largest squared norm of the damped step, 0.25 after reset.
+     - ``0x3D800000``
+     - Largest diagonal energy of the damped step relative to basis
+       term 0, 1/16 after reset.
    * - ``0x020``
      - ``ENG_ERR_RATIO``
      - RW
