@@ -56,7 +56,7 @@ class Settings:
     lam: float = 0.0
     mu: float = 0.5
     pivot: float = 2.0 ** -16
-    step_limit: float = 0.25
+    step_limit: float = 0.0625
     error_ratio: float = 2.0
     gain: complex = 1.0 + 0j
 
@@ -635,18 +635,18 @@ def solve(settings, x_energy, e_energy, diag_log2, workspace, state):
         scaled[i] = fp32.cscale(s, w[i])
     delta = [tuple(fp32.scale(part, k[i]) for part in scaled[i]) for i in range(basis_count)]
     for i in range(basis_count):
-        words[WS_STEP + i] = fp32.cbits(delta[i])
+        words[WS_STEP + i] = fp32.cbits(scaled[i])
 
-    # Apply the damped update and the step limit
+    # Apply the damped update and the step limit, the step's energy relative to term 0
     mu = _register(settings.mu)
     coefficients = state.coefficients(basis_count)
     n2 = np.float32(0)
     updated = []
     for t in range(basis_count):
-        n2 = fp32.add(n2, fp32.add(fp32.mul(delta[t][0], delta[t][0]), fp32.mul(delta[t][1], delta[t][1])))
+        n2 = fp32.add(n2, fp32.add(fp32.mul(scaled[t][0], scaled[t][0]), fp32.mul(scaled[t][1], scaled[t][1])))
         updated.append((fp32.add(coefficients[t][0], fp32.mul(mu, delta[t][0])),
                         fp32.add(coefficients[t][1], fp32.mul(mu, delta[t][1]))))
-    step = fp32.mul(fp32.mul(mu, mu), n2)
+    step = fp32.mul(fp32.scale(fp32.mul(mu, mu), 2 * k[0]), n2)
     result = SolveResult(OUTCOME_OK, eps_bits, words, step=float(step),
                          delta=[fp32.to_complex(value) for value in delta])
     if (float(step) > float(_register(settings.step_limit))

@@ -221,6 +221,41 @@ async def refusals(dut):
 
 
 @cocotb.test()
+async def step_limit(dut):
+    """First loop steps at low and high drive, faulty captures and the limit's edge, at the reset settings."""
+    from tests.top_loop.step_cases import first_steps
+    bench = start_bench(dut)
+    await bench.reset()
+    failures = []
+
+    # Pass sound steps and refuse faulty ones at the reset limit
+    cases = ((("quiet", None), ("quiet", "half"), ("louder", None), ("louder", "compressed")))
+    edge = None
+    for name, fault in cases:
+        settings, accum, model = first_steps(name, [fault])[fault]
+        intended = engine.OUTCOME_OK if fault is None else engine.OUTCOME_DIVERGING
+        assert model.outcome == intended, f"{name}, {fault}: model {OUTCOME[model.outcome]} {model.stage}"
+        label = f"{name} {fault or 'sound'}, step {model.step:.4f}"
+        found, _ = await solve_case(bench, label, settings, accum, 0, identity(settings.basis_count))
+        failures += [f"{label}: {text}" for text in found]
+        if name == "louder" and fault is None:
+            edge = settings, accum, model.step
+
+    # Pass a step equal to the limit and refuse it one ulp below
+    settings, accum, step = edge
+    for label, limit, intended in (("limit at the step", step, engine.OUTCOME_OK),
+                                   ("limit one ulp below", np.nextafter(np.float32(step), 0), engine.OUTCOME_DIVERGING)):
+        settings.step_limit = float(limit)
+        state = engine.BranchState()
+        state.halves[0] = [fp32.cbits((np.float32(1), np.float32(0)))] + [0] * (engine.MAX_BASIS - 1)
+        model = engine.solve(settings, accum.x_energy, accum.e_energy, accum.diag_log2, dict(accum.words), state)
+        assert model.outcome == intended, f"{label}: model {OUTCOME[model.outcome]} {model.stage}"
+        found, _ = await solve_case(bench, label, settings, accum, 1, identity(settings.basis_count))
+        failures += [f"{label}: {text}" for text in found]
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test()
 async def edge_solves(dut):
     """Random settings, pivot fraction, gain hold and non-finite refusals, the error ratio edge."""
     bench = start_bench(dut)
@@ -616,6 +651,10 @@ def test_solver_refusals():
 
 def test_solver_edges():
     run_solver("edge_solves")
+
+
+def test_solver_step_limit():
+    run_solver("step_limit")
 
 
 def test_solver_store():

@@ -229,7 +229,7 @@ def finite(x):
 
 def model_solve(basis, words, x_energy, e_energy, diag_log2, coefficients, lam=0.0, mu=0.5,
                 pivot=2.0 ** -16, step_limit=0.25, gain=1.0 + 0j, diag_floor=16):
-    """Return (outcome, delta, c_out) for one OP_SOLVE without a pending comparison."""
+    """Return (outcome, delta', c_out) for one OP_SOLVE without a pending comparison."""
     f32 = np.float32
     pair = {addr: (f32(z.real), f32(z.imag)) for addr, z in words.items()}
     if x_energy == 0:
@@ -271,27 +271,27 @@ def model_solve(basis, words, x_energy, e_energy, diag_log2, coefficients, lam=0
         step[i] = (fmul(s_[0], inverse[i]), fmul(s_[1], inverse[i]))
     delta = [(scale(v[0], k[i]), scale(v[1], k[i])) for i, v in enumerate(step)]
     norm = f32(0.0)
-    for v in delta:
+    for v in step:
         norm = fadd(norm, fadd(fmul(v[0], v[0]), fmul(v[1], v[1])))
     mu32 = f32(mu)
-    size = fmul(fmul(mu32, mu32), norm)
+    size = fmul(scale(fmul(mu32, mu32), 2 * k[0]), norm)
     c_new = [(fadd(f32(c.real), fmul(mu32, v[0])), fadd(f32(c.imag), fmul(mu32, v[1])))
              for c, v in zip(coefficients, delta)]
     values = [x for v in delta + c_new for x in v]
     if size > f32(step_limit) or not all(finite(x) for x in values):
-        return 2, delta, None
+        return 2, step, None
     total = (f32(0.0), f32(0.0))
     for t in range(basis):
         total = cadd(total, cmul(c_new[t], pair[WS_GAIN + t]))
     m = fadd(fmul(total[0], total[0]), fmul(total[1], total[1]))
     if m == 0 or not finite(m):
-        return 2, delta, None
+        return 2, step, None
     factor = fmul(f32(fp32_of_int(x_energy)), recip(m))
     inverse_gain = (fmul(total[0], factor), -fmul(total[1], factor))
     beta = cmul((f32(gain.real), f32(gain.imag)), inverse_gain)
     if not (finite(beta[0]) and finite(beta[1])):
-        return 2, delta, None
-    return 0, delta, [cmul(beta, c) for c in c_new]
+        return 2, step, None
+    return 0, step, [cmul(beta, c) for c in c_new]
 
 
 class Bench:
@@ -422,24 +422,24 @@ async def solve_case(bench, name, phi, error, x, lam=0.0, coefficients=None, ste
         augmented = np.vstack([phi * scale[None, :], math.sqrt(lam) * np.eye(basis)])
         rhs = np.concatenate([error.astype(complex), np.zeros(basis)])
         reference = scale * np.linalg.lstsq(augmented, rhs, rcond=None)[0]
-    delta = np.array([cvalue(await bench.ws_read(WS_STEP + t)) for t in range(basis)])
+    delta = np.array([cvalue(await bench.ws_read(WS_STEP + t)) for t in range(basis)]) * scale
     relative = np.linalg.norm(delta - reference) / np.linalg.norm(reference)
     dut._log.info("%s: kappa %.3g, relative error %.3g, bound %.3g, ratio %.3f",
                   name, kappa, relative, bound, relative / bound)
     assert relative <= bound, f"{name}: relative error {relative:.3g} above bound {bound:.3g}"
 
     # Compare every delta and c_out word with the bit-true model
-    expected_outcome, model_delta, model_out = model_solve(
+    expected_outcome, model_step, model_out = model_solve(
         basis, bench.words, x_energy, e_energy, diag_log2, coefficients[:basis], lam=lam,
         step_limit=step_limit)
     assert expected_outcome == 0, f"{name}: model outcome {expected_outcome}"
     mismatches = 0
     for t in range(basis):
         seen = await bench.ws_read(WS_STEP + t)
-        want = bits(model_delta[t][0]) | (bits(model_delta[t][1]) << 32)
+        want = bits(model_step[t][0]) | (bits(model_step[t][1]) << 32)
         if seen != want:
             mismatches += 1
-            dut._log.error("%s: delta[%d] is %016x, model %016x", name, t, seen, want)
+            dut._log.error("%s: delta'[%d] is %016x, model %016x", name, t, seen, want)
         seen = await bench.ws_read(WS_COEF + t)
         want = bits(model_out[t][0]) | (bits(model_out[t][1]) << 32)
         if seen != want:

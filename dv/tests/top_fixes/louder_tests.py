@@ -24,10 +24,6 @@ PEAK_NODE = 56
 # The PA compresses harder than in the drive test, so the quiet table bends up above its fit node
 SATURATION_SCALE = 0.8
 
-# Step limit for captures that peak near node 30, where the fifth-order coefficients of the first
-# step from identity reach a squared damped norm of about 0.4 on this PA
-STEP_LIMIT = 0x3F800000
-
 QUIET_ADAPTATIONS = 4
 LOUDER_ADAPTATIONS = 3
 LOUDER_SLOTS = 8
@@ -93,7 +89,6 @@ async def louder_after_service(dut):
     await loop.start()
     await loop.identity(0)
     await loop.regs.write_engine("ENG_SLOT_LEN", SLOT)
-    await loop.regs.write_engine("ENG_STEP_LIMIT", STEP_LIMIT)
 
     loop.log.info("adapt to the quiet carrier")
     slots, accepted = await loop.adapt([0], QUIET_ADAPTATIONS)
