@@ -296,7 +296,7 @@
 #define SDF_ENG_PIVOT_VALUE_SHIFT       0u
 #define SDF_ENG_PIVOT_VALUE_MASK        0xffffffffu
 #define SDF_ENG_STEP_LIMIT              0x01cu /* RW */
-#define SDF_ENG_STEP_LIMIT_RESET        0x3e800000u
+#define SDF_ENG_STEP_LIMIT_RESET        0x3d800000u
 #define SDF_ENG_STEP_LIMIT_VALUE_SHIFT  0u
 #define SDF_ENG_STEP_LIMIT_VALUE_MASK   0xffffffffu
 #define SDF_ENG_ERR_RATIO               0x020u /* RW */

@@ -637,7 +637,7 @@ def solve(settings, x_energy, e_energy, diag_log2, workspace, state):
     for i in range(basis_count):
         words[WS_STEP + i] = fp32.cbits(scaled[i])
 
-    # Apply the damped update and the step limit, the step's energy relative to term 0
+    # Apply the damped update and the step limit, the step's energy relative to the reference
     mu = _register(settings.mu)
     coefficients = state.coefficients(basis_count)
     n2 = np.float32(0)
@@ -646,10 +646,10 @@ def solve(settings, x_energy, e_energy, diag_log2, workspace, state):
         n2 = fp32.add(n2, fp32.add(fp32.mul(scaled[t][0], scaled[t][0]), fp32.mul(scaled[t][1], scaled[t][1])))
         updated.append((fp32.add(coefficients[t][0], fp32.mul(mu, delta[t][0])),
                         fp32.add(coefficients[t][1], fp32.mul(mu, delta[t][1]))))
-    step = fp32.mul(fp32.scale(fp32.mul(mu, mu), 2 * k[0]), n2)
+    step = fp32.mul(fp32.mul(fp32.mul(mu, mu), n2), fp32.recip(ex))
     result = SolveResult(OUTCOME_OK, eps_bits, words, step=float(step),
                          delta=[fp32.to_complex(value) for value in delta])
-    if (float(step) > float(_register(settings.step_limit))
+    if (not float(step) <= float(_register(settings.step_limit))
             or not all(fp32.cfinite(value) for value in delta + updated)):
         result.outcome = OUTCOME_DIVERGING
         result.stage = "step limit"

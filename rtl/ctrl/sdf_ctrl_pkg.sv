@@ -173,7 +173,7 @@ package sdf_ctrl_pkg;
   localparam fp32_t LAMBDA_RESET = 32'h0000_0000;
   localparam fp32_t MU_RESET = 32'h3f00_0000;
   localparam fp32_t PIVOT_RESET = 32'h3780_0000;
-  localparam fp32_t STEP_LIMIT_RESET = 32'h3e80_0000;
+  localparam fp32_t STEP_LIMIT_RESET = 32'h3d80_0000;
   localparam fp32_t ERR_RATIO_RESET = 32'h4000_0000;
   localparam fp32_t GAIN_RE_RESET = 32'h3f80_0000;
   localparam fp32_t GAIN_IM_RESET = 32'h0000_0000;

@@ -111,6 +111,7 @@ package sdf_solver_pkg;
     SK_CHAIN,
     SK_MUMU,
     SK_STEP,
+    SK_RELATIVE,
     SK_FACTOR,
     SK_INVERSE
   } scale_kind_e;

@@ -86,6 +86,11 @@ module sdf_solver_seq #(
     return fp_less(b, a);
   endfunction
 
+  function automatic logic fp_at_most(fp32_t a, fp32_t b);
+    return !fp_is_nan(a) && !fp_is_nan(b) &&
+        (fp_less(a, b) || (fp_is_zero(a) && fp_is_zero(b)) || a == b);
+  endfunction
+
   state_e state;
   state_e after_drain;
   typedef struct packed {
@@ -123,6 +128,7 @@ module sdf_solver_seq #(
   // Values captured during the solve
   fp32_t x_energy_fp;
   fp32_t e_energy_fp;
+  fp32_t x_energy_recip;
   fp32_t eps;
   logic eps_valid;
   fp32_t limit;
@@ -139,6 +145,7 @@ module sdf_solver_seq #(
   logic chain_valid;
   cfp32_t sweep_operand;
   fp32_t mu_square;
+  fp32_t step;
   logic diverging;
   logic step_valid;
   cfp32_t gain_sum;
@@ -293,11 +300,10 @@ module sdf_solver_seq #(
             chain_valid <= 1'b1;
           end
           SK_MUMU: mu_square <= scaled.re;
-          SK_STEP: begin
+          SK_STEP: start_scale(SK_RELATIVE, '{re: scaled.re, im: '0}, x_energy_recip, '0);
+          SK_RELATIVE: begin
+            step <= scaled.re;
             step_valid <= 1'b1;
-            if (fp_greater(scaled.re, cfg.step_limit)) begin
-              diverging <= 1'b1;
-            end
           end
           SK_FACTOR: begin
             factor <= scaled.re;
@@ -366,6 +372,7 @@ module sdf_solver_seq #(
               recip_start <= 1'b1;
             end
             if (recip_valid) begin
+              x_energy_recip <= recip_out;
               start_scale(SK_EPS, '{re: e_energy_fp, im: '0}, recip_out, '0);
             end
             if (count != 0 && element < basis) begin
@@ -575,16 +582,12 @@ module sdf_solver_seq #(
             end
           end
 
-          // Write delta[k] and use delta'[k] for sweep k
+          // Write delta'[k] and use it for sweep k
           ST_BW_WAIT: begin
             if (chain_valid) begin
               chain_valid <= 1'b0;
               sweep_operand <= chain;
-              op <= write_op(
-                  ws_addr_t'(WS_STEP_BASE) + ws_addr_t'(sweep),
-                  scale_down_complex(
-                      chain, shift_t'(k_shift[sweep]))
-              );
+              op <= write_op(ws_addr_t'(WS_STEP_BASE) + ws_addr_t'(sweep), chain);
               if (!fp_is_finite(chain.re) || !fp_is_finite(chain.im)) begin
                 diverging <= 1'b1;
               end
@@ -645,7 +648,7 @@ module sdf_solver_seq #(
             end
           end
 
-          // Step norm and damped update, one term every four clocks
+          // Norm of delta', then the update with delta read back at 2^-k
           ST_UP_STEP: begin
             pace <= pace + 1'b1;
             if (pace[1:0] == 2'd0 && element < basis) begin
@@ -672,6 +675,7 @@ module sdf_solver_seq #(
                   acc_index_t'(element),
                   1'b1
               );
+              op.shift <= shift_t'(k_shift[element]);
               element <= element + 1'b1;
             end
             if (result_notify) begin
@@ -686,9 +690,10 @@ module sdf_solver_seq #(
             end
           end
 
+          // A NaN step or limit refuses the step
           ST_UP_CHECK: begin
             if (step_valid) begin
-              if (diverging) begin
+              if (diverging || !fp_at_most(step, cfg.step_limit)) begin
                 finish(OUTCOME_DIVERGING);
               end else begin
                 element <= '0;

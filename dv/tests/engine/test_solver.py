@@ -241,10 +241,11 @@ async def step_limit(dut):
         if name == "louder" and fault is None:
             edge = settings, accum, model.step
 
-    # Pass a step equal to the limit and refuse it one ulp below
+    # Pass a step equal to the limit, refuse it one ulp below and at a NaN limit
     settings, accum, step = edge
     for label, limit, intended in (("limit at the step", step, engine.OUTCOME_OK),
-                                   ("limit one ulp below", np.nextafter(np.float32(step), 0), engine.OUTCOME_DIVERGING)):
+                                   ("limit one ulp below", np.nextafter(np.float32(step), 0), engine.OUTCOME_DIVERGING),
+                                   ("NaN limit", float("nan"), engine.OUTCOME_DIVERGING)):
         settings.step_limit = float(limit)
         state = engine.BranchState()
         state.halves[0] = [fp32.cbits((np.float32(1), np.float32(0)))] + [0] * (engine.MAX_BASIS - 1)

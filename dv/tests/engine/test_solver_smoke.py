@@ -274,11 +274,11 @@ def model_solve(basis, words, x_energy, e_energy, diag_log2, coefficients, lam=0
     for v in step:
         norm = fadd(norm, fadd(fmul(v[0], v[0]), fmul(v[1], v[1])))
     mu32 = f32(mu)
-    size = fmul(scale(fmul(mu32, mu32), 2 * k[0]), norm)
+    size = fmul(fmul(fmul(mu32, mu32), norm), recip(f32(fp32_of_int(x_energy))))
     c_new = [(fadd(f32(c.real), fmul(mu32, v[0])), fadd(f32(c.imag), fmul(mu32, v[1])))
              for c, v in zip(coefficients, delta)]
     values = [x for v in delta + c_new for x in v]
-    if size > f32(step_limit) or not all(finite(x) for x in values):
+    if not size <= f32(step_limit) or not all(finite(x) for x in values):
         return 2, step, None
     total = (f32(0.0), f32(0.0))
     for t in range(basis):

@@ -7,21 +7,39 @@ from model import engine
 from loop_model import measure_aclr
 from test_loop_saturation_model import HeldLoop
 from tests.top_fixes.drive_tests import CHANNEL_BANDWIDTH, peaked
-from tests.top_fixes.louder_tests import QUIET_PEAK, QUIET_RMS, SATURATION_SCALE, UNITY_GAIN, composite
-from tests.top_loop.step_cases import LOOPS, first_steps
+from tests.top_fixes.louder_tests import LOUDER_GAIN, QUIET_PEAK, QUIET_RMS, SATURATION_SCALE, UNITY_GAIN, composite
+from tests.top_loop.step_cases import LOOPS, compressing_loop, first_steps
 
 RESET_STEP_LIMIT = 0.0625
 PASSING = (None, "eighth")
 REFUSED = ("quarter", "half", "sample", "compressed")
+SWEEP_POINTS = 16
 ADAPTATIONS = 4
 ACLR_GAIN_DB = 10.0
 
 
 def diagonal_energy(accum, result, mu):
-    """mu^2 sum R[t][t] |delta[t]|^2 / R[0][0] in float64."""
+    """mu^2 sum R[t][t] |delta[t]|^2 / Ex in float64."""
     delta = np.asarray(result.delta)
     diagonal = np.array([accum.gram[(t, t)][0] for t in range(len(delta))], dtype=np.float64)
-    return mu * mu * float(np.sum(diagonal * np.abs(delta) ** 2)) / diagonal[0]
+    return mu * mu * float(np.sum(diagonal * np.abs(delta) ** 2)) / accum.x_energy
+
+
+def check_steps(name, results):
+    """Outcomes at the reset limit and the bound against the diagonal energy."""
+    failures = []
+    for fault, (settings, accum, result) in results.items():
+        bound = diagonal_energy(accum, result, float(np.float32(settings.mu)))
+        print(f"{name}, {fault or 'sound'}: peak node {accum.peak_node}, step {result.step:.4f} "
+              f"({result.step / bound:.2f} of the diagonal energy), {engine.OUTCOME_NAMES[result.outcome]}",
+              flush=True)
+        if not bound / 4 < result.step <= bound * (1 + 2.0 ** -16):
+            failures.append(f"{fault}: step {result.step:.4g} outside a quarter to once {bound:.4g}")
+        if fault in PASSING and result.outcome != engine.OUTCOME_OK:
+            failures.append(f"{fault}: {engine.OUTCOME_NAMES[result.outcome]} {result.stage}")
+        if fault in REFUSED and (result.outcome != engine.OUTCOME_DIVERGING or result.stage != "step limit"):
+            failures.append(f"{fault}: {engine.OUTCOME_NAMES[result.outcome]} {result.stage}, step {result.step:.4g}")
+    return failures
 
 
 def test_reset_value():
@@ -30,19 +48,16 @@ def test_reset_value():
 
 @pytest.mark.parametrize("name", list(LOOPS))
 def test_first_steps(name):
-    """Sound first steps pass the reset limit at every drive, and steps of faulty captures are refused."""
-    failures = []
-    for fault, (settings, accum, result) in first_steps(name, PASSING + REFUSED).items():
-        bound = diagonal_energy(accum, result, float(np.float32(settings.mu)))
-        print(f"{name}, {fault or 'sound'}: peak node {accum.peak_node}, step {result.step:.4f} "
-              f"({result.step / bound:.2f} of the diagonal energy), {engine.OUTCOME_NAMES[result.outcome]}",
-              flush=True)
-        if not bound / 4 < result.step < 4 * bound:
-            failures.append(f"{fault}: step {result.step:.4g} not within a factor of 4 of {bound:.4g}")
-        if fault in PASSING and result.outcome != engine.OUTCOME_OK:
-            failures.append(f"{fault}: {engine.OUTCOME_NAMES[result.outcome]} {result.stage}")
-        if fault in REFUSED and (result.outcome != engine.OUTCOME_DIVERGING or result.stage != "step limit"):
-            failures.append(f"{fault}: {engine.OUTCOME_NAMES[result.outcome]} {result.stage}, step {result.step:.4g}")
+    """Sound first steps pass the reset limit, and steps of faulty captures are refused."""
+    failures = check_steps(name, first_steps(name, PASSING + REFUSED))
+    assert not failures, "; ".join(failures)
+
+
+@pytest.mark.parametrize("gain", np.round(np.geomspace(UNITY_GAIN, 1.03 * LOUDER_GAIN, SWEEP_POINTS)).astype(int))
+def test_drive_sweep(gain):
+    """Sound first steps from node 30 to node 60 on the compressing PA pass, a compressed observation does not."""
+    LOOPS[f"gain {gain}"] = lambda: compressing_loop(int(gain))
+    failures = check_steps(f"gain {gain}", first_steps(f"gain {gain}", PASSING + ("quarter", "compressed")))
     assert not failures, "; ".join(failures)
 
 
