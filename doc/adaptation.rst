@@ -539,20 +539,23 @@ Step limit and drive level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The step limit compares the diagonal energy of the damped step, relative
-to the energy of basis term 0, with ``ENG_STEP_LIMIT`` (*Adaptation
+to the energy of the reference, with ``ENG_STEP_LIMIT`` (*Adaptation
 engine*, section Update and step limit). A term of envelope power ``p``
 gives ``c_t * (K / 64)^p`` at the capture's peak node ``K``, so its
 coefficients grow as ``(64 / K)^p`` on a quieter signal while the energy
-of its basis term falls as ``(K / 64)^(2 p)``. The two cancel, and one
-limit serves every drive. Basis term 0 must be a term that carries the
-signal, such as the linear term of memory lag 0 in the reset basis table,
-because a weak term 0 scales the limit up.
+of its basis term falls as ``(K / 64)^(2 p)``. The two cancel, so one
+limit serves every drive, within the factor of 4 that the power-of-two
+scaling leaves. ``step`` grows as ``mu^2``, and the figures below are
+taken at the reset ``ENG_MU`` of 0.5. You must scale the limit by
+``(mu / 0.5)^2`` when you change ``ENG_MU``.
 
 The table gives the first ``step`` from identity coefficients with the
-loop PA models, the 12-term odd-order basis of the closed-loop tests,
-``mu`` of 0.5 and 2,048-sample captures. A delay fault shifts the result
-of the alignment by the amount given, and the compression is applied to
-the observation before the alignment.
+loop PA models and one carrier 98.28 MHz wide at 737.28 Msps. The basis is
+the 12-term odd-order polynomial of the closed-loop tests (powers 0, 2 and
+4 at memory lags 0 to 3), ``ENG_LAMBDA`` is 0, and the captures are 2,048
+samples long. A delay fault shifts the result of the alignment by the
+amount given, and the compression is applied to the observation before the
+alignment.
 
 .. list-table::
    :header-rows: 1
@@ -562,43 +565,48 @@ the observation before the alignment.
      - Peak node
      - ``step``
    * - Nominal loop PA, branches 0 to 3
-     - 29 to 30
-     - 0.0072 to 0.0097
+     - 30
+     - 0.0062 to 0.0083
    * - PA saturation 0.72 of full scale
      - 30
-     - 0.0071
+     - 0.0055
    * - PA saturation 0.72 of full scale, carrier gain 1.9
-     - 57
-     - 0.023
+     - 58
+     - 0.020
    * - PA saturation 1.6 times nominal, branches 0 to 3
-     - 56
-     - 0.0089 to 0.013
+     - 56 to 59
+     - 0.0068 to 0.011
    * - Delay off by 1/8 sample
-     - 29 to 58
-     - 0.032 to 0.041
+     - 30 to 59
+     - 0.027 to 0.036
    * - Delay off by 1/4 sample
-     - 29 to 58
-     - 0.23 to 0.25
+     - 30 to 59
+     - 0.19 to 0.22
    * - Delay off by 1/2 sample
-     - 29 to 58
-     - 1.5 to 1.7
+     - 30 to 59
+     - 1.2 to 1.4
    * - Delay off by one sample
-     - 29 to 58
-     - 12 to 13
+     - 30 to 59
+     - 9.3 to 11
    * - Observation compressed to 0.6 of its peak
-     - 29 to 58
-     - 0.11 to 0.28
+     - 30 to 59
+     - 0.097 to 0.21
 
-The reset value of 1/16 (``0x3D800000``) lies 2.7 times above the largest
-sound step and 1.8 times below the smallest step of a compressed
-observation. A delay off by 1/8 sample passes, because the alignment may
-leave that much error on a sound capture. Note that a delay off by 1/4
-sample is refused, although the alignment allows that much when the
+A sweep of the carrier gain on the PA that saturates at 0.72 of full scale
+moves the peak node from 30 to 60 in 16 steps. There the sound steps
+reach 0.021 and the steps with a delay off by 1/8 sample 0.040, while the
+least step of a compressed observation is 0.094 and that of a delay off by
+1/4 sample 0.070.
+
+The reset value of 1/16 (``0x3D800000``) passes every sound step and every
+step with a delay off by 1/8 sample, which the alignment may leave on a
+sound capture, and refuses every other fault above. Note that a delay off
+by 1/4 sample is refused, although the alignment allows that much when the
 fraction of the true delay lies just above one half and the lower integer
 delay is chosen. The figures are measured by ``make test TEST_ARGS="-k
-step_limit_model"``. A limit raised above 0.11 passes a step from a
-compressed observation, and such a table is rolled back only if the next
-slot's error grows by more than ``ENG_ERR_RATIO``.
+step_limit_model"``. A limit raised above the steps of a compressed
+observation lets them through, and such a table is rolled back only if the
+next slot's error grows by more than ``ENG_ERR_RATIO``.
 
 LUT entries beyond the signal
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -37,8 +37,9 @@ budget gate and the bound of the saved budget were reviewed the same way
 (K1 to K5). That review arrived after the RTL had been built, so its two
 open findings were listed in the known issues until the fixes of K1 and K2,
 whose specification was reviewed before their RTL (K6 to K12).
-Rows Y1, a fault that only synthesis showed, and D1, a step limit set too low
-for a test's drive, change no architecture.
+Row Y1, a fault that only synthesis showed, changes no architecture. The
+step limit relative to the signal that fixes D1 was reviewed the same way
+before its RTL (D2 to D8).
 Each row gives the failing case, its severity, the fix or the reason for none,
 and the test or run that covers it.
 
@@ -1117,8 +1118,70 @@ and the test or run that covers it.
        against the reset ``ENG_STEP_LIMIT`` of 0.25, most of it in the
        power-4 coefficients, which are large at low drive.
      - medium
-     - The limit is in coefficient units. *Job sequencing and adaptation
-       rules*, section Step limit and drive level, says how to set it for
-       the lowest drive, and the test sets 1.0. A limit relative to the
-       signal energy is not built and is listed in the known issues.
-     - ``test_loop_step_limit_model.py`` and ``test_louder.py``.
+     - The limit compares the step's energy through the diagonal of ``R``,
+       relative to ``Ex``, which does not depend on the drive. The reset
+       value is 1/16. The first step there is 0.0055, and the carrier
+       adapts at the reset limit.
+     - ``test_loop_step_limit_model.py``, ``step_limit``
+       (``test_solver.py``) and ``test_louder.py`` at the reset limit.
+   * - D2
+     - Scaling by ``2^(-2 k_0)`` as well as by ``2^(2 k_t)`` lets the same
+       correction read up to 16 times larger at one drive than at another,
+       and the margin of the reset value is smaller than that.
+     - high
+     - The step is taken relative to ``Ex`` through the reciprocal of check
+       2, so only the rounding of each term remains, and ``step`` lies
+       between a quarter of and once the diagonal energy. A sweep from
+       node 30 to 60 in 16 steps gave 0.27 to 0.94 of it, and every sound
+       step passed. Weighting each term by its scaled diagonal would remove
+       the rest, but that needs every ``R'[t][t]`` kept through the
+       Cholesky, and it is not built. Listed in the known issues.
+     - ``test_drive_sweep`` and ``test_first_steps``
+       (``test_loop_step_limit_model.py``).
+   * - D3
+     - A fixed loop delay whose fraction lies just above one half, with the
+       lower integer chosen by alignment, leaves up to 1/4 sample of delay
+       error. Such a step reads 0.19 to 0.22 and is refused on every slot.
+     - high
+     - Not fixed in the limit, because the gap is in the alignment, whose
+       fractional search does not reach ``D* + 1/2``. The coefficient-unit
+       limit refused those steps as well. Listed in the known issues.
+     - ``test_first_steps`` (``test_loop_step_limit_model.py``) shows the
+       refusal. No alignment test covers the corner.
+   * - D4
+     - With nearly collinear memory lags, as a narrow carrier gives, a
+       sound step is made of large terms that cancel, and the same PA and
+       drive can land above the limit.
+     - high
+     - The figures now name their carrier plan, basis and ``ENG_LAMBDA``.
+       Narrow carrier plans were not measured. Listed in the known issues.
+     - none
+   * - D5
+     - A basis term 0 that is not the linear term of lag 0 made every step
+       thousands of times larger, with no check.
+     - medium
+     - The step is relative to ``Ex``, so the basis order no longer matters.
+     - ``step_limit`` (``test_solver.py``), bit-true against the model.
+   * - D6
+     - ``step`` grows as ``mu^2``, so the limit holds only at the reset
+       ``ENG_MU``.
+     - medium
+     - The specification says to scale the limit by ``(mu / 0.5)^2``. The
+       limit stays on the damped step, because that is what the table
+       receives.
+     - none
+   * - D7
+     - ``fl(mu * mu) * 2^(-2 k_0)`` could flush to zero, and a NaN step then
+       passed. A NaN limit turned the check off.
+     - low
+     - The product is formed before the reciprocal of ``Ex``, the step must
+       satisfy ``step <= ENG_STEP_LIMIT``, so a NaN step or limit refuses,
+       and the legal range of the register is stated.
+     - ``step_limit`` (``test_solver.py``), with a NaN limit.
+   * - D8
+     - The rounding bound gave no tolerance for a model that computes the
+       exact measure, and ``delta`` is no longer stored.
+     - low
+     - The specification names the bit-true ``step`` as the only reference
+       and says how a test forms ``delta[t]`` from word ``900 + t``.
+     - ``test_solver_smoke.py`` forms ``delta`` that way.

@@ -1266,34 +1266,37 @@ it reads the word.
 Update and step limit
 ~~~~~~~~~~~~~~~~~~~~~
 
-With ``mu = ENG_MU`` and ``c`` the branch's current coefficients:
+With ``mu = ENG_MU``, ``c`` the branch's current coefficients and
+``recip(fp32(Ex))`` the reciprocal that check 2 formed:
 
 .. code-block:: text
 
    n2 = 0
    for t = 0 .. B - 1:
        n2 = fl(n2 + fl(fl(delta'[t].re * delta'[t].re) + fl(delta'[t].im * delta'[t].im)))
-   g = fl(mu * mu) * 2^(-2 k_0)
-   step = fl(g * n2)
+   step = fl(fl(fl(mu * mu) * n2) * recip(fp32(Ex)))
    c_new[t] = (fl(c[t].re + fl(mu * delta[t].re)), fl(c[t].im + fl(mu * delta[t].im)))
 
-``g`` is formed by exponent, with flush to zero. The solve ends with
-``OUTCOME_DIVERGING`` if ``step > ENG_STEP_LIMIT`` or if any ``delta`` or
-``c_new`` value is infinite or NaN. The solver checks all of them after
-the update and then skips the gain hold, so the outcome does not depend on
-which check failed first. ``c`` is read from the current half when the
-update starts.
+The solve ends with ``OUTCOME_DIVERGING`` unless ``step <= ENG_STEP_LIMIT``,
+so a NaN step or limit refuses the step, and it also ends so if any
+``delta`` or ``c_new`` value is infinite or NaN. The solver checks all of
+them after the update and then skips the gain hold, so the outcome does not
+depend on which check failed first. ``c`` is read from the current half
+when the update starts.
 
-``step`` is the energy that the damped step adds to the output through
-the diagonal of ``R``, relative to the energy of basis term 0. Because
-``2^(2 k_i) <= R[i][i] < 2^(2 k_i + 2)``, it lies within a factor of 4
-either way of ``mu^2 * sum R[t][t] |delta[t]|^2 / R[0][0]``. When basis term
-0 is the linear term of memory lag 0, as in the reset basis table,
-``R[0][0]`` is ``Ex``, and a step of a given effect on the output gives
-the same ``step`` at every drive. The cross terms of ``R`` are left out on
-purpose. A step that a misaligned or
-clipped capture produces is made of large terms that cancel in the output,
-and the limit must refuse it although its exact output energy is small.
+``step`` is the energy that the damped step adds to the output through the
+diagonal of ``R``, relative to the energy of the reference. Because
+``2^(2 k_t) <= R[t][t] < 2^(2 k_t + 2)``, it lies between a quarter of and
+once ``mu^2 * sum R[t][t] |delta[t]|^2 / Ex``, apart from FP32 rounding.
+Only the bit-true ``step`` is a reference for the outcome. A test that
+needs ``delta[t]`` forms it from word ``900 + t`` and ``k_t``. The cross
+terms of ``R`` are left out on purpose. A step that a misaligned or
+compressed capture produces is made of large terms that cancel in the
+output, and the limit must refuse it although its exact output energy is
+small.
+
+``ENG_STEP_LIMIT`` must be positive and finite. A negative or NaN limit
+refuses every step, and an infinite one passes every finite step.
 *Job sequencing and adaptation rules*, section Step limit and drive
 level, gives the figures behind the reset value.
 
@@ -1527,15 +1530,15 @@ of 40:
    * - Operation
      - Clocks
    * - ``OP_SOLVE`` at 8 terms
-     - 1,109
+     - 1,113
    * - ``OP_SOLVE`` at 24 terms
-     - 5,371
+     - 5,375
    * - of which checks, Cholesky, substitutions, update and gain hold
-     - 41, 3,951, 996, 383
+     - 41, 3,951, 996, 387
    * - ``OP_SOLVE`` at 40 terms
-     - 16,691
+     - 16,695
    * - of which checks, Cholesky, substitutions, update and gain hold
-     - 57, 13,991, 2,084, 559
+     - 57, 13,991, 2,084, 563
    * - Refusal by check 1
      - 2
    * - Refusal by check 3 at 8 terms

@@ -878,8 +878,8 @@ above ``CFG.max_basis``.
      - RW
      - FP32 (31:0)
      - ``0x3D800000``
-     - Largest diagonal energy of the damped step relative to basis
-       term 0, 1/16 after reset.
+     - Largest diagonal energy of the damped step relative to the
+       reference energy, 1/16 after reset.
    * - ``0x020``
      - ``ENG_ERR_RATIO``
      - RW

@@ -1059,8 +1059,8 @@ dv/tests/top_fixes``.
    * - ``test_louder.py``
      - On the one-branch build, a table adapted four times to one wide
        carrier whose captures peak at node 30, with the saturation of the
-       loop PA model lowered to 0.8 times and ``ENG_STEP_LIMIT`` at 1.0,
-       meets the same carrier at a gain of 1.9, where every 2,048-sample
+       loop PA model lowered to 0.8 times and ``ENG_STEP_LIMIT`` at its
+       reset value, meets the same carrier at a gain of 1.9, where every 2,048-sample
        capture peaks at node 56 or more. Within 8 slots at least 3
        adaptations are accepted, the fit node read from the node words of
        the coefficient window lies above 56, and the ACLR falls below that
@@ -1219,12 +1219,23 @@ so all results compare bit for bit unless a tolerance is named.
        with the PA compressing lower the ACLR by 20 dB on every branch, and
        a table adapted at the closed-loop drive adapts to the louder signal.
      - built in the reference model only, ``test_loop_drive_model.py``
-   * - Step limit at low drive
-     - On the loop PA model of ``test_louder.py`` and its quiet carrier, the
-       first step from identity ends diverging at the reset limit of 0.25,
-       and at 1.0 four slots from identity are accepted and lower the ACLR
-       by 10 dB or more.
+   * - Step limit and drive level
+     - The first steps from identity on the ten loops of the step table
+       (*Job sequencing and adaptation rules*, section Step limit and drive
+       level) and on 16 drives from node 30 to 60 pass the reset limit,
+       also with a delay off by 1/8 sample, and steps with a delay off by
+       1/4, 1/2 or one sample or a compressed observation end at the step
+       limit. Every ``step`` lies between a quarter of and once the
+       float64 diagonal energy. At the reset limit the quiet carrier of
+       ``test_louder.py`` is accepted in four slots from identity that
+       lower the ACLR by 10 dB or more.
      - built in the reference model only, ``test_loop_step_limit_model.py``
+   * - Step limit in the solver
+     - First captures of the quiet and louder carriers, sound and faulty,
+       give the model's outcome and workspace words at the reset settings.
+       A limit equal to the step passes it, and a limit one ulp below it
+       or a NaN limit refuses it.
+     - built, ``test_solver.py`` (``step_limit``)
    * - Coefficient store and window
      - Commit, rollback with and without a previous half, host writes
        while the engine owns the branch and during a build, terms beyond

@@ -36,7 +36,7 @@ sdf_engine (one instance, one branch per slot):
 | Power monitor | Windowed mean and peak power, trip with a programmed ramp-down contained to the branch |
 | Control | APB4 register file with host and per-operator windows, `pprot` checks on the host window, sticky status, event counters, per-branch interrupts and soft reset |
 | Basis and correlation accumulator | Up to 40 basis terms `x(n-m) * |x(n-l)|^k`, Gram matrix upper triangle, error correlation and energies on 32 complex MAC lanes, exact 48-bit sums |
-| Solver | Power-of-two scaling, FP32 conversion, regularized Cholesky with substitution, pipelined reciprocal and reciprocal square root, damped update with step limit, linear gain hold, current and previous coefficients per branch |
+| Solver | Power-of-two scaling, FP32 conversion, regularized Cholesky with substitution, pipelined reciprocal and reciprocal square root, damped update with a step limit relative to the signal energy, linear gain hold, current and previous coefficients per branch |
 | LUT builder | Expands the coefficients into twelve 64-entry LUTs in FP32, rounds to 18-bit entries, flags saturation, writes the shadow bank through the engine port |
 | Observation scheduler | Smooth weighted round-robin over the requesting branches with an earliest-deadline override, so every branch is served within the bound |
 | Capture | Two buffers of 8,192 reference and observation samples in SRAM macros, clip, power, `obs_valid` and protection-gain checks with their own outcomes, APB readback of a held buffer |
@@ -211,11 +211,11 @@ a slot whose builder ends at once, took 115,351 clocks
 | Capture, 8,192 samples | 4,096 | two samples per clock |
 | Alignment | 12,637 | `dv/tests/engine/test_align_smoke.py` |
 | Accumulation, 11 passes | 89,581 | `dv/tests/engine/test_basis_accum.py` |
-| Solve, 24 terms | 5,371 | `dv/tests/engine/test_solver.py` |
+| Solve, 24 terms | 5,375 | `dv/tests/engine/test_solver.py` |
 | LUT build and shadow write | 3,125 | `dv/tests/engine/test_lut_builder_smoke.py` |
-| Total | 116,653 | against 147,456 |
+| Total | 116,657 | against 147,456 |
 
-A 40-term solve takes 16,691 clocks and its accumulation 29 passes, so a
+A 40-term solve takes 16,695 clocks and its accumulation 29 passes, so a
 40-term build needs a slot of at least 280,000 clocks, as the specification
 states.
 
@@ -444,7 +444,9 @@ reset clears every X. It was not tried on a top-level netlist.
 | PAPR target missed: 8.15 dB against 7.5 dB at 0.01% CCDF | Two attempts on the present stages gave 7.97 and 7.95 dB with every carrier within its budget, and lower thresholds raise the PAPR. The budget gate's fast meter and hold, which fix the credit burst after a power drop, raise it to 8.15 dB on the same frame and settings (thresholds 7.9 dB, leak shift 14), with EVMs of 2.31, 2.01, 2.06 and 2.08%. A float study of reworked stages (test plan, section CFR study, `dv/nr/cfr_study.py`) found no candidate that reaches 7.5 dB within the budgets on the mixed plan: the present design at its best threshold gives 8.03 dB, a candidate with 128-sample pulses at the quarter-sample peak and raised-level admission 8.19 dB (with a PAPR that no longer rises at lower thresholds), and clip-and-filter with eight iterations 7.69 dB. Each carrier's own in-band cancellation error is the cost: every candidate needs 3.2 to 4.5% EVM for 7.5 dB. The candidate's review found one high and four medium open problems (P1 to P5 in the review table), so it is not built. Tests `test_nr_one_branch_cfr` and `test_nr_four_branch` stay in as expected failures. These NR figures were measured before the bound of 256 clocks on the saved budget, which raises the float PAPR within the budgets at leak shift 14 by 0.52 dB. The gate also counts an admitted part in full in its in-flight energy while the part's samples already enter the bucket, and a carried charge for the last 34 clocks of its window, which lowers the room of both stages (review finding K8, left to the rework of the gate). |
 | Budget gate after a power drop | The fast meter, the bucket hold of at most an eighth of the allowance and 256 clocks of budget, and the charge that stage 0 sends on beside each peak keep every carrier within its budget plus 0.3 points over each 0.5 ms slot for drops up to 20 dB at every leak shift from 8 to 16 except 11 (17 dB), in the worst case of *CFR cancellation*, section Limits after a power drop. That case assumes each admitted pulse costs its predicted energy. Overlapping pulses of neighbouring peaks and the cross term of two stages' pulses on one peak are measured only when they reach the bucket, and the stage tests measure a dense stream of peaks at leak shifts 10 and 14 only. The hardware does not limit the leak shift. In the float study the bound of 256 clocks raises the PAPR within the budgets by 0.52 dB at leak shift 14 (8.60 against 8.08 dB), and the NR tests were not run again after it. A stage 1 peak more than 16 clocks before stage 0's peak is decided without stage 0's charge. The worst case covers it with pulses that add in power but leaves out the partial overlap of a stage 1 peak 17 to 32 clocks earlier (review finding K6). The limit of budget plus 0.3 points after a 20 dB drop holds only for budgets up to 4.1% at leak shift 10 and 3.0% at 12, and at every budget at 14 (K7). |
 | LUT node limit | A slot's LUTs follow the polynomial up to 12 nodes above the fit node (the node above the capture's peak node) and hold that node's entry above it. An entry above the fit node that passes the entry range is clamped in its own phase and counted in `ENG_BR_OUTCOME.CLAMPED`. One at or below the fit node refuses the slot only below the held node of its LUT, the node from which the table in service is clamped or held up to node 63, so a louder signal can be adapted to while its observation stays below `ENG_CLIP` (review findings M1 and L2). A table that has passed its first comparison and then meets a louder signal is not put on trial again, so a clipped capture of that signal rolls nothing back. The 12-node margin rests on the peak statistics of a noise-like signal and on the model loop. The coefficients carry the excess of the polynomial above the held node, and the following slots pull it back only as fast as the error of the clamped entries shows it, which was not measured. A held node is trusted as written, so a node word with a held node of 0 turns the clamp check off for that LUT. |
-| Step limit in coefficient units | `ENG_STEP_LIMIT` bounds the squared norm of the damped step in coefficient units, so a sound step grows as (64 / K)^(2p) in a term of power p when the captures peak lower, at node K. At the reset value of 0.25, every slot of the quiet carrier in `test_louder.py` (loop PA saturation 0.72 of full scale, captures peaking at node 30) ended with `OUTCOME_DIVERGING` and `CLAMPED` of 0, and the model gives a first step of 0.41 there, 0.37 of it in the power-4 terms. The test now sets the limit to 1.0 and passes, and *Job sequencing and adaptation rules*, section Step limit and drive level, says how to set it. A branch whose drive falls below the one its limit was set for is refused in the same way, and a limit relative to the signal energy was not built. |
+| Step limit rounding | `ENG_STEP_LIMIT` compares the damped step's energy through the diagonal of R, relative to Ex, with each term scaled by a power of two. A step therefore reads between a quarter of and once its diagonal energy, and the same correction can read up to 4 times larger at one drive than at another. In the drive sweep of `test_loop_step_limit_model.py` (peak nodes 30 to 60) it read 0.27 to 0.94 of it, and the reset value of 1/16 passed every sound step (at most 0.021) and refused every compressed observation (at least 0.094). Weighting each term by its scaled diagonal was not built (review finding D2). |
+| Quarter-sample delay refused | A capture whose delay the alignment leaves 1/4 sample off, as it may when the true delay's fraction lies just above one half and the lower integer is chosen, gives a step of 0.19 to 0.22 and ends diverging at the reset `ENG_STEP_LIMIT`. With a fixed loop delay this repeats on every slot, so the branch does not adapt, and nothing counts the slots refused in a row. The limit in coefficient units refused such steps too (review finding D3). |
+| Step limit on narrow carriers | The figures behind the reset value of `ENG_STEP_LIMIT` were measured on one 98.28 MHz carrier. With nearly collinear memory lags, as a narrow carrier gives, a sound step is made of large terms that cancel and can exceed the limit. Narrow carrier plans were not measured (review finding D4). |
 | Louder signal on a deeply compressing PA | In `test_louder.py` the louder signal (captures at node 57 or more, PA saturation 0.72 of full scale) was adapted to three times in five slots, with one `OUTCOME_ERROR_GREW` rollback and one slot ending diverging, but the ACLR moved only from -31.5 to -32.6 dBc with the DAC peaking at node 90, because the PA's output never exceeds 0.72 of full scale and cannot follow the signal's peaks. In the model loop with the nominal loop PA at the same louder gain, a step limit of 1.0 gave accepted slots alternating with `OUTCOME_ERROR_GREW` rollbacks and an ACLR near -39 dBc, and at 0.25 three of eight slots ended at the step limit with steps of 0.34 to 0.59, mostly in the power-4 terms of lags 1 and 2. Why the loop does not settle there was not investigated. |
 | `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, and the sequencer ends a slot on the trip first. |
 | Accuracy bound at very high condition numbers | With no regularization an oversampled carrier's memory terms give condition numbers of 10^6 and more, where the bound of *Adaptation engine*, section Accuracy, says little. The top-level comparison also allows for the gain hold, because the coefficient window holds the coefficients after it. The reset basis fits an odd-order PA poorly, and `ENG_PIVOT` refuses the memory terms of a 38 MHz carrier without regularization. |
