@@ -447,7 +447,7 @@ reset clears every X. It was not tried on a top-level netlist.
 | Step limit rounding | `ENG_STEP_LIMIT` compares the damped step's energy through the diagonal of R, relative to Ex, with each term scaled by a power of two. A step therefore reads between a quarter of and once its diagonal energy, and the same correction can read up to 4 times larger at one drive than at another. In the drive sweep of `test_loop_step_limit_model.py` (peak nodes 30 to 60) it read 0.27 to 0.94 of it, and the reset value of 1/16 passed every sound step (at most 0.021) and refused every compressed observation (at least 0.094). Weighting each term by its scaled diagonal was not built (review finding D2). |
 | Quarter-sample delay refused | A capture whose delay the alignment leaves 1/4 sample off, as it may when the true delay's fraction lies just above one half and the lower integer is chosen, gives a step of 0.19 to 0.22 and ends diverging at the reset `ENG_STEP_LIMIT`. With a fixed loop delay this repeats on every slot, so the branch does not adapt, and nothing counts the slots refused in a row. The limit in coefficient units refused such steps too (review finding D3). |
 | Step limit on narrow carriers | The figures behind the reset value of `ENG_STEP_LIMIT` were measured on one 98.28 MHz carrier. With nearly collinear memory lags, as a narrow carrier gives, a sound step is made of large terms that cancel and can exceed the limit. Narrow carrier plans were not measured (review finding D4). |
-| Louder signal on a deeply compressing PA | In `test_louder.py` the louder signal (captures at node 57 or more, PA saturation 0.72 of full scale) was adapted to three times in five slots, with one `OUTCOME_ERROR_GREW` rollback and one slot ending diverging, but the ACLR moved only from -31.5 to -32.6 dBc with the DAC peaking at node 90, because the PA's output never exceeds 0.72 of full scale and cannot follow the signal's peaks. In the model loop with the nominal loop PA at the same louder gain, a step limit of 1.0 gave accepted slots alternating with `OUTCOME_ERROR_GREW` rollbacks and an ACLR near -39 dBc, and at 0.25 three of eight slots ended at the step limit with steps of 0.34 to 0.59, mostly in the power-4 terms of lags 1 and 2. Why the loop does not settle there was not investigated. |
+| Louder signal on a deeply compressing PA | In `test_louder.py` the louder signal (captures at node 57 or more, PA saturation 0.72 of full scale) was adapted to three times in five slots, with one `OUTCOME_ERROR_GREW` rollback and one slot ending diverging, but the ACLR moved only from -31.5 to -32.6 dBc with the DAC peaking at node 90, because the PA's output never exceeds 0.72 of full scale and cannot follow the signal's peaks. In the model loop at the same louder gain and the reset `ENG_STEP_LIMIT`, the nominal loop PA accepted eight slots of eight from identity (steps of 0.0005 to 0.011) and moved the ACLR from -34.6 to -38.6 dBc. The PA at 0.72 of full scale accepted the first five and then ended three slots as diverging with LUT entries clamped at or below the fit node, with steps of 0.011 to 0.017, and reached -32.8 dBc from -31.8 dBc. Why the loop does not settle there was not investigated. |
 | `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, and the sequencer ends a slot on the trip first. |
 | Accuracy bound at very high condition numbers | With no regularization an oversampled carrier's memory terms give condition numbers of 10^6 and more, where the bound of *Adaptation engine*, section Accuracy, says little. The top-level comparison also allows for the gain hold, because the coefficient window holds the coefficients after it. The reset basis fits an odd-order PA poorly, and `ENG_PIVOT` refuses the memory terms of a 38 MHz carrier without regularization. |
 | Accumulator clock allowance at small basis counts | The specification allows `passes * (Nu + 40)` clocks. At 1 to 5 and 7 to 8 terms the fixed 46 clocks of the last pass's write-out exceed that (2,004 against 1,986 clocks at 8 terms and 1,024 samples). Overlapping the write-out with the last pass cannot close it, because every sum of the last pass needs its last sample and the workspace takes one word per clock. With the first sample 16 clocks after the request, a one-pass accumulation of 5 terms needs 16 clocks plus 25 writes after its samples, over the 40 allowed even with no pipeline. At 7 and 8 terms the two passes leave 48 clocks for the request, the pipeline and 10 or 20 writes, so the 26-clock basis generator would have to lose at least 10 clocks. Tests `test_basis_accum_timing_small` and `test_basis_accum_pass_budget` stay in as expected failures. Default and 40-term sizes are within the allowance. |
