@@ -1296,7 +1296,7 @@ output, and the limit must refuse it although its exact output energy is
 small.
 
 ``ENG_STEP_LIMIT`` must be positive and finite. A negative or NaN limit
-refuses every step, and an infinite one passes every finite step.
+refuses every step, and an infinite one refuses only a NaN step.
 *Job sequencing and adaptation rules*, section Step limit and drive
 level, gives the figures behind the reset value.
 
