@@ -275,7 +275,7 @@ SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
 | `sdf_fp_newton_finish` | 168 | none | +1,754 ps | |
 | `sdf_basis_accum` | 522,650 | none | +795 ps | +795 ps |
 | `sdf_solver_store`, with the node words | 7,630 | 2 `fakeram7_2048x39` | +1,683 ps | |
-| `sdf_solver`, with the node words | 120,998 | 4 `fakeram7_2048x39` | +1,071 ps | |
+| `sdf_solver`, with the node words and the step limit relative to Ex | 120,790 | 4 `fakeram7_2048x39` | +1,039 ps | |
 | `sdf_carrier` (with the phase sync) | 76,487 | none | +761 ps | +761 ps |
 | `sdf_combiner`, `sdf_carrier` kept | 60,863 (and 4 x 77,216 in that run) | none | +744 ps (carrier +1,013 ps) | +744 ps |
 | `sdf_ctrl` (with `NCO_SYNC`, the held coefficient state and the late-slot status) | 48,972 | none | +1,313 ps | +1,313 ps |
