@@ -1183,7 +1183,8 @@ so all results compare bit for bit unless a tolerance is named.
        just above ``ENG_PIVOT``, a step just above ``ENG_STEP_LIMIT`` and
        a normalized error just above ``ENG_ERR_RATIO`` give their outcomes
        and change no coefficient.
-     - built, ``test_solver.py`` (``refusals``, ``edge_solves``)
+     - built, ``test_solver.py`` (``refusals``, ``edge_solves``,
+       ``step_limit``)
    * - Linear gain hold
      - Coefficients scaled by 1.1 and rotated by 0.3 rad are brought back
        to the programmed gain in one solve, bit-true.
