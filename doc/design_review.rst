@@ -576,8 +576,8 @@ and the test or run that covers it.
        peak passes the table's limit is not built, and a clipped capture
        still rolls nothing back. Listed in the known issues.
      - ``held_node`` (``test_lut_builder_smoke.py``) for the louder signal,
-       none for the clip. ``test_louder.py`` passes with ``ENG_STEP_LIMIT``
-       set for its quiet carrier's drive.
+       none for the clip. ``test_louder.py`` passes at the reset
+       ``ENG_STEP_LIMIT``.
    * - L3
      - A software build of the coefficients that a slot committed counts
        all 64 nodes and refuses them as diverging.
@@ -709,8 +709,7 @@ and the test or run that covers it.
        builder before the change, which lacks the held node ports and
        refuses its first case (clamped from node 52, fit node 56) as the
        ``saturation`` case at fit node 52 shows. The top-level test
-       ``test_louder.py`` passes with ``ENG_STEP_LIMIT`` set for its quiet
-       carrier's drive.
+       ``test_louder.py`` passes at the reset ``ENG_STEP_LIMIT``.
    * - M2
      - ``CLAMPED`` after a cancelled build could read the partial count or
        zero, and a ``done`` in the clock of the record was not placed.

@@ -1065,10 +1065,10 @@ dv/tests/top_fixes``.
        adaptations are accepted, the fit node read from the node words of
        the coefficient window lies above 56, and the ACLR falls below that
        of the quiet table at the louder drive.
-     - passing. The quiet carrier adapted in 4 of 4 slots with fit node 31,
-       and the louder signal in 3 of 5 slots with fit node 58, the ACLR
-       moving from -31.5 to -32.6 dBc in 278,571 clocks. The small gain is
-       listed in the known issues.
+     - passing at the reset ``ENG_STEP_LIMIT``. The quiet carrier adapted
+       in 4 of 4 slots with fit node 31, and the louder signal in 3 of 5
+       slots with fit node 58, the ACLR moving from -31.5 to -32.6 dBc in
+       278,571 clocks. The small gain is listed in the known issues.
    * - ``test_sync_model.py``
      - The frame and clock forms of the combiner model agree on a sync in
        traffic, in the first clock after ``clear`` and during ``clear``.
