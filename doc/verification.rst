@@ -908,7 +908,7 @@ scheduler's expected grants come from ``dv/model/sched.py``.
      - One slot at 24 terms and 8,192-sample captures ends within 147,456
        clocks, measured from the write that starts the grid to the outcome
        record of a slot whose builder ends at once.
-     - built, ``test_loop_slot_time.py``, 113,191 clocks
+     - built, ``test_loop_slot_time.py``, 115,385 clocks
    * - Idle engine
      - With adaptation off the switch never strobes, no branch is owned and
        the DAC outputs are those of the open loop.

@@ -175,7 +175,7 @@ partitions undecided.
 | ACLR after ten adaptations from identity, 2,048-sample captures, Welch PSD through the PA model, every capture peaking at node 56 or more | at least 20 dB lower, every branch | passed on every branch in the two-core and eight-core CI runs on commit cf3f002, figures per branch not recorded | `make test`, `dv/tests/top_fixes/test_drive.py` |
 | ACLR after ten adaptations from identity at a capture peak node of 56, reference model loop (DPD input RMS 11,000, PA saturation scaled by 1.6, 0.8 to 1.1 dB of compression at node 56) | at least 20 dB lower, every branch | 24.6, 23.4, 22.3 and 21.3 dB lower on branches 0 to 3, no entry clamped | `make test`, `dv/tests/top_loop/test_loop_drive_model.py` |
 | Solve at the top level against `numpy.linalg.lstsq` on the held capture | within the stated bound | ratio of error to bound 0.003 to 0.014 over the sweeps of one to three branches, 0.005 at four branches. The 40-term point at 1,024 samples gave 0.007 (kappa 6.9e4) | `make test`, `dv/tests/top_loop/test_loop_sweep.py` |
-| One adaptation slot at 24 terms and 8,192-sample captures | 147,456 clocks (400 us) | 115,351 clocks | `make test`, `dv/tests/top_loop/test_loop_slot_time.py` |
+| One adaptation slot at 24 terms and 8,192-sample captures | 147,456 clocks (400 us) | 115,385 clocks | `make test`, `dv/tests/top_loop/test_loop_slot_time.py` |
 | Scheduling with every branch requesting | every branch within 4 slots, shares within 5% over 64 slots | every wait within the bound and every share within 5 points of the specified share, for equal weights, 2,1,1 at bound 4, 4,2,1,1 at bound 8, 15,1,1,1 and 15,15,1,1 at bound 4 | `make test`, `dv/tests/top_sched/test_sched_*.py` |
 | Scheduler bound, formal | every requesting branch within the bound | proved by abc pdr (four branches, every bound from 0 to 15 that is never lowered, at most as many requesting branches as the bound, any weights and requests) | `make formal`, `dv/formal/sched` |
 | Captures never overwritten before they are consumed, formal | always | proved by abc pdr (sequencer and capture unit, two branches, any unit answers, capture results, host frees and resets) | `make formal`, `dv/formal/engine` |
@@ -202,7 +202,7 @@ capture, lags 0 to 63) against the slot of 400 us (147,456 clocks). The
 alignment, accumulator, solver and LUT builder counts are measured in their
 unit tests, and settle and capture are programmed or fixed lengths. The whole
 slot measured at the top level, from the grid start to the outcome record of
-a slot whose builder ends at once, took 115,351 clocks
+a slot whose builder ends at once, took 115,385 clocks
 (`dv/tests/top_loop/test_loop_slot_time.py`).
 
 | Step | Clocks | Source |
