@@ -1053,9 +1053,10 @@ dv/tests/top_fixes``.
        service, and four later adaptations bring its ACLR 20 dB below the
        identity ACLR of the louder signal, computed from the model's
        composite.
-     - passing in the six-core CI run on commit 97c9c47. A run takes about
-       1.34 million clocks. It also keeps the convergence claim of the test
-       plan for every branch.
+     - passing at the reset ``ENG_STEP_LIMIT``. Every branch was accepted
+       in 10 of 10 slots with the ACLR falling by 25.9 to 30.3 dB, and
+       branch 0 in 4 of 4 with the extra carrier, in 1,212,416 clocks. It
+       also keeps the convergence claim of the test plan for every branch.
    * - ``test_louder.py``
      - On the one-branch build, a table adapted four times to one wide
        carrier whose captures peak at node 30, with the saturation of the
