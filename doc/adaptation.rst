@@ -538,25 +538,75 @@ pending.
 Step limit and drive level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The step limit compares the squared norm of the damped step with
-``ENG_STEP_LIMIT`` in coefficient units. A term of envelope power ``p``
-gives ``c_t * (K / 64)^p`` at the capture's peak node ``K``, so the
-coefficient that a given correction needs grows as ``(64 / K)^p`` on a
-quieter signal, and its share of the step norm as ``(64 / K)^(2 p)``. On a
-compressing PA at low drive, the first steps from identity are carried
-mostly by the highest powers, and the reset value of 0.25 can refuse a
-sound step as diverging.
+The step limit compares the diagonal energy of the damped step, relative
+to the energy of the reference, with ``ENG_STEP_LIMIT`` (*Adaptation
+engine*, section Update and step limit). A term of envelope power ``p``
+gives ``c_t * (K / 64)^p`` at the capture's peak node ``K``, so its
+coefficients grow as ``(64 / K)^p`` on a quieter signal while the energy
+of its basis term falls as ``(K / 64)^(2 p)``. The two cancel, so one
+limit serves every drive, within the factor of 4 that the power-of-two
+scaling leaves. ``step`` grows as ``mu^2``, and the figures below are
+taken at the reset ``ENG_MU`` of 0.5. You must scale the limit by
+``(mu / 0.5)^2`` when you change ``ENG_MU``.
 
-You must therefore set ``ENG_STEP_LIMIT`` for the lowest drive at which
-the branch adapts. With the loop PA model at a saturation of 0.72 of full
-scale, the 12-term odd-order basis of the closed-loop tests and a carrier
-whose captures peak at node 30, the first step from identity is 0.41, of
-which the power-4 terms carry 0.37. With a limit of 1.0 the first four
-slots from identity commit and lower the ACLR by more than 10 dB
-(``make test TEST_ARGS="-k step_limit_model"``).
-A higher limit also passes a larger step from a faulty capture, and such a
-table is rolled back only if the next slot's error grows by more than
-``ENG_ERR_RATIO``.
+The table gives the first ``step`` from identity coefficients with the
+loop PA models and one carrier 98.28 MHz wide at 737.28 Msps. The basis is
+the 12-term odd-order polynomial of the closed-loop tests (powers 0, 2 and
+4 at memory lags 0 to 3), ``ENG_LAMBDA`` is 0, and the captures are 2,048
+samples long. A delay fault shifts the result of the alignment by the
+amount given, and the compression is applied to the observation before the
+alignment.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 32
+
+   * - Capture
+     - Peak node
+     - ``step``
+   * - Nominal loop PA, branches 0 to 3
+     - 30
+     - 0.0062 to 0.0083
+   * - PA saturation 0.72 of full scale
+     - 30
+     - 0.0055
+   * - PA saturation 0.72 of full scale, carrier gain 1.9
+     - 58
+     - 0.020
+   * - PA saturation 1.6 times nominal, branches 0 to 3
+     - 56 to 59
+     - 0.0068 to 0.011
+   * - Delay off by 1/8 sample
+     - 30 to 59
+     - 0.027 to 0.036
+   * - Delay off by 1/4 sample
+     - 30 to 59
+     - 0.19 to 0.22
+   * - Delay off by 1/2 sample
+     - 30 to 59
+     - 1.2 to 1.4
+   * - Delay off by one sample
+     - 30 to 59
+     - 9.3 to 11
+   * - Observation compressed to 0.6 of its peak
+     - 30 to 59
+     - 0.097 to 0.21
+
+A sweep of the carrier gain on the PA that saturates at 0.72 of full scale
+moves the peak node from 30 to 60 in 16 steps. There the sound steps
+reach 0.021 and the steps with a delay off by 1/8 sample 0.040, while the
+least step of a compressed observation is 0.094 and that of a delay off by
+1/4 sample 0.070.
+
+The reset value of 1/16 (``0x3D800000``) passes every sound step and every
+step with a delay off by 1/8 sample, which the alignment may leave on a
+sound capture, and refuses every other fault above. Note that a delay off
+by 1/4 sample is refused, although the alignment allows that much when the
+fraction of the true delay lies just above one half and the lower integer
+delay is chosen. The figures are measured by ``make test TEST_ARGS="-k
+step_limit_model"``. A limit raised above the steps of a compressed
+observation lets them through, and such a table is rolled back only if the
+next slot's error grows by more than ``ENG_ERR_RATIO``.
 
 LUT entries beyond the signal
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -908,7 +908,7 @@ scheduler's expected grants come from ``dv/model/sched.py``.
      - One slot at 24 terms and 8,192-sample captures ends within 147,456
        clocks, measured from the write that starts the grid to the outcome
        record of a slot whose builder ends at once.
-     - built, ``test_loop_slot_time.py``, 113,191 clocks
+     - built, ``test_loop_slot_time.py``, 115,385 clocks
    * - Idle engine
      - With adaptation off the switch never strobes, no branch is owned and
        the DAC outputs are those of the open loop.
@@ -1087,22 +1087,23 @@ dv/tests/top_fixes``.
        service, and four later adaptations bring its ACLR 20 dB below the
        identity ACLR of the louder signal, computed from the model's
        composite.
-     - passing in the six-core CI run on commit 97c9c47. A run takes about
-       1.34 million clocks. It also keeps the convergence claim of the test
-       plan for every branch.
+     - passing at the reset ``ENG_STEP_LIMIT``. Every branch was accepted
+       in 10 of 10 slots with the ACLR falling by 25.9 to 30.3 dB, and
+       branch 0 in 4 of 4 with the extra carrier, in 1,212,416 clocks. It
+       also keeps the convergence claim of the test plan for every branch.
    * - ``test_louder.py``
      - On the one-branch build, a table adapted four times to one wide
        carrier whose captures peak at node 30, with the saturation of the
-       loop PA model lowered to 0.8 times and ``ENG_STEP_LIMIT`` at 1.0,
-       meets the same carrier at a gain of 1.9, where every 2,048-sample
+       loop PA model lowered to 0.8 times and ``ENG_STEP_LIMIT`` at its
+       reset value, meets the same carrier at a gain of 1.9, where every 2,048-sample
        capture peaks at node 56 or more. Within 8 slots at least 3
        adaptations are accepted, the fit node read from the node words of
        the coefficient window lies above 56, and the ACLR falls below that
        of the quiet table at the louder drive.
-     - passing. The quiet carrier adapted in 4 of 4 slots with fit node 31,
-       and the louder signal in 3 of 5 slots with fit node 58, the ACLR
-       moving from -31.5 to -32.6 dBc in 278,571 clocks. The small gain is
-       listed in the known issues.
+     - passing at the reset ``ENG_STEP_LIMIT``. The quiet carrier adapted
+       in 4 of 4 slots with fit node 31, and the louder signal in 3 of 5
+       slots with fit node 58, the ACLR moving from -31.5 to -32.6 dBc in
+       278,571 clocks. The small gain is listed in the known issues.
    * - ``test_sync_model.py``
      - The frame and clock forms of the combiner model agree on a sync in
        traffic, in the first clock after ``clear`` and during ``clear``.
@@ -1241,7 +1242,8 @@ so all results compare bit for bit unless a tolerance is named.
        just above ``ENG_PIVOT``, a step just above ``ENG_STEP_LIMIT`` and
        a normalized error just above ``ENG_ERR_RATIO`` give their outcomes
        and change no coefficient.
-     - built, ``test_solver.py`` (``refusals``, ``edge_solves``)
+     - built, ``test_solver.py`` (``refusals``, ``edge_solves``,
+       ``step_limit``)
    * - Linear gain hold
      - Coefficients scaled by 1.1 and rotated by 0.3 rad are brought back
        to the programmed gain in one solve, bit-true.
@@ -1277,12 +1279,23 @@ so all results compare bit for bit unless a tolerance is named.
        with the PA compressing lower the ACLR by 20 dB on every branch, and
        a table adapted at the closed-loop drive adapts to the louder signal.
      - built in the reference model only, ``test_loop_drive_model.py``
-   * - Step limit at low drive
-     - On the loop PA model of ``test_louder.py`` and its quiet carrier, the
-       first step from identity ends diverging at the reset limit of 0.25,
-       and at 1.0 four slots from identity are accepted and lower the ACLR
-       by 10 dB or more.
+   * - Step limit and drive level
+     - The first steps from identity on the ten loops of the step table
+       (*Job sequencing and adaptation rules*, section Step limit and drive
+       level) and on 16 drives from node 30 to 60 pass the reset limit,
+       also with a delay off by 1/8 sample, and steps with a delay off by
+       1/4, 1/2 or one sample or a compressed observation end at the step
+       limit. Every ``step`` lies between a quarter of and once the
+       float64 diagonal energy. At the reset limit the quiet carrier of
+       ``test_louder.py`` is accepted in four slots from identity that
+       lower the ACLR by 10 dB or more.
      - built in the reference model only, ``test_loop_step_limit_model.py``
+   * - Step limit in the solver
+     - First captures of the quiet and louder carriers, sound and faulty,
+       give the model's outcome and workspace words at the reset settings.
+       A limit equal to the step passes it, and a limit one ulp below it
+       or a NaN limit refuses it.
+     - built, ``test_solver.py`` (``step_limit``)
    * - Coefficient store and window
      - Commit, rollback with and without a previous half, host writes
        while the engine owns the branch and during a build, terms beyond
