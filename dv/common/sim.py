@@ -225,6 +225,7 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
     results_dir.mkdir(parents=True, exist_ok=True)
     results_xml = results_dir / f"{test_module}-{toplevel}-{seed}-{os.getpid()}.xml"
     results_xml.unlink(missing_ok=True)
+    exit_code = 0
     try:
         results = runner.test(
             test_module=test_module,
@@ -239,6 +240,16 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
                                                       os.environ.get("PYTHONPATH", "")])},
         )
         tree = ET.parse(results)
+    except SystemExit as stop:
+        # The runner exits on failed tests, and its results file then tells which check failed
+        try:
+            tree = ET.parse(results_xml)
+        except (OSError, ET.ParseError):
+            note_crash(test_module, toplevel, seed, f"simulation ended with code {stop.code} and no results")
+            raise TestError(f"{test_module}: simulation ended with code {stop.code} and no results") from None
+        exit_code = stop.code
+        if exit_code not in (0, 1):
+            note_crash(test_module, toplevel, seed, f"simulator exit code {exit_code}")
     except Exception as error:
         note_crash(test_module, toplevel, seed, f"simulation crashed: {error}")
         raise
@@ -253,6 +264,8 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
     if total == 0:
         note_crash(test_module, toplevel, seed, "no test ran")
     assert total > 0, f"{test_module}: no test ran"
+    if exit_code not in (0, 1) or (exit_code and not failures):
+        raise TestError(f"{test_module}: simulator exit code {exit_code}, failed {sorted(failures)}")
     if not failures:
         return
 

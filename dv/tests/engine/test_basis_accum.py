@@ -11,6 +11,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, Timer
 from engine_bench import (CLOCK_PS, pack, pack_settings, pack_start, pa_capture, unpack_accum,
                           unpack_peak_node)
 from model import engine, fp32
+from common.sim import CheckFailed
 
 HERE = Path(__file__).parent
 HARNESS = HERE / "sdf_basis_accum_tb.sv"
@@ -369,7 +370,7 @@ def test_basis_accum_timing_sweep():
 
 @pytest.mark.xfail(reason="known issue: one pass of 1 to 5 terms takes Nu + d + P + 37 clocks, "
                           "d + P - 3 over the allowance at every d, below the required sweep of 8 to 40",
-                   strict=True)
+                   strict=True, raises=CheckFailed)
 def test_basis_accum_timing_one_pass():
     run_accum("timing_one_pass", wide=True)
 

@@ -10,6 +10,7 @@ from nr.measure import papr
 from nr.waveform import composite, load_plan
 from nr_run import (EVM_MARGIN, PAPR_TARGET_DB, bring_up, frame_output, measure, play,
                     program_branches, settings_from_environment, snap_offsets)
+from common.sim import CheckFailed
 
 BRANCHES = 4
 PLAN = "mixed"
@@ -48,7 +49,7 @@ async def four_branches_identical(dut):
 
 
 @pytest.mark.xfail(reason="known issue: PAPR above the 7.5 dB target over the two-symbol frame; "
-                          "the branches are checked bit-identical first", strict=False)
+                          "the branches are checked bit-identical first", strict=True, raises=CheckFailed)
 def test_nr_four_branch():
     from common.sim import run_top
     run_top("test_nr_four_branch", Path(__file__).parent, BRANCHES, build_name="system-nr4")

@@ -10,6 +10,7 @@ from nr.measure import papr
 from nr.waveform import composite, load_plan
 from nr_run import (EVM_MARGIN, PAPR_TARGET_DB, bring_up, frame_output, measure, play,
                     program_branches, settings_from_environment)
+from common.sim import CheckFailed
 
 PLAN = "mixed"
 RAW_SYMBOLS = 2
@@ -77,7 +78,7 @@ def test_nr_one_branch_raw():
 
 
 @pytest.mark.xfail(reason="known issue: PAPR 8.15 dB at 0.01% CCDF against the 7.5 dB target, "
-                          "every carrier's EVM within its budget", strict=False)
+                          "every carrier's EVM within its budget", strict=True, raises=CheckFailed)
 def test_nr_one_branch_cfr():
     from common.sim import ROOT, run
     run("sdf_tb_top", "test_nr_one_branch", Path(__file__).parent,
