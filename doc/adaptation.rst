@@ -530,7 +530,11 @@ fail the alignment quality check, or trip the branch. Each of these refuses
 the capture, so no error is computed and the normal comparison never rolls
 the table back. Until a newly swapped table has passed its first comparison,
 a clipped capture, an alignment refusal or a trip on that branch is treated
-as divergence and rolls the branch back. A trip counts whenever it happens
+as divergence and rolls the branch back. An alignment refused as ambiguous
+(``AMBIGUOUS`` in ``ENG_BR_DELAY``) is such a refusal, so an ambiguous delay never keeps a trial
+pending. With a held lag
+(``ENG_BR_LAG``) the side-peak check is not made, and a spaced carrier pair
+is no longer refused for its fringes. A trip counts whenever it happens
 in that time, also between the branch's slots and when software clears it
 before the next slot. A silent or low-power capture leaves the comparison
 pending.

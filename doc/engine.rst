@@ -269,8 +269,8 @@ the DPD lags of the branch, in the clock of ``start`` and holds them until
    * - 3
      - ``OUTCOME_ALIGN_WEAK``
      - alignment
-     - The correlation peak is below the programmed quality, or the inverse
-       gain is outside its range.
+     - The correlation peak is below the programmed quality, the inverse
+       gain is outside its range, or the delay is ambiguous.
    * - 4
      - ``OUTCOME_ALIGN_EDGE``
      - alignment
@@ -326,7 +326,8 @@ Codes 7 to 15 belong to the scheduler, capture and sequencer, and are listed
 here so that one enumeration serves the whole engine. Only code 0 leads to a swap. While ``COMPARE_PENDING`` of the
 branch is set, the sequencer treats outcomes 3, 4, 9 and 11 as divergence
 and rolls the branch back, as *Job sequencing and adaptation rules* requires, and it
-leaves the comparison pending after outcome 10.
+leaves the comparison pending after the capture outcomes that the outcome
+table of *Job sequencing and adaptation rules* names.
 
 Alignment
 ---------
@@ -336,7 +337,17 @@ serves the aligned stream to the accumulator on every pass. It finds the
 delay in three steps. The envelope search finds the lag of the amplitude
 correlation, the integer search picks the peak of the complex correlation
 within one lag of it, and the fractional search interpolates around that
-peak.
+peak. A delay that the correlations cannot tell from a fringe is refused
+as ambiguous rather than reported.
+
+The feedback delay of a branch does not change while the radio runs, so
+once its integer lag is known it need not be searched again. Each branch
+has a held lag in ``ENG_BR_LAG`` (see *Interface specification*, section
+Engine branch registers). You can write it from a loop delay that you
+calibrated, and the first slot of the branch that ends with ``OUTCOME_OK``
+sets it while it is not valid. While it is valid, the envelope search and
+the side-peak check are skipped, and the integer search stays within one
+lag of the held lag (see `Held lag`_).
 
 Usable samples
 ~~~~~~~~~~~~~~
@@ -400,11 +411,51 @@ One pass forms the complex correlation
    C(D) = sum over n = 3 .. 3 + Na - 1 of  conj(x(n)) * y(n + D)
    M(D) = (C.re >> 20)^2 + (C.im >> 20)^2
 
-on 16 MAC lanes for the 16 lags from ``Dc = min(De - 1, D_last - 15)``.
-The integer delay ``D*`` is the lag with the largest ``M`` among
-``De - 1``, ``De`` and ``De + 1``, the smallest lag on a tie. The other
-lags of the pass are not used. If ``D*`` is ``D_first`` or ``D_last``,
+on 16 MAC lanes for the 16 lags from
+``Dc = max(D_first, min(De - 6, D_last - 15))``. The integer delay ``D*``
+is the lag with the largest ``M`` among ``De - 1``, ``De`` and ``De + 1``,
+the smallest lag on a tie. If ``D*`` is ``D_first`` or ``D_last``,
 alignment ends with ``OUTCOME_ALIGN_EDGE``.
+
+The other lags of the pass are used only by the side-peak check. A lag
+``D`` with ``1 <= |D - D*| <= 4`` is a side peak when ``D - 1`` and
+``D + 1`` both lie in the pass and
+
+.. code-block:: text
+
+   M(D - 1) < M(D) >= M(D + 1)
+
+The delay is ambiguous when some side peak has ``8 * M(D) >= 7 * M(D*)``.
+Narrow carriers about 165 MHz or more apart put fringes of the complex
+correlation within 4.5 samples of its peak, almost as high as the peak.
+The smoothing leaves part of their beat in the amplitude, so the envelope
+lag can land on a fringe as well (for example with two 20 MHz carriers at
+-100 and +100 MHz, whose fringes are 3.68 samples apart). The check
+refuses such delays instead of settling on one fringe.
+
+Held lag
+~~~~~~~~
+
+The sequencer copies ``ENG_BR_LAG`` of every branch into ``slot_cfg`` with
+the other settings in clock ``W``, and the unit takes the copy of the
+slot's branch at ``start``. When its ``VALID`` is set, ``H = ENG_BR_LAG.LAG``
+takes the place of ``De`` and alignment changes as follows:
+
+- No envelope pass runs. The integer pass follows the settings check.
+- If ``H`` is ``D_first`` or below, or ``D_last`` or above, alignment
+  ends with ``OUTCOME_ALIGN_EDGE`` and the delay reads ``8 * H``.
+- The integer pass runs on the lags from
+  ``Dc = max(D_first, min(H - 6, D_last - 15))``, and ``D*`` is the lag
+  with the largest ``M`` among ``H - 1``, ``H`` and ``H + 1``. The edge
+  check of ``D*`` is kept.
+- The side-peak check is not made. The check that the delay lies within
+  one sample of the lag is made against ``H`` and refuses as ambiguous.
+
+The fractional search, the quality check, the gain and the stream are the
+same with and without a held lag. You must set ``H`` within half a sample
+of the loop delay. A slot sets its ``D*``, which equals
+``(delay_eighths + 4) >> 3`` and lies within half a sample of the delay
+that the slot reported.
 
 Fractional delay
 ~~~~~~~~~~~~~~~~
@@ -424,10 +475,10 @@ the absolute taps of every phase sum to less than 1.71. The same pass forms
 ``Ex = sum |x(n)|^2`` and ``Ey = sum |y(n + D*)|^2`` on two more lanes.
 The fractional phase ``p*`` is the one with the largest ``M_p``, the
 lowest ``p`` on a tie, and the delay reported in eighths of a sample is
-``8 * D* + p* - 4``. If that delay lies more than one sample from the
-envelope lag (``|8 * D* + p* - 4 - 8 * De| > 8``), the complex
-correlation has settled on a fringe that the envelope does not support,
-and alignment ends with ``OUTCOME_ALIGN_WEAK``. No phase lies half a
+``8 * D* + p* - 4``. The delay is also ambiguous if it lies more than
+one sample from the envelope lag (``|8 * D* + p* - 4 - 8 * De| > 8``),
+because the complex correlation has then settled on a fringe that the
+envelope does not support. No phase lies half a
 sample above ``D*``, so a delay whose fraction is just above one half,
 found with ``D*`` the lower integer, is reported at ``D* + 3/8`` (see
 `Accuracy`_).
@@ -635,10 +686,10 @@ The sweep of the script (``scripts/gen_align_taps.py --sweep``) searched
 RMS, with channel gains of 0.5 to 1 at random phases, 30 dB SNR and a
 window of 2,048 samples. Each plan is flat noise with equal power in every
 carrier. The side peak is the largest local peak of the normalized
-autocorrelation magnitude ``|r(t)|`` at lags 1 to 2.5, and ``|r(1/2)|`` is
+autocorrelation magnitude ``|r(t)|`` at lags 1 to 4.5, and ``|r(1/2)|`` is
 its value half a sample from zero. No delay was refused on an edge, and
-the refused delays ended with ``OUTCOME_ALIGN_WEAK``. The last two columns
-count the delays that were not refused.
+every refused delay was ambiguous. The last two columns count the delays
+that were not refused.
 
 .. list-table:: Search on flat noise carriers
    :header-rows: 1
@@ -660,7 +711,7 @@ count the delays that were not refused.
      - 0.125
    * - -150/20, -50/50, 50/20, 150/50
      - 112.3
-     - 0
+     - 0.264
      - 0.889
      - 0
      - 0
@@ -686,20 +737,6 @@ count the delays that were not refused.
      - 0
      - 0
      - 0.125
-   * - -100/50, 100/50
-     - 101.0
-     - 0
-     - 0.909
-     - 0
-     - 0
-     - 0.125
-   * - -100/20, 100/20
-     - 100.2
-     - 0
-     - 0.910
-     - 0
-     - 0
-     - 0.125
    * - 100/80
      - 22.6
      - 0
@@ -721,27 +758,52 @@ count the delays that were not refused.
      - 25
      - 271
      - 1.063
+   * - -100/50, 100/50
+     - 101.0
+     - 0.906
+     - 0.909
+     - 166
+     - 0
+     - 0.063
+   * - -100/20, 100/20
+     - 100.2
+     - 0.984
+     - 0.910
+     - 384
+     - 0
+     - none
+   * - -138.24/20, 138.24/20
+     - 138.4
+     - 0.992
+     - 0.831
+     - 352
+     - 0
+     - 0.031
    * - -150/100, 150/100
      - 152.7
      - 0.839
      - 0.797
+     - 112
      - 0
-     - 0
-     - 0.125
+     - 0.063
    * - -200/20, 200/20
      - 200.1
      - 0.996
      - 0.658
+     - 384
      - 0
-     - 195
-     - 1.906
+     - none
 
-The first seven plans meet the conditions of the alignment tolerances
+The first five plans meet the conditions of the alignment tolerances
 under `Accuracy`_. The next three fail only the RMS bandwidth and meet the
-wider tolerance given there. The last two do not meet the side-peak
-condition. In the seven plans that meet every condition, the gain
-magnitude stayed within 0.93% and the phase within 0.0125 rad, with the
-phase turned as the tolerance table describes.
+wider tolerance given there. The last five fail only the side-peak
+condition, with their fringes within 4.5 samples, and every delay that
+was not refused lies within 1/8 sample. In the five plans that meet every
+condition, the gain magnitude stayed within 0.93% and the phase within
+0.0125 rad, with the phase turned as the tolerance table describes. The
+sweep of the pair of 20 MHz carriers at -100 and +100 MHz on eight more
+seeds (``--seed 2`` to ``--seed 9``) refused 3,070 of 3,072 delays and
+found the other two within 1/8 sample.
 
 Quality
 ~~~~~~~
@@ -754,8 +816,16 @@ unless
    M_p* * 2^16  >=  Q * (Ex >> 20) * (Ey >> 20)
 
 which asks for a squared normalized correlation of at least ``Q / 65536``
-at the fractional peak. The edge checks and the envelope check of
-`Fractional delay`_ come first, so a peak on the edge reports the edge.
+at the fractional peak. The edge checks come first, so a peak on the edge
+reports the edge.
+
+When the quality check passes but the delay is ambiguous (the side-peak
+check of `Integer delay`_ or the envelope check of `Fractional delay`_),
+alignment ends with ``OUTCOME_ALIGN_WEAK`` and sets ``ambiguous`` in the
+result. This refusal comes in the same clock as a quality refusal. It is
+outcome 3 like any other alignment refusal, so during a trial it counts as
+divergence (see *Job sequencing and adaptation rules*, section Divergence
+that blocks its own detection).
 
 Gain and inverse gain
 ~~~~~~~~~~~~~~~~~~~~~
@@ -783,8 +853,10 @@ unbiased exponent of the larger of ``|g.re|`` and ``|g.im|``, the shift is
    gq = clamp(round_even(g.im * 2^S), -131072, 131071)
 
 If ``S`` falls outside 0 to 63, or ``m`` is zero, alignment ends with
-``OUTCOME_ALIGN_WEAK``. ``g``, ``gi``, ``gq``, ``S`` and the delay are kept
-in ``sdf_pkg::align_result_t`` and read back per branch.
+``OUTCOME_ALIGN_WEAK``. The inverse gain is not kept for an ambiguous
+delay. ``g``, ``gi``, ``gq``, ``S``, the delay and ``ambiguous`` are kept
+in ``sdf_pkg::align_result_t``, and every field but ``ambiguous`` is read
+back per branch.
 
 Aligned stream
 ~~~~~~~~~~~~~~
@@ -824,36 +896,48 @@ outcome are:
 
 .. list-table:: Alignment result after each outcome
    :header-rows: 1
-   :widths: 28 24 24 24
+   :widths: 24 20 22 22 12
 
    * - Outcome
      - ``delay_eighths``
      - ``inv_gain_re``, ``inv_gain_im``
      - ``inv_gain_i``, ``inv_gain_q``, ``inv_gain_shift``
+     - ``ambiguous``
    * - ``OUTCOME_OK``
      - ``8 * D* + p* - 4``
      - ``g``
      - ``gi``, ``gq``, ``S``
-   * - ``OUTCOME_ALIGN_WEAK``
+     - 0
+   * - ``OUTCOME_ALIGN_WEAK`` by the quality check or the inverse gain
      - ``8 * D* + p* - 4``
      - ``g`` if the quality check passed and ``m`` is not zero, else zero
      - zero
-   * - ``OUTCOME_ALIGN_WEAK`` by the envelope check of `Fractional delay`_
+     - 0
+   * - ``OUTCOME_ALIGN_WEAK`` for an ambiguous delay
      - ``8 * D* + p* - 4``
      - zero
      - zero
+     - 1
    * - ``OUTCOME_ALIGN_EDGE`` from the envelope search
      - ``8 * De``
      - zero
      - zero
+     - 0
+   * - ``OUTCOME_ALIGN_EDGE`` from a held lag on or beyond an edge
+     - ``8 * H``
+     - zero
+     - zero
+     - 0
    * - ``OUTCOME_ALIGN_EDGE`` from the integer search
      - ``8 * D*``
      - zero
      - zero
+     - 0
    * - ``OUTCOME_BAD_SETTINGS``
      - zero
      - zero
      - zero
+     - 0
 
 A ``cancel`` leaves the result of the last ``done``.
 
@@ -871,8 +955,15 @@ oldest reference sample with one tap of the observation line. In the
 fractional pass the interpolator forms all eight phases from eight taps of
 the line, the first eight lanes correlate them, and two energy
 accumulators run beside them. The peak search walks the sums of a pass one
-lane per clock while the next pass runs. The inverse gain is formed in one
-pipeline of the FP32 units, about 40 clocks long.
+lane per clock. The walk of an envelope block runs while the next block
+runs, but the walks of the last envelope block and of the integer pass
+come before the next pass, because it needs their peak. In the integer
+pass the search walks the lags from ``De - 6`` to ``De + 6`` that lie in
+the pass and keeps their ``M`` for the side-peak check, which takes three
+more clocks. The timing bound below covers these walks. With a held lag
+the unit goes from the settings check straight to the integer pass, and
+``H`` takes the place of ``De`` in the walk. The inverse gain is formed in
+one pipeline of the FP32 units, about 40 clocks long.
 
 The aligned stream runs through the same line and interpolator, then the
 gain, rounding and subtraction. While no pass is requested, the whole
@@ -886,7 +977,8 @@ An envelope pass takes at most ``Na + 64`` clocks and the integer and
 fractional passes ``Na + 32`` each, and the gain, inverse gain and checks
 take at most 200 clocks after the fractional pass. Alignment therefore
 takes at most ``BLOCKS * (Na + 64) + 2 * (Na + 32) + 200`` clocks, 12,808
-at default settings.
+at default settings. With a held lag no envelope pass runs, and the bound
+is ``2 * (Na + 32) + 200`` clocks, 4,360 at default settings.
 
 The smoke test (``make test TEST_ARGS="-k align_smoke"``) measured these
 times from ``start`` to ``done`` on PA-model captures:
@@ -905,25 +997,25 @@ times from ``start`` to ``done`` on PA-model captures:
      - 8,192
      - 4
      - 2,048
-     - 12,637
+     - 12,647
      - 12,808
    * - Lags 0 to 63
      - 2,048
      - 4
      - 1,977
-     - 12,211
+     - 12,221
      - 12,382
    * - Lags 8 to 39
      - 2,048
      - 2
      - 2,001
-     - 8,259
+     - 8,269
      - 8,396
    * - Lags 0 to 47
      - 2,048
      - 3
      - 1,993
-     - 10,267
+     - 10,277
      - 10,421
    * - Edge refusal by the envelope search, lags 13 to 28
      - 2,048
@@ -932,9 +1024,9 @@ times from ``start`` to ``done`` on PA-model captures:
      - 2,082
      - 6,364
 
-A refusal by the quality check or the inverse gain takes 24 clocks less
-than a successful alignment, because ``done`` does not wait for the first
-aligned sample.
+A refusal by the quality check, the inverse gain or an ambiguous delay
+takes 24 clocks less than a successful alignment, because ``done`` does
+not wait for the first aligned sample.
 
 Basis and correlation accumulator
 ---------------------------------
@@ -1918,14 +2010,16 @@ conditions hold:
   28 MHz about its centroid.
 - Every carrier of the nominal plan is at least 20 MHz wide.
 - The normalized autocorrelation magnitude ``|r(t)|`` of the nominal plan,
-  computed from its power spectrum, has no local peak above 0.9 times
-  ``|r(1/2)|`` at lags ``1 <= |t| <= 2.5``.
+  computed from its power spectrum, has no local maximum above 0.9 times
+  ``|r(1/2)|`` at lags ``1 <= |t| <= 4.5``. A local maximum is a lag
+  where ``|r|`` is at least its value at the lags just before and after
+  it, so a value at either end of the interval that is still rising
+  toward a peak outside it does not count.
 
 A single 100 MHz carrier anywhere in the band meets the last three
-conditions, and so do the spread composites and the pairs of 20 and
-50 MHz carriers at -100 and +100 MHz of the sweep under `Fractional
-delay`_. Fringes farther than 2.5 samples from the peak are left to the
-envelope search and do not void the tolerances.
+conditions, and so do the spread and wide composites of the sweep under
+`Fractional delay`_. Fringes farther than 4.5 samples from the peak are
+left to the envelope search and do not void the tolerances.
 
 .. list-table:: Alignment tolerances
    :header-rows: 1
@@ -1955,16 +2049,34 @@ envelope search and do not void the tolerances.
 A plan that meets every condition but the RMS bandwidth, such as one
 20 MHz carrier alone, must be aligned with the delay in eighths within
 1 1/4 samples of the true delay and the gain within the magnitude and
-phase limits above, or be refused with ``OUTCOME_ALIGN_WEAK``. The
+phase limits above, or be refused with ``OUTCOME_ALIGN_WEAK``, which
+for an ambiguous delay has ``ambiguous`` set. The
 fractional search then cannot resolve an eighth, and the integer delay can
 be the second integer from the true delay.
 
-If another condition does not hold, the tolerances do not apply. Carriers
-that are narrow and more than about 300 MHz apart put fringes of the
-complex correlation within 2.5 samples of its peak. The envelope search
-cannot separate those, and alignment can then report a delay one fringe
-off without a refusal (up to 1.91 samples with two 20 MHz carriers at -200
-and +200 MHz). A single carrier narrower than 100 MHz can be found
+A plan that meets every condition but the side-peak condition, and whose
+local maxima above the limit all lie at ``1 <= |t| <= 4``, must be
+aligned within the tolerances above or be refused with
+``OUTCOME_ALIGN_WEAK`` and ``ambiguous`` set. Pairs of 20 MHz carriers at
+-100 and +100, -138.24 and +138.24 or -200 and +200 MHz, 50 MHz carriers at
+-100 and +100 MHz and 100 MHz carriers at -150 and +150 MHz are such
+plans. The side-peak check refuses a large share of their delays (see the
+sweep under `Fractional delay`_), and two 20 MHz carriers at -200 and +200
+MHz are refused at every delay, so such a plan is adapted seldom or never
+without a held lag.
+
+With a valid held lag within half a sample of the true delay, the
+side-peak condition does not apply. A plan that meets the other
+conditions must then be aligned within the tolerances above or be
+refused with ``OUTCOME_ALIGN_WEAK`` and ``ambiguous`` set, and a plan that
+also fails the RMS bandwidth must meet the wider delay limit above or be
+refused. Two 20 MHz carriers at -200 and +200 MHz are refused when the
+true delay lies more than about 0.4 sample from ``H``, because ``M`` at
+``H - 1`` or ``H + 1`` then falls on a fringe and exceeds ``M(H)``, and
+the fringe lies more than one sample from ``H``.
+
+If another condition does not hold, the tolerances do not apply. A single
+carrier narrower than 100 MHz can be found
 3/16 sample or more from the true delay. With ``Na = 1,024`` the sweep found
 2 of 384 delays of a 100 MHz carrier at 170 MHz 5/32 sample off, and with
 the larger part of ``C(D*)`` near 2^29 it found up to 8 of 384 delays 3/16
