@@ -136,6 +136,7 @@ PLANS = {
     "pair50": ((-100.0, 50.0), (100.0, 50.0)),
     "pair20": ((-100.0, 20.0), (100.0, 20.0)),
     "far20": ((-200.0, 20.0), (200.0, 20.0)),
+    "pair138": ((-138.24, 20.0), (138.24, 20.0)),
 }
 LENGTH = 8192
 LAGS = 64
@@ -143,7 +144,7 @@ OCCUPANCY = 0.98
 MINIMUM_RMS_BANDWIDTH_MHZ = 28.0
 SIDE_PEAK_LIMIT = 0.9
 SIDE_PEAK_FIRST = 1
-SIDE_PEAK_LAST = 2.5
+SIDE_PEAK_LAST = 4.5
 NARROWEST_CARRIER_MHZ = 20.0
 
 
@@ -204,7 +205,7 @@ def interpolate(y, start, taps, window):
 
 def sweep(table, plan, arguments):
     """Integer and fractional search of known delays D + f, f on a grid of 1/32 sample."""
-    generator = np.random.default_rng(1)
+    generator = np.random.default_rng(arguments.seed)
     frequency = np.fft.fftfreq(LENGTH)
     power = plan_spectrum(PLANS[plan])
     bandwidth, centroid = rms_bandwidth(power)
@@ -213,6 +214,10 @@ def sweep(table, plan, arguments):
     narrowest = min(width for _, width in PLANS[plan])
     eligible = (bandwidth >= MINIMUM_RMS_BANDWIDTH_MHZ and side < SIDE_PEAK_LIMIT * half
                 and narrowest >= NARROWEST_CARRIER_MHZ)
+
+    # A plan that fails only the side-peak condition must be found or refused
+    refusable = (bandwidth >= MINIMUM_RMS_BANDWIDTH_MHZ and narrowest >= NARROWEST_CARRIER_MHZ
+                 and not eligible)
     window = arguments.window
     snr_db = arguments.snr
     signals = arguments.signals
@@ -254,12 +259,22 @@ def sweep(table, plan, arguments):
                 if envelope_lag in (0, LAGS - 1):
                     edges += 1
                     continue
+                base = max(0, min(envelope_lag - 6, LAGS - 16))
+                walked = range(max(base, envelope_lag - 6), min(base + 16, envelope_lag + 7))
+                magnitudes = {lag: correlate(reference, y[start + lag:start + lag + window])[0] for lag in walked}
                 nearby = (envelope_lag - 1, envelope_lag, envelope_lag + 1)
-                magnitudes = {lag: correlate(reference, y[start + lag:start + lag + window])[0] for lag in nearby}
                 best_lag = max(nearby, key=lambda lag: (magnitudes[lag], -lag))
                 if best_lag in (0, LAGS - 1):
                     edges += 1
                     continue
+
+                # Look for a side peak within four lags of D*
+                ambiguous = False
+                for lag in range(best_lag - 4, best_lag + 5):
+                    if lag == best_lag or lag - 1 not in magnitudes or lag + 1 not in magnitudes:
+                        continue
+                    peak = magnitudes[lag - 1] < magnitudes[lag] >= magnitudes[lag + 1]
+                    ambiguous |= peak and 8 * magnitudes[lag] >= 7 * magnitudes[best_lag]
 
                 # Search the fractional phase
                 scores = []
@@ -275,7 +290,7 @@ def sweep(table, plan, arguments):
                 peak = max(abs(int(round(correlations[PHASES // 2].real))), abs(int(round(correlations[PHASES // 2].imag))))
                 smallest = peak >> 20 if smallest is None else min(smallest, peak >> 20)
                 found = best_lag + delay_of(best_phase)
-                if abs(found - envelope_lag) > 1:
+                if ambiguous or abs(found - envelope_lag) > 1:
                     refusals += 1
                     continue
 
@@ -291,11 +306,13 @@ def sweep(table, plan, arguments):
                 worst_phase = max(worst_phase, abs(np.angle(estimate / expected)))
         print(f"  signal {signal}: {misses} of {cases} delays outside 1/8 sample")
     print(f"gen_align_taps: plan {plan}, {cases} delays aligned, {edges} refused on an edge, {refusals} refused "
-          f"as weak, {misses} outside 1/8 sample, largest delay error "
+          f"as ambiguous, {misses} outside 1/8 sample, largest delay error "
           f"{worst_delay:+.4f}, gain error {100 * worst_gain:.3f}%, phase error {worst_phase:.4f} rad, "
           f"smallest larger part of C(D*) >> 20 {smallest}"
-          + ("" if eligible else ", outside the conditions of the tolerances"))
-    return misses + edges + refusals if eligible else 0
+          + ("" if eligible else ", found or refused" if refusable else ", outside the conditions of the tolerances"))
+    if eligible:
+        return misses + edges + refusals
+    return misses if refusable else 0
 
 
 def main():
@@ -306,6 +323,7 @@ def main():
     parser.add_argument("--signals", type=int, default=6, help="signals per plan in the sweep")
     parser.add_argument("--window", type=int, default=2048, help="correlation window Na of the sweep")
     parser.add_argument("--gain", type=float, default=1.0, help="largest channel gain of the sweep")
+    parser.add_argument("--seed", type=int, default=1, help="seed of the signals, gains and noise of the sweep")
     parser.add_argument("--normalize", action="store_true",
                         help="divide each M_p by the energy of its phase (not the specified search)")
     arguments = parser.parse_args()

@@ -44,6 +44,7 @@ module sdf_job_seq_tb #(
     input  logic [NB-1:0]       compare_pending,
     // Results
     input  logic [  11:0]       delay_eighths,
+    input  logic                align_ambiguous,
     input  logic [  49:0]       x_energy,
     input  logic [  49:0]       e_energy,
     input  logic [  31:0]       normalized_error,
@@ -100,6 +101,7 @@ module sdf_job_seq_tb #(
     eng_cfg.basis_count = basis_count;
     align_result = '0;
     align_result.delay_eighths = delay_eighths;
+    align_result.ambiguous = align_ambiguous;
     accum_result = '0;
     accum_result.x_energy = x_energy;
     accum_result.e_energy = e_energy;

@@ -21,7 +21,7 @@ REFUSED_PROTS = [prot for prot in range(8) if prot & 0b011 != HOST_PROT]
 UNMAPPED = [0x0802C, 0x0805C, 0x08064, 0x080FC, H.SDF_ENG_BASE + H.SDF_ENG_BASIS(MAX_BASIS),
             H.SDF_ENG_BASE + H.SDF_ENG_BASIS(39), 0x081FC, 0x08200, 0x083FC, 0x08800, 0x08FFC,
             0x09000, 0x0A000, 0x0BFFC, 0x0D000, 0x0DFFC]
-UNMAPPED += [H.SDF_ENG_BRANCH_BASE(b) + offset for b in range(NB) for offset in (0x34, 0x80, 0xFC)]
+UNMAPPED += [H.SDF_ENG_BRANCH_BASE(b) + offset for b in range(NB) for offset in (0x38, 0x80, 0xFC)]
 
 
 def engine_reg(branch, offset):

@@ -79,6 +79,7 @@ class Bench:
         self.last_own = None
         self.last_status = None
         self.delay_eighths = 0x123
+        self.align_ambiguous = 0
         self.x_energy = (5 << 40) | 77
         self.e_energy = (3 << 32) | 11
         self.nerr = 0x3D00_0000
@@ -281,6 +282,7 @@ class Bench:
         dut.coef_valid.value = sum(self.coef_valid[b] << b for b in range(BRANCHES))
         dut.compare_pending.value = sum(self.compare_pending[b] << b for b in range(BRANCHES))
         dut.delay_eighths.value = self.delay_eighths
+        dut.align_ambiguous.value = self.align_ambiguous
         dut.x_energy.value = self.x_energy
         dut.e_energy.value = self.e_energy
         dut.normalized_error.value = self.nerr
@@ -469,23 +471,28 @@ async def no_free_buffer(dut):
 
 
 ROLLBACKS = [
-    ("error grew", (SOLVER, ERROR_GREW), 0, True),
-    ("weak alignment, pending", (ALIGN, ALIGN_WEAK), 1, True),
-    ("alignment edge, pending", (ALIGN, ALIGN_EDGE), 1, True),
-    ("clipped, pending", (CAPTURE, CLIPPED), 1, True),
-    ("low power, pending", (CAPTURE, LOW_POWER), 1, False),
-    ("weak alignment, not pending", (ALIGN, ALIGN_WEAK), 0, False),
+    ("error grew", (SOLVER, ERROR_GREW), 0, 0, True),
+    ("weak alignment, pending", (ALIGN, ALIGN_WEAK), 1, 0, True),
+    ("ambiguous alignment, pending", (ALIGN, ALIGN_WEAK), 1, 1, True),
+    ("alignment edge, pending", (ALIGN, ALIGN_EDGE), 1, 0, True),
+    ("clipped, pending", (CAPTURE, CLIPPED), 1, 0, True),
+    ("low power, pending", (CAPTURE, LOW_POWER), 1, 0, False),
+    ("weak alignment, not pending", (ALIGN, ALIGN_WEAK), 0, 0, False),
 ]
 
 
 @cocotb.test()
 async def rollback_on_divergence(dut):
-    """ERROR_GREW always rolls back, and outcomes 3, 4 and 9 only while the comparison is pending."""
+    """ERROR_GREW always rolls back, and outcomes 3, 4 and 9 only while the comparison is pending.
+
+    An ambiguous alignment is outcome 3 too and rolls back a pending table.
+    """
     bench = await new_bench(dut)
     bench.enable = 1
     after = 0
-    for count, (name, (unit, code), pending, rolls) in enumerate(ROLLBACKS, start=1):
+    for count, (name, (unit, code), pending, ambiguous, rolls) in enumerate(ROLLBACKS, start=1):
         bench.compare_pending[0] = pending
+        bench.align_ambiguous = ambiguous
         bench.plan[unit] = [(UNIT_CLOCKS[unit], code)]
         cycle, details = await bench.outcome(0, count)
         done, _ = bench.find("done", after=after, unit=UNIT_NAMES[unit], outcome=code)
@@ -502,6 +509,7 @@ async def rollback_on_divergence(dut):
             assert cycle == done + 1
         after = cycle + 2
         await bench.until(lambda: not bench.busy(0, bench.cycle) and 0 not in bench.running)
+    bench.align_ambiguous = 0
     bench.enable = 0
     bench.check_clean()
 

@@ -14,8 +14,12 @@ TIMEOUT = 40000
 MAX_WAIT = 16
 
 
-def pack_start(words, buffer=0, start=1, cancel=0):
-    return pack([(1, start), (2, 0), (1, cancel), (2, 0), (1, buffer), (13, words)])
+# Held lag of the branches that a start does not name, valid and far from every test delay
+DECOY_LAG = (1 << 9) | 200
+
+
+def pack_start(words, buffer=0, start=1, cancel=0, branch=0):
+    return pack([(1, start), (2, 0), (1, cancel), (2, branch), (1, buffer), (13, words)])
 
 
 def signed(value, width):
@@ -26,12 +30,13 @@ def signed(value, width):
 def unpack_result(word):
     return {"inv_gain_im": word & 0xFFFFFFFF, "inv_gain_re": (word >> 32) & 0xFFFFFFFF,
             "shift": (word >> 64) & 0x3F, "gq": signed(word >> 70, 18), "gi": signed(word >> 88, 18),
-            "delay_eighths": (word >> 106) & 0xFFF}
+            "delay_eighths": (word >> 106) & 0xFFF, "ambiguous": (word >> 118) & 1}
 
 
 def model_result(result):
     """Result fields the unit reports for a model outcome."""
-    fields = {"inv_gain_im": 0, "inv_gain_re": 0, "shift": 0, "gq": 0, "gi": 0, "delay_eighths": 0}
+    fields = {"inv_gain_im": 0, "inv_gain_re": 0, "shift": 0, "gq": 0, "gi": 0, "delay_eighths": 0,
+              "ambiguous": int(result.ambiguous)}
     if result.outcome == engine.OUTCOME_ALIGN_EDGE:
         fields["delay_eighths"] = 8 * result.lag
     elif result.outcome in (engine.OUTCOME_OK, engine.OUTCOME_ALIGN_WEAK):
@@ -89,11 +94,11 @@ class Bench:
         await FallingEdge(dut.clk)
         dut.load_valid.value = 0
 
-    async def start(self, settings, length, buffer):
+    async def start(self, settings, length, buffer, branch=0):
         dut = self.dut
         await FallingEdge(dut.clk)
-        dut.settings.value = pack_settings(settings)
-        dut.start.value = pack_start(length // 2, buffer)
+        dut.settings.value = pack_settings(settings, branch, DECOY_LAG)
+        dut.start.value = pack_start(length // 2, buffer, branch=branch)
         await FallingEdge(dut.clk)
         dut.start.value = 0
         # The unit must hold its own copy of the settings
@@ -118,10 +123,10 @@ class Bench:
             clocks += 1
             assert clocks < TIMEOUT, "no done"
 
-    async def align(self, settings, x, y, buffer=0, load=True):
+    async def align(self, settings, x, y, buffer=0, load=True, branch=0):
         if load:
             await self.load(x, y, buffer)
-        await self.start(settings, len(x), buffer)
+        await self.start(settings, len(x), buffer, branch)
         outcome, clocks = await self.wait_done()
         seen = unpack_result(int(self.dut.result.value))
         return outcome, clocks, seen
@@ -154,9 +159,9 @@ class Bench:
             e.append(unpack_error(int(dut.peek_e.value)))
         return np.array(x), np.array(e), wait
 
-    async def align_against_model(self, label, settings, x, y, expected, mismatches):
+    async def align_against_model(self, label, settings, x, y, expected, mismatches, branch=0):
         """Align one capture, add a line to mismatches if the result differs from the model, and return it."""
-        outcome, clocks, seen = await self.align(settings, x, y)
+        outcome, clocks, seen = await self.align(settings, x, y, branch=branch)
         if outcome != expected.outcome or seen != model_result(expected):
             mismatches.append(f"{label}: outcome {outcome}, result {seen}, model {expected.outcome}, "
                               f"{model_result(expected)}")

@@ -24,6 +24,7 @@ PLANS = {
     "pair20": ((-100e6, 51), (100e6, 51)),
     "narrow20": ((-70e6, 51),),
     "far20": ((-200e6, 51), (200e6, 51)),
+    "pair138": ((-138.24e6, 51), (138.24e6, 51)),
 }
 
 # Nominal carrier bandwidth in Hz for each resource block count
@@ -42,7 +43,10 @@ RMS_BANDWIDTH_MIN = 28e6
 CARRIER_BANDWIDTH_MIN = 20e6
 SIDE_PEAK_RATIO = 0.9
 SIDE_PEAK_FIRST = 1.0
-SIDE_PEAK_LAST = 2.5
+SIDE_PEAK_LAST = 4.5
+
+# Side peaks within this lag are refused as ambiguous when they are not resolved
+SIDE_PEAK_REFUSED = 4.0
 WINDOW_SAMPLES = 2048
 EDGE_MARGIN = 2
 CORRELATION_MIN = 2 ** 31
@@ -86,9 +90,9 @@ def plan_correlation(plan, lags):
     return np.abs(total) / len(PLANS[plan])
 
 
-def plan_side_peak(plan):
-    """Largest local peak of |r(t)| at lags 1 to 2.5."""
-    lags = np.arange(int(SIDE_PEAK_FIRST * 64) - 1, int(SIDE_PEAK_LAST * 64) + 2) / 64
+def plan_side_peak(plan, last=SIDE_PEAK_LAST):
+    """Largest local peak of |r(t)| at lags 1 to last."""
+    lags = np.arange(int(SIDE_PEAK_FIRST * 64) - 1, int(last * 64) + 2) / 64
     magnitude = plan_correlation(plan, lags)
     peaks = (magnitude[1:-1] > magnitude[:-2]) & (magnitude[1:-1] >= magnitude[2:])
     return float(magnitude[1:-1][peaks].max()) if peaks.any() else 0.0
@@ -194,6 +198,15 @@ def capture(length, channel, seed, plan="single", settings=None, noise_seed=None
 def narrow_plan(plan):
     """Whether a plan fails only the RMS bandwidth among the conditions that depend on the plan."""
     return plan_bandwidth(plan) < RMS_BANDWIDTH_MIN and not plan_failures(plan, bandwidth=False)
+
+
+def refusable_plan(plan):
+    """Whether a plan fails only the side-peak condition, with every side peak above the limit within 2.5 samples."""
+    failures = plan_failures(plan)
+    limit = SIDE_PEAK_RATIO * float(plan_correlation(plan, 0.5))
+    near = plan_side_peak(plan, SIDE_PEAK_REFUSED)
+    far = plan_side_peak(plan)
+    return len(failures) == 1 and failures[0].startswith("side peak") and near > limit and far == near
 
 
 def plan_failures(plan, bandwidth=True):

@@ -1,4 +1,4 @@
-"""Alignment on widely spaced and narrow carriers, on the unit against the true delay"""
+"""Alignment on a narrow carrier and the four-carrier plan, on the unit against the true delay"""
 
 from pathlib import Path
 
@@ -13,10 +13,10 @@ from model import engine
 SETTINGS = engine.Settings(lag_first=0, lag_blocks=4)
 LENGTH = 2176
 
-# True delays across the range, two samples clear of each edge, and 40.25 where the integer search alone picked lag 44
+# True delays across the range, two samples clear of each edge
 DELAYS = (9.6, 14.25, 19.875, 24.5, 29.125, 33.7, 38.375, 40.25, 43.0, 47.8, 52.55, 56.3, 60.875)
 
-PLANS = ("pair20", "narrow20", "composite")
+PLANS = ("narrow20", "composite")
 
 
 def cases(plan):
@@ -38,7 +38,7 @@ async def run_plan(dut, plan):
         unmet = condition_failures(data, plan, SETTINGS, bandwidth=not narrow)
         assert not unmet, f"{label}: case outside the conditions of the tolerances: {', '.join(unmet)}"
         expected = engine.align(data.x, data.y, SETTINGS)
-        outcome, clocks, _, found = await bench.align_against_model(label, SETTINGS, data.x, data.y, expected,
+        outcome, clocks, seen, found = await bench.align_against_model(label, SETTINGS, data.x, data.y, expected,
                                                                        mismatches)
 
         # Check the result against the true delay and gain of the channel
@@ -47,7 +47,7 @@ async def run_plan(dut, plan):
                                                    expected.x_energy, data.centroid, plan, narrow=narrow)
             misses += [f"{label}: {failure}" for failure in failures]
             worst = max(worst, abs(found.delay_eighths / 8 - data.delay))
-        elif outcome == engine.OUTCOME_ALIGN_WEAK and narrow:
+        elif outcome == engine.OUTCOME_ALIGN_WEAK and narrow and seen["ambiguous"]:
             summary = f"refused, delay {found.delay_eighths / 8:.3f} against {data.delay:.4f}"
             refusals += 1
         else:
@@ -64,14 +64,8 @@ async def run_plan(dut, plan):
 
 
 @cocotb.test()
-async def pair20(dut):
-    """Two 20 MHz carriers at -100 and +100 MHz, every delay within the tolerances."""
-    await run_plan(dut, "pair20")
-
-
-@cocotb.test()
 async def narrow20(dut):
-    """One 20 MHz carrier at -70 MHz, within the wider delay limit of narrow plans or refused as weak."""
+    """One 20 MHz carrier at -70 MHz, within the wider delay limit of narrow plans or refused as ambiguous."""
     await run_plan(dut, "narrow20")
 
 

@@ -6,7 +6,7 @@ import numpy as np
 import pytest
 
 from align_channel import (SHORT_WINDOW_TOLERANCE, Channel, capture, condition_failures, delayed, found_from_model,
-                           narrow_plan, plan_bandwidth, squared_correlation, tolerance_failures)
+                           narrow_plan, plan_bandwidth, refusable_plan, squared_correlation, tolerance_failures)
 from model import engine
 
 ROOT = Path(__file__).resolve().parents[3]
@@ -203,17 +203,20 @@ SPACED_DELAYS = (9.6, 19.875, 29.125, 40.25, 47.8, 56.3, 60.875)
 @pytest.mark.parametrize("delay", SPACED_DELAYS)
 @pytest.mark.parametrize("plan", ["pair20", "narrow20"])
 def test_spaced_and_narrow(plan, delay):
-    """Two 20 MHz carriers at -100 and +100 MHz within the tolerances, one alone within the narrow limit or refused."""
+    """Two 20 MHz carriers at -100 and +100 MHz within the tolerances or refused as ambiguous, one alone within
+    the narrow limit or refused."""
     seed = SPACED_DELAYS.index(delay) + 1
     data = capture(LENGTH, Channel(delay=delay, gain=0.6, phase=-0.9, branch=seed % 4), seed, plan,
                    noise_seed=seed + 40)
     narrow = narrow_plan(plan)
-    unmet = condition_failures(data, plan, engine.Settings(), bandwidth=not narrow)
+    refusable = refusable_plan(plan)
+    unmet = [failure for failure in condition_failures(data, plan, engine.Settings(), bandwidth=not narrow)
+             if not (refusable and failure.startswith("side peak"))]
     assert not unmet, f"case outside the conditions of the tolerances: {', '.join(unmet)}"
     result = engine.align(data.x, data.y, engine.Settings())
     print(f"{plan}, true delay {data.delay:.4f}: {engine.OUTCOME_NAMES[result.outcome]}, envelope lag "
           f"{result.envelope_lag}, lag {result.lag}, phase {result.phase}")
-    if narrow and result.outcome == engine.OUTCOME_ALIGN_WEAK:
+    if (narrow or refusable) and result.outcome == engine.OUTCOME_ALIGN_WEAK and result.ambiguous:
         return
     assert result.outcome == engine.OUTCOME_OK, f"outcome {engine.OUTCOME_NAMES[result.outcome]}"
     summary, failures = tolerance_failures(found_from_model(result), data.delay, data.gain, result.correlation,
@@ -222,15 +225,9 @@ def test_spaced_and_narrow(plan, delay):
     assert not failures, ", ".join(failures)
 
 
-FAR_PAIR_MISS = pytest.mark.xfail(strict=True, reason="known issue: the fringes of two 20 MHz carriers at -200 and "
-                                  "+200 MHz lie 1.84 samples apart, closer than the envelope search separates, and "
-                                  "alignment reports a delay one fringe off without a refusal")
-
-
-@FAR_PAIR_MISS
 @pytest.mark.parametrize("delay", [9.6, 56.3])
 def test_far_pair_found_or_refused(delay):
-    """Two 20 MHz carriers at -200 and +200 MHz are found within 1/8 sample or refused."""
+    """Two 20 MHz carriers at -200 and +200 MHz are found within 1/8 sample or refused as ambiguous."""
     seed = SPACED_DELAYS.index(delay) + 1
     data = capture(LENGTH, Channel(delay=delay, gain=0.6, phase=-0.9, branch=seed % 4), seed, "far20",
                    noise_seed=seed + 40)
@@ -239,3 +236,4 @@ def test_far_pair_found_or_refused(delay):
     print(f"true delay {data.delay:.4f}: {engine.OUTCOME_NAMES[result.outcome]}, envelope lag {result.envelope_lag}, "
           f"lag {result.lag}, phase {result.phase}, delay error {error:+.4f}")
     assert result.outcome != engine.OUTCOME_OK or abs(error) <= 1 / 8, f"delay {error:+.4f} off and not refused"
+    assert result.outcome == engine.OUTCOME_OK or result.ambiguous, "refused, but not as ambiguous"
