@@ -532,9 +532,10 @@ the table back. Until a newly swapped table has passed its first comparison,
 a clipped capture, an alignment refusal or a trip on that branch is treated
 as divergence and rolls the branch back. An alignment refused as ambiguous
 (``AMBIGUOUS`` in ``ENG_BR_DELAY``) is such a refusal, so an ambiguous delay never keeps a trial
-pending. With a held lag
-(``ENG_BR_LAG``) the side-peak check is not made, and a spaced carrier pair
-is no longer refused for its fringes. A trip counts whenever it happens
+pending. With a held delay
+(``ENG_BR_LAG``) no side-peak check is made, and a spaced carrier pair is
+refused only when its delay strays from the held delay, so the case
+arises when software clears the held delay. A trip counts whenever it happens
 in that time, also between the branch's slots and when software clears it
 before the next slot. A silent or low-power capture leaves the comparison
 pending.

@@ -341,13 +341,13 @@ peak. A delay that the correlations cannot tell from a fringe is refused
 as ambiguous rather than reported.
 
 The feedback delay of a branch does not change while the radio runs, so
-once its integer lag is known it need not be searched again. Each branch
-has a held lag in ``ENG_BR_LAG`` (see *Interface specification*, section
-Engine branch registers). You can write it from a loop delay that you
-calibrated, and the first slot of the branch that ends with ``OUTCOME_OK``
-sets it while it is not valid. While it is valid, the envelope search and
-the side-peak check are skipped, and the integer search stays within one
-lag of the held lag (see `Held lag`_).
+once it is known its fringes need not be resolved again. Each branch has a
+held delay in eighths of a sample in ``ENG_BR_LAG`` (see *Interface
+specification*, section Engine branch registers). You can write it from a
+loop delay that you calibrated, and a slot of the branch that ends with
+``OUTCOME_OK`` sets it while it is not valid. While it is valid, the
+integer delay is the lag nearest the held delay, no side-peak check is
+made, and the fractional search runs around that lag (see `Held delay`_).
 
 Usable samples
 ~~~~~~~~~~~~~~
@@ -412,13 +412,13 @@ One pass forms the complex correlation
    M(D) = (C.re >> 20)^2 + (C.im >> 20)^2
 
 on 16 MAC lanes for the 16 lags from
-``Dc = max(D_first, min(De - 6, D_last - 15))``. The integer delay ``D*``
+``Dc = max(D_first, min(De - 7, D_last - 15))``. The integer delay ``D*``
 is the lag with the largest ``M`` among ``De - 1``, ``De`` and ``De + 1``,
 the smallest lag on a tie. If ``D*`` is ``D_first`` or ``D_last``,
 alignment ends with ``OUTCOME_ALIGN_EDGE``.
 
 The other lags of the pass are used only by the side-peak check. A lag
-``D`` with ``1 <= |D - D*| <= 4`` is a side peak when ``D - 1`` and
+``D`` with ``1 <= |D - D*| <= 5`` is a side peak when ``D - 1`` and
 ``D + 1`` both lie in the pass and
 
 .. code-block:: text
@@ -428,34 +428,41 @@ The other lags of the pass are used only by the side-peak check. A lag
 The delay is ambiguous when some side peak has ``8 * M(D) >= 7 * M(D*)``.
 Narrow carriers about 165 MHz or more apart put fringes of the complex
 correlation within 4.5 samples of its peak, almost as high as the peak.
+A lag of ``D*`` can lie half a sample from the true delay, so the check
+reaches five lags.
 The smoothing leaves part of their beat in the amplitude, so the envelope
 lag can land on a fringe as well (for example with two 20 MHz carriers at
 -100 and +100 MHz, whose fringes are 3.68 samples apart). The check
 refuses such delays instead of settling on one fringe.
 
-Held lag
-~~~~~~~~
+Held delay
+~~~~~~~~~~
 
 The sequencer copies ``ENG_BR_LAG`` of every branch into ``slot_cfg`` with
 the other settings in clock ``W``, and the unit takes the copy of the
-slot's branch at ``start``. When its ``VALID`` is set, ``H = ENG_BR_LAG.LAG``
-takes the place of ``De`` and alignment changes as follows:
+slot's branch at ``start``. When its ``VALID`` is set, with
+``Hd = ENG_BR_LAG.EIGHTHS`` the held delay in eighths and
+``Dh = (Hd + 4) >> 3`` the lag nearest it, alignment changes as follows:
 
-- No envelope pass runs. The integer pass follows the settings check.
-- If ``H`` is ``D_first`` or below, or ``D_last`` or above, alignment
-  ends with ``OUTCOME_ALIGN_EDGE`` and the delay reads ``8 * H``.
+- The envelope search runs as usual, but ``De`` is only reported. An
+  envelope lag on an edge does not end alignment.
+- If ``Dh`` is ``D_first`` or below, or ``D_last`` or above, alignment
+  ends with ``OUTCOME_ALIGN_EDGE`` and the delay reads ``8 * Dh``.
 - The integer pass runs on the lags from
-  ``Dc = max(D_first, min(H - 6, D_last - 15))``, and ``D*`` is the lag
-  with the largest ``M`` among ``H - 1``, ``H`` and ``H + 1``. The edge
-  check of ``D*`` is kept.
-- The side-peak check is not made. The check that the delay lies within
-  one sample of the lag is made against ``H`` and refuses as ambiguous.
+  ``Dc = max(D_first, min(Dh - 7, D_last - 15))``, and ``D*`` is ``Dh``.
+- No side-peak check is made. Instead of the envelope check of
+  `Fractional delay`_, the delay is ambiguous if
+  ``|8 * D* + p* - 4 - Hd| > 4``.
 
 The fractional search, the quality check, the gain and the stream are the
-same with and without a held lag. You must set ``H`` within half a sample
-of the loop delay. A slot sets its ``D*``, which equals
-``(delay_eighths + 4) >> 3`` and lies within half a sample of the delay
-that the slot reported.
+same with and without a held delay, and so is the timing. ``held`` in the
+result is set when alignment used a held delay.
+
+The phases around ``Dh`` reach from ``Hd - 4`` to ``Hd + 3`` eighths, so
+a fringe of a spaced pair, at least 1.8 samples from the peak, cannot be
+picked. You must set ``Hd`` within 1/4 sample of the loop delay. A slot
+that sets it writes its own ``delay_eighths``, which meets this wherever
+the tolerances of `Accuracy`_ hold.
 
 Fractional delay
 ~~~~~~~~~~~~~~~~
@@ -820,9 +827,9 @@ at the fractional peak. The edge checks come first, so a peak on the edge
 reports the edge.
 
 When the quality check passes but the delay is ambiguous (the side-peak
-check of `Integer delay`_ or the envelope check of `Fractional delay`_),
-alignment ends with ``OUTCOME_ALIGN_WEAK`` and sets ``ambiguous`` in the
-result. This refusal comes in the same clock as a quality refusal. It is
+check of `Integer delay`_, the envelope check of `Fractional delay`_ or
+the check of `Held delay`_), alignment ends with ``OUTCOME_ALIGN_WEAK``
+and sets ``ambiguous`` in the result, whatever the inverse gain. This refusal comes in the same clock as a quality refusal. It is
 outcome 3 like any other alignment refusal, so during a trial it counts as
 divergence (see *Job sequencing and adaptation rules*, section Divergence
 that blocks its own detection).
@@ -854,9 +861,9 @@ unbiased exponent of the larger of ``|g.re|`` and ``|g.im|``, the shift is
 
 If ``S`` falls outside 0 to 63, or ``m`` is zero, alignment ends with
 ``OUTCOME_ALIGN_WEAK``. The inverse gain is not kept for an ambiguous
-delay. ``g``, ``gi``, ``gq``, ``S``, the delay and ``ambiguous`` are kept
-in ``sdf_pkg::align_result_t``, and every field but ``ambiguous`` is read
-back per branch.
+delay. ``g``, ``gi``, ``gq``, ``S``, the delay, ``De``, ``held`` and
+``ambiguous`` are kept in ``sdf_pkg::align_result_t``, and every field
+but ``gi``, ``gq`` and ``S`` is read back per branch.
 
 Aligned stream
 ~~~~~~~~~~~~~~
@@ -923,8 +930,9 @@ outcome are:
      - zero
      - zero
      - 0
-   * - ``OUTCOME_ALIGN_EDGE`` from a held lag on or beyond an edge
-     - ``8 * H``
+   * - ``OUTCOME_ALIGN_EDGE`` from a held delay with ``Dh`` on or beyond
+       an edge
+     - ``8 * Dh``
      - zero
      - zero
      - 0
@@ -939,7 +947,11 @@ outcome are:
      - zero
      - 0
 
-A ``cancel`` leaves the result of the last ``done``.
+``envelope_lag`` holds ``De`` after every outcome but
+``OUTCOME_BAD_SETTINGS``, after which it is zero, and ``held`` is set
+after every outcome of an alignment that took a valid held delay. An
+ambiguous delay is reported as ambiguous even when the inverse gain is out
+of range. A ``cancel`` leaves the result of the last ``done``.
 
 Implementation
 ~~~~~~~~~~~~~~
@@ -958,11 +970,11 @@ accumulators run beside them. The peak search walks the sums of a pass one
 lane per clock. The walk of an envelope block runs while the next block
 runs, but the walks of the last envelope block and of the integer pass
 come before the next pass, because it needs their peak. In the integer
-pass the search walks the lags from ``De - 6`` to ``De + 6`` that lie in
+pass the search walks the lags from ``De - 7`` to ``De + 7`` that lie in
 the pass and keeps their ``M`` for the side-peak check, which takes three
-more clocks. The timing bound below covers these walks. With a held lag
-the unit goes from the settings check straight to the integer pass, and
-``H`` takes the place of ``De`` in the walk. The inverse gain is formed in
+more clocks. The timing bound below covers these walks. With a held delay
+the walk and the side-peak step still run, around ``Dh`` instead of
+``De``, and their result is not used. The inverse gain is formed in
 one pipeline of the FP32 units, about 40 clocks long.
 
 The aligned stream runs through the same line and interpolator, then the
@@ -977,8 +989,7 @@ An envelope pass takes at most ``Na + 64`` clocks and the integer and
 fractional passes ``Na + 32`` each, and the gain, inverse gain and checks
 take at most 200 clocks after the fractional pass. Alignment therefore
 takes at most ``BLOCKS * (Na + 64) + 2 * (Na + 32) + 200`` clocks, 12,808
-at default settings. With a held lag no envelope pass runs, and the bound
-is ``2 * (Na + 32) + 200`` clocks, 4,360 at default settings.
+at default settings, with or without a held delay.
 
 The smoke test (``make test TEST_ARGS="-k align_smoke"``) measured these
 times from ``start`` to ``done`` on PA-model captures:
@@ -2050,12 +2061,17 @@ A plan that meets every condition but the RMS bandwidth, such as one
 20 MHz carrier alone, must be aligned with the delay in eighths within
 1 1/4 samples of the true delay and the gain within the magnitude and
 phase limits above, or be refused with ``OUTCOME_ALIGN_WEAK``, which
-for an ambiguous delay has ``ambiguous`` set. The
+for an ambiguous delay has ``ambiguous`` set. A slot that is accepted
+on such a plan can set a held delay up to 1 1/4 samples off. Because a
+result with a held delay lies within half a sample of it or is refused,
+the later slots of that plan are then found within 1 3/4 samples of the
+true delay or refused, and you should clear ``VALID`` before the branch
+carries a wider plan. The
 fractional search then cannot resolve an eighth, and the integer delay can
 be the second integer from the true delay.
 
 A plan that meets every condition but the side-peak condition, and whose
-local maxima above the limit all lie at ``1 <= |t| <= 4``, must be
+local maxima above the limit all lie at ``1 <= |t| <= 4.5``, must be
 aligned within the tolerances above or be refused with
 ``OUTCOME_ALIGN_WEAK`` and ``ambiguous`` set. Pairs of 20 MHz carriers at
 -100 and +100, -138.24 and +138.24 or -200 and +200 MHz, 50 MHz carriers at
@@ -2063,17 +2079,16 @@ aligned within the tolerances above or be refused with
 plans. The side-peak check refuses a large share of their delays (see the
 sweep under `Fractional delay`_), and two 20 MHz carriers at -200 and +200
 MHz are refused at every delay, so such a plan is adapted seldom or never
-without a held lag.
+without a held delay.
 
-With a valid held lag within half a sample of the true delay, the
-side-peak condition does not apply. A plan that meets the other
-conditions must then be aligned within the tolerances above or be
-refused with ``OUTCOME_ALIGN_WEAK`` and ``ambiguous`` set, and a plan that
-also fails the RMS bandwidth must meet the wider delay limit above or be
-refused. Two 20 MHz carriers at -200 and +200 MHz are refused when the
-true delay lies more than about 0.4 sample from ``H``, because ``M`` at
-``H - 1`` or ``H + 1`` then falls on a fringe and exceeds ``M(H)``, and
-the fringe lies more than one sample from ``H``.
+With a valid held delay within 1/4 sample of the true delay, the side-peak
+condition does not apply. A plan that meets the other conditions must
+then be aligned within the tolerances above or be refused with
+``OUTCOME_ALIGN_WEAK`` and ``ambiguous`` set, and a plan that also fails
+the RMS bandwidth must meet the wider delay limit above or be refused.
+Nothing checks a held delay that you write against the capture. A held
+delay one fringe off gives a result one fringe off, with ``De`` in
+``envelope_lag`` as the only sign of it.
 
 If another condition does not hold, the tolerances do not apply. A single
 carrier narrower than 100 MHz can be found

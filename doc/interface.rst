@@ -181,8 +181,8 @@ first clock after the release has propagated, which is then access clock 1
 Each branch also has a soft reset (``SOFT_RESET`` in ``BR_CTRL``). While it
 is set, that branch holds its ``s_axis_tready`` low, its ``dac_data`` at zero
 and its ``dac_valid`` low, and flushes its datapath with zeros. Soft reset
-clears the branch's held lag (``ENG_BR_LAG``) and does not change any other
-register, flag, counter, LUT bank or pulse table, nor any other branch. APB accesses to the branch work as usual during soft reset.
+does not change any register, flag, counter, LUT bank or pulse table, nor
+any other branch. APB accesses to the branch work as usual during soft reset.
 The branch's ``dac_valid`` falls in access clock 6 of the write that sets
 ``SOFT_RESET``, the clock after its ``pready`` (see `Transfers`_), and
 ``dac_data`` is zero from the same clock. ``s_axis_tready`` of the branch is
@@ -1079,10 +1079,12 @@ the coefficients of one table with the other table.
    * - ``0x0C``
      - ``ENG_BR_DELAY``
      - RO
-     - ``EIGHTHS`` (11:0), ``AMBIGUOUS`` (16)
+     - ``EIGHTHS`` (11:0), ``ENVELOPE`` (24:16), ``HELD`` (30),
+       ``AMBIGUOUS`` (31)
      - 0
-     - Delay of the observation in eighths of a sample, and whether the
-       alignment was refused as ambiguous.
+     - Delay of the observation in eighths of a sample, the envelope lag
+       ``De``, whether the alignment took a held delay, and whether it was
+       refused as ambiguous (see *Adaptation engine*, section Alignment).
    * - ``0x10``
      - ``ENG_BR_INV_GAIN_RE``
      - RO
@@ -1141,27 +1143,35 @@ the coefficients of one table with the other table.
    * - ``0x34``
      - ``ENG_BR_LAG``
      - RW
-     - ``LAG`` (8:0), ``VALID`` (16)
+     - ``EIGHTHS`` (11:0), ``VALID`` (16)
      - 0
-     - Held integer lag of the observation, in samples.
+     - Held delay of the observation, in eighths of a sample.
 
-``ENG_BR_LAG`` holds the integer lag that alignment uses instead of its
-envelope search (see *Adaptation engine*, section Held lag). It changes in
-these cases, in this order of priority:
+``ENG_BR_LAG`` holds the delay around which alignment searches instead of
+resolving the fringes itself (see *Adaptation engine*, section Held
+delay). A slot takes it with the other engine settings in clock ``W``, so
+a change applies from the next slot of the branch. It changes in these
+cases, in this order of priority:
 
-#. While ``SOFT_RESET`` of the branch is set, the register is 0 in every
-   clock, and a write to it completes without error and is lost.
-#. A write sets ``LAG`` and ``VALID`` in access clock 3 as written.
+#. A write to ``ENG_LAG`` clears ``VALID`` of every branch in access
+   clock 3, because a held delay may then lie outside the new range.
+#. A write to ``ENG_BR_LAG`` sets ``EIGHTHS`` and ``VALID`` in access
+   clock 3 from the bytes whose strobes are set.
 #. In the clock in which ``ENG_BR_OUTCOME`` records an adaptation slot of
-   the branch with ``OUTCOME_OK``, if ``VALID`` is clear, ``LAG`` takes
-   ``(EIGHTHS + 4) >> 3`` of the new ``ENG_BR_DELAY`` and ``VALID`` is
-   set. A build never sets it.
+   the branch with ``OUTCOME_OK``, ``EIGHTHS`` takes ``EIGHTHS`` of the new
+   ``ENG_BR_DELAY`` and ``VALID`` is set, if all of these hold:
+   ``VALID`` is clear, ``HELD`` of the new ``ENG_BR_DELAY`` is clear (the
+   slot took no held delay), and no write to ``ENG_BR_LAG`` or ``ENG_LAG``
+   of the branch has completed since the previous outcome record of the
+   branch. A build never sets it.
 
-A valid lag stays until you write it or soft-reset the branch, because the
-loop delay does not change while the radio runs. Clear ``VALID`` after a
-change to the feedback path, so that the next successful slot finds the
-lag again. A slot takes ``ENG_BR_LAG`` with the other engine settings, so
-a change applies from the next slot of the branch.
+A valid held delay stays until you write the register or ``ENG_LAG``, or
+reset the block, because the loop delay does not change while the radio
+runs. Soft reset does not change it. Clear ``VALID`` after a change to the
+feedback path. The slot that is running then cannot set it, so the next
+successful slot after that finds the delay again. Read ``ENVELOPE`` of
+``ENG_BR_DELAY`` to check a delay that you wrote. It lies within one
+sample of the delay on every plan that the envelope search resolves.
 
 Read ``ENG_BR_OUTCOME`` first. Its ``COUNT`` changes in the same clock as
 the other readback registers, so if it reads the same before and after you
@@ -1593,10 +1603,13 @@ where two requests meet on one resource.
        as ``BR_STATUS`` does (see `Engine branch registers`_).
    * - An ``ENG_BR_LAG`` write in the clock in which a successful slot of
        that branch is recorded.
-     - The write wins, and the register holds the written value.
-   * - A successful slot recorded while ``VALID`` is set, also when it was
-       set by a write during that slot.
-     - The register keeps its value.
+     - The write wins, and the register holds the written value. The
+       slot's ``ENG_BR_DELAY`` is recorded in the same clock, and a read of
+       it that is served from the next clock on shows the new value.
+   * - A successful slot recorded after a write to ``ENG_BR_LAG`` or
+       ``ENG_LAG`` during that slot, also one that cleared ``VALID``.
+     - The register keeps the written value. The slot took its copy
+       before the write.
    * - ``NCO_SYNC`` while a CFR pulse of a selected carrier is in flight.
      - The pulse follows the new phase for the rest of its span, as the
        carrier does.
