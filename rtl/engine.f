@@ -32,6 +32,7 @@ rtl/engine/sdf_align_lane.sv
 rtl/engine/sdf_align_envelope.sv
 rtl/engine/sdf_align_interp.sv
 rtl/engine/sdf_align_peak.sv
+rtl/engine/sdf_align_side.sv
 rtl/engine/sdf_align_gain.sv
 rtl/engine/sdf_align_error.sv
 rtl/engine/sdf_align.sv

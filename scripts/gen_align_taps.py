@@ -259,18 +259,23 @@ def sweep(table, plan, arguments):
                 if envelope_lag in (0, LAGS - 1):
                     edges += 1
                     continue
-                base = max(0, min(envelope_lag - 6, LAGS - 16))
-                walked = range(max(base, envelope_lag - 6), min(base + 16, envelope_lag + 7))
+                base = max(0, min(envelope_lag - 7, LAGS - 16))
+                walked = range(max(base, envelope_lag - 7), min(base + 16, envelope_lag + 8))
                 magnitudes = {lag: correlate(reference, y[start + lag:start + lag + window])[0] for lag in walked}
                 nearby = (envelope_lag - 1, envelope_lag, envelope_lag + 1)
                 best_lag = max(nearby, key=lambda lag: (magnitudes[lag], -lag))
+
+                # Take the lag nearest a held delay of the true delay rounded to eighths
+                held = int(round(8 * true_delay)) if arguments.held else None
+                if held is not None:
+                    best_lag = (held + 4) >> 3
                 if best_lag in (0, LAGS - 1):
                     edges += 1
                     continue
 
-                # Look for a side peak within four lags of D*
+                # Look for a side peak within five lags of D*
                 ambiguous = False
-                for lag in range(best_lag - 4, best_lag + 5):
+                for lag in range(best_lag - 5, best_lag + 6) if held is None else ():
                     if lag == best_lag or lag - 1 not in magnitudes or lag + 1 not in magnitudes:
                         continue
                     peak = magnitudes[lag - 1] < magnitudes[lag] >= magnitudes[lag + 1]
@@ -290,7 +295,8 @@ def sweep(table, plan, arguments):
                 peak = max(abs(int(round(correlations[PHASES // 2].real))), abs(int(round(correlations[PHASES // 2].imag))))
                 smallest = peak >> 20 if smallest is None else min(smallest, peak >> 20)
                 found = best_lag + delay_of(best_phase)
-                if ambiguous or abs(found - envelope_lag) > 1:
+                far = abs(8 * found - held) > 4 if held is not None else abs(found - envelope_lag) > 1
+                if ambiguous or far:
                     refusals += 1
                     continue
 
@@ -324,6 +330,7 @@ def main():
     parser.add_argument("--window", type=int, default=2048, help="correlation window Na of the sweep")
     parser.add_argument("--gain", type=float, default=1.0, help="largest channel gain of the sweep")
     parser.add_argument("--seed", type=int, default=1, help="seed of the signals, gains and noise of the sweep")
+    parser.add_argument("--held", action="store_true", help="search around a held delay of the true delay")
     parser.add_argument("--normalize", action="store_true",
                         help="divide each M_p by the energy of its phase (not the specified search)")
     arguments = parser.parse_args()

@@ -59,7 +59,7 @@ class Settings:
     step_limit: float = 0.25
     error_ratio: float = 2.0
     gain: complex = 1.0 + 0j
-    held_lag: int = None
+    held_delay: int = None
 
 
 def default_basis():
@@ -230,6 +230,7 @@ class AlignResult:
     x_energy: int = 0
     envelope_lag: int = 0
     ambiguous: bool = False
+    held: bool = False
 
 
 def usable_count(capture_length, settings):
@@ -279,13 +280,6 @@ def align(x, y, settings, capture_length=None):
     y_re = np.asarray(y.real, dtype=np.int64)
     y_im = np.asarray(y.imag, dtype=np.int64)
 
-    # Take a held lag in place of the envelope search
-    held = settings.held_lag
-    if held is not None and not first < held < last:
-        return AlignResult(OUTCOME_ALIGN_EDGE, lag=held, envelope_lag=held)
-    if held is not None:
-        return _align_from(x_re, x_im, y_re, y_im, y, settings, window, first, last, held, True)
-
     # Search the envelope lag
     x_envelope = envelope(x, 3, window)
     y_envelope = envelope(y, 3 + first, window + last - first)
@@ -294,28 +288,35 @@ def align(x, y, settings, capture_length=None):
         value = int(np.dot(x_envelope, y_envelope[lag - first:lag - first + window])) >> ENVELOPE_DROP
         if value > best:
             envelope_lag, best = lag, value
-    if envelope_lag in (first, last):
+
+    # Take the lag nearest a held delay in place of the envelope lag
+    held = settings.held_delay is not None
+    if held:
+        centre = (settings.held_delay + 4) >> 3
+        if not first < centre < last:
+            return AlignResult(OUTCOME_ALIGN_EDGE, lag=centre, envelope_lag=envelope_lag, held=True)
+    elif envelope_lag in (first, last):
         return AlignResult(OUTCOME_ALIGN_EDGE, lag=envelope_lag, envelope_lag=envelope_lag)
-    return _align_from(x_re, x_im, y_re, y_im, y, settings, window, first, last, envelope_lag, False)
+    else:
+        centre = envelope_lag
 
-
-def _align_from(x_re, x_im, y_re, y_im, y, settings, window, first, last, envelope_lag, held):
-    """Integer and fractional search around the envelope lag or the held lag."""
-    # Search the integer lag next to the envelope lag
-    base = max(first, min(envelope_lag - 6, last - 15))
-    walked = range(max(base, envelope_lag - 6), min(base + 16, envelope_lag + 7))
+    # Search the integer lag next to the envelope lag, or take the held one
+    base = max(first, min(centre - 7, last - 15))
+    walked = range(max(base, centre - 7), min(base + 16, centre + 8))
     magnitudes = {lag: _magnitude(conj_dot(x_re, x_im, y_re[3 + lag:3 + lag + window],
                                            y_im[3 + lag:3 + lag + window])) for lag in walked}
-    best_lag, best = envelope_lag - 1, -1
-    for lag in range(envelope_lag - 1, envelope_lag + 2):
-        if magnitudes[lag] > best:
-            best_lag, best = lag, magnitudes[lag]
+    best_lag, best = centre, magnitudes[centre]
+    if not held:
+        best_lag, best = centre - 1, -1
+        for lag in range(centre - 1, centre + 2):
+            if magnitudes[lag] > best:
+                best_lag, best = lag, magnitudes[lag]
     if best_lag in (first, last):
-        return AlignResult(OUTCOME_ALIGN_EDGE, lag=best_lag, envelope_lag=envelope_lag)
+        return AlignResult(OUTCOME_ALIGN_EDGE, lag=best_lag, envelope_lag=envelope_lag, held=held)
 
-    # Look for a side peak within four lags of D*
+    # Look for a side peak within five lags of D*
     ambiguous = False
-    for lag in [best_lag + offset for offset in (-4, -3, -2, -1, 1, 2, 3, 4)]:
+    for lag in [best_lag + offset for offset in (-5, -4, -3, -2, -1, 1, 2, 3, 4, 5)]:
         if lag - 1 in magnitudes and lag + 1 in magnitudes:
             peak = magnitudes[lag - 1] < magnitudes[lag] >= magnitudes[lag + 1]
             ambiguous |= peak and 8 * magnitudes[lag] >= 7 * best
@@ -334,15 +335,19 @@ def _align_from(x_re, x_im, y_re, y_im, y, settings, window, first, last, envelo
     y_energy = conj_dot(window_y_re, window_y_im, window_y_re, window_y_im)[0]
     result = AlignResult(OUTCOME_OK, lag=best_lag, phase=phase, envelope_lag=envelope_lag,
                          delay_eighths=(8 * best_lag + phase - 4) & 0xFFF,
-                         correlation=complex(*correlations[phase]), x_energy=x_energy)
+                         correlation=complex(*correlations[phase]), x_energy=x_energy, held=held)
 
     # Check the peak quality
     if magnitudes[phase] * 65536 < settings.quality * (x_energy >> 20) * (y_energy >> 20):
         result.outcome = OUTCOME_ALIGN_WEAK
         return result
 
-    # Refuse a side peak or a delay more than one sample from the envelope lag
-    if ambiguous or abs(8 * best_lag + phase - 4 - 8 * envelope_lag) > 8:
+    # Refuse a side peak, or a delay more than one sample from the envelope lag or half a sample from the held one
+    if held:
+        far = abs(8 * best_lag + phase - 4 - settings.held_delay) > 4
+    else:
+        far = abs(8 * best_lag + phase - 4 - 8 * envelope_lag) > 8
+    if ambiguous or far:
         result.outcome = OUTCOME_ALIGN_WEAK
         result.ambiguous = True
         return result

@@ -359,8 +359,17 @@ package sdf_pkg;
   localparam int unsigned LAG_BLOCKS_W = 4;
   localparam int unsigned QUALITY_W = 16;
   localparam int unsigned FLOOR_LOG2_W = 6;
+  localparam int unsigned HELD_EIGHTHS_W = 12;
+  localparam int unsigned ENVELOPE_LAG_W = 9;
+
+  // Delay of a branch in eighths, held between slots
+  typedef struct packed {
+    logic valid;
+    logic [HELD_EIGHTHS_W-1:0] eighths;
+  } held_lag_t;
 
   typedef struct packed {
+    held_lag_t [MAX_BRANCHES-1:0] held_lag;
     basis_term_t [MAX_BASIS_LIMIT-1:0] basis;
     logic [BASIS_COUNT_W-1:0] basis_count;
     logic [LAG_FIRST_W-1:0] lag_first;
@@ -426,6 +435,9 @@ package sdf_pkg;
   localparam int unsigned ALIGN_ACC_W = 48;
 
   typedef struct packed {
+    logic ambiguous;
+    logic held;
+    logic [ENVELOPE_LAG_W-1:0] envelope_lag;
     logic [DELAY_W-1:0] delay_eighths;
     logic signed [INV_GAIN_W-1:0] inv_gain_i;
     logic signed [INV_GAIN_W-1:0] inv_gain_q;
@@ -577,6 +589,7 @@ package sdf_pkg;
 
   // Single-clock engine events of one branch, made sticky in the register file
   typedef struct packed {
+    logic slot_ok;
     logic outcome;
     logic swap;
     logic rollback;

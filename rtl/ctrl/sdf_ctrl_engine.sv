@@ -27,13 +27,18 @@ module sdf_ctrl_engine #(
     input  sdf_pkg::eng_branch_stat_t [                      NB-1:0] readback,
     input  sdf_pkg::coef_state_t      [                      NB-1:0] coef_state,
     input  logic                      [                      NB-1:0] engine_own,
-    input  logic                      [                      NB-1:0] swap_busy
+    input  logic                      [                      NB-1:0] swap_busy,
+    // Only the outcome and successful slot records act on the held delay
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sdf_pkg::eng_branch_evt_t  [                      NB-1:0] eng_branch_evt
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   import sdf_pkg::*;
   import sdf_ctrl_pkg::*;
 
   localparam logic [CAP_LEN_W-1:0] CAP_LEN_RESET = CAP_LEN_W'(CFG.max_capture);
+
   localparam logic [BASIS_COUNT_W-1:0] BASIS_COUNT_RESET = BASIS_COUNT_W'(CFG.max_basis);
 
   basis_term_t [MAX_BASIS_LIMIT-1:0] basis;
@@ -60,6 +65,8 @@ module sdf_ctrl_engine #(
   logic [NB-1:0] enable;
   logic [NB-1:0][WEIGHT_W-1:0] weight;
   logic [CAP_ADDR_W:0] capture_words;
+  held_lag_t [NB-1:0] held_lag;
+  logic [NB-1:0] held_written;
 
   // The coefficient state comes live from coef_state, so the readback's copy stays unread
   /* verilator lint_off UNUSEDSIGNAL */
@@ -70,6 +77,7 @@ module sdf_ctrl_engine #(
   logic selected_swap_busy;
   logic selected_enable;
   logic [WEIGHT_W-1:0] selected_weight;
+  held_lag_t selected_lag;
 
   logic [DATA_W-1:0] read_word;
   logic [DATA_W-1:0] merged;
@@ -94,6 +102,7 @@ module sdf_ctrl_engine #(
     selected_swap_busy = 1'b0;
     selected_enable = 1'b0;
     selected_weight = '0;
+    selected_lag = '0;
     for (int unsigned index = 0; index < NB; index++) begin
       if (branch_select[index]) begin
         selected_readback = readback[index];
@@ -102,6 +111,7 @@ module sdf_ctrl_engine #(
         selected_swap_busy = swap_busy[index];
         selected_enable = enable[index];
         selected_weight = weight[index];
+        selected_lag = held_lag[index];
       end
     end
   end
@@ -128,7 +138,12 @@ module sdf_ctrl_engine #(
           read_word[CLAMP_COUNT_W+3:4] = selected_readback.clamped;
           read_word[31:16] = selected_readback.outcome_count;
         end
-        ENG_BR_DELAY: read_word[DELAY_W-1:0] = selected_readback.align.delay_eighths;
+        ENG_BR_DELAY: begin
+          read_word[DELAY_W-1:0] = selected_readback.align.delay_eighths;
+          read_word[16+:ENVELOPE_LAG_W] = selected_readback.align.envelope_lag;
+          read_word[30] = selected_readback.align.held;
+          read_word[31] = selected_readback.align.ambiguous;
+        end
         ENG_BR_INV_GAIN_RE: read_word = selected_readback.align.inv_gain_re;
         ENG_BR_INV_GAIN_IM: read_word = selected_readback.align.inv_gain_im;
         ENG_BR_X_ENERGY_LO: read_word = selected_readback.x_energy[31:0];
@@ -142,6 +157,10 @@ module sdf_ctrl_engine #(
         ENG_BR_CTRL: begin
           read_word[0]   = selected_enable;
           read_word[7:4] = selected_weight;
+        end
+        ENG_BR_LAG: begin
+          read_word[HELD_EIGHTHS_W-1:0] = selected_lag.eighths;
+          read_word[16] = selected_lag.valid;
         end
         default: mapped = 1'b0;
       endcase
@@ -285,6 +304,47 @@ module sdf_ctrl_engine #(
     end
   end
 
+  // Hold the delay of each branch
+  logic lag_range_write;
+  logic [NB-1:0] held_write;
+  logic [NB-1:0] held_learn;
+
+  assign lag_range_write = settings_write && word == ENG_LAG;
+
+  always_comb begin
+    for (int unsigned index = 0; index < NB; index++) begin
+      held_write[index] = branch_write && word == ENG_BR_LAG && branch_select[index];
+      held_learn[index] = eng_branch_evt[index].slot_ok && !readback[index].align.held &&
+          !held_lag[index].valid && !held_written[index];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_lag <= '0;
+      held_written <= '0;
+    end else begin
+      for (int unsigned index = 0; index < NB; index++) begin
+        if (lag_range_write) begin
+          held_lag[index].valid <= 1'b0;
+        end else if (held_write[index]) begin
+          held_lag[index].eighths <= merged[HELD_EIGHTHS_W-1:0];
+          held_lag[index].valid   <= merged[16];
+        end else if (held_learn[index]) begin
+          held_lag[index].eighths <= readback[index].align.delay_eighths;
+          held_lag[index].valid   <= 1'b1;
+        end
+
+        // Block learning by a slot that may have taken its copy before a write
+        if (lag_range_write || held_write[index]) begin
+          held_written[index] <= 1'b1;
+        end else if (eng_branch_evt[index].outcome) begin
+          held_written[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Send an accepted build to the sequencer for one clock
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -339,6 +399,9 @@ module sdf_ctrl_engine #(
   // Drive the unit settings
   always_comb begin
     eng_cfg = '0;
+    for (int unsigned index = 0; index < NB; index++) begin
+      eng_cfg.held_lag[index] = held_lag[index];
+    end
     eng_cfg.basis = basis;
     eng_cfg.basis_count = basis_count;
     eng_cfg.lag_first = lag_first;
@@ -402,9 +465,16 @@ module sdf_ctrl_engine #(
   end
 
   // Refused accesses change nothing
+  eng_cfg_t settings_check;
+
+  always_comb begin
+    settings_check = eng_cfg;
+    settings_check.held_lag = '0;
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) access && (!mapped || build_error) |=>
       build_request == '0 && $stable(
-      eng_cfg
+      settings_check
   ) && $stable(
       sched_cfg
   ) && $stable(

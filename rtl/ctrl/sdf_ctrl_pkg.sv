@@ -164,6 +164,7 @@ package sdf_ctrl_pkg;
   localparam eng_word_t ENG_BR_NERR = 'h0a;
   localparam eng_word_t ENG_BR_NERR_REF = 'h0b;
   localparam eng_word_t ENG_BR_CTRL = 'h0c;
+  localparam eng_word_t ENG_BR_LAG = 'h0d;
 
   // Engine reset values
   localparam logic [LAG_FIRST_W-1:0] LAG_FIRST_RESET = 8'd48;
@@ -225,7 +226,10 @@ package sdf_ctrl_pkg;
   localparam logic [15:0] RAMP_LEN_RESET = 16'd64;
 
   // Flatten the branch and engine events into register bit order
+  // The successful slot flag sets the held lag and raises no event
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic evt_vector_t evt_vector(branch_evt_t evt, eng_branch_evt_t eng_evt);
+  /* verilator lint_on UNUSEDSIGNAL */
     evt_vector_t vector;
     vector = '0;
     vector[EVT_UNDERFLOW+:NUM_CARRIERS] = evt.underflow;

@@ -445,7 +445,8 @@ module sdf_ctrl_regs #(
       .readback          (readback),
       .coef_state        (coef_state),
       .engine_own        (engine_own),
-      .swap_busy         (swap_busy)
+      .swap_busy         (swap_busy),
+      .eng_branch_evt    (eng_branch_evt)
   );
 
   // Pass the sequencer's commands on, with the capture frees merged in

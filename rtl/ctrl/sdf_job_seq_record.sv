@@ -66,6 +66,8 @@ module sdf_job_seq_record #(
     end else begin
       for (int unsigned index = 0; index < NB; index++) begin
         branch_evt[index].outcome <= record && record_hot[index];
+        branch_evt[index].slot_ok <= record && record_hot[index] && record_slot &&
+            record_outcome == OUTCOME_OK;
         branch_evt[index].rollback <= record && record_rollback && record_hot[index];
         branch_evt[index].swap <= swap_complete[index];
 

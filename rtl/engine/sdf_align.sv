@@ -55,7 +55,8 @@ module sdf_align #(
   localparam int unsigned INTEGER_FILL = LINE - 1;
   localparam int unsigned ENVELOPE_BEFORE = 3;
   localparam int unsigned ENVELOPE_FILL = 7;
-  localparam int unsigned NEAR_LAGS = 3;
+  localparam int unsigned SIDE_REACH = 7;
+  localparam int unsigned HELD_WINDOW = 4;
   localparam int unsigned EIGHTHS_W = DELAY_W + 2;
   localparam int unsigned WINDOW = ALIGN_WINDOW;
   localparam int unsigned MIN_USABLE = 512;
@@ -109,6 +110,8 @@ module sdf_align #(
   logic [BASIS_COUNT_W-1:0] basis_count;
   logic [CAP_ADDR_W:0] capture_words;
   logic buffer;
+  logic held_valid;
+  logic [HELD_EIGHTHS_W-1:0] held_eighths;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,6 +121,8 @@ module sdf_align #(
       basis_count <= '0;
       capture_words <= '0;
       buffer <= 1'b0;
+      held_valid <= 1'b0;
+      held_eighths <= '0;
     end else if (accept) begin
       lag_first <= settings.lag_first;
       lag_blocks <= settings.lag_blocks;
@@ -125,6 +130,8 @@ module sdf_align #(
       basis_count <= settings.basis_count;
       capture_words <= start.capture_words;
       buffer <= start.buffer;
+      held_valid <= settings.held_lag[start.branch].valid;
+      held_eighths <= settings.held_lag[start.branch].eighths;
     end
   end
 
@@ -166,6 +173,7 @@ module sdf_align #(
   logic [BLOCK_W-1:0] block;
   lag_t block_base;
   lag_t envelope_lag;
+  lag_t search_lag;
   lag_t integer_base;
   lag_t best_lag;
   logic [PHASE_W-1:0] best_phase;
@@ -471,51 +479,94 @@ module sdf_align #(
 
   // Search the peak, lag by lag or phase by phase
   logic peak_finished;
+  logic peak_power_valid;
+  logic [$clog2(LANES)-1:0] peak_power_lane;
+  logic [POWER_W-1:0] peak_power_value;
+  logic [$clog2(LANES)-1:0] peak_lane;
   lag_t peak_index;
   logic [POWER_W-1:0] peak_power;
   logic signed [ALIGN_ACC_W-1:0] peak_re;
   logic signed [ALIGN_ACC_W-1:0] peak_im;
   logic [COUNT_W-1:0] peak_count;
   logic [$clog2(LANES)-1:0] peak_first;
+  logic [$clog2(LANES)-1:0] peak_pick_low;
+  logic [$clog2(LANES)-1:0] peak_pick_high;
   lag_t peak_base;
+  lag_t side_low;
+  lag_t side_high;
+
+  // Walk De - 7 to De + 7 inside the integer pass, and pick D* within one lag of De or at Dh
+  assign side_low  = (search_lag - integer_base > lag_t'(SIDE_REACH)) ? search_lag - lag_t'(SIDE_REACH)
+      : integer_base;
+  assign side_high = (integer_base + lag_t'(LANES - 1) - search_lag > lag_t'(SIDE_REACH))
+      ? search_lag + lag_t'(SIDE_REACH) : integer_base + lag_t'(LANES - 1);
 
   always_comb begin
     unique case (mode)
       MODE_ENVELOPE: begin
         peak_count = COUNT_W'(LANES);
         peak_first = '0;
-        peak_base  = block_base;
+        peak_pick_low = '0;
+        peak_pick_high = $bits(peak_pick_high)'(LANES - 1);
+        peak_base = block_base;
       end
       MODE_INTEGER: begin
-        peak_count = COUNT_W'(NEAR_LAGS);
-        peak_first = $bits(peak_first)'(envelope_lag - integer_base - 1'b1);
-        peak_base  = integer_base;
+        peak_count = COUNT_W'(side_high - side_low + 1'b1);
+        peak_first = $bits(peak_first)'(side_low - integer_base);
+        peak_pick_low = $bits(peak_pick_low)'(search_lag - integer_base - lag_t'(!held_valid));
+        peak_pick_high = $bits(peak_pick_high)'(search_lag - integer_base + lag_t'(!held_valid));
+        peak_base = integer_base;
       end
       default: begin
         peak_count = COUNT_W'(PHASES);
         peak_first = '0;
-        peak_base  = '0;
+        peak_pick_low = '0;
+        peak_pick_high = $bits(peak_pick_high)'(PHASES - 1);
+        peak_base = '0;
       end
     endcase
   end
 
   sdf_align_peak u_peak (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (flush),
-      .load      (pass_end),
-      .restart   (mode != MODE_ENVELOPE || block == '0),
-      .envelope  (mode == MODE_ENVELOPE),
-      .first     (peak_first),
-      .count     (peak_count),
-      .base      (peak_base),
-      .sum_re    (sum_re),
-      .sum_im    (sum_im),
-      .finished  (peak_finished),
-      .best_index(peak_index),
-      .best_power(peak_power),
-      .best_re   (peak_re),
-      .best_im   (peak_im)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .load       (pass_end),
+      .restart    (mode != MODE_ENVELOPE || block == '0),
+      .envelope   (mode == MODE_ENVELOPE),
+      .first      (peak_first),
+      .count      (peak_count),
+      .pick_low   (peak_pick_low),
+      .pick_high  (peak_pick_high),
+      .base       (peak_base),
+      .sum_re     (sum_re),
+      .sum_im     (sum_im),
+      .finished   (peak_finished),
+      .power_valid(peak_power_valid),
+      .power_lane (peak_power_lane),
+      .power_value(peak_power_value),
+      .best_lane  (peak_lane),
+      .best_index (peak_index),
+      .best_power (peak_power),
+      .best_re    (peak_re),
+      .best_im    (peak_im)
+  );
+
+  // Look for a side peak next to D*
+  logic side_ambiguous;
+
+  sdf_align_side u_side (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (flush),
+      .collect    (state == ST_WALK && mode == MODE_INTEGER),
+      .power_valid(peak_power_valid),
+      .power_lane (peak_power_lane),
+      .power_value(peak_power_value),
+      .check      (state == ST_WALK && mode == MODE_INTEGER && peak_finished),
+      .best_lane  (peak_lane),
+      .best_power (peak_power),
+      .ambiguous  (side_ambiguous)
   );
 
   logic [ALIGN_ACC_W-1:0] x_energy;
@@ -531,6 +582,7 @@ module sdf_align #(
   // Check the quality and form the inverse gain
   logic gain_start;
   logic gain_finished;
+  logic gain_quality_failed;
   logic gain_refused;
   fp32_t inv_gain_re;
   fp32_t inv_gain_im;
@@ -550,6 +602,7 @@ module sdf_align #(
       .peak_power    (peak_power),
       .quality       (quality),
       .finished      (gain_finished),
+      .quality_failed(gain_quality_failed),
       .refused       (gain_refused),
       .inv_gain_re   (inv_gain_re),
       .inv_gain_im   (inv_gain_im),
@@ -636,20 +689,33 @@ module sdf_align #(
     stream.e = error_e;
   end
 
-  // Place the integer pass at De - 1, or as high as the range allows
+  // Place the integer pass at De - 7 or Dh - 7, inside the range
+  logic [SEARCH_LAG_W:0] held_wide;
+  lag_t held_lag;
+  lag_t integer_centre;
   lag_t integer_top;
+  lag_t integer_start;
+  logic held_outside;
 
+  assign held_wide = (SEARCH_LAG_W + 1)'(({1'b0, held_eighths} + (HELD_EIGHTHS_W + 1)'(PHASES / 2)) >> 3);
+  assign held_lag = held_wide[SEARCH_LAG_W-1:0];
+  assign integer_centre = held_valid ? held_lag : peak_index;
   assign integer_top = lag_last - lag_t'(LANES - 1);
+  assign integer_start = (integer_centre - lag_t'(lag_first) < lag_t'(SIDE_REACH)) ? lag_t'(lag_first)
+      : (integer_centre - lag_t'(SIDE_REACH) < integer_top) ? integer_centre - lag_t'(SIDE_REACH)
+      : integer_top;
+  assign held_outside = held_wide <= (SEARCH_LAG_W + 1)'(lag_first) || held_wide >= {1'b0, lag_last};
 
-  // Compare the delay found with the envelope lag
-  logic [DELAY_W-1:0] found_eighths;
+  // Compare the delay found with the envelope lag, or with the held delay
   eighths_t envelope_offset;
+  eighths_t offset_limit;
   logic envelope_far;
+  logic envelope_far_held;
 
-  assign found_eighths = {best_lag, PHASE_W'(peak_index)} - DELAY_W'(PHASES / 2);
   assign envelope_offset = eighths_t'({best_lag, PHASE_W'(peak_index)}) - eighths_t'(PHASES / 2)
-      - eighths_t'({envelope_lag, 3'b000});
-  assign envelope_far = envelope_offset > eighths_t'(PHASES) || envelope_offset < -eighths_t'(PHASES);
+      - (held_valid ? eighths_t'(held_eighths) : eighths_t'({envelope_lag, 3'b000}));
+  assign offset_limit = held_valid ? eighths_t'(HELD_WINDOW) : eighths_t'(PHASES);
+  assign envelope_far = envelope_offset > offset_limit || envelope_offset < -offset_limit;
 
   // Sequence the passes
   always_ff @(posedge clk or negedge rst_n) begin
@@ -658,9 +724,11 @@ module sdf_align #(
       mode <= MODE_ENVELOPE;
       block <= '0;
       envelope_lag <= '0;
+      search_lag <= '0;
       integer_base <= '0;
       best_lag <= '0;
       best_phase <= '0;
+      envelope_far_held <= 1'b0;
       reader_start <= 1'b0;
       lane_clear <= 1'b0;
       gain_start <= 1'b0;
@@ -708,15 +776,27 @@ module sdf_align #(
             if (peak_finished && mode != MODE_FRACTION) begin
               if (mode == MODE_ENVELOPE) begin
                 envelope_lag <= peak_index;
-                integer_base <= (peak_index - 1'b1 < integer_top) ? peak_index - 1'b1 : integer_top;
+                search_lag <= integer_centre;
+                integer_base <= integer_start;
               end else begin
                 best_lag <= peak_index;
               end
-              if (peak_index == lag_t'(lag_first) || peak_index == lag_last) begin
+              if (mode == MODE_ENVELOPE && held_valid && held_outside) begin
                 state <= ST_IDLE;
                 done.done <= 1'b1;
                 done.outcome <= OUTCOME_ALIGN_EDGE;
                 result <= '0;
+                result.held <= 1'b1;
+                result.envelope_lag <= peak_index;
+                result.delay_eighths <= {held_lag, 3'b000};
+              end else if ((mode != MODE_ENVELOPE || !held_valid)
+                           && (peak_index == lag_t'(lag_first) || peak_index == lag_last)) begin
+                state <= ST_IDLE;
+                done.done <= 1'b1;
+                done.outcome <= OUTCOME_ALIGN_EDGE;
+                result <= '0;
+                result.held <= held_valid;
+                result.envelope_lag <= (mode == MODE_ENVELOPE) ? peak_index : envelope_lag;
                 result.delay_eighths <= {peak_index, 3'b000};
               end else begin
                 state <= ST_LAUNCH;
@@ -724,23 +804,30 @@ module sdf_align #(
               end
             end else if (peak_finished) begin
               best_phase <= PHASE_W'(peak_index);
-              if (envelope_far) begin
-                state <= ST_IDLE;
-                done.done <= 1'b1;
-                done.outcome <= OUTCOME_ALIGN_WEAK;
-                result <= '0;
-                result.delay_eighths <= found_eighths;
-              end else begin
-                state <= ST_GAIN;
-                gain_start <= 1'b1;
-              end
+              envelope_far_held <= envelope_far;
+              state <= ST_GAIN;
+              gain_start <= 1'b1;
             end
           end
           ST_GAIN: begin
-            if (gain_finished && gain_refused) begin
+            // Let a failed quality check win over an ambiguous delay, so that a diverging table still counts.
+            if (gain_finished && !gain_quality_failed && (side_ambiguous && !held_valid || envelope_far_held))
+            begin
               state <= ST_IDLE;
               done.done <= 1'b1;
               done.outcome <= OUTCOME_ALIGN_WEAK;
+              result <= '0;
+              result.delay_eighths <= {best_lag, best_phase} - DELAY_W'(PHASES / 2);
+              result.ambiguous <= 1'b1;
+              result.held <= held_valid;
+              result.envelope_lag <= envelope_lag;
+            end else if (gain_finished && gain_refused) begin
+              state <= ST_IDLE;
+              done.done <= 1'b1;
+              done.outcome <= OUTCOME_ALIGN_WEAK;
+              result.ambiguous <= 1'b0;
+              result.held <= held_valid;
+              result.envelope_lag <= envelope_lag;
               result.delay_eighths <= {best_lag, best_phase} - DELAY_W'(PHASES / 2);
               result.inv_gain_re <= inv_gain_re;
               result.inv_gain_im <= inv_gain_im;
@@ -760,6 +847,9 @@ module sdf_align #(
               state <= ST_SERVE;
               done.done <= 1'b1;
               done.outcome <= OUTCOME_OK;
+              result.ambiguous <= 1'b0;
+              result.held <= held_valid;
+              result.envelope_lag <= envelope_lag;
               result.delay_eighths <= {best_lag, best_phase} - DELAY_W'(PHASES / 2);
               result.inv_gain_re <= inv_gain_re;
               result.inv_gain_im <= inv_gain_im;

@@ -18,6 +18,7 @@ module sdf_align_gain #(
     input  logic           [                  POWER_W-1:0] peak_power,
     input  logic           [       sdf_pkg::QUALITY_W-1:0] quality,
     output logic                                           finished,
+    output logic                                           quality_failed,
     output logic                                           refused,
     output sdf_pkg::fp32_t                                 inv_gain_re,
     output sdf_pkg::fp32_t                                 inv_gain_im,
@@ -356,6 +357,7 @@ module sdf_align_gain #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       finished <= 1'b0;
+      quality_failed <= 1'b0;
       refused <= 1'b0;
       inv_gain_re <= '0;
       inv_gain_im <= '0;
@@ -365,6 +367,7 @@ module sdf_align_gain #(
     end else begin
       finished <= stage[FINISH_AT] && !flush;
       if (stage[FINISH_AT]) begin
+        quality_failed <= !quality_met;
         refused <= !quality_met || m_zero || !in_range_1;
         inv_gain_re <= '0;
         inv_gain_im <= '0;

@@ -17,10 +17,16 @@ module sdf_align_peak #(
     input  logic                                         envelope,
     input  logic        [  $clog2(LANES)-1:0]            first,
     input  logic        [$clog2(LANES+1)-1:0]            count,
+    input  logic        [  $clog2(LANES)-1:0]            pick_low,
+    input  logic        [  $clog2(LANES)-1:0]            pick_high,
     input  logic        [        INDEX_W-1:0]            base,
     input  logic signed [          LANES-1:0][ACC_W-1:0] sum_re,
     input  logic signed [          LANES-1:0][ACC_W-1:0] sum_im,
     output logic                                         finished,
+    output logic                                         power_valid,
+    output logic        [  $clog2(LANES)-1:0]            power_lane,
+    output logic        [        POWER_W-1:0]            power_value,
+    output logic        [  $clog2(LANES)-1:0]            best_lane,
     output logic        [        INDEX_W-1:0]            best_index,
     output logic        [        POWER_W-1:0]            best_power,
     output logic signed [          ACC_W-1:0]            best_re,
@@ -51,6 +57,8 @@ module sdf_align_peak #(
   acc_t [LANES-1:0] hold_im;
   logic [INDEX_W-1:0] held_base;
   logic [COUNT_W-1:0] held_end;
+  lane_t held_pick_low;
+  lane_t held_pick_high;
   logic held_envelope;
 
   always_ff @(posedge clk) begin
@@ -73,6 +81,8 @@ module sdf_align_peak #(
       lane <= '0;
       held_base <= '0;
       held_end <= '0;
+      held_pick_low <= '0;
+      held_pick_high <= '0;
       held_envelope <= 1'b0;
       walk_valid <= '0;
       walk_last <= '0;
@@ -87,6 +97,8 @@ module sdf_align_peak #(
         lane <= first;
         held_base <= base;
         held_end <= COUNT_W'(first) + count;
+        held_pick_low <= pick_low;
+        held_pick_high <= pick_high;
         held_envelope <= envelope;
       end else if (walking) begin
         lane <= lane + 1'b1;
@@ -135,9 +147,15 @@ module sdf_align_peak #(
     power <= POWER_W'(square_re) + POWER_W'(square_im);
   end
 
-  // Keep the first largest value
-  logic  found;
-  lane_t best_lane;
+  assign power_valid = walk_valid[LATENCY-1];
+  assign power_lane  = walk_lane[LATENCY-1];
+  assign power_value = power;
+
+  // Keep the first largest value among the lanes that may be picked
+  logic found;
+  logic pickable;
+
+  assign pickable = walk_lane[LATENCY-1] >= held_pick_low && walk_lane[LATENCY-1] <= held_pick_high;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,7 +171,7 @@ module sdf_align_peak #(
       finished <= walk_valid[LATENCY-1] && walk_last[LATENCY-1];
       if (load && restart) begin
         found <= 1'b0;
-      end else if (walk_valid[LATENCY-1]) begin
+      end else if (walk_valid[LATENCY-1] && pickable) begin
         if (!found || power > best_power) begin
           found <= 1'b1;
           best_power <= power;
@@ -173,6 +191,9 @@ module sdf_align_peak #(
   assert property (@(posedge clk) disable iff (!rst_n) load |-> count != '0
       && 32'(first) + 32'(count) <= LANES)
   else $error("sdf_align_peak: walk of %0d lanes from lane %0d", count, first);
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> pick_low >= first && pick_low <= pick_high
+      && 32'(pick_high) < 32'(first) + 32'(count))
+  else $error("sdf_align_peak: lanes %0d to %0d to pick outside the walk", pick_low, pick_high);
   assert property (@(posedge clk) disable iff (!rst_n) walking && held_envelope |-> hold_im[lane] == '0
       && !hold_re[lane][ACC_W-1])
   else $error("sdf_align_peak: envelope sum with an imaginary part or a sign");

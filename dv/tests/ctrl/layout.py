@@ -104,7 +104,7 @@ MAX_BASIS_LIMIT = 40
 
 BASIS_TERM = Layout([("term", 4), ("power", 3)])
 CFP32 = Layout([("im", 32), ("re", 32)])
-ENG_CFG = Layout(_array("held_lag", MAX_BRANCHES, 10) + _array("basis", MAX_BASIS_LIMIT, BASIS_TERM.width)
+ENG_CFG = Layout(_array("held_lag", MAX_BRANCHES, 13) + _array("basis", MAX_BASIS_LIMIT, BASIS_TERM.width)
                  + [("basis_count", 6), ("lag_first", 8), ("lag_blocks", 4), ("quality", 16),
                     ("diag_floor_log2", 6), ("lambda", 32), ("mu", 32), ("pivot_fraction", 32),
                     ("step_limit", 32), ("error_ratio", 32), ("gain_target", CFP32.width)])
@@ -113,7 +113,7 @@ SCHED_CFG = Layout(_array("enable", MAX_BRANCHES, 1) + _array("weight", MAX_BRAN
 CAP_CFG = Layout([("capture_words", 13), ("clip_level", 16), ("clip_limit", 16), ("ref_floor", 32),
                   ("obs_floor", 32), ("hold", 1)])
 
-ALIGN_RESULT = Layout([("ambiguous", 1), ("delay_eighths", 12), ("inv_gain_i", 18), ("inv_gain_q", 18),
+ALIGN_RESULT = Layout([("ambiguous", 1), ("held", 1), ("envelope_lag", 9), ("delay_eighths", 12), ("inv_gain_i", 18), ("inv_gain_q", 18),
                        ("inv_gain_shift", 6), ("inv_gain_re", 32), ("inv_gain_im", 32)])
 COEF_STATE = Layout([("coef_valid", 1), ("previous_valid", 1), ("compare_pending", 1),
                      ("current_half", 1), ("error_ref", 32)])

@@ -1,4 +1,4 @@
-"""Held integer lag of each branch in the register file (sdf_ctrl_regs)"""
+"""Held delay of each branch in the register file (sdf_ctrl_regs)"""
 
 from pathlib import Path
 
@@ -10,7 +10,7 @@ from ctrl_bench import H, Bench, branch_reg
 
 NB = 4
 VALID = H.SDF_ENG_BR_LAG_VALID_MASK
-LAG_MASK = H.SDF_ENG_BR_LAG_LAG_MASK
+EIGHTHS = H.SDF_ENG_BR_LAG_EIGHTHS_MASK
 
 
 def lag_reg(branch):
@@ -18,20 +18,22 @@ def lag_reg(branch):
 
 
 def held_field(dut, branch):
-    """Held lag of a branch as eng_cfg carries it, in the register's bit positions."""
+    """Held delay of a branch as eng_cfg carries it, in the register's bit positions."""
     value = L.ENG_CFG.get(int(dut.eng_cfg.value), f"held_lag[{branch}]")
-    return ((value >> 9) << 16) | (value & LAG_MASK)
+    return ((value >> 12) << 16) | (value & EIGHTHS)
 
 
-def set_delay(bench, branch, eighths):
-    bench.set_engine("readback", "align", L.ALIGN_RESULT.put(0, "delay_eighths", eighths), branch)
+def set_align(bench, branch, eighths, held=0):
+    align = L.ALIGN_RESULT.put(L.ALIGN_RESULT.put(0, "delay_eighths", eighths), "held", held)
+    bench.set_engine("readback", "align", align, branch)
 
 
-async def slot_ok(bench, branch, clocks=1):
+async def record(bench, branch, ok=True):
+    """One outcome record of a slot of the branch, successful or not."""
     await FallingEdge(bench.dut.clk)
-    bench.set_engine("eng_branch_evt", "slot_ok", 1, branch)
+    bench.set_engine("eng_branch_evt", "slot_ok", int(ok), branch)
     bench.set_engine("eng_branch_evt", "outcome", 1, branch)
-    await ClockCycles(bench.dut.clk, clocks, rising=False)
+    await FallingEdge(bench.dut.clk)
     bench.set_engine("eng_branch_evt", "slot_ok", 0, branch)
     bench.set_engine("eng_branch_evt", "outcome", 0, branch)
     await ClockCycles(bench.dut.clk, 2)
@@ -46,82 +48,94 @@ async def expect(bench, branch, want, label):
 
 
 @cocotb.test()
-async def write_and_slot(dut):
-    """Writes, readback, the lag set by a successful slot while not valid, and a write that meets a slot record."""
+async def write_and_learn(dut):
+    """Writes with strobes, readback, and the delay set by a successful slot that took no held delay."""
     bench = Bench(dut)
     await bench.start()
     for branch in range(NB):
         await expect(bench, branch, 0, "after reset")
 
-    # Write every branch and read back
+    # Write every branch and read back, the unused bits set
     for branch in range(NB):
-        await bench.write(lag_reg(branch), VALID | (100 + 70 * branch) | 0xFFFE_FE00)
+        await bench.write(lag_reg(branch), VALID | (800 + 700 * branch) | 0xFFFE_F000)
     for branch in range(NB):
-        await expect(bench, branch, VALID | (100 + 70 * branch), "written")
+        await expect(bench, branch, VALID | (800 + 700 * branch), "written")
+    await bench.write(lag_reg(3), 0x0000_0012, strb=0b0001)
+    await expect(bench, 3, VALID | ((800 + 2100) & 0xF00) | 0x12, "byte 0 written alone")
 
-    # Keep a valid lag through a successful slot
-    set_delay(bench, 0, 8 * 55 + 2)
-    await slot_ok(bench, 0)
-    await expect(bench, 0, VALID | 100, "slot recorded while valid")
+    # Keep a valid delay through a successful slot
+    set_align(bench, 0, 8 * 55 + 2)
+    await record(bench, 0)
+    await expect(bench, 0, VALID | 800, "slot recorded while valid")
 
-    # Set the lag from the delay of a successful slot, rounding to D*
-    for branch, eighths, lag in ((1, 8 * 33 - 4, 33), (2, 8 * 33 + 3, 33), (3, 8 * 61 - 1, 61)):
-        await bench.write(lag_reg(branch), 0)
-        set_delay(bench, branch, eighths)
-        await slot_ok(bench, branch)
-        await expect(bench, branch, VALID | lag, f"slot with delay {eighths} eighths")
+    # A write blocks learning until the next outcome record of the branch
+    await bench.write(lag_reg(1), 0)
+    set_align(bench, 1, 261)
+    await record(bench, 1)
+    await expect(bench, 1, 0, "first slot after a write")
+    await record(bench, 1)
+    await expect(bench, 1, VALID | 261, "second slot after a write")
 
-    # An outcome without a successful slot, such as a build, sets nothing
-    await bench.write(lag_reg(3), 0)
-    await FallingEdge(dut.clk)
-    bench.set_engine("eng_branch_evt", "outcome", 1, 3)
-    await FallingEdge(dut.clk)
-    bench.set_engine("eng_branch_evt", "outcome", 0, 3)
-    await ClockCycles(dut.clk, 2)
-    await expect(bench, 3, 0, "outcome without a successful slot")
-
-    # A write in the clock of a successful slot record wins
+    # A slot that took a held delay, or one that failed, sets nothing
     await bench.write(lag_reg(2), 0)
-    set_delay(bench, 2, 8 * 20)
+    await record(bench, 2, ok=False)
+    set_align(bench, 2, 300, held=1)
+    await record(bench, 2)
+    await expect(bench, 2, 0, "slot that took a held delay")
+    set_align(bench, 2, 300)
+    await record(bench, 2, ok=False)
+    await expect(bench, 2, 0, "outcome without a successful slot")
+    await record(bench, 2)
+    await expect(bench, 2, VALID | 300, "successful slot")
+
+
+@cocotb.test()
+async def write_meets_record(dut):
+    """A write in the clock of a successful slot record wins, and a write to ENG_LAG clears VALID everywhere."""
+    bench = Bench(dut)
+    await bench.start()
+    set_align(bench, 2, 8 * 20)
+    await record(bench, 2, ok=False)
 
     def record_in_clock_3(clock):
         if clock in (3, 4):
             bench.set_engine("eng_branch_evt", "slot_ok", int(clock == 3), 2)
+            bench.set_engine("eng_branch_evt", "outcome", int(clock == 3), 2)
 
     result = await bench.apb.write(lag_reg(2), 45, on_clock=record_in_clock_3)
     assert not result.error
     await expect(bench, 2, 45, "write with VALID clear in the clock of a slot record")
+    await record(bench, 2)
+    await expect(bench, 2, 45, "next slot, which may have copied before the write")
+    await record(bench, 2)
+    await expect(bench, 2, VALID | 160, "slot after that")
 
-    # The next record sets it, because the write left it not valid
-    await slot_ok(bench, 2)
-    await expect(bench, 2, VALID | 20, "next slot record")
+    # Clear every VALID with a write to ENG_LAG
+    for branch in range(NB):
+        await bench.write(lag_reg(branch), VALID | (500 + branch))
+    lag = H.SDF_ENG_BASE + H.SDF_ENG_LAG
+    await bench.write(lag, await bench.read(lag))
+    for branch in range(NB):
+        await expect(bench, branch, 500 + branch, "after a write to ENG_LAG")
+    set_align(bench, 0, 400)
+    await record(bench, 0)
+    await expect(bench, 0, 500, "first slot after the ENG_LAG write")
 
 
 @cocotb.test()
 async def soft_reset(dut):
-    """Soft reset clears the branch's held lag, loses writes while it is set, and leaves other branches."""
+    """Soft reset keeps the held delay, and a write during it is taken."""
     bench = Bench(dut)
     await bench.start()
     for branch in range(NB):
         await bench.write(lag_reg(branch), VALID | (40 + branch))
     await bench.write(branch_reg(1, H.SDF_BR_CTRL), H.SDF_BR_CTRL_SOFT_RESET_MASK)
-    await expect(bench, 1, 0, "soft reset set")
-    for branch in (0, 2, 3):
-        await expect(bench, branch, VALID | (40 + branch), "other branch in soft reset")
-
-    # Lose a write and a slot record during soft reset
-    result = await bench.apb.write(lag_reg(1), VALID | 77)
-    assert not result.error, "write during soft reset refused"
-    await expect(bench, 1, 0, "written during soft reset")
-    set_delay(bench, 1, 8 * 30)
-    await slot_ok(bench, 1)
-    await expect(bench, 1, 0, "slot record during soft reset")
-
-    # Release and write again
+    for branch in range(NB):
+        await expect(bench, branch, VALID | (40 + branch), "branch 1 in soft reset")
+    await bench.write(lag_reg(1), VALID | 77)
+    await expect(bench, 1, VALID | 77, "written during soft reset")
     await bench.write(branch_reg(1, H.SDF_BR_CTRL), 0)
-    await expect(bench, 1, 0, "soft reset released")
-    await bench.write(lag_reg(1), VALID | 78)
-    await expect(bench, 1, VALID | 78, "written after the release")
+    await expect(bench, 1, VALID | 77, "soft reset released")
 
 
 def test_engine_lag():

@@ -239,7 +239,10 @@ async def readback_registers(dut):
                 H.SDF_ENG_BR_OUTCOME: (L.ENG_BRANCH_STAT.get(stat, "outcome")
                                        | L.ENG_BRANCH_STAT.get(stat, "clamped") << 4
                                        | L.ENG_BRANCH_STAT.get(stat, "outcome_count") << 16),
-                H.SDF_ENG_BR_DELAY: L.ALIGN_RESULT.get(align, "delay_eighths"),
+                H.SDF_ENG_BR_DELAY: (L.ALIGN_RESULT.get(align, "delay_eighths")
+                                     | L.ALIGN_RESULT.get(align, "envelope_lag") << 16
+                                     | L.ALIGN_RESULT.get(align, "held") << 30
+                                     | L.ALIGN_RESULT.get(align, "ambiguous") << 31),
                 H.SDF_ENG_BR_INV_GAIN_RE: L.ALIGN_RESULT.get(align, "inv_gain_re"),
                 H.SDF_ENG_BR_INV_GAIN_IM: L.ALIGN_RESULT.get(align, "inv_gain_im"),
                 H.SDF_ENG_BR_X_ENERGY_LO: x_energy & ALL_ONES,

@@ -15,7 +15,7 @@ MAX_WAIT = 16
 
 
 # Held lag of the branches that a start does not name, valid and far from every test delay
-DECOY_LAG = (1 << 9) | 200
+DECOY_LAG = (1 << 12) | (8 * 200)
 
 
 def pack_start(words, buffer=0, start=1, cancel=0, branch=0):
@@ -30,15 +30,18 @@ def signed(value, width):
 def unpack_result(word):
     return {"inv_gain_im": word & 0xFFFFFFFF, "inv_gain_re": (word >> 32) & 0xFFFFFFFF,
             "shift": (word >> 64) & 0x3F, "gq": signed(word >> 70, 18), "gi": signed(word >> 88, 18),
-            "delay_eighths": (word >> 106) & 0xFFF, "ambiguous": (word >> 118) & 1}
+            "delay_eighths": (word >> 106) & 0xFFF, "envelope_lag": (word >> 118) & 0x1FF,
+            "held": (word >> 127) & 1, "ambiguous": (word >> 128) & 1}
 
 
 def model_result(result):
     """Result fields the unit reports for a model outcome."""
     fields = {"inv_gain_im": 0, "inv_gain_re": 0, "shift": 0, "gq": 0, "gi": 0, "delay_eighths": 0,
-              "ambiguous": int(result.ambiguous)}
+              "envelope_lag": 0, "held": 0, "ambiguous": int(result.ambiguous)}
+    if result.outcome != engine.OUTCOME_BAD_SETTINGS:
+        fields.update(envelope_lag=result.envelope_lag, held=int(result.held))
     if result.outcome == engine.OUTCOME_ALIGN_EDGE:
-        fields["delay_eighths"] = 8 * result.lag
+        fields["delay_eighths"] = (8 * result.lag) & 0xFFF
     elif result.outcome in (engine.OUTCOME_OK, engine.OUTCOME_ALIGN_WEAK):
         fields["delay_eighths"] = result.delay_eighths
         fields["inv_gain_re"] = fbits(result.inv_gain[0])

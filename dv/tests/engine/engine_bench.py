@@ -34,12 +34,12 @@ def pack_start(op=engine.OP_SOLVE, branch=0, start=1, cancel=0, words=4096):
 def pack_settings(settings, branch=0, others=0):
     """Settings word, with the held lag of settings on the given branch and others on the rest."""
     fields = []
-    held = getattr(settings, "held_lag", None)
+    held = getattr(settings, "held_delay", None)
     for b in reversed(range(BRANCHES)):
         if b == branch:
-            fields.append((10, 0 if held is None else (1 << 9) | held))
+            fields.append((13, 0 if held is None else (1 << 12) | held))
         else:
-            fields.append((10, others))
+            fields.append((13, others))
     for t in reversed(range(MAX_BASIS)):
         term, power = settings.basis[t]
         fields.append((7, (term << 3) | power))

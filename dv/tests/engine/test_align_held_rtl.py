@@ -6,7 +6,7 @@ from pathlib import Path
 import pytest
 import cocotb
 
-from align_bench import Bench
+from align_bench import Bench, clock_bound
 from align_channel import Channel, capture, narrow_plan, tolerance_failures
 from model import engine
 
@@ -22,8 +22,6 @@ PLANS = ("pair20", "pair138", "far20", "narrow20", "composite")
 NEVER_REFUSED_HELD = ("pair20", "composite")
 
 
-def held_bound(window):
-    return 2 * (window + 32) + 200
 
 
 def judge(label, outcome, seen, found, expected, data, plan):
@@ -49,12 +47,12 @@ async def run_plan(dut, plan):
         seed = index + 1
         channel = Channel(delay=delay, gain=0.55 + 0.08 * index, phase=-2.5 + 1.1 * index, branch=index % 4)
         data = capture(LENGTH, channel, seed, plan, SETTINGS, noise_seed=seed + 900)
-        held = int(round(data.delay))
+        held = int(round(8 * data.delay))
 
         # Align once from the envelope search and once from the held lag
-        for settings in (SETTINGS, replace(SETTINGS, held_lag=held)):
-            with_lag = settings.held_lag is not None
-            label = f"{plan}, delay {delay:.3f}, " + (f"held lag {held}" if with_lag else "no held lag")
+        for settings in (SETTINGS, replace(SETTINGS, held_delay=held)):
+            with_lag = settings.held_delay is not None
+            label = f"{plan}, delay {delay:.3f}, " + (f"held delay {held / 8}" if with_lag else "no held delay")
             expected = engine.align(data.x, data.y, settings)
             outcome, clocks, seen, found = await bench.align_against_model(label, settings, data.x, data.y,
                                                                            expected, mismatches,
@@ -62,9 +60,8 @@ async def run_plan(dut, plan):
             summary, failures, ambiguous = judge(label, outcome, seen, found, expected, data, plan)
             misses += failures
             refused[with_lag] += ambiguous
-            window = min(2048, engine.usable_count(LENGTH, settings))
-            if with_lag and clocks > held_bound(window):
-                misses.append(f"{label}: {clocks} clocks, bound {held_bound(window)}")
+            if clocks > clock_bound(settings, LENGTH):
+                misses.append(f"{label}: {clocks} clocks, bound {clock_bound(settings, LENGTH)}")
             dut._log.info("%s: %s, %s, %d clocks", label, engine.OUTCOME_NAMES.get(outcome), summary, clocks)
 
     dut._log.info("%s: %d delays, %d refused without a held lag and %d with one", plan, len(DELAYS),
@@ -85,21 +82,21 @@ for _plan in PLANS:
 
 @cocotb.test()
 async def held_lag_edges(dut):
-    """A held lag on or beyond an edge of the range ends with the edge outcome and a delay of 8 H."""
+    """A held delay whose nearest lag is on or beyond an edge ends with the edge outcome and a delay of 8 Dh."""
     bench = Bench(dut)
     await bench.reset()
     data = capture(LENGTH, Channel(delay=29.125, gain=0.7, phase=0.4, branch=1), 3, "composite", SETTINGS,
                    noise_seed=903)
     mismatches = []
     last = SETTINGS.lag_first + 16 * SETTINGS.lag_blocks - 1
-    for branch, held in enumerate((SETTINGS.lag_first, last, last + 40)):
-        settings = replace(SETTINGS, held_lag=held)
+    for branch, held in enumerate((8 * SETTINGS.lag_first + 3, 8 * last - 4, 8 * last + 320)):
+        settings = replace(SETTINGS, held_delay=held)
         expected = engine.align(data.x, data.y, settings)
-        outcome, clocks, seen, _ = await bench.align_against_model(f"held lag {held}", settings, data.x, data.y,
+        outcome, clocks, seen, _ = await bench.align_against_model(f"held delay {held}", settings, data.x, data.y,
                                                                    expected, mismatches, branch=branch)
-        dut._log.info("held lag %d on branch %d: %s, delay %d eighths, %d clocks", held, branch,
+        dut._log.info("held delay %d eighths on branch %d: %s, delay %d eighths, %d clocks", held, branch,
                       engine.OUTCOME_NAMES.get(outcome), seen["delay_eighths"], clocks)
-        assert outcome == engine.OUTCOME_ALIGN_EDGE, f"held lag {held}: {engine.OUTCOME_NAMES.get(outcome)}"
+        assert outcome == engine.OUTCOME_ALIGN_EDGE, f"held delay {held}: {engine.OUTCOME_NAMES.get(outcome)}"
     assert not mismatches, f"{len(mismatches)} results differ from the model: {mismatches}"
 
 

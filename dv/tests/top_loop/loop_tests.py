@@ -1,7 +1,7 @@
 """Closed-loop tests of the top level"""
 
 import time
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 import numpy as np
 import cocotb
@@ -46,9 +46,14 @@ async def check_accepted_slot(top, branch, readback, previous, current):
         return [f"branch {branch}: no held buffer after an accepted slot"], None
     x, y = await top.read_capture(buffer, top.capture_length)
     await top.free(buffer)
-    rebuilt = rebuild(x, y, top.settings, engine.default_lags(), previous)
+
+    # Align with the branch's held lag, which the first accepted slot sets
+    held = getattr(top, "held_delays", {}).get(branch)
+    rebuilt = rebuild(x, y, replace(top.settings, held_delay=held), engine.default_lags(), previous)
     top.last_slot = rebuilt
     aligned = rebuilt.aligned
+    if held is None and aligned.outcome == engine.OUTCOME_OK:
+        top.held_delays = {**getattr(top, "held_delays", {}), branch: aligned.delay_eighths}
     if aligned.outcome != engine.OUTCOME_OK or rebuilt.result.outcome != engine.OUTCOME_OK:
         return [f"branch {branch}: the model refuses the captured slot (alignment "
                 f"{OUTCOMES[aligned.outcome]}, solve {rebuilt.result and OUTCOMES[rebuilt.result.outcome]})"], None
