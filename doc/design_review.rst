@@ -28,7 +28,9 @@ were reviewed the same way (T1 to T8), but the review was made after their
 RTL was built. Rows W1 to W3, N1 and N2 give the cases that this change
 itself fixes.
 The envelope search of alignment and its envelope check were reviewed the
-same way (H1 to H4), also after their RTL was built.
+same way (H1 to H4), also after their RTL was built. The side-peak check
+that answers them was reviewed before its RTL (H5), and so was the held
+delay of each branch (H6).
 The held nodes of the LUT builder and the node words of the coefficient
 window were reviewed the same way before their RTL (V1 to V5), and rows M1
 and M3 give the cases that they fix.
@@ -474,16 +476,16 @@ and the test or run that covers it.
        true delay of 40.25 the integer search picks lag 44 and reports
        44.0, and the quality check passes.
      - high
-     - An envelope search over the lag range comes first, and the
-       integer search takes the complex peak within one lag of it. A delay
-       more than one sample from the envelope lag is refused as weak.
-       Narrow carriers more than about 300 MHz apart, whose fringes lie
-       within 2.5 samples, are outside the tolerances and can still be
-       aligned one fringe off. Listed in the known issues.
-     - ``test_align_plans_rtl.py`` (delay 40.25 among others),
-       ``test_spaced_and_narrow`` and ``test_far_pair_found_or_refused``
-       (expected failure) in ``test_align_tolerance.py``, and
-       ``scripts/gen_align_taps.py --sweep``.
+     - Fixed. An envelope search over the lag range comes first, and the
+       integer search takes the complex peak within one lag of it. A side
+       peak within four lags, or a delay more than one sample from the
+       envelope lag, is refused as ambiguous (see H1). With a held delay
+       (``ENG_BR_LAG``) the integer delay is the lag nearest it, and the
+       pair is found.
+     - ``test_align_ambiguous_rtl.py`` (delay 40.25 among others),
+       ``test_align_held_rtl.py``, ``test_spaced_and_narrow`` and
+       ``test_far_pair_found_or_refused`` in ``test_align_tolerance.py``,
+       and ``scripts/gen_align_taps.py --sweep``.
    * - A2
      - The phases reach only ``-4/8`` to ``+3/8``, while the integer
        tolerance allows the lower lag for a fraction up to 0.625. On one
@@ -943,42 +945,119 @@ and the test or run that covers it.
        2.75 samples off, and on the -100 and +100 MHz pair 5 of 1,536 one
        fringe off, with the quality check passed.
      - high
-     - Open. A refusal when a local peak of the integer correlation one
-       to two lags from the best reaches 7/8 of it was specified and
-       reviewed. The review's model still accepted the -100 and +100 MHz
-       pair one fringe off in 8 of 3,072 delays, and with the reach widened
-       to four lags the float sweep refused that plan at 3,454 of 3,456
-       delays, which would stop the closed loop of ``test_drive.py`` on it.
-       The refusal is therefore not built. An integer lag held from an
-       earlier confident alignment, or set by software, is needed.
-     - ``test_align_plans_rtl.py`` runs the -100 and +100 MHz pair at 13
-       delays, all within tolerance. The failing delays of the review's
-       model are not among them. Listed in the README's known issues.
+     - Fixed. The integer pass walks the lags from ``De - 6`` to
+       ``De + 6``, and a side peak of ``M`` within four lags of ``D*`` that
+       reaches 7/8 of ``M(D*)`` refuses the delay as ambiguous
+       (*Adaptation engine*, section Integer delay). Without a held delay
+       such plans are refused at most delays. A held delay per branch,
+       written by software or set by a successful slot, fixes ``D*`` at
+       the lag nearest it and replaces the side-peak check, so the search
+       cannot land on a fringe (section Held delay). ``test_drive.py``
+       writes it for its -100 and +100 MHz branch.
+     - ``test_align_ambiguous_rtl.py`` (three spaced pairs at 13 delays
+       each, and a delay of 12.08 on the -138.24 and +138.24 MHz pair that
+       was accepted 2.67 samples off before), ``test_align_held_rtl.py``
+       (the same pairs, one 20 MHz carrier and the four-carrier plan at
+       five delays, with and without a held delay),
+       ``scripts/gen_align_taps.py --sweep``.
    * - H2
      - A single 20 MHz carrier is refused by the envelope check in 25 of 384
        delays, and during a trial ``OUTCOME_ALIGN_WEAK`` counts as
        divergence, so a good table can be rolled back.
      - medium
-     - Open. The refusal shares its outcome code with a failed quality
-       check.
-     - ``test_align_plans_rtl.py`` (one refusal among 13 delays on one 20
-       MHz carrier). Listed in the README's known issues.
+     - Kept and bounded. An ambiguous refusal is an alignment refusal and
+       counts as divergence during a trial, so no refusal keeps a table on
+       trial. The rule is given once, in *Job sequencing and adaptation
+       rules*, section Divergence that blocks its own detection.
+       ``AMBIGUOUS`` in ``ENG_BR_DELAY`` tells it from a quality refusal.
+       With a held delay no side-peak refusal occurs, but a single narrow
+       carrier can still be refused by the check against the held delay. Listed in the
+       README's known issues.
+     - ``rollback_on_divergence`` in ``test_job_seq.py`` (ambiguous
+       refusal with the comparison pending), ``test_align_plans_rtl.py``
+       and ``test_align_held_rtl.py`` (refusals of one 20 MHz carrier).
    * - H3
      - The side-peak condition of the tolerances can be read as a local
        maximum inside the interval or as the largest value on it, and the
        two readings put fringes 2.5 to 3.5 samples away inside or outside
        the conditions.
      - medium
-     - Open. The sweep of ``scripts/gen_align_taps.py`` uses the local
-       maximum.
-     - None.
+     - Fixed. The condition is a local maximum, defined in *Adaptation
+       engine*, section Accuracy, and the sweep of
+       ``scripts/gen_align_taps.py`` uses it.
+     - ``plan_side_peak`` in ``align_channel.py``.
    * - H4
      - The error quoted for a pair of 20 MHz carriers at -200 and +200 MHz
        (up to 1.91 samples) is one seed's figure, and a float model of the
        specification found errors up to 3.625 samples.
      - low
-     - Open. The README quotes the measured figure with its plan.
-     - ``test_far_pair_found_or_refused`` (expected failure).
+     - Fixed. The pair is now refused at every delay of the sweep without
+       a held delay, and found within the tolerances with one.
+     - ``test_far_pair_found_or_refused`` (no longer an expected failure),
+       ``far20`` in ``test_align_ambiguous_rtl.py`` and
+       ``test_align_held_rtl.py``.
+   * - H5
+     - Review of the side-peak check. (1) With a reach of two lags, two
+       20 MHz carriers at -100 and +100 MHz were still aligned one fringe
+       off in 8 of 3,072 delays. (2) An ambiguous refusal that left the
+       trial pending could keep a diverging table in service. (3) The sweep
+       table did not match the changed search. (4) The text on the -138.24
+       and +138.24 MHz pair was wrong. (5) The trial rule was given in two
+       documents that disagreed. (6) The stop and done clocks, the readback
+       of ``ambiguous`` and the walk timing were missing.
+     - high
+     - (1) The reach is four lags (five after H6), and a held delay lets
+       such plans adapt, see H1. (2) Ambiguous refusals roll back as before, see H2. (3) The
+       table is regenerated. (4) Reworded with the sweep's figures. (5) The
+       rule is stated once, in *Job sequencing and adaptation rules*,
+       section Divergence that blocks its own detection. (6) An ambiguous
+       refusal is outcome 3 in every respect and comes in the clock of a
+       quality refusal. ``AMBIGUOUS`` reads back in ``ENG_BR_DELAY``. The
+       Implementation section says which walks precede the next pass.
+     - As for H1 to H4, and ``readback_registers`` in
+       ``test_engine_regs.py``.
+   * - H6
+     - Review of the held lag. (1) Without a held lag the -100 and +100 MHz
+       pair of 20 MHz carriers is refused at almost every delay, so a lag
+       learned only from successful slots is almost never learned. (2) An
+       integer lag held for the -200 and +200 MHz pair refuses about 16% of
+       loop delays, those near a half sample. (3) A slot running when you
+       clear ``VALID`` set it again from the old path. (4) A written lag one
+       fringe off is accepted with nothing to show it. (5) A learned lag
+       was not within the half sample required of it. (6) An ambiguous
+       refusal during a trial rolls back a good table. (7) Soft reset
+       cleared the lag although the loop delay does not change. (8) The
+       side-peak check reached four lags where the text spoke of 4.5
+       samples. (9) The result text contradicted the register map. (10) A
+       change of ``ENG_LAG`` left a lag outside the new range. (11) Timing,
+       strobes and read clocks were not given.
+     - high
+     - (1) Kept. A side peak within the reach is refused, because accepting
+       it lets the pair settle one fringe off in about 0.3% of slots.
+       Learning from agreeing candidates of several refused slots is not
+       built, so without a written delay the pair adapts seldom (README,
+       Known issues). (2) and (5) The register holds a delay in eighths,
+       ``D*`` is the lag nearest it and the result must lie within four
+       eighths of it. A slot sets it from its own ``EIGHTHS`` (*Adaptation
+       engine*, section Held delay). (3) A slot sets it only if the slot
+       took no held delay and nothing wrote it since the previous record
+       of the branch. (4) ``ENVELOPE`` in ``ENG_BR_DELAY`` reads ``De``,
+       and the envelope search runs in every slot. (6) Kept, because
+       leaving the trial pending can keep a diverging table in service.
+       With the delay held through soft reset the case arises only when
+       software clears it. (7) Soft reset keeps it. (8) The reach is five
+       lags, with the walk from ``De - 7`` to ``De + 7``. (9) Corrected,
+       and an ambiguous delay is reported whatever the inverse gain. (10)
+       A write to ``ENG_LAG`` clears ``VALID`` of every branch. (11) The
+       timing is that of a slot without a held delay, the walk still runs,
+       and the strobes and the read in the recording clock are given in
+       *Interface specification*.
+     - ``test_align_held_rtl.py`` (five plans at five delays with and
+       without a held delay, and held delays on and beyond the edges),
+       ``test_engine_lag.py`` (writes, strobes, learning, the write that
+       meets a record, ``ENG_LAG``, soft reset), ``test_loop_held_lag.py``
+       (write, readback, learning, use and soft reset on the top level),
+       ``test_drive.py`` and ``scripts/gen_align_taps.py --sweep --held``.
    * - K1
      - A stage 1 peak one sample before stage 0's peak across a clock
        boundary is decided before stage 0's charge counts in its gate, so

@@ -458,9 +458,9 @@ The fractional search, the quality check, the gain and the stream are the
 same with and without a held delay, and so is the timing. ``held`` in the
 result is set when alignment used a held delay.
 
-The phases around ``Dh`` reach from ``Hd - 4`` to ``Hd + 3`` eighths, so
-a fringe of a spaced pair, at least 1.8 samples from the peak, cannot be
-picked. You must set ``Hd`` within 1/4 sample of the loop delay. A slot
+The phases around ``Dh`` reach from ``8 * Dh - 4`` to ``8 * Dh + 3``
+eighths, all within one sample of ``Hd``, so a fringe of a spaced pair, at
+least 1.8 samples from the peak, cannot be picked. You must set ``Hd`` within 1/4 sample of the loop delay. A slot
 that sets it writes its own ``delay_eighths``, which meets this wherever
 the tolerances of `Accuracy`_ hold.
 
@@ -810,7 +810,12 @@ condition, the gain magnitude stayed within 0.93% and the phase within
 0.0125 rad, with the phase turned as the tolerance table describes. The
 sweep of the pair of 20 MHz carriers at -100 and +100 MHz on eight more
 seeds (``--seed 2`` to ``--seed 9``) refused 3,070 of 3,072 delays and
-found the other two within 1/8 sample.
+found the other two within 1/8 sample. With ``--held`` the sweep searches
+around a held delay equal to the true delay rounded to eighths (see `Held
+delay`_). Every delay of the five spaced pairs was then found, none more
+than 1/16 sample off, and the plans that meet every condition stayed
+within 1/8 sample. The single 20 MHz carrier was refused at 156 delays and
+found up to 0.53 sample off at the others.
 
 Quality
 ~~~~~~~
@@ -948,8 +953,9 @@ outcome are:
      - 0
 
 ``envelope_lag`` holds ``De`` after every outcome but
-``OUTCOME_BAD_SETTINGS``, after which it is zero, and ``held`` is set
-after every outcome of an alignment that took a valid held delay. An
+``OUTCOME_BAD_SETTINGS``, after which it and ``held`` are zero, and
+``held`` is set after every other outcome of an alignment that took a
+valid held delay. An
 ambiguous delay is reported as ambiguous even when the inverse gain is out
 of range. A ``cancel`` leaves the result of the last ``done``.
 
@@ -1008,25 +1014,25 @@ times from ``start`` to ``done`` on PA-model captures:
      - 8,192
      - 4
      - 2,048
-     - 12,647
+     - 12,649
      - 12,808
    * - Lags 0 to 63
      - 2,048
      - 4
      - 1,977
-     - 12,221
+     - 12,223
      - 12,382
    * - Lags 8 to 39
      - 2,048
      - 2
      - 2,001
-     - 8,269
+     - 8,271
      - 8,396
    * - Lags 0 to 47
      - 2,048
      - 3
      - 1,993
-     - 10,277
+     - 10,279
      - 10,421
    * - Edge refusal by the envelope search, lags 13 to 28
      - 2,048

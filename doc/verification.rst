@@ -947,7 +947,9 @@ scheduler's expected grants come from ``dv/model/sched.py``.
      - A clipped capture after a swap rolls the branch back, and a silent
        one leaves the comparison pending.
      - built, ``test_engine_rollback.py``. The alignment-refusal and trip
-       cases run only in the sequencer's unit test.
+       cases run only in the sequencer's unit test, where
+       ``rollback_on_divergence`` (``test_job_seq.py``) also shows that an
+       ambiguous alignment rolls back a pending table.
    * - Fault containment
      - A clipped capture, a diverging solve and a PA trip on one branch
        leave every other branch's DAC output bit-identical to a run without
@@ -1115,17 +1117,42 @@ so all results compare bit for bit unless a tolerance is named.
      - built, ``test_align_smoke.py``. ``test_align_tolerance_rtl.py``
        also checks peaks on and beyond each edge and a quality just above
        and below the capture's correlation, on the model and the unit
-   * - Alignment on widely spaced and narrow carriers
-     - Two 20 MHz carriers at -100 and +100 MHz, one 20 MHz carrier alone
-       and the four-carrier plan, at 13 delays across lags 0 to 63. Every
-       result is bit-true, the two spaced carriers and the four-carrier
-       plan are within the alignment tolerances, and the single carrier is
-       within the wider delay limit of narrow plans or refused as weak.
+   * - Alignment on narrow carriers
+     - One 20 MHz carrier alone and the four-carrier plan, at 13 delays
+       across lags 0 to 63. Every result is bit-true, the four-carrier plan
+       is within the alignment tolerances, and the single carrier is within
+       the wider delay limit of narrow plans or refused as ambiguous.
      - built, ``test_align_plans_rtl.py`` on the unit against the true
        delay of the channel, ``test_spaced_and_narrow``
-       (``test_align_tolerance.py``) on the model at 7 delays each.
-       ``scripts/gen_align_taps.py --sweep`` covers 12 plans on flat
+       (``test_align_tolerance.py``) on the model at 7 delays.
+       ``scripts/gen_align_taps.py --sweep`` covers 13 plans on flat
        noise carriers
+   * - Alignment on fringes close to the peak
+     - Pairs of 20 MHz carriers at -100 and +100, -138.24 and +138.24, and
+       -200 and +200 MHz, at 13 delays across lags 0 to 63. Every result is
+       bit-true, and every delay is within the alignment tolerances or
+       refused with ``OUTCOME_ALIGN_WEAK`` and ``ambiguous`` set. Before
+       the side-peak check, 11 of the 13 delays of the -200 and +200 MHz
+       pair were accepted 1.8 to 1.9 samples off, and a delay of 12.08 on
+       the -138.24 and +138.24 MHz pair was accepted 2.67 samples off.
+     - built, ``test_align_ambiguous_rtl.py`` on the unit (the 12.08 case
+       alone in ``pair138_fringe``). ``test_far_pair_found_or_refused``
+       and ``test_spaced_and_narrow`` (``test_align_tolerance.py``) run the
+       -200 and +200 and the -100 and +100 MHz pairs on the model
+   * - Alignment with a held delay
+     - The three pairs above, one 20 MHz carrier and the four-carrier plan,
+       at five delays (among them 9.6 and 56.3 on the -200 and +200 MHz
+       pair and 12.08 on the -138.24 and +138.24 MHz pair), each without
+       and with a held delay of the true delay rounded to eighths, on a
+       branch whose neighbours hold a valid delay far off. Every result is
+       bit-true and within the tolerances or refused as ambiguous, every
+       alignment is within its clock bound, and with the held delay the
+       -100 and +100 MHz pair and the four-carrier plan are never refused.
+       Held delays whose nearest lag is on or beyond an edge end with the
+       edge outcome.
+     - built, ``test_align_held_rtl.py`` on the unit (about 1 minute per
+       plan). ``scripts/gen_align_taps.py --sweep --held`` covers every
+       plan at 384 delays outside CI
    * - Capture unit
      - Fill and read back through the alignment port and the host port,
        every refusal at and just past its limit with its precedence, cancel
@@ -1152,6 +1179,18 @@ so all results compare bit for bit unless a tolerance is named.
      - Reset values, access types, unmapped neighbours, ``pprot`` rules,
        the build and free commands and the coefficient and capture windows.
      - built, ``test_engine_regs.py``
+   * - Held delay register
+     - Reset value, writes with unused bits and a single byte strobe, the
+       copy in ``eng_cfg``, learning from a successful slot record and not
+       from a failed one, a slot that took a held delay or a slot after a
+       write, a write that meets a slot record in access clock 3, a write
+       to ``ENG_LAG`` that clears every ``VALID``, and soft reset, which
+       keeps the delay. On the top level, a write and readback, the delay
+       set by the first accepted slot, the second slot taking it
+       (``HELD``), soft reset and ``ENG_LAG`` on one branch.
+     - built, ``test_engine_lag.py`` on the register file (seconds) and
+       ``top_loop/test_loop_held_lag.py`` on the four-branch top, which
+       shares the build of ``test_drive.py``
    * - Accumulator sums
      - Basis counts 8, 24 and 40 with random tables and lags, random and
        full-scale captures (every part at -32768) of 8,192 samples. Every
