@@ -19,7 +19,8 @@ async def held_lag_register(dut):
     branch = branch_count(dut) - 1
     top = LoopTop(dut, branch + 1)
     await top.start()
-    await top.program(basis_count=BASIS_COUNT, capture_length=CAPTURE, lam=CHECK_LAMBDA, hold=True)
+    top.slot_length = await top.program(basis_count=BASIS_COUNT, capture_length=CAPTURE, lam=CHECK_LAMBDA,
+                                        hold=True)
     valid = top.value("ENG_BR_LAG_VALID_MASK")
     eighths_mask = top.value("ENG_BR_LAG_EIGHTHS_MASK")
     control = top.value("BRANCH_BASE", branch) + top.value("BR_CTRL")
