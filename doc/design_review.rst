@@ -958,7 +958,7 @@ and the test or run that covers it.
        each, and a delay of 12.08 on the -138.24 and +138.24 MHz pair that
        was accepted 2.67 samples off before), ``test_align_held_rtl.py``
        (the same pairs, one 20 MHz carrier and the four-carrier plan at
-       five delays, with and without a held delay),
+       three delays, with and without a held delay),
        ``scripts/gen_align_taps.py --sweep``.
    * - H2
      - A single 20 MHz carrier is refused by the envelope check in 25 of 384
@@ -1052,7 +1052,7 @@ and the test or run that covers it.
        timing is that of a slot without a held delay, the walk still runs,
        and the strobes and the read in the recording clock are given in
        *Interface specification*.
-     - ``test_align_held_rtl.py`` (five plans at five delays with and
+     - ``test_align_held_rtl.py`` (five plans at three delays with and
        without a held delay, and held delays on and beyond the edges),
        ``test_engine_lag.py`` (writes, strobes, learning, the write that
        meets a record, ``ENG_LAG``, soft reset), ``test_loop_held_lag.py``

@@ -1161,9 +1161,10 @@ cases, in this order of priority:
    the branch with ``OUTCOME_OK``, ``EIGHTHS`` takes ``EIGHTHS`` of the new
    ``ENG_BR_DELAY`` and ``VALID`` is set, if all of these hold:
    ``VALID`` is clear, ``HELD`` of the new ``ENG_BR_DELAY`` is clear (the
-   slot took no held delay), and no write to ``ENG_BR_LAG`` or ``ENG_LAG``
-   of the branch has completed since the previous outcome record of the
-   branch. A build never sets it.
+   slot took no held delay), and no write to the branch's ``ENG_BR_LAG``
+   or to ``ENG_LAG`` has taken effect since the previous outcome record of
+   the branch, a build's included, or in the clock of that record. A build
+   never sets it.
 
 A valid held delay stays until you write the register or ``ENG_LAG``, or
 reset the block, because the loop delay does not change while the radio

@@ -1141,8 +1141,9 @@ so all results compare bit for bit unless a tolerance is named.
        -200 and +200 and the -100 and +100 MHz pairs on the model
    * - Alignment with a held delay
      - The three pairs above, one 20 MHz carrier and the four-carrier plan,
-       at five delays (among them 9.6 and 56.3 on the -200 and +200 MHz
-       pair and 12.08 on the -138.24 and +138.24 MHz pair), each without
+       at three delays (9.6 and 56.3, which the -200 and +200 MHz pair was
+       accepted at one fringe off before the side-peak check, and 12.08,
+       which the -138.24 and +138.24 MHz pair was), each without
        and with a held delay of the true delay rounded to eighths, on a
        branch whose neighbours hold a valid delay far off. Every result is
        bit-true and within the tolerances or refused as ambiguous, every
@@ -1150,8 +1151,8 @@ so all results compare bit for bit unless a tolerance is named.
        -100 and +100 MHz pair and the four-carrier plan are never refused.
        Held delays whose nearest lag is on or beyond an edge end with the
        edge outcome.
-     - built, ``test_align_held_rtl.py`` on the unit (about 1 minute per
-       plan). ``scripts/gen_align_taps.py --sweep --held`` covers every
+     - built, ``test_align_held_rtl.py`` on the unit (about half a minute
+       per plan). ``scripts/gen_align_taps.py --sweep --held`` covers every
        plan at 384 delays outside CI
    * - Capture unit
      - Fill and read back through the alignment port and the host port,

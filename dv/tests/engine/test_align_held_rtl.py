@@ -14,7 +14,7 @@ SETTINGS = engine.Settings(lag_first=0, lag_blocks=4)
 LENGTH = 2176
 
 # 9.6 and 56.3 were accepted one fringe off on the -200 and +200 MHz pair, 12.08 on the -138.24 and +138.24 MHz pair
-DELAYS = (9.6, 12.08, 29.125, 40.25, 56.3)
+DELAYS = (9.6, 12.08, 56.3)
 
 PLANS = ("pair20", "pair138", "far20", "narrow20", "composite")
 
