@@ -1151,7 +1151,7 @@ so all results compare bit for bit unless a tolerance is named.
        -100 and +100 MHz pair and the four-carrier plan are never refused.
        Held delays whose nearest lag is on or beyond an edge end with the
        edge outcome.
-     - built, ``test_align_held_rtl.py`` on the unit (about half a minute
+     - built, ``test_align_held_rtl.py`` on the unit (under a minute
        per plan). ``scripts/gen_align_taps.py --sweep --held`` covers every
        plan at 384 delays outside CI
    * - Capture unit
