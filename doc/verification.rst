@@ -938,6 +938,40 @@ scheduler's expected grants come from ``dv/model/sched.py``.
        ``PSLVERR``. Adaptation disabled in mid-slot cancels the swap, and a
        software load and swap afterwards succeed.
      - built, ``test_engine_ownership.py``
+   * - Swaps of other branches in a slot
+     - Branch 0 adapts alone in two consecutive slots with a settle of 128
+       clocks, and the second slot is cancelled in its capture. From the
+       settle of the first slot to the capture of the second, branches 2
+       and 3 swap every 40 clocks on average (330 swaps), and each swap is
+       followed by a ``BR_STATUS`` read placed in the swap's last busy
+       clock or in the clock of its flip. ``SWAP_BUSY`` is high with the
+       old bank until access clock 4 plus 65 clocks of the ``BR_CMD``
+       write, and the bank has flipped one clock later, for every swap.
+       A swap of branch 0 in each period while the engine owns it
+       completes with ``PSLVERR`` (165 writes). The outcomes, readback
+       registers, coefficients, event flags, bank status, 96 LUT words of
+       the active bank and the switch strobes of branch 0, and the DAC
+       output of branches 0 and 1, are the same as in a run without the
+       swaps. The swaps start in ``ST_WAIT_BANK`` to ``ST_READY`` except
+       ``ST_SOLVE_WAIT`` (bins ``state[1]`` to ``state[5]`` and
+       ``state[7]`` to ``state[9]`` of ``seq_swaps``).
+     - built, ``test_engine_swap_states.py``, 42 s of simulation
+   * - Soft resets of the slot's branch
+     - Branch 0 adapts alone. A soft reset 600 clocks before the end of a
+       full slot, after the solve, a soft reset in the alignment of a
+       3,072-clock slot, held into the start of a 256-clock slot, and a
+       short slot after them. The first three slots end with
+       ``OUTCOME_TRIPPED`` as records 1, 2 and 3, the first with
+       ``ENG_BR_NERR`` set and the others with the readback of a slot that
+       did not align. None of them swaps, the coefficients, ``ENG_BR_STATUS``
+       and the active bank are unchanged, the slot that starts in soft
+       reset never turns the switch, and the short slot after them ends
+       with ``OUTCOME_TIMEOUT`` as in any 2,048-clock slot. The DAC output
+       of branches 1 to 3 is the same as in a run without the soft resets.
+       The resets fall in ``ST_WAIT_BANK``, ``ST_ALIGN`` and ``ST_READY``
+       (bins ``state[1]``, ``state[4]`` and ``state[9]`` of
+       ``seq_soft_resets``).
+     - built, ``test_engine_soft_reset_states.py``, 45 s of simulation
    * - Consecutive slots and retune
      - One branch alone gets consecutive slots, and the active table after
        each swap is the one its slot built. A carrier is retuned and
@@ -1158,7 +1192,11 @@ so all results compare bit for bit unless a tolerance is named.
      - Fill and read back through the alignment port and the host port,
        every refusal at and just past its limit with its precedence, cancel
        around ``done``, hold and free, and a capture beside a read of the
-       other buffer.
+       other buffer. A full buffer 0 retired with ``cfg.hold`` set in the
+       clock of the retire and cleared in the next is held and reads back
+       over the host port. A consuming buffer 1 is freed by a retire
+       without hold (the host read is then refused) and held by one with
+       hold, and a cancel with no capture running moves no buffer.
      - built, ``test_capture.py``
    * - Observation scheduler
      - Every grant of random decisions against the scheduler model, in the
@@ -1176,6 +1214,26 @@ so all results compare bit for bit unless a tolerance is named.
        and ``BRANCH`` in every clock, no trip charged from the rolled-back
        table), with the units played by the testbench.
      - built, ``test_job_seq.py``
+   * - Job sequencer in every state
+     - Four slots that pass through every state: an adaptation of branch 0,
+       one of branch 1 with fast units whose solve waits for the commit
+       before it, a build of branch 0 whose load waits for the commit of
+       slot 2, and a slot of branch 1 whose solve ends with
+       ``OUTCOME_ERROR_GREW``. The run is repeated 33 times with branches 2
+       and 3 busy for 65 of every 66 clocks, shifted by one clock each
+       time, so a swap of another branch starts in every clock of the
+       slots. Every event of the sequencer (commands, strobes, ownership,
+       status and records) is in the same clock as in the run without the
+       swaps, and no command goes to branches 2 and 3. A second test soft
+       resets the slot's branch for two clocks inside each of its states,
+       in the same four slots without the rollback. Each adaptation slot
+       ends with ``OUTCOME_TRIPPED``, the running unit cancelled and no
+       swap or rollback, the build
+       slot swaps with ``OUTCOME_OK``, and the next slot of the branch
+       swaps. The two tests hit every bin of ``seq_swaps`` and of
+       ``seq_soft_resets`` except ``ST_IDLE`` of the soft resets.
+     - built, ``test_job_seq_states.py``, on the build of
+       ``test_job_seq.py``, 17 s of simulation
    * - Engine registers
      - Reset values, access types, unmapped neighbours, ``pprot`` rules,
        the build and free commands and the coefficient and capture windows.
@@ -1196,7 +1254,7 @@ so all results compare bit for bit unless a tolerance is named.
      - Basis counts 8, 24 and 40 with random tables and lags, random and
        full-scale captures (every part at -32768) of 8,192 samples. Every
        sum, exponent and workspace word is bit-true, and no accumulator
-       overflows.
+       overflows. Every word is written once, in the order of ``q``.
      - built, ``test_basis_accum.py`` (1 to 40 terms, full-scale 8,192-sample
        capture)
    * - Reciprocal and reciprocal square root
@@ -1283,8 +1341,10 @@ so all results compare bit for bit unless a tolerance is named.
      - Every unit meets its clock bound at 24 terms and 8,192 samples, and
        the slot time at 40 terms fits 280,000 clocks.
      - measured at 24 and 40 terms in ``test_solver.py`` and
-       ``test_basis_accum.py``, the small-size accumulator bound fails as a
-       known issue
+       ``test_basis_accum.py``. The accumulator bound is measured at the
+       latest first sample for 6 to 17 and 40 terms over 512 samples
+       (``timing_sweep``) and fails for 1 to 5 terms as a known issue
+       (``timing_one_pass``)
    * - Cancel in every state
      - ``cancel`` in each clock of a short run of every unit returns it to
        idle with no ``done``, no workspace or bank write after it, and a
@@ -1384,6 +1444,25 @@ same property is checked in every simulation of ``make test``.
      - as above, except that the slot counter is not free. The harness lets
        it count down from any length of three clocks or more, which holds
        every length that ``ENG_SLOT_LEN`` gives.
+   * - No grant meets an earlier grant still waiting to be taken up
+     - as above (``PROVE_GRANT``)
+     - A grant never comes while ``grant_ready`` of the slot grid is set, and
+       a boundary never finds ``grant_ready`` or ``build_slot_ready`` set.
+       In fact ``grant_ready`` never rises, so an adaptation slot never
+       starts late, and a build slot waits only behind a stop that has
+       lasted at most three clocks. Lemmas bound the wait of a stopping slot
+       by the bank, the ownership age and the store, tie the bank and store
+       that block it to the start of the slot, and tie the decides in
+       flight, the waiting slots and a stop that runs past a boundary to the
+       slot counter, so k-induction proves the checks for every depth.
+     - as for the capture proof, except that the slot counter is not cut, so
+       every slot lasts 256 clocks or more. A bank stays busy for at most 65
+       clocks in a row, and turns busy only in the clock after a bank
+       command of its branch or while the engine has held the branch for
+       fewer than two clocks (a host command). Every ``OP_COMMIT`` and
+       ``OP_ROLLBACK`` sends its ``done`` within 100 clocks of its start.
+       These are the limits of *DPD and PA protection*, section Swap and
+       rollback, and *Adaptation engine*, section Timing of the solver.
 
 The engine harness replaces the capture checks with a stand-in whose finish
 strobe and outcome are free, so that any capture result is covered, and the
@@ -1392,11 +1471,11 @@ the scheduler, the alignment, accumulator, solver and builder are not in the
 engine harness. Their answers and ``swap_busy`` are free inputs, which covers
 every timing they can have.
 
-The record proof does not show that a grant never meets an earlier grant
-still waiting to be taken up. That needs the swap and store times of the bank
-and the solver as assumptions. With them, abc pdr had not decided it after
-11 minutes on a loaded machine, so it is checked by the assertions of
-``sdf_job_seq_grid`` in simulation only.
+The grant proof holds only while the bank and the store keep their times,
+because a stopping slot that waits longer than a slot would meet the next
+grant. With the limits above the wait is at most 101 clocks, and only a stop
+early in its slot can wait that long, because the bank and the store are
+busy only with the commands of the slot before and of the host.
 
 Every proof of this table is in ``FORMAL_PROOFS``. You can run one alone
 with ``sby -f -d build/formal/sdf_engine_capture
@@ -1408,9 +1487,9 @@ Proof results
 Measured on a shared machine whose load average was 5 to 30 on eight cores,
 so the clock times are up to several times those of an idle machine. The
 processor time is the one that SymbiYosys reports. The scheduler and engine
-figures come from single ``sby`` runs of the files in ``FORMAL_PROOFS``, and
-the allocator and bank figures from an earlier ``make formal`` on the same
-files.
+figures come from single ``sby`` runs of the files in ``FORMAL_PROOFS`` (the
+grant files pinned to two cores), and the allocator and bank figures from an
+earlier ``make formal`` on the same files.
 
 .. list-table::
    :header-rows: 1
@@ -1456,12 +1535,23 @@ files.
      - every cover reached within 10 steps
      - 8 s
      - 3 s
+   * - ``dv/formal/engine/sdf_engine_grant.sby``
+     - proved by k-induction at depth 8
+     - 2 s
+     - 2 s
+   * - ``dv/formal/engine/sdf_engine_grant_cover.sby``
+     - every cover reached within 16 steps
+     - 4 s
+     - 3 s
 
-The processor times add up to about 320 s. The scheduler proof holds most of
+The processor times add up to about 325 s. The scheduler proof holds most of
 it, because abc pdr has to find the deadline invariant for every bound. A
 ``make formal`` with every proof, at a load average of about 30, stopped at
 the scheduler proof when it reached the limit of 1,200 s. ``make formal``
 with the other eight proofs passed in 80 s of clock time at the same load.
+``make formal`` with all eleven proofs, pinned to two cores
+(``taskset -c 0,1``) at a load average of about 9, passed in 504 s, of which
+the scheduler proof took 456 s.
 
 Vacuity
 ~~~~~~~
@@ -1500,6 +1590,14 @@ never holds them.
      - Covers, depth 30: a record after a rollback wait (step 7), and a
        build slot starting while a grant waits (step 10). Fault: build slots
        left out of the records, fails at step 5.
+   * - Grants
+     - Cover, depth 24: a stopping slot that has waited more than 8 clocks
+       for its bank (step 16). Faults: the store limit left out (the
+       induction fails), no time-out in ``ST_SOLVE`` (the induction fails),
+       and a shortest slot of 64 clocks in ``sdf_job_seq_grid`` (fails at
+       step 2). A stop that runs past a boundary lies about 260 clocks deep,
+       and no cover reaches it, because ``smtbmc`` took 16 minutes to reach
+       step 110.
 
 Cover properties
 ----------------
@@ -1539,6 +1637,30 @@ or to held on buffer 1) and neither allocator bin. The other misses are
 sequencer states that only the top-level tests of the table below reach,
 and those tests were not run with the bins.
 
+The tests of swaps and soft resets across a slot were run alone with the
+counters on, and their bins were read from their own data files with
+``scripts/coverage_report.py --data``. ``ctrl/test_job_seq_states.py`` hits
+all 14 bins of ``seq_swaps`` and the 13 bins of ``seq_soft_resets`` outside
+``ST_IDLE``. At the top level ``top_sched/test_engine_swap_states.py`` hits
+``seq_swaps`` in states 1 to 5 and 7 to 9, and
+``top_sched/test_engine_soft_reset_states.py`` hits ``seq_soft_resets`` in
+states 1, 4, 9, 12 and 13. ``engine/test_capture.py`` now hits all 20 buffer
+steps. A capture step is counted one clock after it, because the cover
+module compares the state with its value of the clock before. The
+consuming to free step on buffer 1 that ``capture_while_reading`` takes in
+its last clock was therefore never counted, and ``release_steps`` runs two
+more clocks after each step that it must count.
+
+The top-level sweep started no swap in ``ST_SOLVE_WAIT``. By *Job sequencing
+and adaptation rules*, section Slot sequence, the solve waits only for a
+commit of the slot before, which takes at most 100 clocks and has ended long
+before any accumulation at the top level, so there the state lasts a clock
+or two at most, and a swap every 40 clocks misses it. The swaps in
+``ST_LOAD_WAIT``, ``ST_LOAD``, ``ST_ROLLBACK_WAIT`` and ``ST_STOP`` and the
+soft resets in ``ST_ACCUM`` to ``ST_BUILD``, ``ST_LOAD_WAIT`` and
+``ST_LOAD`` are left to the sequencer's unit test, because each needs a slot
+of its own at the top level, of up to 13,312 clocks in these tests.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 30 36
@@ -1566,11 +1688,14 @@ and those tests were not run with the bins.
        listed in ``dv/coverage/known_misses.txt``, because an idle
        sequencer has no slot branch.
      - ``sdf_seq_cover`` (``sdf_job_seq``)
-     - ``top_sched/test_engine_resets.py``
+     - ``ctrl/test_job_seq_states.py`` for every state,
+       ``top_sched/test_engine_soft_reset_states.py`` and
+       ``test_engine_resets.py`` at the top level
    * - A bank swap starting on any branch in each sequencer state
        (``seq_swaps``, bin ``state[i]``)
      - ``sdf_seq_cover`` (``sdf_job_seq``)
-     - ``top_sched/test_engine_slots.py`` and ``test_engine_ownership.py``
+     - ``ctrl/test_job_seq_states.py`` for every state,
+       ``top_sched/test_engine_swap_states.py`` at the top level
    * - Each of the ten buffer state steps on both buffers
        (``capture_steps``, bin ``step[10 b + i]``, ``i`` 0 to 9: free to filling,
        filling to full, free and held, full to consuming, free and held,

@@ -76,7 +76,7 @@ each target and ends with one line `N passed, N failed`.
 | `make test` | Every cocotb test under `dv/tests` on fixed seeds, assertions on, random initial state, with line, branch and cover-point counters in every build (`COVERAGE=0` leaves them out) |
 | `make coverage` | Merges the coverage data of the last `make test` with `verilator_coverage` and fails below 90% of the lines or branches of `rtl/`, on a missing data file or on a cover point never hit |
 | `make elab` | Yosys `read_slang` of the same builds, failing on latches, loops, undriven or multiply driven nets |
-| `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of `dv/mutants/eqy` |
+| `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of `dv/mutants/eqy` and `dv/mutants/sby` |
 | `make synth` | ASAP7 synthesis and static timing of the full four-branch build, each unique module once (outside CI) |
 | `make formal` | SymbiYosys proofs of the pulse allocator, the coefficient bank, the scheduler's bound, and the capture buffers and outcome records under the sequencer, with cover checks |
 | `make cfr-study` | One part of the CFR study in the float model (`CFR_STUDY_PART`, outside CI) |
@@ -155,7 +155,12 @@ proofs (m014, m015, m016 and m018) therefore collect the matched signals of
 `sdf_ctrl_regs` into one partition, and the budget gate proof (m029) keeps the
 bits of each signal together. The three tie-off proofs whose decode stays
 inside the partitions go straight to PDR, because induction leaves those
-partitions undecided.
+partitions undecided. The clear gating fault (m019) is proved instead by a
+SymbiYosys miter of both copies (`dv/mutants/sby/m019.sby`) with a lemma for
+every stage of the x0 path, which eqy cannot take, and counts only if both of
+its tasks pass. It took 66 s in its own run
+(`scripts/mutants_run.py --only m019`). A copy that never gates x0 during the
+flush (`x0_in <= clear ? '0 : x0;`) fails the same miter at step 2.
 
 ## Measured results
 
@@ -203,17 +208,19 @@ alignment, accumulator, solver and LUT builder counts are measured in their
 unit tests, and settle and capture are programmed or fixed lengths. The whole
 slot measured at the top level, from the grid start to the outcome record of
 a slot whose builder ends at once, took 115,351 clocks
-(`dv/tests/top_loop/test_loop_slot_time.py`).
+(`dv/tests/top_loop/test_loop_slot_time.py`). That run was made before the
+accumulator's paired write-out, which shortens the accumulation by 23 clocks,
+and has not been repeated since.
 
 | Step | Clocks | Source |
 |---|---|---|
 | Settle (5 us) | 1,843 | programmed |
 | Capture, 8,192 samples | 4,096 | two samples per clock |
 | Alignment | 12,649 | `dv/tests/engine/test_align_smoke.py` |
-| Accumulation, 11 passes | 89,581 | `dv/tests/engine/test_basis_accum.py` |
+| Accumulation, 11 passes | 89,558 | `dv/tests/engine/test_basis_accum.py` |
 | Solve, 24 terms | 5,371 | `dv/tests/engine/test_solver.py` |
 | LUT build and shadow write | 3,125 | `dv/tests/engine/test_lut_builder_smoke.py` |
-| Total | 116,665 | against 147,456 |
+| Total | 116,642 | against 147,456 |
 
 A 40-term solve takes 16,691 clocks and its accumulation 29 passes, so a
 40-term build needs a slot of at least 280,000 clocks, as the specification
@@ -257,7 +264,9 @@ banks, 62 per branch), 176 `fakeregfile_64x64` (CFR main-path delays), 8
 `fakeram7_64x256` (rollback copies) and 20 `fakeram7_2048x39` (capture
 buffers, solver workspace and coefficient store). The read data of each
 branch's engine port is tied to zero, and the timing check lists those 32
-outputs as tied instead of counting them as unconstrained endpoints.
+outputs as tied instead of counting them as unconstrained endpoints. The
+solver workspace has since been split into two banks of 512 words, which the
+wrapper places in four `fakeram7_256x256` instead of two `fakeram7_2048x39`.
 
 The modules changed since that run were synthesized alone (`make synth
 SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
@@ -273,9 +282,9 @@ SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
 | `sdf_lut_builder`, with the clamp and the held nodes | 53,626 | none | +1,151 ps | |
 | `sdf_fp_newton_update` | 5,543 | none | +1,450 ps | |
 | `sdf_fp_newton_finish` | 168 | none | +1,754 ps | |
-| `sdf_basis_accum` | 522,650 | none | +795 ps | +795 ps |
+| `sdf_basis_accum`, with the paired write-out | 522,408 | none | +832 ps | +832 ps |
 | `sdf_solver_store`, with the node words | 7,630 | 2 `fakeram7_2048x39` | +1,683 ps | |
-| `sdf_solver`, with the node words | 120,998 | 4 `fakeram7_2048x39` | +1,071 ps | |
+| `sdf_solver`, with the node words and the workspace in two banks | 122,005 | 2 `fakeram7_2048x39`, 4 `fakeram7_256x256` | +1,085 ps | |
 | `sdf_carrier` (with the phase sync) | 76,487 | none | +761 ps | +761 ps |
 | `sdf_combiner`, `sdf_carrier` kept | 60,863 (and 4 x 77,216 in that run) | none | +744 ps (carrier +1,013 ps) | +744 ps |
 | `sdf_ctrl` (with `NCO_SYNC`, the held coefficient state and the late-slot status) | 48,972 | none | +1,313 ps | +1,313 ps |
@@ -286,7 +295,7 @@ gate were synthesized together by `make synth SYNTH_TOP=sdf_cfr_stage_pair
 SYNTH_KEEP="sdf_cfr_stage sdf_cfr_cpg sdf_cfr_budget sdf_cfr_peak_detect"`
 (1,656,639 cells in 3,885 s), whose worst path runs from a carrier setting
 into stage 1 at +277 ps with port budgets on both ends. `sdf_basis_accum`, with its 6-bit peak register,
-took 4,834 s alone.
+took 4,834 s alone, and 3,318 s with the paired write-out.
 
 Every `sdf_align` count above was taken while the quality check of
 `sdf_align_gain` folded to a constant in synthesis, which refused every
@@ -448,7 +457,7 @@ reset clears every X. It was not tried on a top-level netlist.
 | Louder signal on a deeply compressing PA | In `test_louder.py` the louder signal (captures at node 57 or more, PA saturation 0.72 of full scale) was adapted to three times in five slots, with one `OUTCOME_ERROR_GREW` rollback and one slot ending diverging, but the ACLR moved only from -31.5 to -32.6 dBc with the DAC peaking at node 90, because the PA's output never exceeds 0.72 of full scale and cannot follow the signal's peaks. In the model loop with the nominal loop PA at the same louder gain, a step limit of 1.0 gave accepted slots alternating with `OUTCOME_ERROR_GREW` rollbacks and an ACLR near -39 dBc, and at 0.25 three of eight slots ended at the step limit with steps of 0.34 to 0.59, mostly in the power-4 terms of lags 1 and 2. Why the loop does not settle there was not investigated. |
 | `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, and the sequencer ends a slot on the trip first. |
 | Accuracy bound at very high condition numbers | With no regularization an oversampled carrier's memory terms give condition numbers of 10^6 and more, where the bound of *Adaptation engine*, section Accuracy, says little. The top-level comparison also allows for the gain hold, because the coefficient window holds the coefficients after it. The reset basis fits an odd-order PA poorly, and `ENG_PIVOT` refuses the memory terms of a 38 MHz carrier without regularization. |
-| Accumulator clock allowance at small basis counts | The specification allows `passes * (Nu + 40)` clocks. At 1 to 5 and 7 to 8 terms the fixed 46 clocks of the last pass's write-out exceed that (2,004 against 1,986 clocks at 8 terms and 1,024 samples). Overlapping the write-out with the last pass cannot close it, because every sum of the last pass needs its last sample and the workspace takes one word per clock. With the first sample 16 clocks after the request, a one-pass accumulation of 5 terms needs 16 clocks plus 25 writes after its samples, over the 40 allowed even with no pipeline. At 7 and 8 terms the two passes leave 48 clocks for the request, the pipeline and 10 or 20 writes, so the 26-clock basis generator would have to lose at least 10 clocks. Tests `test_basis_accum_timing_small` and `test_basis_accum_pass_budget` stay in as expected failures. Default and 40-term sizes are within the allowance. |
+| Accumulator clock allowance at 1 to 5 terms | The specification allows `passes * (Nu + 40)` clocks. One pass of 1 to 5 terms takes `Nu + d + P + 37` clocks, with `d` the clocks from the request to the first sample and `P` the 3 to 14 clocks of its write-out, so it is over the allowance by `d + P - 3` at every `d` (16 to 27 clocks at the latest first sample). Every sum needs the last sample, and the basis generator, the lanes and the conversion take 37 clocks after it. These counts lie below the required sweep of 8 to 40, and from 6 to 40 terms the accumulation is within the allowance (`test_basis_accum_timing_sweep`). Test `test_basis_accum_timing_one_pass` stays in as an expected failure. |
 | Alignment on narrow or widely spaced carriers | The eighth-sample search holds only for a reference whose RMS bandwidth about its centroid is at least 28 MHz (*Adaptation engine*, section Accuracy). On one carrier of 80 MHz it missed 36 of 384 delays by more than 1/8 sample, and one 20 MHz carrier is found up to 1.07 samples off or refused as ambiguous (`scripts/gen_align_taps.py --sweep`, `test_align_plans_rtl.py`). On a 100 MHz carrier at 170 MHz a delay of 12.875 is found 1/8 + 0.0009 sample off (`test_fractional_delay[offset-12-0.875]` in `test_align_tolerance.py`, expected failure). When the lower lag is found for a fraction just above one half, the delay is off by up to 1/4 sample. Dividing each phase's correlation by its own energy would help the narrow cases and is not built. Without a held delay (`ENG_BR_LAG`), carriers whose fringes lie within 4.5 samples of the correlation peak are refused as ambiguous at most delays, two 20 MHz carriers at -100 and +100 MHz at all but 2 of 3,456 delays of the sweep on nine seeds and at -200 and +200 MHz at every delay (review findings H1, H4 and H6). Such a branch adapts once software writes its held delay, because learning the delay from several refused slots whose candidates agree is not built. An ambiguous refusal is outcome 3 and rolls back a table on trial (H2), which on such a plan happens when software clears the held delay. A held delay set by a slot on one narrow carrier can be up to 1 1/4 samples off. A written held delay is not checked against the capture, and one a fringe off gives results a fringe off, which only `ENVELOPE` of `ENG_BR_DELAY` shows. |
 | Sequencer and store corner cases | A build's commit is recognized because a slot commit never targets the current half. Build slots delay every requesting branch by one slot (review finding E4). |
 | Slot that starts late not reached in test | A trip or the solver's grown-error outcome in a slot's last clock (`E - 1`) ends the slot as a timeout, where *Job sequencing and adaptation rules*, section Outcomes, gives the event priority and a stop in `X = E + 1`. No stimulus of the tests then makes a slot start late, so `test_late_slot.py` (`BUSY` in clock `X + 1`, and a late slot not charged with a trip cleared before it starts) cannot set up its case. Both cases stay in as expected failures. |
@@ -458,12 +467,10 @@ reset clears every X. It was not tried on a top-level netlist.
 | Area | The default build with the engine is 10.1 million cells plus 452 macros in synthesis, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The engine is about 920,000 cells, most in the accumulator (522,000) and alignment (245,000 with its envelope search, `make synth SYNTH_TOP=sdf_align SYNTH_KEEP=`, measured without the gain datapath of about 50,000 cells). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
 | Operator separation needs the interconnect | `pprot` separates the host from the operators, and the group assignment separates carriers, but APB4 carries no manager identity, so the SoC interconnect or MPU must keep each operator's software in its own window. |
 | No APB time-out | A memory window that never answers would hang the transfer. The units behind the windows always answer. |
-| Lost grant not proved | The record proof shows one record for every slot that starts, but not that a grant never meets an earlier grant still waiting to be taken up, which would overwrite it. That holds because a stopping slot waits at most 66 clocks for the bank and the solver and a slot lasts 256 clocks or more, so a proof needs the swap and store times of the bank and the solver as assumptions. With them, abc pdr had not decided it after 11 minutes on a machine with a load average of about 30, when it was stopped. The slot grid asserts it in simulation (`sdf_job_seq_grid: scheduler answered twice`). |
 | Phase sync needs every branch | `NCO_SYNC` has no notion of absolute time, so after a soft reset or retune of one branch the phase relation is restored only by a sync of every branch, which steps the carrier's phase on the branches that kept it (review finding T4). A sync late in a flush (`s >= f - 9`) is not tested. |
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
-| Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. With only the x0 path left unmatched, eqy proved 2,133 of 2,134 partitions (`dv/mutants/eqy/unproved/m019.eqy`). The last one holds the x0 and K0 delays of both copies, about 4,000 state bits, and abc pdr reached frame 38, the depth of the pipeline, without finishing in 40 minutes, far past the 900 s of a mutant run. A yosys equivalence run over both flattened copies, with the forward cone of `x0_in` left unmatched, did not finish either. Its `equiv_simple` step needs over 10 minutes for the 43,000 matched bits, and a 40-step `equiv_induct` without it gave no result in 8 minutes (about 6 GB). A proof would need invariants per pipeline stage, which eqy cannot take. The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
 | Repeated code | `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen` (square, root and clamp). The split accumulator, the Newton steps of the reciprocal and reciprocal square root, and the arming of the simulation checks are shared modules (`sdf_split_acc`, `sdf_fp_newton_update`, `sdf_fp_newton_finish`, `sdf_check_arm`). The layout wrapper `syn/pnr/sdf_pnr_ctrl.sv` repeats the wiring of the control testbench top `dv/tests/ctrl/sdf_ctrl_one_branch_tb.sv`. The top-level test of one-LSB CFR peaks repeats about 20 lines of the empty-peak test's stimulus and readout (`near_empty_peaks.py` and `cfr_near_empty_tests.py` against `empty_peaks.py` and `cfr_fix_tests.py`). |
-| CI time on two cores | Pinned to two cores, `.ci/run` took 5,694 s (94.9 min) on commit cf3f002, over the 75-minute target after two rounds of cuts, and within the 120-minute limit of a run. On eight cores it took 1,962 s (32.7 min), against the aim of half an hour. `make test` needs 8,583 processor seconds, of which 6,564 s are simulations. The coverage counters slow a simulation by about a third (the 24-term, 8,192-sample sweep slot took 345 s with them and 259 s without), simulations compiled at `-O1` run about 7% slower than at `-Os`, `test_drive.py` is one simulation of 1,179 s, and the two- and three-branch sweep slots, built without C++ optimization, take 954 s with their builds. These are where the next cuts lie. |
-| Cover bins not hit | In the two-core CI run on commit cf3f002, 25 of the 114 cover bins were never hit, because no test creates their case. No test requests a swap while the sequencer is in any state but `ST_IDLE` (13 bins of `seq_swaps`), and no test soft-resets the slot's branch in `ST_WAIT_BANK` or in `ST_ALIGN` to `ST_LOAD` (9 bins of `seq_soft_resets`, which are hit in `ST_SETTLE`, `ST_CAPTURE`, `ST_ROLLBACK_WAIT` and `ST_STOP`). Of the capture's buffer steps, full to held on buffer 0 and consuming to free and consuming to held on buffer 1 are taken by no test. Every outcome code, trip cause, refusal of the register file, reset step and group of the allocator bins was hit. |
+| CI time on two cores | Pinned to two cores, `.ci/run` took 5,694 s (94.9 min) on commit cf3f002, over the 75-minute target after two rounds of cuts, and within the 120-minute limit of a run. On eight cores it took 1,962 s (32.7 min), against the aim of half an hour. `make test` needs 8,583 processor seconds, of which 6,564 s are simulations. The coverage counters slow a simulation by about a third (the 24-term, 8,192-sample sweep slot took 345 s with them and 259 s without), simulations compiled at `-O1` run about 7% slower than at `-Os`, `test_drive.py` is one simulation of 1,179 s, and the two- and three-branch sweep slots, built without C++ optimization, take 954 s with their builds. These are where the next cuts lie. The tests of swaps and soft resets across a slot, added after that run, add 87 s of top-level simulation and 17 s on the sequencer's unit build, measured alone with the counters. |
+| Cover bins not hit | In the two-core CI run on commit cf3f002, 25 of the 114 cover bins were never hit, because no test creates their case. No test requests a swap while the sequencer is in any state but `ST_IDLE` (13 bins of `seq_swaps`), and no test soft-resets the slot's branch in `ST_WAIT_BANK` or in `ST_ALIGN` to `ST_LOAD` (9 bins of `seq_soft_resets`, which are hit in `ST_SETTLE`, `ST_CAPTURE`, `ST_ROLLBACK_WAIT` and `ST_STOP`). Of the capture's buffer steps, full to held on buffer 0 and consuming to free and consuming to held on buffer 1 are taken by no test. Every outcome code, trip cause, refusal of the register file, reset step and group of the allocator bins was hit. The tests added since (`ctrl/test_job_seq_states.py`, `engine/test_capture.py::release_steps`, `top_sched/test_engine_swap_states.py` and `top_sched/test_engine_soft_reset_states.py`) hit all 25 of these bins when run alone with the counters, but no whole `make test` and `make coverage` has been run with them. At the top level they reach the swap bins of states 1 to 5 and 7 to 9 and the soft reset bins of states 1, 4 and 9, and the others only in the sequencer's unit test (*Verification plan*, section Cover properties). |
 | Layout jobs not finished | `make pnr` ran 4 of its 30 jobs clean, `obs_sched`, `comb_nco` and `cfr_alloc` on the RTL of commit 5fa2320 (before the NCO sync changed `sdf_comb_nco`) and `comb_group_limit` on that of commit 97f8147. `coef_bank` failed in clock tree synthesis (DPL-0036), because its 64 macros were packed with no row between them, and a leaf clock buffer placed among them had no legal site. With a macro halo of 4 um the clock buffers were placed, and the job now stops in the hold repair of clock tree synthesis (RSZ-0060, buffer limit reached after 8,071 hold buffers). It found 1,370 hold violations, the worst -764 ps at the read addresses of the point RAMs. Those addresses come combinationally from the `lut_req` input, whose minimum input delay (50 ps) is counted from an ideal clock, while the macros' propagated clock arrives several hundred picoseconds later on a 271 um die. After clock tree synthesis on the placed job, with the input delays counted from a register's clock pin (`set_input_delay -reference_pin`) the worst hold slack was -269 ps and the setup slack +633 ps, against -756 ps with the present constraints. Either the port budget must model the launching unit's own clock latency, or the bank must register the index, which adds a clock to the actuator's LUT read. Neither is done. `dpd_term` was stopped after two hours of detailed routing with 1,304 violations left after the first pass, and its utilization is now 30%, which has not been laid out. `cfr_budget` was in detailed routing when this table was written, and the other jobs had not been run. |
 | Expected failures catch any exception | The expected failures are strict but do not name the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
