@@ -277,7 +277,7 @@ SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
 | `sdf_cfr_stage`, stage 1, the same | 208,761 | 30 | +491 ps | +300 ps |
 | `sdf_cfr_peak_detect` | 110,530 | none | +967 ps | +967 ps |
 | `sdf_cfr_budget` | 47,551 | none | +835 ps | +341 ps |
-| `sdf_align` | 234,335 | none | +617 ps | +617 ps |
+| `sdf_align`, with the gain datapath, the side-peak check and the held delay | 332,527 | none | +613 ps | not run |
 | `sdf_align_gain` | 49,796 | none | +725 ps | +725 ps |
 | `sdf_lut_builder`, with the clamp and the held nodes | 53,626 | none | +1,151 ps | |
 | `sdf_fp_newton_update` | 5,543 | none | +1,450 ps | |
@@ -297,11 +297,12 @@ SYNTH_KEEP="sdf_cfr_stage sdf_cfr_cpg sdf_cfr_budget sdf_cfr_peak_detect"`
 into stage 1 at +277 ps with port budgets on both ends. `sdf_basis_accum`, with its 6-bit peak register,
 took 4,834 s alone, and 3,318 s with the paired write-out.
 
-Every `sdf_align` count above was taken while the quality check of
-`sdf_align_gain` folded to a constant in synthesis, which refused every
-alignment and removed the whole gain and inverse gain datapath. That module
-now gives 49,796 cells on its own, and `sdf_align` has not been synthesized
-since, so its counts are short by about that much. `syn/synth.py` now stops
+The `sdf_align` count of the whole design was taken while the quality
+check of `sdf_align_gain` folded to a constant in synthesis, which refused
+every alignment and removed the whole gain and inverse gain datapath
+(49,796 cells on its own), so it is short by about that much. The
+`sdf_align` row of the table above is a later run alone, with that
+datapath, the side-peak check and the held delay (2,270 s on two jobs). `syn/synth.py` now stops
 when any cell other than a multiplexer has an undefined (X) input after
 elaboration.
 
@@ -464,7 +465,7 @@ reset clears every X. It was not tried on a top-level netlist.
 | Scheduler limits | Decide strobes must be at least two clocks apart (an assertion checks it). The formal proof takes the scheduler alone, with its credits cut to free values, and covers the bounds that are never lowered with at most as many requesting branches as the bound, the case in which *Observation scheduler* promises the bound. It takes about 280 s of processor time, and on a machine with a load average of about 30 it did not finish within the 1,200 s limit of `make formal`. The sequencer's decide spacing that it assumes is a concurrent assertion in simulation only. A lowered bound serves overdue branches oldest first. "Within 5%" of a share is read as within 5 percentage points. |
 | Capture unit details | A refused start and a read of a buffer that is not consuming are assertion failures and are not tested. `obs_data` is written in clocks where `obs_valid` is low (the capture is then refused). `ENG_CAP_HOLD` is read when a buffer is released, not at the start. The 2048 x 39 macros leave 14 of every 78 bits unused. |
 | Whole-design timing not closed after placement | `make synth` times the whole design before placement only (ideal clock, no wire delays or fan-out buffering, slow corner). `make pnr` lays out units and sub-modules one at a time against port budgets and leaves out the parts listed under Place and route, so paths between units are not timed after placement. No top-level netlist simulation has been run, because the smallest top with every unit is at least 2.57 million cells, whose Icarus build needs about 25 GB (Place and route). |
-| Area | The default build with the engine is 10.1 million cells plus 452 macros in synthesis, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The engine is about 920,000 cells, most in the accumulator (522,000) and alignment (245,000 with its envelope search, `make synth SYNTH_TOP=sdf_align SYNTH_KEEP=`, measured without the gain datapath of about 50,000 cells). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
+| Area | The default build with the engine is 10.1 million cells plus 452 macros in synthesis, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The engine is about 1,010,000 cells, most in the accumulator (522,000) and alignment (333,000 with its envelope search, side-peak check and held delay, `make synth SYNTH_TOP=sdf_align SYNTH_KEEP=`). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
 | Operator separation needs the interconnect | `pprot` separates the host from the operators, and the group assignment separates carriers, but APB4 carries no manager identity, so the SoC interconnect or MPU must keep each operator's software in its own window. |
 | No APB time-out | A memory window that never answers would hang the transfer. The units behind the windows always answer. |
 | Phase sync needs every branch | `NCO_SYNC` has no notion of absolute time, so after a soft reset or retune of one branch the phase relation is restored only by a sync of every branch, which steps the carrier's phase on the branches that kept it (review finding T4). A sync late in a flush (`s >= f - 9`) is not tested. |
