@@ -42,7 +42,10 @@ async def held_lag_register(dut):
     await top.build(branch)
     failures, _ = await adapt_once(top, branch, BASIS_COUNT)
     assert not failures, "; ".join(failures)
-    delay = top.field(await top.read_engine_branch(branch, "ENG_BR_DELAY"), "ENG_BR_DELAY_EIGHTHS")
+
+    # A later slot cancelled by the disable can zero ENG_BR_DELAY, so take the accepted slot's delay from the
+    # model, which the readback of that slot matched.
+    delay = top.last_slot.aligned.delay_eighths
     word = await held()
     dut._log.info(f"branch {branch}: accepted slot at {delay / 8} samples (loop delay {EXPECTED_LAG}), "
                   f"ENG_BR_LAG {word:#07x}")
@@ -51,8 +54,7 @@ async def held_lag_register(dut):
     failures, _ = await adapt_once(top, branch, BASIS_COUNT)
     assert not failures, "; ".join(failures)
     assert await held() == word, "a second accepted slot changed the held delay"
-    second = top.field(await top.read_engine_branch(branch, "ENG_BR_DELAY"), "ENG_BR_DELAY_HELD")
-    assert second == 1, "the second slot did not take the held delay"
+    assert top.last_slot.aligned.held, "the second slot was not checked against a model with the held delay"
     dut._log.info(f"branch {branch}: second slot accepted from the held delay, which it kept")
 
     # Keep it through soft reset, and clear it with a write to ENG_LAG
