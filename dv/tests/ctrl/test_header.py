@@ -117,7 +117,7 @@ async def header_against_design(dut):
                 H.SDF_OPER_BASE(0) + NB * H.SDF_OPER_BRANCH_STRIDE, H.SDF_OPER_BASE(1) + 0xFFFC,
                 H.SDF_ENG_BASE + 0x02C, H.SDF_ENG_BASE + 0x05C, H.SDF_ENG_BASE + 0x064,
                 H.SDF_ENG_BASE + H.SDF_ENG_BASIS(24), H.SDF_ENG_BASE + 0x200,
-                H.SDF_ENG_BRANCH_BASE(0) + 0x034, H.SDF_ENG_BRANCH_BASE(NB), 0x09000, 0x0BFFC]
+                H.SDF_ENG_BRANCH_BASE(0) + 0x038, H.SDF_ENG_BRANCH_BASE(NB), 0x09000, 0x0BFFC]
     for addr in unmapped:
         for write in (False, True):
             result = await apb.transfer(addr, write, ALL_ONES)
