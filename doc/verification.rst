@@ -1248,8 +1248,8 @@ so all results compare bit for bit unless a tolerance is named.
        set by the first accepted slot, the second slot taking it
        (``HELD``), soft reset and ``ENG_LAG`` on one branch.
      - built, ``test_engine_lag.py`` on the register file (seconds) and
-       ``top_loop/test_loop_held_lag.py`` on the four-branch top, which
-       shares the build of ``test_drive.py``
+       ``top_loop/test_loop_held_lag.py`` on the four-branch top (about
+       150 s), which shares the build of ``test_drive.py``
    * - Accumulator sums
      - Basis counts 8, 24 and 40 with random tables and lags, random and
        full-scale captures (every part at -32768) of 8,192 samples. Every
