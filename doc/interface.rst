@@ -1080,9 +1080,12 @@ the coefficients of one table with the other table.
    * - ``0x0C``
      - ``ENG_BR_DELAY``
      - RO
-     - ``EIGHTHS`` (11:0)
+     - ``EIGHTHS`` (11:0), ``ENVELOPE`` (24:16), ``HELD`` (30),
+       ``AMBIGUOUS`` (31)
      - 0
-     - Delay of the observation in eighths of a sample.
+     - Delay of the observation in eighths of a sample, the envelope lag
+       ``De``, whether the alignment took a held delay, and whether it was
+       refused as ambiguous (see *Adaptation engine*, section Alignment).
    * - ``0x10``
      - ``ENG_BR_INV_GAIN_RE``
      - RO
@@ -1138,6 +1141,39 @@ the coefficients of one table with the other table.
      - ``0x10``
      - ``ENABLE`` lets the scheduler give slots to the branch, and
        ``WEIGHT`` is its scheduling weight (see *Observation scheduler*).
+   * - ``0x34``
+     - ``ENG_BR_LAG``
+     - RW
+     - ``EIGHTHS`` (11:0), ``VALID`` (16)
+     - 0
+     - Held delay of the observation, in eighths of a sample.
+
+``ENG_BR_LAG`` holds the delay around which alignment searches instead of
+resolving the fringes itself (see *Adaptation engine*, section Held
+delay). A slot takes it with the other engine settings in clock ``W``, so
+a change applies from the next slot of the branch. It changes in these
+cases, in this order of priority:
+
+#. A write to ``ENG_LAG`` clears ``VALID`` of every branch in access
+   clock 3, because a held delay may then lie outside the new range.
+#. A write to ``ENG_BR_LAG`` sets ``EIGHTHS`` and ``VALID`` in access
+   clock 3 from the bytes whose strobes are set.
+#. In the clock in which ``ENG_BR_OUTCOME`` records an adaptation slot of
+   the branch with ``OUTCOME_OK``, ``EIGHTHS`` takes ``EIGHTHS`` of the new
+   ``ENG_BR_DELAY`` and ``VALID`` is set, if all of these hold:
+   ``VALID`` is clear, ``HELD`` of the new ``ENG_BR_DELAY`` is clear (the
+   slot took no held delay), and no write to the branch's ``ENG_BR_LAG``
+   or to ``ENG_LAG`` has taken effect since the previous outcome record of
+   the branch, a build's included, or in the clock of that record. A build
+   never sets it.
+
+A valid held delay stays until you write the register or ``ENG_LAG``, or
+reset the block, because the loop delay does not change while the radio
+runs. Soft reset does not change it. Clear ``VALID`` after a change to the
+feedback path. The slot that is running then cannot set it, so the next
+successful slot after that finds the delay again. Read ``ENVELOPE`` of
+``ENG_BR_DELAY`` to check a delay that you wrote. It lies within one
+sample of the delay on every plan that the envelope search resolves.
 
 Read ``ENG_BR_OUTCOME`` first. Its ``COUNT`` changes in the same clock as
 the other readback registers, so if it reads the same before and after you
@@ -1567,6 +1603,15 @@ where two requests meet on one resource.
      - The window access waits until ``SWAP_BUSY`` is low and sees the new
        coefficients, and ``ENG_BR_STATUS`` shows the old state until then,
        as ``BR_STATUS`` does (see `Engine branch registers`_).
+   * - An ``ENG_BR_LAG`` write in the clock in which a successful slot of
+       that branch is recorded.
+     - The write wins, and the register holds the written value. The
+       slot's ``ENG_BR_DELAY`` is recorded in the same clock, and a read of
+       it that is served from the next clock on shows the new value.
+   * - A successful slot recorded after a write to ``ENG_BR_LAG`` or
+       ``ENG_LAG`` during that slot, also one that cleared ``VALID``.
+     - The register keeps the written value. The slot took its copy
+       before the write.
    * - ``NCO_SYNC`` while a CFR pulse of a selected carrier is in flight.
      - The pulse follows the new phase for the rest of its span, as the
        carrier does.

@@ -40,7 +40,7 @@ sdf_engine (one instance, one branch per slot):
 | LUT builder | Expands the coefficients into twelve 64-entry LUTs in FP32, rounds to 18-bit entries, flags saturation, writes the shadow bank through the engine port |
 | Observation scheduler | Smooth weighted round-robin over the requesting branches with an earliest-deadline override, so every branch is served within the bound |
 | Capture | Two buffers of 8,192 reference and observation samples in SRAM macros, clip, power, `obs_valid` and protection-gain checks with their own outcomes, APB readback of a held buffer |
-| Alignment | Envelope search over 64 lags and integer delay within one lag of it on 16 MAC lanes, eighth-sample fractional delay, complex gain and its FP32 inverse, aligned error stream for the accumulator |
+| Alignment | Envelope search over 64 lags and integer delay within one lag of it on 16 MAC lanes, refusal of a side peak within five lags, a held delay per branch that software writes or a successful slot sets, eighth-sample fractional delay, complex gain and its FP32 inverse, aligned error stream for the accumulator |
 | Job sequencer | Fixed-length slots: switch, settle, capture, align, accumulate, solve, build, swap at the slot end, timeout, rollback on divergence, software builds, engine ownership and outcome records |
 
 The register map is in `sw/sdf_regs.h` for software and in the Interface
@@ -216,11 +216,11 @@ shortens the accumulation by 23 clocks.
 |---|---|---|
 | Settle (5 us) | 1,843 | programmed |
 | Capture, 8,192 samples | 4,096 | two samples per clock |
-| Alignment | 12,637 | `dv/tests/engine/test_align_smoke.py` |
+| Alignment | 12,649 | `dv/tests/engine/test_align_smoke.py` |
 | Accumulation, 11 passes | 89,558 | `dv/tests/engine/test_basis_accum.py` |
 | Solve, 24 terms | 5,375 | `dv/tests/engine/test_solver.py` |
 | LUT build and shadow write | 3,125 | `dv/tests/engine/test_lut_builder_smoke.py` |
-| Total | 116,634 | against 147,456 |
+| Total | 116,646 | against 147,456 |
 
 A 40-term solve takes 16,695 clocks and its accumulation 29 passes, so a
 40-term build needs a slot of at least 280,000 clocks, as the specification
@@ -277,7 +277,7 @@ SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
 | `sdf_cfr_stage`, stage 1, the same | 208,761 | 30 | +491 ps | +300 ps |
 | `sdf_cfr_peak_detect` | 110,530 | none | +967 ps | +967 ps |
 | `sdf_cfr_budget` | 47,551 | none | +835 ps | +341 ps |
-| `sdf_align` | 234,335 | none | +617 ps | +617 ps |
+| `sdf_align`, with the gain datapath, the side-peak check and the held delay | 332,527 | none | +613 ps | not run |
 | `sdf_align_gain` | 49,796 | none | +725 ps | +725 ps |
 | `sdf_lut_builder`, with the clamp and the held nodes | 53,626 | none | +1,151 ps | |
 | `sdf_fp_newton_update` | 5,543 | none | +1,450 ps | |
@@ -298,11 +298,12 @@ SYNTH_KEEP="sdf_cfr_stage sdf_cfr_cpg sdf_cfr_budget sdf_cfr_peak_detect"`
 into stage 1 at +277 ps with port budgets on both ends. `sdf_basis_accum`, with its 6-bit peak register,
 took 4,834 s alone, and 3,318 s with the paired write-out.
 
-Every `sdf_align` count above was taken while the quality check of
-`sdf_align_gain` folded to a constant in synthesis, which refused every
-alignment and removed the whole gain and inverse gain datapath. That module
-now gives 49,796 cells on its own, and `sdf_align` has not been synthesized
-since, so its counts are short by about that much. `syn/synth.py` now stops
+The `sdf_align` count of the whole design was taken while the quality
+check of `sdf_align_gain` folded to a constant in synthesis, which refused
+every alignment and removed the whole gain and inverse gain datapath
+(49,796 cells on its own), so it is short by about that much. The
+`sdf_align` row of the table above is a later run alone, with that
+datapath, the side-peak check and the held delay (2,270 s on two jobs). `syn/synth.py` now stops
 when any cell other than a multiplexer has an undefined (X) input after
 elaboration.
 
@@ -461,13 +462,13 @@ reset clears every X. It was not tried on a top-level netlist.
 | `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, and the sequencer ends a slot on the trip first. |
 | Accuracy bound at very high condition numbers | With no regularization an oversampled carrier's memory terms give condition numbers of 10^6 and more, where the bound of *Adaptation engine*, section Accuracy, says little. The top-level comparison also allows for the gain hold, because the coefficient window holds the coefficients after it. The reset basis fits an odd-order PA poorly, and `ENG_PIVOT` refuses the memory terms of a 38 MHz carrier without regularization. |
 | Accumulator clock allowance at 1 to 5 terms | The specification allows `passes * (Nu + 40)` clocks. One pass of 1 to 5 terms takes `Nu + d + P + 37` clocks, with `d` the clocks from the request to the first sample and `P` the 3 to 14 clocks of its write-out, so it is over the allowance by `d + P - 3` at every `d` (16 to 27 clocks at the latest first sample). Every sum needs the last sample, and the basis generator, the lanes and the conversion take 37 clocks after it. These counts lie below the required sweep of 8 to 40, and from 6 to 40 terms the accumulation is within the allowance (`test_basis_accum_timing_sweep`). Test `test_basis_accum_timing_one_pass` stays in as an expected failure. |
-| Alignment on narrow or widely spaced carriers | The eighth-sample search holds only for a reference whose RMS bandwidth about its centroid is at least 28 MHz (*Adaptation engine*, section Accuracy). On one carrier of 80 MHz it missed 36 of 384 delays by more than 1/8 sample, and one 20 MHz carrier is found up to 1.07 samples off or refused (`scripts/gen_align_taps.py --sweep`, `test_align_plans_rtl.py`). On a 100 MHz carrier at 170 MHz a delay of 12.875 is found 1/8 + 0.0009 sample off (`test_fractional_delay[offset-12-0.875]` in `test_align_tolerance.py`, expected failure). The envelope search resolves the fringes of narrow carriers up to about 300 MHz apart (two 20 MHz carriers at -100 and +100 MHz: no delay outside 1/8 sample, review finding A1), but two 20 MHz carriers at -200 and +200 MHz, whose fringes are 1.84 samples apart, were aligned up to 1.91 samples off in 195 of 384 delays without a refusal (`test_far_pair_found_or_refused` in `test_align_tolerance.py`, expected failure). When the lower lag is found for a fraction just above one half, the delay is off by up to 1/4 sample. Dividing each phase's correlation by its own energy would help the narrow cases and is not built. A float model of the specification accepted delays one fringe off, without a refusal, on two 20 MHz carriers at -138.24 and +138.24 MHz (2 to 3 of 384 delays) and at -100 and +100 MHz (5 of 1,536), because nothing bounds the envelope lag's own error (review finding H1). During a trial the envelope check's refusal of a single 20 MHz carrier (25 of 384 delays) counts as divergence and can roll back a good table (H2). A refusal when a local peak of the integer correlation one to four lags from the best reaches 7/8 of it was modelled: in the float sweep it refused the -100 and +100 MHz pair at 3,454 of 3,456 delays, which would stop the closed loop on that plan (`test_drive.py`, branch 2), so it is not in the design. These plans need an integer lag held from an earlier confident alignment or set by software, which is not built. |
+| Alignment on narrow or widely spaced carriers | The eighth-sample search holds only for a reference whose RMS bandwidth about its centroid is at least 28 MHz (*Adaptation engine*, section Accuracy). On one carrier of 80 MHz it missed 36 of 384 delays by more than 1/8 sample, and one 20 MHz carrier is found up to 1.07 samples off or refused as ambiguous (`scripts/gen_align_taps.py --sweep`, `test_align_plans_rtl.py`). On a 100 MHz carrier at 170 MHz a delay of 12.875 is found 1/8 + 0.0009 sample off (`test_fractional_delay[offset-12-0.875]` in `test_align_tolerance.py`, expected failure). When the lower lag is found for a fraction just above one half, the delay is off by up to 1/4 sample. Dividing each phase's correlation by its own energy would help the narrow cases and is not built. Without a held delay (`ENG_BR_LAG`), carriers whose fringes lie within 4.5 samples of the correlation peak are refused as ambiguous at most delays, two 20 MHz carriers at -100 and +100 MHz at all but 2 of 3,456 delays of the sweep on nine seeds and at -200 and +200 MHz at every delay (review findings H1, H4 and H6). Such a branch adapts once software writes its held delay, because learning the delay from several refused slots whose candidates agree is not built. An ambiguous refusal is outcome 3 and rolls back a table on trial (H2), which on such a plan happens when software clears the held delay. A held delay set by a slot on one narrow carrier can be up to 1 1/4 samples off. A written held delay is not checked against the capture, and one a fringe off gives results a fringe off, which only `ENVELOPE` of `ENG_BR_DELAY` shows. |
 | Sequencer and store corner cases | A build's commit is recognized because a slot commit never targets the current half. Build slots delay every requesting branch by one slot (review finding E4). |
 | Slot that starts late not reached in test | A trip or the solver's grown-error outcome in a slot's last clock (`E - 1`) ends the slot as a timeout, where *Job sequencing and adaptation rules*, section Outcomes, gives the event priority and a stop in `X = E + 1`. No stimulus of the tests then makes a slot start late, so `test_late_slot.py` (`BUSY` in clock `X + 1`, and a late slot not charged with a trip cleared before it starts) cannot set up its case. Both cases stay in as expected failures. |
 | Scheduler limits | Decide strobes must be at least two clocks apart (an assertion checks it). The formal proof takes the scheduler alone, with its credits cut to free values, and covers the bounds that are never lowered with at most as many requesting branches as the bound, the case in which *Observation scheduler* promises the bound. It takes about 280 s of processor time, and on a machine with a load average of about 30 it did not finish within the 1,200 s limit of `make formal`. The sequencer's decide spacing that it assumes is a concurrent assertion in simulation only. A lowered bound serves overdue branches oldest first. "Within 5%" of a share is read as within 5 percentage points. |
 | Capture unit details | A refused start and a read of a buffer that is not consuming are assertion failures and are not tested. `obs_data` is written in clocks where `obs_valid` is low (the capture is then refused). `ENG_CAP_HOLD` is read when a buffer is released, not at the start. The 2048 x 39 macros leave 14 of every 78 bits unused. |
 | Whole-design timing not closed after placement | `make synth` times the whole design before placement only (ideal clock, no wire delays or fan-out buffering, slow corner). `make pnr` lays out units and sub-modules one at a time against port budgets and leaves out the parts listed under Place and route, so paths between units are not timed after placement. No top-level netlist simulation has been run, because the smallest top with every unit is at least 2.57 million cells, whose Icarus build needs about 25 GB (Place and route). |
-| Area | The default build with the engine is 10.1 million cells plus 452 macros in synthesis, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The engine is about 920,000 cells, most in the accumulator (522,000) and alignment (245,000 with its envelope search, `make synth SYNTH_TOP=sdf_align SYNTH_KEEP=`, measured without the gain datapath of about 50,000 cells). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
+| Area | The default build with the engine is 10.1 million cells plus 452 macros in synthesis, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The engine is about 1,010,000 cells, most in the accumulator (522,000) and alignment (333,000 with its envelope search, side-peak check and held delay, `make synth SYNTH_TOP=sdf_align SYNTH_KEEP=`). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
 | Operator separation needs the interconnect | `pprot` separates the host from the operators, and the group assignment separates carriers, but APB4 carries no manager identity, so the SoC interconnect or MPU must keep each operator's software in its own window. |
 | No APB time-out | A memory window that never answers would hang the transfer. The units behind the windows always answer. |
 | Phase sync needs every branch | `NCO_SYNC` has no notion of absolute time, so after a soft reset or retune of one branch the phase relation is restored only by a sync of every branch, which steps the carrier's phase on the branches that kept it (review finding T4). A sync late in a flush (`s >= f - 9`) is not tested. |
