@@ -830,7 +830,7 @@ and the test or run that covers it.
        outcomes, while a build slot too short for ``OP_LOAD`` and the build
        ends with ``OUTCOME_TIMEOUT``.
      - low
-     - *Interface*, section Engine branch registers, names the other
+     - *Interface specification*, section Engine branch registers, names the other
        outcomes of the software build section and the timeout.
      - None.
    * - V4
@@ -850,7 +850,7 @@ and the test or run that covers it.
        carries for a commit after a build.
      - low
      - Stated in *Adaptation engine*, sections Coefficient store, Host
-       accesses and LUT builder, and in *Interface*, section Coefficient
+       accesses and LUT builder, and in *Interface specification*, section Coefficient
        window.
      - ``node_words`` (``test_solver.py``, a node write leaves ``C_VALID``
        low, the build commit keeps the fit node).

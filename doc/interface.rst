@@ -510,7 +510,7 @@ Branch registers
 
 Offsets are from the branch base ``0x01000 + 0x1000 * b``. Carrier ``c``,
 stage ``s``, group ``g`` and DPD term ``j`` count from 0. The field formats
-are set in the unit documents: *Carrier combiner*, section Power meters, for
+are set in the unit documents: *Carrier combiner*, section Group power limit, for
 the group limits, *CFR peak detection*, section Settings, for the threshold
 and pulse length, *CFR cancellation*, section Settings, for the other stage
 settings, and *DPD and PA protection* for the lags (section DPD actuator and
