@@ -50,7 +50,7 @@ ENGINE_BRANCH_REGISTERS = [
     ("ENG_BR_DELAY", "RO", ()), ("ENG_BR_INV_GAIN_RE", "RO", ()), ("ENG_BR_INV_GAIN_IM", "RO", ()),
     ("ENG_BR_X_ENERGY_LO", "RO", ()), ("ENG_BR_X_ENERGY_HI", "RO", ()), ("ENG_BR_E_ENERGY_LO", "RO", ()),
     ("ENG_BR_E_ENERGY_HI", "RO", ()), ("ENG_BR_NERR", "RO", ()), ("ENG_BR_NERR_REF", "RO", ()),
-    ("ENG_BR_CTRL", "RW", ("ENABLE", "WEIGHT")),
+    ("ENG_BR_CTRL", "RW", ("ENABLE", "WEIGHT")), ("ENG_BR_LAG", "RW", ("EIGHTHS", "VALID")),
 ]
 
 CARRIER_REGISTERS = [
