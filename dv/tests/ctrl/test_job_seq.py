@@ -577,6 +577,35 @@ async def trip_mid_slot(dut):
 
 
 @cocotb.test()
+async def trip_in_next_to_last_clock(dut):
+    """A trip or soft reset in clock E - 1 of a solve on trial stops the slot as tripped and rolls back in E + 1."""
+    bench = await new_bench(dut)
+    bench.compare_pending[0] = 1
+    bench.enable = 1
+    after = 0
+    for count, name in enumerate(("tripped", "soft_reset"), start=1):
+        await bench.until(lambda: bench.find("start", after=after, unit="solver", op="solve") is not None)
+        decide, _ = [(c, d) for c, d in bench.find_all("decide") if c <= bench.cycle][-1]
+        _, last, _ = slot_clocks(bench, decide)
+        _, _, unit_branch, op = bench.running[SOLVER]
+        bench.running[SOLVER] = (last + 100, OK, unit_branch, op)
+        bench.at(last - 1, (name, 0), 1)
+        bench.at(last + 3, (name, 0), 0)
+        cycle, details = await bench.outcome(0, count)
+        dut._log.info(f"{name} in clock {last - 1}, slot end {last}: outcome {details['outcome']} in clock {cycle}")
+        assert details["outcome"] == TRIPPED, f"{name} in clock E - 1 recorded outcome {details['outcome']}"
+        assert cycle == last + 1
+        assert bench.find("cancel", after=after, unit="solver")[0] == last
+        assert bench.find("rollback", after=after)[0] == last + 1
+        assert bench.find("swap", after=after) is None
+        after = cycle + 1
+        await bench.until(lambda: not bench.busy(0, bench.cycle) and SOLVER not in bench.running)
+        bench.compare_pending[0] = 1
+    bench.enable = 0
+    bench.check_clean()
+
+
+@cocotb.test()
 async def trip_while_swap_pending(dut):
     """A trip while the last swap is pending rolls back once the bank and the solver are free."""
     bench = await new_bench(dut)

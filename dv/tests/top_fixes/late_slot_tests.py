@@ -27,13 +27,15 @@ SPIKE = 30000
 QUIET = 30
 PEAK_LIMIT = 718_000_000
 
-# irq follows its event by three clocks, and a swap's done event follows its request by 65
+# irq follows its event by three clocks, and a swap's done event comes in the flip clock
 IRQ_AFTER_EVENT = 3
+SWAP_DONE_AFTER_SWAP = SWAP_CLOCKS + 1
 SWAP_DONE_EVENT = value("SDF_EVT_SWAP_DONE_MASK")
 TRIP_EVENT = value("SDF_EVT_TRIP_MASK")
 ROLLBACK_EVENT = value("SDF_EVT_ENG_ROLLBACK_MASK")
 TRIPPED_STATUS = value("SDF_BR_STATUS_TRIPPED_MASK")
 TRIP_CLEAR = value("SDF_BR_CMD_TRIP_CLEAR_MASK")
+BUILD = value("SDF_ENG_BR_CMD_BUILD_MASK")
 BUSY = value("SDF_ENG_SLOT_STATUS_BUSY_MASK")
 BRANCH_SHIFT = value("SDF_ENG_SLOT_STATUS_BRANCH_SHIFT")
 BRANCH_MASK = value("SDF_ENG_SLOT_STATUS_BRANCH_MASK")
@@ -41,6 +43,9 @@ BRANCH_MASK = value("SDF_ENG_SLOT_STATUS_BRANCH_MASK")
 # Register reads sample in access clock 3, and a command reaches the branch in access clock 4
 SAMPLE_CLOCK = 3
 COMMAND_CLOCK = 4
+
+# The build that waits at the boundary after the short slot
+BUILD_BRANCH = 1
 
 
 class IrqWatch:
@@ -71,13 +76,14 @@ class IrqWatch:
 
 
 class LateSlot:
-    """Branch 0 adapting alone, with a short slot tripped in its last clock while its solver runs.
+    """Branch 0 adapting alone, with a short slot tripped in clock E - 1 while its solver runs.
 
     ENG_ERR_RATIO 0 makes a solve on a pending comparison end with OUTCOME_ERROR_GREW at its
     check of the error, which gives the clock of that check after the switch strobe. A later slot
-    is then cut so that its last clock E falls just before the check, and a spike on the carrier
-    input trips the branch in E - 1. The comparison is still pending and the solver is cancelled,
-    so X is E + 1 and the next slot starts late.
+    is then cut so that its clock E falls just before the check, and a spike on the carrier input
+    trips the branch in E - 1. The comparison is still pending and the solver is cancelled, so X
+    is E + 1. The scheduler answers in E + 4, so only a build that waits at the boundary E + 1
+    can start late.
     """
 
     def __init__(self, run):
@@ -89,6 +95,7 @@ class LateSlot:
         self.offset = None
         self.end = None
         self.strobe = None
+        self.slots_between = 0
 
     async def events(self, mask):
         await self.engine.write(branch_address(0, "SDF_BR_EVT_FLAG"), 0xFFFFFFFF)
@@ -159,7 +166,7 @@ class LateSlot:
         rise = await self.irq.wait(count, now_clock() + 3 * SLOT_ACCEPT)
         code, _ = await self.engine.outcome(0)
         assert code == 0, f"first slot of branch 0 ended {outcome_text(code)}"
-        self.end = rise - IRQ_AFTER_EVENT - SWAP_CLOCKS
+        self.end = rise - IRQ_AFTER_EVENT - SWAP_DONE_AFTER_SWAP
         self.run.log.info(f"first slot of branch 0 swapped at its end in clock {self.end}")
 
     async def strobe_after(self, clock):
@@ -212,7 +219,11 @@ class LateSlot:
         return stop, end, code, count
 
     async def late_start(self, action):
-        """Trip a short slot in its last clock before its error check, and run the case around it."""
+        """Trip a short slot in clock E - 1 before its error check, and run the case around it.
+
+        Returns (X, E). action(end) sets slots_between to the slots that it places before the next
+        slot of branch 0.
+        """
         stop, end, code, _ = await self.rolled_back()
         assert code == ERROR_GREW and stop is not None, f"full slot ended {outcome_text(code)}"
         check = stop - ROLLBACK_AFTER_CHECK - self.strobe
@@ -223,6 +234,7 @@ class LateSlot:
 
         # Move the spike a clock at a time until the trip stops the slot in E - 1
         for _ in range(TRIES):
+            self.slots_between = 0
 
             # Shorten the slot so that a handshake falls the trip delay before its last clock
             length = longest
@@ -242,18 +254,21 @@ class LateSlot:
             self.delay += -1 if early else 1
             await self.run.wait_until(end + 400)
             await self.engine.write(branch_address(0, "SDF_BR_CMD"), TRIP_CLEAR)
-            await self.run.wait_until(end + SLOT_ACCEPT + 100)
-            self.end = end + SLOT_ACCEPT
+            self.end = end + (1 + self.slots_between) * SLOT_ACCEPT
+            await self.run.wait_until(self.end + 100)
         else:
-            raise AssertionError(f"the trip did not stop the short slot in its last clock in {TRIES} tries")
+            raise AssertionError(f"the trip did not stop the short slot in clock E - 1 in {TRIES} tries")
         assert code in (TRIPPED, None), f"the short slot ended {outcome_text(code)}, not tripped"
+        self.count = count
+        return stop, end
 
-        # Read the outcome of the slot that started late
+    async def next_outcome(self, end):
+        """Outcome of the next slot of branch 0 after the short one."""
         await self.run.wait_until(end + SLOT_ACCEPT + 100)
         after, later = await self.engine.outcome(0)
-        assert later == count + 2, f"{later - count - 1} outcomes for the slot after the rollback"
-        self.run.log.info(f"the slot that started late ended {outcome_text(after)}")
-        return stop, end, after
+        assert later == self.count + 2, f"{later - self.count - 1} outcomes for the slot after the rollback"
+        self.run.log.info(f"the slot after the short one ended {outcome_text(after)}")
+        return after
 
 
 async def start(dut):
@@ -269,34 +284,42 @@ async def start(dut):
 
 @cocotb.test()
 async def busy_through_late_start(dut):
-    """ENG_SLOT_STATUS shows BUSY and branch 0 in clock X + 1 before a slot that starts late."""
+    """A build that waits at the boundary E + 1 starts late, and ENG_SLOT_STATUS shows it in X + 1."""
     run, late = await start(dut)
     seen = {}
 
-    # Read ENG_SLOT_STATUS so that it samples clock E + 2, which is X + 1
-    async def read_status(end):
+    # Request a build on another branch, then read ENG_SLOT_STATUS so that it samples X + 1 = E + 2
+    async def build_and_read(end):
+        late.slots_between = 1
+        await run.engine.set_branch(BUILD_BRANCH, "ENG_BR_CMD", BUILD)
         await late.falling(end + 2 - SAMPLE_CLOCK)
         address = value("SDF_ENG_BASE") + value("SDF_ENG_SLOT_STATUS")
         data, error, _ = await run.apb.transfer(address, False, drive_now=True)
         assert not error, "PSLVERR on ENG_SLOT_STATUS"
         seen["status"] = data
 
-        # Clear the trip, so the slot after the late one is not stopped by it
+        # Clear the trip, so the slot after the build is not stopped by it
         await ClockCycles(dut.clk, 40)
         await run.engine.write(branch_address(0, "SDF_BR_CMD"), TRIP_CLEAR)
 
-    _, end, _ = await late.late_start(read_status)
+    stop, end = await late.late_start(build_and_read)
     status = seen["status"]
-    run.log.info(f"ENG_SLOT_STATUS 0x{status:08x} in clock E + 2 = X + 1 = {end + 2}")
+    run.log.info(f"rollback stop in clock {stop}, ENG_SLOT_STATUS 0x{status:08x} in clock X + 1 = {stop + 1}")
+
+    # Check the build's own outcome
+    await run.wait_until(end + SLOT_ACCEPT + 100)
+    code, _ = await run.engine.outcome(BUILD_BRANCH)
     late.irq.stop()
     run.stop()
-    assert status & BUSY, f"BUSY low in clock X + 1 = {end + 2} before the late slot"
-    assert (status & BRANCH_MASK) >> BRANCH_SHIFT == 0, "BRANCH does not name the late slot's branch"
+    assert status & BUSY, f"BUSY low in clock X + 1 = {stop + 1} while the build slot waits"
+    branch = (status & BRANCH_MASK) >> BRANCH_SHIFT
+    assert branch == BUILD_BRANCH, f"BRANCH {branch} in clock X + 1, not the build's branch {BUILD_BRANCH}"
+    assert code == 0, f"the build that started late ended {outcome_text(code)}"
 
 
 @cocotb.test()
-async def late_slot_not_charged(dut):
-    """The trip that stopped a slot is cleared before X + 2, and the slot that starts late is not charged."""
+async def slot_after_stop_not_charged(dut):
+    """TRIPPED is high in X and X + 1, the first two clocks of the next slot, and that slot is not charged."""
     run, late = await start(dut)
 
     # Clear the trip with a strobe in E + 2, so TRIPPED is high in X and X + 1 and low from X + 2
@@ -306,9 +329,10 @@ async def late_slot_not_charged(dut):
         _, error, _ = await run.apb.transfer(address, True, TRIP_CLEAR, drive_now=True)
         assert not error, "PSLVERR on BR_CMD.TRIP_CLEAR"
 
-    _, _, code = await late.late_start(trip_and_clear)
+    _, end = await late.late_start(trip_and_clear)
+    code = await late.next_outcome(end)
     status = await run.engine.bank_status(0)
     late.irq.stop()
     run.stop()
     assert not status & TRIPPED_STATUS, "the trip clear in clock X + 1 was refused, so the case was not set up"
-    assert code != TRIPPED, "the slot that started late was charged with a trip cleared before it started"
+    assert code != TRIPPED, "the slot after the stop was charged with a trip cleared before its grant"

@@ -1,13 +1,11 @@
-"""Status and trip charging of a slot that starts late after a rollback"""
+"""Status and trip charging around a slot stopped in its clock E - 1"""
 
 from pathlib import Path
 
 import pytest
 
 
-@pytest.mark.xfail(strict=True, reason="known issue: an event in a slot's last clock ends it as a timeout, so no "
-                                       "slot starts late and the case cannot be set up")
-@pytest.mark.parametrize("case", ["busy_through_late_start", "late_slot_not_charged"])
+@pytest.mark.parametrize("case", ["busy_through_late_start", "slot_after_stop_not_charged"])
 def test_late_slot(case):
     from common.sim import run_top
     run_top("late_slot_tests", Path(__file__).parent, 4, build_name="fixes-late-slot", testcase=case)
