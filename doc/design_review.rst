@@ -809,7 +809,9 @@ and the test or run that covers it.
        rules*, section Slot grid).
      - Sequencer unit tests ``late_build_slot_status`` and
        ``late_slot_after_rollback`` (``BUSY`` and ``BRANCH`` in every
-       clock).
+       clock), ``trip_in_next_to_last_clock`` (the trip and the soft reset
+       in ``E - 1``), and ``busy_through_late_start`` in
+       ``top_fixes/test_late_slot.py`` (the build slot at the top level).
    * - W2
      - The coefficient store commits about 44 clocks after a slot-end swap
        and the bank flips 65 clocks after it. ``ENG_BR_STATUS`` read in
@@ -836,7 +838,9 @@ and the test or run that covers it.
        swap, and the remembered trip with it (*Job sequencing and adaptation
        rules*, section Outcomes).
      - Sequencer unit tests ``late_slot_after_rollback`` and
-       ``build_ends_trial``.
+       ``build_ends_trial``, and ``slot_after_stop_not_charged`` in
+       ``top_fixes/test_late_slot.py`` (the next slot at the top level,
+       granted after the stop).
    * - N1
      - Every branch's NCO phases start at the release of its reset or soft
        reset, and nothing aligns them later. After a soft reset of one

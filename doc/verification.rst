@@ -1015,23 +1015,26 @@ dv/tests/top_fixes``.
        or coefficient state beside the old active bank, or the reverse.
      - passing
    * - ``test_late_slot.py``, ``busy_through_late_start``
-     - A trip in the last clock of a short slot, while its solve runs and
-       its table is still on trial, stops it in ``X = E + 1``, so the next
-       slot starts late. In clock ``X + 1``, ``ENG_SLOT_STATUS`` shows
-       ``BUSY`` and the late slot's branch. A first slot with
-       ``ENG_ERR_RATIO`` 0 gives the clock of the solver's error check, the
-       short slot ends three clocks before it, and a spike on the carrier
-       input over ``BR_PROT_PEAK_LIMIT`` places the trip.
-     - expected failure: no slot can be made to start late, because an
-       event in a slot's last clock ends it as a timeout (README, known
-       issues)
-   * - ``test_late_slot.py``, ``late_slot_not_charged``
-     - The same stop, with ``TRIP_CLEAR`` so that ``TRIPPED`` is high in
-       ``X`` and ``X + 1`` and low from ``X + 2``. The late slot, which
-       starts in ``X + 2``, does not end with ``OUTCOME_TRIPPED``.
-     - expected failure: no slot can be made to start late, because an
-       event in a slot's last clock ends it as a timeout (README, known
-       issues)
+     - A trip in clock ``E - 1`` of a short slot, while its solve runs and
+       its table is still on trial, stops it with ``OUTCOME_TRIPPED`` in
+       ``X = E + 1``. A build requested on branch 1 during the slot takes
+       the boundary ``E + 1`` and starts late. In clock ``X + 1``,
+       ``ENG_SLOT_STATUS`` shows ``BUSY`` and branch 1, and the build
+       records ``OUTCOME_OK``. A first slot with ``ENG_ERR_RATIO`` 0 gives
+       the clock of the solver's error check, the short slot ends three
+       clocks before it, and a spike on the carrier input over
+       ``BR_PROT_PEAK_LIMIT`` places the trip. ``E`` of the first slot is
+       taken from its ``SWAP_DONE`` event in the flip clock ``E + 66``.
+     - passing
+   * - ``test_late_slot.py``, ``slot_after_stop_not_charged``
+     - The same stop without the build, with ``TRIP_CLEAR`` so that
+       ``TRIPPED`` is high in ``X`` and ``X + 1``, the first two clocks of
+       the next slot, and low from ``X + 2``. That slot is granted in
+       ``E + 4``, so it does not start late, and it records
+       ``OUTCOME_OK``. An adaptation slot that starts late needs a grant
+       before the stop, which only the sequencer unit test
+       ``late_slot_after_rollback`` sets up.
+     - passing
    * - ``test_phase_sync.py``
      - After a soft reset of branch 2 and an ``NCO_SYNC`` of carrier 0 on
        every branch, all four branches carry a constant-input tone with the
@@ -1143,10 +1146,12 @@ so all results compare bit for bit unless a tolerance is named.
        its action, rollback on divergence, disable and trip in a slot,
        consecutive slots, builds between slots, no free buffer, a capture
        whose ``done`` meets a cancel, a build during a pending comparison,
-       settings held for the slot, a trip during a trial, and a build slot
-       and an adaptation slot that start late behind a rollback (``BUSY``
-       and ``BRANCH`` in every clock, no trip charged from the rolled-back
-       table), with the units played by the testbench.
+       settings held for the slot, a trip during a trial, a trip or soft
+       reset in clock ``E - 1`` of a solve (``OUTCOME_TRIPPED`` and the
+       rollback in ``E + 1``), and a build slot and an adaptation slot that
+       start late behind a rollback (``BUSY`` and ``BRANCH`` in every
+       clock, no trip charged from the rolled-back table), with the units
+       played by the testbench.
      - built, ``test_job_seq.py``
    * - Engine registers
      - Reset values, access types, unmapped neighbours, ``pprot`` rules,

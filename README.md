@@ -450,8 +450,7 @@ reset clears every X. It was not tried on a top-level netlist.
 | Accuracy bound at very high condition numbers | With no regularization an oversampled carrier's memory terms give condition numbers of 10^6 and more, where the bound of *Adaptation engine*, section Accuracy, says little. The top-level comparison also allows for the gain hold, because the coefficient window holds the coefficients after it. The reset basis fits an odd-order PA poorly, and `ENG_PIVOT` refuses the memory terms of a 38 MHz carrier without regularization. |
 | Accumulator clock allowance at small basis counts | The specification allows `passes * (Nu + 40)` clocks. At 1 to 5 and 7 to 8 terms the fixed 46 clocks of the last pass's write-out exceed that (2,004 against 1,986 clocks at 8 terms and 1,024 samples). Overlapping the write-out with the last pass cannot close it, because every sum of the last pass needs its last sample and the workspace takes one word per clock. With the first sample 16 clocks after the request, a one-pass accumulation of 5 terms needs 16 clocks plus 25 writes after its samples, over the 40 allowed even with no pipeline. At 7 and 8 terms the two passes leave 48 clocks for the request, the pipeline and 10 or 20 writes, so the 26-clock basis generator would have to lose at least 10 clocks. Tests `test_basis_accum_timing_small` and `test_basis_accum_pass_budget` stay in as expected failures. Default and 40-term sizes are within the allowance. |
 | Alignment on narrow or widely spaced carriers | The eighth-sample search holds only for a reference whose RMS bandwidth about its centroid is at least 28 MHz (*Adaptation engine*, section Accuracy). On one carrier of 80 MHz it missed 36 of 384 delays by more than 1/8 sample, and one 20 MHz carrier is found up to 1.07 samples off or refused (`scripts/gen_align_taps.py --sweep`, `test_align_plans_rtl.py`). On a 100 MHz carrier at 170 MHz a delay of 12.875 is found 1/8 + 0.0009 sample off (`test_fractional_delay[offset-12-0.875]` in `test_align_tolerance.py`, expected failure). The envelope search resolves the fringes of narrow carriers up to about 300 MHz apart (two 20 MHz carriers at -100 and +100 MHz: no delay outside 1/8 sample, review finding A1), but two 20 MHz carriers at -200 and +200 MHz, whose fringes are 1.84 samples apart, were aligned up to 1.91 samples off in 195 of 384 delays without a refusal (`test_far_pair_found_or_refused` in `test_align_tolerance.py`, expected failure). When the lower lag is found for a fraction just above one half, the delay is off by up to 1/4 sample. Dividing each phase's correlation by its own energy would help the narrow cases and is not built. A float model of the specification accepted delays one fringe off, without a refusal, on two 20 MHz carriers at -138.24 and +138.24 MHz (2 to 3 of 384 delays) and at -100 and +100 MHz (5 of 1,536), because nothing bounds the envelope lag's own error (review finding H1). During a trial the envelope check's refusal of a single 20 MHz carrier (25 of 384 delays) counts as divergence and can roll back a good table (H2). A refusal when a local peak of the integer correlation one to four lags from the best reaches 7/8 of it was modelled: in the float sweep it refused the -100 and +100 MHz pair at 3,454 of 3,456 delays, which would stop the closed loop on that plan (`test_drive.py`, branch 2), so it is not in the design. These plans need an integer lag held from an earlier confident alignment or set by software, which is not built. |
-| Sequencer and store corner cases | A build's commit is recognized because a slot commit never targets the current half. Build slots delay every requesting branch by one slot (review finding E4). |
-| Slot that starts late not reached in test | A trip or the solver's grown-error outcome in a slot's last clock (`E - 1`) ends the slot as a timeout, where *Job sequencing and adaptation rules*, section Outcomes, gives the event priority and a stop in `X = E + 1`. No stimulus of the tests then makes a slot start late, so `test_late_slot.py` (`BUSY` in clock `X + 1`, and a late slot not charged with a trip cleared before it starts) cannot set up its case. Both cases stay in as expected failures. |
+| Sequencer and store corner cases | A build's commit is recognized because a slot commit never targets the current half. Build slots delay every requesting branch by one slot (review finding E4). A slot stops in clock `E + 1` at the latest and the scheduler answers in `E + 4`, so at the top level only a build slot can start late. An adaptation slot that starts late is tested only in the sequencer unit test, with a scheduler that answers in the boundary clock. |
 | Scheduler limits | Decide strobes must be at least two clocks apart (an assertion checks it). The formal proof takes the scheduler alone, with its credits cut to free values, and covers the bounds that are never lowered with at most as many requesting branches as the bound, the case in which *Observation scheduler* promises the bound. It takes about 280 s of processor time, and on a machine with a load average of about 30 it did not finish within the 1,200 s limit of `make formal`. The sequencer's decide spacing that it assumes is a concurrent assertion in simulation only. A lowered bound serves overdue branches oldest first. "Within 5%" of a share is read as within 5 percentage points. |
 | Capture unit details | A refused start and a read of a buffer that is not consuming are assertion failures and are not tested. `obs_data` is written in clocks where `obs_valid` is low (the capture is then refused). `ENG_CAP_HOLD` is read when a buffer is released, not at the start. The 2048 x 39 macros leave 14 of every 78 bits unused. |
 | Whole-design timing not closed after placement | `make synth` times the whole design before placement only (ideal clock, no wire delays or fan-out buffering, slow corner). `make pnr` lays out units and sub-modules one at a time against port budgets and leaves out the parts listed under Place and route, so paths between units are not timed after placement. No top-level netlist simulation has been run, because the smallest top with every unit is at least 2.57 million cells, whose Icarus build needs about 25 GB (Place and route). |
