@@ -1151,7 +1151,12 @@ so all results compare bit for bit unless a tolerance is named.
        rollback in ``E + 1``), and a build slot and an adaptation slot that
        start late behind a rollback (``BUSY`` and ``BRANCH`` in every
        clock, no trip charged from the rolled-back table), with the units
-       played by the testbench.
+       played by the testbench. ``random_events`` runs 20,000 clocks of
+       256-clock slots with random unit times and refusals, trips and soft
+       resets (half of the slots with one aimed at their last four clocks),
+       enables, builds and scheduler latencies of 0 to 2 clocks. It checks
+       ``BUSY`` from every grant to the slot's ownership, and the grid's
+       assertions check that no grant meets a waiting one.
      - built, ``test_job_seq.py``
    * - Engine registers
      - Reset values, access types, unmapped neighbours, ``pprot`` rules,

@@ -1,5 +1,6 @@
 """Job sequencer alone, with the scheduler, engine units, capture buffers and banks played from Python."""
 
+import random
 from pathlib import Path
 
 import cocotb
@@ -83,6 +84,7 @@ class Bench:
         self.e_energy = (3 << 32) | 11
         self.nerr = 0x3D00_0000
         self.build_clamped = 0x25
+        self.each_clock = None
 
     async def start(self):
         dut = self.dut
@@ -225,6 +227,8 @@ class Bench:
                 getattr(self, name[0])[name[1]] = value
             else:
                 setattr(self, name, value)
+        if self.each_clock is not None:
+            self.each_clock(cycle)
 
         self.drive()
 
@@ -242,6 +246,8 @@ class Bench:
         dut.basis_count.value = self.basis_count
 
         answer = self.answers.pop(cycle, "none")
+        if answer not in ("none", None):
+            self.note("grant", branch=answer)
         dut.sched_valid.value = int(answer != "none")
         dut.sched_grant.value = int(answer not in ("none", None))
         dut.sched_branch.value = answer if answer not in ("none", None) else 0
@@ -925,6 +931,15 @@ async def clamped_count_recorded(dut):
     bench.check_clean()
 
 
+def own_at(bench, cycle):
+    """engine_own in the given clock."""
+    found = 0
+    for when, name, details in bench.events:
+        if name == "own" and when <= cycle:
+            found = details["value"]
+    return found
+
+
 def status_at(bench, cycle):
     """(BUSY, BRANCH) of ENG_SLOT_STATUS in the given clock."""
     found = (None, None)
@@ -1042,6 +1057,101 @@ async def build_ends_trial(dut):
     dut._log.info(f"build swap in clock {swap}, next slot outcome {details['outcome']} in clock {cycle}")
     assert details["outcome"] != TRIPPED, "the slot after the build was charged with a trip of the replaced table"
     assert bench.find("rollback", after=after) is None
+    bench.check_clean()
+
+
+RANDOM_CLOCKS = 20000
+
+
+@cocotb.test()
+async def random_events(dut):
+    """Trips, soft resets, enables, builds, refusals and unit times at random over the shortest slots.
+
+    The grid's own assertions catch a grant that meets a waiting one and a slot not taken up by
+    the next boundary. BUSY must be high from the clock after every grant to the slot's ownership.
+    """
+    rng = random.Random(11)
+    bench = await new_bench(dut)
+    bench.slot_len = MIN_SLOT_LEN
+    bench.settle = 4
+    refusals = {CAPTURE: [CLIPPED, LOW_POWER], ALIGN: [ALIGN_WEAK], ACCUM: [BAD_SETTINGS],
+                SOLVER: [ERROR_GREW, ILL_CONDITIONED], BUILD: [DIVERGING]}
+
+    # Let the solve run long at times, so that an event meets it late in the slot
+    def plan_units():
+        for unit in range(5):
+            longest = 250 if unit == SOLVER else 60
+            while len(bench.plan[unit]) < 4:
+                outcome = rng.choice(refusals[unit]) if rng.random() < 0.1 else OK
+                bench.plan[unit].append((rng.randint(3, longest), outcome))
+
+    # Pulse trips and soft resets for a few clocks
+    def pulse(name, branch, cycle):
+        if not getattr(bench, name)[branch]:
+            getattr(bench, name)[branch] = 1
+            bench.at(cycle + rng.randint(1, 6), (name, branch), 0)
+
+    # Aim some trips and soft resets at the last clocks of a slot, where a stop can make the next one late
+    boundary = {"count": None, "aim": None}
+
+    def each_clock(cycle):
+        plan_units()
+        count = int(dut.slot_count.value)
+        if count != boundary["count"]:
+            boundary["count"] = count
+            boundary["aim"] = cycle + MIN_SLOT_LEN - rng.randint(2, 4) if rng.random() < 0.7 else None
+        if cycle == boundary["aim"]:
+            pulse(rng.choice(("tripped", "tripped", "soft_reset")), int(dut.slot_branch.value), cycle)
+        for branch in range(BRANCHES):
+            if rng.random() < 0.0003:
+                pulse("tripped", branch, cycle)
+            if rng.random() < 0.0001:
+                pulse("soft_reset", branch, cycle)
+            if rng.random() < 0.002:
+                bench.compare_pending[branch] ^= 1
+        if rng.random() < 0.001:
+            bench.enable ^= 1 << rng.randrange(BRANCHES)
+        if rng.random() < 0.002:
+            bench.sched_latency = rng.choice((0, 0, 0, 1, 2))
+
+        # Request a build only where the register file would accept it
+        own = int(dut.engine_own.value)
+        building = int(dut.rb_build_busy.value)
+        branch = rng.randrange(BRANCHES)
+        if rng.random() < 0.002 and not building and not own >> branch & 1 and not bench.busy(branch, cycle):
+            bench.build_pulse = 1 << branch
+
+    bench.enable = 0b1011
+    bench.each_clock = each_clock
+    start = bench.cycle
+    for done in range(0, RANDOM_CLOCKS, 2000):
+        await ClockCycles(dut.clk, 2000)
+        records = len(bench.find_all("evt_outcome", after=start))
+        dut._log.info(f"{done + 2000} random clocks, {records} outcomes recorded")
+    bench.each_clock = None
+    bench.enable = 0
+    end = bench.cycle
+    await ClockCycles(dut.clk, 2 * MIN_SLOT_LEN)
+
+    # Check BUSY from every grant to the ownership of its slot
+    grants = bench.find_all("grant", after=start)
+    late = 0
+    for grant, details in grants:
+        if grant > end:
+            continue
+        bit = 1 << details["branch"]
+        rise = grant + 1 if own_at(bench, grant + 1) & bit else next(
+            (cycle for cycle, name, own in bench.events if name == "own" and cycle > grant and own["value"] & bit),
+            None)
+        assert rise is not None, f"grant of branch {details['branch']} in clock {grant} never took ownership"
+        late += any(grant <= cycle <= grant + 2 for cycle, _ in bench.find_all("evt_outcome", after=grant - 1))
+        for clock in range(grant + 1, rise + 1):
+            assert status_at(bench, clock)[0] == 1, f"BUSY low in clock {clock} after the grant in clock {grant}"
+    kinds = {}
+    for _, details in bench.find_all("evt_outcome", after=start):
+        kinds[details["outcome"]] = kinds.get(details["outcome"], 0) + 1
+    dut._log.info(f"{len(grants)} grants, {late} of them in or just before the stop of the slot before, "
+                  f"outcomes {sorted(kinds.items())}")
     bench.check_clean()
 
 

@@ -457,7 +457,7 @@ reset clears every X. It was not tried on a top-level netlist.
 | Area | The default build with the engine is 10.1 million cells plus 452 macros in synthesis, most of it in the 64 pulse generators, 32 budget gates, 16 carriers and 96 DPD terms, far past what the layout flow can route whole. The engine is about 920,000 cells, most in the accumulator (522,000) and alignment (245,000 with its envelope search, `make synth SYNTH_TOP=sdf_align SYNTH_KEEP=`, measured without the gain datapath of about 50,000 cells). The coefficient bank could drop its write replica (7 macros per branch) if `sdf_ram_1r1w` brought out the macros' write mask. |
 | Operator separation needs the interconnect | `pprot` separates the host from the operators, and the group assignment separates carriers, but APB4 carries no manager identity, so the SoC interconnect or MPU must keep each operator's software in its own window. |
 | No APB time-out | A memory window that never answers would hang the transfer. The units behind the windows always answer. |
-| Lost grant not proved | The record proof shows one record for every slot that starts, but not that a grant never meets an earlier grant still waiting to be taken up, which would overwrite it. That holds because a stopping slot waits at most 66 clocks for the bank and the solver and a slot lasts 256 clocks or more, so a proof needs the swap and store times of the bank and the solver as assumptions. With them, abc pdr had not decided it after 11 minutes on a machine with a load average of about 30, when it was stopped. The slot grid asserts it in simulation (`sdf_job_seq_grid: scheduler answered twice`). |
+| Lost grant not proved | The record proof shows one record for every slot that starts, but not that a grant never meets an earlier grant still waiting to be taken up, which would overwrite it. That holds because a stopping slot waits at most 66 clocks for the bank and the solver and a slot lasts 256 clocks or more, so a proof needs the swap and store times of the bank and the solver as assumptions. With them, abc pdr had not decided it after 11 minutes on a machine with a load average of about 30, when it was stopped. The slot grid asserts it in simulation (`sdf_job_seq_grid: scheduler answered twice`), and the sequencer unit test `random_events` (random trips, soft resets, enables, builds, refusals and scheduler latencies over 256-clock slots) has not made it fire. |
 | Phase sync needs every branch | `NCO_SYNC` has no notion of absolute time, so after a soft reset or retune of one branch the phase relation is restored only by a sync of every branch, which steps the carrier's phase on the branches that kept it (review finding T4). A sync late in a flush (`s >= f - 9`) is not tested. |
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
 | Mutant m019 waived | The sample let through in the first clock of clear reaches the output register one clock before the output opens. With only the x0 path left unmatched, eqy proved 2,133 of 2,134 partitions (`dv/mutants/eqy/unproved/m019.eqy`). The last one holds the x0 and K0 delays of both copies, about 4,000 state bits, and abc pdr reached frame 38, the depth of the pipeline, without finishing in 40 minutes, far past the 900 s of a mutant run. A yosys equivalence run over both flattened copies, with the forward cone of `x0_in` left unmatched, did not finish either. Its `equiv_simple` step needs over 10 minutes for the 43,000 matched bits, and a 40-step `equiv_induct` without it gave no result in 8 minutes (about 6 GB). A proof would need invariants per pipeline stage, which eqy cannot take. The five tie-off and cast survivors are proved equivalent, the tie-offs for the one-branch build only. |
