@@ -1153,7 +1153,8 @@ so all results compare bit for bit unless a tolerance is named.
        clock, no trip charged from the rolled-back table), with the units
        played by the testbench. ``random_events`` runs 20,000 clocks of
        256-clock slots with random unit times and refusals, trips and soft
-       resets (half of the slots with one aimed at their last four clocks),
+       resets (seven slots in ten with one aimed at clock ``E - 3``,
+       ``E - 2`` or ``E - 1``),
        enables, builds and scheduler latencies of 0 to 2 clocks. It checks
        ``BUSY`` from every grant to the slot's ownership, and the grid's
        assertions check that no grant meets a waiting one.
