@@ -96,6 +96,7 @@ class LateSlot:
         self.end = None
         self.strobe = None
         self.slots_between = 0
+        self.count = None
 
     async def events(self, mask):
         await self.engine.write(branch_address(0, "SDF_BR_EVT_FLAG"), 0xFFFFFFFF)
