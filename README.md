@@ -463,8 +463,7 @@ reset clears every X. It was not tried on a top-level netlist.
 | Accuracy bound at very high condition numbers | With no regularization an oversampled carrier's memory terms give condition numbers of 10^6 and more, where the bound of *Adaptation engine*, section Accuracy, says little. The top-level comparison also allows for the gain hold, because the coefficient window holds the coefficients after it. The reset basis fits an odd-order PA poorly, and `ENG_PIVOT` refuses the memory terms of a 38 MHz carrier without regularization. |
 | Accumulator clock allowance at 1 to 5 terms | The specification allows `passes * (Nu + 40)` clocks. One pass of 1 to 5 terms takes `Nu + d + P + 37` clocks, with `d` the clocks from the request to the first sample and `P` the 3 to 14 clocks of its write-out, so it is over the allowance by `d + P - 3` at every `d` (16 to 27 clocks at the latest first sample). Every sum needs the last sample, and the basis generator, the lanes and the conversion take 37 clocks after it. These counts lie below the required sweep of 8 to 40, and from 6 to 40 terms the accumulation is within the allowance (`test_basis_accum_timing_sweep`). Test `test_basis_accum_timing_one_pass` stays in as an expected failure. |
 | Alignment on narrow or widely spaced carriers | The eighth-sample search holds only for a reference whose RMS bandwidth about its centroid is at least 28 MHz (*Adaptation engine*, section Accuracy). On one carrier of 80 MHz it missed 36 of 384 delays by more than 1/8 sample, and one 20 MHz carrier is found up to 1.07 samples off or refused as ambiguous (`scripts/gen_align_taps.py --sweep`, `test_align_plans_rtl.py`). On a 100 MHz carrier at 170 MHz a delay of 12.875 is found 1/8 + 0.0009 sample off (`test_fractional_delay[offset-12-0.875]` in `test_align_tolerance.py`, expected failure). When the lower lag is found for a fraction just above one half, the delay is off by up to 1/4 sample. Dividing each phase's correlation by its own energy would help the narrow cases and is not built. Without a held delay (`ENG_BR_LAG`), carriers whose fringes lie within 4.5 samples of the correlation peak are refused as ambiguous at most delays, two 20 MHz carriers at -100 and +100 MHz at all but 2 of 3,456 delays of the sweep on nine seeds and at -200 and +200 MHz at every delay (review findings H1, H4 and H6). Such a branch adapts once software writes its held delay, because learning the delay from several refused slots whose candidates agree is not built. An ambiguous refusal is outcome 3 and rolls back a table on trial (H2), which on such a plan happens when software clears the held delay. A held delay set by a slot on one narrow carrier can be up to 1 1/4 samples off. A written held delay is not checked against the capture, and one a fringe off gives results a fringe off, which only `ENVELOPE` of `ENG_BR_DELAY` shows. |
-| Sequencer and store corner cases | A build's commit is recognized because a slot commit never targets the current half. Build slots delay every requesting branch by one slot (review finding E4). |
-| Slot that starts late not reached in test | A trip or the solver's grown-error outcome in a slot's last clock (`E - 1`) ends the slot as a timeout, where *Job sequencing and adaptation rules*, section Outcomes, gives the event priority and a stop in `X = E + 1`. No stimulus of the tests then makes a slot start late, so `test_late_slot.py` (`BUSY` in clock `X + 1`, and a late slot not charged with a trip cleared before it starts) cannot set up its case. Both cases stay in as expected failures. |
+| Sequencer and store corner cases | A build's commit is recognized because a slot commit never targets the current half. Build slots delay every requesting branch by one slot (review finding E4). A slot stops in clock `E + 1` at the latest and the scheduler answers in `E + 4`, so at the top level only a build slot can start late. An adaptation slot that starts late is tested only in the sequencer unit test, with a scheduler that answers in the boundary clock. |
 | Scheduler limits | Decide strobes must be at least two clocks apart (an assertion checks it). The formal proof takes the scheduler alone, with its credits cut to free values, and covers the bounds that are never lowered with at most as many requesting branches as the bound, the case in which *Observation scheduler* promises the bound. It takes about 280 s of processor time, and on a machine with a load average of about 30 it did not finish within the 1,200 s limit of `make formal`. The sequencer's decide spacing that it assumes is a concurrent assertion in simulation only. A lowered bound serves overdue branches oldest first. "Within 5%" of a share is read as within 5 percentage points. |
 | Capture unit details | A refused start and a read of a buffer that is not consuming are assertion failures and are not tested. `obs_data` is written in clocks where `obs_valid` is low (the capture is then refused). `ENG_CAP_HOLD` is read when a buffer is released, not at the start. The 2048 x 39 macros leave 14 of every 78 bits unused. |
 | Whole-design timing not closed after placement | `make synth` times the whole design before placement only (ideal clock, no wire delays or fan-out buffering, slow corner). `make pnr` lays out units and sub-modules one at a time against port budgets and leaves out the parts listed under Place and route, so paths between units are not timed after placement. No top-level netlist simulation has been run, because the smallest top with every unit is at least 2.57 million cells, whose Icarus build needs about 25 GB (Place and route). |
