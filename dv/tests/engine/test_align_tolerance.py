@@ -18,7 +18,7 @@ PLANS = ("single", "offset", "composite")
 LENGTH = 2176
 WINDOW = 2048
 
-NEXT_EIGHTH = pytest.mark.xfail(strict=True, reason="on one 100 MHz carrier, the narrowest signal the tolerances "
+NEXT_EIGHTH = pytest.mark.xfail(strict=True, raises=AssertionError, reason="on one 100 MHz carrier, the narrowest signal the tolerances "
                                 "allow, the search can pick the next eighth, 1/8 sample plus the channel's 0.0009 off")
 FRACTION_MISSES = {("offset", 12, 0.875)}
 
