@@ -92,6 +92,12 @@ per core (`MUTANT_JOBS`), starting with the equivalence proofs because they
 take longest, and `.ci/run` hands it the test results as the fault-free
 baseline.
 
+A test that fails for a listed known issue is marked as a strict expected
+failure that names its exception. For a cocotb test that is
+`common.sim.CheckFailed`, raised only when every failed cocotb test ended on
+an `AssertionError`, so a Python error, a time-out or a simulator crash
+inside it still fails the run.
+
 `.ci/run` must finish within 75 minutes on two cores
 (`taskset -c 0,1 bash .ci/run`). Every simulator is therefore compiled at
 `-O1`, the top levels compile on half the cores, and each test is sized to
@@ -476,4 +482,3 @@ reset clears every X. It was not tried on a top-level netlist.
 | CI time on two cores | Pinned to two cores, `.ci/run` took 5,694 s (94.9 min) on commit cf3f002, over the 75-minute target after two rounds of cuts, and within the 120-minute limit of a run. On eight cores it took 1,962 s (32.7 min), against the aim of half an hour. `make test` needs 8,583 processor seconds, of which 6,564 s are simulations. The coverage counters slow a simulation by about a third (the 24-term, 8,192-sample sweep slot took 345 s with them and 259 s without), simulations compiled at `-O1` run about 7% slower than at `-Os`, `test_drive.py` is one simulation of 1,179 s, and the two- and three-branch sweep slots, built without C++ optimization, take 954 s with their builds. These are where the next cuts lie. The tests of swaps and soft resets across a slot, added after that run, add 87 s of top-level simulation and 17 s on the sequencer's unit build, measured alone with the counters. |
 | Cover bins not hit | In the two-core CI run on commit cf3f002, 25 of the 114 cover bins were never hit, because no test creates their case. No test requests a swap while the sequencer is in any state but `ST_IDLE` (13 bins of `seq_swaps`), and no test soft-resets the slot's branch in `ST_WAIT_BANK` or in `ST_ALIGN` to `ST_LOAD` (9 bins of `seq_soft_resets`, which are hit in `ST_SETTLE`, `ST_CAPTURE`, `ST_ROLLBACK_WAIT` and `ST_STOP`). Of the capture's buffer steps, full to held on buffer 0 and consuming to free and consuming to held on buffer 1 are taken by no test. Every outcome code, trip cause, refusal of the register file, reset step and group of the allocator bins was hit. The tests added since (`ctrl/test_job_seq_states.py`, `engine/test_capture.py::release_steps`, `top_sched/test_engine_swap_states.py` and `top_sched/test_engine_soft_reset_states.py`) hit all 25 of these bins when run alone with the counters, but no whole `make test` and `make coverage` has been run with them. At the top level they reach the swap bins of states 1 to 5 and 7 to 9 and the soft reset bins of states 1, 4 and 9, and the others only in the sequencer's unit test (*Verification plan*, section Cover properties). |
 | Layout jobs not finished | `make pnr` ran 4 of its 30 jobs clean, `obs_sched`, `comb_nco` and `cfr_alloc` on the RTL of commit 5fa2320 (before the NCO sync changed `sdf_comb_nco`) and `comb_group_limit` on that of commit 97f8147. `coef_bank` failed in clock tree synthesis (DPL-0036), because its 64 macros were packed with no row between them, and a leaf clock buffer placed among them had no legal site. With a macro halo of 4 um the clock buffers were placed, and the job now stops in the hold repair of clock tree synthesis (RSZ-0060, buffer limit reached after 8,071 hold buffers). It found 1,370 hold violations, the worst -764 ps at the read addresses of the point RAMs. Those addresses come combinationally from the `lut_req` input, whose minimum input delay (50 ps) is counted from an ideal clock, while the macros' propagated clock arrives several hundred picoseconds later on a 271 um die. After clock tree synthesis on the placed job, with the input delays counted from a register's clock pin (`set_input_delay -reference_pin`) the worst hold slack was -269 ps and the setup slack +633 ps, against -756 ps with the present constraints. Either the port budget must model the launching unit's own clock latency, or the bank must register the index, which adds a clock to the actuator's LUT read. Neither is done. `dpd_term` was stopped after two hours of detailed routing with 1,304 violations left after the first pass, and its utilization is now 30%, which has not been laid out. `cfr_budget` was in detailed routing when this table was written, and the other jobs had not been run. |
-| Expected failures catch any exception | The expected failures are strict but do not name the exception, so a Python error inside them would also count as the known issue. Simulator and build crashes are counted separately as failures. |
