@@ -78,7 +78,7 @@ each target and ends with one line `N passed, N failed`.
 | `make elab` | Yosys `read_slang` of the same builds, failing on latches, loops, undriven or multiply driven nets |
 | `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of `dv/mutants/eqy` and `dv/mutants/sby` |
 | `make synth` | ASAP7 synthesis and static timing of the full four-branch build, each unique module once (outside CI) |
-| `make formal` | SymbiYosys proofs of the pulse allocator, the coefficient bank, the scheduler's bound, and the capture buffers and outcome records under the sequencer, with cover checks |
+| `make formal` | SymbiYosys proofs of the pulse allocator, the coefficient bank, the scheduler's bound, and the capture buffers, outcome records and slot grants under the sequencer, with cover checks |
 | `make cfr-study` | One part of the CFR study in the float model (`CFR_STUDY_PART`, outside CI) |
 | `make pnr` | OpenROAD layout of every unit at both corners, and a netlist simulation of each from X through reset (outside CI) |
 
@@ -186,11 +186,12 @@ flush (`x0_in <= clear ? '0 : x0;`) fails the same miter at step 2.
 | ACLR after ten adaptations from identity, 2,048-sample captures, Welch PSD through the PA model, every capture peaking at node 56 or more | at least 20 dB lower, every branch | passed on every branch in the two-core and eight-core CI runs on commit cf3f002, figures per branch not recorded | `make test`, `dv/tests/top_fixes/test_drive.py` |
 | ACLR after ten adaptations from identity at a capture peak node of 56, reference model loop (DPD input RMS 11,000, PA saturation scaled by 1.6, 0.8 to 1.1 dB of compression at node 56) | at least 20 dB lower, every branch | 24.6, 23.4, 22.3 and 21.3 dB lower on branches 0 to 3, no entry clamped | `make test`, `dv/tests/top_loop/test_loop_drive_model.py` |
 | Solve at the top level against `numpy.linalg.lstsq` on the held capture | within the stated bound | ratio of error to bound 0.003 to 0.014 over the sweeps of one to three branches, 0.005 at four branches. The 40-term point at 1,024 samples gave 0.007 (kappa 6.9e4) | `make test`, `dv/tests/top_loop/test_loop_sweep.py` |
-| One adaptation slot at 24 terms and 8,192-sample captures | 147,456 clocks (400 us) | 115,385 clocks | `make test`, `dv/tests/top_loop/test_loop_slot_time.py` |
+| One adaptation slot at 24 terms and 8,192-sample captures | 147,456 clocks (400 us) | 115,385 clocks, measured with the relative step limit and before the accumulator's paired write-out, which saves 23 clocks | `make test`, `dv/tests/top_loop/test_loop_slot_time.py` |
 | Scheduling with every branch requesting | every branch within 4 slots, shares within 5% over 64 slots | every wait within the bound and every share within 5 points of the specified share, for equal weights, 2,1,1 at bound 4, 4,2,1,1 at bound 8, 15,1,1,1 and 15,15,1,1 at bound 4 | `make test`, `dv/tests/top_sched/test_sched_*.py` |
 | Scheduler bound, formal | every requesting branch within the bound | proved by abc pdr (four branches, every bound from 0 to 15 that is never lowered, at most as many requesting branches as the bound, any weights and requests) | `make formal`, `dv/formal/sched` |
 | Captures never overwritten before they are consumed, formal | always | proved by abc pdr (sequencer and capture unit, two branches, any unit answers, capture results, host frees and resets) | `make formal`, `dv/formal/engine` |
 | One outcome record for every slot, formal | always | proved by k-induction (sequencer and capture unit, two branches, any slot length of three clocks or more) | `make formal`, `dv/formal/engine` |
+| No slot grant meets an earlier grant still waiting, formal | always | proved by k-induction at depth 8 (sequencer and capture unit, two branches, slots of 256 clocks or more, a bank busy for at most 65 clocks and a commit or rollback answered within 100 clocks) | `make formal`, `dv/formal/engine/sdf_engine_grant.sby` |
 | No generator assigned two peaks, no group's guaranteed share taken, formal | always | proved by abc pdr (eight generators, any requests, shares and clears) | `make formal`, `dv/formal/alloc` |
 | Actuator reads of one clock from one bank, formal | always | proved by abc pdr (any swaps, rollbacks, port accesses and resets, RAM contents free) | `make formal`, `dv/formal/bank` |
 | Phase of one carrier on four branches after a soft reset of one and `NCO_SYNC` (CFR off, DPD in bypass) | equal to the NCO's resolution | DAC words of all four branches identical from access clock 198 of the sync write | `make test`, `dv/tests/top_corner/test_nco_sync.py` |
@@ -372,7 +373,7 @@ from a RAM whose contents are not reset is not checked, and each such field is
 listed with its reason in `syn/pnr/reset_x_data.tsv` (the coefficient banks'
 LUT entries and the capture words).
 
-The table holds the results from `make pnr-check`, on the RTL of commit 5fa2320 for `obs_sched`, `comb_nco` and `cfr_alloc` and of commit 97f8147 for `comb_group_limit`. Slacks are the worst path
+The table holds the results from `make pnr-check`, on the RTL of commit 5fa2320 for `obs_sched` and `cfr_alloc`, of commit 97f8147 for `comb_group_limit` and of commit 8d041c7 for `comb_nco`, `cfr_nms`, `comb_phase`, `comb_halfband` and `align_peak` (the RTL of all but `sdf_align_peak`, which the held delay changed, is unchanged since). Slacks are the worst path
 of each job in picoseconds. Times are the sum of the flow's steps on two
 cores of a shared machine whose load stayed near four times its core count,
 so an unloaded machine needs less. The jobs marked as not yet run were still
@@ -382,9 +383,9 @@ queued, with their cell counts from the flow's synthesis where it had run.
 |---|---|---|---|---|---|---|---|---|---|---|
 | `obs_sched` | Observation scheduler, four branches | `sdf_obs_sched` | 2,027 | 0 | 250 | +1647 / +12 | +2051 / +26 | 0 | 0 | 32 min |
 | `dpd_term` | DPD actuator, one of 24 term instances | `sdf_dpd_term` | stopped in detailed routing, 1,304 violations after the first pass (10,921 in synthesis) | | | | | | | |
-| `comb_halfband` | Carrier combiner, half-band FIR | `sdf_pnr_comb_fir` | not yet run (7,637 in synthesis) | | | | | | | |
-| `comb_phase` | Carrier combiner, first of three 3x phase FIRs | `sdf_pnr_comb_fir` | not yet run (5,947 in synthesis) | | | | | | | |
-| `comb_nco` | Carrier combiner, NCO | `sdf_comb_nco` | 1,088 | 0 | 139 | +1892 / +11 | +2049 / +29 | 0 | 0 | 6 min |
+| `comb_halfband` | Carrier combiner, half-band FIR | `sdf_pnr_comb_fir` | 7,585 | 0 | 1,044 | +994 / +13 | +1642 / +19 | 0 | 0 | 29 min |
+| `comb_phase` | Carrier combiner, first of three 3x phase FIRs | `sdf_pnr_comb_fir` | 5,856 | 0 | 786 | +1249 / +9 | +1758 / +26 | 0 | 0 | 29 min |
+| `comb_nco` | Carrier combiner, NCO | `sdf_comb_nco` | 1,205 | 0 | 149 | +1881 / +0 | +2045 / +24 | 0 | 0 | 7 min |
 | `power_protect` | Power monitor and PA protection | `sdf_power_protect` | not yet run (18,732 in synthesis) | | | | | | | |
 | `ctrl` | Control, one branch | `sdf_pnr_ctrl` | not yet run (17,320 in synthesis) | | | | | | | |
 | `lut_builder` | LUT builder, 8 terms | `sdf_pnr_lut_builder` | not yet run (19,246 in synthesis) | | | | | | | |
@@ -394,7 +395,7 @@ queued, with their cell counts from the flow's synthesis where it had run.
 | `cfr_alloc` | CFR pulse allocator | `sdf_cfr_alloc` | 764 | 0 | 92 | +1328 / +10 | +1790 / +29 | 0 | 0 | 7 min |
 | `cfr_interp` | CFR peak detector, 4x interpolator | `sdf_cfr_interp` | not yet run (28,034 in synthesis) | | | | | | | |
 | `cfr_peak_local` | CFR peak detector, local maxima | `sdf_cfr_peak_local` | not yet run (35,456 in synthesis) | | | | | | | |
-| `cfr_nms` | CFR peak detector, merge window | `sdf_cfr_nms` | not yet run (5,664 in synthesis) | | | | | | | |
+| `cfr_nms` | CFR peak detector, merge window | `sdf_cfr_nms` | 6,335 | 0 | 1,113 | +1556 / +16 | +1902 / +21 | 0 | 0 | 42 min |
 | `cfr_excess` | CFR peak detector, excess and group split | `sdf_cfr_excess` | not yet run (41,559 in synthesis) | | | | | | | |
 | `cfr_cpg` | Cancellation pulse generator, one of 8 per stage | `sdf_cfr_cpg` | not yet run | | | | | | | |
 | `cfr_budget` | CFR EVM budget gate, one of 4 per stage | `sdf_cfr_budget` | not yet run | | | | | | | |
@@ -402,7 +403,7 @@ queued, with their cell counts from the flow's synthesis where it had run.
 | `align_lane` | Alignment, one of 16 MAC lanes | `sdf_align_lane` | not yet run | | | | | | | |
 | `align_gain` | Alignment, complex gain and inverse | `sdf_align_gain` | not yet run (49,796 in synthesis) | | | | | | | |
 | `align_interp` | Alignment, fractional delay | `sdf_align_interp` | not yet run | | | | | | | |
-| `align_peak` | Alignment, peak search | `sdf_align_peak` | not yet run | | | | | | | |
+| `align_peak` | Alignment, peak search | `sdf_align_peak` | failed in the hold repair of clock tree synthesis (RSZ-0060, 3,858 hold buffers, worst -117 ps), 17,087 in synthesis | | | | | | | |
 | `align_error` | Alignment, error stream | `sdf_align_error` | not yet run | | | | | | | |
 | `mac_lane` | Accumulator, one of 32 MAC lanes, 24 terms | `sdf_mac_lane` | not yet run | | | | | | | |
 | `basis_accum` | Basis and correlation accumulator, 8 terms, 2 MAC lanes | `sdf_pnr_basis_accum` | not yet run | | | | | | | |
@@ -481,4 +482,4 @@ reset clears every X. It was not tried on a top-level netlist.
 | Repeated code | `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen` (square, root and clamp). The split accumulator, the Newton steps of the reciprocal and reciprocal square root, and the arming of the simulation checks are shared modules (`sdf_split_acc`, `sdf_fp_newton_update`, `sdf_fp_newton_finish`, `sdf_check_arm`). The layout wrapper `syn/pnr/sdf_pnr_ctrl.sv` repeats the wiring of the control testbench top `dv/tests/ctrl/sdf_ctrl_one_branch_tb.sv`. The top-level test of one-LSB CFR peaks repeats about 20 lines of the empty-peak test's stimulus and readout (`near_empty_peaks.py` and `cfr_near_empty_tests.py` against `empty_peaks.py` and `cfr_fix_tests.py`). |
 | CI time on two cores | Pinned to two cores, `.ci/run` took 5,694 s (94.9 min) on commit cf3f002, over the 75-minute target after two rounds of cuts, and within the 120-minute limit of a run. On eight cores it took 1,962 s (32.7 min), against the aim of half an hour. `make test` needs 8,583 processor seconds, of which 6,564 s are simulations. The coverage counters slow a simulation by about a third (the 24-term, 8,192-sample sweep slot took 345 s with them and 259 s without), simulations compiled at `-O1` run about 7% slower than at `-Os`, `test_drive.py` is one simulation of 1,179 s, and the two- and three-branch sweep slots, built without C++ optimization, take 954 s with their builds. These are where the next cuts lie. The tests of swaps and soft resets across a slot, added after that run, add 87 s of top-level simulation and 17 s on the sequencer's unit build, measured alone with the counters. |
 | Cover bins not hit | In the two-core CI run on commit cf3f002, 25 of the 114 cover bins were never hit, because no test creates their case. No test requests a swap while the sequencer is in any state but `ST_IDLE` (13 bins of `seq_swaps`), and no test soft-resets the slot's branch in `ST_WAIT_BANK` or in `ST_ALIGN` to `ST_LOAD` (9 bins of `seq_soft_resets`, which are hit in `ST_SETTLE`, `ST_CAPTURE`, `ST_ROLLBACK_WAIT` and `ST_STOP`). Of the capture's buffer steps, full to held on buffer 0 and consuming to free and consuming to held on buffer 1 are taken by no test. Every outcome code, trip cause, refusal of the register file, reset step and group of the allocator bins was hit. The tests added since (`ctrl/test_job_seq_states.py`, `engine/test_capture.py::release_steps`, `top_sched/test_engine_swap_states.py` and `top_sched/test_engine_soft_reset_states.py`) hit all 25 of these bins when run alone with the counters, but no whole `make test` and `make coverage` has been run with them. At the top level they reach the swap bins of states 1 to 5 and 7 to 9 and the soft reset bins of states 1, 4 and 9, and the others only in the sequencer's unit test (*Verification plan*, section Cover properties). |
-| Layout jobs not finished | `make pnr` ran 4 of its 30 jobs clean, `obs_sched`, `comb_nco` and `cfr_alloc` on the RTL of commit 5fa2320 (before the NCO sync changed `sdf_comb_nco`) and `comb_group_limit` on that of commit 97f8147. `coef_bank` failed in clock tree synthesis (DPL-0036), because its 64 macros were packed with no row between them, and a leaf clock buffer placed among them had no legal site. With a macro halo of 4 um the clock buffers were placed, and the job now stops in the hold repair of clock tree synthesis (RSZ-0060, buffer limit reached after 8,071 hold buffers). It found 1,370 hold violations, the worst -764 ps at the read addresses of the point RAMs. Those addresses come combinationally from the `lut_req` input, whose minimum input delay (50 ps) is counted from an ideal clock, while the macros' propagated clock arrives several hundred picoseconds later on a 271 um die. After clock tree synthesis on the placed job, with the input delays counted from a register's clock pin (`set_input_delay -reference_pin`) the worst hold slack was -269 ps and the setup slack +633 ps, against -756 ps with the present constraints. Either the port budget must model the launching unit's own clock latency, or the bank must register the index, which adds a clock to the actuator's LUT read. Neither is done. `dpd_term` was stopped after two hours of detailed routing with 1,304 violations left after the first pass, and its utilization is now 30%, which has not been laid out. `cfr_budget` was in detailed routing when this table was written, and the other jobs had not been run. |
+| Layout jobs not finished | `make pnr` has run 8 of its 30 jobs clean (`obs_sched`, `comb_nco`, `cfr_alloc`, `comb_group_limit`, `cfr_nms`, `comb_phase`, `comb_halfband` and the jobs added under Place and route as they finish). Two jobs stop in the hold repair of clock tree synthesis (RSZ-0060, buffer limit reached) for one cause: the minimum input delay of 50 ps is counted from an ideal clock, while the job's propagated clock reaches its registers and macros later, so every path from an input port to a register or macro pin misses hold by about the clock's insertion delay. `coef_bank` (64 macros on a 271 um die) found 1,370 hold violations, the worst -764 ps at the point RAMs' read addresses, which come combinationally from `lut_req`, and `align_peak` (17,087 cells) was left at -117 ps after 3,858 hold buffers on the registers that take its inputs directly. In a placed whole design the launching register's clock has the same kind of insertion delay, so the port budget, not the RTL, is what fails. With the input delays of `coef_bank` counted from a register's clock pin (`set_input_delay -reference_pin`) its worst hold slack was -269 ps after clock tree synthesis. A port budget that includes the launching clock's insertion delay, or a register on each such input, is needed and neither is built. `dpd_term` at 30% utilization has not been laid out, and the remaining jobs were queued when this table was written. At 7 to 65 minutes a job on two cores of a loaded machine for the jobs run so far, and more for the larger ones, the set would take about 15 hours in two lanes, against the eight hours that the layout plan allows. |
