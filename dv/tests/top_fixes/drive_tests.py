@@ -211,9 +211,10 @@ class DriveLoop:
             await regs.write_engine(name, data)
 
         # Hold the loop delay of the narrow pair, as a radio's software does once it has calibrated it
-        held = int(round(8 * EXPECTED_LAG))
-        await regs.write_engine_branch(NARROW_BRANCH, "ENG_BR_LAG", held | regs.mask("ENG_BR_LAG_VALID"))
-        self.log.info(f"branch {NARROW_BRANCH}: held delay {held} eighths for a loop delay of {EXPECTED_LAG}")
+        if NARROW_BRANCH < len(self.plan):
+            held = int(round(8 * EXPECTED_LAG))
+            await regs.write_engine_branch(NARROW_BRANCH, "ENG_BR_LAG", held | regs.mask("ENG_BR_LAG_VALID"))
+            self.log.info(f"branch {NARROW_BRANCH}: held delay {held} eighths for a loop delay of {EXPECTED_LAG}")
         self.log.info(f"carriers on, {LOOP_BASIS_COUNT} basis terms, {CAPTURE}-sample captures, lags "
                       f"{LAG_FIRST} to {LAG_FIRST + 15}, slot {SLOT} clocks")
 
