@@ -98,8 +98,10 @@ def run_test(tree, test, log_path, timeout, jobs):
             if re.search(r"^>\s+runner\.build\(", element.text or "", re.M):
                 return "no-build", seconds
 
-            # A misspelt cocotb test runs nothing, which is no kill
-            if testcase and "no test ran" in (element.text or "") + (element.get("message") or ""):
+            # A misspelt cocotb test runs nothing, which is no kill. Match only the raised
+            # message, because the traceback also prints the source lines of the runner.
+            if testcase and (re.search(r"^E\s.*no test ran", element.text or "", re.M)
+                             or "no test ran" in (element.get("message") or "")):
                 return "error (no test ran)", seconds
     return "failed", seconds
 
