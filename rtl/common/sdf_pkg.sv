@@ -31,33 +31,33 @@ package sdf_pkg;
   localparam int unsigned NUM_GROUPS = 2;
 
   localparam cfg_t CFG_DEFAULT = '{
-    num_branches: 4,
-    num_carriers: NUM_CARRIERS,
-    num_cfr_stages: NUM_CFR_STAGES,
-    num_cpg: NUM_CPG,
-    pulse_span: PULSE_SPAN,
-    dpd_terms: DPD_TERMS,
-    mem_depth: MEM_DEPTH,
-    lut_entries: LUT_ENTRIES,
-    max_basis: 24,
-    max_capture: 8192,
-    mac_lanes: 32,
-    apb_addr_w: 18
+      num_branches: 4,
+      num_carriers: NUM_CARRIERS,
+      num_cfr_stages: NUM_CFR_STAGES,
+      num_cpg: NUM_CPG,
+      pulse_span: PULSE_SPAN,
+      dpd_terms: DPD_TERMS,
+      mem_depth: MEM_DEPTH,
+      lut_entries: LUT_ENTRIES,
+      max_basis: 24,
+      max_capture: 8192,
+      mac_lanes: 32,
+      apb_addr_w: 18
   };
 
   localparam cfg_t CFG_ONE_BRANCH = '{
-    num_branches: 1,
-    num_carriers: NUM_CARRIERS,
-    num_cfr_stages: NUM_CFR_STAGES,
-    num_cpg: NUM_CPG,
-    pulse_span: PULSE_SPAN,
-    dpd_terms: DPD_TERMS,
-    mem_depth: MEM_DEPTH,
-    lut_entries: LUT_ENTRIES,
-    max_basis: 24,
-    max_capture: 8192,
-    mac_lanes: 32,
-    apb_addr_w: 18
+      num_branches: 1,
+      num_carriers: NUM_CARRIERS,
+      num_cfr_stages: NUM_CFR_STAGES,
+      num_cpg: NUM_CPG,
+      pulse_span: PULSE_SPAN,
+      dpd_terms: DPD_TERMS,
+      mem_depth: MEM_DEPTH,
+      lut_entries: LUT_ENTRIES,
+      max_basis: 24,
+      max_capture: 8192,
+      mac_lanes: 32,
+      apb_addr_w: 18
   };
 
   // Samples
@@ -158,9 +158,7 @@ package sdf_pkg;
   typedef logic [LUT_ADDR_W:0] held_node_t;
   typedef held_node_t [DPD_TERMS-1:0] lut_held_t;
 
-  typedef struct packed {
-    lut_index_t [SAMPLES_PER_CLK-1:0][DPD_TERMS-1:0] index;
-  } lut_rd_req_t;
+  typedef struct packed {lut_index_t [SAMPLES_PER_CLK-1:0][DPD_TERMS-1:0] index;} lut_rd_req_t;
 
   typedef struct packed {
     lut_entry_t [SAMPLES_PER_CLK-1:0][DPD_TERMS-1:0][1:0] entry;
@@ -211,7 +209,7 @@ package sdf_pkg;
   } dpd_term_cfg_t;
 
   typedef struct packed {
-    logic [4:0] window_log2;
+    logic [4:0]  window_log2;
     logic [31:0] mean_limit;
     logic [31:0] peak_limit;
     logic [15:0] ramp_len;
@@ -345,7 +343,7 @@ package sdf_pkg;
   } ws_req_t;
 
   typedef struct packed {
-    logic valid;
+    logic   valid;
     cfp32_t rdata;
   } ws_rsp_t;
 
@@ -355,7 +353,7 @@ package sdf_pkg;
 
   // Basis table entry and engine settings taken at slot start
   typedef struct packed {
-    logic [TERM_INDEX_W-1:0] term;
+    logic [TERM_INDEX_W-1:0]  term;
     logic [BASIS_POWER_W-1:0] power;
   } basis_term_t;
 
@@ -479,10 +477,10 @@ package sdf_pkg;
 
   // Coefficient state of one branch, kept by the solver
   typedef struct packed {
-    logic coef_valid;
-    logic previous_valid;
-    logic compare_pending;
-    logic current_half;
+    logic  coef_valid;
+    logic  previous_valid;
+    logic  compare_pending;
+    logic  current_half;
     fp32_t error_ref;
   } coef_state_t;
 
@@ -566,7 +564,7 @@ package sdf_pkg;
   typedef struct packed {
     sched_req_t sched;
     eng_start_t capture;
-    cap_ctrl_t cap_ctrl;
+    cap_ctrl_t  cap_ctrl;
     eng_start_t align;
     eng_start_t accum;
     eng_start_t solver;
@@ -593,7 +591,6 @@ package sdf_pkg;
 
   // Single-clock engine events of one branch, made sticky in the register file
   typedef struct packed {
-    logic slot_ok;
     logic outcome;
     logic swap;
     logic rollback;

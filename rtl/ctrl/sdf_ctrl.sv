@@ -63,6 +63,7 @@ module sdf_ctrl #(
   eng_slot_stat_t slot_stat;
   eng_branch_stat_t [NB-1:0] readback;
   eng_branch_evt_t [NB-1:0] eng_branch_evt;
+  logic [NB-1:0] slot_ok;
   eng_cfg_t live_cfg;
   coef_state_t [NB-1:0] coef_view;
   coef_req_t window_req;
@@ -111,6 +112,7 @@ module sdf_ctrl #(
       .slot_stat     (slot_stat),
       .readback      (readback),
       .eng_branch_evt(eng_branch_evt),
+      .slot_ok       (slot_ok),
       .coef_state    (coef_view),
       .coef_host_req (window_req),
       .coef_host_rsp (coef_host_rsp),
@@ -170,6 +172,7 @@ module sdf_ctrl #(
       .bank_cmd        (bank_cmd),
       .readback        (readback),
       .branch_evt      (eng_branch_evt),
+      .slot_ok         (slot_ok),
       .slot_stat       (slot_stat),
       .obs_sw_sel      (obs_sw_sel),
       .obs_sw_strobe   (obs_sw_strobe)

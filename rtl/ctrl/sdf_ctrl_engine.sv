@@ -28,10 +28,11 @@ module sdf_ctrl_engine #(
     input  sdf_pkg::coef_state_t      [                      NB-1:0] coef_state,
     input  logic                      [                      NB-1:0] engine_own,
     input  logic                      [                      NB-1:0] swap_busy,
-    // Only the outcome and successful slot records act on the held delay
+    // Only the outcome record acts on the held delay
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sdf_pkg::eng_branch_evt_t  [                      NB-1:0] eng_branch_evt
+    input  sdf_pkg::eng_branch_evt_t  [                      NB-1:0] eng_branch_evt,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                      [                      NB-1:0] slot_ok
 );
 
   import sdf_pkg::*;
@@ -314,7 +315,7 @@ module sdf_ctrl_engine #(
   always_comb begin
     for (int unsigned index = 0; index < NB; index++) begin
       held_write[index] = branch_write && word == ENG_BR_LAG && branch_select[index];
-      held_learn[index] = eng_branch_evt[index].slot_ok && !readback[index].align.held &&
+      held_learn[index] = slot_ok[index] && !readback[index].align.held &&
           !held_lag[index].valid && !held_written[index];
     end
   end

@@ -226,10 +226,7 @@ package sdf_ctrl_pkg;
   localparam logic [15:0] RAMP_LEN_RESET = 16'd64;
 
   // Flatten the branch and engine events into register bit order
-  // The successful slot flag sets the held lag and raises no event
-  /* verilator lint_off UNUSEDSIGNAL */
   function automatic evt_vector_t evt_vector(branch_evt_t evt, eng_branch_evt_t eng_evt);
-  /* verilator lint_on UNUSEDSIGNAL */
     evt_vector_t vector;
     vector = '0;
     vector[EVT_UNDERFLOW+:NUM_CARRIERS] = evt.underflow;

@@ -44,6 +44,7 @@ module sdf_ctrl_regs #(
     input  sdf_pkg::eng_slot_stat_t                         slot_stat,
     input  sdf_pkg::eng_branch_stat_t [             NB-1:0] readback,
     input  sdf_pkg::eng_branch_evt_t  [             NB-1:0] eng_branch_evt,
+    input  logic                      [             NB-1:0] slot_ok,
     input  sdf_pkg::coef_state_t      [             NB-1:0] coef_state,
     output coef_req_t                                       coef_host_req,
     input  coef_rsp_t                                       coef_host_rsp,
@@ -446,7 +447,8 @@ module sdf_ctrl_regs #(
       .coef_state        (coef_state),
       .engine_own        (engine_own),
       .swap_busy         (swap_busy),
-      .eng_branch_evt    (eng_branch_evt)
+      .eng_branch_evt    (eng_branch_evt),
+      .slot_ok           (slot_ok)
   );
 
   // Pass the sequencer's commands on, with the capture frees merged in

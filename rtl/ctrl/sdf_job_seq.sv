@@ -44,6 +44,7 @@ module sdf_job_seq #(
     output bank_cmd_t      [NB-1:0] bank_cmd,
     output readback_t      [NB-1:0] readback,
     output branch_evt_t    [NB-1:0] branch_evt,
+    output logic           [NB-1:0] slot_ok,
     output slot_stat_t              slot_stat,
     output logic           [SW-1:0] obs_sw_sel,
     output logic                    obs_sw_strobe
@@ -753,7 +754,8 @@ module sdf_job_seq #(
       .build_busy      (build_busy),
       .coef_state      (coef_state),
       .readback        (readback),
-      .branch_evt      (branch_evt)
+      .branch_evt      (branch_evt),
+      .slot_ok         (slot_ok)
   );
 
   // Latch trips of a branch whose table is on trial

@@ -35,7 +35,8 @@ module sdf_job_seq_record #(
     input  logic              [                    NB-1:0] build_busy,
     input  coef_state_t       [                    NB-1:0] coef_state,
     output readback_t         [                    NB-1:0] readback,
-    output branch_evt_t       [                    NB-1:0] branch_evt
+    output branch_evt_t       [                    NB-1:0] branch_evt,
+    output logic              [                    NB-1:0] slot_ok
 );
 
   import sdf_pkg::*;
@@ -63,11 +64,11 @@ module sdf_job_seq_record #(
         nerr[index] <= '0;
       end
       branch_evt <= '0;
+      slot_ok <= '0;
     end else begin
       for (int unsigned index = 0; index < NB; index++) begin
         branch_evt[index].outcome <= record && record_hot[index];
-        branch_evt[index].slot_ok <= record && record_hot[index] && record_slot &&
-            record_outcome == OUTCOME_OK;
+        slot_ok[index] <= record && record_hot[index] && record_slot && record_outcome == OUTCOME_OK;
         branch_evt[index].rollback <= record && record_rollback && record_hot[index];
         branch_evt[index].swap <= swap_complete[index];
 

@@ -120,7 +120,8 @@ COEF_STATE = Layout([("coef_valid", 1), ("previous_valid", 1), ("compare_pending
 ENG_BRANCH_STAT = Layout([("outcome", 4), ("outcome_count", 16), ("clamped", 10), ("align", ALIGN_RESULT.width),
                           ("x_energy", 50), ("e_energy", 50), ("normalized_error", 32),
                           ("build_busy", 1), ("coef", COEF_STATE.width)])
-ENG_BRANCH_EVT = Layout([("slot_ok", 1), ("outcome", 1), ("swap", 1), ("rollback", 1)])
+ENG_BRANCH_EVT = Layout([("outcome", 1), ("swap", 1), ("rollback", 1)])
+SLOT_OK = Layout([("ok", 1)])
 ENG_SLOT_STAT = Layout([("busy", 1), ("branch", 2), ("slot_count", 16)])
 CAP_STAT = Layout(_array("state", 2, 3) + _array("branch", 2, 2))
 

@@ -31,10 +31,10 @@ def set_align(bench, branch, eighths, held=0):
 async def record(bench, branch, ok=True):
     """One outcome record of a slot of the branch, successful or not."""
     await FallingEdge(bench.dut.clk)
-    bench.set_engine("eng_branch_evt", "slot_ok", int(ok), branch)
+    bench.set_engine("slot_ok", "ok", int(ok), branch)
     bench.set_engine("eng_branch_evt", "outcome", 1, branch)
     await FallingEdge(bench.dut.clk)
-    bench.set_engine("eng_branch_evt", "slot_ok", 0, branch)
+    bench.set_engine("slot_ok", "ok", 0, branch)
     bench.set_engine("eng_branch_evt", "outcome", 0, branch)
     await ClockCycles(bench.dut.clk, 2)
 
@@ -99,7 +99,7 @@ async def write_meets_record(dut):
 
     def record_in_clock_3(clock):
         if clock in (3, 4):
-            bench.set_engine("eng_branch_evt", "slot_ok", int(clock == 3), 2)
+            bench.set_engine("slot_ok", "ok", int(clock == 3), 2)
             bench.set_engine("eng_branch_evt", "outcome", int(clock == 3), 2)
 
     result = await bench.apb.write(lag_reg(2), 45, on_clock=record_in_clock_3)

@@ -84,8 +84,9 @@ async def start(dut):
     for name, layout in (("eng_cfg", L.ENG_CFG), ("sched_cfg", L.SCHED_CFG), ("cap_cfg", L.CAP_CFG),
                          ("eng_cmd", L.ENG_CMD), ("readback", L.ENG_BRANCH_STAT),
                          ("coef_state", L.COEF_STATE), ("cap_stat", L.CAP_STAT),
-                         ("slot_stat", L.ENG_SLOT_STAT), ("eng_branch_evt", L.ENG_BRANCH_EVT)):
-        count = NB if name in ("readback", "coef_state", "eng_branch_evt") else 1
+                         ("slot_stat", L.ENG_SLOT_STAT), ("eng_branch_evt", L.ENG_BRANCH_EVT),
+                         ("slot_ok", L.SLOT_OK)):
+        count = NB if name in ("readback", "coef_state", "eng_branch_evt", "slot_ok") else 1
         width = len(getattr(dut, name))
         assert width == layout.width * count, f"{name}: {width} bits, layout {layout.width * count}"
     return bench
