@@ -579,8 +579,7 @@ Measured with the commands above on plan ``mixed``.
        LSB), pulse length 8, leak shift 14, stage 0 share 0.8, guarantees 4
        and 4, budgets 2.5% on every carrier
    * - PAPR with CFR, 8 symbols
-     - 8.15 dB (range 8.04 to 8.35 dB), target 7.5 dB. The first build's
-       gate, without the fast meter and hold, gave 7.97 dB.
+     - 8.85 dB, target 7.5 dB (``make test``, commit b6e3d96)
    * - EVM with CFR, 8 symbols
      - 2.31%, 2.01%, 2.06% and 2.08% (worst symbol 2.51%), limit 2.8%
    * - Budget refusals, stage 0 and stage 1

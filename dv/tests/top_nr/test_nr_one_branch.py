@@ -77,7 +77,7 @@ def test_nr_one_branch_raw():
         build_name="system-nr1", testcase="raw_composite")
 
 
-@pytest.mark.xfail(reason="known issue: PAPR 8.15 dB at 0.01% CCDF against the 7.5 dB target, "
+@pytest.mark.xfail(reason="known issue: PAPR above the 7.5 dB target at 0.01% CCDF, "
                           "every carrier's EVM within its budget", strict=True, raises=CheckFailed)
 def test_nr_one_branch_cfr():
     from common.sim import ROOT, run

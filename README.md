@@ -176,8 +176,8 @@ flush (`x0_in <= clear ? '0 : x0;`) fails the same miter at step 2.
 | Half-band and 3x passband ripple, +-49 MHz | 0.02 dB | 0.0129 dB | `make test`, `dv/tests/combiner/test_combiner_spectrum.py` |
 | Interpolation image rejection, worst of 70 images | 76 dB | 77.7 dB | `make test`, `dv/tests/combiner/test_combiner_spectrum.py` |
 | NCO and mixer SFDR | 90 dBc | 95.6 dBc | `make test`, `dv/tests/combiner/test_combiner_spectrum.py` |
-| PAPR at 0.01% CCDF, NR-like frame, one branch | 7.5 dB (raw composite 9.55 dB) | 8.15 dB, missed (7.95 dB before the budget gate's fast meter and hold), measured before the bound on the saved budget | `make test`, `dv/tests/top_nr/test_nr_one_branch.py` |
-| Carrier EVM on the same frame | budget 2.5% plus 0.3 points | 2.31, 2.01, 2.06, 2.08% | `make test`, `dv/tests/top_nr/test_nr_one_branch.py` |
+| PAPR at 0.01% CCDF, NR-like frame, one branch | 7.5 dB (raw composite 9.55 dB) | 8.85 dB, missed, in the eight-core CI run on commit b6e3d96, with the bound on the saved budget (8.15 dB before that bound, 7.95 dB before the budget gate's fast meter and hold). On four branches the two-symbol frame gave 9.04 dB | `make test`, `dv/tests/top_nr/test_nr_one_branch.py` |
+| Carrier EVM on the same frame | budget 2.5% plus 0.3 points | 2.31, 2.01, 2.06, 2.08%, measured before the bound on the saved budget (the test reports EVM only where a carrier fails it, and none did) | `make test`, `dv/tests/top_nr/test_nr_one_branch.py` |
 | Top-level bit-true comparison with the reference model | every stage, every branch | no mismatch | `make test`, `dv/tests/top_bittrue` |
 | Refused APB accesses (wrong `pprot`, other group's window, aliases) | `PSLVERR`, nothing changed | every access of the map walk refused, map read back unchanged | `make test`, `dv/tests/top_corner/test_top_isolation.py` |
 | Solver against the reference model | bit-true | every output word equal at 8, 24 and 40 terms | `make test`, `dv/tests/engine/test_solver.py` |
@@ -196,11 +196,11 @@ flush (`x0_in <= clear ? '0 : x0;`) fails the same miter at step 2.
 | Actuator reads of one clock from one bank, formal | always | proved by abc pdr (any swaps, rollbacks, port accesses and resets, RAM contents free) | `make formal`, `dv/formal/bank` |
 | Phase of one carrier on four branches after a soft reset of one and `NCO_SYNC` (CFR off, DPD in bypass) | equal to the NCO's resolution | DAC words of all four branches identical from access clock 198 of the sync write | `make test`, `dv/tests/top_corner/test_nco_sync.py` |
 | Fault containment (clipped capture, diverging solve, PA trip on one branch) | other branches bit-identical | every other branch's DAC output identical sample by sample | `make test`, `dv/tests/top_sched/test_contain_*.py` |
-| Mutants killed or proved equivalent | all, at most two waived | 37 killed, 5 proved equivalent, 1 waived (m019), of 43 rows (m022, m036 and m041 left the table because their lines are gone) | `make mutants` in `bash .ci/run` |
-| Line and branch coverage of `rtl/`, cover points | at least 90% of lines and of branches, every cover point hit | lines 97.5%, branches 96.1%, 88 of 114 cover bins hit and 1 listed as unreachable, on commit cf3f002. By unit (lines, branches): cfr 93.4%, 91.1%; combiner 98.5%, 98.0%; common 100%, 100%; ctrl 99.0%, 97.5%; dpd 99.3%, 97.1%; engine 97.2%, 96.0%; top 100%, 100%. The 25 bins never hit are listed in the known issues | `make test`, then `make coverage`, in `bash .ci/run` |
-| CI run time, eight cores | about 30 min on eight cores | 1,962 s (32.7 min) on commit cf3f002, 416 checks passed, 0 failed, 35 known issues listed (lint 69 s, test 1,749 s, elab 200 s, formal 528 s, coverage 5 s, mutants 203 s), from a clean clone with an empty `HOME`, with the layout queue stopped. The longest chain is the four-branch top's build followed by `test_drive.py` | `bash .ci/run` |
-| CI run time, pinned to two cores | at most 75 min | 5,694 s (94.9 min) on commit cf3f002, 416 checks passed, 0 failed, 35 known issues listed (lint 67 s, test 5,128 s, elab 401 s, formal 598 s, coverage 5 s, mutants 557 s; lint, elab and formal run beside the tests), from a clean clone with an empty `HOME`, with the layout queue stopped | `taskset -c 0,1 bash .ci/run` |
-| Processor time of the CI targets | lint, test, elab and mutants within about 6,000 s | `make test` 8,583 s in the two-core run on commit cf3f002 (builds 2,019 s, simulations 6,564 s). The largest items are `test_drive.py` (1,179 s), the four-branch top's build (560 s), the 24-term 8,192-sample sweep slot (345 s), `test_loop_gain_drift.py` (326 s) and the three-branch and two-branch sweep slots built without C++ optimization (323 s and 216 s, and 239 s and 176 s to build). With coverage counters the 24-term 8,192-sample sweep slot took 345 s against 259 s without them, and without counters it took 241 s at `-Os` against 259 s at `-O1` (`pytest` on `test_loop_sweep.py`, one core each) | `make test` (`build/sim/times.log`) |
+| Mutants killed or proved equivalent | all, at most two waived | 37 killed, 6 proved equivalent (m019 by a SymbiYosys miter), none waived, of 43 rows (m022, m036 and m041 left the table because their lines are gone), in the eight-core CI run on commit 26daf06 | `make mutants` in `bash .ci/run` |
+| Line and branch coverage of `rtl/`, cover points | at least 90% of lines and of branches, every cover point hit | lines 97.5%, branches 96.2%, 113 of 114 cover bins hit and the other listed as unreachable (a soft reset counted in `ST_IDLE`), in the eight-core CI run on commit 26daf06. By unit (lines, branches): cfr 93.4%, 91.1%; combiner 98.5%, 98.0%; common 100%, 100%; ctrl 99.1%, 97.8%; dpd 99.3%, 97.1%; engine 97.4%, 96.0%; top 100%, 100% | `make test`, then `make coverage`, in `bash .ci/run` |
+| CI run time, eight cores | about 30 min on eight cores | 1,966 s (32.8 min) on commit 26daf06, 466 checks passed, 0 failed, 4 expected failures listed as known issues (lint 70 s, test 1,773 s, elab 187 s, formal 686 s, coverage 4 s, mutants 183 s), from a clean clone with an empty `HOME`, with the layout jobs stopped. The longest chain is the four-branch top's build followed by `test_drive.py` | `bash .ci/run` |
+| CI run time, pinned to two cores | at most 75 min | 5,694 s (94.9 min) on commit cf3f002, 416 checks passed, 0 failed (lint 67 s, test 5,128 s, elab 401 s, formal 598 s, coverage 5 s, mutants 557 s; lint, elab and formal run beside the tests), from a clean clone with an empty `HOME`, with the layout queue stopped. Not run again on commit 26daf06, whose `make test` needs 108 more processor seconds | `taskset -c 0,1 bash .ci/run` |
+| Processor time of the CI targets | lint, test, elab and mutants within about 6,000 s | `make test` 8,691 s in the eight-core run on commit 26daf06 (builds 2,087 s, simulations 6,604 s), against 8,583 s on commit cf3f002. The largest items are `test_drive.py` (1,013 s), the four-branch top's build (505 s) and the three-branch and two-branch sweep slots built without C++ optimization | `make test` (`build/sim/times.log`) |
 
 The PAPR and EVM figures come from 8 OFDM symbols (210,816 samples, about 21
 samples beyond the 0.01% point) of the plan `mixed` in
@@ -459,7 +459,7 @@ reset clears every X. It was not tried on a top-level netlist.
 
 | Issue | Reason |
 |---|---|
-| PAPR target missed: 8.15 dB against 7.5 dB at 0.01% CCDF | Two attempts on the present stages gave 7.97 and 7.95 dB with every carrier within its budget, and lower thresholds raise the PAPR. The budget gate's fast meter and hold, which fix the credit burst after a power drop, raise it to 8.15 dB on the same frame and settings (thresholds 7.9 dB, leak shift 14), with EVMs of 2.31, 2.01, 2.06 and 2.08%. A float study of reworked stages (test plan, section CFR study, `dv/nr/cfr_study.py`) found no candidate that reaches 7.5 dB within the budgets on the mixed plan: the present design at its best threshold gives 8.03 dB, a candidate with 128-sample pulses at the quarter-sample peak and raised-level admission 8.19 dB (with a PAPR that no longer rises at lower thresholds), and clip-and-filter with eight iterations 7.69 dB. Each carrier's own in-band cancellation error is the cost: every candidate needs 3.2 to 4.5% EVM for 7.5 dB. The candidate's review found one high and four medium open problems (P1 to P5 in the review table), so it is not built. Tests `test_nr_one_branch_cfr` and `test_nr_four_branch` stay in as expected failures. These NR figures were measured before the bound of 256 clocks on the saved budget, which raises the float PAPR within the budgets at leak shift 14 by 0.52 dB. The gate also counts an admitted part in full in its in-flight energy while the part's samples already enter the bucket, and a carried charge for the last 34 clocks of its window, which lowers the room of both stages (review finding K8, left to the rework of the gate). |
+| PAPR target missed: 8.85 dB against 7.5 dB at 0.01% CCDF | The one-branch NR test gave 8.85 dB in the eight-core CI run on commit b6e3d96, after the bound of 256 clocks on the saved budget. Two attempts on the present stages gave 7.97 and 7.95 dB with every carrier within its budget, and lower thresholds raise the PAPR. The budget gate's fast meter and hold, which fix the credit burst after a power drop, raise it to 8.15 dB on the same frame and settings (thresholds 7.9 dB, leak shift 14), with EVMs of 2.31, 2.01, 2.06 and 2.08%. A float study of reworked stages (test plan, section CFR study, `dv/nr/cfr_study.py`) found no candidate that reaches 7.5 dB within the budgets on the mixed plan: the present design at its best threshold gives 8.03 dB, a candidate with 128-sample pulses at the quarter-sample peak and raised-level admission 8.19 dB (with a PAPR that no longer rises at lower thresholds), and clip-and-filter with eight iterations 7.69 dB. Each carrier's own in-band cancellation error is the cost: every candidate needs 3.2 to 4.5% EVM for 7.5 dB. The candidate's review found one high and four medium open problems (P1 to P5 in the review table), so it is not built. Tests `test_nr_one_branch_cfr` and `test_nr_four_branch` stay in as expected failures. The other NR figures in this line were measured before the bound of 256 clocks on the saved budget, which the float study predicted would raise the PAPR within the budgets at leak shift 14 by 0.52 dB, and the RTL rose by 0.70 dB (8.15 to 8.85 dB). The gate also counts an admitted part in full in its in-flight energy while the part's samples already enter the bucket, and a carried charge for the last 34 clocks of its window, which lowers the room of both stages (review finding K8, left to the rework of the gate). |
 | Budget gate after a power drop | The fast meter, the bucket hold of at most an eighth of the allowance and 256 clocks of budget, and the charge that stage 0 sends on beside each peak keep every carrier within its budget plus 0.3 points over each 0.5 ms slot for drops up to 20 dB at every leak shift from 8 to 16 except 11 (17 dB), in the worst case of *CFR cancellation*, section Limits after a power drop. That case assumes each admitted pulse costs its predicted energy. Overlapping pulses of neighbouring peaks and the cross term of two stages' pulses on one peak are measured only when they reach the bucket, and the stage tests measure a dense stream of peaks at leak shifts 10 and 14 only. The hardware does not limit the leak shift. In the float study the bound of 256 clocks raises the PAPR within the budgets by 0.52 dB at leak shift 14 (8.60 against 8.08 dB), and the NR tests were not run again after it. A stage 1 peak more than 16 clocks before stage 0's peak is decided without stage 0's charge. The worst case covers it with pulses that add in power but leaves out the partial overlap of a stage 1 peak 17 to 32 clocks earlier (review finding K6). The limit of budget plus 0.3 points after a 20 dB drop holds only for budgets up to 4.1% at leak shift 10 and 3.0% at 12, and at every budget at 14 (K7). |
 | LUT node limit | A slot's LUTs follow the polynomial up to 12 nodes above the fit node (the node above the capture's peak node) and hold that node's entry above it. An entry above the fit node that passes the entry range is clamped in its own phase and counted in `ENG_BR_OUTCOME.CLAMPED`. One at or below the fit node refuses the slot only below the held node of its LUT, the node from which the table in service is clamped or held up to node 63, so a louder signal can be adapted to while its observation stays below `ENG_CLIP` (review findings M1 and L2). A table that has passed its first comparison and then meets a louder signal is not put on trial again, so a clipped capture of that signal rolls nothing back. The 12-node margin rests on the peak statistics of a noise-like signal and on the model loop. The coefficients carry the excess of the polynomial above the held node, and the following slots pull it back only as fast as the error of the clamped entries shows it, which was not measured. A held node is trusted as written, so a node word with a held node of 0 turns the clamp check off for that LUT. |
 | Step limit rounding | `ENG_STEP_LIMIT` compares the damped step's energy through the diagonal of R, relative to Ex, with each term scaled by a power of two. A step therefore reads between a quarter of and once its diagonal energy, and the same correction can read up to 4 times larger at one drive than at another. In the drive sweep of `test_loop_step_limit_model.py` (peak nodes 30 to 60) it read 0.27 to 0.94 of it, and the reset value of 1/16 passed every sound step (at most 0.021) and refused every compressed observation (at least 0.094). Weighting each term by its scaled diagonal was not built (review finding D2). |
@@ -479,7 +479,7 @@ reset clears every X. It was not tried on a top-level netlist.
 | No APB time-out | A memory window that never answers would hang the transfer. The units behind the windows always answer. |
 | Phase sync needs every branch | `NCO_SYNC` has no notion of absolute time, so after a soft reset or retune of one branch the phase relation is restored only by a sync of every branch, which steps the carrier's phase on the branches that kept it (review finding T4). A sync late in a flush (`s >= f - 9`) is not tested. |
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. Thresholds travel with the samples. |
+| Reciprocal square root of the peak detector not checked exhaustively | No test of the repository checks the bounds that *CFR peak detection* gives for its reciprocal square root over every input. One exhaustive run of the model outside the repository gave results between 0.9697 and 1.0303 of the true value, within the stated 0.96 to 1.04. |
 | Repeated code | `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen` (square, root and clamp). The split accumulator, the Newton steps of the reciprocal and reciprocal square root, and the arming of the simulation checks are shared modules (`sdf_split_acc`, `sdf_fp_newton_update`, `sdf_fp_newton_finish`, `sdf_check_arm`). The layout wrapper `syn/pnr/sdf_pnr_ctrl.sv` repeats the wiring of the control testbench top `dv/tests/ctrl/sdf_ctrl_one_branch_tb.sv`. The top-level test of one-LSB CFR peaks repeats about 20 lines of the empty-peak test's stimulus and readout (`near_empty_peaks.py` and `cfr_near_empty_tests.py` against `empty_peaks.py` and `cfr_fix_tests.py`). |
-| CI time on two cores | Pinned to two cores, `.ci/run` took 5,694 s (94.9 min) on commit cf3f002, over the 75-minute target after two rounds of cuts, and within the 120-minute limit of a run. On eight cores it took 1,962 s (32.7 min), against the aim of half an hour. `make test` needs 8,583 processor seconds, of which 6,564 s are simulations. The coverage counters slow a simulation by about a third (the 24-term, 8,192-sample sweep slot took 345 s with them and 259 s without), simulations compiled at `-O1` run about 7% slower than at `-Os`, `test_drive.py` is one simulation of 1,179 s, and the two- and three-branch sweep slots, built without C++ optimization, take 954 s with their builds. These are where the next cuts lie. The tests of swaps and soft resets across a slot, added after that run, add 87 s of top-level simulation and 17 s on the sequencer's unit build, measured alone with the counters. |
-| Cover bins not hit | In the two-core CI run on commit cf3f002, 25 of the 114 cover bins were never hit, because no test creates their case. No test requests a swap while the sequencer is in any state but `ST_IDLE` (13 bins of `seq_swaps`), and no test soft-resets the slot's branch in `ST_WAIT_BANK` or in `ST_ALIGN` to `ST_LOAD` (9 bins of `seq_soft_resets`, which are hit in `ST_SETTLE`, `ST_CAPTURE`, `ST_ROLLBACK_WAIT` and `ST_STOP`). Of the capture's buffer steps, full to held on buffer 0 and consuming to free and consuming to held on buffer 1 are taken by no test. Every outcome code, trip cause, refusal of the register file, reset step and group of the allocator bins was hit. The tests added since (`ctrl/test_job_seq_states.py`, `engine/test_capture.py::release_steps`, `top_sched/test_engine_swap_states.py` and `top_sched/test_engine_soft_reset_states.py`) hit all 25 of these bins when run alone with the counters, but no whole `make test` and `make coverage` has been run with them. At the top level they reach the swap bins of states 1 to 5 and 7 to 9 and the soft reset bins of states 1, 4 and 9, and the others only in the sequencer's unit test (*Verification plan*, section Cover properties). |
+| CI time on two cores | Pinned to two cores, `.ci/run` took 5,694 s (94.9 min) on commit cf3f002, over the 75-minute target after two rounds of cuts, and within the 120-minute limit of a run. It was not run again on commit 26daf06, whose `make test` needs 8,691 processor seconds against 8,583, so it is expected near 96 minutes. The coverage counters slow a simulation by about a third, simulations compiled at `-O1` run about 7% slower than at `-Os`, `test_drive.py` is one simulation of about 1,000 to 1,200 s, and the two- and three-branch sweep slots are built without C++ optimization. These are where the next cuts lie. |
 | Layout jobs not finished | `make pnr` has run 8 of its 30 jobs clean (`obs_sched`, `comb_nco`, `cfr_alloc`, `comb_group_limit`, `cfr_nms`, `comb_phase`, `comb_halfband` and the jobs added under Place and route as they finish). Two jobs stop in the hold repair of clock tree synthesis (RSZ-0060, buffer limit reached) for one cause: the minimum input delay of 50 ps is counted from an ideal clock, while the job's propagated clock reaches its registers and macros later, so every path from an input port to a register or macro pin misses hold by about the clock's insertion delay. `coef_bank` (64 macros on a 271 um die) found 1,370 hold violations, the worst -764 ps at the point RAMs' read addresses, which come combinationally from `lut_req`, and `align_peak` (17,087 cells) was left at -117 ps after 3,858 hold buffers on the registers that take its inputs directly. In a placed whole design the launching register's clock has the same kind of insertion delay, so the port budget, not the RTL, is what fails. With the input delays of `coef_bank` counted from a register's clock pin (`set_input_delay -reference_pin`) its worst hold slack was -269 ps after clock tree synthesis. A port budget that includes the launching clock's insertion delay, or a register on each such input, is needed and neither is built. `dpd_term` at 30% utilization has not been laid out, and the remaining jobs were queued when this table was written. At 7 to 65 minutes a job on two cores of a loaded machine for the jobs run so far, and more for the larger ones, the set would take about 15 hours in two lanes, against the eight hours that the layout plan allows. |
