@@ -482,4 +482,4 @@ reset clears every X. It was not tried on a top-level netlist.
 | Reciprocal square root of the peak detector not checked exhaustively | No test of the repository checks the bounds that *CFR peak detection* gives for its reciprocal square root over every input. One exhaustive run of the model outside the repository gave results between 0.9697 and 1.0303 of the true value, within the stated 0.96 to 1.04. |
 | Repeated code | `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen` (square, root and clamp). The split accumulator, the Newton steps of the reciprocal and reciprocal square root, and the arming of the simulation checks are shared modules (`sdf_split_acc`, `sdf_fp_newton_update`, `sdf_fp_newton_finish`, `sdf_check_arm`). The layout wrapper `syn/pnr/sdf_pnr_ctrl.sv` repeats the wiring of the control testbench top `dv/tests/ctrl/sdf_ctrl_one_branch_tb.sv`. The top-level test of one-LSB CFR peaks repeats about 20 lines of the empty-peak test's stimulus and readout (`near_empty_peaks.py` and `cfr_near_empty_tests.py` against `empty_peaks.py` and `cfr_fix_tests.py`). |
 | CI time on two cores | Pinned to two cores, `.ci/run` took 5,694 s (94.9 min) on commit cf3f002, over the 75-minute target after two rounds of cuts, and within the 120-minute limit of a run. It was not run again on commit 26daf06, whose `make test` needs 8,691 processor seconds against 8,583, so it is expected near 96 minutes. The coverage counters slow a simulation by about a third, simulations compiled at `-O1` run about 7% slower than at `-Os`, `test_drive.py` is one simulation of about 1,000 to 1,200 s, and the two- and three-branch sweep slots are built without C++ optimization. These are where the next cuts lie. |
-| Layout jobs not finished | `make pnr` has run 8 of its 30 jobs clean (`obs_sched`, `comb_nco`, `cfr_alloc`, `comb_group_limit`, `cfr_nms`, `comb_phase`, `comb_halfband` and the jobs added under Place and route as they finish). Two jobs stop in the hold repair of clock tree synthesis (RSZ-0060, buffer limit reached) for one cause: the minimum input delay of 50 ps is counted from an ideal clock, while the job's propagated clock reaches its registers and macros later, so every path from an input port to a register or macro pin misses hold by about the clock's insertion delay. `coef_bank` (64 macros on a 271 um die) found 1,370 hold violations, the worst -764 ps at the point RAMs' read addresses, which come combinationally from `lut_req`, and `align_peak` (17,087 cells) was left at -117 ps after 3,858 hold buffers on the registers that take its inputs directly. In a placed whole design the launching register's clock has the same kind of insertion delay, so the port budget, not the RTL, is what fails. With the input delays of `coef_bank` counted from a register's clock pin (`set_input_delay -reference_pin`) its worst hold slack was -269 ps after clock tree synthesis. A port budget that includes the launching clock's insertion delay, or a register on each such input, is needed and neither is built. `dpd_term` at 30% utilization has not been laid out, and the remaining jobs were queued when this table was written. At 7 to 65 minutes a job on two cores of a loaded machine for the jobs run so far, and more for the larger ones, the set would take about 15 hours in two lanes, against the eight hours that the layout plan allows. |
+| Layout jobs not finished | `make pnr` has run 7 of its 30 jobs clean (`obs_sched`, `comb_nco`, `cfr_alloc`, `comb_group_limit`, `cfr_nms`, `comb_phase` and `comb_halfband`). Two jobs stop in the hold repair of clock tree synthesis (RSZ-0060, buffer limit reached) for one cause: the minimum input delay of 50 ps is counted from an ideal clock, while the job's propagated clock reaches its registers and macros later, so every path from an input port to a register or macro pin misses hold by about the clock's insertion delay. `coef_bank` (64 macros on a 271 um die) found 1,370 hold violations, the worst -764 ps at the point RAMs' read addresses, which come combinationally from `lut_req`, and `align_peak` (17,087 cells) was left at -117 ps after 3,858 hold buffers on the registers that take its inputs directly. In a placed whole design the launching register's clock has the same kind of insertion delay, so the port budget, not the RTL, is what fails. With the input delays of `coef_bank` counted from a register's clock pin (`set_input_delay -reference_pin`) its worst hold slack was -269 ps after clock tree synthesis. A port budget that includes the launching clock's insertion delay, or a register on each such input, is needed and neither is built. `align_error` was stopped in detailed routing to free memory for a CI run and must be run again, `align_interp` was in the hold repair of clock tree synthesis with -148 ps left on its product registers, `dpd_term` at 30% utilization has not been laid out, and the remaining jobs were queued when this table was written. At 7 to 65 minutes a job on two cores of a loaded machine for the jobs run so far, and more for the larger ones, the set would take about 15 hours in two lanes, against the eight hours that the layout plan allows. |
