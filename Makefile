@@ -83,8 +83,17 @@ builds:
 	@echo $(BUILDS)
 
 # Lint every build with both tools
-lint: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build))
+lint: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build)) lint-format
 	@echo "lint: passed"
+
+# Fail on an RTL file that differs from Verible's default format
+.PHONY: lint-format
+lint-format:
+	@echo "lint: verible-verilog-format --verify on rtl/"
+	@command -v verible-verilog-format >/dev/null || { echo "lint: FAILED, verible-verilog-format not on PATH"; exit 1; }
+	@status=0; for file in $$(find rtl -name '*.sv' | sort); do \
+	  verible-verilog-format --verify $$file >/dev/null 2>&1 || { echo "lint: FAILED, $$file differs from verible-verilog-format"; status=1; }; \
+	done; exit $$status
 
 $(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%:
 	@echo "lint: Verilator -Wall on the $* build (top $(TOP_$*))"

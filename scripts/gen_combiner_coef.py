@@ -6,6 +6,7 @@ expands every coefficient into canonical signed digits and writes the
 sine and cosine table of sdf_sincos. Run from the repository root.
 """
 
+import subprocess
 import math
 import sys
 from pathlib import Path
@@ -164,6 +165,7 @@ def main():
         "endpackage\n",
     ]
     OUTPUT.write_text("".join(lines))
+    subprocess.run(["verible-verilog-format", "--inplace", str(OUTPUT)], check=True)
     print(f"wrote {OUTPUT.relative_to(ROOT)}", flush=True)
 
 

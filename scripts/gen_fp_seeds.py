@@ -6,6 +6,7 @@ nearest with ties away from zero, and is written as the bits of an FP32 value.
 Run from the repository root.
 """
 
+import subprocess
 import struct
 from decimal import Decimal, getcontext, ROUND_HALF_UP
 from fractions import Fraction
@@ -74,6 +75,7 @@ def main():
         "",
     ]
     OUTPUT.write_text("\n".join(lines))
+    subprocess.run(["verible-verilog-format", "--inplace", str(OUTPUT)], check=True)
     print(f"gen_fp_seeds: wrote {OUTPUT.relative_to(ROOT)}")
 
 

@@ -232,7 +232,7 @@ module sdf_cfr_budget #(
   // Try the full part and each smaller fraction against the allowance
   for (genvar part = 0; part < PART_TRIES; part++) begin : g_try
     assign demand[part] = measured_plus_predict[part] + (BUCKET_W + 2)'(in_flight);
-    assign fits[part] = demand[part] <= (BUCKET_W + 2)'(allow);
+    assign fits[part]   = demand[part] <= (BUCKET_W + 2)'(allow);
   end
 
   // Pick the largest fraction that fits

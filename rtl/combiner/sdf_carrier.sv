@@ -1,37 +1,37 @@
 // Carrier channel
 
 module sdf_carrier #(
-  // The build configuration has no option that changes a carrier channel
-  /* verilator lint_off UNUSEDPARAM */
-  parameter sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT,
-  /* verilator lint_on UNUSEDPARAM */
-  parameter int unsigned MIXED_W = 19,
-  parameter int unsigned MIXED_STAGE = 16
+    // The build configuration has no option that changes a carrier channel
+    /* verilator lint_off UNUSEDPARAM */
+    parameter sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter int unsigned MIXED_W = 19,
+    parameter int unsigned MIXED_STAGE = 16
 ) (
-  input  logic                                                              clk,
-  // Assertions across clocks sample rst_n in their disable condition
-  /* verilator lint_off SYNCASYNCNET */
-  input  logic                                                              rst_n,
-  /* verilator lint_on SYNCASYNCNET */
-  input  logic                                                              flush,
-  input  logic                                                              nco_hold,
-  input  logic                                                              nco_load,
-  input  logic                  [          sdf_pkg::NCO_W-1:0]              nco_load_phase,
-  input  sdf_pkg::cadence_t                                                 cadence,
-  input  logic                  [         sdf_pkg::DATA_W-1:0]              tdata,
-  input  logic                                                              tvalid,
-  output logic                                                              tready,
-  // The CFR fields of the carrier configuration are read elsewhere
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  sdf_pkg::carrier_cfg_t                                             cfg,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic signed           [sdf_pkg::SAMPLES_PER_CLK-1:0][MIXED_W-1:0] mixed_i,
-  output logic signed           [sdf_pkg::SAMPLES_PER_CLK-1:0][MIXED_W-1:0] mixed_q,
-  output sdf_pkg::cfr_phase_t   [sdf_pkg::SAMPLES_PER_CLK-1:0]              phase,
-  output logic                                                              enable,
-  output logic                                                              group,
-  output logic                                                              underflow,
-  output logic                  [                        31:0]              power
+    input  logic                                                              clk,
+    // Assertions across clocks sample rst_n in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                                              rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                                              flush,
+    input  logic                                                              nco_hold,
+    input  logic                                                              nco_load,
+    input  logic                  [          sdf_pkg::NCO_W-1:0]              nco_load_phase,
+    input  sdf_pkg::cadence_t                                                 cadence,
+    input  logic                  [         sdf_pkg::DATA_W-1:0]              tdata,
+    input  logic                                                              tvalid,
+    output logic                                                              tready,
+    // The CFR fields of the carrier configuration are read elsewhere
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sdf_pkg::carrier_cfg_t                                             cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic signed           [sdf_pkg::SAMPLES_PER_CLK-1:0][MIXED_W-1:0] mixed_i,
+    output logic signed           [sdf_pkg::SAMPLES_PER_CLK-1:0][MIXED_W-1:0] mixed_q,
+    output sdf_pkg::cfr_phase_t   [sdf_pkg::SAMPLES_PER_CLK-1:0]              phase,
+    output logic                                                              enable,
+    output logic                                                              group,
+    output logic                                                              underflow,
+    output logic                  [                        31:0]              power
 );
 
   import sdf_pkg::*;
@@ -173,13 +173,13 @@ module sdf_carrier #(
   end
 
   sdf_comb_fir #(
-    .FILTER  (0),
-    .NUM_TAPS(HB_PAIRS),
-    .OUT_W   (U_W)
+      .FILTER  (0),
+      .NUM_TAPS(HB_PAIRS),
+      .OUT_W   (U_W)
   ) u_half_band (
-    .clk   (clk),
-    .taps  (pre),
-    .result(hb_out)
+      .clk   (clk),
+      .taps  (pre),
+      .result(hb_out)
   );
 
   // Shift both half-band outputs into the 3x line. The odd output is the
@@ -232,23 +232,23 @@ module sdf_carrier #(
     end
 
     sdf_comb_fir #(
-      .FILTER  (1 + unit),
-      .NUM_TAPS(P3_TAPS),
-      .OUT_W   (Y_W)
+        .FILTER  (1 + unit),
+        .NUM_TAPS(P3_TAPS),
+        .OUT_W   (Y_W)
     ) u_phase_i (
-      .clk   (clk),
-      .taps  (window_i[unit]),
-      .result(phase_i[unit])
+        .clk   (clk),
+        .taps  (window_i[unit]),
+        .result(phase_i[unit])
     );
 
     sdf_comb_fir #(
-      .FILTER  (1 + unit),
-      .NUM_TAPS(P3_TAPS),
-      .OUT_W   (Y_W)
+        .FILTER  (1 + unit),
+        .NUM_TAPS(P3_TAPS),
+        .OUT_W   (Y_W)
     ) u_phase_q (
-      .clk   (clk),
-      .taps  (window_q[unit]),
-      .result(phase_q[unit])
+        .clk   (clk),
+        .taps  (window_q[unit]),
+        .result(phase_q[unit])
     );
   end
 
@@ -286,33 +286,33 @@ module sdf_carrier #(
   sincos_t sine[SAMPLES];
 
   sdf_comb_nco u_nco (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .hold      (nco_hold),
-    .load      (nco_load),
-    .load_phase(nco_load_phase),
-    .freq      (cfg.freq),
-    .phase     (nco_phase)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .hold      (nco_hold),
+      .load      (nco_load),
+      .load_phase(nco_load_phase),
+      .freq      (cfg.freq),
+      .phase     (nco_phase)
   );
 
   for (genvar slot = 0; slot < SAMPLES; slot++) begin : g_slot
     assign mixer_phase[slot] = nco_phase[slot][NCO_W-1-:CFR_PHASE_W];
 
     sdf_sincos u_sincos (
-      .clk    (clk),
-      .phase  (mixer_phase[slot]),
-      .cos_out(cosine[slot]),
-      .sin_out(sine[slot])
+        .clk    (clk),
+        .phase  (mixer_phase[slot]),
+        .cos_out(cosine[slot]),
+        .sin_out(sine[slot])
     );
   end
 
   sdf_delay #(
-    .T    (cfr_phase_t[SAMPLES-1:0]),
-    .DELAY(PHASE_DELAY)
+      .T    (cfr_phase_t[SAMPLES-1:0]),
+      .DELAY(PHASE_DELAY)
   ) u_phase_delay (
-    .clk (clk),
-    .din (mixer_phase),
-    .dout(phase)
+      .clk (clk),
+      .din (mixer_phase),
+      .dout(phase)
   );
 
   // Complex mixer: multiply, then combine and round
@@ -341,13 +341,13 @@ module sdf_carrier #(
 
   // Carry enable and group with the sample
   sdf_delay_rst #(
-    .T    (logic [1:0]),
-    .DELAY(META_DELAY)
+      .T    (logic [1:0]),
+      .DELAY(META_DELAY)
   ) u_meta_delay (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .din  ({enable_in, group_in}),
-    .dout ({enable, group})
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  ({enable_in, group_in}),
+      .dout ({enable, group})
   );
 
   // Power meter over 2**meter_window samples after the gain
@@ -366,13 +366,13 @@ module sdf_carrier #(
   logic window_last;
 
   sdf_delay_rst #(
-    .T    (logic),
-    .DELAY(METER_LIVE_DELAY)
+      .T    (logic),
+      .DELAY(METER_LIVE_DELAY)
   ) u_live_delay (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .din  (live_in),
-    .dout (meter_live)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (live_in),
+      .dout (meter_live)
   );
 
   always_ff @(posedge clk) begin

@@ -1,13 +1,13 @@
 // Pipelined adder tree
 
 module sdf_comb_adder_tree #(
-  parameter int unsigned NUM_INPUTS = 4,
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned STAGES = 1
+    parameter int unsigned NUM_INPUTS = 4,
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned STAGES = 1
 ) (
-  input  logic                    clk,
-  input  logic signed [WIDTH-1:0] terms[NUM_INPUTS],
-  output logic signed [WIDTH-1:0] sum
+    input  logic                    clk,
+    input  logic signed [WIDTH-1:0] terms[NUM_INPUTS],
+    output logic signed [WIDTH-1:0] sum
 );
 
   localparam int unsigned RADIX = 4;
@@ -42,7 +42,7 @@ module sdf_comb_adder_tree #(
 
       always_ff @(posedge clk) begin
         node[level_base(level)+index] <= (node[CHILD] + node[CHILD+1]) +
-          (node[CHILD+2] + node[CHILD+3]);
+            (node[CHILD+2] + node[CHILD+3]);
       end
     end
   end

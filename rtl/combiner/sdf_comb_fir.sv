@@ -1,13 +1,13 @@
 // Shift-and-add FIR section
 
 module sdf_comb_fir #(
-  parameter int unsigned FILTER = 0,
-  parameter int unsigned NUM_TAPS = 1,
-  parameter int unsigned OUT_W = 16
+    parameter int unsigned FILTER = 0,
+    parameter int unsigned NUM_TAPS = 1,
+    parameter int unsigned OUT_W = 16
 ) (
-  input  logic                                                      clk,
-  input  logic signed [sdf_comb_table_pkg::FILTER_IN_W[FILTER]-1:0] taps  [NUM_TAPS],
-  output logic signed [                                  OUT_W-1:0] result
+    input  logic                                                      clk,
+    input  logic signed [sdf_comb_table_pkg::FILTER_IN_W[FILTER]-1:0] taps  [NUM_TAPS],
+    output logic signed [                                  OUT_W-1:0] result
 );
 
   import sdf_comb_table_pkg::*;
@@ -44,13 +44,13 @@ module sdf_comb_fir #(
   assign terms[NUM_TERMS_HERE] = acc_t'(OFFSET);
 
   sdf_comb_adder_tree #(
-    .NUM_INPUTS(NUM_TERMS_HERE + 1),
-    .WIDTH     (ACC_W),
-    .STAGES    (STAGES)
+      .NUM_INPUTS(NUM_TERMS_HERE + 1),
+      .WIDTH     (ACC_W),
+      .STAGES    (STAGES)
   ) u_tree (
-    .clk  (clk),
-    .terms(terms),
-    .sum  (sum)
+      .clk  (clk),
+      .terms(terms),
+      .sum  (sum)
   );
 
   // Drop the fraction, which leaves at most OUT_W integer bits

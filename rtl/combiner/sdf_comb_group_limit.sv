@@ -1,25 +1,25 @@
 // Group power limiter
 
 module sdf_comb_group_limit #(
-  // The build configuration has no option that changes the limiter
-  /* verilator lint_off UNUSEDPARAM */
-  parameter sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT
-  /* verilator lint_on UNUSEDPARAM */
+    // The build configuration has no option that changes the limiter
+    /* verilator lint_off UNUSEDPARAM */
+    parameter sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT
+    /* verilator lint_on UNUSEDPARAM */
 ) (
-  input  logic                                                      clk,
-  // Assertions across clocks sample rst_n in their disable condition
-  /* verilator lint_off SYNCASYNCNET */
-  input  logic                                                      rst_n,
-  /* verilator lint_on SYNCASYNCNET */
-  input  logic                                                      flush,
-  input  logic                                                      live,
-  input  sdf_pkg::iq2_t                                             x,
-  input  sdf_pkg::iq2_t                                             x0,
-  input  sdf_pkg::group_limit_cfg_t                                 cfg,
-  input  logic                      [sdf_pkg::NUM_GROUPS-1:0]       trip_clear,
-  output logic                      [sdf_pkg::NUM_GROUPS-1:0]       trip,
-  output logic                      [sdf_pkg::NUM_GROUPS-1:0]       tripped,
-  output logic                      [sdf_pkg::NUM_GROUPS-1:0][31:0] power
+    input  logic                                                      clk,
+    // Assertions across clocks sample rst_n in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                                      rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                                      flush,
+    input  logic                                                      live,
+    input  sdf_pkg::iq2_t                                             x,
+    input  sdf_pkg::iq2_t                                             x0,
+    input  sdf_pkg::group_limit_cfg_t                                 cfg,
+    input  logic                      [sdf_pkg::NUM_GROUPS-1:0]       trip_clear,
+    output logic                      [sdf_pkg::NUM_GROUPS-1:0]       trip,
+    output logic                      [sdf_pkg::NUM_GROUPS-1:0]       tripped,
+    output logic                      [sdf_pkg::NUM_GROUPS-1:0][31:0] power
 );
 
   import sdf_pkg::*;

@@ -1,16 +1,16 @@
 // Carrier NCO
 
 module sdf_comb_nco (
-  input  logic                                                    clk,
-  // Assertions across clocks sample rst_n in their disable condition
-  /* verilator lint_off SYNCASYNCNET */
-  input  logic                                                    rst_n,
-  /* verilator lint_on SYNCASYNCNET */
-  input  logic                                                    hold,
-  input  logic                                                    load,
-  input  logic [          sdf_pkg::NCO_W-1:0]                     load_phase,
-  input  logic [          sdf_pkg::NCO_W-1:0]                     freq,
-  output logic [sdf_pkg::SAMPLES_PER_CLK-1:0][sdf_pkg::NCO_W-1:0] phase
+    input  logic                                                    clk,
+    // Assertions across clocks sample rst_n in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                                    rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                                    hold,
+    input  logic                                                    load,
+    input  logic [          sdf_pkg::NCO_W-1:0]                     load_phase,
+    input  logic [          sdf_pkg::NCO_W-1:0]                     freq,
+    output logic [sdf_pkg::SAMPLES_PER_CLK-1:0][sdf_pkg::NCO_W-1:0] phase
 );
 
   import sdf_pkg::*;
@@ -51,13 +51,13 @@ module sdf_comb_nco (
 `ifndef SYNTHESIS
   // Sample 1 is one increment past sample 0
   assert property (@(posedge clk) disable iff (!rst_n) !hold |=> phase[1] == phase[0] + $past(
-    freq_reg
+      freq_reg
   ))
   else $error("sdf_comb_nco: sample phases out of step");
 
   // A load sets the phase of sample 0 two clocks later
   assert property (@(posedge clk) disable iff (!rst_n) load && !hold ##1 !hold |=> phase[0] == $past(
-    load_phase, 2
+      load_phase, 2
   ))
   else $error("sdf_comb_nco: loaded phase lost");
 `endif

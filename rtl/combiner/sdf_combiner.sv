@@ -1,30 +1,30 @@
 // Carrier combiner
 
 module sdf_combiner #(
-  parameter sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT
+    parameter sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT
 ) (
-  input logic clk,
-  // Assertions across clocks sample rst_n in their disable condition
-  /* verilator lint_off SYNCASYNCNET */
-  input logic rst_n,
-  /* verilator lint_on SYNCASYNCNET */
-  input logic clear,
-  input sdf_pkg::cadence_t cadence,
-  input logic [sdf_pkg::NUM_CARRIERS-1:0][sdf_pkg::DATA_W-1:0] s_axis_tdata,
-  input logic [sdf_pkg::NUM_CARRIERS-1:0] s_axis_tvalid,
-  output logic [sdf_pkg::NUM_CARRIERS-1:0] s_axis_tready,
-  input sdf_pkg::carrier_cfg_t [sdf_pkg::NUM_CARRIERS-1:0] carrier_cfg,
-  input sdf_pkg::group_limit_cfg_t group_limit_cfg,
-  input logic [sdf_pkg::NUM_GROUPS-1:0] group_trip_clear,
-  input logic [sdf_pkg::NUM_CARRIERS-1:0][sdf_pkg::NCO_W-1:0] nco_phase,
-  input logic [sdf_pkg::NUM_CARRIERS-1:0] nco_sync,
-  output sdf_pkg::comb_out_t out,
-  output logic [sdf_pkg::NUM_CARRIERS-1:0] underflow,
-  output logic sum_saturation,
-  output logic [sdf_pkg::NUM_GROUPS-1:0] group_trip,
-  output logic [sdf_pkg::NUM_CARRIERS-1:0][31:0] carrier_power,
-  output logic [sdf_pkg::NUM_GROUPS-1:0][31:0] group_power,
-  output logic [sdf_pkg::NUM_GROUPS-1:0] group_tripped
+    input logic clk,
+    // Assertions across clocks sample rst_n in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic clear,
+    input sdf_pkg::cadence_t cadence,
+    input logic [sdf_pkg::NUM_CARRIERS-1:0][sdf_pkg::DATA_W-1:0] s_axis_tdata,
+    input logic [sdf_pkg::NUM_CARRIERS-1:0] s_axis_tvalid,
+    output logic [sdf_pkg::NUM_CARRIERS-1:0] s_axis_tready,
+    input sdf_pkg::carrier_cfg_t [sdf_pkg::NUM_CARRIERS-1:0] carrier_cfg,
+    input sdf_pkg::group_limit_cfg_t group_limit_cfg,
+    input logic [sdf_pkg::NUM_GROUPS-1:0] group_trip_clear,
+    input logic [sdf_pkg::NUM_CARRIERS-1:0][sdf_pkg::NCO_W-1:0] nco_phase,
+    input logic [sdf_pkg::NUM_CARRIERS-1:0] nco_sync,
+    output sdf_pkg::comb_out_t out,
+    output logic [sdf_pkg::NUM_CARRIERS-1:0] underflow,
+    output logic sum_saturation,
+    output logic [sdf_pkg::NUM_GROUPS-1:0] group_trip,
+    output logic [sdf_pkg::NUM_CARRIERS-1:0][31:0] carrier_power,
+    output logic [sdf_pkg::NUM_GROUPS-1:0][31:0] group_power,
+    output logic [sdf_pkg::NUM_GROUPS-1:0] group_tripped
 );
 
   import sdf_pkg::*;
@@ -75,10 +75,10 @@ module sdf_combiner #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nco_load <= '0;
+      nco_load   <= '0;
       nco_synced <= '0;
     end else begin
-      nco_load <= clear ? '0 : nco_sync;
+      nco_load   <= clear ? '0 : nco_sync;
       nco_synced <= clear ? '0 : nco_synced | nco_load;
     end
   end
@@ -108,28 +108,28 @@ module sdf_combiner #(
 
   for (genvar carrier = 0; carrier < CARRIERS; carrier++) begin : g_carrier
     sdf_carrier #(
-      .CFG        (CFG),
-      .MIXED_W    (MIXED_W),
-      .MIXED_STAGE(MIXED_STAGE)
+        .CFG        (CFG),
+        .MIXED_W    (MIXED_W),
+        .MIXED_STAGE(MIXED_STAGE)
     ) u_carrier (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .flush         (flush),
-      .nco_hold      (nco_hold[carrier]),
-      .nco_load      (nco_load[carrier]),
-      .nco_load_phase(nco_load_phase[carrier]),
-      .cadence       (cadence),
-      .tdata         (s_axis_tdata[carrier]),
-      .tvalid        (s_axis_tvalid[carrier]),
-      .tready        (s_axis_tready[carrier]),
-      .cfg           (carrier_cfg[carrier]),
-      .mixed_i       (mixed_i[carrier]),
-      .mixed_q       (mixed_q[carrier]),
-      .phase         (mixed_phase[carrier]),
-      .enable        (mixed_enable[carrier]),
-      .group         (mixed_group[carrier]),
-      .underflow     (underflow[carrier]),
-      .power         (carrier_power[carrier])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .flush         (flush),
+        .nco_hold      (nco_hold[carrier]),
+        .nco_load      (nco_load[carrier]),
+        .nco_load_phase(nco_load_phase[carrier]),
+        .cadence       (cadence),
+        .tdata         (s_axis_tdata[carrier]),
+        .tvalid        (s_axis_tvalid[carrier]),
+        .tready        (s_axis_tready[carrier]),
+        .cfg           (carrier_cfg[carrier]),
+        .mixed_i       (mixed_i[carrier]),
+        .mixed_q       (mixed_q[carrier]),
+        .phase         (mixed_phase[carrier]),
+        .enable        (mixed_enable[carrier]),
+        .group         (mixed_group[carrier]),
+        .underflow     (underflow[carrier]),
+        .power         (carrier_power[carrier])
     );
   end
 
@@ -225,14 +225,14 @@ module sdf_combiner #(
       saturation <= 1'b0;
       for (int slot = 0; slot < SAMPLES; slot++) begin
         if (saturates(
-            sum_i[slot]
-          ) || saturates(
-            sum_q[slot]
-          ) || saturates(
-            sum0_i[slot]
-          ) || saturates(
-            sum0_q[slot]
-          )) begin
+                sum_i[slot]
+            ) || saturates(
+                sum_q[slot]
+            ) || saturates(
+                sum0_i[slot]
+            ) || saturates(
+                sum0_q[slot]
+            )) begin
           saturation <= 1'b1;
         end
       end
@@ -306,19 +306,19 @@ module sdf_combiner #(
 
   // Group power limiter on the output
   sdf_comb_group_limit #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_group_limit (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .flush     (flush),
-    .live      (live),
-    .x         (out.x),
-    .x0        (out.x0),
-    .cfg       (group_limit_cfg),
-    .trip_clear(group_trip_clear),
-    .trip      (group_trip),
-    .tripped   (group_tripped),
-    .power     (group_power)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .live      (live),
+      .x         (out.x),
+      .x0        (out.x0),
+      .cfg       (group_limit_cfg),
+      .trip_clear(group_trip_clear),
+      .trip      (group_trip),
+      .tripped   (group_tripped),
+      .power     (group_power)
   );
 
 `ifndef SYNTHESIS

@@ -1,10 +1,10 @@
 // Sine and cosine generator
 
 module sdf_sincos (
-  input  logic                                   clk,
-  input  logic        [sdf_pkg::CFR_PHASE_W-1:0] phase,
-  output logic signed [   sdf_pkg::SINCOS_W-1:0] cos_out,
-  output logic signed [   sdf_pkg::SINCOS_W-1:0] sin_out
+    input  logic                                   clk,
+    input  logic        [sdf_pkg::CFR_PHASE_W-1:0] phase,
+    output logic signed [   sdf_pkg::SINCOS_W-1:0] cos_out,
+    output logic signed [   sdf_pkg::SINCOS_W-1:0] sin_out
 );
 
   import sdf_pkg::*;

@@ -1,12 +1,12 @@
 // Fixed delay line
 
 module sdf_delay #(
-  parameter type T = logic,
-  parameter int unsigned DELAY = 1
+    parameter type T = logic,
+    parameter int unsigned DELAY = 1
 ) (
-  input  logic clk,
-  input  T     din,
-  output T     dout
+    input  logic clk,
+    input  T     din,
+    output T     dout
 );
 
   // Datapath delay without reset; callers flush it with gated zeros

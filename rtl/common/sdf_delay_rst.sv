@@ -1,14 +1,14 @@
 // Fixed delay line with reset
 
 module sdf_delay_rst #(
-  parameter type T = logic,
-  parameter int unsigned DELAY = 1,
-  parameter T RESET_VALUE = T'(0)
+    parameter type T = logic,
+    parameter int unsigned DELAY = 1,
+    parameter T RESET_VALUE = T'(0)
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  T     din,
-  output T     dout
+    input  logic clk,
+    input  logic rst_n,
+    input  T     din,
+    output T     dout
 );
 
   // Control delay, reset to RESET_VALUE

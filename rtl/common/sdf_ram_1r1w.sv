@@ -1,24 +1,24 @@
 // One-read one-write RAM wrapper
 
 module sdf_ram_1r1w #(
-  parameter type T = logic [31:0],
-  parameter int unsigned DEPTH = 256,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter type T = logic [31:0],
+    parameter int unsigned DEPTH = 256,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk,
-  input  logic              we,
-  input  logic [ADDR_W-1:0] waddr,
-  input  T                  wdata,
-  input  logic              re,
-  input  logic [ADDR_W-1:0] raddr,
-  output T                  rdata
+    input  logic              clk,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] waddr,
+    input  T                  wdata,
+    input  logic              re,
+    input  logic [ADDR_W-1:0] raddr,
+    output T                  rdata
 );
 
   // Behavioral model of the platform register file. Read data is valid only
   // in the clock after a read and unknown otherwise. A read of the word that
   // is written at the same edge is unknown too, because the macro leaves it
   // undefined.
-  T mem [DEPTH];
+  T mem[DEPTH];
 
   always_ff @(posedge clk) begin
     if (we) begin

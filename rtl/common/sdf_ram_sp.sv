@@ -1,21 +1,21 @@
 // Single-port RAM wrapper
 
 module sdf_ram_sp #(
-  parameter type T = logic [31:0],
-  parameter int unsigned DEPTH = 256,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter type T = logic [31:0],
+    parameter int unsigned DEPTH = 256,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk,
-  input  logic              en,
-  input  logic              we,
-  input  logic [ADDR_W-1:0] addr,
-  input  T                  wdata,
-  output T                  rdata
+    input  logic              clk,
+    input  logic              en,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] addr,
+    input  T                  wdata,
+    output T                  rdata
 );
 
   // Behavioral model of the platform macro. Read data is valid only in the
   // clock after a read and unknown otherwise, because the macro does not hold it.
-  T mem [DEPTH];
+  T mem[DEPTH];
 
   always_ff @(posedge clk) begin
     if (en && we) begin

@@ -218,7 +218,7 @@ module sdf_coef_bank #(
           host_state <= HOST_SELECT;
         end
         HOST_SELECT: begin
-          host_state   <= HOST_RESPOND;
+          host_state <= HOST_RESPOND;
           host_error_q <= 1'b0;
           host_rdata_q <= DATA_W'(host_part_q ? host_word[host_term_q].q : host_word[host_term_q].i);
         end
@@ -254,13 +254,13 @@ module sdf_coef_bank #(
     end
   end
 
-  assign engine_rsp = '{ready: engine_state == ENGINE_RESPOND, error: engine_error_q, rdata: '0};
+  assign engine_rsp   = '{ready: engine_state == ENGINE_RESPOND, error: engine_error_q, rdata: '0};
 
   // Merge the shadow writers
   assign write_accept = host_write || engine_write;
-  assign write_term = host_write ? host_addr.term : engine_addr.term;
-  assign write_entry = host_write ? host_addr.entry : engine_addr.entry;
-  assign write_part = host_write ? host_addr.part : engine_addr.part;
+  assign write_term   = host_write ? host_addr.term : engine_addr.term;
+  assign write_entry  = host_write ? host_addr.entry : engine_addr.entry;
+  assign write_part   = host_write ? host_addr.part : engine_addr.part;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -405,8 +405,8 @@ module sdf_coef_bank #(
   for (genvar slot = 0; slot < NS; slot++) begin : g_slot
     for (genvar term = 0; term < NT; term++) begin : g_term
       lut_index_t index;
-      ram_addr_t lower_raddr;
-      ram_addr_t upper_raddr;
+      ram_addr_t  lower_raddr;
+      ram_addr_t  upper_raddr;
 
       // Read word 62 of the upper RAM for index 63, which holds entry 63
       assign index = lut_req.index[slot][term];
@@ -510,7 +510,7 @@ module sdf_coef_bank #(
         for (int unsigned term = 0; term < NT; term++) begin
           lut_index_t low;
           lut_index_t high;
-          low = lut_req.index[slot][term];
+          low  = lut_req.index[slot][term];
           high = (low == LAST_ENTRY) ? LAST_ENTRY : low + 1'b1;
           model_entry[bank][slot][term][0] <= model_word[bank][low][term];
           model_entry[bank][slot][term][1] <= model_word[bank][high][term];
@@ -534,8 +534,13 @@ module sdf_coef_bank #(
 
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> !mixed)
   else $error("sdf_coef_bank: LUT response mixes two banks");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> lut_rsp.bank == $past(active_bank) && lut_rsp.bypass == $past(bypass))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> lut_rsp.bank == $past(
+      active_bank
+  ) && lut_rsp.bypass == $past(
+      bypass
+  ))
   else $error("sdf_coef_bank: LUT response not from the active bank");
 
   // Commands and accesses

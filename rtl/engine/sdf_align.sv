@@ -776,7 +776,7 @@ module sdf_align #(
             if (peak_finished && mode != MODE_FRACTION) begin
               if (mode == MODE_ENVELOPE) begin
                 envelope_lag <= peak_index;
-                search_lag <= integer_centre;
+                search_lag   <= integer_centre;
                 integer_base <= integer_start;
               end else begin
                 best_lag <= peak_index;

@@ -24,7 +24,7 @@ module sdf_basis_accum #(
     output done_t                    done,
     input  settings_t                settings,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  term_cfg_t [NT-1:0]       term_cfg,
+    input  term_cfg_t [      NT-1:0] term_cfg,
     output logic                     pass_request,
     input  stream_t                  stream,
     output ws_req_t   [WS_PORTS-1:0] ws_req,
@@ -104,11 +104,11 @@ module sdf_basis_accum #(
         if (32'(settings.basis[t].term) < NT) begin
           mem_lag[t] <= term_cfg[settings.basis[t].term].mem_lag;
           env_lag[t] <= term_cfg[settings.basis[t].term].env_lag;
-          silent[t] <= 1'b0;
+          silent[t]  <= 1'b0;
         end else begin
           mem_lag[t] <= '0;
           env_lag[t] <= '0;
-          silent[t] <= 1'b1;
+          silent[t]  <= 1'b1;
         end
         power[t] <= settings.basis[t].power;
       end
@@ -123,10 +123,10 @@ module sdf_basis_accum #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag <= '0;
+      tag  <= '0;
       seen <= '0;
     end else if (flush) begin
-      tag <= '0;
+      tag  <= '0;
       seen <= '0;
     end else begin
       tag[0].valid <= stream.valid;
@@ -152,10 +152,10 @@ module sdf_basis_accum #(
   end
 
   // Sum the energies of x and e
-  logic [X_SQUARE_W-1:0] x_square_i;
-  logic [X_SQUARE_W-1:0] x_square_q;
-  logic [E_SQUARE_W-1:0] e_square_i;
-  logic [E_SQUARE_W-1:0] e_square_q;
+  logic [  X_SQUARE_W-1:0] x_square_i;
+  logic [  X_SQUARE_W-1:0] x_square_q;
+  logic [  E_SQUARE_W-1:0] e_square_i;
+  logic [  E_SQUARE_W-1:0] e_square_q;
   logic [ENERGY_ACC_W-1:0] x_power;
   logic [ENERGY_ACC_W-1:0] e_power;
   logic [ENERGY_ACC_W-1:0] x_energy;
@@ -302,16 +302,16 @@ module sdf_basis_accum #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_run <= 1'b0;
+      fill_run   <= 1'b0;
       fill_count <= '0;
-      last_pass <= 1'b0;
+      last_pass  <= 1'b0;
     end else if (cancel) begin
-      fill_run <= 1'b0;
+      fill_run   <= 1'b0;
       fill_count <= '0;
-      last_pass <= 1'b0;
+      last_pass  <= 1'b0;
     end else begin
       if (fill_start) begin
-        fill_run <= 1'b1;
+        fill_run   <= 1'b1;
         fill_count <= '0;
       end else if (fill_run) begin
         fill_count <= fill_count + 1'b1;
@@ -411,20 +411,20 @@ module sdf_basis_accum #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drain_run <= 1'b0;
+      drain_run   <= 1'b0;
       drain_count <= '0;
-      drain_half <= 1'b0;
-      final_pass <= 1'b0;
+      drain_half  <= 1'b0;
+      final_pass  <= 1'b0;
     end else if (cancel) begin
-      drain_run <= 1'b0;
+      drain_run   <= 1'b0;
       drain_count <= '0;
-      drain_half <= 1'b0;
-      final_pass <= 1'b0;
+      drain_half  <= 1'b0;
+      final_pass  <= 1'b0;
     end else if (transfer) begin
-      drain_run <= 1'b1;
+      drain_run   <= 1'b1;
       drain_count <= '0;
-      drain_half <= 1'b0;
-      final_pass <= state == ST_DRAIN;
+      drain_half  <= 1'b0;
+      final_pass  <= state == ST_DRAIN;
     end else if (drain_run) begin
       drain_half <= !pair_done;
       if (pair_done) begin
@@ -596,7 +596,7 @@ module sdf_basis_accum #(
   else $error("sdf_basis_accum: selects loaded before the pass was filled");
   assert property (@(posedge clk) disable iff (!rst_n) transfer |-> !drain_run)
   else $error("sdf_basis_accum: pass ended before the previous one was written");
-  assert property (@(posedge clk) disable iff (!rst_n) tag[TAG_ACC].first |-> !tag[TAG_ACC + 1].last)
+  assert property (@(posedge clk) disable iff (!rst_n) tag[TAG_ACC].first |-> !tag[TAG_ACC+1].last)
   else $error("sdf_basis_accum: accumulators cleared before the sums were held");
   assert property (@(posedge clk) disable iff (!rst_n) (ws_req[0].valid || ws_req[1].valid) |-> running)
   else $error("sdf_basis_accum: workspace write while not running");

@@ -4,10 +4,10 @@ module sdf_basis_convert #(
     parameter  int unsigned IN_W  = sdf_basis_pkg::ACC_W,
     localparam int unsigned POS_W = $clog2(IN_W)
 ) (
-    input  logic                          clk,
-    input  logic signed   [ IN_W-1:0]     value,
-    output sdf_pkg::fp32_t                result,
-    output logic          [POS_W-1:0]     leading
+    input  logic                       clk,
+    input  logic signed    [ IN_W-1:0] value,
+    output sdf_pkg::fp32_t             result,
+    output logic           [POS_W-1:0] leading
 );
 
   import sdf_pkg::*;
@@ -20,7 +20,7 @@ module sdf_basis_convert #(
   logic [IN_W-1:0] magnitude_1;
 
   always_ff @(posedge clk) begin
-    negative_1 <= value[IN_W-1];
+    negative_1  <= value[IN_W-1];
     magnitude_1 <= value[IN_W-1] ? -value : value;
   end
 
@@ -30,11 +30,11 @@ module sdf_basis_convert #(
 
   always_comb begin
     position = '0;
-    nonzero = 1'b0;
+    nonzero  = 1'b0;
     for (int unsigned bit_index = 0; bit_index < IN_W; bit_index++) begin
       if (magnitude_1[bit_index]) begin
         position = POS_W'(bit_index);
-        nonzero = 1'b1;
+        nonzero  = 1'b1;
       end
     end
   end
@@ -45,9 +45,9 @@ module sdf_basis_convert #(
   logic [IN_W-1:0] magnitude_2;
 
   always_ff @(posedge clk) begin
-    negative_2 <= negative_1;
-    nonzero_2 <= nonzero;
-    position_2 <= position;
+    negative_2  <= negative_1;
+    nonzero_2   <= nonzero;
+    position_2  <= position;
     magnitude_2 <= magnitude_1;
   end
 
@@ -59,9 +59,9 @@ module sdf_basis_convert #(
 
   always_ff @(posedge clk) begin
     negative_3 <= negative_2;
-    nonzero_3 <= nonzero_2;
+    nonzero_3  <= nonzero_2;
     position_3 <= position_2;
-    normal_3 <= magnitude_2 << (POS_W'(IN_W - 1) - position_2);
+    normal_3   <= magnitude_2 << (POS_W'(IN_W - 1) - position_2);
   end
 
   // Round to nearest even and pack

@@ -4,14 +4,14 @@ module sdf_basis_gen #(
     parameter  sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT,
     localparam int unsigned   NB  = CFG.max_basis
 ) (
-    input  logic                                                  clk,
-    input  sdf_pkg::iq_t                                          x,
-    input  logic          [NB-1:0][         sdf_pkg::LAG_W-1:0]   mem_lag,
-    input  logic          [NB-1:0][         sdf_pkg::LAG_W-1:0]   env_lag,
-    input  logic          [NB-1:0][sdf_pkg::BASIS_POWER_W-1:0]   power,
-    input  logic          [NB-1:0]                                silent,
-    output sdf_pkg::iq_t  [NB-1:0]                                phi,
-    output logic          [   sdf_basis_pkg::AMP_W-1:0]           amplitude
+    input  logic                                                                clk,
+    input  sdf_pkg::iq_t                                                        x,
+    input  logic         [                  NB-1:0][        sdf_pkg::LAG_W-1:0] mem_lag,
+    input  logic         [                  NB-1:0][        sdf_pkg::LAG_W-1:0] env_lag,
+    input  logic         [                  NB-1:0][sdf_pkg::BASIS_POWER_W-1:0] power,
+    input  logic         [                  NB-1:0]                             silent,
+    output sdf_pkg::iq_t [                  NB-1:0]                             phi,
+    output logic         [sdf_basis_pkg::AMP_W-1:0]                             amplitude
 );
 
   import sdf_pkg::*;
@@ -73,7 +73,7 @@ module sdf_basis_gen #(
 
   // The first rounded product of 131072 and a leaves no remainder, so p_1 is
   // 4a and needs no multiplier.
-  assign amp_pipe[1] = amplitude;
+  assign amp_pipe[1]  = amplitude;
   assign power_raw[1] = {1'b0, amplitude, 2'b00};
 
   for (genvar k = 2; k < NP; k++) begin : g_power

@@ -5,15 +5,15 @@ module sdf_mac_lane #(
     localparam int unsigned   NB    = CFG.max_basis,
     localparam int unsigned   SEL_W = $clog2(NB + 1)
 ) (
-    input  logic                                   clk,
-    input  sdf_pkg::iq_t            [NB-1:0]       phi,
-    input  sdf_pkg::iq_t                           x,
-    input  sdf_pkg::error_iq_t                     e,
-    input  logic                    [SEL_W-1:0]    a_select,
-    input  logic                    [SEL_W-1:0]    b_select,
-    input  logic                                   clear,
-    input  logic                                   add,
-    output sdf_basis_pkg::acc_iq_t                 sum
+    input  logic                               clk,
+    input  sdf_pkg::iq_t           [   NB-1:0] phi,
+    input  sdf_pkg::iq_t                       x,
+    input  sdf_pkg::error_iq_t                 e,
+    input  logic                   [SEL_W-1:0] a_select,
+    input  logic                   [SEL_W-1:0] b_select,
+    input  logic                               clear,
+    input  logic                               add,
+    output sdf_basis_pkg::acc_iq_t             sum
 );
 
   import sdf_pkg::*;

@@ -1,9 +1,9 @@
 // Input cadence counter
 
 module sdf_cadence (
-  input  logic              clk,
-  input  logic              rst_n,
-  output sdf_pkg::cadence_t cadence
+    input  logic              clk,
+    input  logic              rst_n,
+    output sdf_pkg::cadence_t cadence
 );
 
   import sdf_pkg::*;

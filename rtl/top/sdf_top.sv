@@ -1,38 +1,38 @@
 // Silkeborg-DFE top level
 
 module sdf_top #(
-  parameter sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT,
-  localparam int unsigned NB = CFG.num_branches,
-  localparam int unsigned NC = sdf_pkg::NUM_CARRIERS,
-  localparam int unsigned SW = (CFG.num_branches > 1) ? $clog2(CFG.num_branches) : 1
+    parameter  sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT,
+    localparam int unsigned   NB  = CFG.num_branches,
+    localparam int unsigned   NC  = sdf_pkg::NUM_CARRIERS,
+    localparam int unsigned   SW  = (CFG.num_branches > 1) ? $clog2(CFG.num_branches) : 1
 ) (
-  input  logic                                       clk,
-  input  logic                                       rst_n,
-  // Carrier inputs
-  input  logic [NB-1:0][NC-1:0][sdf_pkg::DATA_W-1:0] s_axis_tdata,
-  input  logic [NB-1:0][NC-1:0]                      s_axis_tvalid,
-  output logic [NB-1:0][NC-1:0]                      s_axis_tready,
-  // DAC outputs
-  output logic [NB-1:0][1:0][sdf_pkg::DATA_W-1:0]    dac_data,
-  output logic [NB-1:0]                              dac_valid,
-  // Observation path
-  input  logic [1:0][sdf_pkg::DATA_W-1:0]            obs_data,
-  input  logic                                       obs_valid,
-  output logic [SW-1:0]                              obs_sw_sel,
-  output logic                                       obs_sw_strobe,
-  // APB4 slave
-  input  logic [CFG.apb_addr_w-1:0]                  paddr,
-  input  logic                                       psel,
-  input  logic                                       penable,
-  input  logic                                       pwrite,
-  input  logic [sdf_pkg::DATA_W-1:0]                 pwdata,
-  input  logic [3:0]                                 pstrb,
-  input  logic [2:0]                                 pprot,
-  output logic                                       pready,
-  output logic [sdf_pkg::DATA_W-1:0]                 prdata,
-  output logic                                       pslverr,
-  // Interrupts
-  output logic [NB-1:0]                              irq
+    input  logic                                                                 clk,
+    input  logic                                                                 rst_n,
+    // Carrier inputs
+    input  logic [             NB-1:0][             NC-1:0][sdf_pkg::DATA_W-1:0] s_axis_tdata,
+    input  logic [             NB-1:0][             NC-1:0]                      s_axis_tvalid,
+    output logic [             NB-1:0][             NC-1:0]                      s_axis_tready,
+    // DAC outputs
+    output logic [             NB-1:0][                1:0][sdf_pkg::DATA_W-1:0] dac_data,
+    output logic [             NB-1:0]                                           dac_valid,
+    // Observation path
+    input  logic [                1:0][sdf_pkg::DATA_W-1:0]                      obs_data,
+    input  logic                                                                 obs_valid,
+    output logic [             SW-1:0]                                           obs_sw_sel,
+    output logic                                                                 obs_sw_strobe,
+    // APB4 slave
+    input  logic [ CFG.apb_addr_w-1:0]                                           paddr,
+    input  logic                                                                 psel,
+    input  logic                                                                 penable,
+    input  logic                                                                 pwrite,
+    input  logic [sdf_pkg::DATA_W-1:0]                                           pwdata,
+    input  logic [                3:0]                                           pstrb,
+    input  logic [                2:0]                                           pprot,
+    output logic                                                                 pready,
+    output logic [sdf_pkg::DATA_W-1:0]                                           prdata,
+    output logic                                                                 pslverr,
+    // Interrupts
+    output logic [             NB-1:0]                                           irq
 );
 
   import sdf_pkg::*;
@@ -72,60 +72,60 @@ module sdf_top #(
 
   // Synchronized reset release
   sdf_reset_sync u_reset_sync (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .rst_sync_n(rst_sync_n)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
   );
 
   // Input cadence shared by every branch
   sdf_cadence u_cadence (
-    .clk    (clk),
-    .rst_n  (rst_sync_n),
-    .cadence(cadence)
+      .clk    (clk),
+      .rst_n  (rst_sync_n),
+      .cadence(cadence)
   );
 
   // Register file
   sdf_ctrl #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_ctrl (
-    .clk             (clk),
-    .rst_n           (rst_sync_n),
-    .paddr           (paddr),
-    .psel            (psel),
-    .penable         (penable),
-    .pwrite          (pwrite),
-    .pwdata          (pwdata),
-    .pstrb           (pstrb),
-    .pprot           (pprot),
-    .pready          (pready),
-    .prdata          (prdata),
-    .pslverr         (pslverr),
-    .branch_cfg      (branch_cfg),
-    .branch_cmd      (branch_cmd),
-    .branch_evt      (branch_evt),
-    .branch_stat     (branch_stat),
-    .pulse_req       (pulse_req),
-    .pulse_rsp       (pulse_rsp),
-    .lut_req         (lut_req),
-    .lut_rsp         (lut_rsp),
-    .irq             (irq),
-    .engine_own      (engine_own),
-    .eng_cmd         (eng_cmd),
-    .eng_evt         (eng_evt),
-    .eng_cfg         (eng_cfg),
-    .sched_cfg       (sched_cfg),
-    .cap_cfg         (cap_cfg),
-    .coef_state      (coef_state),
-    .align_result    (align_result),
-    .accum_result    (accum_result),
-    .normalized_error(normalized_error),
-    .coef_host_req   (coef_host_req),
-    .coef_host_rsp   (coef_host_rsp),
-    .cap_host_req    (cap_host_req),
-    .cap_host_rsp    (cap_host_rsp),
-    .bank_cmd        (bank_cmd),
-    .obs_sw_sel      (obs_sw_sel),
-    .obs_sw_strobe   (obs_sw_strobe)
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .paddr           (paddr),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .pprot           (pprot),
+      .pready          (pready),
+      .prdata          (prdata),
+      .pslverr         (pslverr),
+      .branch_cfg      (branch_cfg),
+      .branch_cmd      (branch_cmd),
+      .branch_evt      (branch_evt),
+      .branch_stat     (branch_stat),
+      .pulse_req       (pulse_req),
+      .pulse_rsp       (pulse_rsp),
+      .lut_req         (lut_req),
+      .lut_rsp         (lut_rsp),
+      .irq             (irq),
+      .engine_own      (engine_own),
+      .eng_cmd         (eng_cmd),
+      .eng_evt         (eng_evt),
+      .eng_cfg         (eng_cfg),
+      .sched_cfg       (sched_cfg),
+      .cap_cfg         (cap_cfg),
+      .coef_state      (coef_state),
+      .align_result    (align_result),
+      .accum_result    (accum_result),
+      .normalized_error(normalized_error),
+      .coef_host_req   (coef_host_req),
+      .coef_host_rsp   (coef_host_rsp),
+      .cap_host_req    (cap_host_req),
+      .cap_host_rsp    (cap_host_rsp),
+      .bank_cmd        (bank_cmd),
+      .obs_sw_sel      (obs_sw_sel),
+      .obs_sw_strobe   (obs_sw_strobe)
   );
 
   // Gather the branch signals that the engine reads
@@ -142,61 +142,61 @@ module sdf_top #(
   // The coefficient store hears only the software swaps and rollbacks,
   // because the sequencer sends its own to the solver as operations.
   sdf_engine #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_engine (
-    .clk             (clk),
-    .rst_n           (rst_sync_n),
-    .cmd             (eng_cmd),
-    .evt             (eng_evt),
-    .eng_cfg         (eng_cfg),
-    .sched_cfg       (sched_cfg),
-    .cap_cfg         (cap_cfg),
-    .term_cfg        (term_cfg),
-    .reference       (reference),
-    .gain_unity      (gain_unity),
-    .obs_data        (obs_data),
-    .obs_valid       (obs_valid),
-    .engine_own      (engine_own),
-    .bank_swap       (software_swap),
-    .bank_rollback   (software_rollback),
-    .coef_state      (coef_state),
-    .normalized_error(normalized_error),
-    .align_result    (align_result),
-    .accum_result    (accum_result),
-    .coef_host_req   (coef_host_req),
-    .coef_host_rsp   (coef_host_rsp),
-    .cap_host_req    (cap_host_req),
-    .cap_host_rsp    (cap_host_rsp),
-    .bank_req        (bank_req),
-    .bank_rsp        (bank_rsp)
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .cmd             (eng_cmd),
+      .evt             (eng_evt),
+      .eng_cfg         (eng_cfg),
+      .sched_cfg       (sched_cfg),
+      .cap_cfg         (cap_cfg),
+      .term_cfg        (term_cfg),
+      .reference       (reference),
+      .gain_unity      (gain_unity),
+      .obs_data        (obs_data),
+      .obs_valid       (obs_valid),
+      .engine_own      (engine_own),
+      .bank_swap       (software_swap),
+      .bank_rollback   (software_rollback),
+      .coef_state      (coef_state),
+      .normalized_error(normalized_error),
+      .align_result    (align_result),
+      .accum_result    (accum_result),
+      .coef_host_req   (coef_host_req),
+      .coef_host_rsp   (coef_host_rsp),
+      .cap_host_req    (cap_host_req),
+      .cap_host_rsp    (cap_host_rsp),
+      .bank_req        (bank_req),
+      .bank_rsp        (bank_rsp)
   );
 
   // Branches
   for (genvar branch = 0; branch < NB; branch++) begin : g_branch
     sdf_branch #(
-      .CFG(CFG)
+        .CFG(CFG)
     ) u_branch (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .cadence      (cadence),
-      .s_axis_tdata (s_axis_tdata[branch]),
-      .s_axis_tvalid(s_axis_tvalid[branch]),
-      .s_axis_tready(s_axis_tready[branch]),
-      .dac_data     (dac_data[branch]),
-      .dac_valid    (dac_valid[branch]),
-      .cfg          (branch_cfg[branch]),
-      .cmd          (branch_cmd[branch]),
-      .evt          (branch_evt[branch]),
-      .stat         (branch_stat[branch]),
-      .pulse_req    (pulse_req[branch]),
-      .pulse_rsp    (pulse_rsp[branch]),
-      .lut_req      (lut_req[branch]),
-      .lut_rsp      (lut_rsp[branch]),
-      .reference    (reference[branch]),
-      .engine_own   (engine_own[branch]),
-      .engine_cmd   (bank_cmd[branch]),
-      .engine_req   (bank_req[branch]),
-      .engine_rsp   (bank_rsp[branch])
+        .clk          (clk),
+        .rst_n        (rst_sync_n),
+        .cadence      (cadence),
+        .s_axis_tdata (s_axis_tdata[branch]),
+        .s_axis_tvalid(s_axis_tvalid[branch]),
+        .s_axis_tready(s_axis_tready[branch]),
+        .dac_data     (dac_data[branch]),
+        .dac_valid    (dac_valid[branch]),
+        .cfg          (branch_cfg[branch]),
+        .cmd          (branch_cmd[branch]),
+        .evt          (branch_evt[branch]),
+        .stat         (branch_stat[branch]),
+        .pulse_req    (pulse_req[branch]),
+        .pulse_rsp    (pulse_rsp[branch]),
+        .lut_req      (lut_req[branch]),
+        .lut_rsp      (lut_rsp[branch]),
+        .reference    (reference[branch]),
+        .engine_own   (engine_own[branch]),
+        .engine_cmd   (bank_cmd[branch]),
+        .engine_req   (bank_req[branch]),
+        .engine_rsp   (bank_rsp[branch])
     );
   end
 
