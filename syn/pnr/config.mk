@@ -62,3 +62,6 @@ export PLACE_DENSITY = $(PNR_DENSITY)
 
 # Per-corner summary after the final report
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)/summary.tcl
+
+# Port delays from the placed clock
+export PRE_CTS_TCL = $(PNR_HOME)/port_latency.tcl

@@ -9,10 +9,18 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # model its clock-to-output time (inputs) and its hold time (outputs). The reset
 # input is timed like any data input, because every unit receives it from the
 # synchronizer's last flip-flop.
+#
+# The ports are timed against clk_port, the neighbour's clock. Its source
+# latency is zero while the clock is ideal, and syn/pnr/port_latency.tcl sets
+# it to the smallest insertion delay of the job's own tree after clock tree
+# synthesis, because the neighbour's launching and capturing registers sit at
+# the end of a tree like this one.
+create_clock -name clk_port -period $clock_period
+set_clock_latency -source 0 [get_clocks clk_port]
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -clock clk -max [expr {0.2 * $clock_period}] $data_inputs
-set_input_delay -clock clk -min 50 $data_inputs
-set_output_delay -clock clk -max [expr {0.2 * $clock_period}] [all_outputs]
-set_output_delay -clock clk -min -20 [all_outputs]
+set_input_delay -clock clk_port -max [expr {0.2 * $clock_period}] $data_inputs
+set_input_delay -clock clk_port -min 50 $data_inputs
+set_output_delay -clock clk_port -max [expr {0.2 * $clock_period}] [all_outputs]
+set_output_delay -clock clk_port -min -20 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 [all_outputs]
