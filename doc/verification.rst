@@ -234,8 +234,8 @@ Test plan
      - ``top_nr/test_nr_four_branch.py``
      - Four branches give bit-identical DAC samples, and the targets hold
        on branch 0 over 2 symbols.
-     - expected failure on the PAPR (8.44 dB), branches bit-identical, EVM 2.06% to
-       2.25%
+     - expected failure on the PAPR (8.44 dB), branches bit-identical,
+       EVM 2.06% to 2.25%
    * - More qualifying peaks than generators
      - ``top_corner/test_peak_overload.py``
      - Drops counted per group and stage, EVM within budget, nothing
