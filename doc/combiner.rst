@@ -203,7 +203,7 @@ with ``T`` the output clock. Otherwise its ``z`` is replaced by zero. With
    x[s]  = sat16(sum over all carriers of zg[s])
    x0[s] = sat16(sum over carriers with group 0 of zg[s])
 
-``sum_saturation`` is high at an output clock where any of the four values
+``sum_saturation`` is high at an output clock where any of the eight values
 of ``x`` and ``x0`` was clamped. Group 1 is ``x - x0``, exact while neither
 sum saturates.
 
@@ -283,7 +283,7 @@ the level that the CFR threshold leaves.
 Reset, clear and flush
 ----------------------
 
-``rst_n`` resets the control state: the flush counter, the travelling enable
+``rst_n`` resets the control state: the flush counter, the traveling enable
 and group bits, the NCOs, both meters and the trip state. ``clear`` returns
 the same state to reset in the next clock. The delay lines are not reset.
 Instead the combiner flushes for the first 22 clocks after reset, and while
