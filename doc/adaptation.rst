@@ -501,13 +501,11 @@ Concurrent requests
 
    * - Case
      - Outcome
-   * - A software ``SWAP`` or ``ROLLBACK`` and the slot-end swap.
-     - They never meet. The register file refuses the command while
-       ``ENGINE_OWN`` or ``SWAP_BUSY`` is high, and a command accepted just
-       before ownership rises is waited for in step 2.
-   * - ``BUILD`` and a slot on the same branch.
-     - ``BUILD`` is refused while the slot owns the branch. An earlier build
-       runs at the next boundary, and a later slot waits for its swap.
+   * - A software ``SWAP``, ``ROLLBACK`` or ``BUILD`` accepted just before
+       a slot on the same branch.
+     - The slot waits in step 2 for a pending swap or rollback. An accepted
+       build runs at the next boundary, and a later slot on the branch
+       waits in step 2 for the build's swap.
    * - Builds waiting on several branches.
      - One build per slot, lowest branch first.
    * - ``ENABLE`` cleared and the slot-end swap.
@@ -524,6 +522,3 @@ Concurrent requests
        buffer is retired in ``X + 2``.
    * - The capture's ``done`` in the clock of its ``cancel``.
      - The buffer is full and is retired in ``X + 2``.
-   * - A register write during a slot.
-     - It applies from clock ``W`` of the next adaptation or build slot. The
-       accumulator takes the DPD lags of the branch at its own start.
