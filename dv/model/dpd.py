@@ -5,7 +5,7 @@ import numpy as np
 from .config import DPD_TERMS, LUT_ENTRIES
 from .fixed import to_signed
 
-ACTUATOR_LATENCY = 21
+ACTUATOR_LATENCY = 22
 PROTECT_LATENCY = 9
 TRIP_DELAY = 5
 SWAP_CLOCKS = 65
@@ -127,7 +127,7 @@ def decode_lags(term_cfg):
 
 
 class ActuatorModel:
-    """Clock-level actuator: u after edge E belongs to the pair taken at edge E - 20."""
+    """Clock-level actuator: u after edge E belongs to the pair taken at edge E - 21."""
 
     def __init__(self):
         self.pairs = {}

@@ -64,7 +64,6 @@ module sdf_coef_bank #(
   } engine_state_t;
 
   // Swap sequencer
-  logic flip;
   logic copy_read;
   logic restore_read;
   lut_index_t seq_entry;
@@ -141,6 +140,7 @@ module sdf_coef_bank #(
 
   // Actuator reads
   lut_entry_t [NS-1:0][NT-1:0][1:0] read_entry;
+  logic lookup_bypass_q;
   logic read_bypass;
   logic read_bank;
 
@@ -155,7 +155,6 @@ module sdf_coef_bank #(
       .rollback_valid (rollback_valid),
       .rollback_bypass(rollback_bypass),
       .swap_done      (swap_done),
-      .flip           (flip),
       .copy_read      (copy_read),
       .restore_read   (restore_read),
       .entry          (seq_entry)
@@ -357,12 +356,13 @@ module sdf_coef_bank #(
 
   assign ram_word = restore_we_q ? restore_word : write_word;
 
-  // Keep a bank select per term for the lookups. Each copy toggles from its own
-  // value for the same reason.
+  // Keep a bank select per term for the lookups, taken at the edge that registers
+  // the indices, so that it follows active_bank one clock late. Each copy toggles
+  // from its own value for the same reason.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_bank_q <= '0;
-    end else if (flip) begin
+    end else if (swap_done) begin
       lookup_bank_q <= ~lookup_bank_q;
     end
   end
@@ -405,13 +405,22 @@ module sdf_coef_bank #(
   for (genvar slot = 0; slot < NS; slot++) begin : g_slot
     for (genvar term = 0; term < NT; term++) begin : g_term
       lut_index_t index;
+      lut_index_t lower_index_q;
+      lut_index_t upper_index_q;
       ram_addr_t  lower_raddr;
       ram_addr_t  upper_raddr;
 
-      // Read word 62 of the upper RAM for index 63, which holds entry 63
+      // Register the index for each RAM, so that no port drives a macro pin.
+      // Index 63 reads word 62 of the upper RAM, which holds entry 63.
       assign index = lut_req.index[slot][term];
-      assign lower_raddr = {lookup_bank_q[term], index};
-      assign upper_raddr = {lookup_bank_q[term], (index == LAST_ENTRY) ? LAST_ENTRY - 1'b1 : index};
+
+      always_ff @(posedge clk) begin
+        lower_index_q <= index;
+        upper_index_q <= (index == LAST_ENTRY) ? LAST_ENTRY - 1'b1 : index;
+      end
+
+      assign lower_raddr = {lookup_bank_q[term], lower_index_q};
+      assign upper_raddr = {lookup_bank_q[term], upper_index_q};
 
       sdf_ram_1r1w #(
           .T    (lut_entry_t),
@@ -441,14 +450,16 @@ module sdf_coef_bank #(
     end
   end
 
-  // Answer with the bank state of the read edge
+  // Answer with the bank state taken with the indices
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      lookup_bypass_q <= 1'b1;
       read_bypass <= 1'b1;
-      read_bank   <= 1'b0;
+      read_bank <= 1'b0;
     end else begin
-      read_bypass <= bypass;
-      read_bank   <= active_bank;
+      lookup_bypass_q <= bypass;
+      read_bypass <= lookup_bypass_q;
+      read_bank <= lookup_bank_q[0];
     end
   end
 
@@ -477,6 +488,7 @@ module sdf_coef_bank #(
   // Mirror both banks in a plain array, so each response can be matched to one bank
   entry_word_t model_word[NB][NE];
   logic [NT-1:0] model_written[NB][NE];
+  lut_index_t [NS-1:0][NT-1:0] model_index;
   lut_entry_t [NB-1:0][NS-1:0][NT-1:0][1:0] model_entry;
   logic [NB-1:0][NS-1:0][NT-1:0] model_known;
   logic mixed;
@@ -505,12 +517,13 @@ module sdf_coef_bank #(
   end
 
   always_ff @(posedge clk) begin
+    model_index <= lut_req.index;
     for (int unsigned bank = 0; bank < NB; bank++) begin
       for (int unsigned slot = 0; slot < NS; slot++) begin
         for (int unsigned term = 0; term < NT; term++) begin
           lut_index_t low;
           lut_index_t high;
-          low  = lut_req.index[slot][term];
+          low  = model_index[slot][term];
           high = (low == LAST_ENTRY) ? LAST_ENTRY : low + 1'b1;
           model_entry[bank][slot][term][0] <= model_word[bank][low][term];
           model_entry[bank][slot][term][1] <= model_word[bank][high][term];
@@ -536,12 +549,14 @@ module sdf_coef_bank #(
   else $error("sdf_coef_bank: LUT response mixes two banks");
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
+  ) && $past(
+      rst_n, 2
   ) |-> lut_rsp.bank == $past(
-      active_bank
+      active_bank, 2
   ) && lut_rsp.bypass == $past(
-      bypass
+      bypass, 2
   ))
-  else $error("sdf_coef_bank: LUT response not from the active bank");
+  else $error("sdf_coef_bank: LUT response not from the bank state of its request");
 
   // Commands and accesses
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> !swap && !rollback)
@@ -580,7 +595,11 @@ module sdf_coef_bank #(
   end
 
   // Replicated write ports and bank selects
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_bank_q == {NT{active_bank}})
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> lookup_bank_q == {NT{$past(
+      active_bank
+  )}})
   else $error("sdf_coef_bank: lookup bank select copies differ");
   assert property (@(posedge clk) disable iff (!rst_n)
       ram_write == (write_valid_q || restore_we_q) &&

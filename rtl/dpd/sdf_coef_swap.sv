@@ -11,7 +11,6 @@ module sdf_coef_swap (
     output logic                           rollback_valid,
     output logic                           rollback_bypass,
     output logic                           swap_done,
-    output logic                           flip,
     output logic                           copy_read,
     output logic                           restore_read,
     output logic [sdf_pkg::LUT_ADDR_W-1:0] entry
@@ -34,6 +33,7 @@ module sdf_coef_swap (
   seq_state_t state;
   logic [COUNT_W-1:0] count;
   logic moving;
+  logic flip;
 
   // Start on a request, flip after a fixed count whatever the kind
   always_ff @(posedge clk or negedge rst_n) begin

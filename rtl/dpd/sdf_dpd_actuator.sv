@@ -52,7 +52,7 @@ module sdf_dpd_actuator #(
   // LUT addressing
   lut_index_t [NS-1:0][NT-1:0] index_q;
   frac_t [NS-1:0][NT-1:0] frac_req;
-  frac_t [NS-1:0][NT-1:0] frac_rsp;
+  frac_t [STAGE_RSP:STAGE_REQ+1][NS-1:0][NT-1:0] frac_q;
   logic [STAGE_GAIN-1:STAGE_REQ][NT-1:0][LAG_W-1:0] mem_lag_q;
   iq_t [HISTORY-1:0] x_history;
   iq_t [NS-1:0][NT-1:0] x_term;
@@ -157,7 +157,10 @@ module sdf_dpd_actuator #(
     for (int unsigned stage = STAGE_REQ + 1; stage < STAGE_GAIN; stage++) begin
       mem_lag_q[stage] <= mem_lag_q[stage-1];
     end
-    frac_rsp <= frac_req;
+    frac_q[STAGE_REQ+1] <= frac_req;
+    for (int unsigned stage = STAGE_REQ + 2; stage <= STAGE_RSP; stage++) begin
+      frac_q[stage] <= frac_q[stage-1];
+    end
   end
 
   // Pick each term's delayed sample
@@ -181,7 +184,7 @@ module sdf_dpd_actuator #(
           .clk       (clk),
           .entry_low (lut_rsp.entry[slot][term][0]),
           .entry_high(lut_rsp.entry[slot][term][1]),
-          .fraction  (frac_rsp[slot][term]),
+          .fraction  (frac_q[STAGE_RSP][slot][term]),
           .sample    (x_term[slot][term]),
           .term_i    (term_i[slot][term]),
           .term_q    (term_q[slot][term])

@@ -3,15 +3,15 @@
 package sdf_dpd_pkg;
 
   // Actuator pipeline, clocks from the input register to the output register
-  localparam int unsigned ACTUATOR_LATENCY = 21;
+  localparam int unsigned ACTUATOR_LATENCY = 22;
 
   // Register stages of the actuator, counted from the input register
   localparam int unsigned STAGE_AMP = 11;
   localparam int unsigned STAGE_REQ = 12;
-  localparam int unsigned STAGE_GAIN = 16;
+  localparam int unsigned STAGE_GAIN = 17;
 
   // Clocks from lut_rd_req_t to the matching lut_rd_rsp_t
-  localparam int unsigned LUT_READ_LATENCY = 1;
+  localparam int unsigned LUT_READ_LATENCY = 2;
   localparam int unsigned STAGE_RSP = STAGE_REQ + LUT_READ_LATENCY;
 
   // Amplitude and LUT addressing

@@ -62,17 +62,23 @@ module sdf_coef_bank_formal (
     if (busy) assume (!swap && !rollback);
   end
 
-  // Keep the bank state of the last clock
+  // Keep the bank state of the last two clocks
   logic active_last;
   logic bypass_last;
+  logic active_before;
+  logic bypass_before;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_last <= 1'b0;
       bypass_last <= 1'b1;
+      active_before <= 1'b0;
+      bypass_before <= 1'b1;
     end else begin
       active_last <= active_bank;
       bypass_last <= bypass;
+      active_before <= active_last;
+      bypass_before <= bypass_last;
     end
   end
 
@@ -92,13 +98,21 @@ module sdf_coef_bank_formal (
     end
   end
 
-  // Check every read of the clock against one bank
+  // Check every read of the clock against the bank taken with its index
   for (genvar slot = 0; slot < NS; slot++) begin : g_slot
     for (genvar term = 0; term < NT; term++) begin : g_term
       always_comb begin
         if (rst_n && started) begin
-          assert (dut.g_slot[slot].g_term[term].lower_raddr[LUT_ADDR_W] == active_bank);
-          assert (dut.g_slot[slot].g_term[term].upper_raddr[LUT_ADDR_W] == active_bank);
+          assert (dut.g_slot[slot].g_term[term].lower_raddr[LUT_ADDR_W] == active_last);
+          assert (dut.g_slot[slot].g_term[term].upper_raddr[LUT_ADDR_W] == active_last);
+          if (dut.lower_we_q[term]) begin
+            assert (dut.lower_waddr_q[term][LUT_ADDR_W] !=
+                    dut.g_slot[slot].g_term[term].lower_raddr[LUT_ADDR_W]);
+          end
+          if (dut.upper_we_q[term]) begin
+            assert (dut.upper_waddr_q[term][LUT_ADDR_W] !=
+                    dut.g_slot[slot].g_term[term].upper_raddr[LUT_ADDR_W]);
+          end
         end
       end
     end
@@ -118,8 +132,8 @@ module sdf_coef_bank_formal (
   // Check the response bank and the rollback state
   always_comb begin
     if (rst_n && started) begin
-      assert (lut_rsp.bank == active_last);
-      assert (lut_rsp.bypass == bypass_last);
+      assert (lut_rsp.bank == active_before);
+      assert (lut_rsp.bypass == bypass_before);
       if (dut.copy_read) assert (dut.read_replica_raddr[LUT_ADDR_W] == active_bank);
       if (dut.copy_we_q) assert (dut.copy_index_q == copy_count[LUT_ADDR_W-1:0]);
       if (rollback_valid && !rollback_bypass && !busy) assert (copy_whole);

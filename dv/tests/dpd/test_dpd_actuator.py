@@ -6,6 +6,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from dpd_harness import PathHarness, pack_lags, random_table
+from model.dpd import ACTUATOR_LATENCY
 
 
 @cocotb.test()
@@ -57,7 +58,7 @@ async def rollback_to_bypass(dut):
     await ClockCycles(dut.clk, 200)
     # Check u against x directly, beside the model comparison
     for edge in range(first + 30, h.edge - 1):
-        assert h.actuator.output(edge)[0] == h.actuator.pairs[edge - 20], "bypass output differs from x"
+        assert h.actuator.output(edge)[0] == h.actuator.pairs[edge - (ACTUATOR_LATENCY - 1)], "bypass output differs from x"
     await h.settle()
     h.finish("rollback_to_bypass")
 

@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 
 from dpd_harness import PathHarness, pack_lags, random_table
 from model.config import DPD_TERMS as TERMS, LUT_ENTRIES as ENTRIES
-from model.dpd import SWAP_CLOCKS, actuator_sample, coef_address
+from model.dpd import ACTUATOR_LATENCY, SWAP_CLOCKS, actuator_sample, coef_address
 from model.fixed import to_signed
 
 
@@ -90,8 +90,8 @@ async def swap_atomicity(dut):
     lags = [((int(dut.term_cfg.value) >> (4 * j + 2)) & 3, (int(dut.term_cfg.value) >> (4 * j)) & 3)
             for j in range(TERMS)]
     seen = [0, 0]
-    for edge in range(first + 21, h.edge - 1):
-        pair_edge = edge - 20
+    for edge in range(first + ACTUATOR_LATENCY, h.edge - 1):
+        pair_edge = edge - (ACTUATOR_LATENCY - 1)
         u = h.actuator.output(edge)[0]
         matches = []
         for which, table in enumerate(tables):
