@@ -8,6 +8,7 @@ from cocotb.triggers import ClockCycles
 from scipy import signal
 
 from model import combiner, engine
+from model.dpd import ACTUATOR_LATENCY, PROTECT_LATENCY
 from model.config import BranchConfig
 from nr.waveform import nco_word
 from tb.apb import ApbMaster
@@ -54,7 +55,7 @@ RECEIVER_DELAY = 16.375
 RECEIVER_GAIN = 0.7
 SETTLE = 400
 SWITCH_SETTLE = SETTLE - CHUNK_CLOCKS - 40
-EXPECTED_LAG = 60 + 2 * CHUNK_CLOCKS + RECEIVER_DELAY
+EXPECTED_LAG = 2 * (ACTUATOR_LATENCY + PROTECT_LATENCY) + 2 * CHUNK_CLOCKS + RECEIVER_DELAY
 LAG_FIRST = int(round(EXPECTED_LAG)) - 8
 REFERENCE_FLOOR = 1500 ** 2
 OBSERVATION_FLOOR = 1050 ** 2

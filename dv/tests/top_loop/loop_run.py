@@ -6,6 +6,7 @@ import numpy as np
 from cocotb.triggers import ClockCycles
 
 from model import engine, fp32
+from model.dpd import ACTUATOR_LATENCY, PROTECT_LATENCY
 from tb.apb import ApbError, ApbMaster
 from tb.bench import start_clock_and_reset, unpack_words
 from tb.loop import CHUNK_CLOCKS, LoopBench, Receiver, RfSwitch, band_limited, loop_amplifiers
@@ -18,8 +19,8 @@ OUTCOMES = {0: "ok", 1: "ill-conditioned", 2: "diverging", 3: "align weak", 4: "
             10: "low power", 11: "tripped", 12: "cancelled", 13: "timeout", 14: "observation invalid",
             15: "gain changed"}
 
-# Reference tap ahead of dac_data: DPD actuator 21 clocks and protection 9 clocks
-REFERENCE_LEAD = 2 * 30
+# Reference tap ahead of dac_data, through the DPD actuator and the protection
+REFERENCE_LEAD = 2 * (ACTUATOR_LATENCY + PROTECT_LATENCY)
 
 RECEIVER_DELAY = 16.375
 RECEIVER_GAIN = 0.7

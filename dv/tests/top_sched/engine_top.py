@@ -52,7 +52,7 @@ FP32_ONE = 0x3F800000
 FP32_INF = 0x7F800000
 
 # Observation loop delay in clocks. The capture sees the DAC pair one clock late and
-# the DAC trails the reference by 30 clocks, so the lag is 62 samples, inside lags 48 to 79.
+# the DAC trails the reference by 31 clocks, so the lag is 64 samples, inside lags 48 to 79.
 LOOP_DELAY = 0
 LAG_FIRST = 48
 LAG_BLOCKS = 2
