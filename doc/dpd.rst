@@ -110,8 +110,8 @@ clocks, never between the two samples of a clock.
 Timing
 ~~~~~~
 
-The latency of the actuator is 21 clocks. The pair presented at edge
-``t`` appears on ``u`` after edge ``t + 20``. The same pair takes its lags
+The latency of the actuator is 22 clocks. The pair presented at edge
+``t`` appears on ``u`` after edge ``t + 21``. The same pair takes its lags
 from ``term_cfg`` at edge ``t + 11`` and is computed with the bank state
 (active bank and bypass) present after edge ``t + 11``. The latency depends
 on no register and not on bypass.
@@ -128,17 +128,19 @@ on no register and not on bypass.
    * - ``t + 11``
      - Envelope selection and LUT index on ``lut_req``
    * - ``t + 12``
+     - Index and bank state registered in the coefficient bank
+   * - ``t + 13``
      - LUT read in the coefficient bank, on ``lut_rsp``
-   * - ``t + 13`` to ``t + 15``
+   * - ``t + 14`` to ``t + 16``
      - Interpolation and memory selection
-   * - ``t + 16``
+   * - ``t + 17``
      - Complex products
-   * - ``t + 17`` to ``t + 19``
+   * - ``t + 18`` to ``t + 20``
      - Sum over the terms and rounding
-   * - ``t + 20``
+   * - ``t + 21``
      - Saturation, bypass selection and output register
 
-The bank answers a ``lut_rd_req_t`` after one clock. Entry ``[s][j][0]`` of
+The bank answers a ``lut_rd_req_t`` after two clocks. Entry ``[s][j][0]`` of
 the response is entry ``index[s][j]`` of LUT ``j`` and entry ``[s][j][1]`` is
 its upper neighbour, all from the bank named in the response's ``bank``
 field.
@@ -147,8 +149,8 @@ Soft reset and start of the stream
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 While ``clear`` is high the actuator takes zeros at its input and discards
-every sample in flight. The output after edge ``t + 20`` is zero if
-``clear`` was high or ``rst_n`` low at any edge from ``t`` to ``t + 20``.
+every sample in flight. The output after edge ``t + 21`` is zero if
+``clear`` was high or ``rst_n`` low at any edge from ``t`` to ``t + 21``.
 Otherwise every sample presented at or before the last such edge counts as
 zero in the lags, so the first samples after reset or ``clear`` see a history
 of zeros. Nothing depends on the contents of the unreset datapath registers.
@@ -218,15 +220,24 @@ Actuator reads
 ^^^^^^^^^^^^^^
 
 The read ports of the lower and upper point RAMs serve the actuator at every
-edge and nothing else. At each edge the lower RAM of term ``j`` and sample
-``s`` is read at ``{active_bank, index[s][j]}``, and the upper RAM at the
-same word, except that index 63 reads word 62. Word 62 of the upper RAM
-holds entry 63, so entry 63 becomes its own upper neighbour without a word of
-its own. The response is taken straight from the RAM outputs, together with
-the registered ``bypass`` and ``bank``, so the bank answers a
-``lut_rd_req_t`` after one clock as the actuator timing above requires.
-Only the shadow half of a RAM is ever written, so a lookup never reads a word
-in the clock that it is written.
+edge and nothing else. The bank registers every index of ``lut_req`` at the
+edge after the actuator presents it, one register per RAM, and takes
+``active_bank`` and ``bypass`` at the same edge, so the index reaches no
+macro pin straight from the port. At the next edge the lower RAM of term ``j`` and sample
+``s`` is read at ``{bank, index[s][j]}``, with ``bank`` the registered
+active bank, and the upper RAM at the same word, except that index 63 reads
+word 62. Word 62 of the upper RAM holds entry 63, so entry 63 becomes its
+own upper neighbour without a word of its own. The response is taken
+straight from the RAM outputs, together with the registered ``bypass`` and
+``bank``, so the bank answers a ``lut_rd_req_t`` after two clocks as the
+actuator timing above requires.
+
+Every read of one clock uses the same registered bank, and the response
+names it, so both samples of a clock and all twelve reads of each sample
+come from one bank. Only the shadow half of a RAM is ever written, and a
+write takes its bank from ``active_bank`` at the same edge as the lookups
+take theirs, so a lookup never reads a word in the clock that it is written.
+The formal proof of the bank checks both in every reachable state.
 
 Address map and access timing
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -422,8 +433,9 @@ clock, for ``e`` from 0 to 63:
      - Rollback copy word ``e``
      - Every replica, as for a shadow write of all 12 terms of entry ``e``
 
-The last copy or restore write is at edge ``k + 65``, the edge of the flip,
-and the first actuator read of the new bank is at edge ``k + 66``. No access
+The last copy or restore write is at edge ``k + 65``, the edge of the flip.
+The bank registers the new active bank with the indices at edge ``k + 66``,
+and the first actuator read of the new bank is at edge ``k + 67``. No access
 is accepted from edge ``k`` to edge ``k + 65``, and a write accepted at edge
 ``k - 1`` lands at edge ``k``, before the first copy read. A read accepted at
 edge ``k - 1`` uses the read replica at edge ``k``, so it never meets the
@@ -576,7 +588,7 @@ restart the divider of the ramp step.
 Branch latency
 ~~~~~~~~~~~~~~
 
-From the actuator input to the DAC the path takes 30 clocks, 21 in the
+From the actuator input to the DAC the path takes 31 clocks, 22 in the
 actuator and 9 in the monitor, in every configuration.
 
 Ports
@@ -605,7 +617,7 @@ Ports
      - ``sdf_pkg::lut_rd_req_t``, one index per sample and term
    * - ``lut_rsp``
      - in
-     - ``sdf_pkg::lut_rd_rsp_t``, entries, bypass and bank, one clock later
+     - ``sdf_pkg::lut_rd_rsp_t``, entries, bypass and bank, two clocks later
    * - ``u``
      - out
      - ``sdf_pkg::iq2_t``, two output samples

@@ -371,9 +371,9 @@ capture. The start command refuses with ``OUTCOME_BAD_SETTINGS`` when
 With ``N = 8192``, ``D_first = 0`` and 64 lags, the settings that the
 figures below use, ``Nu`` is 8,121 and ``Na`` is 2,048. The reset value of
 ``ENG_LAG`` gives lags 48 to 111, because the observation trails the
-reference by the block's own 60 samples from the DPD input to the DAC (see
+reference by the block's own 62 samples from the DPD input to the DAC (see
 *DPD and PA protection*) plus the delay of the DAC, the power amplifier and
-the feedback receiver. It covers up to 50 samples outside the block and gives
+the feedback receiver. It covers up to 48 samples outside the block and gives
 ``Nu = 8,073``. You must set ``FIRST`` so that the loop delay lies inside
 the range and off its edges.
 

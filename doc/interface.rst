@@ -150,10 +150,10 @@ number of clocks that depends on no register and is the same on every branch.
      - Source
    * - Accepting handshake on ``s_axis_tready`` and ``s_axis_tvalid`` to
        the first DAC sample that contains it
-     - 201
+     - 202
      - Measured by the top-level latency test. It is the sum of the unit
        latencies: carrier combiner 19, two CFR stages of 76, DPD actuator
-       21 and power monitor 9.
+       22 and power monitor 9.
 
 The count runs from the clock of the accepting handshake to the clock in
 which the first output pair that depends on that sample is on ``dac_data``.

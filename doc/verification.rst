@@ -1423,9 +1423,11 @@ same property is checked in every simulation of ``make test``.
    * - The actuator never reads a mix of two banks
      - ``sdf_coef_bank`` with ``sdf_coef_swap``: 12 terms, 64 entries, two
        samples per clock (``dv/formal/bank``)
-     - Every point-RAM read of a clock addresses the active bank, and the
-       response reports the bank and bypass state of its read clock. No
-       point-RAM or replica write lands in the active bank. The rollback
+     - Every point-RAM read of a clock addresses the bank that was active
+       when its index was registered, one clock earlier, and the response
+       reports the bank and bypass state of that clock. No point-RAM or
+       replica write lands in the active bank or in the bank that a
+       point RAM reads in the same clock. The rollback
        copy is read from the active bank in entry order, and a table
        rollback state always has a whole copy behind it.
      - no swap or rollback while the bank is busy, which the register file
@@ -1598,8 +1600,8 @@ never holds them.
    * - Coefficient bank
      - Covers, depth 70: a swap out of bypass, a shadow write landing in
        the clock of a swap request, and a reset in mid-swap. Fault: the
-       lookup bank select toggled on ``swap_done`` instead of ``flip``
-       (fails at step 67).
+       lower point RAMs addressed with ``active_bank`` instead of the bank
+       select registered with the index (fails at step 67).
    * - Scheduler
      - No cover file. Fault: ``>`` for ``>=`` in the deadline test
        (``tight``), fails at step 6.
