@@ -86,10 +86,12 @@ module sdf_coef_bank #(
   logic host_error_q;
   logic [DATA_W-1:0] host_rdata_q;
   logic host_forward;
+  logic host_forward_merge;
   entry_word_t host_word;
   logic engine_error_q;
 
-  // Shadow write, read at the accepting edge and written at the next
+  // Shadow write, registered at the accepting edge, read from the write replica
+  // at the next edge and written at the one after
   logic write_accept;
   logic [TERM_ADDR_W-1:0] write_term;
   lut_index_t write_entry;
@@ -100,6 +102,12 @@ module sdf_coef_bank #(
   lut_index_t write_entry_q;
   logic write_part_q;
   logic signed [LUT_W-1:0] write_value_q;
+  logic merge_valid_q;
+  logic merge_bank_q;
+  logic [TERM_ADDR_W-1:0] merge_term_q;
+  lut_index_t merge_entry_q;
+  logic merge_part_q;
+  logic signed [LUT_W-1:0] merge_value_q;
   logic write_forward;
   entry_word_t write_base;
   entry_word_t write_word;
@@ -228,9 +236,20 @@ module sdf_coef_bank #(
     end
   end
 
-  // Take the word from an engine write that lands at the edge of the replica read
+  // Take the word from an engine write that lands at the edge of the replica
+  // read, or from one accepted with the read that is still being merged
   assign host_forward = last_valid_q && last_bank_q == host_bank_q && last_entry_q == host_entry_q;
-  assign host_word = host_forward ? last_word_q : read_replica_word;
+  assign host_forward_merge = merge_valid_q && merge_bank_q == host_bank_q && merge_entry_q == host_entry_q;
+
+  always_comb begin
+    if (host_forward_merge) begin
+      host_word = write_word;
+    end else if (host_forward) begin
+      host_word = last_word_q;
+    end else begin
+      host_word = read_replica_word;
+    end
+  end
 
   assign host_rsp = '{
           ready: host_state == HOST_RESPOND,
@@ -264,10 +283,12 @@ module sdf_coef_bank #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_valid_q <= 1'b0;
+      merge_valid_q <= 1'b0;
       last_valid_q  <= 1'b0;
     end else begin
       write_valid_q <= write_accept;
-      last_valid_q  <= write_valid_q;
+      merge_valid_q <= write_valid_q;
+      last_valid_q  <= merge_valid_q;
     end
   end
 
@@ -280,24 +301,31 @@ module sdf_coef_bank #(
       write_value_q <= host_write ? host_req.wdata[LUT_W-1:0] : engine_req.wdata[LUT_W-1:0];
     end
     if (write_valid_q) begin
-      last_bank_q  <= write_bank_q;
-      last_entry_q <= write_entry_q;
+      merge_bank_q  <= write_bank_q;
+      merge_term_q  <= write_term_q;
+      merge_entry_q <= write_entry_q;
+      merge_part_q  <= write_part_q;
+      merge_value_q <= write_value_q;
+    end
+    if (merge_valid_q) begin
+      last_bank_q  <= merge_bank_q;
+      last_entry_q <= merge_entry_q;
       last_word_q  <= write_word;
     end
   end
 
   // Merge the new part into the word read, or into the word written at the read edge
-  assign write_forward = last_valid_q && last_bank_q == write_bank_q && last_entry_q == write_entry_q;
+  assign write_forward = last_valid_q && last_bank_q == merge_bank_q && last_entry_q == merge_entry_q;
   assign write_base = write_forward ? last_word_q : write_replica_word;
 
   always_comb begin
     write_word = write_base;
     for (int unsigned term = 0; term < NT; term++) begin
-      if (write_term_q == TERM_ADDR_W'(term)) begin
-        if (write_part_q) begin
-          write_word[term].q = write_value_q;
+      if (merge_term_q == TERM_ADDR_W'(term)) begin
+        if (merge_part_q) begin
+          write_word[term].q = merge_value_q;
         end else begin
-          write_word[term].i = write_value_q;
+          write_word[term].i = merge_value_q;
         end
       end
     end
@@ -320,11 +348,11 @@ module sdf_coef_bank #(
   end
 
   // Write the shadow half of every replica, from a shadow write or the restore
-  assign write_next = write_accept || restore_read;
-  assign write_entry_next = restore_read ? seq_entry : write_entry;
+  assign write_next = write_valid_q || restore_read;
+  assign write_entry_next = restore_read ? seq_entry : write_entry_q;
 
   for (genvar term = 0; term < NT; term++) begin : g_term_write
-    assign term_write_next[term] = restore_read || write_accept && write_term == TERM_ADDR_W'(term);
+    assign term_write_next[term] = restore_read || write_valid_q && write_term_q == TERM_ADDR_W'(term);
   end
 
   // Register the write ports of each term apart, because the flow adds no fanout
@@ -367,9 +395,9 @@ module sdf_coef_bank #(
     end
   end
 
-  // Write replica, read by shadow writes
-  assign write_replica_re = write_accept;
-  assign write_replica_raddr = {!active_bank, write_entry};
+  // Write replica, read by shadow writes from registers, so that no port drives its pins
+  assign write_replica_re = write_valid_q;
+  assign write_replica_raddr = {write_bank_q, write_entry_q};
 
   sdf_ram_1r1w #(
       .T    (entry_word_t),
@@ -565,12 +593,16 @@ module sdf_coef_bank #(
   else $error("sdf_coef_bank: shadow write accepted during a swap");
   assert property (@(posedge clk) disable iff (!rst_n) write_valid_q |-> write_bank_q == !active_bank)
   else $error("sdf_coef_bank: shadow write lands in the active bank");
+  assert property (@(posedge clk) disable iff (!rst_n) merge_valid_q |-> merge_bank_q == !active_bank)
+  else $error("sdf_coef_bank: shadow write lands in the active bank");
 
   // One write per RAM per clock
   assert property (@(posedge clk) disable iff (!rst_n) !(host_write && engine_write))
   else $error("sdf_coef_bank: host and engine write together");
-  assert property (@(posedge clk) disable iff (!rst_n) !(write_valid_q && restore_we_q))
+  assert property (@(posedge clk) disable iff (!rst_n) !(merge_valid_q && restore_we_q))
   else $error("sdf_coef_bank: shadow write and restore write together");
+  assert property (@(posedge clk) disable iff (!rst_n) !(write_valid_q && restore_read))
+  else $error("sdf_coef_bank: shadow write and restore read together");
   assert property (@(posedge clk) disable iff (!rst_n) !(copy_we_q && restore_read))
   else $error("sdf_coef_bank: copy write and restore read together");
   assert property (@(posedge clk) disable iff (!rst_n) !(copy_read && host_state == HOST_READ))
@@ -602,11 +634,11 @@ module sdf_coef_bank #(
   )}})
   else $error("sdf_coef_bank: lookup bank select copies differ");
   assert property (@(posedge clk) disable iff (!rst_n)
-      ram_write == (write_valid_q || restore_we_q) &&
-      lower_we_q == (restore_we_q ? '1 : {NT{write_valid_q}} & (NT'(1) << write_term_q)))
+      ram_write == (merge_valid_q || restore_we_q) &&
+      lower_we_q == (restore_we_q ? '1 : {NT{merge_valid_q}} & (NT'(1) << merge_term_q)))
   else $error("sdf_coef_bank: write enables out of step");
   assert property (@(posedge clk) disable iff (!rst_n)
-      ram_write |-> ram_waddr == {!active_bank, restore_we_q ? restore_index_q : write_entry_q})
+      ram_write |-> ram_waddr == {!active_bank, restore_we_q ? restore_index_q : merge_entry_q})
   else $error("sdf_coef_bank: replica write address out of step");
   for (genvar term = 0; term < NT; term++) begin : g_write_check
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -114,7 +114,7 @@ async def write_forwarding(dut):
 
 @cocotb.test()
 async def read_forwarding(dut):
-    """A host read accepted at the same edge as an engine write to the same entry."""
+    """A host read accepted at the same edge as an engine write to the same entry, or one edge later."""
     h = PathHarness(dut, seed=32)
     await h.start()
     h.random_x(8000)
@@ -122,23 +122,33 @@ async def read_forwarding(dut):
     await FallingEdge(dut.clk)
     dut.engine_own.value = 1
 
-    for index in range(24):
+    for index in range(48):
         term = h.rng.randint(0, TERMS - 1)
         entry = h.rng.randint(0, ENTRIES - 1)
         part = h.rng.randint(0, 1)
         kind = index % 4
+        lead = index // 24
         read = [(term, entry, part), (term, entry, 1 - part), ((term + 5) % TERMS, entry, part),
                 (term, (entry + 1) % ENTRIES, part)][kind]
         value = h.rng.randint(-(1 << 17), (1 << 17) - 1)
-        dut._log.info(f"engine write {(term, entry, part)}, host read {read} at the same edge")
+        when = "one edge later" if lead else "at the same edge"
+        dut._log.info(f"engine write {(term, entry, part)}, host read {read} {when}")
         await FallingEdge(dut.clk)
         await start_write(h, "engine", term, entry, part, value)
+
+        # Present the read after the write is accepted when it follows it
+        if lead:
+            await FallingEdge(dut.clk)
+            assert int(dut.engine_ready.value) and not int(dut.engine_error.value)
         dut.host_valid.value = 1
         dut.host_write.value = 0
         dut.host_addr.value = coef_address(*read)
         await FallingEdge(dut.clk)
         accepted = h.edge
-        assert int(dut.engine_ready.value) and not int(dut.engine_error.value)
+        if lead:
+            dut.engine_valid.value = 0
+        else:
+            assert int(dut.engine_ready.value) and not int(dut.engine_error.value)
         while not int(dut.host_ready.value):
             await FallingEdge(dut.clk)
             dut.engine_valid.value = 0
@@ -161,14 +171,14 @@ async def read_forwarding(dut):
 
 @cocotb.test()
 async def write_before_reset(dut):
-    """A write accepted at the edge before rst_n falls is lost in every replica."""
+    """A write accepted one or two edges before rst_n falls is lost in every replica."""
     h = PathHarness(dut, seed=33)
     await h.start()
     h.random_x(8000)
     table = random_table(h.rng, scale=0.2, unity=True)
     await h.load_shadow(table)
 
-    for active in (0, 1):
+    for active, gap in ((0, 0), (0, 1), (1, 0), (1, 1)):
         if active:
             dut._log.info("swap once, so that bank 0 is the shadow before the reset")
             await h.command("swap")
@@ -180,11 +190,16 @@ async def write_before_reset(dut):
         entry = h.rng.randint(1, ENTRIES - 1)
         part = h.rng.randint(0, 1)
         old = table[term][entry][part]
-        dut._log.info(f"write to bank {shadow} term {term} entry {entry}, then rst_n before it lands")
+        dut._log.info(f"write to bank {shadow} term {term} entry {entry} accepted at edge a, "
+                      f"then rst_n after edge a + {gap}, before it lands")
         await FallingEdge(dut.clk)
         await start_write(h, "host", term, entry, part, old ^ 0x15555)
         await FallingEdge(dut.clk)
         assert int(dut.host_ready.value), "write not accepted"
+
+        # Assert the reset in the clock after the accepting edge or the one after that
+        for _ in range(gap):
+            await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         dut.host_valid.value = 0
         await FallingEdge(dut.clk)
