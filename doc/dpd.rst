@@ -223,10 +223,10 @@ The read ports of the lower and upper point RAMs serve the actuator at every
 edge and nothing else. The bank registers every index of ``lut_req`` at the
 edge after the actuator presents it, one register per RAM, and takes
 ``active_bank`` and ``bypass`` at the same edge, so the index reaches no
-macro pin straight from the port. At the next edge the lower RAM of term ``j`` and sample
-``s`` is read at ``{bank, index[s][j]}``, with ``bank`` the registered
-active bank, and the upper RAM at the same word, except that index 63 reads
-word 62. Word 62 of the upper RAM holds entry 63, so entry 63 becomes its
+macro pin straight from the port. At the next edge the lower RAM of term
+``j`` and sample ``s`` is read at ``{bank, index[s][j]}``, with ``bank`` the
+registered active bank, and the upper RAM at the same word, except that
+index 63 reads word 62. Word 62 of the upper RAM holds entry 63, so entry 63 becomes its
 own upper neighbour without a word of its own. The response is taken
 straight from the RAM outputs, together with the registered ``bypass`` and
 ``bank``, so the bank answers a ``lut_rd_req_t`` after two clocks as the
@@ -281,7 +281,7 @@ clock, and ``error`` and ``rdata`` are valid in it.
    * - Refused access
      - The same edge, even while a swap is pending
    * - Write
-     - The same edge, and the RAMs take the write at the next edge
+     - The same edge, and the RAMs take the write two edges later
    * - Read
      - Two edges later, with the contents that the bank held just after
        the accepting edge, including a write accepted at that same edge
@@ -326,18 +326,20 @@ replicas. A write of part ``p`` of entry
 ``e`` of term ``j``, accepted at edge ``a``, therefore reads before it
 writes:
 
-1. At edge ``a`` the write replica is read at ``{shadow, e}``.
-2. In the next clock the new 18 bits replace part ``p`` of term ``j`` in the
+1. At edge ``a`` the bank registers the write, so no port drives a pin of
+   the write replica.
+2. At edge ``a + 1`` the write replica is read at ``{shadow, e}``.
+3. In the next clock the new 18 bits replace part ``p`` of term ``j`` in the
    word read.
-3. At edge ``a + 1`` the merged word is written to both access replicas at
+4. At edge ``a + 2`` the merged word is written to both access replicas at
    ``{shadow, e}``, and its 36 bits of term ``j`` to the lower point RAMs of
    term ``j`` (both samples) at ``{shadow, e}`` and, for ``e`` of 1 or more,
    to the upper point RAMs of term ``j`` at ``{shadow, e - 1}``.
 
 Every replica takes the write at the same edge, so all replicas agree after
-every edge. The one-clock delay cannot be seen at the ports outside a reset.
-A host read accepted at edge ``a + 1`` or later reads the read replica at
-``a + 2`` or later, a rollback sampled at ``a + 1`` restores its first entry
+every edge. The two-clock delay cannot be seen at the ports outside a reset.
+A host read accepted at edge ``a + 2`` or later reads the read replica at
+``a + 3`` or later, a rollback sampled at ``a + 1`` restores its first entry
 at ``a + 3``, and a swap sampled at ``a + 1`` shows the shadow to the
 actuator only after its flip.
 
@@ -351,8 +353,9 @@ the merged word in both cases:
   second write merges into the first write's merged word instead of the RAM
   output.
 * A host read accepted at the same edge as an engine write reads the read
-  replica at the edge at which that write lands. If the bank and entry
-  match, the read takes its term and part from the merged word.
+  replica while the write is merged, and one accepted at the edge after it
+  reads at the edge at which the write lands. If the bank and entry match,
+  the read takes its term and part from the merged word in both cases.
 
 The RAM models return an unknown word for a read of a word that is written at
 the same edge, so a missing forward shows up in simulation.
@@ -437,16 +440,17 @@ The last copy or restore write is at edge ``k + 65``, the edge of the flip.
 The bank registers the new active bank with the indices at edge ``k + 66``,
 and the first actuator read of the new bank is at edge ``k + 67``. No access
 is accepted from edge ``k`` to edge ``k + 65``, and a write accepted at edge
-``k - 1`` lands at edge ``k``, before the first copy read. A read accepted at
-edge ``k - 1`` uses the read replica at edge ``k``, so it never meets the
-copy.
+``k - 1`` lands in the shadow at edge ``k + 1``. The first copy read at that
+edge takes the active bank, and the first restore write follows at edge
+``k + 2``. A read accepted at edge ``k - 1`` uses the read replica at edge
+``k``, so it never meets the copy.
 
 The following cases show the sequence at its edges:
 
 * A shadow write presented in the clock after a swap sampled at ``k`` waits
-  and is accepted at edge ``k + 66``. It reads the write replica at that
-  edge and lands at ``k + 67`` in the new shadow, which is the old active
-  bank. The rollback copy was complete at ``k + 65``.
+  and is accepted at edge ``k + 66``. It reads the write replica at
+  ``k + 67`` and lands at ``k + 68`` in the new shadow, which is the old
+  active bank. The rollback copy was complete at ``k + 65``.
 * A rollback right after a swap is sampled at edge ``k + 66`` at the
   earliest. Its first restore read of the rollback copy is at ``k + 67``,
   after the last copy write at ``k + 65``.
@@ -472,7 +476,7 @@ rollback:
   because all words of an entry are written at one edge.
 
 A write accepted at edge ``a`` is lost if ``rst_n`` is asserted before edge
-``a + 1``, where the RAMs would take it. It is then missing from every
+``a + 2``, where the RAMs would take it. It is then missing from every
 replica, so the replicas still agree.
 
 An access presented in the first clock after reset is accepted at once.
@@ -763,11 +767,12 @@ while a table is active.
      - A host write and an engine write to one entry at consecutive edges, in
        both orders, every replica compared after each pair
    * - ``read_forwarding``
-     - A host read and an engine write to one entry accepted at one edge
+     - A host read and an engine write to one entry accepted at one edge,
+       and the read accepted one edge after the write
    * - ``write_before_reset``
-     - ``rst_n`` asserted between the edge that accepts a write and the
-       next, with bank 1 and then bank 0 as the shadow, every replica
-       compared and the entry read back
+     - ``rst_n`` asserted in each of the two clocks after the edge that
+       accepts a write, with bank 1 and then bank 0 as the shadow, every
+       replica compared and the entry read back
    * - ``ownership_while_waiting``
      - ``engine_own`` rising while a host write and an engine write wait on
        a swap
