@@ -770,9 +770,9 @@ while a table is active.
      - A host read and an engine write to one entry accepted at one edge,
        and the read accepted one edge after the write
    * - ``write_before_reset``
-     - ``rst_n`` asserted in each of the two clocks after the edge that
-       accepts a write, with bank 1 and then bank 0 as the shadow, every
-       replica compared and the entry read back
+     - ``rst_n`` asserted in the first clock after the edge that accepts a
+       write with bank 1 as the shadow, and in the second clock with bank 0
+       as the shadow, every replica compared and the entry read back
    * - ``ownership_while_waiting``
      - ``engine_own`` rising while a host write and an engine write wait on
        a swap

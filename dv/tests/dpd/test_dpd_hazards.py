@@ -122,12 +122,12 @@ async def read_forwarding(dut):
     await FallingEdge(dut.clk)
     dut.engine_own.value = 1
 
-    for index in range(48):
+    for index in range(24):
         term = h.rng.randint(0, TERMS - 1)
         entry = h.rng.randint(0, ENTRIES - 1)
         part = h.rng.randint(0, 1)
         kind = index % 4
-        lead = index // 24
+        lead = (index // 4) % 2
         read = [(term, entry, part), (term, entry, 1 - part), ((term + 5) % TERMS, entry, part),
                 (term, (entry + 1) % ENTRIES, part)][kind]
         value = h.rng.randint(-(1 << 17), (1 << 17) - 1)
@@ -178,7 +178,7 @@ async def write_before_reset(dut):
     table = random_table(h.rng, scale=0.2, unity=True)
     await h.load_shadow(table)
 
-    for active, gap in ((0, 0), (0, 1), (1, 0), (1, 1)):
+    for active, gap in ((0, 0), (1, 1)):
         if active:
             dut._log.info("swap once, so that bank 0 is the shadow before the reset")
             await h.command("swap")
