@@ -79,7 +79,7 @@ must finish within 75 minutes on two cores (`taskset -c 0,1 bash .ci/run`).
 
 | Figure | Target | Measured | Make target, commit |
 |---|---|---|---|
-| Latency, handshake to DAC | fixed, equal on all branches | 201 clocks | `make test` (`top_latency`) |
+| Latency, handshake to DAC (pending rerun) | fixed, equal on all branches | 201 clocks | `make test` (`top_latency`) |
 | Passband ripple, +-49 MHz | 0.02 dB | 0.0129 dB | `make test` (`test_combiner_spectrum.py`) |
 | Image rejection, worst of 70 | 76 dB | 77.7 dB | `make test` (`test_combiner_spectrum.py`) |
 | NCO and mixer SFDR | 90 dBc | 95.6 dBc | `make test` (`test_combiner_spectrum.py`) |
