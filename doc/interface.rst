@@ -3,9 +3,9 @@ Interface specification
 
 Silkeborg-DFE is one synchronous block on a single clock. It takes four
 carriers per branch on rate-locked AXI4-Stream inputs, sends two samples per
-clock per branch to the DAC, and is configured over one APB4 slave port. This
-document specifies everything you can see at the ports of ``sdf_top`` and in
-its register and memory map. The arithmetic behind each register field is
+clock per branch to the DAC, and is configured over one APB4 slave port.
+Everything that you can see at the ports of ``sdf_top`` and in its register
+and memory map is specified here. The arithmetic behind each field is
 specified in the documents of the units that use it.
 
 Ports
@@ -107,9 +107,8 @@ bits 15:0 and Q in bits 31:16, both two's complement.
      - NB
      - Level interrupt of each branch.
 
-The job sequencer of the adaptation engine drives ``obs_sw_sel`` and
-``obs_sw_strobe``, and the capture unit takes ``obs_data`` while
-``obs_valid`` is high (see *Job sequencing and adaptation rules*).
+The job sequencer drives ``obs_sw_sel`` and ``obs_sw_strobe`` (see *Job
+sequencing and adaptation rules*).
 
 Timing
 ------
@@ -118,28 +117,27 @@ Carrier inputs
 ~~~~~~~~~~~~~~
 
 The carrier inputs are rate-locked. A modulo-3 cadence counter, common to
-every branch and carrier and cleared by reset, counts 0, 1, 2 from the first
-clock after the reset release has propagated. In each clock where the count
-is 0, every enabled carrier of every branch out of soft reset drives
-``s_axis_tready`` high and takes the sample on ``s_axis_tdata`` if
-``s_axis_tvalid`` is high. In the other two clocks ``s_axis_tready`` is low.
-A disabled carrier holds ``s_axis_tready`` low. If ``s_axis_tvalid`` is low in
-a clock where ``s_axis_tready`` is high, the carrier inserts a zero sample and
-counts an underflow (see `Events and interrupts`_). The sender must therefore
-keep a sample ready at every third clock, because the input never waits.
+every branch and carrier, counts 0, 1, 2 from the first clock after the
+reset release has propagated. In each clock where the count is 0, every
+enabled carrier of every branch out of soft reset drives ``s_axis_tready``
+high and takes the sample if ``s_axis_tvalid`` is high. In the other clocks,
+and for a disabled carrier, ``s_axis_tready`` is low. If ``s_axis_tvalid``
+is low when ``s_axis_tready`` is high, the carrier inserts a zero sample and
+counts an underflow. The input never waits, so the sender must keep a
+sample ready at every third clock.
 
 DAC outputs
 ~~~~~~~~~~~
 
-Every branch sends two samples on ``dac_data`` in every clock (737.28 Msps).
-``dac_valid`` of a branch is high in every clock while the branch is out of
-reset and out of soft reset. The DAC cannot hold the outputs back.
+Every branch sends two samples on ``dac_data`` in every clock (737.28 Msps),
+and the DAC cannot hold them back. ``dac_valid`` of a branch is high while
+the branch is out of reset and out of soft reset.
 
 Latency
 ~~~~~~~
 
-The latency from a carrier's accepting handshake to the DAC output is a fixed
-number of clocks that depends on no register and is the same on every branch.
+The latency from a carrier's accepting handshake to the DAC output is fixed,
+depends on no register and is the same on every branch.
 
 .. list-table::
    :header-rows: 1
@@ -155,45 +153,39 @@ number of clocks that depends on no register and is the same on every branch.
        latencies: carrier combiner 19, two CFR stages of 76, DPD actuator
        22 and power monitor 9.
 
-The count runs from the clock of the accepting handshake to the clock in
-which the first output pair that depends on that sample is on ``dac_data``.
+The count runs from the clock of the handshake to the clock in which the
+first output pair that depends on that sample is on ``dac_data``.
 
 Reset
 -----
 
-``rst_n`` is asynchronous and active low. Its release is synchronized to
-``clk`` in two stages. While ``rst_n`` is asserted, and until its release
-has propagated, no port accepts a transfer: ``s_axis_tready`` and ``pready``
-are low, ``dac_data`` is zero and ``dac_valid`` and ``irq`` are low. Reset
-returns every register to the reset value given in `Address map`_, and
-every counter, sticky flag and pending command to zero. It does not clear the
-DPD LUT banks or the pulse tables. Nothing depends on their contents after
-reset, because the actuator starts in bypass and both CFR stages are off.
-You must load the pulse tables before you enable CFR.
+``rst_n`` is asynchronous and active low, and its release is synchronized
+to ``clk`` in two stages. Until the release has propagated,
+``s_axis_tready``, ``pready``, ``dac_valid`` and ``irq`` are low and
+``dac_data`` is zero. Reset returns every register to its reset value and
+every counter, sticky flag and pending command to zero. It does not clear
+the DPD LUT banks or the pulse tables, which nothing uses after reset
+because the actuator starts in bypass and both CFR stages are off. You must
+load the pulse tables before you enable CFR.
 
-An APB transfer can start in the first clock after the reset release has
-propagated. A transfer that is in progress when ``rst_n`` is asserted is
-abandoned without a response. If the master keeps ``psel`` and ``penable``
-high through the reset, the port takes the transfer as a new one from the
-first clock after the release has propagated, which is then access clock 1
-(see `Transfers`_).
+An APB transfer can start in the first clock after the release has
+propagated. A transfer in progress when ``rst_n`` is asserted is abandoned
+without a response. If the master keeps ``psel`` and ``penable`` high
+through the reset, that first clock is access clock 1 of a new transfer.
 
 Each branch also has a soft reset (``SOFT_RESET`` in ``BR_CTRL``). While it
-is set, that branch holds its ``s_axis_tready`` low, its ``dac_data`` at zero
-and its ``dac_valid`` low, and flushes its datapath with zeros. Soft reset
-does not change any register, flag, counter, LUT bank or pulse table, nor
-any other branch. APB accesses to the branch work as usual during soft reset.
-The branch's ``dac_valid`` falls in access clock 6 of the write that sets
-``SOFT_RESET``, the clock after its ``pready`` (see `Transfers`_), and
-``dac_data`` is zero from the same clock. ``s_axis_tready`` of the branch is
-low from access clock 5 of that write. ``dac_valid`` rises in access clock 6
-of the write that clears ``SOFT_RESET``. After the release,
-``s_axis_tready`` resumes on the common cadence, and ``dac_data`` stays zero
-until the first sample accepted after the release reaches it. The NCO
-phases of the branch restart from zero after the release (see *Carrier
-combiner*, section Reset, clear and flush), so you must send ``NCO_SYNC``
-again before the branch carries a carrier whose phase relation to the other
-branches matters.
+is set, the branch holds ``s_axis_tready`` and ``dac_valid`` low and
+``dac_data`` at zero, and flushes its datapath with zeros. It changes no
+register, flag, counter, LUT bank or pulse table and no other branch, and
+APB accesses work as usual. ``s_axis_tready`` is low from access clock 5 of
+the write that sets ``SOFT_RESET``, and ``dac_valid`` falls and
+``dac_data`` is zero from access clock 6. ``dac_valid`` rises in access
+clock 6 of the write that clears it, ``s_axis_tready`` resumes on the common
+cadence, and ``dac_data`` stays zero until the first sample accepted after
+the release reaches it. The NCO phases of the branch restart from zero (see
+*Carrier combiner*, section Reset, clear and flush), so you must send
+``NCO_SYNC`` again before the branch carries a carrier whose phase relation
+to the other branches matters.
 
 APB4 port
 ---------
@@ -233,26 +225,23 @@ counted from the first clock of its access phase (the first clock in which
    * - ``pready`` of a DPD LUT read
      - 9
 
-The pulse table answers in the first clock of a request. The coefficient
-bank answers a write or an error one clock after the request is presented
-and a read three clocks after. The solver answers in the clock after it
-accepts a request (see `Coefficient window`_), and the capture unit answers
-as set in *Capture*. ``pready`` follows two clocks after the answer of every
-memory. An access that waits in the bank, for example a shadow write during
-a swap, ends later by the number of clocks it waits (see *DPD and PA
-protection*, section Coefficient bank). ``pready`` is high for one
-clock per transfer. ``prdata`` is valid in that clock for a read and is zero
-for a write and for an error response.
+``pready`` follows two clocks after the answer of the memory behind a
+window. The capture unit answers two clocks after the request (see
+*Capture*), and the solver in the clock after it accepts the request (see
+`Coefficient window`_). An access that waits in a memory, such as a shadow
+write during a swap, ends later by its wait. ``pready`` is high for one clock per
+transfer, with ``prdata`` valid for a read and zero for a write and for an
+error.
 
 Byte strobes and protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``paddr[1:0]`` is ignored, so every access addresses a whole 32-bit word.
 
-Access to the host window is checked against ``pprot``. The host window is
-every address below ``0x20000``, mapped or not, and an access to it must be
-privileged and secure (``pprot[0]`` = 1 and ``pprot[1]`` = 0). The operator
-windows accept any ``pprot``. ``pprot[2]`` is ignored in every window.
+The host window is every address below ``0x20000``, mapped or not, and an
+access to it must be privileged and secure (``pprot[0]`` = 1 and
+``pprot[1]`` = 0). The operator windows accept any ``pprot``, and
+``pprot[2]`` is ignored everywhere.
 
 .. list-table::
    :header-rows: 1
@@ -272,21 +261,15 @@ windows accept any ``pprot``. ``pprot[2]`` is ignored in every window.
      - The access proceeds to the group check.
 
 An operator window reaches only the carrier registers and pulse tables of
-the carriers that ``BR_GROUP`` assigns to its group. No operator address
-reaches a global register, a branch register, a DPD LUT window or the
-carriers of the other group, whatever ``pprot`` is.
-
-``pprot`` separates host software from operator software, but it cannot
-tell the two operators apart, and APB4 carries no manager ID. The block
-keeps an operator to its own carriers by address alone. The SoC interconnect
-or MPU must therefore confine the software of operator ``g`` to its own
+the carriers that ``BR_GROUP`` assigns to its group. ``pprot`` cannot tell
+the two operators apart and APB4 carries no manager ID, so the SoC
+interconnect or MPU must confine the software of operator ``g`` to its
 window at ``0x20000 + 0x10000 * g``. That confinement is the isolation
-boundary between the two operators. A master that can reach both operator
-windows reaches the carriers of both groups, whatever its ``pprot``.
+boundary between the operators.
 
-The protection, address and group checks come before the strobes are looked
-at. An access that fails one of them completes with ``PSLVERR`` whatever
-its ``pstrb``.
+The protection, address and group checks come before the strobes, so an
+access that fails one of them completes with ``PSLVERR`` whatever its
+``pstrb``.
 
 On a register write, only the bytes whose ``pstrb`` bit is set are written.
 A write-one-to-clear flag or a command bit counts as set only when its data
@@ -298,15 +281,12 @@ A write to a memory window (pulse table, DPD LUT or coefficient window) must
 have ``pstrb`` at ``4'b1111``. Any other strobe, zero included, completes
 with ``PSLVERR`` and nothing is written. ``pstrb`` is ignored on reads.
 
-The register file makes the protection, address, group and strobe checks on
-``pprot``, ``paddr`` and ``pstrb`` as the master holds them through the
-transfer, and on ``BR_GROUP`` as it is in access clock 2. The command checks
-of `Error responses`_ use the branch status in access clock 3. An access
-that the register file refuses changes nothing in the block. No register is
-written, no W1C flag or counter is cleared, no command strobe is issued and
-no request reaches a memory. Reads have no side effects in this block, so a
-refused read has none either. A refused access completes with ``PSLVERR``,
-``pready`` in access clock 5 and ``prdata`` at zero, in every window.
+The register file checks ``pprot``, ``paddr`` and ``pstrb`` as the master
+holds them, ``BR_GROUP`` as it is in access clock 2, and the branch status
+for commands in access clock 3. An access that it refuses writes no
+register, clears no flag or counter, issues no command and reaches no
+memory, and completes with ``PSLVERR`` in access clock 5 with ``prdata`` at
+zero. Reads have no side effects in this block.
 
 Error responses
 ~~~~~~~~~~~~~~~
@@ -342,43 +322,17 @@ A write to a read-only register, or to reserved bits of any register, is
 ignored and completes without error. Reserved bits and write-only registers
 read as zero.
 
-Every case has the same outcome, so an access that meets several of them
-ends in the same way whichever is taken. A memory answers with an error only
-when every check of the register file has passed, because the request
-reaches the memory only then. Such an access ends with the timing of the
-memory (see `Transfers`_), and the memory leaves its contents unchanged, as
-given in `Memory handshake`_.
-
-A ``BR_GROUP`` write and an operator access to the carrier it moves both
-travel over the one APB port, which serves one transfer at a time. Their
-access phases therefore never overlap, and an access is checked against the
-assignment left by the transfers that completed before it. The new
-assignment takes effect at the end of access clock 3 of the ``BR_GROUP``
-write, which is before that write completes. This gives these outcomes:
-
-* An operator access that starts after the ``BR_GROUP`` write completes is
-  checked against the new assignment. The old group gets ``PSLVERR`` and
-  the new group is served.
-* An operator access that completed before the ``BR_GROUP`` write started
-  was checked against the old assignment and has taken full effect. This
-  includes a pulse table write held by memory wait states, because the
-  ``BR_GROUP`` write cannot start until its ``pready``.
-* A host write and an operator access never meet on one register, because
-  carrier registers and pulse tables sit only in the operator windows and
-  ``BR_GROUP`` only in the host window. Where the interconnect has several
-  managers, the order in which it grants them to the port decides which
-  assignment an access sees.
+Every case has the same outcome, so an access that meets several ends the
+same way. A memory answers with an error only after every check of the
+register file has passed, with the timing of the memory, and leaves its
+contents unchanged.
 
 Address map
 -----------
 
-``paddr`` is a byte address. The map has a host window for the radio unit as
-a whole and one operator window for each of the two operator groups. The
-host window reaches everything except carrier registers and pulse tables.
-An operator window reaches only the carriers that are assigned to its group.
-You assign a carrier to a group with ``BR_GROUP`` in the host window. Host
-software must use privileged and secure accesses, while operator software
-can use any protection type (see `Byte strobes and protection`_).
+``paddr`` is a byte address. The host window reaches everything except the
+carrier registers and pulse tables, and each operator window reaches only
+the carriers that ``BR_GROUP`` assigns to its group.
 
 .. list-table::
    :header-rows: 1
@@ -416,9 +370,9 @@ Addresses of branches that the build does not have, and every other address
 up to ``0x1FFFF``, are unmapped. In an operator window the carrier ``c`` of
 branch ``b`` starts at ``0x20000 + 0x10000 * g + 0x1000 * b + 0x100 * c``.
 Its registers take offsets ``0x00`` to ``0x1F`` and its pulse table offsets
-``0x80`` to ``0xFF`` from that base. Offsets ``0x20`` to ``0x7F`` of every
-carrier, and offsets ``0x400`` to ``0xFFF`` of every branch, are unmapped. The same carrier appears at the same
-offset in both operator windows, and only the window of its assigned group
+``0x80`` to ``0xFF``. Offsets ``0x20`` to ``0x7F`` of every carrier and
+``0x400`` to ``0xFFF`` of every branch are unmapped. A carrier appears at
+the same offset in both operator windows, and only the window of its group
 answers.
 
 The access types are RW (read and write), RO (read only), WO (write only,
@@ -510,12 +464,10 @@ Branch registers
 
 Offsets are from the branch base ``0x01000 + 0x1000 * b``. Carrier ``c``,
 stage ``s``, group ``g`` and DPD term ``j`` count from 0. The field formats
-are set in the unit documents: *Carrier combiner*, section Group power limit, for
-the group limits, *CFR peak detection*, section Settings, for the threshold
-and pulse length, *CFR cancellation*, section Settings, for the other stage
-settings, and *DPD and PA protection* for the lags (section DPD actuator and
-coefficient bank) and the protection settings (section Power monitor and PA
-protection).
+are set in *Carrier combiner*, section Group power limit, *CFR peak
+detection*, section Settings, *CFR cancellation*, section Settings, and
+*DPD and PA protection*, sections DPD actuator and Power monitor and PA
+protection.
 
 .. list-table::
    :header-rows: 1
@@ -707,23 +659,16 @@ protection).
      - Pulse parts of carrier ``c`` that the budget gate of stage ``s``
        refused or admitted only as a fraction.
 
-``ENGINE_OWN`` is high while the adaptation engine owns the branch, which
-the job sequencer decides (see *Job sequencing and adaptation rules*).
-
-Every other offset of the branch block is unmapped. The reset lags of DPD
-term ``j`` are ``MEM = j mod 4`` and ``ENV = (j mod 4 + floor(j / 4)) mod
-4``. Terms 0 to 3 form a memory polynomial, and terms 4 to 11 add envelope
-lags one and two samples behind, wrapped to the range 0 to 3.
+``ENGINE_OWN`` is high while the job sequencer owns the branch. Every other
+offset of the branch block is unmapped. The reset lags of DPD term ``j``
+are ``MEM = j mod 4`` and ``ENV = (j mod 4 + floor(j / 4)) mod 4``.
 
 Carrier registers
 ~~~~~~~~~~~~~~~~~
 
-Offsets are from the carrier base ``0x20000 + 0x10000 * g + 0x1000 * b +
-0x100 * c`` in the window of the carrier's group. The formats of gain,
-frequency, power meter window and power are set in *Carrier combiner*
-(sections Gain, NCO and mixer, and Power meters), and
-those of the EVM budget, CFR weight and pulse energy in *CFR cancellation*,
-section Settings.
+Offsets are from the carrier base in the window of the carrier's group.
+The formats are set in *Carrier combiner*, sections Carrier arithmetic, NCO
+and mixer, and Power meters, and in *CFR cancellation*, section Settings.
 
 .. list-table::
    :header-rows: 1
@@ -797,17 +742,13 @@ Adaptation engine registers
 ---------------------------
 
 The engine settings apply to every branch. The job sequencer takes
-``ENG_SLOT_LEN`` and the ``ENABLE`` bits in the last clock of a slot, and
-the scheduler takes ``WEIGHT`` and ``ENG_BOUND`` at the next boundary. Once
-a slot has waited for its bank, the sequencer takes ``ENG_SETTLE``,
-``ENG_CAP_LEN`` and every other engine setting in one clock and holds a
-copy for the whole slot, so a write during a slot applies from the next
-slot. *Job sequencing and adaptation rules*, section Slot grid, gives the
-exact clocks. The arithmetic behind each field is set in *Adaptation
-engine*, the slot sequence and the outcomes in *Job sequencing and
-adaptation rules*, and the capture checks in *Capture*. Registers in the
-FP32 format hold the bits of an IEEE 754 single-precision value, and a
-subnormal value acts as zero.
+``ENG_SLOT_LEN`` and the ``ENABLE`` bits in the last clock of a slot, the
+scheduler takes ``WEIGHT`` and ``ENG_BOUND`` at the next boundary, and once
+a slot has waited for its bank the sequencer copies every other setting for
+the whole slot (*Job sequencing and adaptation rules*, section Slot grid).
+A write during a slot therefore applies from the next slot. The fields are
+specified in *Adaptation engine* and *Capture*. FP32 registers hold IEEE
+754 single-precision bits, and a subnormal value acts as zero.
 
 Engine settings
 ~~~~~~~~~~~~~~~
@@ -990,11 +931,9 @@ above ``CFG.max_basis``.
 
 After reset ``ENG_BASIS[t]`` holds ``TERM = t`` and ``POWER = 0`` for
 ``t`` below 4, and ``TERM = (t - 4) mod 12`` and ``POWER = 1 + floor((t -
-4) / 12)`` above. With the reset lags no two of these terms are
-equal. They form a memory polynomial of depth four plus the envelope terms
-of every DPD term. A change of the basis table changes the meaning of every
-branch's coefficients, so you must write the coefficients of each branch
-again and build them before you enable adaptation.
+4) / 12)`` above. A change of the basis table changes the meaning of every
+branch's coefficients, so you must write and build them again before you
+enable adaptation.
 
 ``ENG_CAP_STATUS`` shows each buffer's state with these codes.
 
@@ -1021,30 +960,25 @@ again and build them before you enable adaptation.
      - held
      - The slot has ended and ``ENG_CAP_HOLD`` kept the buffer for you.
 
-A capture starts only into a free buffer, and a buffer is never written
-again before the slot that filled it retires it. With ``HOLD`` set, each
-buffer stays held after its slot, so you can read both of its streams
+With ``HOLD`` set, each buffer stays held after its slot for you to read
 through the capture window. A held buffer takes no capture, so once both
 are held every slot ends with the no-buffer outcome until you free one with
 ``ENG_CAP_CMD``. ``HOLD`` is taken when a buffer is retired, and clearing it
-frees no buffer that is already held.
+frees no held buffer.
 
 Engine branch registers
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Offsets are from ``0x08400 + 0x100 * b``. Every other offset of the block,
-and the blocks of branches that the build does not have, are unmapped. The
-readback registers from ``ENG_BR_OUTCOME`` to ``ENG_BR_NERR`` are written at
-the end of every adaptation slot on the branch, and a value that the slot
-did not reach reads as zero. A build writes only ``ENG_BR_OUTCOME``, and
-the other readback registers keep the values of the last slot. ``ENG_BR_STATUS`` and ``ENG_BR_NERR_REF`` are live
-and follow the solver's coefficient store (see *Adaptation engine*, section
-Coefficient store), except while ``SWAP_BUSY`` of the branch is high. In
-that time both show the values of the last clock before ``SWAP_BUSY`` rose,
-apart from ``BUILD_BUSY``, which stays live. They show the new coefficient
-state from the first clock in which ``SWAP_BUSY`` is low, which is the
-clock in which ``ACTIVE_BANK`` and ``BYPASS`` change, so a read never pairs
-the coefficients of one table with the other table.
+Offsets are from ``0x08400 + 0x100 * b``. Every other offset, and the
+blocks of absent branches, are unmapped. The readback registers from
+``ENG_BR_OUTCOME`` to ``ENG_BR_NERR`` are written at the end of every
+adaptation slot on the branch, and a value that the slot did not reach reads
+zero. A build writes only ``ENG_BR_OUTCOME``. ``ENG_BR_STATUS`` and
+``ENG_BR_NERR_REF`` follow the coefficient store (*Adaptation engine*,
+section Coefficient store), but while ``SWAP_BUSY`` is high they hold the
+values of the last clock before it rose, apart from ``BUILD_BUSY``. They
+change in the clock in which ``ACTIVE_BANK`` and ``BYPASS`` change, so a
+read never pairs the coefficients of one table with the other table.
 
 .. list-table::
    :header-rows: 1
@@ -1148,11 +1082,10 @@ the coefficients of one table with the other table.
      - 0
      - Held delay of the observation, in eighths of a sample.
 
-``ENG_BR_LAG`` holds the delay around which alignment searches instead of
-resolving the fringes itself (see *Adaptation engine*, section Held
-delay). A slot takes it with the other engine settings in clock ``W``, so
-a change applies from the next slot of the branch. It changes in these
-cases, in this order of priority:
+``ENG_BR_LAG`` holds the delay around which alignment searches (see
+*Adaptation engine*, section Held delay). A slot takes it in clock ``W``, so
+a change applies from the next slot. It changes in these cases, in this
+order of priority:
 
 #. A write to ``ENG_LAG`` clears ``VALID`` of every branch in access
    clock 3, because a held delay may then lie outside the new range.
@@ -1167,52 +1100,41 @@ cases, in this order of priority:
    the branch, a build's included, or in the clock of that record. A build
    never sets it.
 
-A valid held delay stays until you write the register or ``ENG_LAG``, or
-reset the block, because the loop delay does not change while the radio
-runs. Soft reset does not change it. Clear ``VALID`` after a change to the
-feedback path. The slot that is running then cannot set it, so the next
-successful slot after that finds the delay again. Read ``ENVELOPE`` of
-``ENG_BR_DELAY`` to check a delay that you wrote. It lies within one
-sample of the delay on every plan that the envelope search resolves.
+A valid held delay stays until you write the register or ``ENG_LAG`` or
+reset the block. Soft reset keeps it. Clear ``VALID`` after a change to the
+feedback path, and the next successful slot finds the delay again. Read
+``ENVELOPE`` of ``ENG_BR_DELAY`` to check a delay that you wrote.
 
 Read ``ENG_BR_OUTCOME`` first. Its ``COUNT`` changes in the same clock as
-the other readback registers, so if it reads the same before and after you
-read them, they belong to one slot.
+the other readback registers, so if it reads the same before and after
+them, they belong to one slot.
 
-``BUILD`` completes with ``PSLVERR``, and nothing starts, when the engine
-owns the branch, when ``C_VALID`` is low, when ``BUILD_BUSY`` is high or
-when ``SWAP_BUSY`` of the branch is high, each in access clock 3. A write
-with ``BUILD`` clear, or without its byte strobe, does nothing and completes
-without error. An accepted ``BUILD`` reaches the job sequencer in access
-clock 4 and ``BUILD_BUSY`` is high from the next transfer on. The sequencer
-runs the build when the engine is next free between slots. The build
-expands the current coefficients with the basis table and
-``ENG_BASIS_COUNT`` that the sequencer takes once the bank is free. If its outcome is ok, it swaps the
-banks as a software swap would, except that ``C_VALID`` stays set, so
-``PREV_VALID`` and ``COMPARE_PENDING`` clear. Coefficients written through the window
-build with a fit node of 63 and held nodes of 64, so their build is refused if any
-entry is clamped, unless you write the node words after them.
-The outcome is
-recorded, and ``BUILD_BUSY`` falls when the swap has completed or the build
-has ended without one. Besides ok and diverging, a build can end with any
-other outcome that *Job sequencing and adaptation rules*, section Software
-build, gives, such as ``OUTCOME_TIMEOUT`` when ``ENG_SLOT_LEN`` is too short
-for the ``OP_LOAD`` and the build.
+``BUILD`` completes with ``PSLVERR`` and starts nothing when, in access
+clock 3, the engine owns the branch, ``C_VALID`` is low, ``BUILD_BUSY`` is
+high or ``SWAP_BUSY`` is high. A write without ``BUILD`` or its strobe does
+nothing. An accepted ``BUILD`` reaches the sequencer in access clock 4,
+``BUILD_BUSY`` is high from the next transfer on, and the build runs when
+the engine is next free between slots. It expands the current coefficients
+with the basis settings of that time and, if its outcome is ok, swaps the
+banks as a software swap would, except that ``C_VALID`` stays set. A build
+of coefficients written through the window, with a fit node of 63 and held
+nodes of 64, is refused if any entry is clamped, unless you write the node
+words after the coefficients. ``BUILD_BUSY`` falls when the swap has
+completed or the build has ended without one. The other outcomes of a
+build, such as ``OUTCOME_TIMEOUT`` for a slot too short, are given in *Job
+sequencing and adaptation rules*, section Software build.
 
 Coefficient window
 ~~~~~~~~~~~~~~~~~~
 
 The coefficient window of branch ``b`` starts at ``0x0C000 + 0x400 * b``
-and holds 256 words. The word offset ``w = (paddr - base) / 4`` is
-``{half, t[5:0], part}``: ``half`` (bit 7) is 0 for the current and 1 for
-the previous coefficients, ``t`` is the basis term and ``part`` is 0 for the
-real and 1 for the imaginary part. A word holds one FP32 value.
-
-Terms 62 and 63 of each half are the node words, which hold the fit node
-and the 12 held nodes kept with the coefficients of that half (see
-*Adaptation engine*, sections Coefficient store and LUT builder). The
-offsets below are those of the current half, and the previous half's lie
-``0x200`` higher.
+and holds 256 FP32 words. The word offset ``w = (paddr - base) / 4`` is
+``{half, t[5:0], part}``, with ``half`` (bit 7) 0 for the current and 1 for
+the previous coefficients, ``t`` the basis term and ``part`` 0 for the real
+part. Terms 62 and 63 of each half are the node words, which hold the fit
+node and the 12 held nodes of that half (*Adaptation engine*, sections
+Coefficient store and LUT builder). The offsets below are those of the
+current half, and the previous half's lie ``0x200`` higher.
 
 .. list-table:: Node words
    :header-rows: 1
@@ -1240,107 +1162,89 @@ offsets below are those of the current half, and the previous half's lie
      - ``HELD8`` (6:0) to ``HELD11`` (30:24)
 
 A held node runs from 0 to 64, and a written value above 64 is stored as
-64. Other bits read as zero. To save and restore a table, read the
-coefficients and the node words, and write the node words back after the
-coefficients, because a coefficient write sets ``FIT`` to 63 and every
-held node to 64.
+64. Other bits read zero. To save and restore a table, write the node words
+back after the coefficients, because a coefficient write sets ``FIT`` to 63
+and every held node to 64.
 
-An access to any other term at or above ``CFG.max_basis`` completes with
-``PSLVERR``. The previous half is read only, and a write to it completes
-with ``PSLVERR``. A write to the current half completes with ``PSLVERR``
-and changes nothing while the engine owns the branch or ``BUILD_BUSY`` is
-high. An accepted write of a coefficient stores the value, sets ``C_VALID``
-and clears ``PREV_VALID`` and ``COMPARE_PENDING``. An accepted write of a
-node word stores its nodes and changes no flag. Every other rule of a memory
-window applies, including the strobe rule. Neither half is reset, so you
-must write every term up to ``CFG.max_basis - 1`` before the first build.
+These accesses complete with ``PSLVERR`` and change nothing: any other term
+at or above ``CFG.max_basis``, a write to the previous half, and a write to
+the current half while the engine owns the branch or ``BUILD_BUSY`` is high.
+An accepted coefficient write sets ``C_VALID`` and clears ``PREV_VALID`` and
+``COMPARE_PENDING``, and a node word write changes no flag. The strobe rule
+applies. Neither half is reset, so you must write every term up to
+``CFG.max_basis - 1`` before the first build.
 
-An access waits, with ``pready`` low, while the solver uses the
-coefficient store, and while ``SWAP_BUSY`` of its branch is high. It
-reaches the solver in the first clock in which neither holds, and the wait
-is at most 120 clocks. The commit or rollback of the store that goes with a
-swap or rollback of the bank ends before the bank flips, so a read returns
-the coefficients of the table that is active in the clock of its
-``pready``. A read that reaches the solver in the clock of the slot-end
-swap or of the sequencer's rollback (clock ``E`` or ``X``) or earlier is
-served first and returns the coefficients from before it. Identity coefficients are ``1.0`` (``0x3F800000``) for
-the basis term with ``TERM`` 0 and ``POWER`` 0, when the lags of DPD term 0
-are both 0, and zero for every other term.
+An access waits with ``pready`` low while the solver uses the store and
+while ``SWAP_BUSY`` of its branch is high, at most 120 clocks, so a read
+returns the coefficients of the table that is active in the clock of its
+``pready``. A read that reaches the solver by the clock of the slot-end swap
+or the sequencer's rollback (clock ``E`` or ``X``) is served first and
+returns the coefficients from before it. Identity coefficients are ``1.0``
+(``0x3F800000``) for the basis term with ``TERM`` 0 and ``POWER`` 0, with
+both lags of DPD term 0 at 0, and zero for every other term.
 
 Capture window
 ~~~~~~~~~~~~~~
 
 The capture window holds 2,048 words from ``0x0E000`` to ``0x0FFFF``. Word
 ``w`` reads sample ``PAGE * 2048 + w`` of the buffer and stream that
-``ENG_CAP_PAGE`` selects, as ``{Q, I}`` with I in bits 15:0. A read is
-forwarded to the capture unit with the 15-bit word address ``{BUFFER,
-STREAM, PAGE, w[10:0]}``. The capture unit answers a read with ``PSLVERR``
-unless that buffer is held, so the samples you read never change under you.
-Samples at and beyond the capture length of the held buffer are left from
-earlier captures. The register file refuses every write to the window.
+``ENG_CAP_PAGE`` selects, as ``{Q, I}``, through the capture unit at word
+address ``{BUFFER, STREAM, PAGE, w[10:0]}``. A read of a buffer that is not
+held completes with ``PSLVERR``, so the samples never change under you.
+Samples beyond the held capture are left from earlier captures. Every write
+is refused.
 
 Memory windows
 --------------
 
-A memory window forwards each access to the memory of a unit and waits for
-its answer. The unit answers errors itself. Reads and writes have the same
-effect as the unit's own description says, and the register file adds only
-the checks listed in `Error responses`_.
+A memory window forwards each access to a unit's memory and waits for its
+answer. The register file adds only the checks of `Error responses`_.
 
 DPD LUT window
 ~~~~~~~~~~~~~~
 
 The DPD LUT window of branch ``b`` starts at ``0x10000 + 0x4000 * b`` and
-holds 4,096 words. Word offset ``w = (paddr - base) / 4`` is forwarded to the
-coefficient bank of the branch. Bit 11 of ``w`` selects the shadow bank (0)
-or the active bank (1), and bits 10:0 are ``{term[3:0], entry[5:0], part}``
-with ``part`` 0 for I and 1 for Q. An entry is an 18-bit two's complement
-value in bits 17:0. A write takes bits 17:0 of ``pwdata``. A read returns
-the value sign-extended to 32 bits. The active-bank view is read only.
-These accesses complete with ``PSLVERR`` and change nothing:
+holds 4,096 words. Word offset ``w = (paddr - base) / 4`` goes to the
+coefficient bank. Bit 11 of ``w`` selects the shadow bank (0) or the
+read-only active bank (1), and bits 10:0 are ``{term[3:0], entry[5:0],
+part}`` with ``part`` 0 for I. A write takes bits 17:0 of ``pwdata``, and a
+read returns the 18-bit entry sign-extended. These accesses complete with
+``PSLVERR`` and change nothing:
 
 * a write to the active-bank view,
 * any access to terms 12 to 15,
 * a write to the shadow bank while the engine owns the branch
   (``ENGINE_OWN`` high).
 
-The format of an entry, the access timing, the effect of a pending swap and
-the clocks in which the bank checks engine ownership are set in *DPD and PA
-protection*, section Coefficient bank.
+The entry format, the access timing and the effect of a pending swap are set
+in *DPD and PA protection*, section Coefficient bank.
 
 Pulse table window
 ~~~~~~~~~~~~~~~~~~
 
-Entry ``k`` of the pulse table of carrier ``c`` in branch ``b`` sits at
-offset ``0x80 + 0x4 * k`` of the carrier base. The access is forwarded to
-the pulse table of the branch at word address ``{c[1:0], k[4:0]}``. An entry
-is a 16-bit two's complement value in bits 15:0. A write takes bits 15:0 of
-``pwdata``, and a read returns the value sign-extended to 32 bits. The
-shape and its scale are set in *CFR cancellation*, section Pulse table.
+Entry ``k`` of the pulse table of carrier ``c`` sits at offset
+``0x80 + 0x4 * k`` of the carrier base and goes to the branch's pulse table
+at word address ``{c[1:0], k[4:0]}``. A write takes bits 15:0 of
+``pwdata``, and a read returns the entry sign-extended (*CFR cancellation*,
+section Pulse table).
 
 Memory handshake
 ~~~~~~~~~~~~~~~~
 
-Inside the block each window talks to its memory with a request of type
-``sdf_pkg::mem_req_t`` and a response of type ``sdf_pkg::mem_rsp_t``. The
-register file raises ``valid`` with ``write``, ``addr`` and ``wdata`` and
-holds them unchanged until the memory returns ``ready`` high. The memory
-presents ``error`` and, for a read, ``rdata`` in the clock where ``ready`` is
-high. ``ready`` may be high in the first clock of ``valid``. In the next
-clock ``valid`` is low. A memory must not change anything on an access that
-it answers with ``error``. The register file has at most one request
-outstanding at a time, over all its windows. The coefficient bank also has
-a port for the adaptation engine, so it can hold a host request and an
-engine request at once (see *DPD and PA protection*, section Coefficient
-bank).
+Each window talks to its memory with ``sdf_pkg::mem_req_t`` and
+``mem_rsp_t``. The register file holds ``valid``, ``write``, ``addr`` and
+``wdata`` until ``ready``, which may come in the first clock of ``valid``,
+and drops ``valid`` in the next clock. The memory presents ``error`` and
+``rdata`` with ``ready`` and changes nothing on an error. The register file
+has at most one request outstanding over all its windows, while the
+coefficient bank can also hold an engine request.
 
 Commands
 --------
 
-``BR_CMD`` turns each command bit that a write sets (data bit and byte
-strobe both 1) into a single-clock strobe to the branch, one clock after the
-write takes effect. The swap and rollback are described in full in *DPD and
-PA protection*, section Swap and rollback.
+``BR_CMD`` turns each command bit that a write sets into a one-clock strobe
+to the branch in access clock 4 (*DPD and PA protection*, section Swap and
+rollback).
 
 .. list-table::
    :header-rows: 1
@@ -1365,35 +1269,29 @@ PA protection*, section Swap and rollback.
    * - ``GROUP_TRIP_CLEAR``
      - Clears the power trip of each group whose bit is set.
 
-After every reset bank 0 is active and bank 1 is the shadow, whatever they
-were before, and ``ROLLBACK_VALID`` is low. You must therefore load the
-shadow bank again before the first swap after a reset, even one that cut a
-swap or rollback short.
+After every reset bank 0 is active, bank 1 is the shadow and
+``ROLLBACK_VALID`` is low, so you must load the shadow bank again before the
+first swap after a reset.
 
 NCO synchronization
 -------------------
 
-A write to ``NCO_SYNC`` loads the NCO phase of every selected carrier on
-one common sample boundary, so you can give one carrier a known phase on
-every branch, as precoding across the branches of a 4T4R radio needs. A
-carrier is selected when bit ``b`` of ``BRANCH`` and bit ``c`` of
-``CARRIER`` are both set, each with its byte strobe. Bits of branches that
-the build does not have are ignored, and a write that selects no carrier
-does nothing.
+A write to ``NCO_SYNC`` loads the NCO phase of every selected carrier on one
+common sample boundary, so one carrier can have a known phase on every
+branch, as precoding across a 4T4R radio needs. A carrier is selected when
+bit ``b`` of ``BRANCH`` and bit ``c`` of ``CARRIER`` are both set with their
+strobes. Bits of absent branches are ignored.
 
-The command reaches the combiner of every branch in access clock 4 of the
-write. The phase of sample 0 of a selected carrier at the combiner output
-in access clock 16 is then ``BR_NCO_PHASE[c]`` of its branch, and the phase
-advances from there by the carrier's frequency word per sample as before
-(see *Carrier combiner*, section NCO and mixer). The output of that clock
-reaches the DAC 182 clocks later, in access clock 198, on every branch. Two
-branches that carry a carrier with the same ``CAR_FREQ`` and the same
-``BR_NCO_PHASE[c]`` therefore mix it with the same phase in every later
-clock, until one of them is retuned or soft reset. The command has no
-notion of absolute time, so you cannot sync one branch into the running
-phase of the others. To restore the relation after a retune or soft reset
-of one branch, you sync the carrier on every branch, which steps its phase
-on the branches that kept it.
+The command reaches every combiner in access clock 4. The phase of sample 0
+of a selected carrier at the combiner output in access clock 16 is
+``BR_NCO_PHASE[c]`` of its branch, and it advances from there by the
+carrier's frequency (*Carrier combiner*, section NCO and mixer). That clock
+reaches the DAC in access clock 198 on every branch. Branches with the same
+``CAR_FREQ`` and ``BR_NCO_PHASE[c]`` then mix the carrier with the same
+phase until one is retuned or soft reset. The command has no notion of
+absolute time, so to restore the relation after a retune or soft reset of
+one branch you sync the carrier on every branch, which steps its phase on
+the others.
 
 .. list-table::
    :header-rows: 1
@@ -1424,19 +1322,16 @@ on the branches that kept it.
        different clocks, so their phase relation changes. Write the new
        frequencies first and then send ``NCO_SYNC``.
 
-The selected carriers of every branch take the command in the same clock,
-because the register file sends it to all branches at once. After
-``rst_n`` every NCO phase restarts from zero, as after a soft reset, and a
-sync that starts in the first clock after the release acts as it does after
-a soft reset.
+After ``rst_n`` every NCO phase restarts from zero, and a sync in the
+first clock after the release acts as after a soft reset.
 
 Events and interrupts
 ---------------------
 
-Each branch reports events as single-clock strobes. Each event bit sets a
-sticky flag in ``BR_EVT_FLAG``, and the repeating events also increment a
-counter. The bit positions are the same in ``BR_EVT_FLAG``,
-``BR_EVT_ENABLE`` and ``BR_EVT_PENDING``.
+Each branch reports events as one-clock strobes. Each sets a sticky flag
+in ``BR_EVT_FLAG``, and the repeating events also increment a counter. The
+bit positions are the same in ``BR_EVT_FLAG``, ``BR_EVT_ENABLE`` and
+``BR_EVT_PENDING``.
 
 .. list-table::
    :header-rows: 1
@@ -1499,13 +1394,11 @@ to it. A counter counts each strobe, holds at 65,535 and returns to zero
 when you write to it. ``irq[b]`` is high while any bit of ``BR_EVT_PENDING``
 of branch ``b`` is set.
 
-The register file registers the strobes where they arrive from the branch
-or the job sequencer.
 A strobe in clock ``n`` sets its flag and increments its counter at the end
-of clock ``n + 1``, and ``irq`` follows the flags and enables one clock
-later. A strobe in access clock 2 of a write to ``BR_EVT_FLAG`` or to a
-counter therefore meets that write in the same clock, and ``irq`` falls in
-access clock 5 of the write that clears the last pending flag or enable.
+of clock ``n + 1``, and ``irq`` follows one clock later. A strobe in access
+clock 2 of a write to ``BR_EVT_FLAG`` or to a counter therefore meets that
+write, and ``irq`` falls in access clock 5 of the write that clears the last
+pending flag or enable.
 
 Concurrent requests
 -------------------
@@ -1552,9 +1445,11 @@ where two requests meet on one resource.
    * - Soft reset set while a swap or rollback is pending.
      - The swap completes. Soft reset does not touch the coefficient bank.
    * - An operator access to a carrier that a ``BR_GROUP`` write reassigns.
-     - Both travel over the one APB port, so they are never in the same
-       clock. The access sees the assignment left by the transfers that
-       completed before it.
+     - They never overlap on the one APB port. The new assignment takes
+       effect at the end of access clock 3 of the ``BR_GROUP`` write, so an
+       access that starts after that write completes is checked against the
+       new assignment, and one that completed before it against the old.
+       With several managers, the interconnect's grant order decides.
    * - Two commands in one ``BR_CMD`` write, other than ``SWAP`` with
        ``ROLLBACK``.
      - All of them act in the same clock.
@@ -1619,54 +1514,13 @@ where two requests meet on one resource.
 Register header
 ---------------
 
-The C header ``sw/sdf_regs.h`` describes the same map. It gives every base
-address, register offset, field shift and mask, reset value and access type.
-The header test of the register file reads it and checks the reset values,
-writable bits and access types of every register instance, and the error
-responses on unmapped addresses and cross-group accesses, against the design
-at ``sdf_top``.
-
-Verification
-------------
+The C header ``sw/sdf_regs.h`` describes the same map, with every base
+address, offset, field shift and mask, reset value and access type.
 
 The tests in ``dv/tests/ctrl`` check the register file against this
-document. Most of them drive ``sdf_ctrl_regs``, the register file without
-its job sequencer, so that the testbench can set engine ownership, the
-readback and the capture states directly. Memory models answer every
-window with a programmable delay and error list.
-
-.. list-table:: Register file tests
-   :header-rows: 1
-   :widths: 24 20 56
-
-   * - Test
-     - Design
-     - What it checks
-   * - ``test_regfile.py``
-     - ``sdf_ctrl_regs``
-     - Wait states, byte strobes, flags, counters, interrupts, commands,
-       error responses, the configuration outputs, the memory windows, and
-       1,500 random transfers over every RW register of the header.
-   * - ``test_isolation.py``
-     - ``sdf_ctrl_regs``
-     - Host-window ``pprot``, operator windows, swaps refused under engine
-       ownership, the order of the strobe and address checks, and 600
-       random refusals.
-   * - ``test_engine_regs.py``
-     - ``sdf_ctrl_regs``
-     - Reset value, access type and writable bits of every engine register,
-       the unmapped words around them, each setting at its unit port, the
-       capture length in words, the readback fields, ``BUILD`` and its four
-       refusals in access clock 3, ``FREE`` against the sequencer's buffer
-       commands, the engine event bits, both windows' addresses, strobes
-       and errors, and ``pprot`` on every engine block.
-   * - ``test_one_branch.py``
-     - ``sdf_ctrl``, one branch
-     - The map of a one-branch build with the job sequencer inside, the
-       engine blocks and coefficient windows of absent branches, and a
-       refused ``BUILD``.
-   * - ``test_header.py``
-     - ``sdf_top``
-     - Every register instance of ``sw/sdf_regs.h`` against the design,
-       the unmapped addresses, cross-group accesses, the pulse table and
-       LUT windows and soft reset.
+document, mostly on ``sdf_ctrl_regs`` without its job sequencer so that the
+testbench sets ownership, readback and capture states directly. They cover
+wait states, strobes, flags, counters, interrupts, commands, every error
+response, ``pprot``, random transfers and refusals, every engine register,
+and the one-branch map. ``test_header.py`` checks every register instance
+of the header against ``sdf_top``.
