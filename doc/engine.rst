@@ -486,46 +486,10 @@ clocks, so alignment takes at most
 settings, with or without a held delay. A refusal by the quality check, the
 inverse gain or an ambiguous delay ends 24 clocks sooner.
 
-.. list-table:: Measured alignment times (``make test TEST_ARGS="-k align_smoke"``)
-   :header-rows: 1
-   :widths: 40 12 12 12 12 12
-
-   * - Case
-     - ``N``
-     - ``BLOCKS``
-     - ``Na``
-     - Clocks
-     - Bound
-   * - Default settings, lags 0 to 63
-     - 8,192
-     - 4
-     - 2,048
-     - 12,649
-     - 12,808
-   * - Lags 0 to 63
-     - 2,048
-     - 4
-     - 1,977
-     - 12,223
-     - 12,382
-   * - Lags 8 to 39
-     - 2,048
-     - 2
-     - 2,001
-     - 8,271
-     - 8,396
-   * - Lags 0 to 47
-     - 2,048
-     - 3
-     - 1,993
-     - 10,279
-     - 10,421
-   * - Edge refusal by the envelope search, lags 13 to 28
-     - 2,048
-     - 1
-     - 2,012
-     - 2,082
-     - 6,364
+Measured by ``make test TEST_ARGS="-k align_smoke"``, alignment at default
+settings took 12,649 clocks against its bound of 12,808, and with 2,048-sample
+captures it stayed 125 to 159 clocks inside the bound at two, three and four
+blocks.
 
 Basis and correlation accumulator
 ---------------------------------
@@ -633,30 +597,9 @@ and ``P`` the write clocks of the last pass, ``done`` comes exactly
 One pass of 1 to 5 terms (``P`` of 3 to 14) exceeds it by ``d + P - 3``
 clocks.
 
-.. list-table:: Measured accumulation time (``make test TEST_ARGS="-k basis_accum"``)
-   :header-rows: 1
-   :widths: 40 15 15 15 15
-
-   * - Case
-     - ``Nu``
-     - ``d``
-     - Clocks
-     - Allowance
-   * - 8 terms, 2 passes
-     - 1,001
-     - 16
-     - 2,081
-     - 2,082
-   * - 24 terms, 11 passes
-     - 8,121
-     - 16
-     - 89,558
-     - 89,771
-   * - 12 terms, 4 passes
-     - 512
-     - 1
-     - 2,092
-     - 2,208
+Measured by ``make test TEST_ARGS="-k basis_accum"``, 8 terms over two
+passes of 1,001 samples took 2,081 clocks against 2,082 allowed, and 24
+terms over 11 passes of 8,121 samples took 89,558 against 89,771.
 
 Solver
 ------
@@ -903,20 +846,9 @@ Timing
 and ``OP_LOAD`` and ``OP_COMMIT`` at most 100. The count depends only on
 ``B`` and where the solve ends.
 
-.. list-table:: Measured clock counts (``make test TEST_ARGS="-k solver_smoke"``)
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Operation
-     - Clocks
-   * - ``OP_SOLVE`` at 8, 24 and 40 terms
-     - 1,113, 5,375 and 16,695
-   * - Refusal by check 1, by check 3 at 8 terms
-     - 2, 32
-   * - ``OP_LOAD``, ``OP_COMMIT``
-     - 43
-   * - ``OP_ROLLBACK``, a commit after a build or one that changes nothing
-     - 1
+Measured by ``make test TEST_ARGS="-k solver_smoke"``, ``OP_SOLVE`` took
+1,113, 5,375 and 16,695 clocks at 8, 24 and 40 terms, ``OP_LOAD`` and
+``OP_COMMIT`` 43, and ``OP_ROLLBACK`` 1.
 
 LUT builder
 -----------
@@ -1055,42 +987,11 @@ Engine wrapper
 four units. The top level places it beside the register file, which holds
 the job sequencer.
 
-.. list-table:: Ports of ``sdf_engine``
-   :header-rows: 1
-   :widths: 28 8 64
-
-   * - Port
-     - Dir
-     - Use
-   * - ``cmd``, ``evt``
-     - in, out
-     - Commands from the sequencer and events to it, with the builder's
-       ``clamped``
-   * - ``eng_cfg``, ``sched_cfg``, ``cap_cfg``
-     - in
-     - Settings of the units, the scheduler and the capture unit
-   * - ``term_cfg``
-     - in
-     - DPD lags of every branch
-   * - ``reference``, ``gain_unity``, ``obs_data``, ``obs_valid``
-     - in
-     - Capture inputs
-   * - ``engine_own``, ``bank_swap``, ``bank_rollback``
-     - in
-     - Per branch, for the store. The swap and rollback are the software
-       strobes alone.
-   * - ``coef_state``, ``normalized_error``, ``align_result``,
-       ``accum_result``
-     - out
-     - Readback for the sequencer
-   * - ``coef_host_req``, ``coef_host_rsp``, ``cap_host_req``,
-       ``cap_host_rsp``
-     - in, out
-     - Coefficient and capture windows
-   * - ``bank_req``, ``bank_rsp``
-     - out, in
-     - Engine port of every branch's coefficient bank, of which only the
-       branch of the builder's last start sees requests
+Its ports carry the sequencer's commands and the units' events, the
+settings, the DPD lags and capture inputs of every branch, the coefficient
+and capture windows, and the engine port of every branch's coefficient
+bank, of which only the branch of the builder's last start sees requests.
+The store's ``swap`` and ``rollback`` are the software strobes alone.
 
 Slot time at default sizes
 --------------------------
