@@ -166,7 +166,12 @@ stages have already cancelled ``K = r[n] - x[n]``, of which
    alpha_1 = alpha - alpha_0
 
 Neither group therefore cancels more than the excess or less than nothing.
-In stage 0, ``K`` and ``K0`` are zero.
+In stage 0, ``K`` and ``K0`` are zero. For example, ``r[n] = (1000, 0)``
+split equally (``r0[n] = (500, 0)``, ``s0 = 2**17``), with stage 0 having
+refused group 0 and cancelled 150 in group 1, gives stage 1
+``x[n] = (850, 0)``, ``K = (150, 0)`` and ``K0 = (0, 0)``. An excess
+``alpha = (120, 0)`` then gives ``a0 = 135``, clipped to 120, so group 0
+takes the whole excess and group 1 is not charged for group 0's residual.
 
 The owner is taken from the larger component ``a`` of ``alpha`` (I on a
 tie), with ``a0`` the same component of the unclipped part. Group 0 owns the
