@@ -221,7 +221,10 @@ In clock ``A`` the gate tries each carrier's part at shifts ``r`` from 0 to
 ``B_c(A - 1) + (E_c >> 2r) + F_c(A) <= Z_c(A)``
 
 The generator then gets each part of ``gamma_c`` shifted right by ``r``
-toward zero, which keeps the charge at or above the energy applied. If no
+toward zero, which keeps the charge at or above the energy applied. For
+example, ``gamma_c = (-9, -3)`` with ``eps_c = 7680`` has ``E_c = 675``, and
+at ``r = 2`` the generator gets ``(-2, 0)`` and ``F_c`` is charged 42, where
+``(-2, 0)`` alone predicts 30. If no
 shift passes, the part is set to zero. ``budget_refusal[c]`` is raised in
 clock ``A + 1`` whenever less than the full part goes in. A part that
 carries no pulse is neither admitted nor refused.
