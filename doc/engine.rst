@@ -108,7 +108,8 @@ structs as type parameters with the ``sdf_pkg`` types as defaults.
    * - ``sdf_basis_accum``
      - ``ws_req``, ``ws_rsp``
      - out, in
-     - ``ws_req_t [1:0]``, two workspace writes per clock
+     - ``ws_req_t [1:0]`` (``WS_BANKS`` of 2), two workspace writes per
+       clock
    * - ``sdf_basis_accum``
      - ``result``
      - out
@@ -952,7 +953,9 @@ The workspace holds 1,024 complex FP32 words in two single-port banks of
 512, selected by address bit 0, with a read latency of one clock. It is
 placed in ``sdf_solver``, which lends its write port to the accumulator and
 its read port to the builder. The accumulator's two requests in a clock
-must address different banks, which an assertion checks.
+must address different banks, and it only writes. Two requests in one bank,
+a read on ``accum_ws_req[1]`` and a request from a unit that is not running
+are assertion failures.
 
 .. list-table:: Workspace layout
    :header-rows: 1
