@@ -65,3 +65,7 @@ export POST_FINAL_REPORT_TCL = $(PNR_HOME)/summary.tcl
 
 # Port delays from the placed clock
 export PRE_CTS_TCL = $(PNR_HOME)/port_latency.tcl
+
+# Repair hold with 20 ps to spare at clock tree synthesis, because the routed
+# parasitics later take a few picoseconds from paths that ended just above zero
+export HOLD_SLACK_MARGIN = 20
