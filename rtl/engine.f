@@ -35,5 +35,6 @@ rtl/engine/sdf_align_peak.sv
 rtl/engine/sdf_align_side.sv
 rtl/engine/sdf_align_gain.sv
 rtl/engine/sdf_align_error.sv
+rtl/engine/sdf_align_datapath.sv
 rtl/engine/sdf_align.sv
 rtl/engine/sdf_engine.sv
