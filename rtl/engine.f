@@ -12,6 +12,7 @@ rtl/engine/sdf_solver_datapath.sv
 rtl/engine/sdf_solver_scalar.sv
 rtl/engine/sdf_solver_copy.sv
 rtl/engine/sdf_solver_store.sv
+rtl/engine/sdf_solver_cholesky.sv
 rtl/engine/sdf_solver_seq.sv
 rtl/engine/sdf_solver.sv
 rtl/engine/sdf_lut_builder_round.sv

@@ -240,4 +240,19 @@ package sdf_solver_pkg;
     return a[30:0] < b[30:0];
   endfunction
 
+  function automatic logic fp_greater(fp32_t a, fp32_t b);
+    return fp_less(b, a);
+  endfunction
+
+  // Address of U[k][i] in the packed upper triangle
+  localparam int unsigned TRI_W = 2 * BASIS_COUNT_W + 2;
+
+  function automatic ws_addr_t tri_addr(logic [BASIS_COUNT_W-1:0] count_of_terms,
+                                        logic [BASIS_COUNT_W-1:0] upper,
+                                        logic [BASIS_COUNT_W-1:0] column);
+    logic [TRI_W-1:0] twice;
+    twice = TRI_W'(upper) * (TRI_W'(count_of_terms) * TRI_W'(2) - TRI_W'(upper) + TRI_W'(1));
+    return ws_addr_t'(twice >> 1) + ws_addr_t'(column) - ws_addr_t'(upper);
+  endfunction
+
 endpackage

@@ -44,17 +44,7 @@ module sdf_solver_seq #(
   typedef enum logic [4:0] {
     ST_IDLE,
     ST_CHECK,
-    ST_CH_LOAD,
-    ST_CH_SWEEP,
-    ST_CH_PIVOT,
-    ST_CH_ROOT,
-    ST_CH_SCALE,
-    ST_FW_LOAD,
-    ST_FW_WAIT,
-    ST_FW_SWEEP,
-    ST_BW_LOAD,
-    ST_BW_WAIT,
-    ST_BW_SWEEP,
+    ST_FACTOR,
     ST_UP_LOAD,
     ST_UP_STEP,
     ST_UP_CHECK,
@@ -67,23 +57,10 @@ module sdf_solver_seq #(
     ST_DRAIN
   } state_e;
 
-  // Address of U[k][i] in the packed upper triangle
-  localparam int unsigned TRI_W = 2 * INDEX_W + 2;
-
-  function automatic ws_addr_t tri_addr(index_t count_of_terms, index_t upper, index_t column);
-    logic [TRI_W-1:0] twice;
-    twice = TRI_W'(upper) * (TRI_W'(count_of_terms) * TRI_W'(2) - TRI_W'(upper) + TRI_W'(1));
-    return ws_addr_t'(twice >> 1) + ws_addr_t'(column) - ws_addr_t'(upper);
-  endfunction
-
   function automatic logic [COEF_ADDR_W-1:0] coef_addr(logic [BRANCH_INDEX_W-1:0] owner, logic half,
                                                        index_t term);
     return COEF_ADDR_W'(owner) * COEF_ADDR_W'(2 * MAX_BASIS_LIMIT) +
         (half ? COEF_ADDR_W'(MAX_BASIS_LIMIT) : COEF_ADDR_W'(0)) + COEF_ADDR_W'(term);
-  endfunction
-
-  function automatic logic fp_greater(fp32_t a, fp32_t b);
-    return fp_less(b, a);
   endfunction
 
   function automatic logic fp_at_most(fp32_t a, fp32_t b);
@@ -118,9 +95,7 @@ module sdf_solver_seq #(
   assign branch_error_ref = 32'(branch) < NB ? coef_state[branch].error_ref : '0;
   assign lambda = cfg.lambda;
 
-  // Row j, sweep k, element i and pacing
-  index_t row;
-  index_t sweep;
+  // Element i and pacing
   index_t element;
   logic [5:0] pace;
   logic [1:0] count;
@@ -134,16 +109,6 @@ module sdf_solver_seq #(
   fp32_t limit;
   logic limit_valid;
   logic diag_zero;
-  fp32_t pivot_min;
-  logic pivot_valid;
-  fp32_t pivot;
-  logic pivot_seen;
-  logic notified;
-  fp32_t root;
-  fp32_t [MAX_BASIS_LIMIT-1:0] inverse_root;
-  cfp32_t chain;
-  logic chain_valid;
-  cfp32_t sweep_operand;
   fp32_t mu_square;
   fp32_t step;
   logic diverging;
@@ -163,6 +128,7 @@ module sdf_solver_seq #(
   logic recip_valid;
   fp32_t recip_out;
   logic rsqrt_start;
+  fp32_t rsqrt_in;
   logic rsqrt_valid;
   fp32_t rsqrt_out;
   logic scale_start;
@@ -189,7 +155,7 @@ module sdf_solver_seq #(
       .recip_valid  (recip_valid),
       .recip_out    (recip_out),
       .rsqrt_start  (rsqrt_start),
-      .rsqrt_in     (pivot),
+      .rsqrt_in     (rsqrt_in),
       .rsqrt_valid  (rsqrt_valid),
       .rsqrt_out    (rsqrt_out),
       .scale_start  (scale_start),
@@ -232,10 +198,75 @@ module sdf_solver_seq #(
 
   assign flush = start.cancel && busy;
   // The last memory write of an operation issues in the first idle clock
-  assign busy = state != ST_IDLE || op.read || op.write || op.store_read || op.store_write;
+  assign busy  = state != ST_IDLE || op.read || op.write || op.store_read || op.store_write;
+
+  // Decide the checks ahead of the factor
+  logic accept;
+  logic checked;
+  logic error_grew;
+  logic factor_start;
+
+  assign accept = !flush && state == ST_IDLE && start.start && start.op == OP_SOLVE;
+  assign checked = eps_valid && (limit_valid || !branch_pending) && element == basis && pipe_empty;
+  assign error_grew = branch_pending && fp_greater(eps, limit);
+  assign factor_start = !flush && state == ST_CHECK && checked && !error_grew && !(diag_low || diag_zero);
+
+  // Factor A and run both substitutions
+  logic factor_active;
+  logic factor_finished;
+  logic factor_failed;
+  logic factor_diverged;
+  vector_op_t factor_op;
+  index_t factor_element;
+  logic factor_scale;
+  scale_kind_e factor_scale_kind;
+  cfp32_t factor_scale_a;
+  fp32_t factor_scale_s;
+  ws_addr_t factor_scale_tag;
+
+  sdf_solver_cholesky u_cholesky (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .clear         (accept),
+      .start         (factor_start),
+      .basis         (basis),
+      .k_shift       (k_shift),
+      .pivot_fraction(cfg.pivot_fraction),
+      .active        (factor_active),
+      .finished      (factor_finished),
+      .failed        (factor_failed),
+      .diverged      (factor_diverged),
+      .op            (factor_op),
+      .element       (factor_element),
+      .peek_value    (peek_value),
+      .result_notify (result_notify),
+      .result_index  (result_index),
+      .result_value  (result_value),
+      .rsqrt_start   (rsqrt_start),
+      .rsqrt_in      (rsqrt_in),
+      .rsqrt_valid   (rsqrt_valid),
+      .rsqrt_out     (rsqrt_out),
+      .scale_request (factor_scale),
+      .scale_kind    (factor_scale_kind),
+      .scale_a       (factor_scale_a),
+      .scale_s       (factor_scale_s),
+      .scale_tag     (factor_scale_tag),
+      .scale_start   (scale_start),
+      .scale_busy    (scale_busy),
+      .scaled_valid  (scaled_valid),
+      .scaled_kind   (scaled_kind),
+      .scaled_tag    (scaled_tag),
+      .scaled        (scaled)
+  );
+
+  // Only one of the two issues in a clock
+  vector_op_t issue;
+
+  assign op = issue | factor_op;
 
   // Peek at the accumulator that the current state scales or stores
-  assign peek_index = acc_index_t'(element);
+  assign peek_index = acc_index_t'(factor_active ? factor_element : element);
 
   // Sequence the solve
   always_ff @(posedge clk or negedge rst_n) begin
@@ -244,12 +275,10 @@ module sdf_solver_seq #(
       after_drain <= ST_IDLE;
       branch <= '0;
       basis <= '0;
-      row <= '0;
-      sweep <= '0;
       element <= '0;
       pace <= '0;
       count <= '0;
-      op <= '0;
+      issue <= '0;
       done <= '0;
       store_claim <= 1'b0;
       clear_pending <= 1'b0;
@@ -258,25 +287,19 @@ module sdf_solver_seq #(
       eps_valid <= 1'b0;
       limit_valid <= 1'b0;
       diag_zero <= 1'b0;
-      pivot_valid <= 1'b0;
-      pivot_seen <= 1'b0;
-      notified <= 1'b0;
-      chain_valid <= 1'b0;
       diverging <= 1'b0;
       step_valid <= 1'b0;
       gain_sum_valid <= 1'b0;
       factor_valid <= 1'b0;
       beta_valid <= 1'b0;
       recip_start <= 1'b0;
-      rsqrt_start <= 1'b0;
       scale_start <= 1'b0;
     end else begin
-      op <= '0;
+      issue <= '0;
       done <= '0;
       clear_pending <= 1'b0;
       solve_ok <= 1'b0;
       recip_start <= 1'b0;
-      rsqrt_start <= 1'b0;
       scale_start <= 1'b0;
 
       // Capture scaled values
@@ -290,14 +313,6 @@ module sdf_solver_seq #(
             eps <= scaled.re;
             eps_valid <= 1'b1;
             normalized_error <= scaled.re;
-          end
-          SK_PIVOT: begin
-            pivot_min   <= scaled.re;
-            pivot_valid <= 1'b1;
-          end
-          SK_CHAIN: begin
-            chain <= scaled;
-            chain_valid <= 1'b1;
           end
           SK_MUMU: mu_square <= scaled.re;
           SK_STEP: start_scale(SK_RELATIVE, '{re: scaled.re, im: '0}, x_energy_recip, '0);
@@ -347,7 +362,6 @@ module sdf_solver_seq #(
               limit_valid <= 1'b0;
               diag_zero <= 1'b0;
               diverging <= 1'b0;
-              chain_valid <= 1'b0;
               normalized_error <= '0;
               state <= ST_CHECK;
             end
@@ -376,268 +390,56 @@ module sdf_solver_seq #(
               start_scale(SK_EPS, '{re: e_energy_fp, im: '0}, recip_out, '0);
             end
             if (count != 0 && element < basis) begin
-              op <= pass_read(tri_addr(basis, element, element), '0, '0, 1'b0, 1'b1);
+              issue   <= pass_read(tri_addr(basis, element, element), '0, '0, 1'b0, 1'b1);
               element <= element + 1'b1;
             end
             if (result_notify && fp_is_zero(result_value.re)) begin
               diag_zero <= 1'b1;
             end
-            if (eps_valid && (limit_valid || !branch_pending) && element == basis &&
-                pipe_empty) begin
-              if (branch_pending && fp_greater(eps, limit)) begin
+            if (checked) begin
+              if (error_grew) begin
                 finish(OUTCOME_ERROR_GREW);
               end else begin
                 clear_pending <= branch_pending;
                 if (diag_low || diag_zero) begin
                   finish(OUTCOME_ILL_CONDITIONED);
                 end else begin
-                  row <= '0;
-                  start_row('0);
+                  state <= ST_FACTOR;
                 end
               end
             end
           end
 
-          // Load row j of A, the diagonal with lambda added
-          ST_CH_LOAD: begin
-            pace <= pace + 1'b1;
-            if (element < basis) begin
-              op <= pass_read(
-                  tri_addr(
-                      basis, row, element
-                  ),
-                  shift_t'(k_shift[row]) + shift_t'(k_shift[element]),
-                  acc_index_t'(element),
-                  1'b1,
-                  element == row
-              );
-              if (element == row) begin
-                op.acc_op   <= ACC_ADD;
-                op.acc_base <= BASE_LAMBDA;
-                op.zero_im  <= 1'b1;
-              end
-              element <= element + 1'b1;
+          // Leave the factor for the update
+          ST_FACTOR: begin
+            if (factor_failed) begin
+              finish(OUTCOME_ILL_CONDITIONED);
             end
-            if (pace >= 6'(ADD_LATENCY - 1) && element + 1'b1 >= basis) begin
-              if (row == 0) begin
-                state <= ST_CH_PIVOT;
-              end else begin
-                sweep <= '0;
-                element <= row;
-                pace <= '0;
-                state <= ST_CH_SWEEP;
-              end
+            if (factor_diverged) begin
+              diverging <= 1'b1;
             end
-          end
-
-          // Subtract conj(U[k][j]) U[k][i] for every i of the row
-          ST_CH_SWEEP: begin
-            pace <= pace + 1'b1;
-            if (element < basis) begin
-              op <= read_issue(
-                  tri_addr(
-                      basis, sweep, element
-                  ),
-                  element == row ? Y_LOAD_X : Y_HOLD,
-                  '0,
-                  PROD_CONJ_Y,
-                  ACC_SUB,
-                  BASE_ACC,
-                  acc_index_t'(element),
-                  element == row && sweep + 1'b1 == row
-              );
-              op.zero_im <= element == row;
-              element <= element + 1'b1;
-            end
-            if (pace >= 6'(ADD_LATENCY - 1) && element + 1'b1 >= basis) begin
-              pace <= '0;
-              element <= row;
-              if (sweep + 1'b1 == row) begin
-                state <= ST_CH_PIVOT;
-              end else begin
-                sweep <= sweep + 1'b1;
-              end
-            end
-          end
-
-          // Check the pivot, then take its reciprocal square root
-          ST_CH_PIVOT: begin
-            if (pivot_seen && pivot_valid) begin
-              if (fp_is_finite(
-                      pivot
-                  ) && fp_greater(
-                      pivot, '0
-                  ) && !fp_less(
-                      pivot, pivot_min
-                  ) && !fp_is_nan(
-                      pivot_min
-                  )) begin
-                rsqrt_start <= 1'b1;
-                state <= ST_CH_ROOT;
-              end else begin
-                finish(OUTCOME_ILL_CONDITIONED);
-              end
-            end
-          end
-
-          ST_CH_ROOT: begin
-            if (rsqrt_valid) begin
-              root <= rsqrt_out;
-              inverse_root[row] <= rsqrt_out;
-              op <= write_op(tri_addr(basis, row, row), '{re: rsqrt_out, im: '0});
-              element <= row + 1'b1;
-              state <= ST_CH_SCALE;
-            end
-          end
-
-          // Scale the row by w and write it back as U
-          ST_CH_SCALE: begin
-            if (element < basis) begin
-              start_scale(SK_STORE, peek_value, root, tri_addr(basis, row, element));
-              element <= element + 1'b1;
-            end
-            if (scaled_valid && scaled_kind == SK_STORE) begin
-              op <= write_op(scaled_tag, scaled);
-            end
-            if (element == basis && !scale_start && !scale_busy) begin
-              if (row + 1'b1 == basis) begin
-                element <= '0;
-                pace <= '0;
-                state <= ST_FW_LOAD;
-              end else begin
-                row <= row + 1'b1;
-                start_row(row + 1'b1);
-              end
-            end
-          end
-
-          // Load b = S r for the forward substitution
-          ST_FW_LOAD: begin
-            if (element < basis) begin
-              op <= pass_read(
-                  ws_addr_t'(WS_CORR_BASE) + ws_addr_t'(element),
-                  shift_t'(k_shift[element]),
-                  acc_index_t'(element),
-                  1'b1,
-                  element == 0
-              );
-              element <= element + 1'b1;
-            end else begin
-              sweep <= '0;
-              state <= ST_FW_WAIT;
-            end
-          end
-
-          // Write z[k] and use it for sweep k
-          ST_FW_WAIT: begin
-            if (chain_valid) begin
-              chain_valid <= 1'b0;
-              sweep_operand <= chain;
-              op <= write_op(ws_addr_t'(WS_FORWARD_BASE) + ws_addr_t'(sweep), chain);
-              element <= sweep + 1'b1;
-              if (sweep + 1'b1 == basis) begin
-                element <= basis - 1'b1;
-                state   <= ST_BW_LOAD;
-              end else begin
-                state <= ST_FW_SWEEP;
-              end
-            end
-          end
-
-          ST_FW_SWEEP: begin
-            if (element < basis) begin
-              op <= read_issue(
-                  tri_addr(
-                      basis, sweep, element
-                  ),
-                  Y_LOAD_OPERAND,
-                  sweep_operand,
-                  PROD_CONJ_X,
-                  ACC_SUB,
-                  BASE_ACC,
-                  acc_index_t'(element),
-                  element == sweep + 1'b1
-              );
-              element <= element + 1'b1;
-            end else begin
-              sweep <= sweep + 1'b1;
-              state <= ST_FW_WAIT;
-            end
-          end
-
-          // Load z for the back substitution, last term first
-          ST_BW_LOAD: begin
-            op <= pass_read(
-                ws_addr_t'(WS_FORWARD_BASE) + ws_addr_t'(element),
-                '0,
-                acc_index_t'(element),
-                1'b1,
-                element == basis - 1'b1
-            );
-            if (element == 0) begin
-              sweep <= basis - 1'b1;
-              state <= ST_BW_WAIT;
-            end else begin
-              element <= element - 1'b1;
-            end
-          end
-
-          // Write delta'[k] and use it for sweep k
-          ST_BW_WAIT: begin
-            if (chain_valid) begin
-              chain_valid <= 1'b0;
-              sweep_operand <= chain;
-              op <= write_op(ws_addr_t'(WS_STEP_BASE) + ws_addr_t'(sweep), chain);
-              if (!fp_is_finite(chain.re) || !fp_is_finite(chain.im)) begin
-                diverging <= 1'b1;
-              end
-              if (sweep == 0) begin
-                element <= '0;
-                store_claim <= 1'b1;
-                start_scale(SK_MUMU, '{re: cfg.mu, im: '0}, cfg.mu, '0);
-                state <= ST_UP_LOAD;
-              end else begin
-                element <= sweep - 1'b1;
-                state   <= ST_BW_SWEEP;
-              end
-            end
-          end
-
-          ST_BW_SWEEP: begin
-            op <= read_issue(
-                tri_addr(
-                    basis, element, sweep
-                ),
-                Y_LOAD_OPERAND,
-                sweep_operand,
-                PROD_PLAIN,
-                ACC_SUB,
-                BASE_ACC,
-                acc_index_t'(element),
-                element + 1'b1 == sweep
-            );
-            if (element == 0) begin
-              sweep <= sweep - 1'b1;
-              state <= ST_BW_WAIT;
-            end else begin
-              element <= element - 1'b1;
+            if (factor_finished) begin
+              element <= '0;
+              store_claim <= 1'b1;
+              start_scale(SK_MUMU, '{re: cfg.mu, im: '0}, cfg.mu, '0);
+              state <= ST_UP_LOAD;
             end
           end
 
           // Load the current coefficients
           ST_UP_LOAD: begin
             if (element < basis) begin
-              op <= '0;
-              op.valid <= 1'b1;
-              op.store_read <= 1'b1;
-              op.store_addr <= coef_addr(branch, branch_half, element);
-              op.x_source <= X_STORE;
-              op.y_source <= Y_LOAD_OPERAND;
-              op.y_operand <= ONE_PAIR;
-              op.combine <= PROD_SCALE;
-              op.acc_op <= ACC_NONE;
-              op.acc_index <= acc_index_t'(element);
-              op.acc_write <= 1'b1;
+              issue <= '0;
+              issue.valid <= 1'b1;
+              issue.store_read <= 1'b1;
+              issue.store_addr <= coef_addr(branch, branch_half, element);
+              issue.x_source <= X_STORE;
+              issue.y_source <= Y_LOAD_OPERAND;
+              issue.y_operand <= ONE_PAIR;
+              issue.combine <= PROD_SCALE;
+              issue.acc_op <= ACC_NONE;
+              issue.acc_index <= acc_index_t'(element);
+              issue.acc_write <= 1'b1;
               element <= element + 1'b1;
             end else begin
               store_claim <= 1'b0;
@@ -652,7 +454,7 @@ module sdf_solver_seq #(
           ST_UP_STEP: begin
             pace <= pace + 1'b1;
             if (pace[1:0] == 2'd0 && element < basis) begin
-              op <= read_issue(
+              issue <= read_issue(
                   ws_addr_t'(WS_STEP_BASE) + ws_addr_t'(element),
                   Y_SELF,
                   '0,
@@ -662,10 +464,10 @@ module sdf_solver_seq #(
                   acc_index_t'(ACC_NORM),
                   element + 1'b1 == basis
               );
-              op.zero_im <= 1'b1;
+              issue.zero_im <= 1'b1;
             end
             if (pace[1:0] == 2'd1 && element < basis) begin
-              op <= read_issue(
+              issue <= read_issue(
                   ws_addr_t'(WS_STEP_BASE) + ws_addr_t'(element),
                   Y_LOAD_OPERAND,
                   '{re: cfg.mu, im: '0},
@@ -675,7 +477,7 @@ module sdf_solver_seq #(
                   acc_index_t'(element),
                   1'b1
               );
-              op.shift <= shift_t'(k_shift[element]);
+              issue.shift <= shift_t'(k_shift[element]);
               element <= element + 1'b1;
             end
             if (result_notify) begin
@@ -708,7 +510,7 @@ module sdf_solver_seq #(
           ST_GN_SUM: begin
             pace <= pace + 1'b1;
             if (pace[1:0] == 2'd0 && element < basis) begin
-              op <= read_issue(
+              issue <= read_issue(
                   ws_addr_t'(WS_GAIN_CORR_BASE) + ws_addr_t'(element),
                   Y_LOAD_ACC,
                   '0,
@@ -718,7 +520,7 @@ module sdf_solver_seq #(
                   acc_index_t'(ACC_GAIN),
                   element + 1'b1 == basis
               );
-              op.x_index <= acc_index_t'(element);
+              issue.x_index <= acc_index_t'(element);
               element <= element + 1'b1;
             end
             if (result_notify) begin
@@ -726,8 +528,8 @@ module sdf_solver_seq #(
               gain_sum_valid <= 1'b1;
             end
             if (gain_sum_valid) begin
-              op <= operand_issue(gain_sum, Y_SELF, '0, PROD_CONJ_X);
-              op.zero_im <= 1'b1;
+              issue <= operand_issue(gain_sum, Y_SELF, '0, PROD_CONJ_X);
+              issue.zero_im <= 1'b1;
               state <= ST_GN_NORM;
             end
           end
@@ -757,7 +559,7 @@ module sdf_solver_seq #(
             end
             if (beta_valid) begin
               beta_valid <= 1'b0;
-              op <= operand_issue(beta, Y_LOAD_OPERAND, cfg.gain_target, PROD_PLAIN);
+              issue <= operand_issue(beta, Y_LOAD_OPERAND, cfg.gain_target, PROD_PLAIN);
               state <= ST_GN_BETA;
             end
           end
@@ -777,16 +579,16 @@ module sdf_solver_seq #(
 
           ST_GN_OUT: begin
             if (element < basis) begin
-              op <= '0;
-              op.valid <= 1'b1;
-              op.x_source <= X_ACC;
-              op.x_index <= acc_index_t'(element);
-              op.y_source <= Y_LOAD_OPERAND;
-              op.y_operand <= beta;
-              op.combine <= PROD_PLAIN;
-              op.acc_op <= ACC_NONE;
-              op.acc_index <= acc_index_t'(element);
-              op.acc_write <= 1'b1;
+              issue <= '0;
+              issue.valid <= 1'b1;
+              issue.x_source <= X_ACC;
+              issue.x_index <= acc_index_t'(element);
+              issue.y_source <= Y_LOAD_OPERAND;
+              issue.y_operand <= beta;
+              issue.combine <= PROD_PLAIN;
+              issue.acc_op <= ACC_NONE;
+              issue.acc_index <= acc_index_t'(element);
+              issue.acc_write <= 1'b1;
               element <= element + 1'b1;
             end else begin
               element <= '0;
@@ -795,7 +597,7 @@ module sdf_solver_seq #(
           end
 
           ST_GN_STORE: begin
-            op <= write_op(ws_addr_t'(WS_COEF_BASE) + ws_addr_t'(element), peek_value);
+            issue   <= write_op(ws_addr_t'(WS_COEF_BASE) + ws_addr_t'(element), peek_value);
             element <= element + 1'b1;
             if (element + 1'b1 == basis) begin
               solve_ok <= 1'b1;
@@ -812,22 +614,10 @@ module sdf_solver_seq #(
           default: state <= ST_IDLE;
         endcase
 
-        // Scale each final substitution sum by its w
-        if ((state inside {ST_FW_LOAD, ST_FW_WAIT, ST_FW_SWEEP, ST_BW_LOAD, ST_BW_WAIT, ST_BW_SWEEP})
-            && result_notify) begin
-          start_scale(SK_CHAIN, result_value, inverse_root[result_index[INDEX_W-1:0]], '0);
-        end
 
-        // Pivot and its least value in the Cholesky rows
-        if ((state inside {ST_CH_LOAD, ST_CH_SWEEP, ST_CH_PIVOT}) && result_notify) begin
-          if (!notified) begin
-            start_scale(SK_PIVOT, '{re: cfg.pivot_fraction, im: '0}, result_value.re, '0);
-            notified <= 1'b1;
-          end
-          if (notified || row == 0) begin
-            pivot <= result_value.re;
-            pivot_seen <= 1'b1;
-          end
+        // Let the factor win the scaler, as its last sums arrive
+        if (factor_scale) begin
+          start_scale(factor_scale_kind, factor_scale_a, factor_scale_s, factor_scale_tag);
         end
       end
     end
@@ -840,16 +630,6 @@ module sdf_solver_seq #(
     scale_a <= value;
     scale_s <= factor_value;
     scale_tag <= tag;
-  endtask
-
-  // Start Cholesky row j
-  task automatic start_row(index_t next_row);
-    element <= next_row;
-    pace <= '0;
-    notified <= 1'b0;
-    pivot_seen <= 1'b0;
-    pivot_valid <= 1'b0;
-    state <= ST_CH_LOAD;
   endtask
 
   task automatic finish(outcome_e outcome);
@@ -876,9 +656,6 @@ module sdf_solver_seq #(
       state == ST_IDLE
   ) |-> op == '0)
   else $error("sdf_solver_seq: issue while idle");
-  assert property (@(posedge clk) disable iff (!rst_n) scaled_valid && scaled_kind == SK_STORE |->
-      !(scale_start && state != ST_CH_SCALE))
-  else $error("sdf_solver_seq: scaler used twice");
 `endif
 
 endmodule
