@@ -6,6 +6,8 @@ rtl/ctrl/sdf_ctrl_branch.sv
 rtl/ctrl/sdf_ctrl_mem_port.sv
 rtl/ctrl/sdf_job_seq_grid.sv
 rtl/ctrl/sdf_job_seq_record.sv
+rtl/ctrl/sdf_job_seq_branch.sv
+rtl/ctrl/sdf_job_seq_cmd.sv
 rtl/ctrl/sdf_job_seq.sv
 rtl/ctrl/sdf_ctrl_engine.sv
 rtl/ctrl/sdf_ctrl_regs.sv

@@ -54,7 +54,6 @@ module sdf_job_seq #(
 
   localparam int unsigned MIN_CAPTURE_WORDS = 512;
   localparam int unsigned MAX_CAPTURE_WORDS = CFG.max_capture / SAMPLES_PER_CLK;
-  localparam int unsigned OWN_SETTLE = 2;
   localparam int unsigned AGE_W = 2;
   localparam int unsigned WORDS_W = CAP_ADDR_W + 1;
   localparam logic [MAX_BRANCHES-1:0] BRANCH_MASK = MAX_BRANCHES'((1 << NB) - 1);
@@ -152,22 +151,6 @@ module sdf_job_seq #(
     end
   end
 
-  // Trips while a table is on trial
-  logic [NB-1:0] commit_flight;
-  logic [NB-1:0] on_trial;
-  logic [NB-1:0] trip_latch;
-  logic [NB-1:0] trip_taken;
-  logic [NB-1:0] trip_spent;
-  logic [NB-1:0] trial_over;
-  logic [NB-1:0] trial_ending;
-  logic [NB-1:0] trial_live;
-
-  always_comb begin
-    for (int unsigned index = 0; index < NB; index++) begin
-      on_trial[index] = coef_state[index].compare_pending || commit_flight[index];
-    end
-  end
-
   // Units in use
   unit_mask_t unit_busy;
   unit_mask_t unit_done;
@@ -249,60 +232,25 @@ module sdf_job_seq #(
 
   assign working = !(state inside {ST_IDLE, ST_ROLLBACK_WAIT, ST_STOP});
 
-  // Select the slot's branch
+  // Slot's branch
   logic [NB-1:0] branch_hot;
   logic [NB-1:0] pickup_hot;
   logic [SW-1:0] switch_select;
-  logic tripped_selected;
-  logic latched_selected;
-  logic enable_selected;
-  logic busy_selected;
-  age_t age_selected;
-  logic valid_selected;
-  logic pending_selected;
-
-  always_comb begin
-    tripped_selected = 1'b0;
-    latched_selected = 1'b0;
-    enable_selected = 1'b0;
-    busy_selected = 1'b0;
-    age_selected = '0;
-    valid_selected = 1'b0;
-    pending_selected = 1'b0;
-    switch_select = '0;
-    for (int unsigned index = 0; index < NB; index++) begin
-      branch_hot[index] = branch == BRANCH_INDEX_W'(index);
-      pickup_hot[index] = pickup_branch == BRANCH_INDEX_W'(index);
-      if (branch_hot[index]) begin
-        switch_select = SW'(index);
-        tripped_selected = tripped[index] || soft_reset[index];
-        latched_selected = trip_latch[index];
-        enable_selected = requests[index];
-        busy_selected = swap_busy[index];
-        age_selected = own_age[index];
-        valid_selected = coef_state[index].coef_valid;
-        pending_selected = coef_state[index].compare_pending;
-      end
-    end
-  end
-
-  // Conditions of the slot's branch
   logic trip_event;
   logic disable_event;
   logic bank_free;
+  logic coef_invalid;
+  logic pending_selected;
+
+  // Conditions of the slot
   logic solver_idle;
   logic settings_bad;
-  logic coef_invalid;
   logic [1:0] buffer_free;
 
-  assign trip_event = !build_mode && (tripped_selected || latched_selected);
-  assign disable_event = !build_mode && !enable_selected;
-  assign bank_free = !busy_selected && age_selected >= AGE_W'(OWN_SETTLE);
   assign solver_idle = !unit_busy[UNIT_SOLVER];
   assign settings_bad = cap_cfg.capture_words < WORDS_W'(MIN_CAPTURE_WORDS) ||
       cap_cfg.capture_words > WORDS_W'(MAX_CAPTURE_WORDS) || eng_cfg.basis_count == '0 ||
       32'(eng_cfg.basis_count) > CFG.max_basis;
-  assign coef_invalid = !valid_selected;
 
   always_comb begin
     for (int unsigned index = 0; index < 2; index++) begin
@@ -606,112 +554,45 @@ module sdf_job_seq #(
   end
 
   // Drive the units
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmd <= '0;
-      bank_cmd <= '0;
-      obs_sw_sel <= '0;
-      obs_sw_strobe <= 1'b0;
-    end else begin
-      cmd.sched.decide <= 1'b0;
-      cmd.capture.start <= 1'b0;
-      cmd.align.start <= 1'b0;
-      cmd.accum.start <= 1'b0;
-      cmd.solver.start <= 1'b0;
-      cmd.build.start <= 1'b0;
-      cmd.capture.cancel <= cancel_units[UNIT_CAPTURE];
-      cmd.align.cancel <= cancel_units[UNIT_ALIGN];
-      cmd.accum.cancel <= cancel_units[UNIT_ACCUM];
-      cmd.solver.cancel <= cancel_units[UNIT_SOLVER];
-      cmd.build.cancel <= cancel_units[UNIT_BUILD];
-      cmd.cap_ctrl.consume <= 1'b0;
-      cmd.cap_ctrl.retire <= 1'b0;
-      obs_sw_strobe <= 1'b0;
-
-      // Only the solver and the builder read an operation
-      cmd.capture.op <= OP_SOLVE;
-      cmd.align.op <= OP_SOLVE;
-      cmd.accum.op <= OP_SOLVE;
-
-      // Ask the scheduler at a boundary
-      if (decide_next) begin
-        cmd.sched.decide  <= 1'b1;
-        cmd.sched.request <= requests;
-      end
-
-      // Point the switch at the branch
-      if (go_switch) begin
-        obs_sw_sel <= switch_select;
-        obs_sw_strobe <= 1'b1;
-      end
-
-      // Start the steps
-      if (go_capture) begin
-        cmd.capture.start <= 1'b1;
-        cmd.capture.branch <= branch;
-        cmd.capture.buffer <= !buffer_free[0];
-        cmd.capture.capture_words <= words;
-      end
-
-      if (go_align) begin
-        cmd.cap_ctrl.consume <= 1'b1;
-        cmd.cap_ctrl.buffer <= buffer;
-        cmd.align.start <= 1'b1;
-        cmd.align.branch <= branch;
-        cmd.align.buffer <= buffer;
-        cmd.align.capture_words <= words;
-      end
-
-      if (go_accum) begin
-        cmd.accum.start <= 1'b1;
-        cmd.accum.branch <= branch;
-        cmd.accum.buffer <= buffer;
-        cmd.accum.capture_words <= words;
-      end
-
-      if (go_solve || go_load) begin
-        cmd.solver.start <= 1'b1;
-        cmd.solver.op <= go_load ? OP_LOAD : OP_SOLVE;
-        cmd.solver.branch <= branch;
-        cmd.solver.buffer <= buffer;
-        cmd.solver.capture_words <= words;
-      end
-
-      if (go_build) begin
-        cmd.build.start <= 1'b1;
-        cmd.build.op <= build_mode ? OP_LOAD : OP_SOLVE;
-        cmd.build.branch <= branch;
-        cmd.build.buffer <= buffer;
-        cmd.build.capture_words <= words;
-      end
-
-      // Swap or roll back at the stop
-      for (int unsigned index = 0; index < NB; index++) begin
-        bank_cmd[index].swap <= go_stop && stop_swap && branch_hot[index];
-        bank_cmd[index].rollback <= go_stop && stop_rollback && branch_hot[index];
-      end
-      if (go_stop && stop_swap) begin
-        cmd.solver.start <= 1'b1;
-        cmd.solver.op <= OP_COMMIT;
-        cmd.solver.branch <= branch;
-      end
-      if (go_stop && stop_rollback) begin
-        cmd.solver.start <= 1'b1;
-        cmd.solver.op <= OP_ROLLBACK;
-        cmd.solver.branch <= branch;
-      end
-
-      // Release the buffer at the stop
-      if (go_stop && consumed) begin
-        cmd.cap_ctrl.retire <= 1'b1;
-        cmd.cap_ctrl.buffer <= buffer;
-      end
-      if (release_check && evt.cap_stat.state[buffer] inside {CAP_FULL, CAP_CONSUMING}) begin
-        cmd.cap_ctrl.retire <= 1'b1;
-        cmd.cap_ctrl.buffer <= buffer;
-      end
-    end
-  end
+  sdf_job_seq_cmd #(
+      .CFG       (CFG),
+      .cmd_t     (cmd_t),
+      .bank_cmd_t(bank_cmd_t)
+  ) u_cmd (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .decide_next      (decide_next),
+      .requests         (requests),
+      .go_switch        (go_switch),
+      .switch_select    (switch_select),
+      .go_capture       (go_capture),
+      .go_align         (go_align),
+      .go_accum         (go_accum),
+      .go_solve         (go_solve),
+      .go_load          (go_load),
+      .go_build         (go_build),
+      .go_stop          (go_stop),
+      .stop_swap        (stop_swap),
+      .stop_rollback    (stop_rollback),
+      .cancel_capture   (cancel_units[UNIT_CAPTURE]),
+      .cancel_align     (cancel_units[UNIT_ALIGN]),
+      .cancel_accum     (cancel_units[UNIT_ACCUM]),
+      .cancel_solver    (cancel_units[UNIT_SOLVER]),
+      .cancel_build     (cancel_units[UNIT_BUILD]),
+      .branch           (branch),
+      .branch_hot       (branch_hot),
+      .build_mode       (build_mode),
+      .buffer           (buffer),
+      .first_buffer_free(buffer_free[0]),
+      .words            (words),
+      .consumed         (consumed),
+      .release_check    (release_check),
+      .buffer_held      (evt.cap_stat.state[buffer] inside {CAP_FULL, CAP_CONSUMING}),
+      .cmd              (cmd),
+      .bank_cmd         (bank_cmd),
+      .obs_sw_sel       (obs_sw_sel),
+      .obs_sw_strobe    (obs_sw_strobe)
+  );
 
   // Record outcomes
   outcome_e record_outcome;
@@ -758,41 +639,37 @@ module sdf_job_seq #(
       .slot_ok         (slot_ok)
   );
 
-  // Latch trips of a branch whose table is on trial
-  always_comb begin
-    for (int unsigned index = 0; index < NB; index++) begin
-      trip_taken[index] = go_stop && !build_mode && branch_hot[index] &&
-          record_outcome == OUTCOME_TRIPPED;
-      trial_ending[index] = go_stop && branch_hot[index] && (stop_rollback || stop_swap && build_mode);
-      trial_live[index] = on_trial[index] && !trial_over[index] && !trial_ending[index];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      commit_flight <= '0;
-      trip_latch <= '0;
-      trip_spent <= '0;
-      trial_over <= '0;
-    end else begin
-      for (int unsigned index = 0; index < NB; index++) begin
-        if (go_stop && stop_swap && !build_mode && branch_hot[index]) begin
-          commit_flight[index] <= 1'b1;
-        end else if (swap_complete[index]) begin
-          commit_flight[index] <= 1'b0;
-        end
-
-        // End the trial at a rollback stop or a build swap, before the store clears
-        // COMPARE_PENDING. A slot that starts right after must not meet the old table's trip.
-        trial_over[index] <= on_trial[index] && (trial_over[index] || trial_ending[index]);
-
-        // Ignore the trip that stopped a slot until its rollback has ended the trial
-        trip_spent[index] <= on_trial[index] && (trip_spent[index] || trip_taken[index]);
-        trip_latch[index] <= trial_live[index] && !trip_taken[index] && !trip_spent[index] &&
-            (trip_latch[index] || tripped[index] || soft_reset[index]);
-      end
-    end
-  end
+  // Follow the trials and select the slot's branch
+  sdf_job_seq_branch #(
+      .CFG         (CFG),
+      .coef_state_t(coef_state_t),
+      .AGE_W       (AGE_W)
+  ) u_branch (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .coef_state      (coef_state),
+      .tripped         (tripped),
+      .soft_reset      (soft_reset),
+      .requests        (requests),
+      .swap_busy       (swap_busy),
+      .own_age         (own_age),
+      .branch          (branch),
+      .pickup_branch   (pickup_branch),
+      .build_mode      (build_mode),
+      .go_stop         (go_stop),
+      .stop_tripped    (record_outcome == OUTCOME_TRIPPED),
+      .stop_swap       (stop_swap),
+      .stop_rollback   (stop_rollback),
+      .swap_complete   (swap_complete),
+      .branch_hot      (branch_hot),
+      .pickup_hot      (pickup_hot),
+      .switch_select   (switch_select),
+      .trip_event      (trip_event),
+      .disable_event   (disable_event),
+      .bank_free       (bank_free),
+      .coef_invalid    (coef_invalid),
+      .pending_selected(pending_selected)
+  );
 
   // Show a late slot from the clock after the stop before it
   assign slot_stat.busy = state != ST_IDLE || slot_waiting;
@@ -862,10 +739,7 @@ module sdf_job_seq #(
       (engine_own & branch_hot) != '0 && cmd.build.branch == branch)
   else $error("sdf_job_seq: build started on a branch the engine does not own");
 
-  // Switch select from strobe to capture end
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(obs_sw_sel) |-> obs_sw_strobe)
-  else $error("sdf_job_seq: switch select changed without a strobe");
-
+  // Switch select through the capture
   assert property (@(posedge clk) disable iff (!rst_n) state inside {ST_SETTLE, ST_CAPTURE} |->
       obs_sw_sel == switch_select)
   else $error("sdf_job_seq: switch select left the branch during capture");

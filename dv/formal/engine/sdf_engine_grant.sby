@@ -14,7 +14,7 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D PROVE_GRANT sdf_pkg.sv sdf_ram_sp.sv sdf_capture_check.sv sdf_capture.sv sdf_job_seq_grid.sv sdf_job_seq_record.sv sdf_job_seq.sv sdf_engine_ctrl_formal.sv --top sdf_engine_ctrl_formal
+read_slang -D SYNTHESIS -D PROVE_GRANT sdf_pkg.sv sdf_ram_sp.sv sdf_capture_check.sv sdf_capture.sv sdf_job_seq_grid.sv sdf_job_seq_record.sv sdf_job_seq_branch.sv sdf_job_seq_cmd.sv sdf_job_seq.sv sdf_engine_ctrl_formal.sv --top sdf_engine_ctrl_formal
 hierarchy -top sdf_engine_ctrl_formal
 setundef -undriven -anyseq
 prep -top sdf_engine_ctrl_formal
@@ -27,5 +27,7 @@ sdf_capture_check.sv dv/formal/engine/sdf_capture_check.sv
 sdf_capture.sv rtl/engine/sdf_capture.sv
 sdf_job_seq_grid.sv rtl/ctrl/sdf_job_seq_grid.sv
 sdf_job_seq_record.sv rtl/ctrl/sdf_job_seq_record.sv
+sdf_job_seq_branch.sv rtl/ctrl/sdf_job_seq_branch.sv
+sdf_job_seq_cmd.sv rtl/ctrl/sdf_job_seq_cmd.sv
 sdf_job_seq.sv rtl/ctrl/sdf_job_seq.sv
 sdf_engine_ctrl_formal.sv dv/formal/engine/sdf_engine_ctrl_formal.sv
