@@ -16,7 +16,6 @@ module sdf_solver_cholesky #(
     input  logic                        [INDEX_W-1:0]          basis,
     input  logic                        [  TERMS-1:0][K_W-1:0] k_shift,
     input  sdf_pkg::fp32_t                                     pivot_fraction,
-    output logic                                               active,
     output logic                                               finished,
     output logic                                               failed,
     output logic                                               diverged,
@@ -83,7 +82,6 @@ module sdf_solver_cholesky #(
   logic chain_valid;
   cfp32_t sweep_operand;
 
-  assign active = state != ST_IDLE;
   assign rsqrt_in = pivot;
 
   // Decide the pivot and the end of the back substitution

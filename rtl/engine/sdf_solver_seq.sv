@@ -41,11 +41,13 @@ module sdf_solver_seq #(
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [K_W-1:0] k_t;
 
+  // Codes 3 to 12 are left unused so that the update state keeps code 13,
+  // by which the solver tests mark the end of the factor in their logs.
   typedef enum logic [4:0] {
     ST_IDLE,
     ST_CHECK,
     ST_FACTOR,
-    ST_UP_LOAD,
+    ST_UP_LOAD  = 5'd13,
     ST_UP_STEP,
     ST_UP_CHECK,
     ST_GN_SUM,
@@ -212,7 +214,7 @@ module sdf_solver_seq #(
   assign factor_start = !flush && state == ST_CHECK && checked && !error_grew && !(diag_low || diag_zero);
 
   // Factor A and run both substitutions
-  logic factor_active;
+  logic factor_peek;
   logic factor_finished;
   logic factor_failed;
   logic factor_diverged;
@@ -233,7 +235,6 @@ module sdf_solver_seq #(
       .basis         (basis),
       .k_shift       (k_shift),
       .pivot_fraction(cfg.pivot_fraction),
-      .active        (factor_active),
       .finished      (factor_finished),
       .failed        (factor_failed),
       .diverged      (factor_diverged),
@@ -265,8 +266,10 @@ module sdf_solver_seq #(
 
   assign op = issue | factor_op;
 
-  // Peek at the accumulator that the current state scales or stores
-  assign peek_index = acc_index_t'(factor_active ? factor_element : element);
+  // Peek at the accumulator that the current state scales or stores.
+  // The factor's element stays on the peek after a refused pivot or a
+  // cancel, as the shared element register did before the factor moved out.
+  assign peek_index = acc_index_t'(factor_peek ? factor_element : element);
 
   // Sequence the solve
   always_ff @(posedge clk or negedge rst_n) begin
@@ -276,6 +279,7 @@ module sdf_solver_seq #(
       branch <= '0;
       basis <= '0;
       element <= '0;
+      factor_peek <= 1'b0;
       pace <= '0;
       count <= '0;
       issue <= '0;
@@ -357,6 +361,7 @@ module sdf_solver_seq #(
                 k_shift[term] <= k_t'(accum_result.diag_log2[term] >> 1);
               end
               element <= '0;
+              factor_peek <= 1'b0;
               count <= '0;
               eps_valid <= 1'b0;
               limit_valid <= 1'b0;
@@ -404,6 +409,7 @@ module sdf_solver_seq #(
                 if (diag_low || diag_zero) begin
                   finish(OUTCOME_ILL_CONDITIONED);
                 end else begin
+                  factor_peek <= 1'b1;
                   state <= ST_FACTOR;
                 end
               end
@@ -420,6 +426,7 @@ module sdf_solver_seq #(
             end
             if (factor_finished) begin
               element <= '0;
+              factor_peek <= 1'b0;
               store_claim <= 1'b1;
               start_scale(SK_MUMU, '{re: cfg.mu, im: '0}, cfg.mu, '0);
               state <= ST_UP_LOAD;
