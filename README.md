@@ -296,6 +296,9 @@ SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
 | `sdf_carrier` (with the phase sync) | 76,487 | none | +761 ps | +761 ps |
 | `sdf_combiner`, `sdf_carrier` kept | 60,863 (and 4 x 77,216 in that run) | none | +744 ps (carrier +1,013 ps) | +744 ps |
 | `sdf_ctrl` (with `NCO_SYNC`, the held coefficient state and the late-slot status) | 48,972 | none | +1,313 ps | +1,313 ps |
+| `sdf_align`, with `sdf_align_datapath` kept (242,627 cells, +624 ps, +350 ps with port budgets) | 338,681 | none | +603 ps | +603 ps |
+| `sdf_solver_seq`, with `sdf_solver_cholesky` kept (12,093 cells, +1,624 ps, +716 ps with port budgets) | 66,797 | none | +1,219 ps | +1,219 ps |
+| `sdf_job_seq`, with `sdf_job_seq_cmd` (448 cells) and `sdf_job_seq_branch` (128 cells) kept | 9,720 | none | +1,377 ps | +1,377 ps |
 
 The budget gate's fast meter and the raw composite add about 27,800 cells
 and 2 macros per branch. The two stages, the peak detector and the budget
@@ -313,6 +316,12 @@ every alignment and removed the whole gain and inverse gain datapath
 datapath, the side-peak check and the held delay (2,270 s on two jobs). `syn/synth.py` now stops
 when any cell other than a multiplexer has an undefined (X) input after
 elaboration.
+
+The split rows of `sdf_align`, `sdf_solver_seq` and `sdf_job_seq` keep their
+new children, for example `make synth SYNTH_TOP=sdf_align
+SYNTH_KEEP="sdf_align sdf_align_datapath"` (828 s on two jobs, against 374 s
+for the solver sequencer and 85 s for the job sequencer). The split
+`sdf_align` has 6,154 cells more than the flat run above it.
 
 The clamp of the LUT builder (a reciprocal, three multipliers and a deeper
 entry queue) adds about 32,200 cells. The held nodes add about 950 cells to
