@@ -133,7 +133,6 @@ module sdf_job_seq_branch #(
     end
   end
 
-
 `ifndef SYNTHESIS
   for (genvar index = 0; index < NB; index++) begin : g_trial_check
     assert property (@(posedge clk) disable iff (!rst_n) trip_latch[index] |-> $past(

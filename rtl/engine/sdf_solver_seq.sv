@@ -621,8 +621,8 @@ module sdf_solver_seq #(
           default: state <= ST_IDLE;
         endcase
 
-
-        // Let the factor win the scaler, as its last sums arrive
+        // Start the factor's scaling last, so that it wins over the one that
+        // leaves the factor when the last substitution sum arrives in that clock
         if (factor_scale) begin
           start_scale(factor_scale_kind, factor_scale_a, factor_scale_s, factor_scale_tag);
         end
