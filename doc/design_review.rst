@@ -869,7 +869,7 @@ and the test or run that covers it.
        ``late_slot_after_rollback`` (``BUSY`` and ``BRANCH`` in every
        clock), ``trip_in_next_to_last_clock`` (the trip and the soft reset
        in ``E - 1``), and ``busy_through_late_start`` in
-       ``top_fixes/test_late_slot.py`` (the build slot at the top level).
+       ``top_sched/test_late_slot.py`` (the build slot at the top level).
    * - W2
      - The coefficient store commits about 44 clocks after a slot-end swap
        and the bank flips 65 clocks after it. ``ENG_BR_STATUS`` read in
@@ -897,7 +897,7 @@ and the test or run that covers it.
        rules*, section Outcomes).
      - Sequencer unit tests ``late_slot_after_rollback`` and
        ``build_ends_trial``, and ``slot_after_stop_not_charged`` in
-       ``top_fixes/test_late_slot.py`` (the next slot at the top level,
+       ``top_sched/test_late_slot.py`` (the next slot at the top level,
        granted after the stop).
    * - N1
      - Every branch's NCO phases start at the release of its reset or soft

@@ -881,7 +881,7 @@ scheduler's expected grants come from ``dv/model/sched.py``.
        adjacent-channel leakage, measured by Welch PSD through the PA model,
        by at least 20 dB, on every branch of the four-branch build, with
        2,048-sample captures.
-     - built, ``top_fixes/test_drive.py``, which adapts every branch at
+     - built, ``top_loop/test_drive.py``, which adapts every branch at
        full drive (see `Tests of peaks, windows, phase and drive`_). The
        same claim at a lower drive, one branch per simulation, is no longer
        run, because it repeated this one on the same build.
@@ -1004,12 +1004,15 @@ scheduler's expected grants come from ``dv/model/sched.py``.
 Tests of peaks, windows, phase and drive
 ----------------------------------------
 
-These top-level tests are in ``dv/tests/top_fixes``. Each checks one rule of
+These top-level tests sit beside the other tests of their feature: the CFR
+tests in ``dv/tests/top_bittrue``, the window and late-slot tests in
+``dv/tests/top_sched``, the drive and louder tests in ``dv/tests/top_loop``
+and the phase sync tests in ``dv/tests/top_sync``. Each checks one rule of
 the unit documents on the whole block, with the expected values from the
 reference model or from an independent computation. The one-branch build
 runs the CFR tests, and the four-branch build runs the others. You can run
-them with ``PYTHONPATH=dv python3 -m pytest -p common.sim
-dv/tests/top_fixes``.
+one of them with ``PYTHONPATH=dv python3 -m pytest -p common.sim`` and its
+path, for example ``dv/tests/top_sync/test_phase_sync.py``.
 
 .. list-table::
    :header-rows: 1
@@ -1697,7 +1700,7 @@ of its own at the top level, of up to 13,312 clocks in these tests.
      - ``top_sched/test_engine_refusals.py`` (clipped, low power, invalid
        observation), ``test_engine_trips.py`` (tripped),
        ``test_engine_ownership.py`` (cancelled), ``test_engine_rollback.py``
-       and ``top_fixes/test_drive.py`` (OK). The remaining codes are
+       and ``top_loop/test_drive.py`` (OK). The remaining codes are
        reached only in ``ctrl/test_job_seq.py``, where the testbench plays
        the units, and ``OUTCOME_GAIN_CHANGED`` is not reachable at the top
        level (see the known issues).

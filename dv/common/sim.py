@@ -295,7 +295,7 @@ def run_top(test_module, test_dir, branches, **options):
 # sdf_top, and the four-branch tests follow, longest first, to keep both cores of a two-core
 # run busy to the end.
 LONG_TESTS = [
-    "dv/tests/top_fixes/test_drive.py",
+    "dv/tests/top_loop/test_drive.py",
     "dv/tests/top_loop/test_loop_sweep.py",
     "dv/tests/cfr/test_cfr.py",
     "dv/tests/dpd/test_dpd_reset.py",
@@ -307,7 +307,7 @@ LONG_TESTS = [
     "dv/tests/top_sched/test_contain_trip.py",
     "dv/tests/top_sched/test_contain_capture.py",
     "dv/tests/top_sched/test_engine_slots.py",
-    "dv/tests/top_fixes/test_late_slot.py",
+    "dv/tests/top_sched/test_late_slot.py",
     "dv/tests/top_sched/test_engine_resets.py",
     "dv/tests/top_bittrue/test_bittrue_four_branches_dpd.py",
     "dv/tests/top_bittrue/test_bittrue_one_branch.py",

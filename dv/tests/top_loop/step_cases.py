@@ -6,8 +6,8 @@ import numpy as np
 
 from model import engine
 from tb.loop import Receiver
-from tests.top_fixes import drive_tests
-from tests.top_fixes.louder_tests import LOUDER_GAIN, QUIET_PEAK, QUIET_RMS, SATURATION_SCALE, UNITY_GAIN, composite
+from tests.top_loop import drive_tests
+from tests.top_loop.louder_tests import LOUDER_GAIN, QUIET_PEAK, QUIET_RMS, SATURATION_SCALE, UNITY_GAIN, composite
 from tests.top_loop.loop_model import ModelLoop
 
 # Compress the observation above this fraction of its peak

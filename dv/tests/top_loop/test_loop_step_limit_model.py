@@ -6,8 +6,8 @@ import pytest
 from model import engine
 from loop_model import measure_aclr
 from test_loop_saturation_model import HeldLoop
-from tests.top_fixes.drive_tests import CHANNEL_BANDWIDTH, peaked
-from tests.top_fixes.louder_tests import LOUDER_GAIN, QUIET_PEAK, QUIET_RMS, SATURATION_SCALE, UNITY_GAIN, composite
+from tests.top_loop.drive_tests import CHANNEL_BANDWIDTH, peaked
+from tests.top_loop.louder_tests import LOUDER_GAIN, QUIET_PEAK, QUIET_RMS, SATURATION_SCALE, UNITY_GAIN, composite
 from tests.top_loop.step_cases import LOOPS, compressing_loop, first_steps
 
 RESET_STEP_LIMIT = 0.0625

@@ -11,8 +11,8 @@ from tb.apb import ApbMaster
 from tb.bench import NUM_CARRIERS
 from tb.loop import Receiver, RfSwitch, loop_amplifiers
 from tb.regs import Registers
-from tests.top_fixes.drive_tests import (CHANNEL_BANDWIDTH, PERIOD, RECEIVER_DELAY, RECEIVER_GAIN, SLOT,
-                                         SWITCH_SETTLE, DriveLoop, PlanBench, peaked, smallest_capture_peak)
+from tests.top_loop.drive_tests import (CHANNEL_BANDWIDTH, PERIOD, RECEIVER_DELAY, RECEIVER_GAIN, SLOT,
+                                        SWITCH_SETTLE, DriveLoop, PlanBench, peaked, smallest_capture_peak)
 
 # One wide carrier whose captures peak at node 30, raised by a gain of 1.9 to node 57
 QUIET_RMS = 3000
