@@ -183,7 +183,7 @@ flush (`x0_in <= clear ? '0 : x0;`) fails the same miter at step 2.
 | Solver against the reference model | bit-true | every output word equal at 8, 24 and 40 terms | `make test`, `dv/tests/engine/test_solver.py` |
 | Solve against `numpy.linalg.lstsq`, relative error over the specification's bound | at most 1 | at most 0.125 on the RTL (8 to 40 terms), at most 0.123 in the model at 8, 24 and 40 terms and 1,024, 2,048 and 8,192 samples | `make test`, `dv/tests/engine/test_solver.py` |
 | Accumulator against the reference model | bit-true, no overflow at full scale | every sum equal, 1 to 40 terms, full-scale 8,192-sample capture | `make test`, `dv/tests/engine/test_basis_accum.py` |
-| ACLR after ten adaptations from identity, 2,048-sample captures, Welch PSD through the PA model, every capture peaking at node 56 or more | at least 20 dB lower, every branch | passed on every branch in the two-core and eight-core CI runs on commit cf3f002, figures per branch not recorded | `make test`, `dv/tests/top_fixes/test_drive.py` |
+| ACLR after ten adaptations from identity, 2,048-sample captures, Welch PSD through the PA model, every capture peaking at node 56 or more | at least 20 dB lower, every branch | passed on every branch in the two-core and eight-core CI runs on commit cf3f002, figures per branch not recorded | `make test`, `dv/tests/top_loop/test_drive.py` |
 | ACLR after ten adaptations from identity at a capture peak node of 56, reference model loop (DPD input RMS 11,000, PA saturation scaled by 1.6, 0.8 to 1.1 dB of compression at node 56) | at least 20 dB lower, every branch | 24.6, 23.4, 22.3 and 21.3 dB lower on branches 0 to 3, no entry clamped | `make test`, `dv/tests/top_loop/test_loop_drive_model.py` |
 | Solve at the top level against `numpy.linalg.lstsq` on the held capture | within the stated bound | ratio of error to bound 0.003 to 0.014 over the sweeps of one to three branches, 0.005 at four branches. The 40-term point at 1,024 samples gave 0.007 (kappa 6.9e4) | `make test`, `dv/tests/top_loop/test_loop_sweep.py` |
 | One adaptation slot at 24 terms and 8,192-sample captures | 147,456 clocks (400 us) | 115,385 clocks, measured with the relative step limit and before the accumulator's paired write-out, which saves 23 clocks | `make test`, `dv/tests/top_loop/test_loop_slot_time.py` |
@@ -296,6 +296,9 @@ SYNTH_TOP=<module> SYNTH_KEEP=`, or with their kept children):
 | `sdf_carrier` (with the phase sync) | 76,487 | none | +761 ps | +761 ps |
 | `sdf_combiner`, `sdf_carrier` kept | 60,863 (and 4 x 77,216 in that run) | none | +744 ps (carrier +1,013 ps) | +744 ps |
 | `sdf_ctrl` (with `NCO_SYNC`, the held coefficient state and the late-slot status) | 48,972 | none | +1,313 ps | +1,313 ps |
+| `sdf_align`, with `sdf_align_datapath` kept (242,627 cells, +624 ps, +350 ps with port budgets) | 338,681 | none | +603 ps | +603 ps |
+| `sdf_solver_seq`, with `sdf_solver_cholesky` kept (12,093 cells, +1,624 ps, +716 ps with port budgets) | 66,797 | none | +1,219 ps | +1,219 ps |
+| `sdf_job_seq`, with `sdf_job_seq_cmd` (448 cells) and `sdf_job_seq_branch` (128 cells) kept | 9,720 | none | +1,377 ps | +1,377 ps |
 
 The budget gate's fast meter and the raw composite add about 27,800 cells
 and 2 macros per branch. The two stages, the peak detector and the budget
@@ -313,6 +316,12 @@ every alignment and removed the whole gain and inverse gain datapath
 datapath, the side-peak check and the held delay (2,270 s on two jobs). `syn/synth.py` now stops
 when any cell other than a multiplexer has an undefined (X) input after
 elaboration.
+
+The split rows of `sdf_align`, `sdf_solver_seq` and `sdf_job_seq` keep their
+new children, for example `make synth SYNTH_TOP=sdf_align
+SYNTH_KEEP="sdf_align sdf_align_datapath"` (828 s on two jobs, against 374 s
+for the solver sequencer and 85 s for the job sequencer). The split
+`sdf_align` has 6,154 cells more than the flat run above it.
 
 The clamp of the LUT builder (a reciprocal, three multipliers and a deeper
 entry queue) adds about 32,200 cells. The held nodes add about 950 cells to
