@@ -401,7 +401,7 @@ delayed, compressed and scaled. Every test below passed in the CI run.
      - Ten adaptations from identity on every branch lower the ACLR by at
        least 20 dB, and a carrier added to a branch in service is adapted
        to.
-     - ``top_fixes/test_drive.py``
+     - ``top_loop/test_drive.py``
    * - Solve against lstsq
      - A held capture read back over APB gives coefficients bit-true against
        the model and within the accuracy bound, at 8 to 40 terms, 1,024 to
@@ -448,7 +448,7 @@ delayed, compressed and scaled. Every test below passed in the CI run.
    * - Louder signal
      - A table adapted to a quiet carrier adapts to the same carrier at a
        gain of 1.9.
-     - ``top_fixes/test_louder.py``
+     - ``top_loop/test_louder.py``
    * - Held delay
      - Write, readback, learning, use and soft reset of ``ENG_BR_LAG``.
      - ``top_loop/test_loop_held_lag.py``
