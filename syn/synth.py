@@ -103,6 +103,8 @@ def prepare(out):
             raise Failure(f"{model} is not in rtl/sdf.f, so the RAM models cannot be replaced")
     sources = [name for name in sources if name not in RAM_MODELS] + expand("syn/ram_asap7.f")
     sources.append("syn/sdf_top_one_branch.sv")
+    sources.append("syn/pnr/sdf_pnr_pkg.sv")
+    sources.append("syn/sdf_top_reduced.sv")
     sources.append("syn/sdf_cfr_stage_pair.sv")
     (out / "sources.f").write_text("\n".join(sources) + "\n")
 
