@@ -67,12 +67,13 @@ MUTANT_ARGS ?=
 .PHONY: $(addprefix elab-,$(BUILDS))
 
 help:
-	@echo "targets: lint test coverage elab synth formal mutants cfr-study pnr"
+	@echo "targets: lint test coverage elab synth netlist-sim formal mutants cfr-study pnr"
 	@echo "  lint     Verilator -Wall and slang on every shipped build"
 	@echo "  test     every cocotb test under dv/tests, instrumented for coverage unless COVERAGE=0"
 	@echo "  coverage line, branch and cover-point coverage of rtl/ from the runs of make test"
 	@echo "  elab     Yosys elaboration check of every shipped build"
 	@echo "  synth    ASAP7 synthesis and static timing of the four-branch build"
+	@echo "  netlist-sim  bit-true test $(NETLIST_TESTS) on the netlist of $(NETLIST_TOP)"
 	@echo "  formal   SymbiYosys proofs of $(FORMAL_PROOFS)"
 	@echo "  mutants  mutation runs of $(MUTANT_TABLE)"
 	@echo "  cfr-study  one part of the CFR float study, CFR_STUDY_PART=$(CFR_STUDY_PART)"
@@ -141,6 +142,17 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # Synthesize and time the four-branch build, one run per kept module
 synth:
 	$(PYTHON) syn/synth.py --out $(SYNTH_DIR) --top $(SYNTH_TOP) --keep "$(SYNTH_KEEP)" --jobs $(SYNTH_JOBS)
+
+# Simulate the netlist of the reduced one-branch top on a bit-true test, outside CI
+NETLIST_TOP := sdf_top_reduced
+NETLIST_TESTS ?= combiner_path
+NETLIST_DIR := $(BUILD)/netlist
+
+.PHONY: netlist-sim
+netlist-sim:
+	$(PYTHON) syn/synth.py --out $(NETLIST_DIR)/synth --top $(NETLIST_TOP) --keep "$(SYNTH_KEEP)" --jobs $(SYNTH_JOBS)
+	$(PYTHON) syn/netlist/netlist_sim.py --synth $(NETLIST_DIR)/synth --top $(NETLIST_TOP) --out $(NETLIST_DIR) \
+	  --tests "$(NETLIST_TESTS)"
 
 # Prove every property of each proof, and fail on anything short of a pass
 formal:

@@ -138,7 +138,7 @@ class SdfVerilator(cocotb_runner.Verilator):
 
 def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources=(),
         build_name=None, parameters=None, testcase=None, seed=1, defines=None,
-        extra_args=(), hierarchy=None, quick_build=False):
+        extra_args=(), hierarchy=None, quick_build=False, cover=True):
     """Compile with assertions on and random initial state, run, and fail on any failed test.
 
     Tests with the same top level, sources, parameters, defines and arguments
@@ -147,6 +147,8 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
     makes every signal visible to cocotb, the default outside PORTS_ONLY.
     quick_build=True compiles the C++ without optimization, for a build that
     runs one short test, where the compile takes longer than the run.
+    cover=False leaves out the cover modules, which bind to RTL modules that a
+    netlist does not have.
     """
     # Run one cocotb test alone when the mutant runner names it
     if os.environ.get("SDF_TESTCASE"):
@@ -156,7 +158,8 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
     for filelist in filelists:
         sources += read_filelist(filelist)
     sources += [Path(source) for source in extra_sources]
-    sources += read_filelist("dv/cover/sdf_cover.f")
+    if cover:
+        sources += read_filelist("dv/cover/sdf_cover.f")
     if hierarchy is None:
         hierarchy = toplevel not in PORTS_ONLY
     if not hierarchy:
