@@ -38,6 +38,15 @@ def read_modules(synth, top):
     return modules
 
 
+def read_children(synth):
+    children = {}
+    for line in (synth / "hierarchy.txt").read_text().splitlines():
+        fields = line.split()
+        if fields and fields[0] == "child":
+            children.setdefault(fields[1], []).append(fields[2])
+    return children
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--synth", type=Path, required=True, help="synth.py output folder")
@@ -47,6 +56,7 @@ def main():
     parser.add_argument("--test-module", default="bittrue_tests")
     parser.add_argument("--tests", default="combiner_path")
     parser.add_argument("--threads", type=int, default=2, help="Verilator runs for the blocks at a time")
+    parser.add_argument("--inline", action="store_true", help="merge the cell models into each netlist in Yosys first")
     args = parser.parse_args()
 
     synth = args.synth.resolve()
@@ -85,6 +95,27 @@ def main():
         cell_count += sum(1 for line in netlist.open() if "_ASAP7_75t_R " in line)
     log(f"{len(netlists)} module netlists under {args.top}, {cell_count:,} cell instances before expansion")
 
+    # Merge the cell models into each module in Yosys, which leaves Verilator far fewer instances to expand
+    sources = [cells, *netlists]
+    if args.inline:
+        children = read_children(synth)
+        sources = []
+        for name, netlist in zip(modules, netlists):
+            merged = out / "inlined" / f"{name}.v"
+            merged.parent.mkdir(exist_ok=True)
+            stubs = " ".join(str(synth / "modules" / child / "stub.il") for child in children.get(name, []))
+            inline_env = dict(os.environ, INLINE_MODULE=name, INLINE_NETLIST=str(netlist), INLINE_STUBS=stubs,
+                              INLINE_OUTPUT=str(merged), CELL_MODELS=str(cells), MACRO_MODELS=str(MACRO_MODELS))
+            began = time.monotonic()
+            with open(out / "inlined" / f"{name}.log", "w") as inline_log:
+                status = subprocess.run(["yosys", "-q", "-c", str(ROOT / "syn" / "netlist" / "inline_cells.tcl")],
+                                        env=inline_env, stdout=inline_log, stderr=subprocess.STDOUT).returncode
+            if status != 0:
+                sys.exit(f"netlist-sim: FAILED, Yosys could not merge the cell models into {name}, "
+                         f"see {out}/inlined/{name}.log")
+            log(f"{name}: cell models merged in {time.monotonic() - began:.0f} s")
+            sources.append(merged)
+
     # Verilate every kept module below the top once, as a hierarchical block
     control = out / "hier_blocks.vlt"
     control.write_text("`verilator_config\n" + "".join(
@@ -95,7 +126,7 @@ def main():
     start = time.monotonic()
     try:
         run(args.top, args.test_module, args.test_dir.resolve(), filelists=(),
-            extra_sources=[control, cells, MACRO_MODELS, *netlists], build_name="netlist",
+            extra_sources=[control, MACRO_MODELS, *sources], build_name="netlist",
             testcase=tests, hierarchy=False, cover=False,
             extra_args=["--hierarchical", "--hierarchical-threads", str(args.threads)])
     except (AssertionError, TestError) as error:
