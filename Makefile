@@ -145,14 +145,14 @@ synth:
 
 # Simulate the netlist of the reduced one-branch top on a bit-true test, outside CI
 NETLIST_TOP := sdf_top_reduced
-NETLIST_TESTS ?= combiner_path
+NETLIST_TESTS ?= dpd_path
 NETLIST_DIR := $(BUILD)/netlist
 
 .PHONY: netlist-sim
 netlist-sim:
 	$(PYTHON) syn/synth.py --out $(NETLIST_DIR)/synth --top $(NETLIST_TOP) --keep "$(SYNTH_KEEP)" --jobs $(SYNTH_JOBS)
 	$(PYTHON) syn/netlist/netlist_sim.py --synth $(NETLIST_DIR)/synth --top $(NETLIST_TOP) --out $(NETLIST_DIR) \
-	  --tests "$(NETLIST_TESTS)"
+	  --tests "$(NETLIST_TESTS)" --inline
 
 # Prove every property of each proof, and fail on anything short of a pass
 formal:

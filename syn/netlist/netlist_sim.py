@@ -54,7 +54,7 @@ def main():
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--test-dir", type=Path, default=ROOT / "dv" / "tests" / "top_bittrue")
     parser.add_argument("--test-module", default="bittrue_tests")
-    parser.add_argument("--tests", default="combiner_path")
+    parser.add_argument("--tests", default="dpd_path")
     parser.add_argument("--threads", type=int, default=2, help="Verilator runs for the blocks at a time")
     parser.add_argument("--inline", action="store_true", help="merge the cell models into each netlist in Yosys first")
     args = parser.parse_args()
