@@ -241,8 +241,10 @@ def main():
                 print(f"cell_models: {name} left out, {error}", flush=True)
                 skipped += 1
         print(f"cell_models: read {library.name}", flush=True)
+    # Keep the old file when nothing changed, so that the merged netlists stay current
     args.out.parent.mkdir(parents=True, exist_ok=True)
-    args.out.write_text("\n".join(text))
+    if not args.out.exists() or args.out.read_text() != "\n".join(text):
+        args.out.write_text("\n".join(text))
     print(f"cell_models: {written} cells written to {args.out}, {skipped} left out", flush=True)
     if written == 0:
         sys.exit(1)

@@ -103,9 +103,16 @@ def main():
         for name, netlist in zip(modules, netlists):
             merged = out / "inlined" / f"{name}.v"
             merged.parent.mkdir(exist_ok=True)
+            newest = max(netlist.stat().st_mtime, cells.stat().st_mtime,
+                         (ROOT / "syn" / "netlist" / "inline_cells.tcl").stat().st_mtime)
+            sources.append(merged)
+            if merged.exists() and merged.stat().st_mtime > newest:
+                log(f"{name}: cell models already merged")
+                continue
+            partial = merged.with_suffix(".partial")
             stubs = " ".join(str(synth / "modules" / child / "stub.il") for child in children.get(name, []))
             inline_env = dict(os.environ, INLINE_MODULE=name, INLINE_NETLIST=str(netlist), INLINE_STUBS=stubs,
-                              INLINE_OUTPUT=str(merged), CELL_MODELS=str(cells), MACRO_MODELS=str(MACRO_MODELS))
+                              INLINE_OUTPUT=str(partial), CELL_MODELS=str(cells), MACRO_MODELS=str(MACRO_MODELS))
             began = time.monotonic()
             with open(out / "inlined" / f"{name}.log", "w") as inline_log:
                 status = subprocess.run(["yosys", "-q", "-c", str(ROOT / "syn" / "netlist" / "inline_cells.tcl")],
@@ -113,8 +120,8 @@ def main():
             if status != 0:
                 sys.exit(f"netlist-sim: FAILED, Yosys could not merge the cell models into {name}, "
                          f"see {out}/inlined/{name}.log")
+            os.replace(partial, merged)
             log(f"{name}: cell models merged in {time.monotonic() - began:.0f} s")
-            sources.append(merged)
 
     # Verilate every kept module below the top once, as a hierarchical block
     control = out / "hier_blocks.vlt"
