@@ -106,7 +106,7 @@ def main():
                 filelists=(), extra_sources=sources,
                 parameters=settings["parameters"], build_name=f"lockstep-{job}", testcase=settings["tests"],
                 cover=False)
-        except (AssertionError, TestError) as error:
+        except (AssertionError, TestError, RuntimeError) as error:
             log(f"{job}: FAILED after {time.monotonic() - start:.0f} s, {error}")
             failed.append(job)
             continue

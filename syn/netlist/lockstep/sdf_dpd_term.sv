@@ -37,7 +37,8 @@ module sdf_dpd_term (
   );
 
   // Compare the outputs on every clock after the fill
-  always_ff @(posedge clk) begin
+  // This is a plain always block, because the count must start from its declared value.
+  always @(posedge clk) begin
     if (clocks < FILL_CLOCKS) begin
       clocks <= clocks + 1;
     end else if (netlist_i !== term_i || netlist_q !== term_q) begin

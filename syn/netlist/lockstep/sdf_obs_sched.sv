@@ -14,6 +14,7 @@ module sdf_obs_sched #(
 );
 
   rsp_t rsp_netlist;
+  logic reset_seen = 1'b0;
 
   sdf_obs_sched__rtl #(
       .CFG  (CFG),
@@ -37,9 +38,12 @@ module sdf_obs_sched #(
       .rsp   (rsp_netlist)
   );
 
-  // Compare the outputs on every clock out of reset
-  always_ff @(posedge clk) begin
-    if (rst_n && rsp_netlist !== rsp) begin
+  // Compare the outputs on every clock after the first reset
+  // This is a plain always block, because the flag must start from its declared value.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end else if (reset_seen && rsp_netlist !== rsp) begin
       $error("lockstep: sdf_obs_sched netlist rsp %h, RTL %h", rsp_netlist, rsp);
     end
   end
