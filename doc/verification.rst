@@ -209,6 +209,44 @@ tests with ``build/sim/times.log``:
 The generated C++ of ``sdf_top`` grows from 77 MB to 88 MB with the
 counters. The slowdown of the top-level builds and runs was not measured.
 
+Netlist simulation
+~~~~~~~~~~~~~~~~~~
+
+``make netlist-sim`` runs a bit-true top-level test on the synthesized
+netlist of ``sdf_top_reduced`` (``syn/sdf_top_reduced.sv``), which is
+``sdf_top`` at ``sdf_pnr_pkg::CFG_REDUCED``: one branch, 8 basis terms,
+1,024-sample captures and 2 MAC lanes. It is the smallest top that contains
+every unit, about 2.57 million cells, and the target runs outside CI.
+
+The target first synthesizes the top with ``syn/synth.py`` into
+``build/flow/netlist/synth``, one netlist per kept module.
+``syn/netlist/cell_models.py`` then writes a Verilog model of every RVT cell
+from the ``function``, ``ff`` and ``latch`` groups of the slow-corner Liberty
+files into ``build/flow/netlist/cells.v``, and ``syn/netlist/check_cells.tcl``
+proves each model equal to Yosys' own reading of the same cell over eight
+clocks from a zero state. The clock-gating cells are described only by a
+``statetable`` and get no model, so a netlist that uses one fails to build.
+Yosys merges the models into each module netlist
+(``syn/netlist/inline_cells.tcl``), and Verilator builds every kept module
+once as a hierarchical block, with the macro models of
+``syn/pnr/sim/fake_macros.v``. The test is ``dpd_path`` of
+``dv/tests/top_bittrue/bittrue_tests.py``, which drives only the top's ports
+and compares the DAC output with the reference model. Set ``NETLIST_TESTS``
+to run other tests of that file.
+
+A layout job's routed netlist can also be run beside its RTL on the job's
+unit test. ``syn/netlist/lockstep.py <job>`` renames the RTL module and the
+netlist module, and a wrapper under ``syn/netlist/lockstep`` takes the
+module's name, feeds both copies the same inputs and stops the simulation
+with ``$error`` on the first clock after reset on which their outputs differ.
+The unit test itself is unchanged. Wrappers exist for ``obs_sched`` (the
+four scheduler tests at four branches) and ``dpd_term`` (every test of
+``test_dpd_actuator.py``, each of the 24 term instances replaced, compared
+from the 32nd clock because the term has no reset). Pass
+``--pnr /path/to/build/flow/pnr`` to read the netlists of another tree.
+
+RESULTS_PLACEHOLDER
+
 Test signals
 ------------
 

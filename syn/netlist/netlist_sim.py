@@ -136,7 +136,7 @@ def main():
             extra_sources=[control, MACRO_MODELS, *sources], build_name="netlist",
             testcase=tests, hierarchy=False, cover=False,
             extra_args=["--hierarchical", "--hierarchical-threads", str(args.threads)])
-    except (AssertionError, TestError) as error:
+    except (AssertionError, TestError, RuntimeError) as error:
         log(f"FAILED after {time.monotonic() - start:.0f} s, {error}")
         sys.exit(1)
     log(f"passed {', '.join(tests)} on the netlist after {time.monotonic() - start:.0f} s")
