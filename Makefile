@@ -152,7 +152,7 @@ NETLIST_DIR := $(BUILD)/netlist
 netlist-sim:
 	$(PYTHON) syn/synth.py --out $(NETLIST_DIR)/synth --top $(NETLIST_TOP) --keep "$(SYNTH_KEEP)" --jobs $(SYNTH_JOBS)
 	$(PYTHON) syn/netlist/netlist_sim.py --synth $(NETLIST_DIR)/synth --top $(NETLIST_TOP) --out $(NETLIST_DIR) \
-	  --tests "$(NETLIST_TESTS)" --inline
+	  --tests "$(NETLIST_TESTS)"
 
 # Prove every property of each proof, and fail on anything short of a pass
 formal:
