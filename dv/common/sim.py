@@ -138,7 +138,7 @@ class SdfVerilator(cocotb_runner.Verilator):
 
 def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources=(),
         build_name=None, parameters=None, testcase=None, seed=1, defines=None,
-        extra_args=(), hierarchy=None, quick_build=False, cover=True):
+        extra_args=(), hierarchy=None, quick_build=False, cover=True, plusargs=()):
     """Compile with assertions on and random initial state, run, and fail on any failed test.
 
     Tests with the same top level, sources, parameters, defines and arguments
@@ -148,7 +148,7 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
     quick_build=True compiles the C++ without optimization, for a build that
     runs one short test, where the compile takes longer than the run.
     cover=False leaves out the cover modules, which bind to RTL modules that a
-    netlist does not have.
+    netlist does not have. plusargs go to the simulator after the default ones.
     """
     # Run one cocotb test alone when the mutant runner names it
     if os.environ.get("SDF_TESTCASE"):
@@ -212,7 +212,8 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
               f"after waiting {build_start - wait_start:.0f} s")
 
     print(f"running {test_module} on {toplevel}, seed {seed}", flush=True)
-    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    extra_plusargs = list(plusargs)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *extra_plusargs]
 
     # Name the run's coverage file before the run, so that a run that writes none is noticed
     if COVERAGE:

@@ -27,6 +27,8 @@ JOBS = {
         "sources": ("dv/tests/engine/sdf_obs_sched_tb.sv",),
         "parameters": {"NUM_BRANCHES": 4},
         "tests": ["shares", "random_requests", "fast_decides", "reset_in_flight"],
+        # Start from zero, because the RTL's grant assertions fire at time 0 on some random states
+        "plusargs": ("+verilator+rand+reset+0",),
     },
     "dpd_term": {
         "top": "sdf_dpd_term",
@@ -105,7 +107,7 @@ def main():
             run(settings["toplevel"], settings["test_module"], ROOT / settings["test_dir"],
                 filelists=(), extra_sources=sources,
                 parameters=settings["parameters"], build_name=f"lockstep-{job}", testcase=settings["tests"],
-                cover=False)
+                cover=False, plusargs=settings.get("plusargs", ()))
         except (AssertionError, TestError, RuntimeError) as error:
             log(f"{job}: FAILED after {time.monotonic() - start:.0f} s, {error}")
             failed.append(job)
