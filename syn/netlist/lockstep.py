@@ -41,6 +41,17 @@ JOBS = {
         "parameters": {},
         "tests": None,
     },
+    "power_protect": {
+        "top": "sdf_power_protect",
+        "rtl": "rtl/dpd/sdf_power_protect.sv",
+        "toplevel": "sdf_dpd_path_tb",
+        "test_dir": "dv/tests/dpd",
+        "test_module": "test_dpd_protect",
+        "filelists": ("rtl/common.f", "rtl/dpd.f"),
+        "sources": ("dv/tests/dpd/sdf_dpd_path_tb.sv",),
+        "parameters": {},
+        "tests": None,
+    },
 }
 
 
