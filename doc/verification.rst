@@ -216,7 +216,7 @@ Netlist simulation
 netlist of ``sdf_top_reduced`` (``syn/sdf_top_reduced.sv``), which is
 ``sdf_top`` at ``sdf_pnr_pkg::CFG_REDUCED``: one branch, 8 basis terms,
 1,024-sample captures and 2 MAC lanes. It is the smallest top that contains
-every unit, about 2.57 million cells, and the target runs outside CI.
+every unit, about 3.0 million cells, and the target runs outside CI.
 
 The target first synthesizes the top with ``syn/synth.py`` into
 ``build/flow/netlist/synth``, one netlist per kept module.
@@ -226,10 +226,10 @@ files into ``build/flow/netlist/cells.v``, and ``syn/netlist/check_cells.tcl``
 proves each model equal to Yosys' own reading of the same cell over eight
 clocks from a zero state. The clock-gating cells are described only by a
 ``statetable`` and get no model, so a netlist that uses one fails to build.
-Yosys merges the models into each module netlist
-(``syn/netlist/inline_cells.tcl``), and Verilator builds every kept module
-once as a hierarchical block, with the macro models of
-``syn/pnr/sim/fake_macros.v``. The test is ``dpd_path`` of
+Verilator builds every kept module once as a hierarchical block, with the
+macro models of ``syn/pnr/sim/fake_macros.v``. With ``--inline``,
+``syn/netlist/netlist_sim.py`` first merges the cell models into each module
+netlist in Yosys (``syn/netlist/inline_cells.tcl``). The test is ``dpd_path`` of
 ``dv/tests/top_bittrue/bittrue_tests.py``, which drives only the top's ports
 and compares the DAC output with the reference model. Set ``NETLIST_TESTS``
 to run other tests of that file.
@@ -239,13 +239,56 @@ unit test. ``syn/netlist/lockstep.py <job>`` renames the RTL module and the
 netlist module, and a wrapper under ``syn/netlist/lockstep`` takes the
 module's name, feeds both copies the same inputs and stops the simulation
 with ``$error`` on the first clock after reset on which their outputs differ.
-The unit test itself is unchanged. Wrappers exist for ``obs_sched`` (the
-four scheduler tests at four branches) and ``dpd_term`` (every test of
-``test_dpd_actuator.py``, each of the 24 term instances replaced, compared
-from the 32nd clock because the term has no reset). Pass
-``--pnr /path/to/build/flow/pnr`` to read the netlists of another tree.
+The unit test itself is unchanged. Wrappers exist for ``obs_sched``, which
+runs the four scheduler tests at four branches, for ``power_protect``, which
+runs ``test_dpd_protect.py``, and for ``dpd_term``, which runs
+``test_dpd_actuator.py`` with every one of the 24 term instances replaced.
+The term has no reset, so its outputs are compared from the 32nd clock. Pass
+``--pnr`` to read the netlists of another tree.
 
-RESULTS_PLACEHOLDER
+The table lists what was run on the RTL of commit 11ad49a, with every
+Verilator build capped at 10 GB of virtual memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Result
+   * - Synthesis of ``sdf_top_reduced``
+     - 2,982,370 cells and 130 macros, 1,463,799 cell instances in the 20
+       unique module netlists (180 MB of Verilog), worst setup slack +455 ps
+   * - Cell models
+     - 192 cells written and proved equal to their Liberty cells, 10
+       clock-gating cells left out
+   * - Verilator build of the netlist, cells as modules
+     - stopped on ``std::bad_alloc`` at the cap after 72 s, peak 10.4 GB
+   * - Verilator build of the netlist, models merged in Yosys
+     - stopped on ``std::bad_alloc`` at the cap after 40 s, peak 10.4 GB
+       (518 MB of merged Verilog)
+   * - ``dpd_path`` on the netlist
+     - not run, because the build failed
+
+Both builds failed in Verilator's first pass, which reads and links the
+whole design before it hands each hierarchical block to a run of its own, so
+building each module once does not bound the peak. A top-level netlist test
+therefore needs more than 10 GB for Verilator or a smaller netlist, and until
+then the layout jobs are checked one by one with ``syn/netlist/lockstep.py``.
+
+The first ``obs_sched`` lockstep run stopped at time 0 on the RTL's own assertion
+that a decision grants at most one branch, because the assertion is sampled
+before the test drives reset and some random start states violate it. The
+scheduler runs therefore start from zero (``+verilator+rand+reset+0``). The
+``dpd_term`` build was stopped by hand after 7 minutes of Verilator at
+6.1 GB, before the verilation had ended.
+
+The ``obs_sched`` run from zero and the ``power_protect`` run were queued
+for the machine's build slot and had not run when these figures were
+recorded.
+
+Every routed netlist so far also passes ``syn/pnr/reset_x.py`` (from X in
+Icarus, every control output known one clock and 100 clocks after reset):
+``obs_sched``, ``dpd_term`` and ``power_protect``.
 
 Test signals
 ------------
