@@ -69,6 +69,7 @@ Every target runs from the repository root and writes to `build/`.
 | `make formal` | SymbiYosys proofs of the allocator, coefficient bank, scheduler and sequencer |
 | `make mutants` | Planted test bugs of `dv/mutants/mutants.tsv` and their equivalence proofs |
 | `make synth` | ASAP7 synthesis and timing before placement, each unique module once (outside CI) |
+| `make netlist-sim` | Bit-true top-level test on the synthesized netlist of the reduced one-branch top (outside CI) |
 | `make pnr` | OpenROAD layout of every job of `syn/pnr/jobs.tsv` at both corners, with a netlist simulation from X through reset (outside CI) |
 | `make cfr-study` | One part of the CFR study in the float model (outside CI) |
 
@@ -157,7 +158,7 @@ Cell counts of jobs not laid out are from synthesis.
 | Sequencer corner cases | An adaptation slot that starts late is tested only in the sequencer unit test, because at the top level only a build slot can start late. |
 | Scheduler limits | Decides must be two clocks apart, checked in simulation only. The proof covers bounds that are never lowered, and at a load average of about 30 it did not finish within the 1,200 s limit of `make formal`. |
 | Capture unit details | A refused start and a read of a buffer not consuming are assertion failures and are not tested. The 2048 x 39 macros leave 14 of 78 bits unused. |
-| Whole-design timing not closed after placement | Synthesis times the design before placement only, and layout times units alone against port budgets. A top-level netlist needs about 25 GB in Icarus, beyond the machine. |
+| Whole-design timing not closed after placement | Synthesis times the design before placement only, and layout times units alone against port budgets. The reduced top's netlist build stopped at Verilator's 10 GB cap (*Verification plan*, section Netlist simulation). |
 | Area | 10.1 million cells and 452 macros, mostly CFR pulse generators, budget gates, carriers and DPD terms. The coefficient bank could drop 7 macros per branch if `sdf_ram_1r1w` brought out the write mask. |
 | Operator separation needs the interconnect | APB4 carries no manager identity, so the SoC interconnect or MPU must keep each operator's software in its own window. |
 | No APB time-out | A window that never answered would hang the transfer. The units behind the windows always answer. |
