@@ -605,10 +605,11 @@ least step of a compressed observation is 0.094 and that of a delay off by
 
 The reset value of 1/16 (``0x3D800000``) passes every sound step and every
 step with a delay off by 1/8 sample, which the alignment may leave on a
-sound capture, and refuses every other fault above. Note that a delay off
-by 1/4 sample is refused, although the alignment allows that much when the
-fraction of the true delay lies just above one half and the lower integer
-delay is chosen. The figures are measured by ``make test TEST_ARGS="-k
+sound capture, and refuses every other fault above. A delay off by 1/4
+sample is therefore refused. The alignment does not leave that much on a
+capture that meets the conditions of its tolerances, because its second
+fractional pass covers a fraction just above one half found on the lower
+integer (see *Adaptation engine*, section Fractional delay). The figures are measured by ``make test TEST_ARGS="-k
 step_limit_model"``. A limit raised above the steps of a compressed
 observation lets them through, and such a table is rolled back only if the
 next slot's error grows by more than ``ENG_ERR_RATIO``.

@@ -339,7 +339,8 @@ serves the aligned stream to the accumulator on every pass. It finds the
 delay in three steps. The envelope search finds the lag of the amplitude
 correlation, the integer search picks the peak of the complex correlation
 within one lag of it, and the fractional search interpolates around that
-peak. A delay that the correlations cannot tell from a fringe is refused
+peak, once more around the next lag when its best phase lies on an edge. A
+delay that the correlations cannot tell from a fringe is refused
 as ambiguous rather than reported.
 
 The feedback delay of a branch does not change while the radio runs, so
@@ -454,43 +455,66 @@ slot's branch at ``start``. When its ``VALID`` is set, with
   ``Dc = max(D_first, min(Dh - 7, D_last - 15))``, and ``D*`` is ``Dh``.
 - No side-peak check is made. Instead of the envelope check of
   `Fractional delay`_, the delay is ambiguous if
-  ``|8 * D* + p* - 4 - Hd| > 4``.
+  ``|8 * Dp + p* - 4 - Hd| > 4``.
 
 The fractional search, the quality check, the gain and the stream are the
 same with and without a held delay, and so is the timing. ``held`` in the
 result is set when alignment used a held delay.
 
-The phases around ``Dh`` reach from ``8 * Dh - 4`` to ``8 * Dh + 3``
-eighths, all within one sample of ``Hd``, so a fringe of a spaced pair, at
-least 1.8 samples from the peak, cannot be picked. You must set ``Hd`` within 1/4 sample of the loop delay. A slot
+The fractional search reaches from ``8 * Dh - 12`` to ``8 * Dh + 11``
+eighths, but a delay more than half a sample from ``Hd`` is refused, so a
+fringe of a spaced pair, at least 1.8 samples from the peak, cannot be
+picked. You must set ``Hd`` within 1/4 sample of the loop delay. A slot
 that sets it writes its own ``delay_eighths``, which meets this wherever
 the tolerances of `Accuracy`_ hold.
+
+Because ``D*`` is fixed at ``Dh``, a loop delay that lies more than half a
+sample above ``Dh`` is found only through the second fractional pass. For
+example, ``Hd = 131`` (16.375 samples) gives ``Dh = 16``, and a loop delay
+of 16.6 samples is found at 16.625 from the phases around lag 17. The
+same holds for a delay more than half a sample below ``Dh``.
 
 Fractional delay
 ~~~~~~~~~~~~~~~~
 
-The last search pass correlates ``x`` with eight interpolated phases of ``y``
-around ``D*``. Phase ``p`` (0 to 7) estimates the observation at
-``n + D* + d`` with ``d = (p - 4) / 8``:
+A fractional pass around a lag ``D`` correlates ``x`` with eight
+interpolated phases of ``y``. Phase ``p`` (0 to 7) estimates the
+observation at ``n + D + d`` with ``d = (p - 4) / 8``:
 
 .. code-block:: text
 
-   yf_p(n) = (sum over k = -3 .. 4 of h[p][k] * y(n + D* + k) + 16384) >> 15
+   yf_p(n) = (sum over k = -3 .. 4 of h[p][k] * y(n + D + k) + 16384) >> 15
    C_p     = sum over n of  conj(x(n)) * yf_p(n)
    M_p     = (C_p.re >> 20)^2 + (C_p.im >> 20)^2
 
 for I and Q separately, over the same window. ``yf`` fits 17 bits because
-the absolute taps of every phase sum to less than 1.71. The same pass forms
+the absolute taps of every phase sum to less than 1.71.
+
+The first fractional pass runs around ``D*`` and also forms
 ``Ex = sum |x(n)|^2`` and ``Ey = sum |y(n + D*)|^2`` on two more lanes.
-The fractional phase ``p*`` is the one with the largest ``M_p``, the
-lowest ``p`` on a tie, and the delay reported in eighths of a sample is
-``8 * D* + p* - 4``. The delay is also ambiguous if it lies more than
-one sample from the envelope lag (``|8 * D* + p* - 4 - 8 * De| > 8``),
-because the complex correlation has then settled on a fringe that the
-envelope does not support. No phase lies half a
-sample above ``D*``, so a delay whose fraction is just above one half,
-found with ``D*`` the lower integer, is reported at ``D* + 3/8`` (see
-`Accuracy`_).
+Its phase with the largest ``M_p``, the lowest ``p`` on a tie, is ``p*``,
+and ``Dp = D*``. If ``p*`` is 7, a second fractional pass runs around
+``D* + 1``, and if ``p*`` is 0, around ``D* - 1``. Its phase with the
+largest ``M_p``, the lowest ``p`` on a tie, becomes ``p*`` and its lag
+becomes ``Dp`` only if that ``M_p`` is larger than the ``M_p*`` of the
+first pass. ``Ex`` and ``Ey`` keep the values of the first pass. The delay
+reported in eighths of a sample is ``8 * Dp + p* - 4``, and the phase of
+every later step (``C_p*``, ``M_p*`` and the aligned stream) is phase
+``p*`` around ``Dp``.
+
+The second pass closes the gap above ``D* + 3/8``. When the fraction of
+the true delay lies just above one half, the integer search can pick the
+lower integer, and the phases around ``D*`` alone would leave the delay
+up to 1/4 sample off. A step solved from such a delay is refused by
+``ENG_STEP_LIMIT`` (see *Job sequencing and adaptation rules*, section
+Step limit), and with a held delay ``D*`` stays the same in every slot,
+so the branch would not adapt. At the lower edge the second pass reaches
+a fraction just below one half found on the upper integer.
+
+The delay is also ambiguous if it lies more than one sample from the
+envelope lag (``|8 * Dp + p* - 4 - 8 * De| > 8``), because the complex
+correlation has then settled on a fringe that the envelope does not
+support.
 
 .. list-table:: Interpolation taps ``h[p][k]`` (Q1.15)
    :header-rows: 1
@@ -882,7 +906,7 @@ one. For each sample
 
 .. code-block:: text
 
-   t.i  = yf.i * gi - yf.q * gq            yf = yf_p*(n)
+   t.i  = yf.i * gi - yf.q * gq            yf = yf_p*(n) around Dp
    t.q  = yf.i * gq + yf.q * gi
    ya   = clamp((t + ((1 << S) >> 1)) >> S, -131072, 131071)
    e(n) = clamp(x(n) - ya, -131072, 131071)
@@ -918,17 +942,17 @@ outcome are:
      - ``inv_gain_i``, ``inv_gain_q``, ``inv_gain_shift``
      - ``ambiguous``
    * - ``OUTCOME_OK``
-     - ``8 * D* + p* - 4``
+     - ``8 * Dp + p* - 4``
      - ``g``
      - ``gi``, ``gq``, ``S``
      - 0
    * - ``OUTCOME_ALIGN_WEAK`` by the quality check or the inverse gain
-     - ``8 * D* + p* - 4``
+     - ``8 * Dp + p* - 4``
      - ``g`` if the quality check passed and ``m`` is not zero, else zero
      - zero
      - 0
    * - ``OUTCOME_ALIGN_WEAK`` for an ambiguous delay
-     - ``8 * D* + p* - 4``
+     - ``8 * Dp + p* - 4``
      - zero
      - zero
      - 1
@@ -974,8 +998,10 @@ real samples. In an envelope or integer pass each lane multiplies the
 oldest reference sample with one tap of the observation line. In the
 fractional pass the interpolator forms all eight phases from eight taps of
 the line, the first eight lanes correlate them, and two energy
-accumulators run beside them. The peak search walks the sums of a pass one
-lane per clock. The walk of an envelope block runs while the next block
+accumulators run beside them. A second fractional pass reads the
+observation one sample later or earlier, and its walk continues from the
+best phase of the first pass, whose correlation the peak search keeps. The
+peak search walks the sums of a pass one lane per clock. The walk of an envelope block runs while the next block
 runs, but the walks of the last envelope block and of the integer pass
 come before the next pass, because it needs their peak. In the integer
 pass the search walks the lags from ``De - 7`` to ``De + 7`` that lie in
@@ -993,11 +1019,13 @@ next pass at the output.
 Timing
 ~~~~~~
 
-An envelope pass takes at most ``Na + 64`` clocks and the integer and
-fractional passes ``Na + 32`` each, and the gain, inverse gain and checks
-take at most 200 clocks after the fractional pass. Alignment therefore
-takes at most ``BLOCKS * (Na + 64) + 2 * (Na + 32) + 200`` clocks, 12,808
-at default settings, with or without a held delay.
+An envelope pass takes at most ``Na + 64`` clocks, the integer pass and
+each fractional pass ``Na + 32``, and the gain, inverse gain and checks
+take at most 200 clocks after the last fractional pass. Alignment
+therefore takes at most ``BLOCKS * (Na + 64) + 3 * (Na + 32) + 200``
+clocks, 14,888 at default settings, with or without a held delay. An
+alignment without a second fractional pass ends at most ``Na + 32``
+clocks earlier.
 
 The smoke test (``make test TEST_ARGS="-k align_smoke"``) measured these
 times from ``start`` to ``done`` on PA-model captures:
@@ -1017,31 +1045,31 @@ times from ``start`` to ``done`` on PA-model captures:
      - 4
      - 2,048
      - 12,649
-     - 12,808
+     - 14,888
    * - Lags 0 to 63
      - 2,048
      - 4
      - 1,977
      - 12,223
-     - 12,382
+     - 14,391
    * - Lags 8 to 39
      - 2,048
      - 2
      - 2,001
      - 8,271
-     - 8,396
+     - 10,429
    * - Lags 0 to 47
      - 2,048
      - 3
      - 1,993
      - 10,279
-     - 10,421
+     - 12,446
    * - Edge refusal by the envelope search, lags 13 to 28
      - 2,048
      - 1
      - 2,012
      - 2,082
-     - 6,364
+     - 8,408
 
 A refusal by the quality check, the inverse gain or an ambiguous delay
 takes 24 clocks less than a successful alignment, because ``done`` does
@@ -2012,8 +2040,9 @@ captures with the default lag range, against a slot of 147,456 clocks
      - 1,843
    * - Capture, 8,192 samples at two per clock
      - 4,096
-   * - Alignment, four envelope passes, one integer and one fractional pass
-     - 12,808
+   * - Alignment, four envelope passes, one integer and up to two fractional
+       passes
+     - 14,888
    * - Accumulation, 11 passes of 8,121 samples
      - 89,771
    * - Solve, update and gain hold
@@ -2021,7 +2050,7 @@ captures with the default lag range, against a slot of 147,456 clocks
    * - LUT build and shadow write
      - 4,800
    * - Total
-     - 119,318 (324 us)
+     - 121,398 (329 us)
 
 At 40 terms accumulation takes 29 passes (236,669 clocks) and the solve up
 to 18,000 clocks, so you must program a slot of at least 280,000 clocks
@@ -2099,13 +2128,9 @@ left to the envelope search and do not void the tolerances.
      - the nearest integer to the true delay, or the next one when the
        fraction is within 1/8 of one half
    * - Delay in eighths
-     - within 1/8 sample of the true delay, or within 1/4 sample when
-       ``D*`` is the lower integer of a delay whose fraction is above one
-       half
+     - within 1/8 sample of the true delay
    * - Gain magnitude ``|G|``
-     - within 2% of the channel gain, or from ``0.98 |r(1/4)|`` to 1.02
-       times the channel gain when ``D*`` is the lower integer of a delay
-       whose fraction is above one half
+     - within 2% of the channel gain
    * - Gain phase
      - within 0.02 rad of the channel phase plus ``2 pi fc (Df - Dt)``,
        with ``fc`` the power centroid of ``x`` in cycles per sample, ``Df``
