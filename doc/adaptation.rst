@@ -607,9 +607,9 @@ The reset value of 1/16 (``0x3D800000``) passes every sound step and every
 step with a delay off by 1/8 sample, which the alignment may leave on a
 sound capture, and refuses every other fault above. A delay off by 1/4
 sample is therefore refused. The alignment does not leave that much on a
-capture that meets the conditions of its tolerances, because its second
-fractional pass covers a fraction just above one half found on the lower
-integer (see *Adaptation engine*, section Fractional delay). The figures are measured by ``make test TEST_ARGS="-k
+capture within the conditions of its tolerances, also when it takes the
+lower integer of a delay whose fraction lies just above one half (see
+*Adaptation engine*, section Fractional delay). The figures are measured by ``make test TEST_ARGS="-k
 step_limit_model"``. A limit raised above the steps of a compressed
 observation lets them through, and such a table is rolled back only if the
 next slot's error grows by more than ``ENG_ERR_RATIO``.

@@ -338,9 +338,8 @@ Alignment runs once per slot on the first ``Na`` usable samples and then
 serves the aligned stream to the accumulator on every pass. It finds the
 delay in three steps. The envelope search finds the lag of the amplitude
 correlation, the integer search picks the peak of the complex correlation
-within one lag of it, and the fractional search interpolates around that
-peak, once more around the next lag when its best phase lies on an edge. A
-delay that the correlations cannot tell from a fringe is refused
+within one lag of it, and the fractional search interpolates nine phases
+from half a sample below to half a sample above that peak. A delay that the correlations cannot tell from a fringe is refused
 as ambiguous rather than reported.
 
 The feedback delay of a branch does not change while the radio runs, so
@@ -455,66 +454,60 @@ slot's branch at ``start``. When its ``VALID`` is set, with
   ``Dc = max(D_first, min(Dh - 7, D_last - 15))``, and ``D*`` is ``Dh``.
 - No side-peak check is made. Instead of the envelope check of
   `Fractional delay`_, the delay is ambiguous if
-  ``|8 * Dp + p* - 4 - Hd| > 4``.
+  ``|8 * D* + p* - 4 - Hd| > 4``.
 
 The fractional search, the quality check, the gain and the stream are the
 same with and without a held delay, and so is the timing. ``held`` in the
 result is set when alignment used a held delay.
 
-The fractional search reaches from ``8 * Dh - 12`` to ``8 * Dh + 11``
-eighths, but a delay more than half a sample from ``Hd`` is refused, so a
-fringe of a spaced pair, at least 1.8 samples from the peak, cannot be
-picked. You must set ``Hd`` within 1/4 sample of the loop delay. A slot
-that sets it writes its own ``delay_eighths``, which meets this wherever
-the tolerances of `Accuracy`_ hold.
+The phases around ``Dh`` reach from ``8 * Dh - 4`` to ``8 * Dh + 4``
+eighths, all within one sample of ``Hd``, so a fringe of a spaced pair, at
+least 1.8 samples from the peak, cannot be picked. You must set ``Hd``
+within 1/4 sample of the loop delay. A slot that sets it writes its own
+``delay_eighths``, which meets this wherever the tolerances of
+`Accuracy`_ hold.
 
-Because ``D*`` is fixed at ``Dh``, a loop delay that lies more than half a
-sample above ``Dh`` is found only through the second fractional pass. For
-example, ``Hd = 131`` (16.375 samples) gives ``Dh = 16``, and a loop delay
-of 16.6 samples is found at 16.625 from the phases around lag 17. The
-same holds for a delay more than half a sample below ``Dh``.
+Because ``D*`` is ``Dh`` whatever the capture, the phases must reach half a
+sample on both sides of it. For example, ``Hd = 131`` (16.375 samples)
+gives ``Dh = 16``, and a loop delay of 16.6 samples, within 1/4 sample of
+``Hd``, is found at 16.5 samples by phase 8.
 
 Fractional delay
 ~~~~~~~~~~~~~~~~
 
-A fractional pass around a lag ``D`` correlates ``x`` with eight
-interpolated phases of ``y``. Phase ``p`` (0 to 7) estimates the
-observation at ``n + D + d`` with ``d = (p - 4) / 8``:
+The last search pass correlates ``x`` with nine interpolated phases of ``y``
+around ``D*``. Phase ``p`` (0 to 8) estimates the observation at
+``n + D* + d`` with ``d = (p - 4) / 8``:
 
 .. code-block:: text
 
-   yf_p(n) = (sum over k = -3 .. 4 of h[p][k] * y(n + D + k) + 16384) >> 15
+   yf_p(n) = (sum over k = -3 .. 4 of h[p][k] * y(n + D* + k) + 16384) >> 15
    C_p     = sum over n of  conj(x(n)) * yf_p(n)
    M_p     = (C_p.re >> 20)^2 + (C_p.im >> 20)^2
 
 for I and Q separately, over the same window. ``yf`` fits 17 bits because
-the absolute taps of every phase sum to less than 1.71.
-
-The first fractional pass runs around ``D*`` and also forms
+the absolute taps of every phase sum to less than 1.71. The same pass forms
 ``Ex = sum |x(n)|^2`` and ``Ey = sum |y(n + D*)|^2`` on two more lanes.
-Its phase with the largest ``M_p``, the lowest ``p`` on a tie, is ``p*``,
-and ``Dp = D*``. If ``p*`` is 7, a second fractional pass runs around
-``D* + 1``, and if ``p*`` is 0, around ``D* - 1``. Its phase with the
-largest ``M_p``, the lowest ``p`` on a tie, becomes ``p*`` and its lag
-becomes ``Dp`` only if that ``M_p`` is larger than the ``M_p*`` of the
-first pass. ``Ex`` and ``Ey`` keep the values of the first pass. The delay
-reported in eighths of a sample is ``8 * Dp + p* - 4``, and the phase of
-every later step (``C_p*``, ``M_p*`` and the aligned stream) is phase
-``p*`` around ``Dp``.
+The fractional phase ``p*`` is the one with the largest ``M_p``, the
+lowest ``p`` on a tie, and the delay reported in eighths of a sample is
+``8 * D* + p* - 4``. The delay is also ambiguous if it lies more than
+one sample from the envelope lag (``|8 * D* + p* - 4 - 8 * De| > 8``),
+because the complex correlation has then settled on a fringe that the
+envelope does not support.
 
-The second pass closes the gap above ``D* + 3/8``. When the fraction of
-the true delay lies just above one half, the integer search can pick the
-lower integer, and the phases around ``D*`` alone would leave the delay
-up to 1/4 sample off. A step solved from such a delay is refused by
-``ENG_STEP_LIMIT`` (see *Job sequencing and adaptation rules*, section
-Step limit), and with a held delay ``D*`` stays the same in every slot,
-so the branch would not adapt. At the lower edge the second pass reaches
-a fraction just below one half found on the upper integer.
-
-The delay is also ambiguous if it lies more than one sample from the
-envelope lag (``|8 * Dp + p* - 4 - 8 * De| > 8``), because the complex
-correlation has then settled on a fringe that the envelope does not
-support.
+Phase 8 lies half a sample above ``D*``, so the phases cover a whole
+sample from ``D* - 1/2`` to ``D* + 1/2``. When the fraction of the true
+delay lies just above one half, the integer search can pick the lower
+integer, and with a held delay ``D*`` is ``Dh`` whatever the fraction.
+Without phase 8 such a delay would be reported at ``D* + 3/8``, up to 1/4
+sample off in every slot, and ``ENG_STEP_LIMIT`` would refuse every step
+solved from it (see *Job sequencing and adaptation rules*, section Step
+limit and drive level). Phase 8 is not phase 0 of ``D* + 1``, because it
+uses the same eight samples as the other phases and its delay lies at
+their centre, which keeps its gain close to that of phase 7. A search
+that compared phase 7 with phase 0 of ``D* + 1`` left 18 of the 384
+delays of the sweep below on one 100 MHz carrier at 170 MHz 3/16 sample
+off.
 
 .. list-table:: Interpolation taps ``h[p][k]`` (Q1.15)
    :header-rows: 1
@@ -601,6 +594,15 @@ support.
      - -4341
      - 1510
      - -363
+   * - 8
+     - -426
+     - 1762
+     - -5170
+     - 20219
+     - 20217
+     - -5170
+     - 1762
+     - -426
 
 Each phase is a least-squares fit of the delay ``d`` over the band that the
 composite can occupy, ``|f|`` up to 230 MHz (0.312 of the sample rate),
@@ -608,7 +610,7 @@ with a weight of 0.001 on the rest of the band up to Nyquist. The fit
 holds the sum of the taps at one. The taps are then rounded to Q1.15, and
 the largest tap of each phase is corrected so that every phase sums to
 exactly 32768. Phase 4 is the identity, so
-``C_4 = C(D*)``. The table is generated by ``scripts/gen_align_taps.py``,
+``C_4 = C(D*)``, and phase 8 is symmetric but for that correction. The table is generated by ``scripts/gen_align_taps.py``,
 but the table above is the definition.
 
 The script measured these figures of the rounded taps over ``|f|`` up to
@@ -702,9 +704,18 @@ largest phase error against the ideal delay. The largest gain there is
      - 1.6364
      - 0.3490
      - 1.1781
+   * - 8
+     - +0.500
+     - 0.994787
+     - 1.004095
+     - -0.00003
+     - -0.00003
+     - 1.6831
+     - 0.0001
+     - 1.5708
 
 The gains of the phases differ by at most 0.95% (0.082 dB) at any one
-frequency of the band, and by less than 0.48% below 50 MHz. The largest
+frequency of the band, and by at most 0.51% below 50 MHz. The largest
 differences lie near the band edge.
 
 The phase with the largest ``M_p`` is the nearest one only if the gains of
@@ -741,28 +752,28 @@ that were not refused.
      - 0.850
      - 0
      - 0
-     - 0.125
+     - 0.063
    * - -150/20, -50/50, 50/20, 150/50
      - 112.3
      - 0.264
      - 0.889
      - 0
      - 0
-     - 0.125
+     - 0.063
    * - -180/100, -80/100
      - 57.4
      - 0
      - 0.970
      - 0
      - 0
-     - 0.125
+     - 0.063
    * - 0/100
      - 28.3
      - 0
      - 0.993
      - 0
      - 0
-     - 0.125
+     - 0.094
    * - 170/100
      - 28.3
      - 0
@@ -789,8 +800,8 @@ that were not refused.
      - 0
      - 1.000
      - 25
-     - 271
-     - 1.063
+     - 298
+     - 1.188
    * - -100/50, 100/50
      - 101.0
      - 0.906
@@ -832,16 +843,17 @@ under `Accuracy`_. The next three fail only the RMS bandwidth and meet the
 wider tolerance given there. The last five fail only the side-peak
 condition, with their fringes within 4.5 samples, and every delay that
 was not refused lies within 1/8 sample. In the five plans that meet every
-condition, the gain magnitude stayed within 0.93% and the phase within
-0.0125 rad, with the phase turned as the tolerance table describes. The
+condition, the gain magnitude stayed within 0.43% and the phase within
+0.0066 rad, with the phase turned as the tolerance table describes, with
+and without ``--held``. The
 sweep of the pair of 20 MHz carriers at -100 and +100 MHz on eight more
 seeds (``--seed 2`` to ``--seed 9``) refused 3,070 of 3,072 delays and
 found the other two within 1/8 sample. With ``--held`` the sweep searches
 around a held delay equal to the true delay rounded to eighths (see `Held
 delay`_). Every delay of the five spaced pairs was then found, none more
 than 1/16 sample off, and the plans that meet every condition stayed
-within 1/8 sample. The single 20 MHz carrier was refused at 156 delays and
-found up to 0.53 sample off at the others.
+within 1/8 sample. The single 20 MHz carrier was refused at 192 delays and
+found up to 0.56 sample off at the others.
 
 Quality
 ~~~~~~~
@@ -906,7 +918,7 @@ one. For each sample
 
 .. code-block:: text
 
-   t.i  = yf.i * gi - yf.q * gq            yf = yf_p*(n) around Dp
+   t.i  = yf.i * gi - yf.q * gq            yf = yf_p*(n)
    t.q  = yf.i * gq + yf.q * gi
    ya   = clamp((t + ((1 << S) >> 1)) >> S, -131072, 131071)
    e(n) = clamp(x(n) - ya, -131072, 131071)
@@ -942,17 +954,17 @@ outcome are:
      - ``inv_gain_i``, ``inv_gain_q``, ``inv_gain_shift``
      - ``ambiguous``
    * - ``OUTCOME_OK``
-     - ``8 * Dp + p* - 4``
+     - ``8 * D* + p* - 4``
      - ``g``
      - ``gi``, ``gq``, ``S``
      - 0
    * - ``OUTCOME_ALIGN_WEAK`` by the quality check or the inverse gain
-     - ``8 * Dp + p* - 4``
+     - ``8 * D* + p* - 4``
      - ``g`` if the quality check passed and ``m`` is not zero, else zero
      - zero
      - 0
    * - ``OUTCOME_ALIGN_WEAK`` for an ambiguous delay
-     - ``8 * Dp + p* - 4``
+     - ``8 * D* + p* - 4``
      - zero
      - zero
      - 1
@@ -996,12 +1008,10 @@ samples earlier. The queues feed one sample pair per clock into two
 amplitude and smoothing pipeline, and the lines hold ``ax`` and ``ay`` as
 real samples. In an envelope or integer pass each lane multiplies the
 oldest reference sample with one tap of the observation line. In the
-fractional pass the interpolator forms all eight phases from eight taps of
-the line, the first eight lanes correlate them, and two energy
-accumulators run beside them. A second fractional pass reads the
-observation one sample later or earlier, and its walk continues from the
-best phase of the first pass, whose correlation the peak search keeps. The
-peak search walks the sums of a pass one lane per clock. The walk of an envelope block runs while the next block
+fractional pass the interpolator forms all nine phases from eight taps of
+the line, the first nine lanes correlate them, and two energy
+accumulators run beside them. The peak search walks the sums of a pass one
+lane per clock. The walk of an envelope block runs while the next block
 runs, but the walks of the last envelope block and of the integer pass
 come before the next pass, because it needs their peak. In the integer
 pass the search walks the lags from ``De - 7`` to ``De + 7`` that lie in
@@ -1019,13 +1029,11 @@ next pass at the output.
 Timing
 ~~~~~~
 
-An envelope pass takes at most ``Na + 64`` clocks, the integer pass and
-each fractional pass ``Na + 32``, and the gain, inverse gain and checks
-take at most 200 clocks after the last fractional pass. Alignment
-therefore takes at most ``BLOCKS * (Na + 64) + 3 * (Na + 32) + 200``
-clocks, 14,888 at default settings, with or without a held delay. An
-alignment without a second fractional pass ends at most ``Na + 32``
-clocks earlier.
+An envelope pass takes at most ``Na + 64`` clocks and the integer and
+fractional passes ``Na + 32`` each, and the gain, inverse gain and checks
+take at most 200 clocks after the fractional pass. Alignment therefore
+takes at most ``BLOCKS * (Na + 64) + 2 * (Na + 32) + 200`` clocks, 12,808
+at default settings, with or without a held delay.
 
 The smoke test (``make test TEST_ARGS="-k align_smoke"``) measured these
 times from ``start`` to ``done`` on PA-model captures:
@@ -1045,31 +1053,31 @@ times from ``start`` to ``done`` on PA-model captures:
      - 4
      - 2,048
      - 12,649
-     - 14,888
+     - 12,808
    * - Lags 0 to 63
      - 2,048
      - 4
      - 1,977
      - 12,223
-     - 14,391
+     - 12,382
    * - Lags 8 to 39
      - 2,048
      - 2
      - 2,001
      - 8,271
-     - 10,429
+     - 8,396
    * - Lags 0 to 47
      - 2,048
      - 3
      - 1,993
      - 10,279
-     - 12,446
+     - 10,421
    * - Edge refusal by the envelope search, lags 13 to 28
      - 2,048
      - 1
      - 2,012
      - 2,082
-     - 8,408
+     - 6,364
 
 A refusal by the quality check, the inverse gain or an ambiguous delay
 takes 24 clocks less than a successful alignment, because ``done`` does
@@ -2040,9 +2048,8 @@ captures with the default lag range, against a slot of 147,456 clocks
      - 1,843
    * - Capture, 8,192 samples at two per clock
      - 4,096
-   * - Alignment, four envelope passes, one integer and up to two fractional
-       passes
-     - 14,888
+   * - Alignment, four envelope passes, one integer and one fractional pass
+     - 12,808
    * - Accumulation, 11 passes of 8,121 samples
      - 89,771
    * - Solve, update and gain hold
@@ -2050,7 +2057,7 @@ captures with the default lag range, against a slot of 147,456 clocks
    * - LUT build and shadow write
      - 4,800
    * - Total
-     - 121,398 (329 us)
+     - 119,318 (324 us)
 
 At 40 terms accumulation takes 29 passes (236,669 clocks) and the solve up
 to 18,000 clocks, so you must program a slot of at least 280,000 clocks

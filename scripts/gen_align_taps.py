@@ -5,7 +5,8 @@ import argparse
 
 import numpy as np
 
-PHASES = 8
+EIGHTHS = 8
+PHASES = EIGHTHS + 1
 TAPS = 8
 FIRST_TAP = -3
 FRACTION_BITS = 15
@@ -21,7 +22,7 @@ OFFSETS = np.arange(FIRST_TAP, FIRST_TAP + TAPS)
 
 
 def delay_of(phase):
-    return (phase - PHASES // 2) / PHASES
+    return (phase - EIGHTHS // 2) / EIGHTHS
 
 
 def design_phase(delay):
@@ -58,7 +59,7 @@ def quantize(taps):
 def design_table():
     table = []
     for phase in range(PHASES):
-        if phase == PHASES // 2:
+        if phase == EIGHTHS // 2:
             identity = np.zeros(TAPS, dtype=np.int64)
             identity[-FIRST_TAP] = ONE
             table.append(identity)
@@ -292,7 +293,7 @@ def sweep(table, plan, arguments):
                     scores.append(magnitude)
                     correlations.append(value)
                 best_phase = int(np.argmax(scores))
-                peak = max(abs(int(round(correlations[PHASES // 2].real))), abs(int(round(correlations[PHASES // 2].imag))))
+                peak = max(abs(int(round(correlations[EIGHTHS // 2].real))), abs(int(round(correlations[EIGHTHS // 2].imag))))
                 smallest = peak >> 20 if smallest is None else min(smallest, peak >> 20)
                 found = best_lag + delay_of(best_phase)
                 far = abs(8 * found - held) > 4 if held is not None else abs(found - envelope_lag) > 1
