@@ -502,12 +502,15 @@ integer, and with a held delay ``D*`` is ``Dh`` whatever the fraction.
 Without phase 8 such a delay would be reported at ``D* + 3/8``, up to 1/4
 sample off in every slot, and ``ENG_STEP_LIMIT`` would refuse every step
 solved from it (see *Job sequencing and adaptation rules*, section Step
-limit and drive level). Phase 8 is not phase 0 of ``D* + 1``, because it
-uses the same eight samples as the other phases and its delay lies at
-their centre, which keeps its gain close to that of phase 7. A search
-that compared phase 7 with phase 0 of ``D* + 1`` left 18 of the 384
-delays of the sweep below on one 100 MHz carrier at 170 MHz 3/16 sample
-off.
+limit and drive level).
+
+Phase 8 is not phase 0 of ``D* + 1``, although both estimate the same
+sample. It uses the same eight samples as the other phases, with its delay
+at their centre, so over the band its gain lies within 0.070% of that of
+phase 7, the closest of any two neighbouring phases. Phase 0 of ``D* + 1``
+differs from phase 7 by up to 0.60%, which outweighs the fall of the
+correlation over 1/8 sample on a single 100 MHz carrier, so a search that
+ranked the two would move correct delays by 1/8 sample.
 
 .. list-table:: Interpolation taps ``h[p][k]`` (Q1.15)
    :header-rows: 1

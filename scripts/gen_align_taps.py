@@ -121,6 +121,10 @@ def print_figures(table):
     low = frequency <= 50.0 / SAMPLE_RATE_MHZ
     print(f"gen_align_taps: largest gain spread across phases {100 * spread.max():.3f}% "
           f"({20 * np.log10(1 + spread.max()):.4f} dB), {100 * spread[low].max():.3f}% below 50 MHz")
+    neighbours = np.abs(gains[1:] / gains[:-1] - 1).max(axis=1)
+    print("gen_align_taps: largest gain difference of neighbouring phases "
+          + ", ".join(f"{p} and {p + 1} {100 * value:.3f}%" for p, value in enumerate(neighbours))
+          + f", 7 and 0 of the next lag {100 * np.abs(gains[0] / gains[7] - 1).max():.3f}%")
 
 
 # Carrier plans of the sweep, (offset, bandwidth) in MHz
