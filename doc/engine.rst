@@ -1055,25 +1055,25 @@ times from ``start`` to ``done`` on PA-model captures:
      - 8,192
      - 4
      - 2,048
-     - 12,649
+     - 12,650
      - 12,808
    * - Lags 0 to 63
      - 2,048
      - 4
      - 1,977
-     - 12,223
+     - 12,224
      - 12,382
    * - Lags 8 to 39
      - 2,048
      - 2
      - 2,001
-     - 8,271
+     - 8,272
      - 8,396
    * - Lags 0 to 47
      - 2,048
      - 3
      - 1,993
-     - 10,279
+     - 10,280
      - 10,421
    * - Edge refusal by the envelope search, lags 13 to 28
      - 2,048
