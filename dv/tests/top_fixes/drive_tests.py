@@ -42,6 +42,11 @@ PEAK_NODE = 56
 NARROW_BRANCH = 2
 EXTRA_BRANCH = 0
 
+# The PA of branch 1 has a negative first memory tap, which pulls the integer search to the lower lag
+# of a loop delay just above one half. Software never writes its held delay.
+LOWER_LAG_BRANCH = 1
+LOWER_LAG_TAP = -0.08 + 0.03j
+
 ADAPTATIONS = 10
 MAX_SLOTS = 16
 LOUDER_ADAPTATIONS = 4
@@ -49,8 +54,8 @@ ACLR_GAIN_DB = 20.0
 ACLR_SAMPLES = 16384
 POLL_CLOCKS = 512
 
-# Observation loop of the closed-loop tests
-RECEIVER_DELAY = 16.375
+# Observation loop of the closed-loop tests, with a loop delay 0.58 sample past a whole sample
+RECEIVER_DELAY = 16.58
 RECEIVER_GAIN = 0.7
 SETTLE = 400
 SWITCH_SETTLE = SETTLE - CHUNK_CLOCKS - 40
@@ -182,6 +187,9 @@ class DriveLoop:
         self.amplifiers = loop_amplifiers(4)
         for amplifier in self.amplifiers:
             amplifier.saturation *= SATURATION_SCALE
+        taps = [list(row) for row in self.amplifiers[LOWER_LAG_BRANCH].taps]
+        taps[0][1] = LOWER_LAG_TAP
+        self.amplifiers[LOWER_LAG_BRANCH].taps = tuple(tuple(row) for row in taps)
         self.bench = PlanBench(dut, self.plan, amplifiers=self.amplifiers,
                                receiver=Receiver(delay=RECEIVER_DELAY, gain=RECEIVER_GAIN, noise_rms=4.0, seed=11),
                                switch=RfSwitch(settle_clocks=SWITCH_SETTLE))
@@ -285,7 +293,10 @@ class DriveLoop:
 
 @cocotb.test()
 async def full_drive_every_branch(dut):
-    """Ten adaptations from identity lower the ACLR of every branch by 20 dB at a peak node of 56 or more."""
+    """Ten adaptations from identity lower the ACLR of every branch by 20 dB at a peak node of 56 or more.
+
+    The loop delay lies 0.58 sample past a whole sample, and the integer search takes the lower lag on branch 1.
+    """
     started = time.monotonic()
     loop = DriveLoop(dut)
 
@@ -305,6 +316,15 @@ async def full_drive_every_branch(dut):
     # Adapt every branch ten times from identity
     slots, accepted = await loop.adapt(list(range(4)), ADAPTATIONS)
     last = await loop.leakages(range(4), "after ten adaptations")
+
+    # Check that the lower-lag branch learned its held delay from a slot of its own
+    regs = loop.regs
+    held = await regs.read_engine_branch(LOWER_LAG_BRANCH, "ENG_BR_LAG")
+    eighths = held & regs.mask("ENG_BR_LAG_EIGHTHS")
+    loop.log.info(f"branch {LOWER_LAG_BRANCH}: ENG_BR_LAG {held:#07x}, {eighths / 8} samples against a loop "
+                  f"delay of {EXPECTED_LAG}")
+    if not held & regs.mask("ENG_BR_LAG_VALID"):
+        failures.append(f"branch {LOWER_LAG_BRANCH}: no held delay learned")
     for branch in range(4):
         gain = first[branch] - last[branch]
         loop.log.info(f"branch {branch}: {accepted[branch]} accepted in {slots[branch]} slots, ACLR lowered by "
