@@ -1086,7 +1086,11 @@ dv/tests/top_fixes``.
        saturation of the loop PA models raised 1.6 times so that they
        compress by about 1 dB there, and the ACLR, by Welch PSD through the
        PA model, falls by at least 20 dB.
-       Branch 2 carries two 20 MHz carriers at -100 and +100 MHz. Then a
+       Branch 2 carries two 20 MHz carriers at -100 and +100 MHz. The loop
+       delay lies 0.58 sample past a whole sample, and the PA of branch 1
+       has a negative first memory tap, so the integer search takes the
+       lower lag on that branch. Software never writes its held delay, and
+       the branch must learn it from a slot of its own. Then a
        20 MHz carrier is enabled at +30 MHz on branch 0, whose table is in
        service, and four later adaptations bring its ACLR 20 dB below the
        identity ACLR of the louder signal, computed from the model's
@@ -1187,10 +1191,15 @@ so all results compare bit for bit unless a tolerance is named.
        alignment is within its clock bound, and with the held delay the
        -100 and +100 MHz pair and the four-carrier plan are never refused.
        Held delays whose nearest lag is on or beyond an edge end with the
-       edge outcome.
+       edge outcome. A held delay of ``8 D + 3`` eighths keeps ``D*`` at
+       ``D`` for true delays of ``D + 0.55`` and ``D + 0.62``, which are
+       found within 1/8 sample by phase 8, result and stream bit-true.
      - built, ``test_align_held_rtl.py`` on the unit (under a minute
-       per plan). ``scripts/gen_align_taps.py --sweep --held`` covers every
-       plan at 384 delays outside CI
+       per plan, ``held_lag_below_half`` for the held delay below the
+       half). ``test_held_below_half`` (``test_align_tolerance.py``) runs
+       three plans at fractions 0.53, 0.58 and 0.62 on the model.
+       ``scripts/gen_align_taps.py --sweep --held`` covers every plan at
+       384 delays outside CI
    * - Capture unit
      - Fill and read back through the alignment port and the host port,
        every refusal at and just past its limit with its precedence, cancel

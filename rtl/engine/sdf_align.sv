@@ -408,12 +408,12 @@ module sdf_align #(
       - eighths_t'(HALF_SAMPLE)
       - (held_valid ? eighths_t'(held_eighths) : eighths_t'({envelope_lag, 3'b000}));
   assign offset_limit = held_valid ? eighths_t'(HELD_WINDOW) : eighths_t'(EIGHTHS);
+  assign envelope_far = envelope_offset > offset_limit || envelope_offset < -offset_limit;
 
   // Report the delay in eighths, phase 8 lying half a sample past D*
   logic [DELAY_W-1:0] found_eighths;
 
   assign found_eighths = {best_lag, 3'b000} + DELAY_W'(best_phase) - DELAY_W'(HALF_SAMPLE);
-  assign envelope_far  = envelope_offset > offset_limit || envelope_offset < -offset_limit;
 
   // Sequence the passes
   always_ff @(posedge clk or negedge rst_n) begin
