@@ -1086,11 +1086,12 @@ dv/tests/top_fixes``.
        saturation of the loop PA models raised 1.6 times so that they
        compress by about 1 dB there, and the ACLR, by Welch PSD through the
        PA model, falls by at least 20 dB.
-       Branch 2 carries two 20 MHz carriers at -100 and +100 MHz. The loop
-       delay lies 0.58 sample past a whole sample, and the PA of branch 1
-       has a negative first memory tap, so the integer search takes the
-       lower lag on that branch. Software never writes its held delay, and
-       the branch must learn it from a slot of its own. Then a
+       Branch 2 carries two 20 MHz carriers at -100 and +100 MHz. Branch 1
+       has a path to the switch 0.2 sample longer, which puts its loop
+       delay 0.575 sample past a whole sample, and a PA with a negative
+       first memory tap, so the integer search takes its lower lag.
+       Software never writes its held delay, and the branch must learn it
+       from a slot of its own. Then a
        20 MHz carrier is enabled at +30 MHz on branch 0, whose table is in
        service, and four later adaptations bring its ACLR 20 dB below the
        identity ACLR of the louder signal, computed from the model's
