@@ -1193,12 +1193,12 @@ so all results compare bit for bit unless a tolerance is named.
        -100 and +100 MHz pair and the four-carrier plan are never refused.
        Held delays whose nearest lag is on or beyond an edge end with the
        edge outcome. A held delay of ``8 D + 3`` eighths keeps ``D*`` at
-       ``D`` for true delays of ``D + 0.55`` and ``D + 0.62``, which are
-       found within 1/8 sample by phase 8, result and stream bit-true.
+       ``D`` for a true delay of ``D + 0.6``, which is found within 1/8
+       sample by phase 8, result and stream bit-true.
      - built, ``test_align_held_rtl.py`` on the unit (under a minute
-       per plan, ``held_lag_below_half`` for the held delay below the
-       half). ``test_held_below_half`` (``test_align_tolerance.py``) runs
-       three plans at fractions 0.53, 0.58 and 0.62 on the model.
+       per plan, and ``held_lag_edges`` with ``held_lag_below_half`` in
+       one simulation). ``test_held_below_half`` (``test_align_tolerance.py``) runs
+       the three plans at fractions 0.53, 0.58 and 0.62 on the model.
        ``scripts/gen_align_taps.py --sweep --held`` covers every plan at
        384 delays outside CI
    * - Capture unit
