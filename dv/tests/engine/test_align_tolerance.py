@@ -93,7 +93,7 @@ def test_just_above_half(whole):
     check_model(capture(LENGTH, channel, seed, "single", noise_seed=seed + 4), "single")
 
 
-@pytest.mark.parametrize("plan,fraction", zip(PLANS, (0.53, 0.58, 0.62)))
+@pytest.mark.parametrize("plan,fraction", list(zip(PLANS, (0.53, 0.58, 0.62))))
 def test_held_below_half(plan, fraction):
     """A held delay of D + 3/8 fixes D* on the lower lag of a delay above D + 1/2, which phase 8 still finds."""
     whole = WHOLE_DELAYS[1]
