@@ -76,16 +76,21 @@ RECORD_LEAD = 100
 
 
 class DelayedAmplifier:
-    """Streaming PA model followed by the branch's own path delay to the switch."""
+    """Streaming PA model followed by the branch's own path delay to the switch.
+
+    A whole delay is a plain shift, so the samples of such a path are exactly
+    those of a receiver that holds the same delay itself.
+    """
 
     def __init__(self, amplifier, delay):
         self.amplifier = amplifier
-        self.taps = delay_taps(delay)
+        self.taps = np.eye(1, int(delay) + 1, int(delay))[0] if delay == int(delay) else delay_taps(delay)
         self.state = np.zeros(len(self.taps) - 1, dtype=np.complex128)
 
     def __call__(self, chunk):
-        out, self.state = signal.lfilter(self.taps, [1.0], self.amplifier(chunk), zi=self.state)
-        return out
+        joined = np.concatenate([self.state, self.amplifier(chunk)])
+        self.state = joined[len(joined) - len(self.state):]
+        return np.convolve(joined, self.taps, mode="valid") if len(self.taps) > 1 else joined
 
 
 class PlanBench(LoopBench):
