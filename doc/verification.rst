@@ -1096,10 +1096,16 @@ dv/tests/top_fixes``.
        service, and four later adaptations bring its ACLR 20 dB below the
        identity ACLR of the louder signal, computed from the model's
        composite.
-     - passing at the reset ``ENG_STEP_LIMIT``. Every branch was accepted
-       in 10 of 10 slots with the ACLR falling by 25.9 to 30.3 dB, and
-       branch 0 in 4 of 4 with the extra carrier, in 1,212,416 clocks. It
-       also keeps the convergence claim of the test plan for every branch.
+     - failing in the part with the extra carrier. With the lower-lag
+       branch every branch was accepted in 10 of 10 slots with the ACLR
+       falling by 25.7 to 34.4 dB, and branch 1 learned a held delay of
+       140.5 samples, but branch 0 was accepted in 4 of 6 slots with the
+       extra carrier (two ``OUTCOME_ERROR_GREW``) and reached only 12.4 dB
+       below identity, in 1,261,568 clocks. The same part gave 12.3 and 12.4
+       dB on the RTL before phase 8, where branch 1 ended diverging in 16 of
+       16 slots. Before the lower-lag branch, every branch was accepted in
+       10 of 10 slots with the ACLR falling by 25.9 to 30.3 dB, and branch 0
+       in 4 of 4 with the extra carrier, in 1,212,416 clocks.
    * - ``test_louder.py``
      - On the one-branch build, a table adapted four times to one wide
        carrier whose captures peak at node 30, with the saturation of the
