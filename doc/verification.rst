@@ -1271,10 +1271,15 @@ so all results compare bit for bit unless a tolerance is named.
        alignment is within its clock bound, and with the held delay the
        -100 and +100 MHz pair and the four-carrier plan are never refused.
        Held delays whose nearest lag is on or beyond an edge end with the
-       edge outcome.
+       edge outcome. A held delay of ``8 D + 3`` eighths keeps ``D*`` at
+       ``D`` for a true delay of ``D + 0.6``, which is found within 1/8
+       sample by phase 8, result and stream bit-true.
      - built, ``test_align_held_rtl.py`` on the unit (under a minute
-       per plan). ``scripts/gen_align_taps.py --sweep --held`` covers every
-       plan at 384 delays outside CI
+       per plan, and ``held_lag_edges`` with ``held_lag_below_half`` in
+       one simulation). ``test_held_below_half`` (``test_align_tolerance.py``) runs
+       the three plans at fractions 0.53, 0.58 and 0.62 on the model.
+       ``scripts/gen_align_taps.py --sweep --held`` covers every plan at
+       384 delays outside CI
    * - Capture unit
      - Fill and read back through the alignment port and the host port,
        every refusal at and just past its limit with its precedence, cancel
