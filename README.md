@@ -148,7 +148,7 @@ Cell counts of jobs not laid out are from synthesis.
 | Budget gate after a power drop | Budget plus 0.3 points is shown by test at leak shifts 10 and 14 only, holds after 20 dB only up to 4.1% (leak 10) and 3.0% (leak 12), and the 256-clock bound costs 0.52 dB PAPR. |
 | LUT node limit | A table past its trial is not put on trial again for a louder signal, so its clipped capture rolls nothing back. The 12-node margin rests on model runs, and a held node of 0 disables the clamp check. |
 | Step limit rounding | Power-of-two scaling lets one correction read up to 4 times larger at one drive than another. Weighting each term by its scaled diagonal is not built (review D2). |
-| Quarter-sample delay refused | A delay left 1/4 sample off by alignment gives a step of 0.19 to 0.22, refused at the reset `ENG_STEP_LIMIT` on every slot, and nothing counts repeated refusals (review D3). |
+| Quarter-sample delay refused | Outside the conditions of the alignment tolerances a delay can still be left 1/4 sample off, and its step of 0.19 to 0.22 is refused on every slot, with nothing counting the refusals (review D3). |
 | Step limit on narrow carriers | The reset limit was measured on one 98.28 MHz carrier. Narrow carriers with collinear lags were not measured (review D4). |
 | Louder signal on a deeply compressing PA | `test_louder.py` improved the ACLR only from -31.5 to -32.6 dBc, because the PA saturating at 0.72 of full scale cannot follow the peaks. Why the loop does not settle there was not investigated. |
 | `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, which ends the slot first. |
