@@ -39,12 +39,17 @@ Ports
    * - ``pulse_table``
      - in
      - The branch's pulse table from ``sdf_pulse_table``.
+   * - ``spill_table``
+     - in
+     - The branch's spill energies ``eta[c][d]``, see `Spill between
+       carriers`_.
    * - ``in``
      - in
      - ``cfr_bus_t`` with the composite and its side information
        (``main``), the raw composite (``raw``), the cancellation of the
-       stages before this one (``cancel``) and the energy they charged on
-       each peak (``charge``).
+       stages before this one (``cancel``), the energy they charged on
+       each peak (``charge``) and the spill they put into each carrier's
+       band on each peak (``spill``).
    * - ``out``
      - out
      - ``cfr_bus_t`` after this stage.
@@ -73,12 +78,23 @@ holds the sample of a peak, it is the sum of the energies that the stages
 before this one charged for carrier ``c`` on that peak, and in every other
 clock it is zero. At most one peak falls on a clock, so the field is never
 shared. A stage's own charge on a peak is the ``E_c >> 2r`` that its budget
-gate admitted, and it is zero for a refused part, for a part that carries
-no pulse and for a dropped or empty peak. Every stage but the last sends
+gate admitted plus the spill ``X_c`` that the peak's other parts put into
+carrier ``c`` (see `Spill between carriers`_). The first term is zero for a
+refused part, for a part that carries no pulse and for a dropped or empty
+peak. Every stage but the last sends
 ``in.charge`` plus its own charge, saturated at 2\ :sup:`42` - 1, on
 ``out.charge`` with the same delay as ``x``. The last stage drives
 ``out.charge`` to zero. Stage 0 does not read ``in.charge``, and a later
 stage counts it in its budget gate (see `EVM budget gate`_).
+
+``spill[c]`` is a 42-bit unsigned energy per carrier with the same timing.
+In a clock that holds the sample of a peak, it is the sum of the spill
+``X_c`` that the stages before this one put into carrier ``c`` on that peak,
+and in every other clock it is zero. Every stage but the last sends
+``in.spill`` plus its own ``X_c``, saturated at 2\ :sup:`42` - 1, on
+``out.spill`` with the same delay as ``x``. The last stage drives
+``out.spill`` to zero. Stage 0 does not read ``in.spill``, and a later
+stage feeds it into its buckets, because no stage ever measures the spill.
 
 Latency
 -------
@@ -125,6 +141,9 @@ clocks in the stage are named as follows.
        every carrier's part.
    * - ``A + 1``
      - ``budget_refusal`` is valid. The generator runs its first count.
+   * - ``A + 3``
+     - The spill that the admitted parts put into other carriers enters
+       their buckets (see `Spill between carriers`_).
 
 Coefficients
 ------------
@@ -265,10 +284,14 @@ carrier receives. Both are 48-bit unsigned registers that saturate at
 ``u + TAP``, with ``TAP = PEAK_LATENCY + 37``::
 
    P_c <= sat48(P_c - (P_c >> lambda) + e_c(u))
-   B_c <= max(sat48(B_c - (B_c >> lambda) + m_c(u)), H_c)
+   B_c <= max(sat48(B_c - (B_c >> lambda) + m_c(u) + s_c(u) + x_c), H_c)
 
-In clocks without a sample to feed, ``e_c`` and ``m_c`` are zero and both
-still leak. ``H_c`` is the hold level defined below.
+In clocks without a sample to feed, ``e_c``, ``m_c`` and ``s_c`` are zero
+and both buckets still leak. ``H_c`` is the hold level defined below.
+``s_c(u)`` is ``in.spill[c]`` of clock ``u`` in a later stage and zero in
+stage 0. ``x_c`` is the spill that this stage's own decisions put into the
+carrier, which enters in the clock given in `Spill between carriers`_
+whether or not a sample is fed in that clock.
 
 ``e_c(u)`` is ``in.main.energy[c]`` of clock ``u``, which holds a quarter
 of the energy of the carrier's two samples (see *Carrier combiner*,
@@ -294,7 +317,18 @@ The product is formed exactly in 50 bits, and ``M_c`` always fits 48 bits
 because it is at most ``P_c``. After a drop in power ``M_c`` falls with the
 fast meter's time constant, and after a rise it follows ``P_c``.
 
-A fourth register ``F_c`` holds the predicted energy still in flight. The
+The spend meter ``K_c`` sums the same input as ``B_c`` with the fast
+meter's leak and without a hold::
+
+   K_c <= sat48(K_c - (K_c >> lambda_f) + m_c(u) + s_c(u) + x_c)
+
+It holds about the cancellation of the last 2\ :sup:`lambda_f` clocks. A
+carrier that receives cancellation at its full budget rate has ``K_c`` near
+a quarter of its allowance, and ``K_c`` of a carrier that has received
+none for 2\ :sup:`lambda + 1` clocks is below ``Z_c >> h`` (defined
+below).
+
+The register ``F_c`` holds the predicted energy still in flight. The
 predicted energy of the part of carrier ``c`` is::
 
    E_c = ((gamma_c.i**2 + gamma_c.q**2) * eps_c) >> 10
@@ -304,13 +338,13 @@ A part admitted in clock ``A`` is part of ``F_c`` in clocks ``A + 1`` to
 
 In a later stage ``F_c`` also holds the charges of the earlier stages. The
 ``in.charge[c]`` of the input clock ``u`` is part of ``F_c`` in clocks ``u +
-PEAK_LATENCY - 4`` to ``u + PEAK_LATENCY + 54``. The earlier pulse on that
+PEAK_LATENCY - 20`` to ``u + PEAK_LATENCY + 54``. The earlier pulse on that
 peak spans input clocks ``u - 16`` to ``u + 16``. A peak of this stage whose
-sample lies in any of those clocks is decided in clock ``u + PEAK_LATENCY -
-4`` or later, so the stage decides with the earlier stages' charge for the
-same peak already counted in every alignment of the two peaks. The last
-sample of the earlier pulse has been measured into ``B_c`` by the end of the
-window. ``F_c`` stays below 2\ :sup:`48` without saturation.
+pulse overlaps it has its sample in clocks ``u - 32`` to ``u + 32`` and is
+decided in clock ``u + PEAK_LATENCY - 20`` or later, so the stage decides
+with the earlier stages' charge already counted wherever the two pulses
+overlap, in full or in part. The last sample of the earlier pulse has been
+measured into ``B_c`` by the end of the window. ``F_c`` stays below 2\ :sup:`48` without saturation.
 
 The allowance is ``Z_c = min(2**48 - 1, (M_c * k_c) >> 30)`` with
 ``k_c = (beta_c**2 * f) >> 16``, where ``beta_c`` is the EVM budget and
@@ -319,28 +353,36 @@ The allowance is ``Z_c = min(2**48 - 1, (M_c * k_c) >> 30)`` with
 of clock ``A - 3``, so ``M_c`` is formed from ``P_c`` and ``Q_c`` of clock
 ``A - 4``. ``k_c`` in a clock uses the settings of three clocks earlier.
 
-The bucket is held just below the allowance. The hold level is a register
-loaded in every clock from the allowance and ``lambda`` of that clock::
+The bucket is held below the allowance by at most the saved room
+``G_c``. Both are registers loaded in every clock::
 
-   H_c <= Z_c - (Z_c >> h),   h = max(3, lambda - 8)
+   G_c <= min(Z_c >> 3, max(Z_c >> h, K_c)),   h = max(3, lambda - 5)
+   H_c <= max(0, Z_c - G_c)
 
 so the bucket in clock ``t + 1`` is at least ``H_c`` of clock ``t``, which
-comes from ``Z_c`` of clock ``t - 1``. The allowance holds about
-2\ :sup:`lambda` clocks of the carrier's budget, so a carrier can keep at
-most an eighth of its allowance unspent, and never more than about 256
-clocks of its budget. The registers before ``Z_c`` in its pipeline are not
-reset, so ``Z_c`` is held at zero in the three clocks that follow a clock
-with ``clear`` asserted or ``rst_n`` low. ``H_c`` is zero in a clock that
-follows a clock with ``clear`` asserted or ``rst_n`` low.
+comes from ``Z_c`` of clock ``t - 1`` and ``G_c`` of clock ``t - 1``, and
+``G_c`` of clock ``t - 1`` comes from ``Z_c`` and ``K_c`` of clock
+``t - 2``. The allowance holds about 2\ :sup:`lambda` clocks of the
+carrier's budget. A carrier that has received cancellation recently can
+therefore keep up to an eighth of its allowance unspent, as much as it
+received over the last 2\ :sup:`lambda_f` clocks. A carrier that has been
+quiet keeps at most ``Z_c >> h``, which is never more than about 32 clocks
+of its budget. The registers before ``Z_c`` in its pipeline are not reset,
+so ``Z_c`` is held at zero in the three clocks that follow a clock with
+``clear`` asserted or ``rst_n`` low. ``G_c`` and ``H_c`` are zero in a clock
+that follows a clock with ``clear`` asserted or ``rst_n`` low.
 
 In clock ``A`` the gate tries the part of carrier ``c`` of a granted peak at
 the full size and at a half, a quarter and an eighth of it. For the shift
 ``r`` from 0 to 3 it charges ``E_c >> 2r`` and tests
 
-``B_c(A - 1) + (E_c >> 2r) + F_c(A) <= Z_c(A)``
+``B_c(A - 1) + (E_c >> 2r) + Y_c + F_c(A) <= Z_c(A)``
 
-where ``B_c(A - 1)`` is the bucket's value one clock earlier. The smallest
-``r`` that passes is admitted. The generator then gets ``gamma_c`` divided by
+where ``B_c(A - 1)`` is the bucket's value one clock earlier and ``Y_c`` the
+spill of the same peak into carrier ``c`` at full size (see `Spill between
+carriers`_, zero with the reset spill table). The smallest ``r`` that passes
+is admitted, provided that every other carrier that the part spills into
+has room for the spill. Otherwise the part is refused. The generator then gets ``gamma_c`` divided by
 ``2**r``, with the real and imaginary parts each rounded toward zero::
 
    gamma_c.i <= sign(gamma_c.i) * (|gamma_c.i| >> r)
@@ -375,14 +417,24 @@ quiet carrier can save. Without them, a carrier that receives no
 cancellation for a long time empties its bucket while ``P_c`` keeps its
 allowance. If its power then drops, ``P_c`` follows the old power for about
 2\ :sup:`lambda` clocks and the carrier can spend a whole allowance of the
-old power at once. The hold level keeps the bucket within an eighth of the
+old power at once. The hold level keeps the bucket within ``G_c`` of the
 allowance, and the fast meter pulls the allowance down to the new power
 within about 2\ :sup:`lambda_f` clocks, well before the held bucket has
 leaked, so no further cancellation is admitted until the bucket has leaked
 below the new allowance. The allowance and the hold level both come from
-``M_c``, so what a carrier can save follows the fast meter. What it saved
-before the drop is at most an eighth of the old allowance and at most 256
-clocks of the old budget.
+``M_c``, so what a carrier can save follows the fast meter.
+
+The saved room ``G_c`` follows the spend meter so that a carrier at steady
+power keeps the room it needs for the next cluster of peaks, while a
+carrier that has been quiet loses it. A carrier that receives cancellation
+at half its budget rate or more keeps up to an eighth of its allowance,
+which is what a large peak after a short pause needs. A quiet carrier keeps
+at most ``Z_c >> h``, at most about 32 clocks of its budget, so after a
+power drop it spends an eighth of what the bound of 256 clocks allowed. The
+cost is
+the case of a carrier that received cancellation in the last
+2\ :sup:`lambda` clocks, paused, and drops in power exactly when a
+cluster of peaks arrives, which `Limits after a power drop`_ gives.
 
 Stage 0 checks its own cancellation against its share ``f =
 stage_cfg.budget_share``. Every later stage measures the total cancellation
@@ -405,6 +457,102 @@ earlier stages have left of its allowance. The cross term of the two
 pulses is not predicted. It is charged when the pulses reach the bucket,
 and the limits below include it.
 
+A part is counted twice for a while, which costs room but never admits
+more than the allowance. Its prediction stays in ``F_c`` until clock ``A +
+42`` while its samples enter ``B_c`` from about clock ``A + 9`` on, and a
+carried charge of input clock ``u`` stays in ``F_c`` until ``u +
+PEAK_LATENCY + 54`` while the earlier pulse enters ``B_c`` from ``u +
+PEAK_LATENCY + 21`` and its spill from ``u + PEAK_LATENCY + 37``. The
+excess is at most the part's own charge, for at most 34 clocks. Releasing
+the prediction sample by sample would need a second pulse energy per
+sample, and the double count leaves the limits below on the safe side.
+
+Spill between carriers
+~~~~~~~~~~~~~~~~~~~~~~
+
+A 64-sample pulse is not confined to its own carrier's band. The pulse of a
+20 MHz carrier keeps about 76% of its energy in its occupied band, and on
+carriers about 2 MHz apart much of the rest lands in the neighbour's band.
+The neighbour's bucket measures only the neighbour's own cancellation
+``t_d``, so the gate charges each bucket with the spill that it receives
+from the other carriers' parts, whichever group they belong to. The spill is
+predicted from the branch's spill table, never measured.
+
+Entry ``eta[c][d]`` of the spill table is the energy of carrier ``c``'s
+pulse that falls in the occupied band of carrier ``d``, in the format of
+``eps_c`` (unsigned Q6.10). You compute it from the pulse table you load
+and the carrier frequencies, with ``N = 4096``, ``f_s = 737.28`` MHz, the
+frequencies ``f_c`` and ``f_d`` of the two carriers and the occupied
+bandwidth ``W_d`` of carrier ``d``::
+
+   G_c(k)    = sum over n from -31 to 31 of (T_c[|n|] / 16384) * exp(-2j * pi * n * k / N)
+   eta[c][d] = ceil(1024 / N * sum over k in K of |G_c(k)|**2)
+
+where ``K`` holds every ``k`` from 0 to ``N - 1`` for which the frequency
+``f_c + f_s * k / N``, wrapped into ``-f_s / 2`` to ``f_s / 2``, lies within
+``W_d / 2`` of ``f_d``. By Parseval's theorem the sum over every ``k`` gives
+``eps_c`` before rounding, so ``eta[c][d]`` is at most ``eps_c + 1``. The
+diagonal entries are not stored. Both stages use the same table, because
+they use the same pulse table. Entries of carriers whose bands lie further
+apart than the pulse's skirts can stay zero, which is the reset value.
+
+With the coefficient ``gamma_c`` of a part, its spill into carrier ``d`` is
+
+``V_cd = ((gamma_c.i**2 + gamma_c.q**2) * eta[c][d]) >> 10``
+
+formed in the same clocks as ``E_c``. On a granted peak the gate forms,
+for every carrier ``d``, the spill of the peak at full size
+
+``Y_d = sum over c != d of V_cd``
+
+over the parts ``c`` that carry a pulse, admitted or not, and the spill room
+test
+
+``R_d: B_d(A - 1) + Y_d + F_d(A) <= Z_d(A)``
+
+The part of carrier ``c`` is admitted at the shift that its own test picks
+only if ``R_d`` passes for every carrier ``d != c`` with ``eta[c][d] != 0``
+whose ``enable`` bit at the peak sample is high. Otherwise the part is
+refused, ``gamma_c`` is set to zero and ``budget_refusal[c]`` is asserted.
+A disabled carrier transmits nothing, so spill into it is neither tested
+nor charged.
+
+The admitted spill into carrier ``d`` is
+
+``X_d = sum over admitted c != d of (V_cd >> 2r_c)``
+
+with ``r_c`` the shift of part ``c``. ``Y_d`` of a granted peak decided in
+clock ``A`` is part of ``F_d`` in clocks ``A + 1`` to ``A + 4``. ``X_d`` is
+the ``x_d`` of the bucket and spend meter inputs of clock ``A + 3``, so
+``B_d(A + 4)`` holds it, and in every other clock ``x_d`` is zero. Every
+stage but the last also sends ``X_d`` on ``out.spill`` and in its charge
+with the peak's sample. A later stage feeds it into its own buckets in the
+clock of that sample's energies (``s_c``) and counts it in flight through
+the charge until then, so the spill of stage 0 counts against the full
+budget in stage 1 as well.
+
+The test is safe whatever the other parts of the peak do. If the part of
+carrier ``d`` is admitted, its own test counted it with every spill into
+``d`` at full size. If it is not, ``R_d`` counted every spill into ``d`` at
+full size. Either way the energy that enters bucket ``d`` on the peak is at
+most what a passed test counted, because ``V_cd >> 2r`` is never more than
+``V_cd``.
+
+The rule has these limits:
+
+* The spill is charged in power. The cross term between a spill and the
+  cancellation of the carrier it lands in is not charged. On one peak the
+  two pulses are centred on the same sample, and the cross term can reach
+  ``2 * sqrt(V_cd * E_d)`` in the worst phase.
+* A part refused for a neighbour's room is refused whole. Fractions are not
+  tried against the neighbour's room.
+* The table is only as good as the pulse tables it was computed from. The
+  host window cannot read the pulse tables (see *Interface specification*,
+  section Address map), so the host must compute it from the pulse shapes
+  that it gives the operators, and it must rewrite it whenever a carrier's
+  frequency, bandwidth or pulse changes. A pulse wider than the one the
+  table assumed spills more than is charged.
+
 Limits after a power drop
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -420,42 +568,48 @@ The figures below come from a clock-by-clock run of that case
 For one stage and a drop by a power ratio ``D``, the cancellation energy
 over a window of ``W`` clocks that starts at the drop is at most about what
 the carrier saved, plus the steady rate of the new allowance once the
-bucket has leaked below it. With ``S = min(2**lambda / 8, 256)`` clocks of
-saved budget, the EVM over the window is then at most about
+bucket has leaked below it. With ``S`` clocks of saved budget, the EVM over
+the window is then at most about
 
 ``beta_c * sqrt(f) * sqrt((D * S + max(0, W - 2**lambda * ln D)) / W)``
 
 as long as ``2**(lambda - lambda_f) * (1 - 1 / D)`` is at least one, which
-with ``lambda`` of 2 or more covers every drop of more than 1.25 dB. The
-saved budget is bounded in clocks because a burst of ``D * S`` clocks of
-the new budget must fit into one slot.
+with ``lambda`` of 2 or more covers every drop of more than 1.25 dB. A burst
+of ``D * S`` clocks of the new budget must fit into one slot, so ``S``
+depends on what the carrier received before the drop:
 
-With both stages, stage 1 decides with stage 0's charge on the same peak
-wherever the stage 1 peak lies within stage 0's pulse. Their saved
-allowances on one peak are then bounded by stage 1's, but the two pulses
-on that peak add in amplitude, which the charges do not predict. A stage 1
-peak more than 16 clocks before stage 0's peak is decided before the charge
-counts, and one more than 76 clocks before it is decided even before stage
-0 decides. Both stages can then spend their saved allowance, ``(1 + f) *
-S`` clocks of saved budget together, on two peaks whose pulses add in
-power.
+* A *quiet* carrier received no cancellation in the 2\ :sup:`lambda + 1`
+  clocks before the drop. Its spend meter is below ``Z_c >> h``, and ``S =
+  min(2**lambda / 8, 32)``.
+* An *active* carrier received cancellation at half its budget rate or
+  more until a pause of about 2\ :sup:`lambda` / 8 clocks just before
+  the drop. It can have saved ``S = 2**lambda / 8``.
+
+With both stages, stage 1 decides with stage 0's charge wherever its pulse
+overlaps stage 0's pulse, so their saved allowances on one peak are bounded
+by stage 1's. The two pulses then add in amplitude, or in part where they
+overlap in part, which the charges do not predict. A stage 1 peak more than
+32 clocks before stage 0's peak is decided before the charge counts, and one
+more than 76 clocks before it is decided even before stage 0 decides. Their
+pulses do not overlap and add in power, but both stages can spend their
+saved allowance, ``(1 + f) * S`` clocks of saved budget together.
 
 The run covers both cases, stage 1 with the charge and pulses that add in
-amplitude, and stage 1 without the charge and pulses that add in power. It
-leaves out the partial cross term of a stage 1 peak 17 to 32 clocks before
-stage 0's peak, whose pulse overlaps stage 0's in part. The next table
+amplitude, and stage 1 without the charge and pulses that add in power. A
+partial overlap is decided with the charge and has a smaller cross term
+than pulses on the same sample, so the first case bounds it. The next table
 gives the worse of the two cases in each entry, as the worst EVM over the
 slot that starts at the drop, over stage 0 shares of 0.25, 0.5, 0.8 and 1
-and with the same ``lambda`` in both stages. The case without the charge
-is the worse only at ``lambda = 16`` after drops of 3 and 6 dB, by 0.001.
-A slot that starts earlier holds less cancellation and more carrier
-energy.
+and with the same ``lambda`` in both stages, for a quiet and an active
+carrier. A slot that starts earlier holds less cancellation and more
+carrier energy.
 
 .. list-table:: Both stages, worst EVM over a 0.5 ms slot after a drop
    :header-rows: 1
-   :widths: 16 14 14 14 14 14 14
+   :widths: 12 16 12 12 12 12 12 12
 
    * - ``lambda``
+     - Before the drop
      - 3 dB
      - 6 dB
      - 10 dB
@@ -463,6 +617,15 @@ energy.
      - 17 dB
      - 20 dB
    * - 8
+     - quiet
+     - 1.017
+     - 1.017
+     - 1.018
+     - 1.020
+     - 1.028
+     - 1.041
+   * - 8
+     - active
      - 1.017
      - 1.017
      - 1.018
@@ -470,6 +633,15 @@ energy.
      - 1.028
      - 1.041
    * - 10
+     - quiet
+     - 1.003
+     - 1.002
+     - 1.001
+     - 1.002
+     - 1.008
+     - 1.022
+   * - 10
+     - active
      - 1.004
      - 1.004
      - 1.005
@@ -477,6 +649,15 @@ energy.
      - 1.034
      - 1.072
    * - 11
+     - quiet
+     - 0.999
+     - 0.996
+     - 0.992
+     - 0.991
+     - 0.996
+     - 1.008
+   * - 11
+     - active
      - 1.001
      - 1.000
      - 1.004
@@ -484,61 +665,107 @@ energy.
      - 1.055
      - 1.122
    * - 12
-     - 0.996
-     - 0.991
-     - 0.990
-     - 0.997
-     - 1.033
-     - 1.098
-   * - 13
-     - 0.988
-     - 0.975
-     - 0.963
-     - 0.963
-     - 0.989
-     - 1.050
-   * - 14
+     - quiet
+     - 0.994
+     - 0.987
+     - 0.978
      - 0.973
-     - 0.943
-     - 0.908
-     - 0.891
-     - 0.897
-     - 0.947
+     - 0.973
+     - 0.981
+   * - 12
+     - active
+     - 0.998
+     - 0.996
+     - 1.003
+     - 1.024
+     - 1.098
+     - 1.217
+   * - 13
+     - quiet
+     - 0.986
+     - 0.971
+     - 0.951
+     - 0.938
+     - 0.927
+     - 0.927
+   * - 13
+     - active
+     - 0.996
+     - 0.992
+     - 1.005
+     - 1.045
+     - 1.180
+     - 1.390
+   * - 14
+     - quiet
+     - 0.970
+     - 0.938
+     - 0.895
+     - 0.864
+     - 0.827
+     - 0.809
+   * - 14
+     - active
+     - 0.992
+     - 0.983
+     - 1.009
+     - 1.086
+     - 1.332
+     - 1.683
    * - 15
-     - 0.941
-     - 0.875
-     - 0.787
-     - 0.726
-     - 0.676
-     - 0.698
+     - quiet
+     - 0.939
+     - 0.870
+     - 0.773
+     - 0.693
+     - 0.579
+     - 0.495
+   * - 15
+     - active
+     - 0.985
+     - 0.966
+     - 1.018
+     - 1.165
+     - 1.593
+     - 2.154
    * - 16
-     - 0.876
-     - 0.722
-     - 0.459
-     - 0.248
-     - 0.392
-     - 0.554
+     - quiet
+     - 0.873
+     - 0.716
+     - 0.433
+     - 0.113
+     - 0.179
+     - 0.253
+   * - 16
+     - active
+     - 0.969
+     - 0.930
+     - 1.035
+     - 1.334
+     - 2.114
+     - 2.986
 
-At a 2.5% budget the requirement holds in this worst case over every 0.5 ms
-slot for drops up to 20 dB at every ``lambda`` of the table except 11,
-where it holds up to 17 dB. After a 20 dB drop it holds for budgets up to
-4.1% at ``lambda = 10`` (1.072), up to 3.0% at 12 (1.098) and for every
-budget at 14 (0.947). Over a window of one time constant (2\ :sup:`lambda`
-clocks) the two stages can still reach 2.15 times the budget after a 10 dB
-drop at ``lambda = 8`` and 0.59 times at 14, so the limit is given per
-slot only.
+For a quiet carrier the requirement holds over every 0.5 ms slot for drops
+up to 20 dB at every ``lambda`` of the table and every budget up to 7.3% at
+``lambda = 8`` (1.041), up to 13% at 10 (1.022), up to 37% at 11 (1.008)
+and for every budget from 12 up. For an active carrier at a 2.5% budget it
+holds for drops up to 20 dB at ``lambda`` of 8 and 10, up to 17 dB at 11
+and 12, up to 13 dB at 13 and 14, and up to 10 dB at 15 and 16. This is the
+price of the room that a carrier at steady power keeps for its next cluster
+of peaks. Over a window of one time constant (2\ :sup:`lambda` clocks) the
+two stages can still reach 2.15 times the budget after a 10 dB drop at
+``lambda = 8``, so the limit is given per slot only.
 
 The table assumes that every admitted unit costs what the gate predicts.
 Overlapping pulses of neighbouring peaks in one stage can add in amplitude
 too, and the bucket measures that only up to 42 clocks later, so a dense
 stream of peaks right after a drop spends more than the table shows. The
-bound of 256 clocks leaves room for such a stream at ``lambda = 14``. At 11
-and 13 the table leaves less margin than the stream needs. The requirement
-is shown by test only at a 2.5% budget with a stage 0 share of 0.5, at
-``lambda`` of 10 and 14 with both stages on the same peak samples, and at
-12 with every stage 1 peak in the clock before stage 0's (see
-`Verification`_). The hardware does not limit ``lambda``, and you should
-set it to 14.
+requirement is shown by test only for quiet carriers at a 2.5% budget with
+a stage 0 share of 0.5, at ``lambda`` of 10 and 14 with both stages on the
+same peak samples, and at 12 with every stage 1 peak in the clock before
+stage 0's (see `Verification`_). The hardware does not limit ``lambda``.
+You should set it to 14 where carriers can drop by no more than 13 dB while
+active, and to 10 where they can drop by up to 20 dB at any time.
 
 PAPR within the budgets
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -592,6 +819,11 @@ Settings
      - unsigned Q6.10
      - ``eps_c``, the energy of the carrier's pulse, ``round(1024 * sum over
        d from -31 to 31 of (g_c(d) / 16384)**2)``.
+   * - ``spill_table[c][d]``
+     - unsigned Q6.10
+     - ``eta[c][d]``, the energy of carrier ``c``'s pulse in the band of
+       carrier ``d`` (``BR_CFR_SPILL``), see `Spill between carriers`_.
+       The diagonal is zero.
    * - ``stage_cfg.budget_share``
      - unsigned Q0.16
      - ``f`` of stage 0 (``0x8000`` is one half). Stage 1 ignores it.
@@ -608,7 +840,10 @@ Settings
      - Used by the peak detector only.
 
 A change of ``evm_budget`` or ``budget_share`` reaches the gate 6 clocks
-later. Every other field acts in the clock given above.
+later. Change the spill table only while the peak detector is off, as
+you do the pulse table, because a peak decided within 8 clocks of the
+change can use either value. Every other field acts in the clock given
+above.
 
 Pulse table
 -----------
@@ -631,8 +866,9 @@ Reset and soft reset
 --------------------
 
 ``rst_n`` resets the allocator, the generators, the buckets, the meters
-(``P_c``, ``Q_c``, ``M_c``), the allowance and hold registers (see `EVM
-budget gate`_ for the three clocks after reset) and the in-flight energies.
+(``P_c``, ``Q_c``, ``M_c``, ``K_c``), the allowance, saved room and hold
+registers (see `EVM budget gate`_ for the three clocks after reset), the
+in-flight energies and the spill waiting for the bucket (``x_c``).
 The delay lines are not reset. The stage therefore drives ``out`` to zero
 until a sample taken after reset reaches it, ``L`` clocks after reset is
 released, and ignores peak records, bucket inputs and carried charges that
@@ -640,8 +876,8 @@ refer to samples from before the release.
 
 While ``clear`` is asserted the stage takes zeros instead of ``in``,
 ignores peak records, and holds the allocator, the generators, the buckets,
-the meters, the hold levels, the in-flight energies and the peak pipeline
-at their reset state. ``out`` is zero from the clock after ``clear`` is
+the meters, the saved room and hold levels, the in-flight energies, the
+spill waiting for the bucket and the peak pipeline at their reset state. ``out`` is zero from the clock after ``clear`` is
 first asserted until the first sample taken after its release, ``L`` clocks
 after the release. Peak records that refer to samples taken during
 ``clear`` are ignored, and such samples feed zero into the buckets and
@@ -649,8 +885,9 @@ meters, which keep leaking. A peak record is lost if ``clear`` is asserted
 in any clock from ``P`` to ``A``. The carried
 charge of input clock ``u`` is part of ``F_c`` in a clock ``t`` of its
 window only if ``clear`` was low in every clock from ``u`` to ``t - 1``, so
-``F_c`` never gives back a charge that it did not take. ``out.charge`` is
-zero whenever ``out`` is.
+``F_c`` never gives back a charge that it did not take. The same holds for
+``Y_c``, and ``in.spill`` of a sample taken during ``clear`` is not fed.
+``out.charge`` and ``out.spill`` are zero whenever ``out`` is.
 
 Verification
 ------------
@@ -750,11 +987,30 @@ excess above that level.
        clock boundary.
    * - ``charge_alignments``
      - Pairs of peaks at ``lambda = 8`` with steady carrier energies, one
-       in stage 0 and one in stage 1 at -76, -17, -16, -1, 0 and +15 clocks
-       from it. The part of carrier 0 is 0.6 of stage 1's room and fits
-       stage 0's share of 0.75 whole. Stage 0 admits it whole every time,
-       and stage 1 refuses the full part exactly when its peak lies under
-       stage 0's pulse (-16 to +15).
+       in stage 0 and one in stage 1 at -76, -33, -32, -17, -16, -1, 0 and
+       +15 clocks from it. The part of carrier 0 is 0.6 of stage 1's room
+       and fits stage 0's share of 0.75 whole. Stage 0 admits it whole
+       every time, and stage 1 refuses the full part exactly when its
+       pulse overlaps stage 0's pulse (-32 to +15).
+   * - ``spill_neighbour``
+     - Carriers 1 (20 MHz, group 0) and 2 (group 1) about 2 MHz apart,
+       with spill entries from the formula of `Spill between carriers`_,
+       budgets of 5% in group 0 and 1% in group 1, and dense peaks whose
+       excess falls on group 0 only. Bit-true against the model. The EVM
+       of every carrier, counting all cancellation in its band whichever
+       carrier's pulse put it there, stays within its budget plus 0.3
+       points, and some group 0 parts are refused for carrier 2's room.
+   * - ``spill_full_neighbour``
+     - The case of ``spill_neighbour`` with carrier 2's own peaks filling
+       its bucket first. No group 0 part that spills into carrier 2 is
+       admitted while carrier 2 has no room, and carrier 2's EVM stays
+       within its budget plus 0.3 points.
+   * - ``saved_room``
+     - At ``lambda = 14``, a carrier that receives cancellation at about
+       its budget rate pauses for 2\ :sup:`lambda_f` / 4 clocks and then
+       gets a part of about 1,000 clocks of its budget, which is admitted
+       whole. The same part after 2\ :sup:`lambda + 1` clocks without
+       cancellation goes in as a fraction. Bit-true against the model.
    * - ``credit_after_drop``
      - A carrier that was quiet at full power drops 10 dB at
        ``lambda = 10``, and peaks at 1.5 times the rms follow in stage 0.

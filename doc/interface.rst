@@ -706,9 +706,24 @@ protection).
      - 0
      - Pulse parts of carrier ``c`` that the budget gate of stage ``s``
        refused or admitted only as a fraction.
+   * - ``0x180 + 0x4 * (4 * c + d)``
+     - ``BR_CFR_SPILL[c][d]``
+     - RW
+     - ``VALUE`` (15:0)
+     - 0
+     - Energy of carrier ``c``'s pulse that falls in the band of carrier
+       ``d``, unsigned Q6.10, for the budget gates of both stages. The
+       entries with ``c = d`` read zero and ignore writes.
 
 ``ENGINE_OWN`` is high while the adaptation engine owns the branch, which
 the job sequencer decides (see *Job sequencing and adaptation rules*).
+
+``BR_CFR_SPILL`` sits in the host window because it protects one operator's
+carriers from the other operator's cancellation. You compute it from the
+pulse shapes and carrier frequencies of both groups as *CFR cancellation*,
+section Spill between carriers, describes, and rewrite it whenever a
+carrier's frequency, bandwidth or pulse table changes. Write it while the
+peak detectors of both stages are off, as you do the pulse tables.
 
 Every other offset of the branch block is unmapped. The reset lags of DPD
 term ``j`` are ``MEM = j mod 4`` and ``ENV = (j mod 4 + floor(j / 4)) mod
