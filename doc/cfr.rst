@@ -775,8 +775,11 @@ The float model of the two stages gives the PAPR of the next table on plan
 budgets is the lowest PAPR at thresholds of 7.5 to 8.4 dB whose worst EVM
 is at most 2.8%. The float model leaves out the carried charge, which
 lowers the room of stage 1 further, so the figures understate the PAPR of
-the hardware. They are one more reason to use ``lambda = 14``, as the NR
-tests do.
+the hardware. It does not follow the spend meter either. Its row with an
+eighth of the allowance saved is the room that the spend meter leaves a
+carrier at steady power, where every carrier receives cancellation all the
+time, and its row with 256 clocks is the bound that the spend meter
+replaces.
 
 .. list-table:: PAPR on plan ``mixed`` in the float model
    :header-rows: 1
@@ -787,6 +790,11 @@ tests do.
      - PAPR within the budgets
      - At thresholds of 7.5 dB, PAPR and EVMs
      - Make target
+   * - 14
+     - an eighth of the allowance (2,048 clocks)
+     - 8.08 dB (thresholds 8.0 dB)
+     - 8.71 dB, 2.43, 2.06, 2.36, 2.42%
+     - ``make cfr-study CFR_STUDY_PART=hold``, label ``gated``
    * - 14
      - 256 clocks
      - 8.60 dB (thresholds 8.4 dB)
@@ -991,26 +999,24 @@ excess above that level.
        +15 clocks from it. The part of carrier 0 is 0.6 of stage 1's room
        and fits stage 0's share of 0.75 whole. Stage 0 admits it whole
        every time, and stage 1 refuses the full part exactly when its
-       pulse overlaps stage 0's pulse (-32 to +15).
+       peak lies 32 clocks or less before stage 0's peak or after it
+       (-32 to +15).
    * - ``spill_neighbour``
-     - Carriers 1 (20 MHz, group 0) and 2 (group 1) about 2 MHz apart,
-       with spill entries from the formula of `Spill between carriers`_,
-       budgets of 5% in group 0 and 1% in group 1, and dense peaks whose
-       excess falls on group 0 only. Bit-true against the model. The EVM
-       of every carrier, counting all cancellation in its band whichever
+     - Carriers 1 (20 MHz, group 0) and 2 (40 MHz, group 1) about 2 MHz
+       apart, with the spill table from the formula of `Spill between
+       carriers`_ and budgets of 5% in group 0 and 1% in group 1. Peaks of
+       group 1 alone fill carrier 2's bucket first, then peaks of group 0
+       alone follow. Bit-true against the model. Over the second part the
+       EVM of every carrier, counting all cancellation in its band whichever
        carrier's pulse put it there, stays within its budget plus 0.3
-       points, and some group 0 parts are refused for carrier 2's room.
-   * - ``spill_full_neighbour``
-     - The case of ``spill_neighbour`` with carrier 2's own peaks filling
-       its bucket first. No group 0 part that spills into carrier 2 is
-       admitted while carrier 2 has no room, and carrier 2's EVM stays
-       within its budget plus 0.3 points.
+       points, and stage 0 refuses more parts of carrier 1 than a model run
+       without the spill table.
    * - ``saved_room``
-     - At ``lambda = 14``, a carrier that receives cancellation at about
-       its budget rate pauses for 2\ :sup:`lambda_f` / 4 clocks and then
-       gets a part of about 1,000 clocks of its budget, which is admitted
-       whole. The same part after 2\ :sup:`lambda + 1` clocks without
-       cancellation goes in as a fraction. Bit-true against the model.
+     - At ``lambda = 12``, stage 0 gets parts of carrier 0 at twice its
+       budget rate for 2,000 clocks. A part of 380 clocks of its budget
+       after a pause of 500 clocks goes in whole, and the same part after
+       2\ :sup:`lambda + 1` clocks without cancellation goes in as a
+       fraction. Bit-true against the model.
    * - ``credit_after_drop``
      - A carrier that was quiet at full power drops 10 dB at
        ``lambda = 10``, and peaks at 1.5 times the rms follow in stage 0.

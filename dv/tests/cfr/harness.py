@@ -94,10 +94,18 @@ def bus_word(inputs, u):
             fields += [(inputs.cq[u][carrier][slot], 18), (inputs.ci[u][carrier][slot], 18)]
     for carrier in reversed(range(NUM_CARRIERS)):
         fields.append((inputs.charge[u][carrier], CHARGE_W))
+    spill = spill_of(inputs)
+    for carrier in reversed(range(NUM_CARRIERS)):
+        fields.append((0 if spill is None else spill[u][carrier], CHARGE_W))
     return pack(fields)
 
 
-BUS_WIDTHS = ([16] * 8 + [16] * 8 + [16] * 8 + [32] * 4 + [4, 4] + [18] * 16 + [CHARGE_W] * NUM_CARRIERS)
+def spill_of(bus):
+    return getattr(bus, "spill", None)
+
+
+BUS_WIDTHS = ([16] * 8 + [16] * 8 + [16] * 8 + [32] * 4 + [4, 4] + [18] * 16 + [CHARGE_W] * NUM_CARRIERS
+              + [CHARGE_W] * NUM_CARRIERS)
 
 
 def store_bus(target, clock, word):
@@ -128,9 +136,14 @@ def store_bus(target, clock, word):
     for carrier in reversed(range(NUM_CARRIERS)):
         target.charge[clock][carrier] = values[index]
         index += 1
+    spill = spill_of(target)
+    for carrier in reversed(range(NUM_CARRIERS)):
+        if spill is not None:
+            spill[clock][carrier] = values[index]
+        index += 1
 
 
-CANCEL_SHIFT = CHARGE_W * NUM_CARRIERS
+CANCEL_SHIFT = 2 * CHARGE_W * NUM_CARRIERS
 
 
 def store_cancel(target, clock, word):
@@ -147,6 +160,16 @@ def table_request(valid=0, write=0, addr=0, wdata=0):
     return pack([(valid, 1), (write, 1), (addr, 16), (wdata, 32)])
 
 
+def spill_word(spill_table=None):
+    """Spill table of the branch, carrier c's row d at the position of [c][d]."""
+    fields = []
+    for source in reversed(range(NUM_CARRIERS)):
+        for target in reversed(range(NUM_CARRIERS)):
+            value = 0 if spill_table is None or source == target else spill_table[source][target]
+            fields.append((value, 16))
+    return pack(fields)
+
+
 class Bench:
     def __init__(self, dut, injected=True):
         self.dut = dut
@@ -155,7 +178,7 @@ class Bench:
             self.inject = [dut.u_stage_0.u_peak_detect.inject, dut.u_stage_1.u_peak_detect.inject]
         self.records = [[], []]
 
-    async def start(self, stage_cfgs, carriers, table, reset_clocks=8):
+    async def start(self, stage_cfgs, carriers, table, reset_clocks=8, spill_table=None):
         """Reset with the given settings and load the pulse table during reset.
 
         Reset is released at the start of the next run(), so clock 0 is the first clock out of reset.
@@ -168,6 +191,7 @@ class Bench:
         dut.stage_cfg_0.value = stage_cfgs[0]
         dut.stage_cfg_1.value = stage_cfgs[1]
         dut.carrier_cfg.value = carrier_cfg_word(carriers)
+        dut.spill_table.value = spill_word(spill_table)
         for handle in self.inject:
             handle.value = 0
         await Timer(1, unit="ns")

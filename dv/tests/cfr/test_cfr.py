@@ -34,7 +34,10 @@ def static_table(tables):
 
 def compare(log, name, model, rtl, first, last):
     """Every field of the model and RTL buses over clocks [first, last)."""
-    for field in ("xi", "xq", "x0i", "x0q", "phase", "energy", "enable", "group", "ci", "cq", "charge"):
+    fields = ("xi", "xq", "x0i", "x0q", "phase", "energy", "enable", "group", "ci", "cq", "charge", "spill")
+    for field in fields:
+        if getattr(model, field, None) is None or getattr(rtl, field, None) is None:
+            raise AssertionError(f"{name}.{field} missing from the model or the capture")
         expected = np.asarray(getattr(model, field)[first:last], dtype=np.int64)
         seen = np.asarray(getattr(rtl, field)[first:last], dtype=np.int64)
         if not np.array_equal(expected, seen):
@@ -66,14 +69,15 @@ def cfg_words(settings, thresholds=(0x2000, 0x1800), pulse_len=8):
 
 
 async def run_both(bench, log, inputs, peaks, settings, carriers, table_at, clocks, clear=None,
-                   table_writes=None):
+                   table_writes=None, spill_table=None):
     """Run the RTL and the model of both stages and compare everything."""
+    spill = {} if spill_table is None else {"spill_table": spill_table}
     log.info("model, stage 0")
     model0 = run_stage(0, inputs, list(peaks[0].values()), settings[0], carriers, table_at,
-                       clear if clear is not None else np.zeros(clocks, bool), clocks)
+                       clear if clear is not None else np.zeros(clocks, bool), clocks, **spill)
     log.info("model, stage 1")
     model1 = run_stage(1, model0.out, list(peaks[1].values()), settings[1], carriers, table_at,
-                       clear if clear is not None else np.zeros(clocks, bool), clocks)
+                       clear if clear is not None else np.zeros(clocks, bool), clocks, **spill)
     log.info("RTL, %d clocks", clocks)
     middle, out, drops, refusals = await bench.run(inputs, peaks, clocks, clear=clear,
                                                    table_writes=table_writes, log=log)

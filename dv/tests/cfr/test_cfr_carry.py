@@ -19,8 +19,9 @@ STAGE0_SHARE = 0xC000
 CARRIER = 0
 
 # Each stage 0 peak sits in slot 0 of its clock u, and stage 1 gets one peak at a clock offset and slot
-# from it. Offsets -16 to +15 lie under stage 0's pulse, -17 and -76 before it.
-ALIGNMENTS = ((-76, 1), (-17, 1), (-16, 0), (-1, 1), (0, 0), (15, 1))
+# from it. Offsets -32 to +15 are decided with stage 0's charge, -33 and -76 before it counts.
+ALIGNMENTS = ((-76, 1), (-33, 1), (-32, 0), (-17, 1), (-16, 0), (-1, 1), (0, 0), (15, 1))
+CHARGED = range(-32, 16)
 FIRST_PAIR = 3000
 PAIR_SPACING = 2000
 
@@ -43,7 +44,7 @@ def sized_alpha(carrier_cfg, phase, room):
 
 @cocotb.test()
 async def charge_alignments(dut):
-    """A stage 1 peak under stage 0's pulse is decided with stage 0's charge, one before it without."""
+    """A stage 1 peak whose pulse can overlap stage 0's is decided with stage 0's charge, one before it without."""
     log = dut._log
     clocks = FIRST_PAIR + PAIR_SPACING * len(ALIGNMENTS) + 2 * LATENCY + 200
     inputs, _ = make_inputs(PLANS, clocks, seed=211)
@@ -92,7 +93,7 @@ async def charge_alignments(dut):
     for offset, record0, record1 in pairs:
         refused0 = bool(refusals[0][record0 + GRANT_DELAY + 1][CARRIER])
         refused1 = bool(refusals[1][record1 + GRANT_DELAY + 1][CARRIER])
-        charged = -16 <= offset <= 16
+        charged = offset in CHARGED
         log.info("offset %+d: stage 0 %s, stage 1 %s (charge %s)", offset, "refused" if refused0 else "whole",
                  "refused" if refused1 else "whole", "counted" if charged else "not yet counted")
         if refused0:

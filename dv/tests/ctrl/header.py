@@ -10,7 +10,7 @@ HEADER = Path(__file__).resolve().parents[3] / "sw" / "sdf_regs.h"
 # Basis terms of the default build (CFG.max_basis)
 MAX_BASIS = 24
 
-INDEX_RANGES = {"c": range(4), "g": range(2), "s": range(2), "j": range(12), "k": range(32),
+INDEX_RANGES = {"c": range(4), "d": range(4), "g": range(2), "s": range(2), "j": range(12), "k": range(32),
                 "t": range(MAX_BASIS)}
 
 # Memory windows, which hold no registers
@@ -115,6 +115,10 @@ def register_instances(header, branches):
             writable = 0
             for mask in fields.values():
                 writable |= mask
+
+            # Take a per-instance writable mask where the header gives one
+            if header.has(name + "_WRITABLE"):
+                writable = header.namespace[name + "_WRITABLE"](*values)
             label = name + (str(values) if params else "")
             if name.startswith("SDF_BR_") or name.startswith("SDF_ENG_BR_"):
                 scope = "branch" if name.startswith("SDF_BR_") else "engine_branch"
