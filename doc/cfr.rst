@@ -324,9 +324,9 @@ meter's leak and without a hold::
 
 It holds about the cancellation of the last 2\ :sup:`lambda_f` clocks. A
 carrier that receives cancellation at its full budget rate has ``K_c`` near
-a quarter of its allowance, and ``K_c`` of a carrier that has received
-none for 2\ :sup:`lambda + 1` clocks is below ``Z_c >> h`` (defined
-below).
+a quarter of its allowance. ``K_c`` is never more than ``B_c``, and it falls
+below ``Z_c >> h`` (defined below) once the carrier has received nothing
+for 2\ :sup:`lambda + 2` clocks, at every ``lambda`` up to 27.
 
 The register ``F_c`` holds the predicted energy still in flight. The
 predicted energy of the part of carrier ``c`` is::
@@ -376,14 +376,14 @@ In clock ``A`` the gate tries the part of carrier ``c`` of a granted peak at
 the full size and at a half, a quarter and an eighth of it. For the shift
 ``r`` from 0 to 3 it charges ``E_c >> 2r`` and tests
 
-``B_c(A - 1) + (E_c >> 2r) + Y_c + F_c(A) <= Z_c(A)``
+``B_c(A - 1) + (E_c >> 2r) + Y_c(r) + F_c(A) <= Z_c(A)``
 
-where ``B_c(A - 1)`` is the bucket's value one clock earlier and ``Y_c`` the
-spill of the same peak into carrier ``c`` at full size (see `Spill between
-carriers`_, zero with the reset spill table). The smallest ``r`` that passes
-is admitted, provided that every other carrier that the part spills into
-has room for the spill. Otherwise the part is refused. The generator then gets ``gamma_c`` divided by
-``2**r``, with the real and imaginary parts each rounded toward zero::
+where ``B_c(A - 1)`` is the bucket's value one clock earlier and ``Y_c(r)``
+what the other parts of the same peak put into carrier ``c`` (see `Spill
+between carriers`_, zero with the reset spill table). The smallest ``r``
+that passes this test and the neighbour tests of the same section is
+admitted. The generator then gets ``gamma_c`` divided by ``2**r``, with the
+real and imaginary parts each rounded toward zero::
 
    gamma_c.i <= sign(gamma_c.i) * (|gamma_c.i| >> r)
    gamma_c.q <= sign(gamma_c.q) * (|gamma_c.q| >> r)
@@ -478,80 +478,109 @@ The neighbour's bucket measures only the neighbour's own cancellation
 from the other carriers' parts, whichever group they belong to. The spill is
 predicted from the branch's spill table, never measured.
 
-Entry ``eta[c][d]`` of the spill table is the energy of carrier ``c``'s
-pulse that falls in the occupied band of carrier ``d``, in the format of
-``eps_c`` (unsigned Q6.10). You compute it from the pulse table you load
-and the carrier frequencies, with ``N = 4096``, ``f_s = 737.28`` MHz, the
-frequencies ``f_c`` and ``f_d`` of the two carriers and the occupied
-bandwidth ``W_d`` of carrier ``d``::
+Each entry of the spill table holds two energies of the pair of carriers
+``c`` and ``d`` in the format of ``eps_c`` (unsigned Q6.10). ``eta[c][d]``
+is the energy of carrier ``c``'s pulse in the occupied band of carrier
+``d``. ``xi[c][d]`` bounds the cross term of the two carriers' pulses in
+that band. You compute both from the pulse tables and the carrier
+frequencies, with ``N = 4096``, ``f_s = 737.28`` MHz, the frequencies
+``f_c`` and ``f_d`` of the two carriers and the occupied bandwidth ``W_d``
+of carrier ``d``::
 
-   G_c(k)    = sum over n from -31 to 31 of (T_c[|n|] / 16384) * exp(-2j * pi * n * k / N)
-   eta[c][d] = ceil(1024 / N * sum over k in K of |G_c(k)|**2)
+   G_x(f)    = sum over n from -31 to 31 of (T_x[|n|] / 16384) * cos(2 * pi * f * n / f_s)
+   eta[c][d] = ceil(1024 / N * sum over k in K of G_c(f_k - f_c)**2)
+   xi[c][d]  = ceil(1024 / N * sum over k in K of |G_c(f_k - f_c)| * |G_d(f_k - f_d)|)
 
-where ``K`` holds every ``k`` from 0 to ``N - 1`` for which the frequency
-``f_c + f_s * k / N``, wrapped into ``-f_s / 2`` to ``f_s / 2``, lies within
-``W_d / 2`` of ``f_d``. By Parseval's theorem the sum over every ``k`` gives
-``eps_c`` before rounding, so ``eta[c][d]`` is at most ``eps_c + 1``. The
-diagonal entries are not stored. Both stages use the same table, because
-they use the same pulse table. Entries of carriers whose bands lie further
-apart than the pulse's skirts can stay zero, which is the reset value.
+with ``f_k = f_s * k / N``. ``K`` holds every ``k`` from 0 to ``N - 1`` for
+which ``f_k - f_d``, wrapped into ``-f_s / 2`` to ``f_s / 2``, lies within
+``W_d / 2``. The frequencies ``f_k - f_c`` and ``f_k - f_d`` are wrapped in
+the same way. ``G_x`` is real because the pulse is symmetric. The sum of
+``G_c**2`` over every ``k`` gives ``eps_c`` before rounding, so
+``eta[c][d]`` is at most ``eps_c + 1``. The diagonal entries are not stored.
+Both stages use the same table, because they use the same pulse table.
+Entries of carriers whose bands lie further apart than the pulse's skirts
+can stay zero, which is the reset value.
 
-With the coefficient ``gamma_c`` of a part, its spill into carrier ``d`` is
+With the coefficients ``gamma_c`` and ``gamma_d`` of two parts of one peak,
+and ``|gamma|**2 = gamma.i**2 + gamma.q**2``, the gate forms::
 
-``V_cd = ((gamma_c.i**2 + gamma_c.q**2) * eta[c][d]) >> 10``
+   V_cd = (|gamma_c|**2 * (eta[c][d] + xi[c][d])) >> 10
+   T_cd = (|gamma_d|**2 * xi[c][d]) >> 10
 
-formed in the same clocks as ``E_c``. On a granted peak the gate forms,
-for every carrier ``d``, the spill of the peak at full size
+in the same clocks as ``E_c``, with ``T_cd`` zero where part ``d`` carries
+no pulse. ``V_cd`` is the spill of part ``c`` into
+carrier ``d`` with part ``c``'s half of the cross-term bound, and ``T_cd``
+is part ``d``'s half. The cross term of the two pulses in ``d``'s band is at
+most ``2 * |gamma_c| * |gamma_d| * xi[c][d]``, which is at most ``(|gamma_c|**2
++ |gamma_d|**2) * xi[c][d]``, so ``V_cd + T_cd`` covers the spill and the
+cross term in every phase. Both shrink by at least ``4**r`` with the shift
+of their own part.
 
-``Y_d = sum over c != d of V_cd``
+On a granted peak, let ``S`` be the parts that carry a pulse. The own test
+of part ``d`` at shift ``r`` (see `EVM budget gate`_) counts
 
-over the parts ``c`` that carry a pulse, admitted or not, and the spill room
-test
+``Y_d(r) = sum over c in S, c != d of (V_cd + (T_cd >> 2r))``
 
-``R_d: B_d(A - 1) + Y_d + F_d(A) <= Z_d(A)``
+so every other part at full size and the own half of each cross term at the
+own shift. The neighbour test of part ``c`` at shift ``r`` on carrier ``d``
+is
 
-The part of carrier ``c`` is admitted at the shift that its own test picks
-only if ``R_d`` passes for every carrier ``d != c`` with ``eta[c][d] != 0``
-whose ``enable`` bit at the peak sample is high. Otherwise the part is
-refused, ``gamma_c`` is set to zero and ``budget_refusal[c]`` is asserted.
-A disabled carrier transmits nothing, so spill into it is neither tested
-nor charged.
+``B_d(A - 1) + sum over e in S, e != c, e != d of V_ed + (V_cd >> 2r) + sum over e in S, e != d of T_ed + F_d(A) <= Z_d(A)``
 
-The admitted spill into carrier ``d`` is
+which counts part ``c`` at the tried shift and every other part, ``d``'s
+own cross-term halves included, at full size, and leaves out ``d``'s own
+energy. Part ``c`` is admitted at the smallest ``r`` for which its own test
+and its neighbour test on every carrier ``d != c`` with ``eta[c][d] != 0``
+or ``xi[c][d] != 0`` whose ``enable`` bit at the peak sample is high pass.
+If no ``r`` passes, the part is refused, ``gamma_c`` is set to zero and
+``budget_refusal[c]`` is asserted. A disabled carrier transmits nothing, so
+spill into it is not tested. It is still charged, which does no harm.
 
-``X_d = sum over admitted c != d of (V_cd >> 2r_c)``
+The energy that the peak puts into carrier ``d`` beside ``d``'s own part is
 
-with ``r_c`` the shift of part ``c``. ``Y_d`` of a granted peak decided in
-clock ``A`` is part of ``F_d`` in clocks ``A + 1`` to ``A + 4``. ``X_d`` is
-the ``x_d`` of the bucket and spend meter inputs of clock ``A + 3``, so
-``B_d(A + 4)`` holds it, and in every other clock ``x_d`` is zero. Every
-stage but the last also sends ``X_d`` on ``out.spill`` and in its charge
-with the peak's sample. A later stage feeds it into its own buckets in the
-clock of that sample's energies (``s_c``) and counts it in flight through
-the charge until then, so the spill of stage 0 counts against the full
-budget in stage 1 as well.
+``X_d = sum over admitted c != d of (V_cd >> 2r_c) + (sum over admitted c != d of (T_cd >> 2r_d) if d is admitted, else 0)``
 
-The test is safe whatever the other parts of the peak do. If the part of
-carrier ``d`` is admitted, its own test counted it with every spill into
-``d`` at full size. If it is not, ``R_d`` counted every spill into ``d`` at
-full size. Either way the energy that enters bucket ``d`` on the peak is at
-most what a passed test counted, because ``V_cd >> 2r`` is never more than
-``V_cd``.
+with ``r_c`` the shift of part ``c``. The pending spill of a granted peak
+decided in clock ``A``, ``sum over c in S, c != d of (V_cd + T_cd)``, is
+part of ``F_d`` in clocks ``A + 1`` to ``A + 4``. ``X_d`` is the ``x_d`` of
+the bucket and spend meter inputs of clock ``A + 3``, so ``B_d(A + 4)``
+holds it, and in every other clock ``x_d`` is zero. Every stage but the last
+also sends ``X_d`` on ``out.spill`` and in its charge with the peak's
+sample. A later stage feeds it into its own buckets in the clock of that
+sample's energies (``s_c``) and counts it in flight through the charge
+until then, so the spill of stage 0 counts against the full budget in
+stage 1 as well.
+
+The tests are safe whatever the other parts of the peak do. If part ``d``
+is admitted at shift ``r_d``, its own test counted ``E_d >> 2r_d``, every
+``V_cd`` at full size and every ``T_cd >> 2r_d``. If it is not, ``X_d``
+holds no ``T`` term, and the neighbour test of any admitted part counted
+every ``V`` at least at its admitted size. Either way the energy that
+enters bucket ``d`` on the peak is at most what a passed test counted.
 
 The rule has these limits:
 
-* The spill is charged in power. The cross term between a spill and the
-  cancellation of the carrier it lands in is not charged. On one peak the
-  two pulses are centred on the same sample, and the cross term can reach
-  ``2 * sqrt(V_cd * E_d)`` in the worst phase.
-* A part refused for a neighbour's room is refused whole. Fractions are not
-  tried against the neighbour's room.
-* The table is only as good as the pulse tables it was computed from. The
-  host window cannot read the pulse tables (see *Interface specification*,
-  section Address map), so the host must compute it from the pulse shapes
-  that it gives the operators, and it must rewrite it whenever a carrier's
-  frequency, bandwidth or pulse changes. A pulse wider than the one the
-  table assumed spills more than is charged.
+* A quiet carrier keeps little room, so a part that spills into it goes
+  in only as far as the quiet carrier's room allows, often as an eighth.
+  An operator that lowers its carrier's budget or power therefore cuts the
+  cancellation of the other operator's adjacent carrier. It never stops it
+  while the eighth fits.
+* The cross term of the spills of two other carriers into the same band
+  is not charged. It arises only where a carrier has neighbours with spill
+  on both sides, and it is at most ``2 * sqrt(V_ad * V_bd)`` per peak.
+* The table is only as good as the pulse tables and frequencies it was
+  computed from. The host window cannot read the pulse tables (see
+  *Interface specification*, section Address map), so the host must compute
+  it from the pulse shapes that it gives the operators, and it must rewrite
+  it whenever a carrier's frequency, bandwidth or pulse changes. An
+  operator that retunes its carrier towards another operator's carrier, or
+  loads a wider pulse, spills more than is charged until the host has
+  rewritten the table. The hardware does not detect a stale table.
+* The charge and spill fields of the bus saturate at 2\ :sup:`42` - 1, and
+  ``F_c`` at 2\ :sup:`48` - 1 is reached only with ``lambda`` of 15 or
+  more. With coefficients near the 18-bit clamp and spill energies near
+  64, ``X_d`` of three parts can pass 2\ :sup:`42` and a later stage
+  then counts less than the earlier stage charged.
 
 Limits after a power drop
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -578,7 +607,7 @@ with ``lambda`` of 2 or more covers every drop of more than 1.25 dB. A burst
 of ``D * S`` clocks of the new budget must fit into one slot, so ``S``
 depends on what the carrier received before the drop:
 
-* A *quiet* carrier received no cancellation in the 2\ :sup:`lambda + 1`
+* A *quiet* carrier received no cancellation in the 2\ :sup:`lambda + 2`
   clocks before the drop. Its spend meter is below ``Z_c >> h``, and ``S =
   min(2**lambda / 8, 32)``.
 * An *active* carrier received cancellation at half its budget rate or
@@ -748,11 +777,52 @@ carrier energy.
 For a quiet carrier the requirement holds over every 0.5 ms slot for drops
 up to 20 dB at every ``lambda`` of the table and every budget up to 7.3% at
 ``lambda = 8`` (1.041), up to 13% at 10 (1.022), up to 37% at 11 (1.008)
-and for every budget from 12 up. For an active carrier at a 2.5% budget it
-holds for drops up to 20 dB at ``lambda`` of 8 and 10, up to 17 dB at 11
-and 12, up to 13 dB at 13 and 14, and up to 10 dB at 15 and 16. This is the
-price of the room that a carrier at steady power keeps for its next cluster
-of peaks. Over a window of one time constant (2\ :sup:`lambda` clocks) the
+and for every budget from 12 up. For an active carrier the largest drop
+depends on the budget, through the limit ``1 + 0.3 / b``:
+
+.. list-table:: Largest drop of an active carrier within its budget plus 0.3 points
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - ``lambda``
+     - 2.5% (1.12)
+     - 5% (1.06)
+     - 10% (1.03)
+   * - 8
+     - 20 dB
+     - 20 dB
+     - 17 dB
+   * - 10
+     - 20 dB
+     - 17 dB
+     - 13 dB
+   * - 11
+     - 17 dB
+     - 17 dB
+     - 13 dB
+   * - 12
+     - 17 dB
+     - 13 dB
+     - 13 dB
+   * - 13
+     - 13 dB
+     - 13 dB
+     - 10 dB
+   * - 14
+     - 13 dB
+     - 10 dB
+     - 10 dB
+   * - 15
+     - 10 dB
+     - 10 dB
+     - 10 dB
+   * - 16
+     - 10 dB
+     - 10 dB
+     - 6 dB
+
+This is the price of the room that a carrier at steady power keeps for its
+next cluster of peaks. Over a window of one time constant (2\ :sup:`lambda` clocks) the
 two stages can still reach 2.15 times the budget after a 10 dB drop at
 ``lambda = 8``, so the limit is given per slot only.
 
@@ -764,8 +834,10 @@ requirement is shown by test only for quiet carriers at a 2.5% budget with
 a stage 0 share of 0.5, at ``lambda`` of 10 and 14 with both stages on the
 same peak samples, and at 12 with every stage 1 peak in the clock before
 stage 0's (see `Verification`_). The hardware does not limit ``lambda``.
-You should set it to 14 where carriers can drop by no more than 13 dB while
-active, and to 10 where they can drop by up to 20 dB at any time.
+Pick it from the last table for the largest budget and the largest drop of
+an active carrier that the radio must carry. At 2.5% that is 14 for drops
+up to 13 dB and 10 for drops up to 20 dB, at 5% it is 13 for 13 dB and 10
+for 17 dB.
 
 PAPR within the budgets
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -828,10 +900,11 @@ Settings
      - ``eps_c``, the energy of the carrier's pulse, ``round(1024 * sum over
        d from -31 to 31 of (g_c(d) / 16384)**2)``.
    * - ``spill_table[c][d]``
-     - unsigned Q6.10
-     - ``eta[c][d]``, the energy of carrier ``c``'s pulse in the band of
-       carrier ``d`` (``BR_CFR_SPILL``), see `Spill between carriers`_.
-       The diagonal is zero.
+     - two unsigned Q6.10
+     - ``eta[c][d]`` and ``xi[c][d]``, the energy of carrier ``c``'s pulse
+       in the band of carrier ``d`` and the bound of the cross term there
+       (``BR_CFR_SPILL``), see `Spill between carriers`_. The diagonal is
+       zero.
    * - ``stage_cfg.budget_share``
      - unsigned Q0.16
      - ``f`` of stage 0 (``0x8000`` is one half). Stage 1 ignores it.
@@ -1005,8 +1078,9 @@ excess above that level.
      - Carriers 1 (20 MHz, group 0) and 2 (40 MHz, group 1) about 2 MHz
        apart, with the spill table from the formula of `Spill between
        carriers`_ and budgets of 5% in group 0 and 1% in group 1. Peaks of
-       group 1 alone fill carrier 2's bucket first, then peaks of group 0
-       alone follow. Bit-true against the model. Over the second part the
+       group 1 alone fill carrier 2's bucket first, then peaks with parts
+       in both groups follow. Bit-true against the model. Over the second
+       part the
        EVM of every carrier, counting all cancellation in its band whichever
        carrier's pulse put it there, stays within its budget plus 0.3
        points, and stage 0 refuses more parts of carrier 1 than a model run

@@ -709,10 +709,11 @@ protection).
    * - ``0x180 + 0x4 * (4 * c + d)``
      - ``BR_CFR_SPILL[c][d]``
      - RW
-     - ``VALUE`` (15:0)
+     - ``SPILL`` (15:0), ``CROSS`` (31:16)
      - 0
      - Energy of carrier ``c``'s pulse that falls in the band of carrier
-       ``d``, unsigned Q6.10, for the budget gates of both stages. The
+       ``d`` and the bound of the cross term of the two carriers' pulses
+       there, each unsigned Q6.10, for the budget gates of both stages. The
        entries with ``c = d`` read zero and ignore writes.
 
 ``ENGINE_OWN`` is high while the adaptation engine owns the branch, which

@@ -254,13 +254,15 @@
 #define SDF_BR_CNT_PEAK_DROP(s, g)      (0x120u + 0x004u * (2u * (s) + (g))) /* WC */
 #define SDF_BR_CNT_BUDGET_REFUSAL(s, c) (0x140u + 0x004u * (4u * (s) + (c))) /* WC */
 
-/* Energy of carrier c's CFR pulse in the band of carrier d, Q6.10, for both stages.
-   The entries with c equal to d read zero and ignore writes. */
+/* Energy of carrier c's CFR pulse in the band of carrier d and the bound of the cross term
+   there, each Q6.10, for both stages. The entries with c equal to d read zero and ignore writes. */
 #define SDF_BR_CFR_SPILL(c, d)          (0x180u + 0x004u * (4u * (c) + (d))) /* RW */
 #define SDF_BR_CFR_SPILL_RESET          0x00000000u
-#define SDF_BR_CFR_SPILL_VALUE_SHIFT    0u
-#define SDF_BR_CFR_SPILL_VALUE_MASK     0x0000ffffu
-#define SDF_BR_CFR_SPILL_WRITABLE(c, d) (0x0000ffffu * ((c) != (d)))
+#define SDF_BR_CFR_SPILL_SPILL_SHIFT    0u
+#define SDF_BR_CFR_SPILL_SPILL_MASK     0x0000ffffu
+#define SDF_BR_CFR_SPILL_CROSS_SHIFT    16u
+#define SDF_BR_CFR_SPILL_CROSS_MASK     0xffff0000u
+#define SDF_BR_CFR_SPILL_WRITABLE(c, d) (0xffffffffu * ((c) != (d)))
 
 /* DPD LUT window, offsets from SDF_LUT_BASE(b) */
 #define SDF_LUT_SHADOW                  0x0000u /* RW */

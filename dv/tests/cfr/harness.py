@@ -161,12 +161,12 @@ def table_request(valid=0, write=0, addr=0, wdata=0):
 
 
 def spill_word(spill_table=None):
-    """Spill table of the branch, carrier c's row d at the position of [c][d]."""
+    """Spill table of the branch, (eta, xi) of carrier c into carrier d at the position of [c][d]."""
     fields = []
     for source in reversed(range(NUM_CARRIERS)):
         for target in reversed(range(NUM_CARRIERS)):
-            value = 0 if spill_table is None or source == target else spill_table[source][target]
-            fields.append((value, 16))
+            eta, xi = (0, 0) if spill_table is None or source == target else spill_table[source][target]
+            fields += [(xi, 16), (eta, 16)]
     return pack(fields)
 
 

@@ -30,22 +30,31 @@ SPILL_SWITCH = 4500
 NEIGHBOUR = 2
 
 
-def spill_table(plans, tables):
-    """eta[c][d] of the specification: energy of c's pulse in d's band, Q6.10, rounded up."""
+def pulse_response(table, frequency):
+    """G(f) of a symmetric pulse table at frequencies in Hz."""
     offsets = np.arange(-31, 32)
-    table = [[0] * len(plans) for _ in plans]
-    for source, plan in enumerate(plans):
-        shape = np.asarray(tables[source], float)[np.abs(offsets)] / 16384
-        spectrum = np.fft.fft(np.roll(np.pad(shape, (0, SPILL_POINTS - len(shape))), -31))
-        power = np.abs(spectrum) ** 2
-        bins = np.arange(SPILL_POINTS)
-        frequency = plan.offset_hz + SAMPLE_RATE * bins / SPILL_POINTS
-        frequency = (frequency + SAMPLE_RATE / 2) % SAMPLE_RATE - SAMPLE_RATE / 2
-        for target, other in enumerate(plans):
-            if target == source:
+    shape = np.asarray(table, float)[np.abs(offsets)] / 16384
+    return np.cos(2 * np.pi * np.outer(frequency, offsets) / SAMPLE_RATE) @ shape
+
+
+def wrap(frequency):
+    return (frequency + SAMPLE_RATE / 2) % SAMPLE_RATE - SAMPLE_RATE / 2
+
+
+def spill_table(plans, tables):
+    """(eta, xi) of every pair, in Q6.10 rounded up, from the formulas of the specification."""
+    grid = SAMPLE_RATE * np.arange(SPILL_POINTS) / SPILL_POINTS
+    table = [[(0, 0)] * len(plans) for _ in plans]
+    for target, other in enumerate(plans):
+        inside = grid[np.abs(wrap(grid - other.offset_hz)) <= other.bandwidth_hz / 2]
+        own = np.abs(pulse_response(tables[target], wrap(inside - other.offset_hz)))
+        for source, plan in enumerate(plans):
+            if source == target:
                 continue
-            inside = np.abs(frequency - other.offset_hz) <= other.bandwidth_hz / 2
-            table[source][target] = int(np.ceil(1024 * np.sum(power[inside]) / SPILL_POINTS))
+            spill = pulse_response(tables[source], wrap(inside - plan.offset_hz))
+            eta = int(np.ceil(1024 * np.sum(spill ** 2) / SPILL_POINTS))
+            xi = int(np.ceil(1024 * np.sum(np.abs(spill) * own) / SPILL_POINTS))
+            table[source][target] = (eta, xi)
     return table
 
 
@@ -86,7 +95,7 @@ async def spill_neighbour(dut):
         carrier.evm_budget = GROUP_BUDGETS[plan.group]
     spill = spill_table(ADJACENT, tables)
     log.info("spill table %s", spill)
-    assert spill[1][NEIGHBOUR] > 0, "the adjacent carrier gets no spill entry"
+    assert spill[1][NEIGHBOUR][0] > 0, "the adjacent carrier gets no spill entry"
     settings = [stage_settings(leak_shift=10), stage_settings(leak_shift=10)]
     table_at = lambda clock: tables
 
@@ -94,7 +103,7 @@ async def spill_neighbour(dut):
     rms = np.sqrt(np.mean(inputs.xi.astype(float) ** 2 + inputs.xq.astype(float) ** 2))
     found = find_peaks(inputs, 1.5 * rms, 4)
     peaks0 = group_peaks(found, 1, SPILL_WARMUP, SPILL_SWITCH)
-    peaks0.update(group_peaks(found, 0, SPILL_SWITCH, SPILL_CLOCKS))
+    peaks0.update({clock: record for clock, record in found.items() if SPILL_SWITCH <= clock < SPILL_CLOCKS})
     peaks1 = {clock + LATENCY: PeakRecord(clock=clock + LATENCY, slot=record.slot, owner=record.owner,
                                           alpha=record.alpha)
               for clock, record in peaks0.items()}
