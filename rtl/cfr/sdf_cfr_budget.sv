@@ -2,27 +2,43 @@
 
 module sdf_cfr_budget #(
     parameter sdf_pkg::cfg_t CFG = sdf_pkg::CFG_DEFAULT,
-    localparam int unsigned INDEX_W = sdf_cfr_stage_pkg::CPG_INDEX_W
+    parameter int unsigned CARRIER = 0,
+    localparam int unsigned INDEX_W = sdf_cfr_stage_pkg::CPG_INDEX_W,
+    localparam int unsigned NC = sdf_pkg::NUM_CARRIERS,
+    localparam int unsigned TRIES = sdf_cfr_stage_pkg::PART_TRIES
 ) (
-    input  logic                                                               clk,
-    input  logic                                                               rst_n,
-    input  logic                                                               clear,
-    input  logic                         [                                4:0] leak_shift,
-    input  logic                         [                               15:0] budget,
-    input  logic                         [     sdf_cfr_stage_pkg::SHARE_W-1:0] share,
-    input  logic                         [                               15:0] pulse_energy,
-    input  sdf_cfr_stage_pkg::total_iq_t [       sdf_pkg::SAMPLES_PER_CLK-1:0] total,
-    input  logic                                                               feed,
-    input  sdf_pkg::energy_t                                                   energy,
-    input  sdf_pkg::cancel_iq_t                                                gamma,
-    input  logic                                                               decide,
-    input  logic                         [                        INDEX_W-1:0] decide_index,
-    input  logic                         [   sdf_cfr_stage_pkg::PREDICT_W-1:0] carry_in,
-    input  logic                         [   sdf_cfr_stage_pkg::PREDICT_W-1:0] carry_out,
-    output logic                                                               admit,
-    output logic                                                               refuse,
-    output logic                         [sdf_cfr_stage_pkg::PART_SHIFT_W-1:0] part_shift,
-    output logic                         [   sdf_cfr_stage_pkg::PREDICT_W-1:0] admitted
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic [4:0] leak_shift,
+    input logic [15:0] budget,
+    input logic [sdf_cfr_stage_pkg::SHARE_W-1:0] share,
+    input logic [15:0] pulse_energy,
+    input logic [NC-1:0][sdf_pkg::SPILL_W:0] spill_factor,
+    input logic [NC-1:0][sdf_pkg::SPILL_W-1:0] cross_factor,
+    input sdf_cfr_stage_pkg::total_iq_t [sdf_pkg::SAMPLES_PER_CLK-1:0] total,
+    input logic feed,
+    input logic feed_next,
+    input sdf_pkg::energy_t energy,
+    input sdf_pkg::charge_t spill_sample,
+    input sdf_pkg::cancel_iq_t gamma,
+    input logic [NC-1:0] pulse_early,
+    input logic [NC-1:0][sdf_cfr_stage_pkg::PREDICT_W-1:0] spill_in,
+    output logic [NC-1:0][sdf_cfr_stage_pkg::PREDICT_W-1:0] spill_out,
+    input logic decide,
+    input logic [INDEX_W-1:0] decide_index,
+    input logic peak_grant,
+    input logic [TRIES-1:0] neighbour_fits,
+    output logic [NC-1:0][TRIES-1:0] room_fits,
+    input logic [NC-1:0] admit_all,
+    input logic [NC-1:0][sdf_cfr_stage_pkg::PART_SHIFT_W-1:0] shift_all,
+    input logic [sdf_cfr_stage_pkg::PREDICT_W-1:0] carry_in,
+    input logic [sdf_cfr_stage_pkg::PREDICT_W-1:0] carry_out,
+    output logic admit,
+    output logic refuse,
+    output logic [sdf_cfr_stage_pkg::PART_SHIFT_W-1:0] part_shift,
+    output logic [sdf_cfr_stage_pkg::PREDICT_W-1:0] admitted,
+    output sdf_pkg::charge_t spill_charge
 );
 
   import sdf_pkg::*;
@@ -33,25 +49,31 @@ module sdf_cfr_budget #(
   localparam int unsigned GAMMA_SQUARE_W = 2 * GAMMA_W - 1;
   localparam int unsigned SPLIT = MAGNITUDE_W / 2;
   localparam int unsigned PARTIAL_W = SPLIT + 16;
+  localparam int unsigned SPILL_PARTIAL_W = SPLIT + SPILL_W + 1;
   localparam int unsigned ALLOW_FULL_W = BUCKET_W + SCALE_W + 2;
   localparam int unsigned SCALED_FAST_W = BUCKET_W + FAST_STEP;
+  localparam int unsigned SUM_W = FLIGHT_W + 1;
+  localparam int unsigned RECEIVED_W = CHARGE_W + 4;
   localparam int unsigned SETTLE_CLOCKS = 2;
   localparam logic [BUCKET_W-1:0] BUCKET_MAX = '1;
-  localparam logic [4:0] HOLD_LEAK = 5'(HOLD_SHIFT + HOLD_CLOCKS_SHIFT);
+  localparam logic [4:0] QUIET_LEAK = 5'(HOLD_SHIFT + QUIET_CLOCKS_SHIFT);
 
   typedef logic [BUCKET_W-1:0] bucket_t;
+  typedef logic [FLIGHT_W-1:0] flight_t;
+  typedef logic [SUM_W-1:0] sum_t;
   typedef logic [PREDICT_W-1:0] predict_t;
   typedef logic [2*HALF_W-1:0] partial_t;
+  typedef logic [SPILL_PARTIAL_W-1:0] spill_partial_t;
 
   logic [SAMPLES_PER_CLK-1:0][1:0][SQUARE_W-1:0] square;
-  logic [MEASURE_W-1:0] measured;
+  logic [FEED_W-1:0] measured;
+  logic [FEED_W-1:0] squares_sum;
   bucket_t carrier_bucket;
   bucket_t injected_bucket;
   bucket_t carrier_kept;
   bucket_t injected_kept;
   logic [BUCKET_W:0] carrier_next;
   logic [BUCKET_W:0] injected_next;
-  logic [MEASURE_W-1:0] injected_feed;
   logic [BUCKET_W:0] hold_gap;
   logic below_hold;
 
@@ -62,6 +84,12 @@ module sdf_cfr_budget #(
   logic [BUCKET_W:0] fast_next;
   logic [SCALED_FAST_W-1:0] fast_scaled;
   bucket_t lower;
+  bucket_t spend;
+  bucket_t spend_kept;
+  logic [BUCKET_W:0] spend_next;
+  bucket_t room;
+  bucket_t room_quiet;
+  bucket_t room_active;
   bucket_t hold;
   logic [4:0] hold_shift;
   logic [SETTLE_CLOCKS-1:0] settle;
@@ -81,11 +109,23 @@ module sdf_cfr_budget #(
   logic [1:0][PARTIAL_W-1:0] predict_partial;
   predict_t predict;
   predict_t predict_held;
-  logic [PART_TRIES-1:0][BUCKET_W+1:0] measured_plus_predict;
+  logic [NC-1:0][SPILL_W:0] spill_own_factor;
+  logic [NC-1:0][SPILL_W-1:0] cross_own_factor;
+  spill_partial_t [NC-1:0][1:0] spill_partial;
+  spill_partial_t [NC-1:0][1:0] cross_partial;
+  predict_t [NC-1:0] cross_own;
+  predict_t [NC-1:0] spill_masked;
+  predict_t [NC-1:0] cross_masked;
+  sum_t [TRIES-1:0] measured_plus_predict;
+  // The own carrier's row is summed with the others and left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  sum_t [NC-1:0][TRIES-1:0] room_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sum_t pending;
   bucket_t carried;
-  bucket_t in_flight;
-  logic [PART_TRIES-1:0][BUCKET_W+1:0] demand;
-  logic [PART_TRIES-1:0] fits;
+  flight_t in_flight;
+  logic [TRIES-1:0] fits;
+  logic [TRIES-1:0] passes;
   predict_t charge;
 
   predict_t [NUM_CPG-1:0][1:0] bank;
@@ -94,8 +134,18 @@ module sdf_cfr_budget #(
   logic [RETIRE_DELAY-1:0][INDEX_W-1:0] retire_index;
   logic [RETIRE_DELAY-1:0] retire_bank;
   predict_t retire_value;
-  bucket_t flight_keep;
-  bucket_t [PART_TRIES-1:0] flight_take;
+  sum_t [SPILL_PENDING-1:0] pending_line;
+  flight_t flight_keep;
+  flight_t [TRIES-1:0] flight_take;
+
+  predict_t [NC-1:0] spill_held;
+  predict_t [NC-1:0] cross_held;
+  predict_t [NC-1:0] spill_late;
+  predict_t [NC-1:0] cross_late;
+  logic [NC-1:0] admit_late;
+  logic [NC-1:0][PART_SHIFT_W-1:0] shift_late;
+  logic [RECEIVED_W-1:0] spill_received;
+  sdf_pkg::charge_t spill_feed;
 
   // Measure the cancellation energy
   always_ff @(posedge clk) begin
@@ -103,27 +153,41 @@ module sdf_cfr_budget #(
       square[sample][0] <= SQUARE_W'(total[sample].i * total[sample].i);
       square[sample][1] <= SQUARE_W'(total[sample].q * total[sample].q);
     end
-    measured <= MEASURE_W'(square[0][0]) + MEASURE_W'(square[0][1])
-              + MEASURE_W'(square[1][0]) + MEASURE_W'(square[1][1]);
+  end
+
+  assign squares_sum = FEED_W'(square[0][0]) + FEED_W'(square[0][1])
+                     + FEED_W'(square[1][0]) + FEED_W'(square[1][1]);
+
+  // Add the earlier stages' spill with the sample and this stage's own spill a clock ahead of
+  // the bucket, so that the bucket adder keeps two operands
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      measured <= '0;
+    end else if (clear) begin
+      measured <= '0;
+    end else begin
+      measured <= (feed_next ? squares_sum + FEED_W'(spill_sample) : '0) + FEED_W'(spill_feed);
+    end
   end
 
   // Leak both buckets at the same rate
   assign carrier_kept = carrier_bucket - (carrier_bucket >> leak_shift);
   assign injected_kept = injected_bucket - (injected_bucket >> leak_shift);
-  assign injected_feed = feed ? measured : '0;
   assign carrier_next = (BUCKET_W + 1)'(carrier_kept) + (BUCKET_W + 1)'(feed ? energy : '0);
-  assign injected_next = (BUCKET_W + 1)'(injected_kept) + (BUCKET_W + 1)'(injected_feed);
+  assign injected_next = (BUCKET_W + 1)'(injected_kept) + (BUCKET_W + 1)'(measured);
 
   // Compare with the hold level beside the sum to keep the compare off the adder
-  assign hold_gap = (BUCKET_W + 1)'(hold) - (BUCKET_W + 1)'(injected_feed);
+  assign hold_gap = (BUCKET_W + 1)'(hold) - (BUCKET_W + 1)'(measured);
   assign below_hold = !hold_gap[BUCKET_W] && (BUCKET_W + 1)'(injected_kept) < hold_gap;
 
-  // Leak the fast meter by a shift FAST_STEP shorter
+  // Leak the fast meter and the spend meter by a shift FAST_STEP shorter
   assign fast_shift = leak_shift >= 5'(FAST_STEP) ? leak_shift - 5'(FAST_STEP) : '0;
   assign fast_step = leak_shift - fast_shift;
   assign fast_kept = carrier_fast - (carrier_fast >> fast_shift);
   assign fast_next = (BUCKET_W + 1)'(fast_kept) + (BUCKET_W + 1)'(feed ? energy : '0);
   assign fast_scaled = SCALED_FAST_W'(carrier_fast) << fast_step;
+  assign spend_kept = spend - (spend >> fast_shift);
+  assign spend_next = (BUCKET_W + 1)'(spend_kept) + (BUCKET_W + 1)'(measured);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,11 +195,13 @@ module sdf_cfr_budget #(
       injected_bucket <= '0;
       carrier_fast    <= '0;
       lower           <= '0;
+      spend           <= '0;
     end else if (clear) begin
       carrier_bucket  <= '0;
       injected_bucket <= '0;
       carrier_fast    <= '0;
       lower           <= '0;
+      spend           <= '0;
     end else begin
       carrier_bucket <= carrier_next[BUCKET_W] ? BUCKET_MAX : carrier_next[BUCKET_W-1:0];
       if (below_hold) begin
@@ -146,6 +212,7 @@ module sdf_cfr_budget #(
       carrier_fast <= fast_next[BUCKET_W] ? BUCKET_MAX : fast_next[BUCKET_W-1:0];
       lower <= fast_scaled < SCALED_FAST_W'(carrier_bucket) ? BUCKET_W'(fast_scaled)
                                                              : carrier_bucket;
+      spend <= spend_next[BUCKET_W] ? BUCKET_MAX : spend_next[BUCKET_W-1:0];
     end
   end
 
@@ -175,18 +242,23 @@ module sdf_cfr_budget #(
 
   assign allow_full = ALLOW_FULL_W'(allow_low) + (ALLOW_FULL_W'(allow_high) << (2 * HALF_W));
 
-  // Keep at most an eighth of the allowance and at most 2^HOLD_CLOCKS_SHIFT clocks of budget
-  assign hold_shift = leak_shift > HOLD_LEAK ? leak_shift - 5'(HOLD_CLOCKS_SHIFT) : 5'(HOLD_SHIFT);
+  // Save at most an eighth of the allowance, and no more than the spend meter once above the
+  // quiet room of 2^QUIET_CLOCKS_SHIFT clocks of budget
+  assign hold_shift = leak_shift > QUIET_LEAK ? leak_shift - 5'(QUIET_CLOCKS_SHIFT) : 5'(HOLD_SHIFT);
+  assign room_quiet = allow >> hold_shift;
+  assign room_active = spend > room_quiet ? spend : room_quiet;
 
   // Hold the allowance at zero until its pipeline holds values from after reset or soft reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settle <= '1;
       allow  <= '0;
+      room   <= '0;
       hold   <= '0;
     end else if (clear) begin
       settle <= '1;
       allow  <= '0;
+      room   <= '0;
       hold   <= '0;
     end else begin
       settle <= settle << 1;
@@ -197,11 +269,13 @@ module sdf_cfr_budget #(
       end else begin
         allow <= BUCKET_W'(allow_full >> SCALE_FRAC);
       end
-      hold <= allow - (allow >> hold_shift);
+      room <= room_active < (allow >> HOLD_SHIFT) ? room_active : allow >> HOLD_SHIFT;
+      hold <= allow > room ? allow - room : '0;
     end
   end
 
-  // Predict the pulse energy |gamma|^2 * eps
+  // Predict the pulse energy |gamma|^2 * eps, the spill into each other carrier and this
+  // carrier's half of each cross term
   always_ff @(posedge clk) begin
     gamma_square[0] <= GAMMA_SQUARE_W'(gamma.i * gamma.i);
     gamma_square[1] <= GAMMA_SQUARE_W'(gamma.q * gamma.q);
@@ -211,11 +285,62 @@ module sdf_cfr_budget #(
     predict <= PREDICT_W'(((58'(predict_partial[1]) << SPLIT) + 58'(predict_partial[0]))
                           >> EPSILON_FRAC);
     predict_held <= predict;
-    for (int unsigned part = 0; part < PART_TRIES; part++) begin
-      measured_plus_predict[part] <= (BUCKET_W + 2)'(injected_bucket)
-                                   + (BUCKET_W + 2)'(predict >> (2 * part))
-                                   + (BUCKET_W + 2)'(carried);
+  end
+
+  // Leave the own carrier's factors at zero so that its multipliers drop out
+  always_comb begin
+    for (int unsigned other = 0; other < NC; other++) begin
+      spill_own_factor[other] = other == CARRIER ? '0 : spill_factor[other];
+      cross_own_factor[other] = other == CARRIER ? '0 : cross_factor[other];
     end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned other = 0; other < NC; other++) begin
+      spill_partial[other][1] <= magnitude[MAGNITUDE_W-1:SPLIT] * spill_own_factor[other];
+      spill_partial[other][0] <= magnitude[SPLIT-1:0] * spill_own_factor[other];
+      cross_partial[other][1] <= magnitude[MAGNITUDE_W-1:SPLIT] * cross_own_factor[other];
+      cross_partial[other][0] <= magnitude[SPLIT-1:0] * cross_own_factor[other];
+      spill_out[other] <= PREDICT_W'(((64'(spill_partial[other][1]) << SPLIT)
+                                     + 64'(spill_partial[other][0])) >> EPSILON_FRAC);
+      cross_own[other] <= PREDICT_W'(((64'(cross_partial[other][1]) << SPLIT)
+                                     + 64'(cross_partial[other][0])) >> EPSILON_FRAC);
+    end
+  end
+
+  // Count only the parts of the peak that carry a pulse, and this carrier's cross-term halves
+  // only when its own part carries one
+  always_comb begin
+    for (int unsigned other = 0; other < NC; other++) begin
+      spill_masked[other] = pulse_early[other] && other != CARRIER ? spill_in[other] : '0;
+      cross_masked[other] = pulse_early[other] && pulse_early[CARRIER] ? cross_own[other] : '0;
+    end
+  end
+
+  // Sum the bucket, the carried charge and the other parts for each test a clock ahead
+  always_ff @(posedge clk) begin
+    for (int unsigned part = 0; part < TRIES; part++) begin
+      measured_plus_predict[part] <= sum_t'(injected_bucket) + sum_t'(carried)
+          + (sum_t'(predict) >> (2 * part))
+          + sum_t'(spill_masked[0]) + sum_t'(spill_masked[1])
+          + sum_t'(spill_masked[2]) + sum_t'(spill_masked[3])
+          + (sum_t'(cross_masked[0]) >> (2 * part)) + (sum_t'(cross_masked[1]) >> (2 * part))
+          + (sum_t'(cross_masked[2]) >> (2 * part)) + (sum_t'(cross_masked[3]) >> (2 * part));
+    end
+    for (int unsigned other = 0; other < NC; other++) begin
+      for (int unsigned part = 0; part < TRIES; part++) begin
+        room_sum[other][part] <= sum_t'(injected_bucket) + sum_t'(carried)
+            + sum_t'(spill_masked[0]) + sum_t'(spill_masked[1])
+            + sum_t'(spill_masked[2]) + sum_t'(spill_masked[3])
+            - sum_t'(spill_masked[other]) + (sum_t'(spill_masked[other]) >> (2 * part))
+            + sum_t'(cross_masked[0]) + sum_t'(cross_masked[1])
+            + sum_t'(cross_masked[2]) + sum_t'(cross_masked[3]);
+      end
+    end
+    pending <= sum_t'(spill_masked[0]) + sum_t'(spill_masked[1])
+             + sum_t'(spill_masked[2]) + sum_t'(spill_masked[3])
+             + sum_t'(cross_masked[0]) + sum_t'(cross_masked[1])
+             + sum_t'(cross_masked[2]) + sum_t'(cross_masked[3]);
   end
 
   // Count the earlier stages' charges a clock ahead, since they reach the test through the sum above
@@ -230,23 +355,34 @@ module sdf_cfr_budget #(
   end
 
   // Try the full part and each smaller fraction against the allowance
-  for (genvar part = 0; part < PART_TRIES; part++) begin : g_try
-    assign demand[part] = measured_plus_predict[part] + (BUCKET_W + 2)'(in_flight);
-    assign fits[part]   = demand[part] <= (BUCKET_W + 2)'(allow);
+  for (genvar part = 0; part < TRIES; part++) begin : g_try
+    assign fits[part]   = measured_plus_predict[part] + sum_t'(in_flight) <= sum_t'(allow);
+    assign passes[part] = fits[part] && neighbour_fits[part];
   end
 
-  // Pick the largest fraction that fits
+  // Try every other part's spill at each fraction against this carrier's allowance
+  for (genvar other = 0; other < NC; other++) begin : g_room
+    for (genvar part = 0; part < TRIES; part++) begin : g_part
+      if (other == CARRIER) begin : g_self
+        assign room_fits[other][part] = 1'b1;
+      end else begin : g_other
+        assign room_fits[other][part] = room_sum[other][part] + sum_t'(in_flight) <= sum_t'(allow);
+      end
+    end
+  end
+
+  // Pick the largest fraction that passes
   always_comb begin
     part_shift = '0;
-    for (int part = PART_TRIES - 1; part >= 0; part--) begin
-      if (fits[part]) begin
+    for (int part = TRIES - 1; part >= 0; part--) begin
+      if (passes[part]) begin
         part_shift = PART_SHIFT_W'(part);
       end
     end
   end
 
-  assign admit = decide && fits != '0;
-  assign refuse = decide && !fits[0];
+  assign admit = decide && passes != '0;
+  assign refuse = decide && !passes[0];
   assign charge = predict_held >> (2 * part_shift);
   assign admitted = admit ? charge : '0;
 
@@ -254,11 +390,13 @@ module sdf_cfr_budget #(
   assign retire_value = retire_valid[RETIRE_DELAY-1]
                       ? bank[retire_index[RETIRE_DELAY-1]][retire_bank[RETIRE_DELAY-1]] : '0;
 
-  // Form every outcome ahead of the decision to keep it off the adder path
-  assign flight_keep = in_flight - BUCKET_W'(retire_value);
+  // Form every outcome ahead of the decision to keep it off the adder path. The other parts'
+  // spill of a granted peak stays in flight until the bucket holds what was admitted of it.
+  assign flight_keep = in_flight - flight_t'(retire_value) - flight_t'(pending_line[SPILL_PENDING-1])
+                     + (peak_grant ? flight_t'(pending) : '0);
 
-  for (genvar part = 0; part < PART_TRIES; part++) begin : g_take
-    assign flight_take[part] = flight_keep + BUCKET_W'(predict_held >> (2 * part));
+  for (genvar part = 0; part < TRIES; part++) begin : g_take
+    assign flight_take[part] = flight_keep + (flight_t'(predict_held) >> (2 * part));
   end
 
   always_ff @(posedge clk) begin
@@ -274,12 +412,14 @@ module sdf_cfr_budget #(
       retire_valid <= '0;
       retire_index <= '0;
       retire_bank <= '0;
+      pending_line <= '0;
     end else if (clear) begin
       in_flight <= '0;
       bank_select <= '0;
       retire_valid <= '0;
       retire_index <= '0;
       retire_bank <= '0;
+      pending_line <= '0;
     end else begin
       in_flight <= admit ? flight_take[part_shift] : flight_keep;
       if (admit) begin
@@ -288,23 +428,71 @@ module sdf_cfr_budget #(
       retire_valid <= {retire_valid[RETIRE_DELAY-2:0], admit};
       retire_index <= {retire_index[RETIRE_DELAY-2:0], decide_index};
       retire_bank  <= {retire_bank[RETIRE_DELAY-2:0], bank_select[decide_index]};
+      pending_line <= {pending_line[SPILL_PENDING-2:0], peak_grant ? pending : '0};
     end
   end
+
+  // Keep the other parts' spill and this carrier's cross-term halves until the decisions are known
+  always_ff @(posedge clk) begin
+    spill_held <= spill_in;
+    cross_held <= cross_own;
+    spill_late <= spill_held;
+    cross_late <= cross_held;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_late <= '0;
+      shift_late <= '0;
+    end else begin
+      admit_late <= clear ? '0 : admit_all;
+      shift_late <= shift_all;
+    end
+  end
+
+  // Add up what the admitted parts put into this carrier
+  always_comb begin
+    spill_received = '0;
+    for (int unsigned other = 0; other < NC; other++) begin
+      if (other != CARRIER && admit_late[other]) begin
+        spill_received = spill_received + RECEIVED_W'(spill_late[other] >> (2 * shift_late[other]));
+        if (admit_late[CARRIER]) begin
+          spill_received = spill_received
+                         + RECEIVED_W'(cross_late[other] >> (2 * shift_late[CARRIER]));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_feed <= '0;
+    end else if (clear) begin
+      spill_feed <= '0;
+    end else begin
+      spill_feed <= spill_received[RECEIVED_W-1:CHARGE_W] != '0 ? '1 : CHARGE_W'(spill_received);
+    end
+  end
+
+  assign spill_charge = spill_feed;
 
 `ifndef SYNTHESIS
   initial begin
     assert (CFG.num_cpg == NUM_CPG);
+    assert (CARRIER < NC);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) admit && refuse |-> part_shift != '0)
   else $error("sdf_cfr_budget: full part counted as refused");
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight >= BUCKET_W'(retire_value))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    FLIGHT_W'(in_flight) + (peak_grant ? flight_t'(pending) : '0)
+        >= flight_t'(retire_value) + flight_t'(pending_line[SPILL_PENDING-1]))
   else $error("sdf_cfr_budget: in-flight energy below its release");
   assert property (@(posedge clk) disable iff (!rst_n || clear)
     (BUCKET_W + 1)'(carried) + (BUCKET_W + 1)'(carry_in) >= (BUCKET_W + 1)'(carry_out))
   else $error("sdf_cfr_budget: carried charge released before it entered");
   assert property (@(posedge clk) disable iff (!rst_n)
-    admit |-> demand[part_shift] <= (BUCKET_W + 2)'(allow))
+    admit |-> measured_plus_predict[part_shift] + sum_t'(in_flight) <= sum_t'(allow))
   else $error("sdf_cfr_budget: pulse admitted past the allowance");
   assert property (@(posedge clk) disable iff (!rst_n) admit && part_shift != '0 |-> refuse)
   else $error("sdf_cfr_budget: fraction admitted without a refusal");
@@ -312,6 +500,12 @@ module sdf_cfr_budget #(
   else $error("sdf_cfr_budget: lower meter above the slow meter");
   assert property (@(posedge clk) disable iff (!rst_n) !clear |=> injected_bucket >= $past(hold))
   else $error("sdf_cfr_budget: bucket below its hold level");
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> room <= $past(
+      allow
+  ) >> HOLD_SHIFT)
+  else $error("sdf_cfr_budget: saved room above an eighth of the allowance");
+  assert property (@(posedge clk) disable iff (!rst_n) admit |-> neighbour_fits[part_shift])
+  else $error("sdf_cfr_budget: part admitted past a neighbour's room");
 `endif
 
 endmodule

@@ -10,6 +10,7 @@ module sdf_cfr_stage #(
     input  sdf_pkg::cfr_stage_cfg_t                             stage_cfg,
     input  sdf_pkg::carrier_cfg_t   [sdf_pkg::NUM_CARRIERS-1:0] carrier_cfg,
     input  sdf_pkg::pulse_table_t                               pulse_table,
+    input  sdf_pkg::spill_table_t                               spill_table,
     input  sdf_pkg::cfr_bus_t                                   in,
     output sdf_pkg::cfr_bus_t                                   out,
     output logic                    [  sdf_pkg::NUM_GROUPS-1:0] peak_drop,
@@ -32,6 +33,7 @@ module sdf_cfr_stage #(
   localparam int unsigned LIVE_W = (STAGE > 0) ? TAP_RELEASE : TAP_SUBTRACT;
   localparam int unsigned EMPTY_DEPTH = GAMMA_LATENCY - 1;
   localparam int unsigned CHARGE_DELAY = TAP_SUBTRACT - TAP_PEAK - GRANT_DELAY - 1;
+  localparam int unsigned SPILL_DELAY = CHARGE_DELAY - SPILL_FEED_DELAY;
   localparam bit LAST_STAGE = STAGE == NUM_CFR_STAGES - 1;
   localparam logic [SHARE_W-1:0] SHARE_FULL = SHARE_W'(FULL_SHARE);
 
@@ -103,6 +105,20 @@ module sdf_cfr_stage #(
   charges_t carry_in;
   charges_t carry_out;
   charges_t charge_out;
+  charges_t spill_out;
+  // The last stage feeds its spill into its own buckets only
+  /* verilator lint_off UNUSEDSIGNAL */
+  charges_t spill_charge;
+  /* verilator lint_on UNUSEDSIGNAL */
+  charges_t spill_sample;
+  logic feed_next;
+  logic [NC-1:0] pulse_early;
+  logic [NC-1:0][NC-1:0][SPILL_W:0] spill_sum;
+  logic [NC-1:0][NC-1:0][PREDICT_W-1:0] spill_predict;
+  logic [NC-1:0][NC-1:0][PREDICT_W-1:0] spill_into;
+  logic [NC-1:0][NC-1:0][SPILL_W-1:0] cross_into;
+  logic [NC-1:0][NC-1:0][PART_TRIES-1:0] room_fits;
+  logic [NC-1:0][PART_TRIES-1:0] neighbour_fits;
   logic [NC-1:0][PART_SHIFT_W-1:0] load_shift;
   logic [1:0] load_valid;
   logic [1:0][CPG_INDEX_W-1:0] load_index;
@@ -344,6 +360,45 @@ module sdf_cfr_stage #(
       .busy         (cpg_busy)
   );
 
+  // Mark the parts that carry a pulse a clock before the decision
+  always_comb begin
+    for (int unsigned carrier = 0; carrier < NC; carrier++) begin
+      pulse_early[carrier] = request[REQUEST_DEPTH-2].enable[carrier] &&
+          !faint(gamma[carrier][GAMMA_HOLD-1]);
+    end
+  end
+
+  // Add each pair's spill and cross-term bound once, since the table only changes with the detectors off
+  always_ff @(posedge clk) begin
+    for (int unsigned source = 0; source < NC; source++) begin
+      for (int unsigned target = 0; target < NC; target++) begin
+        spill_sum[source][target] <= (SPILL_W + 1)'(spill_table[source][target].spill)
+                                   + (SPILL_W + 1)'(spill_table[source][target].cross_bound);
+      end
+    end
+  end
+
+  // Route each part's spill to the carrier it lands in, and each test of it back to the part
+  always_comb begin
+    for (int unsigned source = 0; source < NC; source++) begin
+      for (int unsigned target = 0; target < NC; target++) begin
+        spill_into[target][source] = spill_predict[source][target];
+        cross_into[target][source] = spill_table[source][target].cross_bound;
+      end
+    end
+    for (int unsigned carrier = 0; carrier < NC; carrier++) begin
+      neighbour_fits[carrier] = '1;
+      for (int unsigned other = 0; other < NC; other++) begin
+        if (other != carrier && granted.enable[other] && spill_table[carrier][other] != '0) begin
+          neighbour_fits[carrier] &= room_fits[other][carrier];
+        end
+      end
+    end
+  end
+
+  // Feed the measured energy a clock ahead of the bucket
+  assign feed_next = live[TAP_SUBTRACT-2] && !clear;
+
   // Gate each carrier's part against its budget
   for (genvar carrier = 0; carrier < NC; carrier++) begin : g_budget
     assign decide[carrier] = grant && granted.enable[carrier] && !faint(gamma[carrier][GAMMA_HOLD]);
@@ -351,27 +406,41 @@ module sdf_cfr_stage #(
     // Leave clear out of the feed, because the gate resets on clear anyway and the late clear
     // input would otherwise reach the bucket adders
     sdf_cfr_budget #(
-        .CFG(CFG)
+        .CFG    (CFG),
+        .CARRIER(carrier)
     ) u_budget (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .clear       (clear),
-        .leak_shift  (stage_cfg.leak_shift),
-        .budget      (carrier_cfg[carrier].evm_budget),
-        .share       ((STAGE == 0) ? SHARE_W'(stage_cfg.budget_share) : SHARE_FULL),
-        .pulse_energy(carrier_cfg[carrier].pulse_energy),
-        .total       (total[carrier]),
-        .feed        (live_subtract),
-        .energy      (tap_subtract.energy[carrier]),
-        .gamma       (gamma[carrier][GAMMA_TO_BUDGET]),
-        .decide      (decide[carrier]),
-        .decide_index(grant_index),
-        .carry_in    (carry_in[carrier]),
-        .carry_out   (carry_out[carrier]),
-        .admit       (admit[carrier]),
-        .refuse      (refuse[carrier]),
-        .part_shift  (part_shift[carrier]),
-        .admitted    (admitted[carrier])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .clear         (clear),
+        .leak_shift    (stage_cfg.leak_shift),
+        .budget        (carrier_cfg[carrier].evm_budget),
+        .share         ((STAGE == 0) ? SHARE_W'(stage_cfg.budget_share) : SHARE_FULL),
+        .pulse_energy  (carrier_cfg[carrier].pulse_energy),
+        .spill_factor  (spill_sum[carrier]),
+        .cross_factor  (cross_into[carrier]),
+        .total         (total[carrier]),
+        .feed          (live_subtract),
+        .feed_next     (feed_next),
+        .energy        (tap_subtract.energy[carrier]),
+        .spill_sample  (spill_sample[carrier]),
+        .gamma         (gamma[carrier][GAMMA_TO_BUDGET]),
+        .pulse_early   (pulse_early),
+        .spill_in      (spill_into[carrier]),
+        .spill_out     (spill_predict[carrier]),
+        .decide        (decide[carrier]),
+        .decide_index  (grant_index),
+        .peak_grant    (grant),
+        .neighbour_fits(neighbour_fits[carrier]),
+        .room_fits     (room_fits[carrier]),
+        .admit_all     (admit),
+        .shift_all     (part_shift),
+        .carry_in      (carry_in[carrier]),
+        .carry_out     (carry_out[carrier]),
+        .admit         (admit[carrier]),
+        .refuse        (refuse[carrier]),
+        .part_shift    (part_shift[carrier]),
+        .admitted      (admitted[carrier]),
+        .spill_charge  (spill_charge[carrier])
     );
   end
 
@@ -403,9 +472,21 @@ module sdf_cfr_stage #(
     // Count only charges of samples taken since the last reset or soft reset
     assign carry_in  = live[TAP_CARRY-1] ? carry_enter : '0;
     assign carry_out = live[TAP_RELEASE-1] ? carry_leave : '0;
+
+    // Feed the earlier stages' spill with the energies of its sample
+    sdf_cfr_delay #(
+        .T    (charges_t),
+        .DELAY(TAP_SUBTRACT - 1)
+    ) u_delay_spill (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .din  (in_gated.spill),
+        .dout (spill_sample)
+    );
   end else begin : g_no_carry
-    assign carry_in  = '0;
-    assign carry_out = '0;
+    assign carry_in     = '0;
+    assign carry_out    = '0;
+    assign spill_sample = '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -416,32 +497,61 @@ module sdf_cfr_stage #(
     end
   end
 
-  // Send this stage's charge on with the peak sample, except from the last stage
+  // Send this stage's charge and spill on with the peak sample, except from the last stage
   if (LAST_STAGE) begin : g_charge_last
     assign charge_out = '0;
+    assign spill_out  = '0;
   end else begin : g_charge_send
     charges_t own_charge;
+    charges_t own_charge_late;
+    charges_t own_total;
+    charges_t own_spill;
     charges_t own_charge_out;
+    charges_t own_spill_out;
 
+    // Add the spill that the peak's other parts put into each carrier, which is known a clock later
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         own_charge <= '0;
+        own_charge_late <= '0;
+        own_total <= '0;
+        own_spill <= '0;
+      end else if (clear) begin
+        own_charge <= '0;
+        own_charge_late <= '0;
+        own_total <= '0;
+        own_spill <= '0;
       end else begin
-        own_charge <= clear ? '0 : admitted;
+        own_charge <= admitted;
+        own_charge_late <= own_charge;
+        for (int unsigned carrier = 0; carrier < NC; carrier++) begin
+          own_total[carrier] <= saturate_charge(own_charge_late[carrier], spill_charge[carrier]);
+        end
+        own_spill <= spill_charge;
       end
     end
 
     sdf_delay #(
         .T    (charges_t),
-        .DELAY(CHARGE_DELAY)
+        .DELAY(SPILL_DELAY)
     ) u_delay_charge (
         .clk (clk),
-        .din (own_charge),
+        .din (own_total),
         .dout(own_charge_out)
+    );
+
+    sdf_delay #(
+        .T    (charges_t),
+        .DELAY(SPILL_DELAY)
+    ) u_delay_own_spill (
+        .clk (clk),
+        .din (own_spill),
+        .dout(own_spill_out)
     );
 
     if (STAGE > 0) begin : g_charge_sum
       charges_t charge_earlier;
+      charges_t spill_earlier;
 
       sdf_cfr_delay #(
           .T    (charges_t),
@@ -453,13 +563,24 @@ module sdf_cfr_stage #(
           .dout (charge_earlier)
       );
 
+      sdf_delay #(
+          .T    (charges_t),
+          .DELAY(1)
+      ) u_delay_spill_earlier (
+          .clk (clk),
+          .din (spill_sample),
+          .dout(spill_earlier)
+      );
+
       always_comb begin
         for (int unsigned carrier = 0; carrier < NC; carrier++) begin
           charge_out[carrier] = saturate_charge(charge_earlier[carrier], own_charge_out[carrier]);
+          spill_out[carrier]  = saturate_charge(spill_earlier[carrier], own_spill_out[carrier]);
         end
       end
     end else begin : g_charge_first
       assign charge_out = own_charge_out;
+      assign spill_out  = own_spill_out;
     end
   end
 
@@ -588,6 +709,7 @@ module sdf_cfr_stage #(
     result.main   = tap_subtract;
     result.cancel = cancel_out;
     result.charge = charge_out;
+    result.spill  = spill_out;
     for (int unsigned sample = 0; sample < NS; sample ++) begin
       result.main.x[sample].i =
           saturate_sample(64'(tap_subtract.x[sample].i) - 64'(upconverted[sample].i));

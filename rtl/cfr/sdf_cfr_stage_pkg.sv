@@ -17,17 +17,19 @@ package sdf_cfr_stage_pkg;
   localparam int unsigned EPSILON_FRAC = 10;
   localparam int unsigned PREDICT_W = CHARGE_W;
   localparam int unsigned BUCKET_W = 48;
+  localparam int unsigned FLIGHT_W = BUCKET_W + 2;
+  localparam int unsigned FEED_W = CHARGE_W + 2;
   localparam int unsigned SCALE_W = 32;
   localparam int unsigned SCALE_FRAC = 30;
   localparam int unsigned SHARE_W = 17;
   localparam int unsigned FULL_SHARE = 65536;
   localparam int unsigned UPCONVERT_W = 24;
 
-  // Fast meter leaks 2^FAST_STEP times faster. The bucket is held at most an eighth and at most
-  // 2^HOLD_CLOCKS_SHIFT clocks of budget below the allowance.
+  // Fast meter and spend meter leak 2^FAST_STEP times faster. A carrier saves at most an eighth
+  // of its allowance, and a quiet one at most 2^QUIET_CLOCKS_SHIFT clocks of budget.
   localparam int unsigned FAST_STEP = 2;
   localparam int unsigned HOLD_SHIFT = 3;
-  localparam int unsigned HOLD_CLOCKS_SHIFT = 8;
+  localparam int unsigned QUIET_CLOCKS_SHIFT = 5;
 
   // Budget gate tries the full part and a half, a quarter and an eighth
   localparam int unsigned PART_TRIES = 4;
@@ -46,12 +48,17 @@ package sdf_cfr_stage_pkg;
   localparam int unsigned PREDICT_LATENCY = 5;
   localparam int unsigned RETIRE_DELAY = 42;
 
+  // Spill of a peak: pending in flight for SPILL_PENDING clocks, fed SPILL_FEED_DELAY clocks after
+  // the grant into the measured energy, which reaches the bucket a clock later
+  localparam int unsigned SPILL_PENDING = 4;
+  localparam int unsigned SPILL_FEED_DELAY = 2;
+
   // Taps of the earlier stages' charge, one clock ahead of its entry into and release from the
-  // in-flight energy, because the gate adds it a clock early. The charge enters half a pulse span
-  // before the grant of a peak on the same sample, so that a later peak under the earlier pulse
-  // is decided with it, and leaves once the earlier pulse has been measured.
-  localparam int unsigned TAP_CARRY = sdf_cfr_pkg::PEAK_LATENCY + GRANT_DELAY - SPAN_CLOCKS / 2 - 2;
-  localparam int unsigned CARRY_HOLD = RETIRE_DELAY + SPAN_CLOCKS / 2 + 1;
+  // in-flight energy, because the gate adds it a clock early. The charge enters a whole pulse span
+  // before the grant of a peak on the same sample, so that every later peak whose pulse overlaps
+  // the earlier pulse is decided with it, and leaves once the earlier pulse has been measured.
+  localparam int unsigned TAP_CARRY = sdf_cfr_pkg::PEAK_LATENCY + GRANT_DELAY - SPAN_CLOCKS - 2;
+  localparam int unsigned CARRY_HOLD = RETIRE_DELAY + SPAN_CLOCKS + 1;
 
   // Taps of the main path, in clocks after the stage input
   localparam int unsigned TAP_PEAK = sdf_cfr_pkg::PEAK_LATENCY;

@@ -121,6 +121,7 @@ package sdf_pkg;
     comb_out_t main;
     cancel_t cancel;
     charge_t [NUM_CARRIERS-1:0] charge;
+    charge_t [NUM_CARRIERS-1:0] spill;
   } cfr_bus_t;
 
   // CFR peak record: the peak sits in sample slot `slot` of the stage input
@@ -141,6 +142,14 @@ package sdf_pkg;
   localparam int unsigned PULSE_W = 16;
   typedef logic signed [PULSE_W-1:0] pulse_coef_t;
   typedef pulse_coef_t [NUM_CARRIERS-1:0][PULSE_HALF-1:0] pulse_table_t;
+
+  // Spill energy of one carrier's pulse in another carrier's band and the cross-term bound there
+  localparam int unsigned SPILL_W = 16;
+  typedef struct packed {
+    logic [SPILL_W-1:0] cross_bound;
+    logic [SPILL_W-1:0] spill;
+  } spill_entry_t;
+  typedef spill_entry_t [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] spill_table_t;
 
   // DPD LUT reads: entries index and index + 1 of every term, both samples
   localparam int unsigned LUT_W = 18;
@@ -228,6 +237,7 @@ package sdf_pkg;
     protect_cfg_t protect;
     group_limit_cfg_t group_limit;
     logic [NUM_CARRIERS-1:0][NCO_W-1:0] nco_phase;
+    spill_table_t cfr_spill;
   } branch_cfg_t;
 
   // Single-clock commands from the register file

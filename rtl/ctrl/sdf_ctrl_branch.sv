@@ -42,6 +42,8 @@ module sdf_ctrl_branch (
   logic count_mapped;
   logic [STAGE_W-1:0] stage;
   logic [TERM_W-1:0] term;
+  logic [CARRIER_W-1:0] spill_source;
+  logic [CARRIER_W-1:0] spill_target;
   evt_vector_t flag;
   evt_vector_t flag_clear;
   evt_vector_t enable;
@@ -49,7 +51,9 @@ module sdf_ctrl_branch (
   count_t [NUM_COUNTERS-1:0] count;
 
   assign stage = word[2+:STAGE_W];
-  assign term  = word[0+:TERM_W];
+  assign term = word[0+:TERM_W];
+  assign spill_source = word[CARRIER_W+:CARRIER_W];
+  assign spill_target = word[0+:CARRIER_W];
 
   // Find the counter behind a counter word
   always_comb begin
@@ -173,6 +177,10 @@ module sdf_ctrl_branch (
           mapped = word[CARRIER_W];
           read_word = cfg.nco_phase[word[CARRIER_W-1:0]];
         end
+        BR_CFR_SPILL[BLOCK_WORD_W-1:3], BR_CFR_SPILL[BLOCK_WORD_W-1:3] + 1'b1: begin
+          mapped = 1'b1;
+          read_word = cfg.cfr_spill[spill_source][spill_target];
+        end
         default: ;
       endcase
     end
@@ -279,6 +287,14 @@ module sdf_ctrl_branch (
         end
         BR_NCO_PHASE[BLOCK_WORD_W-1:3]: begin
           cfg.nco_phase[word[CARRIER_W-1:0]] <= (cfg.nco_phase[word[CARRIER_W-1:0]] & kept) | written;
+        end
+
+        // The diagonal of the spill table is never stored, so it reads zero
+        BR_CFR_SPILL[BLOCK_WORD_W-1:3], BR_CFR_SPILL[BLOCK_WORD_W-1:3] + 1'b1: begin
+          if (spill_source != spill_target) begin
+            cfg.cfr_spill[spill_source][spill_target] <=
+                spill_entry_t'((cfg.cfr_spill[spill_source][spill_target] & kept) | written);
+          end
         end
         default: ;
       endcase

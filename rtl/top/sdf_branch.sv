@@ -84,6 +84,7 @@ module sdf_branch #(
     cfr_bus[0].main   = comb_out;
     cfr_bus[0].cancel = '0;
     cfr_bus[0].charge = '0;
+    cfr_bus[0].spill  = '0;
   end
 
   // Pulse shapes shared by both stages
@@ -111,6 +112,7 @@ module sdf_branch #(
         .stage_cfg     (cfg.cfr[stage]),
         .carrier_cfg   (cfg.carrier),
         .pulse_table   (pulse_table),
+        .spill_table   (cfg.cfr_spill),
         .in            (cfr_bus[stage]),
         .out           (cfr_bus[stage+1]),
         .peak_drop     (evt.peak_drop[stage]),
