@@ -36,11 +36,6 @@ EXTRA_PLANS = {
          "power_db": -3.0},
         {"bandwidth_mhz": 100, "modulation": "16qam", "offset_mhz": 170.0, "group": 1, "seed": 104}]},
 }
-EXTRA_PLANS["adjacent"] = {"backoff_db": 21.0, "carriers": [
-    {"bandwidth_mhz": 100, "modulation": "256qam", "offset_mhz": -50.0, "group": 0, "seed": 401},
-    {"bandwidth_mhz": 20, "modulation": "qpsk", "offset_mhz": 10.5, "group": 0, "seed": 402},
-    {"bandwidth_mhz": 50, "modulation": "64qam", "offset_mhz": 45.5, "group": 1, "seed": 403},
-    {"bandwidth_mhz": 100, "modulation": "16qam", "offset_mhz": 121.0, "group": 1, "seed": 404}]}
 EXTRA_PLANS["drop"] = dict(json.loads((CASES / "nr_frames.json").read_text())["mixed"], drop=(1, 20, -10.0))
 
 
@@ -60,6 +55,7 @@ class Design:
     level_db: float = 2.0
     knee: float = 0.875
     group0_budget: float = 0.0
+    group_budgets: tuple = ()
     burst_fix: bool = False
     fast_shift: int = 4
     room_shift: int = 3
@@ -138,10 +134,18 @@ def measure(samples, frame):
 
 # Bit-true runs
 
+def carrier_budgets(frame, design):
+    """Budget of every carrier, from the group budgets where they are given."""
+    if design.group_budgets:
+        return [design.group_budgets[carrier.group] for carrier in frame.carriers]
+    return [design.group0_budget if design.group0_budget and carrier.group == 0 else design.budget
+            for carrier in frame.carriers]
+
+
 def run_bittrue(frame, thresholds_db, design):
     config = frame.config
-    for carrier in config.carriers[:len(frame.carriers)]:
-        carrier.evm_budget = min(0xFFFF, int(round(design.budget * 65536)))
+    for carrier, budget in zip(config.carriers, carrier_budgets(frame, design)):
+        carrier.evm_budget = min(0xFFFF, int(round(budget * 65536)))
     config.cfr = [CfrStageConfig(threshold=threshold_word(frame.rms, thresholds_db[stage]),
                                  pulse_len=8 if stage == 0 else design.second_len,
                                  leak_shift=design.leak,
@@ -507,6 +511,7 @@ def run_case(case):
         output, cancellation, stats = run_float(frame, case["thresholds"], design, first)
     figure, evms = measure(output, frame)
     result = dict(case, papr=figure.papr_db, samples=figure.samples, evm=evms, stats=stats,
+                  budgets=carrier_budgets(frame, design),
                   gap_dbc=gap_emission(frame, output), seconds=time.time() - started)
     if case["plan"] == "drop":
         result["after_drop"] = evm_after_drop(frame, output)
@@ -677,6 +682,69 @@ def split_check_cases(symbols):
     return [case(label, "mixed", symbols, "float",
                  replace(DESIGNS[label], group0_budget=group0, budget=0.05), (7.4, 7.4), scenario="split")
             for label in ("present", "carried") for group0 in (0.01, 0.05)]
+
+
+# Threshold sweep and uneven budgets in the bit-true model
+
+SWEEP_LEVELS = tuple(round(6.6 + 0.2 * step, 1) for step in range(9))
+SWEEP_RISE_DB = 0.1
+ADJACENT_BUDGETS = ((0.05, 0.01), (0.01, 0.05))
+ADJACENT_LEVELS = (7.0,)
+
+
+def sweep_cases(symbols, levels=SWEEP_LEVELS):
+    """Both thresholds swept together on plan mixed, every budget 2.5%."""
+    return [case("sweep", "mixed", symbols, "bittrue", BASE, (level, level), scenario="sweep")
+            for level in levels]
+
+
+def adjacent_cases(symbols, levels=ADJACENT_LEVELS):
+    """Plan adjacent with one group at 5% and the other at 1%, both ways round."""
+    return [case(f"budgets {100 * first:.0f}/{100 * second:.0f}", "adjacent", symbols, "bittrue",
+                 replace(BASE, group_budgets=(first, second)), (level, level), scenario="adjacent")
+            for first, second in ADJACENT_BUDGETS for level in levels]
+
+
+def budget_failures(result):
+    """Carriers whose EVM is above their budget plus 0.3 points."""
+    return [f"{result['label']} at {format_levels(result['thresholds'])} dB: carrier {index} EVM {value:.2f}% "
+            f"above {100 * budget + EVM_MARGIN:.2f}%"
+            for index, (value, budget) in enumerate(zip(result["evm"], result["budgets"]))
+            if not value <= 100 * budget + EVM_MARGIN]
+
+
+def check_sweep(results):
+    """PAPR never more than 0.1 dB above that of any higher threshold, every EVM within its budget."""
+    rows = sorted(results, key=lambda r: -r["thresholds"][0])
+    failures = []
+    lowest = None
+    print(f"{'thresholds':>11} {'PAPR':>6} {'rise':>6}  EVM of carriers 0 to 3 (%)", flush=True)
+    for row in rows:
+        rise = 0.0 if lowest is None else row["papr"] - lowest
+        print(f"{format_levels(row['thresholds']):>11} {row['papr']:6.2f} {rise:+6.2f}  "
+              + ", ".join(f"{value:.2f}" for value in row["evm"]), flush=True)
+        if rise > SWEEP_RISE_DB:
+            failures.append(f"PAPR {row['papr']:.2f} dB at {format_levels(row['thresholds'])} dB, "
+                            f"{rise:.2f} dB above the lowest PAPR of a higher threshold")
+        failures += budget_failures(row)
+        lowest = row["papr"] if lowest is None else min(lowest, row["papr"])
+    within = [r for r in rows if not budget_failures(r)]
+    if within:
+        best = min(within, key=lambda r: r["papr"])
+        print(f"PAPR within the budgets {best['papr']:.2f} dB at thresholds {format_levels(best['thresholds'])} "
+              f"dB over {best['samples']} samples", flush=True)
+    return failures
+
+
+def check_adjacent(results):
+    """Every carrier within its own budget plus 0.3 points, and both groups cancelling."""
+    failures = []
+    for result in results:
+        print(f"{result['label']} at {format_levels(result['thresholds'])} dB: PAPR {result['papr']:.2f} dB, EVM "
+              + ", ".join(f"{value:.2f}% (budget {100 * budget:.0f}%)"
+                          for value, budget in zip(result["evm"], result["budgets"])), flush=True)
+        failures += budget_failures(result)
+    return failures
 
 
 # Saved credit after a power drop
@@ -911,7 +979,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("part", choices=("designs", "extra", "clip", "bittrue", "weights", "split", "drop",
                                          "pulses", "tune", "gate", "gatetune", "splitcheck", "leak10", "leak10extra",
-                                         "hold", "credit",
+                                         "hold", "credit", "sweep", "adjacent",
                                          "summary"))
     parser.add_argument("--plans", default="mixed,single100")
     parser.add_argument("--labels", default="")
@@ -958,6 +1026,10 @@ def main():
         cases = leak10_extra_cases(args.symbols)
     elif args.part == "hold":
         cases = hold_cases(args.symbols, labels)
+    elif args.part == "sweep":
+        cases = sweep_cases(args.symbols)
+    elif args.part == "adjacent":
+        cases = adjacent_cases(args.symbols)
     elif args.part == "splitcheck":
         cases = split_check_cases(args.symbols)
     elif args.part == "extra":
@@ -986,6 +1058,16 @@ def main():
             log.flush()
     if args.part in ("designs", "clip", "weights"):
         summarize(results)
+
+    # Fail the run on a broken rule
+    checks = {"sweep": check_sweep, "adjacent": check_adjacent}
+    if args.part in checks:
+        failures = checks[args.part](results)
+        for failure in failures:
+            print(f"FAILED: {failure}", flush=True)
+        if failures:
+            raise SystemExit(f"{args.part}: {len(failures)} checks failed")
+        print(f"{args.part}: every check passed", flush=True)
 
 
 if __name__ == "__main__":

@@ -140,3 +140,27 @@ def expected_rms(carriers, gains=None):
         gain = 1.0 if gains is None else gains[index]
         power += gain ** 2 * np.mean(np.abs(carrier.samples) ** 2)
     return float(np.sqrt(power))
+
+
+def branch_config(carriers, settings, rms=None):
+    """Model configuration of one branch with the carriers and CFR settings that the NR tests program."""
+    from model.config import BranchConfig, CfrStageConfig
+
+    tables, energies, weights, _ = pulse_plan(carriers)
+    config = BranchConfig()
+    for index, carrier in enumerate(carriers):
+        entry = config.carriers[index]
+        entry.enable = True
+        entry.group = carrier.group
+        entry.freq = nco_word(carrier.offset_mhz * 1e6)
+        entry.evm_budget = min(0xFFFF, int(round(settings.budgets[index] * BUDGET_ONE)))
+        entry.cfr_weight = int(round(weights[index] * WEIGHT_ONE))
+        entry.pulse_energy = min(0xFFFF, int(round(energies[index] * ENERGY_ONE)))
+        entry.pulse = np.asarray(tables[index], dtype=np.int64)
+    rms = expected_rms(carriers) if rms is None else rms
+    config.cfr = [CfrStageConfig(threshold=threshold_word(rms, settings.threshold_db[stage]),
+                                 pulse_len=settings.pulse_len, leak_shift=settings.leak_shift,
+                                 share=min(0xFFFF, int(round(settings.share[stage] * SHARE_ONE))),
+                                 guarantee=tuple(settings.guarantee[stage]))
+                  for stage in range(2)]
+    return config
