@@ -28,7 +28,8 @@ def run_cfr(bus, config, stages=NUM_CFR_STAGES):
         settings = config.cfr[stage]
         peaks = cfr_peak.detect(bus["x"], bus["x0"], settings.threshold, settings.pulse_len,
                                 bus.get("raw_x"), bus.get("raw_x0"))
-        model = CfrCancelModel(stage, cfr_peak.PEAK_LATENCY, settings, config.carriers, pulse_tables)
+        model = CfrCancelModel(stage, cfr_peak.PEAK_LATENCY, settings, config.carriers, pulse_tables,
+                               config.cfr_spill)
         bus, stage_events = model.run(bus, peaks)
         records.append(peaks)
         events.append(stage_events)

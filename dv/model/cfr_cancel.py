@@ -28,12 +28,16 @@ ALLOWANCE_SHIFT = 30
 MAX_FRACTION_SHIFT = 3
 FAST_METER_SHIFT = 2
 HOLD_SHIFT = 3
-HOLD_LEAK_OFFSET = 8
+HOLD_LEAK_OFFSET = 5
+ROOM_SHIFT = 3
+SPILL_FLIGHT_CLOCKS = 4
+SPILL_FEED_DELAY = 3
+ENERGY_SHIFT = 10
 
 # An earlier stage's charge on a peak of input clock u is in flight from clock u + CARRY_FIRST
-# to u + CARRY_LAST, from the grant of a peak of this stage half a pulse span earlier to A + 42
+# to u + CARRY_LAST, from the grant of a peak of this stage a whole pulse span earlier to A + 42
 # of a peak of this stage on the same sample
-CARRY_FIRST = PEAK_LATENCY + GRANT_DELAY - SPAN_CLOCKS // 2
+CARRY_FIRST = PEAK_LATENCY + GRANT_DELAY - SPAN_CLOCKS
 CARRY_LAST = PEAK_LATENCY + GRANT_DELAY + FLIGHT_CLOCKS
 
 
@@ -84,6 +88,7 @@ class StageBus:
     rx0i: np.ndarray = None
     rx0q: np.ndarray = None
     charge: np.ndarray = None
+    spill: np.ndarray = None
 
     def __post_init__(self):
         # Take the composite as the raw composite where none is given, as stage 0 does
@@ -92,6 +97,8 @@ class StageBus:
                 setattr(self, raw, getattr(self, own).copy())
         if self.charge is None:
             self.charge = np.zeros((self.xi.shape[0], NUM_CARRIERS), np.int64)
+        if self.spill is None:
+            self.spill = np.zeros((self.xi.shape[0], NUM_CARRIERS), np.int64)
 
     @classmethod
     def zeros(cls, clocks):
@@ -114,6 +121,7 @@ class StageBus:
         raw0 = np.asarray(bus.get("raw_x0", x0))
         cancel = np.transpose(np.asarray(bus["cancel"]), (1, 0, 2))
         charge = bus.get("charge")
+        spill = bus.get("spill")
         return cls(
             xi=x.real.astype(np.int64), xq=x.imag.astype(np.int64),
             x0i=x0.real.astype(np.int64), x0q=x0.imag.astype(np.int64),
@@ -124,7 +132,8 @@ class StageBus:
             ci=cancel.real.astype(np.int64), cq=cancel.imag.astype(np.int64),
             rxi=raw.real.astype(np.int64), rxq=raw.imag.astype(np.int64),
             rx0i=raw0.real.astype(np.int64), rx0q=raw0.imag.astype(np.int64),
-            charge=None if charge is None else np.asarray(charge, dtype=np.int64).T.copy())
+            charge=None if charge is None else np.asarray(charge, dtype=np.int64).T.copy(),
+            spill=None if spill is None else np.asarray(spill, dtype=np.int64).T.copy())
 
     def to_bus(self, bus, first, count):
         """Copy of a bus dictionary with the fields of clocks first to first + count - 1 of this bus."""
@@ -136,6 +145,7 @@ class StageBus:
         out["raw_x0"] = self.rx0i[span] + 1j * self.rx0q[span]
         out["cancel"] = np.transpose(self.ci[span] + 1j * self.cq[span], (1, 0, 2))
         out["charge"] = self.charge[span].T.copy()
+        out["spill"] = self.spill[span].T.copy()
         return out
 
     def __len__(self):
@@ -200,13 +210,21 @@ def allowance_factor(stage, stage_cfg, carrier_cfg):
     return (carrier_cfg.evm_budget * carrier_cfg.evm_budget * share) >> 16
 
 
-def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks):
+def spill_energies(spill_table):
+    """eta[c][d] as integers with the diagonal cleared, zero where no table is given."""
+    if spill_table is None:
+        return [[0] * NUM_CARRIERS for _ in range(NUM_CARRIERS)]
+    return [[0 if source == target else int(spill_table[source][target]) for target in range(NUM_CARRIERS)]
+            for source in range(NUM_CARRIERS)]
+
+
+def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks, spill_table=None):
     """One CFR stage, clock by clock, for `clocks` clocks; input clock u enters in clock u.
 
     peaks are PeakRecords by record clock, carriers the CarrierConfigs, and
     table_at(clock) returns the pulse tables (carriers x 32) read in that clock.
-    clear is a boolean array over clocks. The output of input clock u leaves in
-    clock u + STAGE_LATENCY.
+    clear is a boolean array over clocks. spill_table holds eta[c][d] in Q6.10.
+    The output of input clock u leaves in clock u + STAGE_LATENCY.
     """
     n_in = len(inputs)
     clear = np.asarray(clear, bool)
@@ -244,6 +262,8 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
     fast_meter = np.zeros((clocks + 2, NUM_CARRIERS), object)
     meter = np.zeros((clocks + 2, NUM_CARRIERS), object)
     hold = np.zeros((clocks + 2, NUM_CARRIERS), object)
+    spend = np.zeros((clocks + 2, NUM_CARRIERS), object)
+    room = np.zeros((clocks + 2, NUM_CARRIERS), object)
     allowances = np.zeros((clocks + 2, NUM_CARRIERS), object)
     injected_bucket = np.zeros((clocks + 2, NUM_CARRIERS), object)
     in_flight = np.zeros((clocks + 2, NUM_CARRIERS), object)
@@ -251,6 +271,9 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
     carry_in = {}
     carry_out = {}
     own_charge = {}
+    own_spill = {}
+    spill_feed = {}
+    eta = spill_energies(spill_table)
     pulses = []
     active = []
     leak = stage_cfg.leak_shift
@@ -347,21 +370,42 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
 
         # Gate the budget and start the generator
         admitted = [0] * NUM_CARRIERS
+        spill_flight = [0] * NUM_CARRIERS
         grant = grants.pop(clock, None)
         if grant is not None and not clear[clock]:
             index, (peak, parts, _) = grant
             gammas = []
+            carrying = [carries_pulse(enabled, gamma) for enabled, gamma, _ in parts]
+            receiving = [bool(enabled) for enabled, _, _ in parts]
+
+            # Form every part's spill at full size and test each neighbour's room for it
+            strength = [gamma[0] ** 2 + gamma[1] ** 2 for _, gamma, _ in parts]
+            spills = [[(strength[source] * eta[source][target]) >> ENERGY_SHIFT if carrying[source] else 0
+                       for target in range(NUM_CARRIERS)] for source in range(NUM_CARRIERS)]
+            full_spill = [sum(spills[source][target] for source in range(NUM_CARRIERS) if source != target)
+                          if receiving[target] else 0 for target in range(NUM_CARRIERS)]
+            measured_all = [int(injected_bucket[clock - 1][c]) if clock >= 1 else 0 for c in range(NUM_CARRIERS)]
+            limits = [allowance(clock, c) for c in range(NUM_CARRIERS)]
+            has_room = [measured_all[c] + full_spill[c] + int(in_flight[clock][c]) <= limits[c]
+                        for c in range(NUM_CARRIERS)]
+            shifts = [None] * NUM_CARRIERS
             for carrier in range(NUM_CARRIERS):
                 enabled, gamma, _ = parts[carrier]
-                if not carries_pulse(enabled, gamma):
+                if not carrying[carrier]:
                     gammas.append((0, 0))
                     continue
-                predict = ((gamma[0] ** 2 + gamma[1] ** 2) * carriers[carrier].pulse_energy) >> 10
-                measured = int(injected_bucket[clock - 1][carrier]) if clock >= 1 else 0
-                limit = allowance(clock, carrier)
+                predict = (strength[carrier] * carriers[carrier].pulse_energy) >> ENERGY_SHIFT
+                measured = measured_all[carrier]
+                limit = limits[carrier]
                 shift = next((part for part in range(MAX_FRACTION_SHIFT + 1)
-                              if measured + (predict >> (2 * part)) + int(in_flight[clock][carrier])
-                              <= limit), None)
+                              if measured + (predict >> (2 * part)) + full_spill[carrier]
+                              + int(in_flight[clock][carrier]) <= limit), None)
+
+                # Refuse the part whole where a neighbour it spills into has no room
+                if shift is not None and not all(has_room[target] for target in range(NUM_CARRIERS)
+                                                 if target != carrier and eta[carrier][target] and receiving[target]):
+                    shift = None
+                shifts[carrier] = shift
                 if shift != 0:
                     refusal[clock + 1][carrier] = 1
                 if shift is None:
@@ -374,6 +418,21 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
                 own_charge.setdefault(peak.clock - PEAK_LATENCY, [0] * NUM_CARRIERS)[carrier] += charge
                 gammas.append((shift_toward_zero(gamma[0], shift), shift_toward_zero(gamma[1], shift)))
                 result.admissions.append((clock, carrier, shift, gamma))
+            # Charge the admitted spill, and the spill at full size while it is in flight
+            origin = peak.clock - PEAK_LATENCY
+            for target in range(NUM_CARRIERS):
+                if not receiving[target]:
+                    continue
+                admitted_spill = sum(spills[source][target] >> (2 * shifts[source])
+                                     for source in range(NUM_CARRIERS)
+                                     if source != target and shifts[source] is not None)
+                spill_flight[target] += full_spill[target]
+                retire.setdefault(clock + SPILL_FLIGHT_CLOCKS, [0] * NUM_CARRIERS)
+                retire[clock + SPILL_FLIGHT_CLOCKS][target] += full_spill[target]
+                spill_feed.setdefault(clock + SPILL_FEED_DELAY, [0] * NUM_CARRIERS)
+                spill_feed[clock + SPILL_FEED_DELAY][target] += admitted_spill
+                own_charge.setdefault(origin, [0] * NUM_CARRIERS)[target] += admitted_spill
+                own_spill.setdefault(origin, [0] * NUM_CARRIERS)[target] += admitted_spill
             pulse = Pulse(grant=clock, slot=peak.slot,
                           sample=2 * (peak.clock - PEAK_LATENCY) + peak.slot,
                           gamma=gammas, kill=next_clear(clock))
@@ -394,10 +453,12 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
         retire_now = retire.pop(clock, [0] * NUM_CARRIERS)
         carry_now = carry_in.pop(clock, [0] * NUM_CARRIERS)
         carry_done = carry_out.pop(clock, [0] * NUM_CARRIERS)
+        spill_now = spill_feed.pop(clock, [0] * NUM_CARRIERS)
         if clear[clock]:
             retire.clear()
             carry_in.clear()
             carry_out.clear()
+            spill_feed.clear()
         for carrier in range(NUM_CARRIERS):
             energy = 0
             measured = 0
@@ -410,11 +471,16 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
                         total_i += int(inputs.ci[u][carrier][slot])
                         total_q += int(inputs.cq[u][carrier][slot])
                     measured += total_i * total_i + total_q * total_q
+                if stage > 0:
+                    measured += int(inputs.spill[u][carrier])
+            measured += spill_now[carrier]
             if clear[clock]:
                 carrier_bucket[clock + 1][carrier] = 0
                 fast_meter[clock + 1][carrier] = 0
                 meter[clock + 1][carrier] = 0
                 hold[clock + 1][carrier] = 0
+                spend[clock + 1][carrier] = 0
+                room[clock + 1][carrier] = 0
                 injected_bucket[clock + 1][carrier] = 0
                 in_flight[clock + 1][carrier] = 0
                 continue
@@ -425,14 +491,17 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
             meter[clock + 1][carrier] = min(bucket, fast << meter_scale)
             limit = allowance(clock, carrier)
             allowances[clock][carrier] = limit
-            hold[clock + 1][carrier] = limit - (limit >> hold_bits)
+            spent = int(spend[clock][carrier])
+            spend[clock + 1][carrier] = min(BUCKET_MAX, spent - (spent >> short_leak) + measured)
+            room[clock + 1][carrier] = min(limit >> ROOM_SHIFT, max(limit >> hold_bits, spent))
+            hold[clock + 1][carrier] = max(0, limit - int(room[clock][carrier]))
 
             # Hold the bucket at the level set from the allowance a clock earlier
             bucket = int(injected_bucket[clock][carrier])
             injected_bucket[clock + 1][carrier] = max(min(BUCKET_MAX, bucket - (bucket >> leak) + measured),
                                                       int(hold[clock][carrier]))
-            in_flight[clock + 1][carrier] = (int(in_flight[clock][carrier]) + admitted[carrier] + carry_now[carrier]
-                                             - retire_now[carrier] - carry_done[carrier])
+            in_flight[clock + 1][carrier] = (int(in_flight[clock][carrier]) + admitted[carrier] + spill_flight[carrier]
+                                             + carry_now[carrier] - retire_now[carrier] - carry_done[carrier])
 
         # Upconvert, subtract and register the output
         if clock + 1 < clocks and live and u < n_in:
@@ -467,6 +536,9 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
                 carried = inputs.charge[u] if stage > 0 else np.zeros(NUM_CARRIERS, np.int64)
                 mine = own_charge.pop(u, [0] * NUM_CARRIERS)
                 out.charge[target] = [min(CHARGE_MAX, int(carried[c]) + mine[c]) for c in range(NUM_CARRIERS)]
+                carried = inputs.spill[u] if stage > 0 else np.zeros(NUM_CARRIERS, np.int64)
+                mine = own_spill.pop(u, [0] * NUM_CARRIERS)
+                out.spill[target] = [min(CHARGE_MAX, int(carried[c]) + mine[c]) for c in range(NUM_CARRIERS)]
             out.phase[target] = inputs.phase[u]
             out.energy[target] = inputs.energy[u]
             out.enable[target] = inputs.enable[u]
@@ -474,7 +546,7 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
 
     result.pulses = pulses
     result.state = dict(slow=carrier_bucket, fast=fast_meter, meter=meter, allowance=allowances, hold=hold,
-                        bucket=injected_bucket)
+                        bucket=injected_bucket, spend=spend, room=room)
     result.drop = drop[:clocks]
     result.refusal = refusal[:clocks]
     return result
@@ -490,20 +562,21 @@ class CfrCancelModel:
     run_stage() does the work, with no soft reset and the carriers' own pulse tables.
     """
 
-    def __init__(self, stage, peak_latency, stage_cfg, carrier_cfgs, pulse_tables):
+    def __init__(self, stage, peak_latency, stage_cfg, carrier_cfgs, pulse_tables, spill_table=None):
         if peak_latency != PEAK_LATENCY:
             raise ValueError(f"the stage model is built for PEAK_LATENCY {PEAK_LATENCY}")
         self.stage = stage
         self.cfg = stage_cfg
         self.carriers = carrier_cfgs
         self.tables = [np.asarray(table, dtype=np.int64).tolist() for table in pulse_tables]
+        self.spill_table = spill_table
 
     def run(self, bus, peaks):
         clocks = np.asarray(bus["x"]).shape[0]
         total = clocks + STAGE_LATENCY + 2
         inputs = StageBus.from_bus(bus)
         result = run_stage(self.stage, inputs, peaks, self.cfg, self.carriers, lambda clock: self.tables,
-                           np.zeros(total, bool), total)
+                           np.zeros(total, bool), total, spill_table=self.spill_table)
         out = result.out.to_bus(bus, STAGE_LATENCY, clocks)
 
         # List the events by the clock of their strobe

@@ -13,7 +13,7 @@ from scipy.signal import lfilter
 from model import branch, cfr_peak, combiner
 from model.config import BranchConfig, CfrStageConfig
 from nr.measure import downconvert, evm, papr
-from nr.program import expected_rms, pulse_plan, threshold_word
+from nr.program import expected_rms, pulse_plan, spill_plan, threshold_word
 from nr.pulse import cfr_weights, pulse_energy, pulse_shape
 from nr.waveform import (CASES, NRB_30KHZ, OUTPUT_RATE, Carrier, backoff_rms, modulate, nco_word,
                          quantize, word_frequency)
@@ -116,6 +116,8 @@ def build_frame(name, symbols, design=Design()):
         settings.cfr_weight = int(round(weights[index] * 32768))
         settings.pulse_energy = min(0xFFFF, int(round(energies[index] * 1024)))
         settings.pulse = np.asarray(tables[index], dtype=np.int64)
+    for source, row in enumerate(spill_plan(carriers)):
+        config.cfr_spill[source][:len(row)] = row
     inputs = [carrier.samples for carrier in carriers]
     inputs += [np.zeros(len(carriers[0].samples))] * (4 - len(carriers))
     bus = combiner.combine(inputs, config)

@@ -6,8 +6,8 @@ import numpy as np
 
 from tb.regs import RegMap
 
-from .pulse import cfr_weights, main_lobe, pulse_energy, pulse_shape, quantize_table
-from .waveform import nco_word
+from .pulse import cfr_weights, main_lobe, pulse_energy, pulse_shape, quantize_table, spill_energies
+from .waveform import nco_word, word_frequency
 
 MAP = RegMap()
 
@@ -142,6 +142,25 @@ def expected_rms(carriers, gains=None):
     return float(np.sqrt(power))
 
 
+def spill_plan(carriers):
+    """Spill table of the carriers' pulse tables at their programmed frequencies."""
+    tables, _, _, _ = pulse_plan(carriers)
+    frequencies = [word_frequency(nco_word(carrier.offset_mhz * 1e6)) for carrier in carriers]
+    return spill_energies(tables, frequencies, [carrier.occupied_hz for carrier in carriers])
+
+
+async def program_spill(port, branch, carriers, log=None):
+    """Write the spill table of the carriers into the host window."""
+    table = spill_plan(carriers)
+    for source in range(len(carriers)):
+        for target in range(len(carriers)):
+            if source != target:
+                await port.write_branch(branch, "SDF_BR_CFR_SPILL", table[source][target], source, target)
+    if log:
+        log.info("branch %d spill table %s", branch, table)
+    return table
+
+
 def branch_config(carriers, settings, rms=None):
     """Model configuration of one branch with the carriers and CFR settings that the NR tests program."""
     from model.config import BranchConfig, CfrStageConfig
@@ -157,6 +176,9 @@ def branch_config(carriers, settings, rms=None):
         entry.cfr_weight = int(round(weights[index] * WEIGHT_ONE))
         entry.pulse_energy = min(0xFFFF, int(round(energies[index] * ENERGY_ONE)))
         entry.pulse = np.asarray(tables[index], dtype=np.int64)
+    spill = spill_plan(carriers)
+    for source, row in enumerate(spill):
+        config.cfr_spill[source][:len(row)] = row
     rms = expected_rms(carriers) if rms is None else rms
     config.cfr = [CfrStageConfig(threshold=threshold_word(rms, settings.threshold_db[stage]),
                                  pulse_len=settings.pulse_len, leak_shift=settings.leak_shift,

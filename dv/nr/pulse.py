@@ -48,3 +48,28 @@ def quantize_table(shape, one=1 << 14, width=16):
     """Round a pulse half to signed table entries with `one` as unity."""
     limit = (1 << (width - 1)) - 1
     return np.clip(np.round(shape * one), -limit - 1, limit).astype(int)
+
+
+SPILL_POINTS = 4096
+
+
+def spill_energies(tables, frequencies, bandwidths, one=1 << 14):
+    """eta[c][d]: energy of carrier c's table pulse inside carrier d's occupied band, Q6.10, rounded up.
+
+    frequencies are the programmed carrier frequencies and bandwidths the occupied widths, both in Hz.
+    """
+    count = len(tables)
+    offsets = np.arange(-PULSE_HALF + 1, PULSE_HALF)
+    bins = np.arange(SPILL_POINTS)
+    table = [[0] * count for _ in range(count)]
+    for source in range(count):
+        taps = np.asarray(tables[source], dtype=float)[np.abs(offsets)] / one
+        power = np.abs(np.exp(-2j * np.pi * np.outer(bins, offsets) / SPILL_POINTS) @ taps) ** 2
+        frequency = frequencies[source] + OUTPUT_RATE * bins / SPILL_POINTS
+        frequency = (frequency + OUTPUT_RATE / 2) % OUTPUT_RATE - OUTPUT_RATE / 2
+        for target in range(count):
+            if target == source:
+                continue
+            inside = np.abs(frequency - frequencies[target]) <= bandwidths[target] / 2
+            table[source][target] = int(np.ceil(1024 * np.sum(power[inside]) / SPILL_POINTS))
+    return table

@@ -30,6 +30,12 @@ async def program_branch(regs, branch, config, pulses=True, enable=True):
         await regs.write_branch(branch, "BR_CFR_GUARANTEE", regs.pack(
             "BR_CFR_GUARANTEE", GROUP0=settings.guarantee[0], GROUP1=settings.guarantee[1]), stage)
 
+    # Spill table in the host window
+    for source, row in enumerate(config.cfr_spill):
+        for target, entry in enumerate(row):
+            if source != target:
+                await regs.write_branch(branch, "BR_CFR_SPILL", int(entry), source, target)
+
     # DPD lags, protection and group limits
     for term, (memory, envelope) in enumerate(config.lags):
         await regs.write_branch(branch, "BR_DPD_LAG", regs.pack(

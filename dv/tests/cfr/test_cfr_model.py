@@ -111,10 +111,13 @@ def test_meters_after_drop():
     assert meter[settled] <= 1.02 * target
     assert slow[settled] > 1.5 * target
 
-    # Check the hold level and that the bucket sits on it
+    # Check the saved room, the hold level and that the bucket sits on it
     for clock in range(10, clocks):
-        allowance = state["allowance"][clock - 1, 0]
-        assert state["hold"][clock, 0] == allowance - (allowance >> hold_shift(leak))
+        allowance = int(state["allowance"][clock - 1, 0])
+        spent = int(state["spend"][clock - 1, 0])
+        room = min(allowance >> 3, max(allowance >> hold_shift(leak), spent))
+        assert state["room"][clock, 0] == room, f"saved room in clock {clock}"
+        assert state["hold"][clock, 0] == max(0, allowance - int(state["room"][clock - 1, 0]))
         assert state["bucket"][clock + 1, 0] >= state["hold"][clock, 0]
 
 
@@ -136,6 +139,7 @@ def test_allowance_after_clear():
     for clock in range(clear_clock + 1, clear_clock + 4):
         assert state["allowance"][clock, 0] == 0, f"allowance in clock {clock}"
     assert state["hold"][clear_clock + 1, 0] == 0 and state["bucket"][clear_clock + 1, 0] == 0
+    assert state["room"][clear_clock + 1, 0] == 0 and state["spend"][clear_clock + 1, 0] == 0
 
 
 def test_credit_after_drop_model():

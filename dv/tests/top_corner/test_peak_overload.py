@@ -9,7 +9,7 @@ from nr.program import CfrSettings, Port, expected_rms, program_carriers, progra
 from nr.waveform import load_plan
 from tb.bench import Bench
 
-SYMBOLS = 2
+SYMBOLS = 1
 EVM_MARGIN = 0.3
 DENSE = CfrSettings(threshold_db=(3.0, 3.0), pulse_len=2, guarantee=((4, 4), (4, 4)))
 

@@ -9,7 +9,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, Timer
 from cocotb.utils import get_sim_time
 
 from nr.measure import evm, papr
-from nr.program import CfrSettings, Port, expected_rms, program_carriers, program_cfr, value
+from nr.program import (CfrSettings, Port, expected_rms, program_carriers, program_cfr, program_spill,
+                        value)
 from nr.waveform import INTERPOLATION, OUTPUT_RATE, nco_word
 from tb.apb import ApbMaster
 from tb.bench import CLOCK_PS, Bench, start_clock_and_reset
@@ -70,6 +71,7 @@ async def program_branches(dut, port, branches, carriers, settings=None):
         await program_carriers(port, branch, carriers, log=dut._log if branch == 0 else None,
                                budgets=settings.budgets if settings else None, tune=not aligned)
         if settings is not None:
+            await program_spill(port, branch, carriers, log=dut._log if branch == 0 else None)
             await program_cfr(port, branch, settings, expected_rms(carriers),
                               log=dut._log if branch == 0 else None)
     if not aligned:

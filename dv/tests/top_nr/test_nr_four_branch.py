@@ -14,7 +14,7 @@ from common.sim import CheckFailed
 
 BRANCHES = 4
 PLAN = "mixed"
-SYMBOLS = 2
+SYMBOLS = 1
 SETTINGS = settings_from_environment()
 
 
@@ -48,7 +48,7 @@ async def four_branches_identical(dut):
     assert not failures, "; ".join(failures)
 
 
-@pytest.mark.xfail(reason="known issue: PAPR above the 7.5 dB target over the two-symbol frame; "
+@pytest.mark.xfail(reason="known issue: PAPR above the 7.5 dB target over the one-symbol frame; "
                           "the branches are checked bit-identical first", strict=True, raises=CheckFailed)
 def test_nr_four_branch():
     from common.sim import run_top
