@@ -211,11 +211,16 @@ def allowance_factor(stage, stage_cfg, carrier_cfg):
 
 
 def spill_energies(spill_table):
-    """eta[c][d] as integers with the diagonal cleared, zero where no table is given."""
+    """(eta, xi) of every pair of carriers as integers, the diagonal and a missing table zero."""
+    pairs = [[(0, 0)] * NUM_CARRIERS for _ in range(NUM_CARRIERS)]
     if spill_table is None:
-        return [[0] * NUM_CARRIERS for _ in range(NUM_CARRIERS)]
-    return [[0 if source == target else int(spill_table[source][target]) for target in range(NUM_CARRIERS)]
-            for source in range(NUM_CARRIERS)]
+        return pairs
+    for source in range(NUM_CARRIERS):
+        for target in range(NUM_CARRIERS):
+            if source != target:
+                eta, xi = spill_table[source][target]
+                pairs[source][target] = (int(eta), int(xi))
+    return pairs
 
 
 def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks, spill_table=None):
@@ -223,7 +228,7 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
 
     peaks are PeakRecords by record clock, carriers the CarrierConfigs, and
     table_at(clock) returns the pulse tables (carriers x 32) read in that clock.
-    clear is a boolean array over clocks. spill_table holds eta[c][d] in Q6.10.
+    clear is a boolean array over clocks. spill_table[c][d] holds (eta, xi) in Q6.10.
     The output of input clock u leaves in clock u + STAGE_LATENCY.
     """
     n_in = len(inputs)
@@ -273,7 +278,7 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
     own_charge = {}
     own_spill = {}
     spill_feed = {}
-    eta = spill_energies(spill_table)
+    pairs = spill_energies(spill_table)
     pulses = []
     active = []
     leak = stage_cfg.leak_shift
@@ -376,18 +381,36 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
             index, (peak, parts, _) = grant
             gammas = []
             carrying = [carries_pulse(enabled, gamma) for enabled, gamma, _ in parts]
-            receiving = [bool(enabled) for enabled, _, _ in parts]
 
-            # Form every part's spill at full size and test each neighbour's room for it
+            # Form the spill V and each part's half of the cross term T of every pair
             strength = [gamma[0] ** 2 + gamma[1] ** 2 for _, gamma, _ in parts]
-            spills = [[(strength[source] * eta[source][target]) >> ENERGY_SHIFT if carrying[source] else 0
-                       for target in range(NUM_CARRIERS)] for source in range(NUM_CARRIERS)]
-            full_spill = [sum(spills[source][target] for source in range(NUM_CARRIERS) if source != target)
-                          if receiving[target] else 0 for target in range(NUM_CARRIERS)]
+            spills = [[0] * NUM_CARRIERS for _ in range(NUM_CARRIERS)]
+            cross = [[0] * NUM_CARRIERS for _ in range(NUM_CARRIERS)]
+            for source in range(NUM_CARRIERS):
+                for target in range(NUM_CARRIERS):
+                    if source == target or not carrying[source]:
+                        continue
+                    eta, xi = pairs[source][target]
+                    spills[source][target] = (strength[source] * (eta + xi)) >> ENERGY_SHIFT
+                    if carrying[target]:
+                        cross[source][target] = (strength[target] * xi) >> ENERGY_SHIFT
             measured_all = [int(injected_bucket[clock - 1][c]) if clock >= 1 else 0 for c in range(NUM_CARRIERS)]
             limits = [allowance(clock, c) for c in range(NUM_CARRIERS)]
-            has_room = [measured_all[c] + full_spill[c] + int(in_flight[clock][c]) <= limits[c]
-                        for c in range(NUM_CARRIERS)]
+            flights = [int(in_flight[clock][c]) for c in range(NUM_CARRIERS)]
+            others = [[source for source in range(NUM_CARRIERS) if source != target] for target in range(NUM_CARRIERS)]
+
+            def own_fits(target, shift, predict):
+                spill = sum(spills[source][target] + (cross[source][target] >> (2 * shift))
+                            for source in others[target])
+                return measured_all[target] + (predict >> (2 * shift)) + spill + flights[target] <= limits[target]
+
+            def neighbour_fits(source, target, shift):
+                spill = sum(spills[other][target] for other in others[target] if other != source)
+                spill += spills[source][target] >> (2 * shift)
+                spill += sum(cross[other][target] for other in others[target])
+                return measured_all[target] + spill + flights[target] <= limits[target]
+
+            # Admit each part at the smallest shift that fits its own room and every neighbour's
             shifts = [None] * NUM_CARRIERS
             for carrier in range(NUM_CARRIERS):
                 enabled, gamma, _ = parts[carrier]
@@ -395,16 +418,11 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
                     gammas.append((0, 0))
                     continue
                 predict = (strength[carrier] * carriers[carrier].pulse_energy) >> ENERGY_SHIFT
-                measured = measured_all[carrier]
-                limit = limits[carrier]
+                neighbours = [target for target in others[carrier]
+                              if any(pairs[carrier][target]) and parts[target][0]]
                 shift = next((part for part in range(MAX_FRACTION_SHIFT + 1)
-                              if measured + (predict >> (2 * part)) + full_spill[carrier]
-                              + int(in_flight[clock][carrier]) <= limit), None)
-
-                # Refuse the part whole where a neighbour it spills into has no room
-                if shift is not None and not all(has_room[target] for target in range(NUM_CARRIERS)
-                                                 if target != carrier and eta[carrier][target] and receiving[target]):
-                    shift = None
+                              if own_fits(carrier, part, predict)
+                              and all(neighbour_fits(carrier, target, part) for target in neighbours)), None)
                 shifts[carrier] = shift
                 if shift != 0:
                     refusal[clock + 1][carrier] = 1
@@ -418,17 +436,19 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
                 own_charge.setdefault(peak.clock - PEAK_LATENCY, [0] * NUM_CARRIERS)[carrier] += charge
                 gammas.append((shift_toward_zero(gamma[0], shift), shift_toward_zero(gamma[1], shift)))
                 result.admissions.append((clock, carrier, shift, gamma))
-            # Charge the admitted spill, and the spill at full size while it is in flight
+
+            # Charge the admitted spill, and the whole spill while it is in flight
             origin = peak.clock - PEAK_LATENCY
             for target in range(NUM_CARRIERS):
-                if not receiving[target]:
-                    continue
                 admitted_spill = sum(spills[source][target] >> (2 * shifts[source])
-                                     for source in range(NUM_CARRIERS)
-                                     if source != target and shifts[source] is not None)
-                spill_flight[target] += full_spill[target]
+                                     for source in others[target] if shifts[source] is not None)
+                if shifts[target] is not None:
+                    admitted_spill += sum(cross[source][target] >> (2 * shifts[target])
+                                          for source in others[target] if shifts[source] is not None)
+                pending = sum(spills[source][target] + cross[source][target] for source in others[target])
+                spill_flight[target] += pending
                 retire.setdefault(clock + SPILL_FLIGHT_CLOCKS, [0] * NUM_CARRIERS)
-                retire[clock + SPILL_FLIGHT_CLOCKS][target] += full_spill[target]
+                retire[clock + SPILL_FLIGHT_CLOCKS][target] += pending
                 spill_feed.setdefault(clock + SPILL_FEED_DELAY, [0] * NUM_CARRIERS)
                 spill_feed[clock + SPILL_FEED_DELAY][target] += admitted_spill
                 own_charge.setdefault(origin, [0] * NUM_CARRIERS)[target] += admitted_spill

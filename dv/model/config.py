@@ -62,8 +62,8 @@ class BranchConfig:
     protect: ProtectConfig = field(default_factory=ProtectConfig)
     group_limit: GroupLimitConfig = field(default_factory=GroupLimitConfig)
 
-    # Energy of carrier c's pulse in the band of carrier d, Q6.10, diagonal unused
-    cfr_spill: list = field(default_factory=lambda: [[0] * NUM_CARRIERS for _ in range(NUM_CARRIERS)])
+    # Spill of carrier c's pulse into the band of carrier d and its cross-term bound, (eta, xi) in Q6.10
+    cfr_spill: list = field(default_factory=lambda: [[(0, 0)] * NUM_CARRIERS for _ in range(NUM_CARRIERS)])
 
     # LUTs of the active bank as (terms, entries) complex integers; None is bypass
     lut: np.ndarray = None

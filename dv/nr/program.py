@@ -155,7 +155,8 @@ async def program_spill(port, branch, carriers, log=None):
     for source in range(len(carriers)):
         for target in range(len(carriers)):
             if source != target:
-                await port.write_branch(branch, "SDF_BR_CFR_SPILL", table[source][target], source, target)
+                spill, cross = table[source][target]
+                await port.write_branch(branch, "SDF_BR_CFR_SPILL", spill | cross << 16, source, target)
     if log:
         log.info("branch %d spill table %s", branch, table)
     return table

@@ -53,23 +53,34 @@ def quantize_table(shape, one=1 << 14, width=16):
 SPILL_POINTS = 4096
 
 
-def spill_energies(tables, frequencies, bandwidths, one=1 << 14):
-    """eta[c][d]: energy of carrier c's table pulse inside carrier d's occupied band, Q6.10, rounded up.
+def table_response(table, frequency, one=1 << 14):
+    """Real response of a symmetric pulse table at frequencies in Hz."""
+    offsets = np.arange(-PULSE_HALF + 1, PULSE_HALF)
+    taps = np.asarray(table, dtype=float)[np.abs(offsets)] / one
+    return np.cos(2 * np.pi * np.outer(frequency, offsets) / OUTPUT_RATE) @ taps
+
+
+def wrap_frequency(frequency):
+    return (np.asarray(frequency) + OUTPUT_RATE / 2) % OUTPUT_RATE - OUTPUT_RATE / 2
+
+
+def spill_energies(tables, frequencies, bandwidths):
+    """(eta, xi) of every pair: carrier c's pulse energy in carrier d's occupied band and the bound of
+    the cross term of both pulses there, Q6.10 rounded up.
 
     frequencies are the programmed carrier frequencies and bandwidths the occupied widths, both in Hz.
     """
     count = len(tables)
-    offsets = np.arange(-PULSE_HALF + 1, PULSE_HALF)
-    bins = np.arange(SPILL_POINTS)
-    table = [[0] * count for _ in range(count)]
-    for source in range(count):
-        taps = np.asarray(tables[source], dtype=float)[np.abs(offsets)] / one
-        power = np.abs(np.exp(-2j * np.pi * np.outer(bins, offsets) / SPILL_POINTS) @ taps) ** 2
-        frequency = frequencies[source] + OUTPUT_RATE * bins / SPILL_POINTS
-        frequency = (frequency + OUTPUT_RATE / 2) % OUTPUT_RATE - OUTPUT_RATE / 2
-        for target in range(count):
-            if target == source:
+    grid = OUTPUT_RATE * np.arange(SPILL_POINTS) / SPILL_POINTS
+    pairs = [[(0, 0)] * count for _ in range(count)]
+    for target in range(count):
+        inside = grid[np.abs(wrap_frequency(grid - frequencies[target])) <= bandwidths[target] / 2]
+        own = np.abs(table_response(tables[target], wrap_frequency(inside - frequencies[target])))
+        for source in range(count):
+            if source == target:
                 continue
-            inside = np.abs(frequency - frequencies[target]) <= bandwidths[target] / 2
-            table[source][target] = int(np.ceil(1024 * np.sum(power[inside]) / SPILL_POINTS))
-    return table
+            spill = table_response(tables[source], wrap_frequency(inside - frequencies[source]))
+            eta = int(np.ceil(1024 * np.sum(spill ** 2) / SPILL_POINTS))
+            xi = int(np.ceil(1024 * np.sum(np.abs(spill) * own) / SPILL_POINTS))
+            pairs[source][target] = (eta, xi)
+    return pairs

@@ -32,9 +32,10 @@ async def program_branch(regs, branch, config, pulses=True, enable=True):
 
     # Spill table in the host window
     for source, row in enumerate(config.cfr_spill):
-        for target, entry in enumerate(row):
+        for target, (spill, cross) in enumerate(row):
             if source != target:
-                await regs.write_branch(branch, "BR_CFR_SPILL", int(entry), source, target)
+                await regs.write_branch(branch, "BR_CFR_SPILL", regs.pack("BR_CFR_SPILL", SPILL=spill, CROSS=cross),
+                                        source, target)
 
     # DPD lags, protection and group limits
     for term, (memory, envelope) in enumerate(config.lags):

@@ -22,6 +22,13 @@ SETTLE_CONSTANTS = 4
 PEAK_LEVEL = 1.5
 STAGE0_SHARE = 0x8000
 
+# Budget near the largest that a 20 dB drop of a quiet carrier allows at leak shift 10 (13%)
+WIDE_BUDGET = 0x2000
+
+# An active carrier drops 13 dB after a pause of an eighth of a time constant
+ACTIVE_DROPS = {1: -10.0, 3: -13.0}
+ACTIVE_PAUSE_SHIFT = 3
+
 
 def earlier_records(peaks, clocks):
     """Stage 1 records on the last sample of the clock before each stage 0 peak's clock."""
@@ -33,21 +40,28 @@ def earlier_records(peaks, clocks):
     return second
 
 
-async def slot_after_drop(dut, leak, earlier=False):
+async def slot_after_drop(dut, leak, earlier=False, budget=0x0666, active=False, drops=DROPS):
     log = dut._log
     drop = SETTLE_CONSTANTS << leak
     clocks = drop + SLOT_CLOCKS + 2 * LATENCY + 40
     usable = clocks - 2 * LATENCY
     inputs, signals = make_inputs(PLANS, clocks, seed=131 + leak,
-                                  gain_steps={carrier: (drop, gain) for carrier, gain in DROPS.items()})
+                                  gain_steps={carrier: (drop, gain) for carrier, gain in drops.items()})
     tables = band_tables(PLANS)
-    carriers = carrier_settings(PLANS, tables)
+    carriers = carrier_settings(PLANS, tables, budget=budget)
     settings = [stage_settings(share=STAGE0_SHARE, leak_shift=leak), stage_settings(leak_shift=leak)]
 
     # Find peaks after the drop only, so every carrier has saved all it can
     after = (inputs.xi + 1j * inputs.xq)[drop:]
     rms = float(np.sqrt(np.mean(np.abs(after) ** 2)))
     peaks = find_peaks(inputs, threshold=PEAK_LEVEL * rms, spacing=4, first=drop, last=usable - 40)
+
+    # Keep an active carrier busy from one time constant on, up to a pause before the drop
+    if active:
+        before = (inputs.xi + 1j * inputs.xq)[:drop]
+        level = PEAK_LEVEL * float(np.sqrt(np.mean(np.abs(before) ** 2)))
+        pause = drop - (1 << (leak - ACTIVE_PAUSE_SHIFT))
+        peaks.update(find_peaks(inputs, threshold=level, spacing=4, first=1 << leak, last=pause))
 
     # Give stage 1 the same peaks, so that both stages cancel each of them
     if earlier:
@@ -56,9 +70,10 @@ async def slot_after_drop(dut, leak, earlier=False):
         second = {clock + LATENCY: PeakRecord(clock=clock + LATENCY, slot=peak.slot, owner=peak.owner,
                                               alpha=peak.alpha)
                   for clock, peak in peaks.items() if clock + LATENCY < clocks - LATENCY - 40}
-    log.info("leak shift %d: drops %s in clock %d, %d peaks in stage 0 and %d in stage 1%s over a slot of "
-             "%d clocks, stage 0 share %#06x", leak, DROPS, drop, len(peaks), len(second),
-             " one clock earlier" if earlier else "", SLOT_CLOCKS, STAGE0_SHARE)
+    log.info("leak shift %d: drops %s in clock %d of %s carriers, %d peaks in stage 0 and %d in stage 1%s over "
+             "a slot of %d clocks, stage 0 share %#06x, budgets %#06x", leak, drops, drop,
+             "active" if active else "quiet", len(peaks), len(second), " one clock earlier" if earlier else "",
+             SLOT_CLOCKS, STAGE0_SHARE, budget)
 
     bench = Bench(dut)
     await bench.start(cfg_words(settings), carriers, tables)
@@ -74,13 +89,17 @@ async def slot_after_drop(dut, leak, earlier=False):
         before = evm(cancel, signals[carrier][:usable], 0, drop - PULSE_HALF)
         value = evm(cancel, signals[carrier][:usable], drop, drop + SLOT_CLOCKS)
         first = evm(cancel, signals[carrier][:usable], drop, drop + (1 << leak))
-        log.info("carrier %d, step %+.0f dB: EVM %.2f%% over the slot, %.2f%% over the first %d clocks "
-                 "(budget %.2f%%, %d refusals)", carrier, DROPS.get(carrier, 0.0), 100 * value, 100 * first,
-                 1 << leak, 100 * budget, int(refusals[:, drop:, carrier].sum()))
-        assert before == 0.0, f"carrier {carrier} received cancellation before the drop"
+        log.info("carrier %d, step %+.0f dB: EVM %.2f%% over the slot, %.2f%% over the first %d clocks, %.2f%% "
+                 "before the drop (budget %.2f%%, %d refusals)", carrier, drops.get(carrier, 0.0), 100 * value,
+                 100 * first, 1 << leak, 100 * before, 100 * budget, int(refusals[:, drop:, carrier].sum()))
+        if active:
+            busy = evm(cancel, signals[carrier][:usable], 1 << leak, drop - (1 << (leak - ACTIVE_PAUSE_SHIFT)))
+            assert busy > 0.5 * budget, f"carrier {carrier} was not active before the drop ({100 * busy:.2f}%)"
+        else:
+            assert before == 0.0, f"carrier {carrier} received cancellation before the drop"
         if value > budget + EVM_MARGIN:
             exceeded.append((carrier, value))
-    assert refusals[:, drop:, 3].sum() > 0, "the gate never refused the carrier that dropped 20 dB"
+    assert refusals[:, drop:, 3].sum() > 0, "the gate never refused the carrier with the largest drop"
     assert not exceeded, ("EVM over the budget plus 0.3 points over the slot: "
                           + ", ".join(f"carrier {carrier} {100 * value:.2f}%" for carrier, value in exceeded))
 
@@ -95,6 +114,18 @@ async def slot_after_drop_leak10(dut):
 async def slot_after_drop_leak14(dut):
     """Drops of 10 and 20 dB at leak shift 14, EVM of both stages over one slot."""
     await slot_after_drop(dut, 14)
+
+
+@cocotb.test()
+async def slot_after_drop_wide_budget_leak10(dut):
+    """Drops of 10 and 20 dB of quiet carriers at leak shift 10 with budgets of 12.5%."""
+    await slot_after_drop(dut, 10, budget=WIDE_BUDGET)
+
+
+@cocotb.test()
+async def slot_after_drop_active_leak14(dut):
+    """Drops of 10 and 13 dB at leak shift 14 of carriers that received cancellation until a short pause."""
+    await slot_after_drop(dut, 14, active=True, drops=ACTIVE_DROPS)
 
 
 @cocotb.test()
@@ -119,3 +150,15 @@ def test_cfr_slot_after_drop_earlier_leak12():
     from common.sim import run
     run("sdf_cfr_tb", "test_cfr_slot", HERE, filelists=(), extra_sources=stage_sources(), build_name="cfr-stage",
         testcase="slot_after_drop_earlier_leak12")
+
+
+def test_cfr_slot_after_drop_wide_budget_leak10():
+    from common.sim import run
+    run("sdf_cfr_tb", "test_cfr_slot", HERE, filelists=(), extra_sources=stage_sources(), build_name="cfr-stage",
+        testcase="slot_after_drop_wide_budget_leak10")
+
+
+def test_cfr_slot_after_drop_active_leak14():
+    from common.sim import run
+    run("sdf_cfr_tb", "test_cfr_slot", HERE, filelists=(), extra_sources=stage_sources(), build_name="cfr-stage",
+        testcase="slot_after_drop_active_leak14")
