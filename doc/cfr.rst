@@ -344,7 +344,8 @@ pulse overlaps it has its sample in clocks ``u - 32`` to ``u + 32`` and is
 decided in clock ``u + PEAK_LATENCY - 20`` or later, so the stage decides
 with the earlier stages' charge already counted wherever the two pulses
 overlap, in full or in part. The last sample of the earlier pulse has been
-measured into ``B_c`` by the end of the window. ``F_c`` stays below 2\ :sup:`48` without saturation.
+measured into ``B_c`` by the end of the window. ``F_c`` is 50 bits wide and never
+saturates.
 
 The allowance is ``Z_c = min(2**48 - 1, (M_c * k_c) >> 30)`` with
 ``k_c = (beta_c**2 * f) >> 16``, where ``beta_c`` is the EVM budget and
@@ -576,11 +577,10 @@ The rule has these limits:
   operator that retunes its carrier towards another operator's carrier, or
   loads a wider pulse, spills more than is charged until the host has
   rewritten the table. The hardware does not detect a stale table.
-* The charge and spill fields of the bus saturate at 2\ :sup:`42` - 1, and
-  ``F_c`` at 2\ :sup:`48` - 1 is reached only with ``lambda`` of 15 or
-  more. With coefficients near the 18-bit clamp and spill energies near
-  64, ``X_d`` of three parts can pass 2\ :sup:`42` and a later stage
-  then counts less than the earlier stage charged.
+* The charge and spill fields of the bus and ``X_d`` saturate at
+  2\ :sup:`42` - 1. With coefficients near the 18-bit clamp and spill
+  energies near 64, ``X_d`` of three parts can pass that, and the bucket
+  and a later stage then count less than was admitted.
 
 Limits after a power drop
 ~~~~~~~~~~~~~~~~~~~~~~~~~
