@@ -590,9 +590,11 @@ over every 0.5 ms slot (184,320 clocks). For a budget of ``b`` percent this
 is a multiple of at most ``1 + 0.3 / b`` of the budget, which is 1.12 at
 2.5%, 1.06 at 5% and 1.03 at 10%. The worst case is a carrier that was
 quiet until its power drops and then spends every admitted unit at once.
-The figures below come from a clock-by-clock run of that case
-(``make cfr-study CFR_STUDY_PART=credit``) and are multiples of
-``beta_c``.
+The figures below come from the clock-by-clock run of that case in the
+CFR study (``greedy_two_stages`` in ``dv/nr/cfr_study.py``, which
+``make cfr-study CFR_STUDY_PART=credit`` runs) with the hold shift of each
+row, ``max(3, lambda - 5)`` for a quiet carrier and 3 for an active one,
+and are multiples of ``beta_c``.
 
 For one stage and a drop by a power ratio ``D``, the cancellation energy
 over a window of ``W`` clocks that starts at the drop is at most about what

@@ -183,13 +183,15 @@ async def isolated_peaks(dut):
                                            int(tables_by_length[length][carrier][entry]))
             changes.append((start + 128, length))
 
-    # One entry changes in the middle of the last pulse
+    # One entry changes in the middle of the last pulse, on a carrier whose part goes in. Carrier 2
+    # is quiet and its meters dip below its saved room on that peak, so it gets nothing.
     last_sample_clock = 150 + spacing * (len(lengths) - 1)
     late_write = last_sample_clock + PEAK_LATENCY + 12 + 2 + 20
     late_value = -5000
-    table_writes[late_write] = ((2 << 5) | 15, late_value)
+    late_carrier = 0
+    table_writes[late_write] = ((late_carrier << 5) | 15, late_value)
     late_table = [row.copy() for row in tables_by_length[lengths[-1]]]
-    late_table[2][15] = late_value
+    late_table[late_carrier][15] = late_value
 
     def table_at(clock, late=True):
         if late and clock > late_write:

@@ -77,9 +77,9 @@ async def slot_after_drop(dut, leak, earlier=False, budget=0x0666, active=False,
 
     bench = Bench(dut)
     await bench.start(cfg_words(settings), carriers, tables)
-    _, out, drops, refusals = await bench.run(inputs, [peaks, second], clocks, log=log, cancel_only=True)
+    _, out, peak_drops, refusals = await bench.run(inputs, [peaks, second], clocks, log=log, cancel_only=True)
     log.info("peaks dropped for want of a generator: %s per stage, refusals %s per stage",
-             drops.sum(axis=(1, 2)).tolist(), refusals.sum(axis=(1, 2)).tolist())
+             peak_drops.sum(axis=(1, 2)).tolist(), refusals.sum(axis=(1, 2)).tolist())
 
     # Measure each carrier's EVM over the slot that starts at the drop
     exceeded = []
