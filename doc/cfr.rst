@@ -828,18 +828,26 @@ next cluster of peaks. Over a window of one time constant (2\ :sup:`lambda` cloc
 two stages can still reach 2.15 times the budget after a 10 dB drop at
 ``lambda = 8``, so the limit is given per slot only.
 
-The table assumes that every admitted unit costs what the gate predicts.
+The tables assume that every admitted unit costs what the gate predicts.
 Overlapping pulses of neighbouring peaks in one stage can add in amplitude
 too, and the bucket measures that only up to 42 clocks later, so a dense
-stream of peaks right after a drop spends more than the table shows. The
-requirement is shown by test only for quiet carriers at a 2.5% budget with
-a stage 0 share of 0.5, at ``lambda`` of 10 and 14 with both stages on the
-same peak samples, and at 12 with every stage 1 peak in the clock before
-stage 0's (see `Verification`_). The hardware does not limit ``lambda``.
-Pick it from the last table for the largest budget and the largest drop of
-an active carrier that the radio must carry. At 2.5% that is 14 for drops
-up to 13 dB and 10 for drops up to 20 dB, at 5% it is 13 for 13 dB and 10
-for 17 dB.
+stream of peaks right after a drop spends more than the tables show. For a
+quiet carrier the margin covers it, and the requirement is shown by test at
+a 2.5% budget with a stage 0 share of 0.5, at ``lambda`` of 10 and 14 with
+both stages on the same peak samples, at 12 with every stage 1 peak in the
+clock before stage 0's, and at 10 with budgets of 12.5%. For an active
+carrier it does not. At ``lambda = 14`` and a 2.5% budget, with dense peaks
+until a pause of 2\ :sup:`lambda` / 8 clocks before the drop, the test
+measured 2.45% over the slot after a 10 dB drop, within the limit, and
+2.99% after a 13 dB drop, where the table gives 2.72% (see `Verification`_).
+Under a dense stream the last table therefore overstates the largest drop
+of an active carrier. The measured limit at ``lambda = 14`` and 2.5% is
+10 dB, and the other entries of that table are not measured.
+
+The hardware does not limit ``lambda``. Pick it from the last table for the
+largest budget and the largest drop of an active carrier that the radio
+must carry, with a margin where peaks are dense. At 2.5% that is 14 for
+drops up to 10 dB.
 
 PAPR within the budgets
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1063,6 +1071,15 @@ excess above that level.
        ``lambda = 10`` and at ``lambda = 14``. Every carrier's EVM over the
        0.5 ms slot that starts at the drop stays within its budget plus 0.3
        points.
+   * - ``slot_after_drop_wide_budget_leak10``
+     - The slot case at ``lambda = 10`` with every budget at 12.5%
+       (``0x2000``). Every carrier's EVM over the slot stays within its
+       budget plus 0.3 points.
+   * - ``slot_after_drop_active_leak14``
+     - The slot case at ``lambda = 14`` with carriers that receive dense
+       peaks until a pause of 2\ :sup:`lambda` / 8 clocks before drops of
+       10 and 13 dB. It fails on the 13 dB drop (2.99%) and is a known
+       issue.
    * - ``slot_after_drop_earlier_leak12``
      - The slot case at ``lambda = 12``, with every stage 1 peak on the
        last sample of the clock before stage 0's peak, so that the stage 1

@@ -157,6 +157,10 @@ async def isolated_peaks(dut):
     settings = [stage_settings(leak_shift=10), stage_settings(leak_shift=10)]
     carriers = plain_carriers()
 
+    # Hold the energies at their mean, because a quiet carrier's saved room is smaller than the
+    # dips of its fast meter and every part must go in whole here
+    inputs.energy[:] = np.mean(inputs.energy, axis=0).astype(np.int64)
+
     # Tables per pulse length, each written in the gap before its peak
     tables_by_length = {length: [pulse_half(0, main_lobe=length) for _ in range(NUM_CARRIERS)]
                         for length in lengths}
@@ -183,15 +187,13 @@ async def isolated_peaks(dut):
                                            int(tables_by_length[length][carrier][entry]))
             changes.append((start + 128, length))
 
-    # One entry changes in the middle of the last pulse, on a carrier whose part goes in. Carrier 2
-    # is quiet and its meters dip below its saved room on that peak, so it gets nothing.
+    # One entry changes in the middle of the last pulse
     last_sample_clock = 150 + spacing * (len(lengths) - 1)
     late_write = last_sample_clock + PEAK_LATENCY + 12 + 2 + 20
     late_value = -5000
-    late_carrier = 0
-    table_writes[late_write] = ((late_carrier << 5) | 15, late_value)
+    table_writes[late_write] = ((2 << 5) | 15, late_value)
     late_table = [row.copy() for row in tables_by_length[lengths[-1]]]
-    late_table[late_carrier][15] = late_value
+    late_table[2][15] = late_value
 
     def table_at(clock, late=True):
         if late and clock > late_write:
