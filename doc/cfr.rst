@@ -39,10 +39,10 @@ Ports
    * - ``pulse_table``
      - in
      - The branch's pulse table from ``sdf_pulse_table``.
-   * - ``spill_table``
+   * - ``spill_table``, ``spill_stale``
      - in
-     - The branch's spill energies ``eta[c][d]``, see `Spill between
-       carriers`_.
+     - The branch's spill table and the marks of stale entries, see
+       `Spill between carriers`_.
    * - ``in``
      - in
      - ``cfr_bus_t`` with the composite and its side information
@@ -552,6 +552,20 @@ sample's energies (``s_c``) and counts it in flight through the charge
 until then, so the spill of stage 0 counts against the full budget in
 stage 1 as well.
 
+An operator can retune its carrier or load a new pulse while the stages
+run, and the table is then stale. The register file marks such a carrier
+(``spill_stale[c]``, see *Interface specification*, ``BR_CFR_STALE``).
+While carrier ``c`` is marked, the gate takes both energies of every entry
+of row ``c`` and of column ``c`` as 0xFFFF, the full scale of the field,
+which bounds the spill and cross term of every pulse whose table entries
+are at most 1.0 (16384) in magnitude, because such a pulse has ``eps`` below
+63. The parts that spill into a marked carrier, and its own parts, then go
+in only as far as that bound fits, often not at all, until the host has
+rewritten the row and column and cleared the mark. A marked entry counts as
+nonzero for the neighbour test. A peak decided 8 clocks or more after the
+write that sets or clears a mark uses the new mark, and one decided earlier
+can use either.
+
 The tests are safe whatever the other parts of the peak do. If part ``d``
 is admitted at shift ``r_d``, its own test counted ``E_d >> 2r_d``, every
 ``V_cd`` at full size and every ``T_cd >> 2r_d``. If it is not, ``X_d``
@@ -573,10 +587,7 @@ The rule has these limits:
   computed from. The host window cannot read the pulse tables (see
   *Interface specification*, section Address map), so the host must compute
   it from the pulse shapes that it gives the operators, and it must rewrite
-  it whenever a carrier's frequency, bandwidth or pulse changes. An
-  operator that retunes its carrier towards another operator's carrier, or
-  loads a wider pulse, spills more than is charged until the host has
-  rewritten the table. The hardware does not detect a stale table.
+  it whenever a carrier's frequency, bandwidth or pulse changes.
 * The charge and spill fields of the bus and ``X_d`` saturate at
   2\ :sup:`42` - 1. With coefficients near the 18-bit clamp and spill
   energies near 64, ``X_d`` of three parts can pass that, and the bucket
@@ -909,6 +920,10 @@ Settings
      - unsigned Q6.10
      - ``eps_c``, the energy of the carrier's pulse, ``round(1024 * sum over
        d from -31 to 31 of (g_c(d) / 16384)**2)``.
+   * - ``spill_stale[c]``
+     - bit
+     - Carrier ``c``'s spill entries are stale (``BR_CFR_STALE``), see
+       `Spill between carriers`_.
    * - ``spill_table[c][d]``
      - two unsigned Q6.10
      - ``eta[c][d]`` and ``xi[c][d]``, the energy of carrier ``c``'s pulse

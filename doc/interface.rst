@@ -715,6 +715,13 @@ protection).
        ``d`` and the bound of the cross term of the two carriers' pulses
        there, each unsigned Q6.10, for the budget gates of both stages. The
        entries with ``c = d`` read zero and ignore writes.
+   * - ``0x1C0``
+     - ``BR_CFR_STALE``
+     - W1C
+     - ``CARRIER`` (3:0)
+     - 0
+     - Bit ``c`` is set when carrier ``c``'s spill entries are stale, see
+       below. A written one clears it.
 
 ``ENGINE_OWN`` is high while the adaptation engine owns the branch, which
 the job sequencer decides (see *Job sequencing and adaptation rules*).
@@ -725,6 +732,15 @@ pulse shapes and carrier frequencies of both groups as *CFR cancellation*,
 section Spill between carriers, describes, and rewrite it whenever a
 carrier's frequency, bandwidth or pulse table changes. Write it while the
 peak detectors of both stages are off, as you do the pulse tables.
+
+An operator write to ``CAR_FREQ``, ``CAR_PULSE_ENERGY`` or a ``CAR_PULSE``
+entry of carrier ``c`` while the peak detector of either stage of the branch
+is on sets bit ``c`` of ``BR_CFR_STALE``. While the bit is set, the budget
+gates charge every entry of row ``c`` and column ``c`` of the spill table
+at full scale, so the other carriers stay within their budgets whatever
+the operator wrote. Rewrite that row and column and then write a one to the
+bit to clear it. Writes while both detectors are off do not set the bit,
+because you rewrite the table before you turn a detector on.
 
 Every other offset of the branch block is unmapped. The reset lags of DPD
 term ``j`` are ``MEM = j mod 4`` and ``ENV = (j mod 4 + floor(j / 4)) mod

@@ -264,6 +264,12 @@
 #define SDF_BR_CFR_SPILL_CROSS_MASK     0xffff0000u
 #define SDF_BR_CFR_SPILL_WRITABLE(c, d) (0xffffffffu * ((c) != (d)))
 
+/* Carriers whose spill entries are stale after an operator write, bit c for carrier c */
+#define SDF_BR_CFR_STALE                0x1c0u /* W1C */
+#define SDF_BR_CFR_STALE_RESET          0x00000000u
+#define SDF_BR_CFR_STALE_CARRIER_SHIFT  0u
+#define SDF_BR_CFR_STALE_CARRIER_MASK   0x0000000fu
+
 /* DPD LUT window, offsets from SDF_LUT_BASE(b) */
 #define SDF_LUT_SHADOW                  0x0000u /* RW */
 #define SDF_LUT_ACTIVE                  0x2000u /* RO */

@@ -11,6 +11,7 @@ module sdf_cfr_stage #(
     input  sdf_pkg::carrier_cfg_t   [sdf_pkg::NUM_CARRIERS-1:0] carrier_cfg,
     input  sdf_pkg::pulse_table_t                               pulse_table,
     input  sdf_pkg::spill_table_t                               spill_table,
+    input  logic                    [sdf_pkg::NUM_CARRIERS-1:0] spill_stale,
     input  sdf_pkg::cfr_bus_t                                   in,
     output sdf_pkg::cfr_bus_t                                   out,
     output logic                    [  sdf_pkg::NUM_GROUPS-1:0] peak_drop,
@@ -113,6 +114,7 @@ module sdf_cfr_stage #(
   charges_t spill_sample;
   logic feed_next;
   logic [NC-1:0] pulse_early;
+  spill_table_t spill_entry;
   logic [NC-1:0][NC-1:0][SPILL_W:0] spill_sum;
   logic [NC-1:0][NC-1:0][PREDICT_W-1:0] spill_predict;
   logic [NC-1:0][NC-1:0][PREDICT_W-1:0] spill_into;
@@ -368,12 +370,24 @@ module sdf_cfr_stage #(
     end
   end
 
+  // Charge a pair at full scale while either carrier's entries are stale
+  always_comb begin
+    for (int unsigned source = 0; source < NC; source++) begin
+      for (int unsigned target = 0; target < NC; target++) begin
+        spill_entry[source][target] = spill_table[source][target];
+        if (spill_stale[source] || spill_stale[target]) begin
+          spill_entry[source][target] = '1;
+        end
+      end
+    end
+  end
+
   // Add each pair's spill and cross-term bound once, since the table only changes with the detectors off
   always_ff @(posedge clk) begin
     for (int unsigned source = 0; source < NC; source++) begin
       for (int unsigned target = 0; target < NC; target++) begin
-        spill_sum[source][target] <= (SPILL_W + 1)'(spill_table[source][target].spill)
-                                   + (SPILL_W + 1)'(spill_table[source][target].cross_bound);
+        spill_sum[source][target] <= (SPILL_W + 1)'(spill_entry[source][target].spill)
+                                   + (SPILL_W + 1)'(spill_entry[source][target].cross_bound);
       end
     end
   end
@@ -383,13 +397,13 @@ module sdf_cfr_stage #(
     for (int unsigned source = 0; source < NC; source++) begin
       for (int unsigned target = 0; target < NC; target++) begin
         spill_into[target][source] = spill_predict[source][target];
-        cross_into[target][source] = spill_table[source][target].cross_bound;
+        cross_into[target][source] = spill_entry[source][target].cross_bound;
       end
     end
     for (int unsigned carrier = 0; carrier < NC; carrier++) begin
       neighbour_fits[carrier] = '1;
       for (int unsigned other = 0; other < NC; other++) begin
-        if (other != carrier && granted.enable[other] && spill_table[carrier][other] != '0) begin
+        if (other != carrier && granted.enable[other] && spill_entry[carrier][other] != '0) begin
           neighbour_fits[carrier] &= room_fits[other][carrier];
         end
       end

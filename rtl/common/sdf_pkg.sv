@@ -238,6 +238,7 @@ package sdf_pkg;
     group_limit_cfg_t group_limit;
     logic [NUM_CARRIERS-1:0][NCO_W-1:0] nco_phase;
     spill_table_t cfr_spill;
+    logic [NUM_CARRIERS-1:0] cfr_spill_stale;
   } branch_cfg_t;
 
   // Single-clock commands from the register file

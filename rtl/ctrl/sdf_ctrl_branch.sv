@@ -9,6 +9,7 @@ module sdf_ctrl_branch (
     input  logic                      [sdf_ctrl_pkg::CARRIER_W-1:0] carrier,
     input  sdf_ctrl_pkg::block_word_t                               word,
     input  logic                      [        sdf_pkg::DATA_W-1:0] wdata,
+    input  logic                                                    pulse_write,
     input  logic                      [   sdf_ctrl_pkg::STRB_W-1:0] strb,
     output logic                      [        sdf_pkg::DATA_W-1:0] rdata,
     output logic                                                    error,
@@ -44,6 +45,9 @@ module sdf_ctrl_branch (
   logic [TERM_W-1:0] term;
   logic [CARRIER_W-1:0] spill_source;
   logic [CARRIER_W-1:0] spill_target;
+  logic cfr_on;
+  logic spill_change;
+  logic [NUM_CARRIERS-1:0] stale_clear;
   evt_vector_t flag;
   evt_vector_t flag_clear;
   evt_vector_t enable;
@@ -181,6 +185,10 @@ module sdf_ctrl_branch (
           mapped = 1'b1;
           read_word = cfg.cfr_spill[spill_source][spill_target];
         end
+        BR_CFR_STALE[BLOCK_WORD_W-1:3]: begin
+          mapped = word == BR_CFR_STALE;
+          read_word[NUM_CARRIERS-1:0] = cfg.cfr_spill_stale;
+        end
         default: ;
       endcase
     end
@@ -231,75 +239,91 @@ module sdf_ctrl_branch (
     if (!rst_n) begin
       cfg <= cfg_reset();
       enable <= '0;
-    end else if (carrier_write) begin
-      cfg.carrier[carrier] <= carrier_next;
-    end else if (host_write) begin
-      unique case (word[BLOCK_WORD_W-1:3])
-        GROUP_WORD_W'(0): begin
-          unique case (word)
-            BR_CTRL: cfg.soft_reset <= (cfg.soft_reset & kept[0]) | written[0];
-            BR_GROUP: begin
-              for (int unsigned index = 0; index < NUM_CARRIERS; index++) begin
-                cfg.carrier[index].group <= (cfg.carrier[index].group & kept[index]) | written[index];
+    end else begin
+      cfg.cfr_spill_stale <= (cfg.cfr_spill_stale & ~stale_clear)
+                           | (spill_change ? NUM_CARRIERS'(1) << carrier : '0);
+      if (carrier_write) begin
+        cfg.carrier[carrier] <= carrier_next;
+      end else if (host_write) begin
+        unique case (word[BLOCK_WORD_W-1:3])
+          GROUP_WORD_W'(0): begin
+            unique case (word)
+              BR_CTRL: cfg.soft_reset <= (cfg.soft_reset & kept[0]) | written[0];
+              BR_GROUP: begin
+                for (int unsigned index = 0; index < NUM_CARRIERS; index++) begin
+                  cfg.carrier[index].group <= (cfg.carrier[index].group & kept[index]) | written[index];
+                end
               end
-            end
-            BR_EVT_ENABLE:
-            enable <= ((enable & kept[EVT_W-1:0]) | written[EVT_W-1:0]) & EVT_DEFINED;
-            default: ;
-          endcase
-        end
-        BR_CFR[BLOCK_WORD_W-1:3]: begin
-          unique case (word[1:0])
-            2'(CFR_THRESHOLD):
-            cfg.cfr[stage].threshold <= (cfg.cfr[stage].threshold & kept[15:0]) | written[15:0];
-            2'(CFR_PULSE): begin
-              cfg.cfr[stage].pulse_len <= (cfg.cfr[stage].pulse_len & kept[4:0]) | written[4:0];
-              cfg.cfr[stage].leak_shift <= (cfg.cfr[stage].leak_shift & kept[12:8]) | written[12:8];
-            end
-            2'(CFR_SHARE):
-            cfg.cfr[stage].budget_share <= (cfg.cfr[stage].budget_share & kept[15:0]) | written[15:0];
-            2'(CFR_GUARANTEE): begin
-              cfg.cfr[stage].guaranteed[0] <= (cfg.cfr[stage].guaranteed[0] & kept[3:0]) | written[3:0];
-              cfg.cfr[stage].guaranteed[1] <= (cfg.cfr[stage].guaranteed[1] & kept[7:4]) | written[7:4];
-            end
-            default: ;
-          endcase
-        end
-        BR_DPD_LAG[BLOCK_WORD_W-1:3], BR_DPD_LAG[BLOCK_WORD_W-1:3] + 1'b1: begin
-          cfg.dpd_term[term].mem_lag <= (cfg.dpd_term[term].mem_lag & kept[1:0]) | written[1:0];
-          cfg.dpd_term[term].env_lag <= (cfg.dpd_term[term].env_lag & kept[5:4]) | written[5:4];
-        end
-        BR_PROT_WINDOW[BLOCK_WORD_W-1:3]: begin
-          unique case (word)
-            BR_PROT_WINDOW:
-            cfg.protect.window_log2 <= (cfg.protect.window_log2 & kept[4:0]) | written[4:0];
-            BR_PROT_MEAN_LIMIT: cfg.protect.mean_limit <= (cfg.protect.mean_limit & kept) | written;
-            BR_PROT_PEAK_LIMIT: cfg.protect.peak_limit <= (cfg.protect.peak_limit & kept) | written;
-            BR_PROT_RAMP:
-            cfg.protect.ramp_len <= (cfg.protect.ramp_len & kept[15:0]) | written[15:0];
-            BR_GLIM_WINDOW:
-            cfg.group_limit.window_log2 <= (cfg.group_limit.window_log2 & kept[4:0]) | written[4:0];
-            BR_GLIM_LIMIT: cfg.group_limit.limit[0] <= (cfg.group_limit.limit[0] & kept) | written;
-            BR_GLIM_LIMIT + 1'b1:
-            cfg.group_limit.limit[1] <= (cfg.group_limit.limit[1] & kept) | written;
-            default: ;
-          endcase
-        end
-        BR_NCO_PHASE[BLOCK_WORD_W-1:3]: begin
-          cfg.nco_phase[word[CARRIER_W-1:0]] <= (cfg.nco_phase[word[CARRIER_W-1:0]] & kept) | written;
-        end
-
-        // The diagonal of the spill table is never stored, so it reads zero
-        BR_CFR_SPILL[BLOCK_WORD_W-1:3], BR_CFR_SPILL[BLOCK_WORD_W-1:3] + 1'b1: begin
-          if (spill_source != spill_target) begin
-            cfg.cfr_spill[spill_source][spill_target] <=
-                spill_entry_t'((cfg.cfr_spill[spill_source][spill_target] & kept) | written);
+              BR_EVT_ENABLE:
+              enable <= ((enable & kept[EVT_W-1:0]) | written[EVT_W-1:0]) & EVT_DEFINED;
+              default: ;
+            endcase
           end
-        end
-        default: ;
-      endcase
+          BR_CFR[BLOCK_WORD_W-1:3]: begin
+            unique case (word[1:0])
+              2'(CFR_THRESHOLD):
+              cfg.cfr[stage].threshold <= (cfg.cfr[stage].threshold & kept[15:0]) | written[15:0];
+              2'(CFR_PULSE): begin
+                cfg.cfr[stage].pulse_len <= (cfg.cfr[stage].pulse_len & kept[4:0]) | written[4:0];
+                cfg.cfr[stage].leak_shift <= (cfg.cfr[stage].leak_shift & kept[12:8]) | written[12:8];
+              end
+              2'(CFR_SHARE):
+              cfg.cfr[stage].budget_share <= (cfg.cfr[stage].budget_share & kept[15:0]) | written[15:0];
+              2'(CFR_GUARANTEE): begin
+                cfg.cfr[stage].guaranteed[0] <= (cfg.cfr[stage].guaranteed[0] & kept[3:0]) | written[3:0];
+                cfg.cfr[stage].guaranteed[1] <= (cfg.cfr[stage].guaranteed[1] & kept[7:4]) | written[7:4];
+              end
+              default: ;
+            endcase
+          end
+          BR_DPD_LAG[BLOCK_WORD_W-1:3], BR_DPD_LAG[BLOCK_WORD_W-1:3] + 1'b1: begin
+            cfg.dpd_term[term].mem_lag <= (cfg.dpd_term[term].mem_lag & kept[1:0]) | written[1:0];
+            cfg.dpd_term[term].env_lag <= (cfg.dpd_term[term].env_lag & kept[5:4]) | written[5:4];
+          end
+          BR_PROT_WINDOW[BLOCK_WORD_W-1:3]: begin
+            unique case (word)
+              BR_PROT_WINDOW:
+              cfg.protect.window_log2 <= (cfg.protect.window_log2 & kept[4:0]) | written[4:0];
+              BR_PROT_MEAN_LIMIT:
+              cfg.protect.mean_limit <= (cfg.protect.mean_limit & kept) | written;
+              BR_PROT_PEAK_LIMIT:
+              cfg.protect.peak_limit <= (cfg.protect.peak_limit & kept) | written;
+              BR_PROT_RAMP:
+              cfg.protect.ramp_len <= (cfg.protect.ramp_len & kept[15:0]) | written[15:0];
+              BR_GLIM_WINDOW:
+              cfg.group_limit.window_log2 <= (cfg.group_limit.window_log2 & kept[4:0]) | written[4:0];
+              BR_GLIM_LIMIT:
+              cfg.group_limit.limit[0] <= (cfg.group_limit.limit[0] & kept) | written;
+              BR_GLIM_LIMIT + 1'b1:
+              cfg.group_limit.limit[1] <= (cfg.group_limit.limit[1] & kept) | written;
+              default: ;
+            endcase
+          end
+          BR_NCO_PHASE[BLOCK_WORD_W-1:3]: begin
+            cfg.nco_phase[word[CARRIER_W-1:0]] <= (cfg.nco_phase[word[CARRIER_W-1:0]] & kept) | written;
+          end
+
+          // The diagonal of the spill table is never stored, so it reads zero
+          BR_CFR_SPILL[BLOCK_WORD_W-1:3], BR_CFR_SPILL[BLOCK_WORD_W-1:3] + 1'b1: begin
+            if (spill_source != spill_target) begin
+              cfg.cfr_spill[spill_source][spill_target] <=
+                spill_entry_t'((cfg.cfr_spill[spill_source][spill_target] & kept) | written);
+            end
+          end
+          default: ;
+        endcase
+      end
     end
   end
+
+  // Mark a carrier's spill stale when its operator changes its frequency or pulse with a detector
+  // on, and clear the marks that the host writes ones to
+  assign cfr_on = (cfg.cfr[0].threshold != '0 && cfg.cfr[0].threshold != '1)
+               || (cfg.cfr[1].threshold != '0 && cfg.cfr[1].threshold != '1);
+  assign spill_change = cfr_on && ((carrier_write && (car_reg_e'(word[CAR_REG_W-1:0]) == CAR_FREQ
+                                   || car_reg_e'(word[CAR_REG_W-1:0]) == CAR_PULSE_ENERGY))
+                                   || pulse_write);
+  assign stale_clear = host_write && word == BR_CFR_STALE ? written[NUM_CARRIERS-1:0] : '0;
 
   // Clear flags and counters
   always_comb begin

@@ -74,6 +74,7 @@ package sdf_ctrl_pkg;
   localparam block_word_t BR_CNT_PEAK_DROP = 'h48;
   localparam block_word_t BR_CNT_BUDGET_REFUSAL = 'h50;
   localparam block_word_t BR_CFR_SPILL = 'h60;
+  localparam block_word_t BR_CFR_STALE = 'h70;
 
   // Words of one CFR stage
   localparam int unsigned CFR_THRESHOLD = 0;

@@ -349,6 +349,7 @@ module sdf_ctrl_regs #(
           .carrier       (decode_q.carrier),
           .word          (decode_q.offset[BLOCK_WORD_W-1:0]),
           .wdata         (decode_q.wdata),
+          .pulse_write   (pulse_start && decode_q.write),
           .strb          (decode_q.strb),
           .rdata         (branch_rdata[branch]),
           .error         (branch_error[branch]),

@@ -113,6 +113,7 @@ module sdf_branch #(
         .carrier_cfg   (cfg.carrier),
         .pulse_table   (pulse_table),
         .spill_table   (cfg.cfr_spill),
+        .spill_stale   (cfg.cfr_spill_stale),
         .in            (cfr_bus[stage]),
         .out           (cfr_bus[stage+1]),
         .peak_drop     (evt.peak_drop[stage]),

@@ -178,7 +178,7 @@ class Bench:
             self.inject = [dut.u_stage_0.u_peak_detect.inject, dut.u_stage_1.u_peak_detect.inject]
         self.records = [[], []]
 
-    async def start(self, stage_cfgs, carriers, table, reset_clocks=8, spill_table=None):
+    async def start(self, stage_cfgs, carriers, table, reset_clocks=8, spill_table=None, spill_stale=0):
         """Reset with the given settings and load the pulse table during reset.
 
         Reset is released at the start of the next run(), so clock 0 is the first clock out of reset.
@@ -192,6 +192,7 @@ class Bench:
         dut.stage_cfg_1.value = stage_cfgs[1]
         dut.carrier_cfg.value = carrier_cfg_word(carriers)
         dut.spill_table.value = spill_word(spill_table)
+        dut.spill_stale.value = spill_stale
         for handle in self.inject:
             handle.value = 0
         await Timer(1, unit="ns")
