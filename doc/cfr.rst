@@ -1119,6 +1119,11 @@ excess above that level.
        carrier's pulse put it there, stays within its budget plus 0.3
        points, and stage 0 refuses more parts of carrier 1 than a model run
        without the spill table.
+   * - ``spill_stale``
+     - The case of ``spill_neighbour`` with carrier 2's entries marked stale.
+       Bit-true against the model run with row 2 and column 2 at full
+       scale. Carrier 2 stays within its budget plus 0.3 points, and stage
+       0 refuses more parts of carrier 1 than with the table alone.
    * - ``saved_room``
      - At ``lambda = 12``, stage 0 gets parts of carrier 0 at twice its
        budget rate for 2,000 clocks. A part of 380 clocks of its budget

@@ -83,9 +83,29 @@ def group_peaks(peaks, group, first, last):
     return kept
 
 
+def stale_table(table, carrier):
+    """The table that the gate uses while a carrier's entries are marked stale."""
+    full = [[entry for entry in row] for row in table]
+    for other in range(len(table)):
+        if other != carrier:
+            full[carrier][other] = (0xFFFF, 0xFFFF)
+            full[other][carrier] = (0xFFFF, 0xFFFF)
+    return full
+
+
 @cocotb.test()
 async def spill_neighbour(dut):
     """Group 0's pulses spill into a group 1 carrier at a 1% budget, whose own peaks filled its bucket first."""
+    await neighbour_case(dut, stale=False)
+
+
+@cocotb.test()
+async def spill_stale(dut):
+    """The case of spill_neighbour with carrier 2's entries marked stale, charged at full scale."""
+    await neighbour_case(dut, stale=True)
+
+
+async def neighbour_case(dut, stale):
     log = dut._log
     clocks = SPILL_CLOCKS + 2 * LATENCY + 100
     inputs, signals = make_inputs(ADJACENT, clocks, seed=307)
@@ -110,11 +130,13 @@ async def spill_neighbour(dut):
     peaks = [peaks0, peaks1]
     log.info("%d peaks per stage, group 1 first", len(peaks0))
 
-    # Run against the model
+    # Run against the model, which takes a marked carrier's row and column at full scale
     bench = Bench(dut)
-    await bench.start(cfg_words(settings), carriers, tables, spill_table=spill)
-    model0, model1, _, out, _, refusals = await run_both(bench, log, inputs, peaks, settings, carriers,
-                                                        table_at, clocks, spill_table=spill)
+    await bench.start(cfg_words(settings), carriers, tables, spill_table=spill,
+                      spill_stale=(1 << NEIGHBOUR) if stale else 0)
+    charged = stale_table(spill, NEIGHBOUR) if stale else spill
+    _, _, _, out, _, refusals = await run_both(bench, log, inputs, peaks, settings, carriers, table_at, clocks,
+                                               spill_table=charged)
 
     # Check every carrier's band against its budget
     failures = []
@@ -127,14 +149,17 @@ async def spill_neighbour(dut):
         if value > limit:
             failures.append(f"carrier {index} at {100 * value:.3f}% over {100 * limit:.3f}%")
 
-    # Check that the neighbour's room refused group 0 parts that their own budget admits
-    unspilled = run_stage(0, inputs, list(peaks0.values()), settings[0], carriers, table_at,
-                          np.zeros(clocks, bool), clocks)
+    # Check that the neighbour's room refused carrier 1 parts beyond what their own budget refuses, and
+    # that the stale mark refused more than the table
+    baseline = spill if stale else None
+    reference = run_stage(0, inputs, list(peaks0.values()), settings[0], carriers, table_at,
+                          np.zeros(clocks, bool), clocks, **({"spill_table": baseline} if baseline else {}))
     spilled = int(np.sum(refusals[0][:, 1]))
-    alone = int(np.sum(unspilled.refusal[:, 1]))
-    log.info("carrier 1 parts refused in stage 0: %d with the spill table, %d without", spilled, alone)
-    if spilled <= alone:
-        failures.append("no carrier 1 part was refused for carrier 2's room")
+    fewer = int(np.sum(reference.refusal[:, 1]))
+    log.info("carrier 1 parts refused in stage 0: %d %s, %d %s", spilled, "marked stale" if stale else "with the table",
+             fewer, "with the table" if stale else "without a table")
+    if spilled <= fewer:
+        failures.append("the neighbour's room refused no more carrier 1 parts than the reference run")
     assert not failures, "; ".join(failures)
 
 
@@ -213,6 +238,12 @@ def test_cfr_spill_neighbour():
     from common.sim import run
     run("sdf_cfr_tb", "test_cfr_spill", HERE, filelists=(), extra_sources=stage_sources(), build_name="cfr-stage",
         testcase="spill_neighbour")
+
+
+def test_cfr_spill_stale():
+    from common.sim import run
+    run("sdf_cfr_tb", "test_cfr_spill", HERE, filelists=(), extra_sources=stage_sources(), build_name="cfr-stage",
+        testcase="spill_stale")
 
 
 def test_cfr_saved_room():
