@@ -52,7 +52,9 @@ BRANCH_CFG = Layout([("soft_reset", 1)]
                     + _array("cfr", NUM_CFR_STAGES, CFR_STAGE_CFG.width)
                     + _array("dpd_term", DPD_TERMS, DPD_TERM_CFG.width)
                     + [("protect", PROTECT_CFG.width), ("group_limit", GROUP_LIMIT_CFG.width)]
-                    + _array("nco_phase", NUM_CARRIERS, 32))
+                    + _array("nco_phase", NUM_CARRIERS, 32)
+                    + _array2("cfr_spill", NUM_CARRIERS, NUM_CARRIERS, 32)
+                    + [("cfr_spill_stale", NUM_CARRIERS)])
 
 BRANCH_CMD = Layout([("swap", 1), ("rollback", 1), ("trip_clear", 1),
                      ("group_trip_clear", NUM_GROUPS)] + _array("nco_sync", NUM_CARRIERS, 1))

@@ -576,6 +576,56 @@ async def random_access(dut):
     assert mismatches == 0
 
 
+@cocotb.test()
+async def spill_table_and_stale(dut):
+    """Spill entries reach the branch, and operator retunes with a detector on mark them stale."""
+    bench = Bench(dut)
+    await bench.start()
+    branch = 1
+
+    dut._log.info("spill table, diagonal never stored")
+    for source in range(4):
+        for target in range(4):
+            await bench.write(branch_reg(branch, H.SDF_BR_CFR_SPILL(source, target)),
+                              0x0100_0000 * (source + 1) + 0x10 * target + 7)
+    for source in range(4):
+        for target in range(4):
+            expected = 0 if source == target else 0x0100_0000 * (source + 1) + 0x10 * target + 7
+            seen = await bench.read(branch_reg(branch, H.SDF_BR_CFR_SPILL(source, target)))
+            assert seen == expected, f"spill [{source}][{target}] read {seen:#x}"
+            field = L.BRANCH_CFG.get(bench.cfg(branch), f"cfr_spill[{source}][{target}]")
+            assert field == expected, f"spill [{source}][{target}] at the branch {field:#x}"
+
+    async def stale():
+        value = await bench.read(branch_reg(branch, H.SDF_BR_CFR_STALE))
+        assert value == L.BRANCH_CFG.get(bench.cfg(branch), "cfr_spill_stale"), "stale marks differ at the branch"
+        return value
+
+    dut._log.info("operator writes with both detectors off leave no mark")
+    await bench.write(carrier_reg(0, branch, 1, H.SDF_CAR_FREQ), 0x1234)
+    await bench.write(carrier_reg(0, branch, 2, H.SDF_CAR_PULSE(5)), 0x100)
+    assert await stale() == 0
+
+    dut._log.info("with stage 1's detector on, frequency, pulse energy and pulse writes mark their carrier")
+    await bench.write(branch_reg(branch, H.SDF_BR_CFR_THRESHOLD(1)), 0x2000)
+    await bench.write(carrier_reg(0, branch, 1, H.SDF_CAR_GAIN), 0x3000)
+    await bench.write(carrier_reg(0, branch, 1, H.SDF_CAR_CTRL), 1)
+    assert await stale() == 0, "a gain or enable write marked the carrier"
+    await bench.write(carrier_reg(0, branch, 1, H.SDF_CAR_FREQ), 0x5678)
+    assert await stale() == 0b0010
+    await bench.write(carrier_reg(0, branch, 3, H.SDF_CAR_PULSE(31)), 0x200)
+    assert await stale() == 0b1010
+    await bench.write(carrier_reg(0, branch, 0, H.SDF_CAR_PULSE_ENERGY), 0x4000)
+    assert await stale() == 0b1011
+    assert await bench.read(branch_reg(0, H.SDF_BR_CFR_STALE)) == 0, "another branch was marked"
+
+    dut._log.info("a written one clears its mark only")
+    await bench.write(branch_reg(branch, H.SDF_BR_CFR_STALE), 0b0010)
+    assert await stale() == 0b1001
+    await bench.write(branch_reg(branch, H.SDF_BR_CFR_STALE), 0xFFFF_FFFF)
+    assert await stale() == 0
+
+
 def test_regfile():
     from common.sim import run
     run("sdf_ctrl_regs", "test_regfile", Path(__file__).parent,
