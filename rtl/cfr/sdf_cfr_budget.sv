@@ -22,7 +22,7 @@ module sdf_cfr_budget #(
     input sdf_pkg::energy_t energy,
     input sdf_pkg::charge_t spill_sample,
     input sdf_pkg::cancel_iq_t gamma,
-    input logic [NC-1:0] pulse_early,
+    input logic [NC-1:0] pulse_before,
     input logic [NC-1:0][sdf_cfr_stage_pkg::PREDICT_W-1:0] spill_in,
     output logic [NC-1:0][sdf_cfr_stage_pkg::PREDICT_W-1:0] spill_out,
     input logic decide,
@@ -61,6 +61,7 @@ module sdf_cfr_budget #(
   typedef logic [BUCKET_W-1:0] bucket_t;
   typedef logic [FLIGHT_W-1:0] flight_t;
   typedef logic [SUM_W-1:0] sum_t;
+  typedef logic [SUM_W:0] slack_t;
   typedef logic [PREDICT_W-1:0] predict_t;
   typedef logic [2*HALF_W-1:0] partial_t;
   typedef logic [SPILL_PARTIAL_W-1:0] spill_partial_t;
@@ -124,6 +125,11 @@ module sdf_cfr_budget #(
   sum_t pending;
   bucket_t carried;
   flight_t in_flight;
+  slack_t [TRIES-1:0] own_slack;
+  // The own carrier's row of slacks is tied off and left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  slack_t [NC-1:0][TRIES-1:0] room_slack;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [TRIES-1:0] fits;
   logic [TRIES-1:0] passes;
   predict_t charge;
@@ -301,19 +307,21 @@ module sdf_cfr_budget #(
       spill_partial[other][0] <= magnitude[SPLIT-1:0] * spill_own_factor[other];
       cross_partial[other][1] <= magnitude[MAGNITUDE_W-1:SPLIT] * cross_own_factor[other];
       cross_partial[other][0] <= magnitude[SPLIT-1:0] * cross_own_factor[other];
-      spill_out[other] <= PREDICT_W'(((64'(spill_partial[other][1]) << SPLIT)
-                                     + 64'(spill_partial[other][0])) >> EPSILON_FRAC);
-      cross_own[other] <= PREDICT_W'(((64'(cross_partial[other][1]) << SPLIT)
-                                     + 64'(cross_partial[other][0])) >> EPSILON_FRAC);
+      spill_out[other] <= !pulse_before[CARRIER] ? '0 : PREDICT_W'(((64'(spill_partial[other][1]) << SPLIT)
+          + 64'(spill_partial[other][0])) >> EPSILON_FRAC);
+      cross_own[other] <= !(pulse_before[other] && pulse_before[CARRIER]) ? '0
+          : PREDICT_W'(((64'(cross_partial[other][1]) << SPLIT)
+                       + 64'(cross_partial[other][0])) >> EPSILON_FRAC);
     end
   end
 
-  // Count only the parts of the peak that carry a pulse, and this carrier's cross-term halves
-  // only when its own part carries one
+  // Count only the parts of the peak that carry a pulse, which each sender has masked already,
+  // and this carrier's cross-term halves only when both parts carry one. The flags come a clock
+  // ahead of the sums so that no mask sits in front of their adders.
   always_comb begin
     for (int unsigned other = 0; other < NC; other++) begin
-      spill_masked[other] = pulse_early[other] && other != CARRIER ? spill_in[other] : '0;
-      cross_masked[other] = pulse_early[other] && pulse_early[CARRIER] ? cross_own[other] : '0;
+      spill_masked[other] = other != CARRIER ? spill_in[other] : '0;
+      cross_masked[other] = cross_own[other];
     end
   end
 
@@ -354,9 +362,11 @@ module sdf_cfr_budget #(
     end
   end
 
-  // Try the full part and each smaller fraction against the allowance
+  // Try the full part and each smaller fraction against the allowance, as the sign of one
+  // three-operand sum to keep a second carry chain off the decision
   for (genvar part = 0; part < TRIES; part++) begin : g_try
-    assign fits[part]   = measured_plus_predict[part] + sum_t'(in_flight) <= sum_t'(allow);
+    assign own_slack[part] = slack_t'(allow) - slack_t'(measured_plus_predict[part]) - slack_t'(in_flight);
+    assign fits[part] = !own_slack[part][SUM_W];
     assign passes[part] = fits[part] && neighbour_fits[part];
   end
 
@@ -364,9 +374,12 @@ module sdf_cfr_budget #(
   for (genvar other = 0; other < NC; other++) begin : g_room
     for (genvar part = 0; part < TRIES; part++) begin : g_part
       if (other == CARRIER) begin : g_self
-        assign room_fits[other][part] = 1'b1;
+        assign room_slack[other][part] = '0;
+        assign room_fits[other][part]  = 1'b1;
       end else begin : g_other
-        assign room_fits[other][part] = room_sum[other][part] + sum_t'(in_flight) <= sum_t'(allow);
+        assign room_slack[other][part] = slack_t'(allow) - slack_t'(room_sum[other][part])
+                                       - slack_t'(in_flight);
+        assign room_fits[other][part] = !room_slack[other][part][SUM_W];
       end
     end
   end

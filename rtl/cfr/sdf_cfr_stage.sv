@@ -113,7 +113,7 @@ module sdf_cfr_stage #(
   /* verilator lint_on UNUSEDSIGNAL */
   charges_t spill_sample;
   logic feed_next;
-  logic [NC-1:0] pulse_early;
+  logic [NC-1:0] pulse_before;
   spill_table_t spill_entry;
   logic [NC-1:0][NC-1:0][SPILL_W:0] spill_sum;
   logic [NC-1:0][NC-1:0][PREDICT_W-1:0] spill_predict;
@@ -362,11 +362,11 @@ module sdf_cfr_stage #(
       .busy         (cpg_busy)
   );
 
-  // Mark the parts that carry a pulse a clock before the decision
+  // Mark the parts that carry a pulse two clocks before the decision
   always_comb begin
     for (int unsigned carrier = 0; carrier < NC; carrier++) begin
-      pulse_early[carrier] = request[REQUEST_DEPTH-2].enable[carrier] &&
-          !faint(gamma[carrier][GAMMA_HOLD-1]);
+      pulse_before[carrier] = request[REQUEST_DEPTH-3].enable[carrier] &&
+          !faint(gamma[carrier][GAMMA_HOLD-2]);
     end
   end
 
@@ -438,7 +438,7 @@ module sdf_cfr_stage #(
         .energy        (tap_subtract.energy[carrier]),
         .spill_sample  (spill_sample[carrier]),
         .gamma         (gamma[carrier][GAMMA_TO_BUDGET]),
-        .pulse_early   (pulse_early),
+        .pulse_before  (pulse_before),
         .spill_in      (spill_into[carrier]),
         .spill_out     (spill_predict[carrier]),
         .decide        (decide[carrier]),
