@@ -258,7 +258,13 @@ kept in ``dv/tests/cases/nr_frames.json``.
 
 The composite of the plan has an RMS of about 5,840 LSB at the DAC. Plan
 ``narrow`` has two 20 MHz and two 50 MHz carriers and is used where only bit
-exactness matters. The ideal composite, which the library builds by
+exactness matters. Plan ``adjacent`` has the carriers of ``mixed`` at -50,
+10.5, 45.5 and 121 MHz, about 2 MHz apart at their edges, so the 20 MHz
+carrier of group 0 sits next to the 50 MHz carrier of group 1 and most of
+a pulse's energy outside its own band lands in a neighbour's band. The NR
+tools compute the spill table of every plan from its pulse tables and
+programmed frequencies as *CFR cancellation*, section Spill between
+carriers, gives it, and write it with the other CFR settings. The ideal composite, which the library builds by
 interpolating each carrier by six with a 385-tap linear-phase filter and
 shifting it by its quantized NCO frequency, is the reference for the raw
 PAPR.
@@ -389,8 +395,14 @@ Test plan
        every stage 1 peak in the clock before stage 0's. It also passes on
        the stage from before the earlier count of the carried charge
        (2.47% on the carrier that drops 20 dB), so the next row is the
-       test that shows that fix.
-     - passing
+       test that shows that fix. ``slot_after_drop_wide_budget_leak10``
+       repeats the first test with every budget at 12.5%, near the largest
+       budget for which *CFR cancellation* gives a 20 dB drop of a quiet
+       carrier at leak shift 10 (13%). ``slot_after_drop_active_leak14``
+       keeps the carriers busy with peaks from one time constant on, pauses
+       for 2,048 clocks and then drops carriers 1 and 3 by 10 and 13 dB, the
+       largest drop of an active carrier at a 2.5% budget and leak shift 14.
+     - see `Results`_
    * - Stage 1 decides with stage 0's charge on the same peak
      - ``cfr/test_cfr_carry.py``, ``charge_alignments``
      - Pairs of peaks with stage 1 at -76, -17, -16, -1, 0 and +15 clocks
@@ -403,14 +415,33 @@ Test plan
        pulse is in the other group. No real peak is dropped, and the real
        peaks are cancelled as without the others. About 20 s each.
      - passing, and failing on the stage from before the fix
+   * - The design against the reference model on NR frames, and every
+       carrier's EVM within its budget plus 0.3 points
+     - ``top_nr/test_nr_model.py``, ``mixed_lowest`` and ``mixed_best``
+     - Plan ``mixed`` over 3 symbols with both thresholds at 6.6 dB, the
+       lowest of the sweep in `CFR study`_, and at the tuned 7.9 dB. The DAC
+       samples and the drop and refusal counters are compared bit for bit
+       with the reference model, and the PAPR and every carrier's EVM are
+       measured from the design's own samples.
+     - see `Results`_
+   * - Every carrier within its budget against all cancellation in its
+       band, with uneven budgets
+     - ``top_nr/test_nr_model.py``, ``adjacent``
+     - Plan ``adjacent`` over 3 symbols with budgets of 5% in group 0 and 1%
+       in group 1, then the other way round, both thresholds at 7.0 dB and
+       the plan's spill table. Bit-true against the reference model, every
+       carrier has parts admitted, so both groups cancel, and every
+       carrier's EVM is within its own budget plus 0.3 points.
+     - see `Results`_
    * - Identical behaviour on all branches
      - ``top_nr/test_nr_four_branch.py``
      - The same frame and settings on four branches give bit-identical DAC
        samples. NCO frequencies are written exactly 1,024 clocks apart on a
        grid where that spacing leaves no phase offset. Also checks the two
-       targets on branch 0 over 2 symbols.
-     - failing on the PAPR target (8.44 dB over only 52,992 samples),
-       branches bit-identical over 56,998 samples, EVM 2.06% to 2.25%
+       targets on branch 0 over 1 symbol.
+     - failing on the PAPR target. Over 2 symbols it gave 8.44 dB (52,992
+       samples), branches bit-identical over 56,998 samples, EVM 2.06% to
+       2.25%, before the frame was cut to one symbol
    * - More qualifying peaks than generators
      - ``top_corner/test_peak_overload.py``
      - Thresholds 3 dB over RMS and pulse length 2: drops counted per group

@@ -12,7 +12,7 @@ from scipy.signal import lfilter
 
 from model import branch, cfr_peak, combiner
 from model.config import BranchConfig, CfrStageConfig
-from nr.measure import downconvert, evm, papr
+from nr.measure import band_evm, downconvert, evm, papr
 from nr.program import expected_rms, pulse_plan, spill_plan, threshold_word
 from nr.pulse import cfr_weights, pulse_energy, pulse_shape
 from nr.waveform import (CASES, NRB_30KHZ, OUTPUT_RATE, Carrier, backoff_rms, modulate, nco_word,
@@ -519,6 +519,12 @@ def run_case(case):
         result["after_drop"] = evm_after_drop(frame, output)
         result["evm"] = [result["after_drop"] if index == EXTRA_PLANS["drop"]["drop"][0] else value
                          for index, value in enumerate(evms)]
+    if case.get("band"):
+        reference = frame.bus["x"].reshape(-1)
+        result["demod_evm"] = evms
+        result["evm"] = [band_evm(output[:len(reference)], reference, carrier, frame.config.carriers[index].freq,
+                                  np.mean(np.abs(carrier.samples) ** 2))
+                         for index, carrier in enumerate(frame.carriers)]
     if case.get("sources") and kind == "float":
         result["sources"] = error_sources(frame, cancellation).tolist()
     print(f"{case['label']:>10} {case['plan']:>9} {kind:>7} {format_levels(case['thresholds'])}: "
@@ -703,7 +709,7 @@ def sweep_cases(symbols, levels=SWEEP_LEVELS):
 def adjacent_cases(symbols, levels=ADJACENT_LEVELS):
     """Plan adjacent with one group at 5% and the other at 1%, both ways round."""
     return [case(f"budgets {100 * first:.0f}/{100 * second:.0f}", "adjacent", symbols, "bittrue",
-                 replace(BASE, group_budgets=(first, second)), (level, level), scenario="adjacent")
+                 replace(BASE, group_budgets=(first, second)), (level, level), scenario="adjacent", band=True)
             for first, second in ADJACENT_BUDGETS for level in levels]
 
 
@@ -742,9 +748,10 @@ def check_adjacent(results):
     """Every carrier within its own budget plus 0.3 points, and both groups cancelling."""
     failures = []
     for result in results:
-        print(f"{result['label']} at {format_levels(result['thresholds'])} dB: PAPR {result['papr']:.2f} dB, EVM "
-              + ", ".join(f"{value:.2f}% (budget {100 * budget:.0f}%)"
-                          for value, budget in zip(result["evm"], result["budgets"])), flush=True)
+        print(f"{result['label']} at {format_levels(result['thresholds'])} dB: PAPR {result['papr']:.2f} dB, EVM in "
+              "each band " + ", ".join(f"{value:.2f}% (budget {100 * budget:.0f}%)"
+                                        for value, budget in zip(result["evm"], result["budgets"]))
+              + ", demodulated " + ", ".join(f"{value:.2f}%" for value in result["demod_evm"]), flush=True)
         failures += budget_failures(result)
     return failures
 

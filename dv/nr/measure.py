@@ -144,3 +144,20 @@ def evm(output, carrier, frequency_word=None, skip_symbols=0, delay=None):
     per_symbol = 100 * np.sqrt(np.mean(np.abs(error) ** 2, axis=1) / reference_power)
     total = 100 * np.sqrt(np.mean(np.abs(error) ** 2) / reference_power)
     return Evm(float(total), per_symbol, complex(gain), delay, float(fractional), len(sent))
+
+
+def band_evm(output, reference, carrier, frequency_word, power):
+    """EVM in percent that the difference of output and reference leaves in a carrier's occupied band.
+
+    power is the carrier's own mean power per output sample. On carriers a few MHz apart the
+    demodulating EVM above picks up the neighbours through its channel filter, so the error is
+    taken against the signal before CFR instead.
+    """
+    error = np.asarray(reference, dtype=complex) - np.asarray(output, dtype=complex)
+    spectrum = np.fft.fft(error)
+    frequencies = np.fft.fftfreq(len(error), 1 / OUTPUT_RATE)
+    centre = word_frequency(frequency_word)
+    offset = (frequencies - centre + OUTPUT_RATE / 2) % OUTPUT_RATE - OUTPUT_RATE / 2
+    inside = np.abs(offset) <= carrier.occupied_hz / 2
+    noise = np.sum(np.abs(spectrum[inside]) ** 2) / len(error) ** 2
+    return float(100 * np.sqrt(noise / power))

@@ -28,6 +28,7 @@ WIDE_BUDGET = 0x2000
 # An active carrier drops 13 dB after a pause of an eighth of a time constant
 ACTIVE_DROPS = {1: -10.0, 3: -13.0}
 ACTIVE_PAUSE_SHIFT = 3
+ACTIVE_RATE = 0.5
 
 
 def earlier_records(peaks, clocks):
@@ -94,7 +95,8 @@ async def slot_after_drop(dut, leak, earlier=False, budget=0x0666, active=False,
                  100 * first, 1 << leak, 100 * before, 100 * budget, int(refusals[:, drop:, carrier].sum()))
         if active:
             busy = evm(cancel, signals[carrier][:usable], 1 << leak, drop - (1 << (leak - ACTIVE_PAUSE_SHIFT)))
-            assert busy > 0.5 * budget, f"carrier {carrier} was not active before the drop ({100 * busy:.2f}%)"
+            assert busy ** 2 >= ACTIVE_RATE * budget ** 2, (
+                f"carrier {carrier} received {100 * busy:.2f}% before the drop, less than half its budget rate")
         else:
             assert before == 0.0, f"carrier {carrier} received cancellation before the drop"
         if value > budget + EVM_MARGIN:

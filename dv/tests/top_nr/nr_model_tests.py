@@ -6,7 +6,7 @@ import cocotb
 import numpy as np
 
 from model.branch import documented_latency
-from nr.measure import evm, papr
+from nr.measure import band_evm, evm, papr
 from nr.program import CfrSettings, branch_config
 from nr.waveform import load_plan
 from tb.scenario import mismatches, recorded
@@ -28,8 +28,11 @@ def settings(threshold_db, budgets):
                        pulse_len=TUNED["pulse_len"], leak_shift=TUNED["leak_shift"], budgets=list(budgets))
 
 
-async def frame_against_model(env, label, carriers, chosen):
-    """Run one frame, compare the DAC with the model and measure every carrier; returns failures and figures."""
+async def frame_against_model(env, label, carriers, chosen, band=False):
+    """Run one frame, compare the DAC with the model and measure every carrier; returns failures and figures.
+
+    With band true the checked EVM is the error in each carrier's band against the composite before CFR.
+    """
     config = branch_config(carriers, chosen)
     stimulus = [carrier.samples for carrier in carriers]
     started = time.time()
@@ -51,13 +54,19 @@ async def frame_against_model(env, label, carriers, chosen):
     env.log.info(f"{label}: {figure}")
 
     # Check every carrier against its own budget
+    reference = np.asarray(result.comb["x"]).reshape(-1)[:len(samples)]
+    checked = []
     for index, (carrier, value) in enumerate(zip(carriers, measured)):
         limit = 100 * chosen.budgets[index] + EVM_MARGIN
+        in_band = band_evm(samples, reference, carrier, config.carriers[index].freq,
+                           np.mean(np.abs(carrier.samples) ** 2))
+        percent = in_band if band else value.percent
+        checked.append(percent)
         env.log.info(f"{label}: carrier {index} ({carrier.bandwidth_mhz} MHz, group {carrier.group}) {value}, "
-                     f"limit {limit:.2f}%")
-        if not value.percent <= limit:
-            failures.append(f"{label}: carrier {index} EVM {value.percent:.3f}% above {limit:.2f}%")
-    return failures, result, measured
+                     f"in its band {in_band:.3f}%, limit {limit:.2f}%")
+        if not percent <= limit:
+            failures.append(f"{label}: carrier {index} EVM {percent:.3f}% above {limit:.2f}%")
+    return failures, result, checked
 
 
 def admitted_parts(result):
@@ -102,7 +111,7 @@ async def adjacent_uneven_budgets(dut):
         budgets = [group_budgets[carrier.group] for carrier in carriers]
         label = (f"plan adjacent, budgets {100 * group_budgets[0]:.0f}% and {100 * group_budgets[1]:.0f}% "
                  f"in groups 0 and 1, thresholds {ADJACENT_DB} dB")
-        more, result, _ = await frame_against_model(env, label, carriers, settings(ADJACENT_DB, budgets))
+        more, result, _ = await frame_against_model(env, label, carriers, settings(ADJACENT_DB, budgets), band=True)
         failures += more
         if result is None:
             continue
