@@ -7,6 +7,7 @@ import cocotb
 import numpy as np
 
 from model.cfr_cancel import STAGE_LATENCY, PeakRecord, StageBus
+from model.cfr_peak import PEAK_LATENCY
 from model.combiner import clock_energy
 from model.config import NUM_CARRIERS, PULSE_HALF
 from harness import Bench, stage_sources
@@ -34,6 +35,11 @@ SPLIT_NOISE = 300
 SPLIT_PEAK = 1500
 SPLIT_THRESHOLD = 3600
 SPLIT_FIRST = 1200
+
+# Warm group 1 up with the same peaks, so that its spend meter keeps it the full saved room
+WARMUP_FIRST = 200
+WARMUP_SPACING = 60
+WARMUP_PEAKS = 15
 SPLIT_SPACING = 150
 SPLIT_PEAKS = 12
 SPLIT_TOLERANCE = 0.05
@@ -190,14 +196,16 @@ def split_case():
     """Stimulus of the refused group case: isolated coherent peaks, group 0 at a small budget."""
     plans = [CarrierPlan(plan.offset_hz, plan.bandwidth_hz, SPLIT_NOISE, plan.group) for plan in PLANS]
     peak_samples = [2 * (SPLIT_FIRST + SPLIT_SPACING * index) + index % 2 for index in range(SPLIT_PEAKS)]
+    warmup_samples = [2 * (WARMUP_FIRST + WARMUP_SPACING * index) + index % 2 for index in range(WARMUP_PEAKS)]
     clocks = SPLIT_FIRST + SPLIT_SPACING * SPLIT_PEAKS + 2 * LATENCY + 100
-    inputs, _ = coherent_inputs(plans, clocks, 71, peak_samples, SPLIT_PEAK)
+    inputs, _ = coherent_inputs(plans, clocks, 71, warmup_samples + peak_samples, SPLIT_PEAK)
     tables = band_tables(plans)
     carriers = carrier_settings(plans, tables)
     for carrier, plan in zip(carriers, plans):
         carrier.evm_budget = SMALL_BUDGET if plan.group == 0 else LARGE_BUDGET
     settings = [stage_settings(share=0xFFFF, leak_shift=SPLIT_LEAK), stage_settings(leak_shift=SPLIT_LEAK)]
-    return SimpleNamespace(plans=plans, peak_samples=peak_samples, clocks=clocks, inputs=inputs,
+    return SimpleNamespace(plans=plans, peak_samples=peak_samples, warmup_samples=warmup_samples,
+                           clocks=clocks, inputs=inputs,
                            tables=tables, carriers=carriers, settings=settings,
                            thresholds=(SPLIT_THRESHOLD, SPLIT_THRESHOLD))
 
@@ -205,12 +213,16 @@ def split_case():
 def check_split(log, case, middle, out, records, drop_count, refusals):
     """Group 0 refused in stage 0, and group 1's removal at every peak within its own share."""
     found = sorted(record.sample() for record in records)
-    assert found == case.peak_samples, f"stage 0 records at samples {found}, peaks at {case.peak_samples}"
+    assert found == case.warmup_samples + case.peak_samples, (
+        f"stage 0 records at samples {found}, peaks at {case.warmup_samples + case.peak_samples}")
     assert drop_count == 0, "a peak found no generator"
     group0 = [index for index, plan in enumerate(case.plans) if plan.group == 0]
     group1 = [index for index, plan in enumerate(case.plans) if plan.group == 1]
     assert not np.any(middle.ci[:, group0]) and not np.any(middle.cq[:, group0]), (
         "group 0 received cancellation in stage 0 despite its small budget")
+    # Count the refusals of the checked peaks only, after the warm-up
+    first = SPLIT_FIRST + PEAK_LATENCY
+    refusals = [strobes[first:] for strobes in refusals]
     assert refusals[0][:, group0].sum() == len(group0) * SPLIT_PEAKS, "group 0 was not refused on every peak"
     assert refusals[0][:, group1].sum() == 0 and refusals[1][:, group1].sum() == 0, "group 1 was refused"
 
