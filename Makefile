@@ -75,7 +75,7 @@ help:
 	@echo "  synth    ASAP7 synthesis and static timing of the four-branch build"
 	@echo "  formal   SymbiYosys proofs of $(FORMAL_PROOFS)"
 	@echo "  mutants  mutation runs of $(MUTANT_TABLE)"
-	@echo "  cfr-study  one part of the CFR float study, CFR_STUDY_PART=$(CFR_STUDY_PART)"
+	@echo "  cfr-study  one part of the CFR study (float or bit-true model), CFR_STUDY_PART=$(CFR_STUDY_PART)"
 	@echo "  pnr      OpenROAD layout of every job of syn/pnr/jobs.tsv (pnr-job JOB=<name> for one)"
 
 # List the shipped builds for CI

@@ -886,6 +886,23 @@ from the review's analysis and were not run in the study.
   strobes a refusal, whether the meters leak during a clear, and the pulse
   table window at a span other than the default.
 
+Bit-true sweep
+~~~~~~~~~~~~~~
+
+Part ``sweep`` runs the bit-true model of both stages (``branch.run_cfr``)
+on plan ``mixed`` over 40 symbols, with both thresholds at 6.6 to 8.2 dB in
+steps of 0.2 dB, every budget at 2.5%, leak shift 14, a stage 0 share of 0.8
+and the plan's spill table. It prints the PAPR and the EVMs at every
+threshold and fails when a carrier's EVM is above its budget plus 0.3 points
+or when the PAPR at a threshold lies more than 0.1 dB above the lowest PAPR
+of any higher threshold. The PAPR within the budgets is the lowest PAPR
+whose EVMs pass. Part ``adjacent`` runs plan ``adjacent`` over the same
+settings at thresholds of 7.0 dB, with budgets of 5% in one group and 1% in
+the other, both ways round, and fails when a carrier's EVM in its own band
+is above its budget plus 0.3 points. Run them with ``make cfr-study
+CFR_STUDY_PART=sweep`` and ``CFR_STUDY_PART=adjacent``, or with
+``--symbols 8`` to compare with the top-level runs.
+
 Tests of the closed loop
 ------------------------
 
