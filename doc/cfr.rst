@@ -1066,6 +1066,17 @@ excess above that level.
        last sample of the clock before stage 0's peak, so that the stage 1
        peak of a stage 0 peak in slot 0 lies one sample earlier across a
        clock boundary.
+   * - ``slot_after_drop_wide_budget_leak10``
+     - The slot case at ``lambda = 10`` with every budget at 12.5%
+       (``0x2000``), near the largest budget for which a quiet carrier
+       holds after a 20 dB drop at that ``lambda`` (13%).
+   * - ``slot_after_drop_active_leak14``
+     - The slot case at ``lambda = 14`` for active carriers. Peaks at 1.5
+       times the rms run from clock 2\ :sup:`lambda` until 2,048 clocks
+       (2\ :sup:`lambda` / 8) before the drop, and every carrier receives
+       at least half its budget rate over them. Carriers 1 and 3 then drop
+       by 10 and 13 dB, the largest drop of an active carrier at 2.5% and
+       ``lambda = 14``.
    * - ``charge_alignments``
      - Pairs of peaks at ``lambda = 8`` with steady carrier energies, one
        in stage 0 and one in stage 1 at -76, -33, -32, -17, -16, -1, 0 and

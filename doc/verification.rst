@@ -419,7 +419,7 @@ Test plan
        carrier's EVM within its budget plus 0.3 points
      - ``top_nr/test_nr_model.py``, ``mixed_lowest`` and ``mixed_best``
      - Plan ``mixed`` over 3 symbols with both thresholds at 6.6 dB, the
-       lowest of the sweep in `CFR study`_, and at the tuned 7.9 dB. The DAC
+       lowest of the sweep in `CFR study`_, and at the tuned 8.2 dB. The DAC
        samples and the drop and refusal counters are compared bit for bit
        with the reference model, and the PAPR and every carrier's EVM are
        measured from the design's own samples.

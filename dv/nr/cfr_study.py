@@ -993,6 +993,7 @@ def main():
     parser.add_argument("--plans", default="mixed,single100")
     parser.add_argument("--labels", default="")
     parser.add_argument("--symbols", type=int, default=SYMBOLS)
+    parser.add_argument("--levels", default="", help="thresholds of parts sweep and adjacent, in dB")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--best", default="proposed", choices=sorted(DESIGNS))
     parser.add_argument("--out", default="build/cfr_study")
@@ -1001,6 +1002,7 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     plans = args.plans.split(",")
     labels = [label for label in args.labels.split(",") if label]
+    levels = tuple(float(level) for level in args.levels.split(",") if level)
 
     if args.part == "pulses":
         pulse_containment()
@@ -1036,9 +1038,9 @@ def main():
     elif args.part == "hold":
         cases = hold_cases(args.symbols, labels)
     elif args.part == "sweep":
-        cases = sweep_cases(args.symbols)
+        cases = sweep_cases(args.symbols, levels or SWEEP_LEVELS)
     elif args.part == "adjacent":
-        cases = adjacent_cases(args.symbols)
+        cases = adjacent_cases(args.symbols, levels or ADJACENT_LEVELS)
     elif args.part == "splitcheck":
         cases = split_check_cases(args.symbols)
     elif args.part == "extra":

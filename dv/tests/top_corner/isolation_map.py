@@ -130,6 +130,8 @@ def branch_words(branch):
             ("BR_CFR_GUARANTEE", (stage,), "RW",
              field_mask("BR_CFR_GUARANTEE_GROUP0", "BR_CFR_GUARANTEE_GROUP1")),
         ]
+    entries += [("BR_CFR_SPILL", (source, target), "RW", value("SDF_BR_CFR_SPILL_WRITABLE", source, target))
+                for source in range(NUM_CARRIERS) for target in range(NUM_CARRIERS)]
     entries += [("BR_DPD_LAG", (term,), "RW", field_mask("BR_DPD_LAG_MEM", "BR_DPD_LAG_ENV"))
                 for term in range(NUM_TERMS)]
     entries += [

@@ -20,9 +20,10 @@ EVM_MARGIN = 0.3
 DRAIN_CLOCKS = 1500
 ALIGN_CLOCKS = 1024
 
-# Best settings found for the mixed plan at the default 2.5% budgets. Lower thresholds spend
-# the budget on small excursions, and the gate then refuses the largest peaks.
-TUNED = dict(threshold_db=(7.9, 7.9), leak_shift=14, share=(0.8, 1.0), pulse_len=8)
+# Best settings found for the mixed plan at the default 2.5% budgets, from the bit-true sweep of
+# the CFR study. Lower thresholds spend the budget on small excursions, and the gate then cuts the
+# largest peaks.
+TUNED = dict(threshold_db=(8.2, 8.2), leak_shift=14, share=(0.8, 1.0), pulse_len=8)
 
 
 def settings_from_environment():
