@@ -12,7 +12,7 @@ from scipy.signal import lfilter
 
 from model import branch, cfr_peak, combiner
 from model.config import BranchConfig, CfrStageConfig
-from nr.measure import downconvert, evm, papr
+from nr.measure import band_evm, downconvert, evm, papr
 from nr.program import expected_rms, pulse_plan, spill_plan, threshold_word
 from nr.pulse import cfr_weights, pulse_energy, pulse_shape
 from nr.waveform import (CASES, NRB_30KHZ, OUTPUT_RATE, Carrier, backoff_rms, modulate, nco_word,
@@ -519,6 +519,12 @@ def run_case(case):
         result["after_drop"] = evm_after_drop(frame, output)
         result["evm"] = [result["after_drop"] if index == EXTRA_PLANS["drop"]["drop"][0] else value
                          for index, value in enumerate(evms)]
+    if case.get("band"):
+        reference = frame.bus["x"].reshape(-1)
+        result["demod_evm"] = evms
+        result["evm"] = [band_evm(output[:len(reference)], reference, carrier, frame.config.carriers[index].freq,
+                                  np.mean(np.abs(carrier.samples) ** 2))
+                         for index, carrier in enumerate(frame.carriers)]
     if case.get("sources") and kind == "float":
         result["sources"] = error_sources(frame, cancellation).tolist()
     print(f"{case['label']:>10} {case['plan']:>9} {kind:>7} {format_levels(case['thresholds'])}: "
@@ -703,7 +709,7 @@ def sweep_cases(symbols, levels=SWEEP_LEVELS):
 def adjacent_cases(symbols, levels=ADJACENT_LEVELS):
     """Plan adjacent with one group at 5% and the other at 1%, both ways round."""
     return [case(f"budgets {100 * first:.0f}/{100 * second:.0f}", "adjacent", symbols, "bittrue",
-                 replace(BASE, group_budgets=(first, second)), (level, level), scenario="adjacent")
+                 replace(BASE, group_budgets=(first, second)), (level, level), scenario="adjacent", band=True)
             for first, second in ADJACENT_BUDGETS for level in levels]
 
 
@@ -742,9 +748,10 @@ def check_adjacent(results):
     """Every carrier within its own budget plus 0.3 points, and both groups cancelling."""
     failures = []
     for result in results:
-        print(f"{result['label']} at {format_levels(result['thresholds'])} dB: PAPR {result['papr']:.2f} dB, EVM "
-              + ", ".join(f"{value:.2f}% (budget {100 * budget:.0f}%)"
-                          for value, budget in zip(result["evm"], result["budgets"])), flush=True)
+        print(f"{result['label']} at {format_levels(result['thresholds'])} dB: PAPR {result['papr']:.2f} dB, EVM in "
+              "each band " + ", ".join(f"{value:.2f}% (budget {100 * budget:.0f}%)"
+                                        for value, budget in zip(result["evm"], result["budgets"]))
+              + ", demodulated " + ", ".join(f"{value:.2f}%" for value in result["demod_evm"]), flush=True)
         failures += budget_failures(result)
     return failures
 
@@ -986,6 +993,7 @@ def main():
     parser.add_argument("--plans", default="mixed,single100")
     parser.add_argument("--labels", default="")
     parser.add_argument("--symbols", type=int, default=SYMBOLS)
+    parser.add_argument("--levels", default="", help="thresholds of parts sweep and adjacent, in dB")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--best", default="proposed", choices=sorted(DESIGNS))
     parser.add_argument("--out", default="build/cfr_study")
@@ -994,6 +1002,7 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     plans = args.plans.split(",")
     labels = [label for label in args.labels.split(",") if label]
+    levels = tuple(float(level) for level in args.levels.split(",") if level)
 
     if args.part == "pulses":
         pulse_containment()
@@ -1029,9 +1038,9 @@ def main():
     elif args.part == "hold":
         cases = hold_cases(args.symbols, labels)
     elif args.part == "sweep":
-        cases = sweep_cases(args.symbols)
+        cases = sweep_cases(args.symbols, levels or SWEEP_LEVELS)
     elif args.part == "adjacent":
-        cases = adjacent_cases(args.symbols)
+        cases = adjacent_cases(args.symbols, levels or ADJACENT_LEVELS)
     elif args.part == "splitcheck":
         cases = split_check_cases(args.symbols)
     elif args.part == "extra":

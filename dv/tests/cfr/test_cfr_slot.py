@@ -30,6 +30,7 @@ WIDE_BUDGET = 0x2000
 # An active carrier drops 13 dB after a pause of an eighth of a time constant
 ACTIVE_DROPS = {1: -10.0, 3: -13.0}
 ACTIVE_PAUSE_SHIFT = 3
+ACTIVE_RATE = 0.5
 
 
 def earlier_records(peaks, clocks):
@@ -42,13 +43,13 @@ def earlier_records(peaks, clocks):
     return second
 
 
-async def slot_after_drop(dut, leak, earlier=False, budget=0x0666, active=False, drops=DROPS):
+async def slot_after_drop(dut, leak, earlier=False, budget=0x0666, active=False, steps=DROPS):
     log = dut._log
     drop = SETTLE_CONSTANTS << leak
     clocks = drop + SLOT_CLOCKS + 2 * LATENCY + 40
     usable = clocks - 2 * LATENCY
     inputs, signals = make_inputs(PLANS, clocks, seed=131 + leak,
-                                  gain_steps={carrier: (drop, gain) for carrier, gain in drops.items()})
+                                  gain_steps={carrier: (drop, gain) for carrier, gain in steps.items()})
     tables = band_tables(PLANS)
     carriers = carrier_settings(PLANS, tables, budget=budget)
     settings = [stage_settings(share=STAGE0_SHARE, leak_shift=leak), stage_settings(leak_shift=leak)]
@@ -73,7 +74,7 @@ async def slot_after_drop(dut, leak, earlier=False, budget=0x0666, active=False,
                                               alpha=peak.alpha)
                   for clock, peak in peaks.items() if clock + LATENCY < clocks - LATENCY - 40}
     log.info("leak shift %d: drops %s in clock %d of %s carriers, %d peaks in stage 0 and %d in stage 1%s over "
-             "a slot of %d clocks, stage 0 share %#06x, budgets %#06x", leak, drops, drop,
+             "a slot of %d clocks, stage 0 share %#06x, budgets %#06x", leak, steps, drop,
              "active" if active else "quiet", len(peaks), len(second), " one clock earlier" if earlier else "",
              SLOT_CLOCKS, STAGE0_SHARE, budget)
 
@@ -92,11 +93,12 @@ async def slot_after_drop(dut, leak, earlier=False, budget=0x0666, active=False,
         value = evm(cancel, signals[carrier][:usable], drop, drop + SLOT_CLOCKS)
         first = evm(cancel, signals[carrier][:usable], drop, drop + (1 << leak))
         log.info("carrier %d, step %+.0f dB: EVM %.2f%% over the slot, %.2f%% over the first %d clocks, %.2f%% "
-                 "before the drop (budget %.2f%%, %d refusals)", carrier, drops.get(carrier, 0.0), 100 * value,
+                 "before the drop (budget %.2f%%, %d refusals)", carrier, steps.get(carrier, 0.0), 100 * value,
                  100 * first, 1 << leak, 100 * before, 100 * budget, int(refusals[:, drop:, carrier].sum()))
         if active:
             busy = evm(cancel, signals[carrier][:usable], 1 << leak, drop - (1 << (leak - ACTIVE_PAUSE_SHIFT)))
-            assert busy > 0.5 * budget, f"carrier {carrier} was not active before the drop ({100 * busy:.2f}%)"
+            assert busy ** 2 >= ACTIVE_RATE * budget ** 2, (
+                f"carrier {carrier} received {100 * busy:.2f}% before the drop, less than half its budget rate")
         else:
             assert before == 0.0, f"carrier {carrier} received cancellation before the drop"
         if value > budget + EVM_MARGIN:
@@ -127,7 +129,7 @@ async def slot_after_drop_wide_budget_leak10(dut):
 @cocotb.test()
 async def slot_after_drop_active_leak14(dut):
     """Drops of 10 and 13 dB at leak shift 14 of carriers that received cancellation until a short pause."""
-    await slot_after_drop(dut, 14, active=True, drops=ACTIVE_DROPS)
+    await slot_after_drop(dut, 14, active=True, steps=ACTIVE_DROPS)
 
 
 @cocotb.test()
