@@ -118,6 +118,8 @@ module sdf_cfr_budget #(
   predict_t [NC-1:0] spill_masked;
   predict_t [NC-1:0] cross_masked;
   sum_t [TRIES-1:0] measured_plus_predict;
+  sum_t [TRIES-1:0] spill_own;
+  sum_t bucket_base;
   // The own carrier's row is summed with the others and left unread
   /* verilator lint_off UNUSEDSIGNAL */
   sum_t [NC-1:0][TRIES-1:0] room_sum;
@@ -325,20 +327,21 @@ module sdf_cfr_budget #(
     end
   end
 
-  // Sum the bucket, the carried charge and the other parts for each test a clock ahead
+  // Sum the bucket and the carried charge apart from the other parts a clock ahead, so that
+  // the other parts' spill, which comes from another gate, passes one adder tree only
   always_ff @(posedge clk) begin
+    bucket_base <= sum_t'(injected_bucket) + sum_t'(carried);
     for (int unsigned part = 0; part < TRIES; part++) begin
       measured_plus_predict[part] <= sum_t'(injected_bucket) + sum_t'(carried)
-          + (sum_t'(predict) >> (2 * part))
-          + sum_t'(spill_masked[0]) + sum_t'(spill_masked[1])
+          + (sum_t'(predict) >> (2 * part));
+      spill_own[part] <= sum_t'(spill_masked[0]) + sum_t'(spill_masked[1])
           + sum_t'(spill_masked[2]) + sum_t'(spill_masked[3])
           + (sum_t'(cross_masked[0]) >> (2 * part)) + (sum_t'(cross_masked[1]) >> (2 * part))
           + (sum_t'(cross_masked[2]) >> (2 * part)) + (sum_t'(cross_masked[3]) >> (2 * part));
     end
     for (int unsigned other = 0; other < NC; other++) begin
       for (int unsigned part = 0; part < TRIES; part++) begin
-        room_sum[other][part] <= sum_t'(injected_bucket) + sum_t'(carried)
-            + sum_t'(spill_masked[0]) + sum_t'(spill_masked[1])
+        room_sum[other][part] <= sum_t'(spill_masked[0]) + sum_t'(spill_masked[1])
             + sum_t'(spill_masked[2]) + sum_t'(spill_masked[3])
             - sum_t'(spill_masked[other]) + (sum_t'(spill_masked[other]) >> (2 * part))
             + sum_t'(cross_masked[0]) + sum_t'(cross_masked[1])
@@ -365,7 +368,8 @@ module sdf_cfr_budget #(
   // Try the full part and each smaller fraction against the allowance, as the sign of one
   // three-operand sum to keep a second carry chain off the decision
   for (genvar part = 0; part < TRIES; part++) begin : g_try
-    assign own_slack[part] = slack_t'(allow) - slack_t'(measured_plus_predict[part]) - slack_t'(in_flight);
+    assign own_slack[part] = slack_t'(allow) - slack_t'(measured_plus_predict[part])
+                           - slack_t'(spill_own[part]) - slack_t'(in_flight);
     assign fits[part] = !own_slack[part][SUM_W];
     assign passes[part] = fits[part] && neighbour_fits[part];
   end
@@ -377,8 +381,8 @@ module sdf_cfr_budget #(
         assign room_slack[other][part] = '0;
         assign room_fits[other][part]  = 1'b1;
       end else begin : g_other
-        assign room_slack[other][part] = slack_t'(allow) - slack_t'(room_sum[other][part])
-                                       - slack_t'(in_flight);
+        assign room_slack[other][part] = slack_t'(allow) - slack_t'(bucket_base)
+                                       - slack_t'(room_sum[other][part]) - slack_t'(in_flight);
         assign room_fits[other][part] = !room_slack[other][part][SUM_W];
       end
     end
@@ -505,7 +509,8 @@ module sdf_cfr_budget #(
     (BUCKET_W + 1)'(carried) + (BUCKET_W + 1)'(carry_in) >= (BUCKET_W + 1)'(carry_out))
   else $error("sdf_cfr_budget: carried charge released before it entered");
   assert property (@(posedge clk) disable iff (!rst_n)
-    admit |-> measured_plus_predict[part_shift] + sum_t'(in_flight) <= sum_t'(allow))
+    admit |-> measured_plus_predict[part_shift] + spill_own[part_shift] + sum_t'(in_flight)
+        <= sum_t'(allow))
   else $error("sdf_cfr_budget: pulse admitted past the allowance");
   assert property (@(posedge clk) disable iff (!rst_n) admit && part_shift != '0 |-> refuse)
   else $error("sdf_cfr_budget: fraction admitted without a refusal");
