@@ -39,10 +39,10 @@ Ports
    * - ``pulse_table``
      - in
      - The branch's pulse table from ``sdf_pulse_table``.
-   * - ``spill_table``
+   * - ``spill_table``, ``spill_stale``
      - in
-     - The branch's spill energies ``eta[c][d]``, see `Spill between
-       carriers`_.
+     - The branch's spill table and the marks of stale entries, see
+       `Spill between carriers`_.
    * - ``in``
      - in
      - ``cfr_bus_t`` with the composite and its side information
@@ -344,7 +344,8 @@ pulse overlaps it has its sample in clocks ``u - 32`` to ``u + 32`` and is
 decided in clock ``u + PEAK_LATENCY - 20`` or later, so the stage decides
 with the earlier stages' charge already counted wherever the two pulses
 overlap, in full or in part. The last sample of the earlier pulse has been
-measured into ``B_c`` by the end of the window. ``F_c`` stays below 2\ :sup:`48` without saturation.
+measured into ``B_c`` by the end of the window. ``F_c`` is 50 bits wide and never
+saturates.
 
 The allowance is ``Z_c = min(2**48 - 1, (M_c * k_c) >> 30)`` with
 ``k_c = (beta_c**2 * f) >> 16``, where ``beta_c`` is the EVM budget and
@@ -551,6 +552,20 @@ sample's energies (``s_c``) and counts it in flight through the charge
 until then, so the spill of stage 0 counts against the full budget in
 stage 1 as well.
 
+An operator can retune its carrier or load a new pulse while the stages
+run, and the table is then stale. The register file marks such a carrier
+(``spill_stale[c]``, see *Interface specification*, ``BR_CFR_STALE``).
+While carrier ``c`` is marked, the gate takes both energies of every entry
+of row ``c`` and of column ``c`` as 0xFFFF, the full scale of the field,
+which bounds the spill and cross term of every pulse whose table entries
+are at most 1.0 (16384) in magnitude, because such a pulse has ``eps`` below
+63. The parts that spill into a marked carrier, and its own parts, then go
+in only as far as that bound fits, often not at all, until the host has
+rewritten the row and column and cleared the mark. A marked entry counts as
+nonzero for the neighbour test. A peak decided 8 clocks or more after the
+write that sets or clears a mark uses the new mark, and one decided earlier
+can use either.
+
 The tests are safe whatever the other parts of the peak do. If part ``d``
 is admitted at shift ``r_d``, its own test counted ``E_d >> 2r_d``, every
 ``V_cd`` at full size and every ``T_cd >> 2r_d``. If it is not, ``X_d``
@@ -572,15 +587,11 @@ The rule has these limits:
   computed from. The host window cannot read the pulse tables (see
   *Interface specification*, section Address map), so the host must compute
   it from the pulse shapes that it gives the operators, and it must rewrite
-  it whenever a carrier's frequency, bandwidth or pulse changes. An
-  operator that retunes its carrier towards another operator's carrier, or
-  loads a wider pulse, spills more than is charged until the host has
-  rewritten the table. The hardware does not detect a stale table.
-* The charge and spill fields of the bus saturate at 2\ :sup:`42` - 1, and
-  ``F_c`` at 2\ :sup:`48` - 1 is reached only with ``lambda`` of 15 or
-  more. With coefficients near the 18-bit clamp and spill energies near
-  64, ``X_d`` of three parts can pass 2\ :sup:`42` and a later stage
-  then counts less than the earlier stage charged.
+  it whenever a carrier's frequency, bandwidth or pulse changes.
+* The charge and spill fields of the bus and ``X_d`` saturate at
+  2\ :sup:`42` - 1. With coefficients near the 18-bit clamp and spill
+  energies near 64, ``X_d`` of three parts can pass that, and the bucket
+  and a later stage then count less than was admitted.
 
 Limits after a power drop
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -590,9 +601,11 @@ over every 0.5 ms slot (184,320 clocks). For a budget of ``b`` percent this
 is a multiple of at most ``1 + 0.3 / b`` of the budget, which is 1.12 at
 2.5%, 1.06 at 5% and 1.03 at 10%. The worst case is a carrier that was
 quiet until its power drops and then spends every admitted unit at once.
-The figures below come from a clock-by-clock run of that case
-(``make cfr-study CFR_STUDY_PART=credit``) and are multiples of
-``beta_c``.
+The figures below come from the clock-by-clock run of that case in the
+CFR study (``greedy_two_stages`` in ``dv/nr/cfr_study.py``, which
+``make cfr-study CFR_STUDY_PART=credit`` runs) with the hold shift of each
+row, ``max(3, lambda - 5)`` for a quiet carrier and 3 for an active one,
+and are multiples of ``beta_c``.
 
 For one stage and a drop by a power ratio ``D``, the cancellation energy
 over a window of ``W`` clocks that starts at the drop is at most about what
@@ -826,18 +839,26 @@ next cluster of peaks. Over a window of one time constant (2\ :sup:`lambda` cloc
 two stages can still reach 2.15 times the budget after a 10 dB drop at
 ``lambda = 8``, so the limit is given per slot only.
 
-The table assumes that every admitted unit costs what the gate predicts.
+The tables assume that every admitted unit costs what the gate predicts.
 Overlapping pulses of neighbouring peaks in one stage can add in amplitude
 too, and the bucket measures that only up to 42 clocks later, so a dense
-stream of peaks right after a drop spends more than the table shows. The
-requirement is shown by test only for quiet carriers at a 2.5% budget with
-a stage 0 share of 0.5, at ``lambda`` of 10 and 14 with both stages on the
-same peak samples, and at 12 with every stage 1 peak in the clock before
-stage 0's (see `Verification`_). The hardware does not limit ``lambda``.
-Pick it from the last table for the largest budget and the largest drop of
-an active carrier that the radio must carry. At 2.5% that is 14 for drops
-up to 13 dB and 10 for drops up to 20 dB, at 5% it is 13 for 13 dB and 10
-for 17 dB.
+stream of peaks right after a drop spends more than the tables show. For a
+quiet carrier the margin covers it, and the requirement is shown by test at
+a 2.5% budget with a stage 0 share of 0.5, at ``lambda`` of 10 and 14 with
+both stages on the same peak samples, at 12 with every stage 1 peak in the
+clock before stage 0's, and at 10 with budgets of 12.5%. For an active
+carrier it does not. At ``lambda = 14`` and a 2.5% budget, with dense peaks
+until a pause of 2\ :sup:`lambda` / 8 clocks before the drop, the test
+measured 2.45% over the slot after a 10 dB drop, within the limit, and
+2.99% after a 13 dB drop, where the table gives 2.72% (see `Verification`_).
+Under a dense stream the last table therefore overstates the largest drop
+of an active carrier. The measured limit at ``lambda = 14`` and 2.5% is
+10 dB, and the other entries of that table are not measured.
+
+The hardware does not limit ``lambda``. Pick it from the last table for the
+largest budget and the largest drop of an active carrier that the radio
+must carry, with a margin where peaks are dense. At 2.5% that is 14 for
+drops up to 10 dB.
 
 PAPR within the budgets
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -899,6 +920,10 @@ Settings
      - unsigned Q6.10
      - ``eps_c``, the energy of the carrier's pulse, ``round(1024 * sum over
        d from -31 to 31 of (g_c(d) / 16384)**2)``.
+   * - ``spill_stale[c]``
+     - bit
+     - Carrier ``c``'s spill entries are stale (``BR_CFR_STALE``), see
+       `Spill between carriers`_.
    * - ``spill_table[c][d]``
      - two unsigned Q6.10
      - ``eta[c][d]`` and ``xi[c][d]``, the energy of carrier ``c``'s pulse
@@ -1061,22 +1086,20 @@ excess above that level.
        ``lambda = 10`` and at ``lambda = 14``. Every carrier's EVM over the
        0.5 ms slot that starts at the drop stays within its budget plus 0.3
        points.
+   * - ``slot_after_drop_wide_budget_leak10``
+     - The slot case at ``lambda = 10`` with every budget at 12.5%
+       (``0x2000``). Every carrier's EVM over the slot stays within its
+       budget plus 0.3 points.
+   * - ``slot_after_drop_active_leak14``
+     - The slot case at ``lambda = 14`` with carriers that receive dense
+       peaks until a pause of 2\ :sup:`lambda` / 8 clocks before drops of
+       10 and 13 dB. It fails on the 13 dB drop (2.99%) and is a known
+       issue.
    * - ``slot_after_drop_earlier_leak12``
      - The slot case at ``lambda = 12``, with every stage 1 peak on the
        last sample of the clock before stage 0's peak, so that the stage 1
        peak of a stage 0 peak in slot 0 lies one sample earlier across a
        clock boundary.
-   * - ``slot_after_drop_wide_budget_leak10``
-     - The slot case at ``lambda = 10`` with every budget at 12.5%
-       (``0x2000``), near the largest budget for which a quiet carrier
-       holds after a 20 dB drop at that ``lambda`` (13%).
-   * - ``slot_after_drop_active_leak14``
-     - The slot case at ``lambda = 14`` for active carriers. Peaks at 1.5
-       times the rms run from clock 2\ :sup:`lambda` until 2,048 clocks
-       (2\ :sup:`lambda` / 8) before the drop, and every carrier receives
-       at least half its budget rate over them. Carriers 1 and 3 then drop
-       by 10 and 13 dB, the largest drop of an active carrier at 2.5% and
-       ``lambda = 14``.
    * - ``charge_alignments``
      - Pairs of peaks at ``lambda = 8`` with steady carrier energies, one
        in stage 0 and one in stage 1 at -76, -33, -32, -17, -16, -1, 0 and
@@ -1096,6 +1119,11 @@ excess above that level.
        carrier's pulse put it there, stays within its budget plus 0.3
        points, and stage 0 refuses more parts of carrier 1 than a model run
        without the spill table.
+   * - ``spill_stale``
+     - The case of ``spill_neighbour`` with carrier 2's entries marked stale.
+       Bit-true against the model run with row 2 and column 2 at full
+       scale. Carrier 2 stays within its budget plus 0.3 points, and stage
+       0 refuses more parts of carrier 1 than with the table alone.
    * - ``saved_room``
      - At ``lambda = 12``, stage 0 gets parts of carrier 0 at twice its
        budget rate for 2,000 clocks. A part of 380 clocks of its budget

@@ -157,6 +157,10 @@ async def isolated_peaks(dut):
     settings = [stage_settings(leak_shift=10), stage_settings(leak_shift=10)]
     carriers = plain_carriers()
 
+    # Hold the energies at their mean, because a quiet carrier's saved room is smaller than the
+    # dips of its fast meter and every part must go in whole here
+    inputs.energy[:] = np.mean(inputs.energy, axis=0).astype(np.int64)
+
     # Tables per pulse length, each written in the gap before its peak
     tables_by_length = {length: [pulse_half(0, main_lobe=length) for _ in range(NUM_CARRIERS)]
                         for length in lengths}

@@ -80,9 +80,9 @@ async def slot_after_drop(dut, leak, earlier=False, budget=0x0666, active=False,
 
     bench = Bench(dut)
     await bench.start(cfg_words(settings), carriers, tables)
-    _, out, drops, refusals = await bench.run(inputs, [peaks, second], clocks, log=log, cancel_only=True)
+    _, out, peak_drops, refusals = await bench.run(inputs, [peaks, second], clocks, log=log, cancel_only=True)
     log.info("peaks dropped for want of a generator: %s per stage, refusals %s per stage",
-             drops.sum(axis=(1, 2)).tolist(), refusals.sum(axis=(1, 2)).tolist())
+             peak_drops.sum(axis=(1, 2)).tolist(), refusals.sum(axis=(1, 2)).tolist())
 
     # Measure each carrier's EVM over the slot that starts at the drop
     exceeded = []
@@ -162,8 +162,9 @@ def test_cfr_slot_after_drop_wide_budget_leak10():
         testcase="slot_after_drop_wide_budget_leak10")
 
 
-@pytest.mark.xfail(reason="known issue: an active carrier that drops 13 dB at leak shift 14 reaches 2.99% "
-                          "against 2.8% under a dense stream of peaks", strict=True, raises=CheckFailed)
+@pytest.mark.xfail(reason="known issue: an active carrier reaches 2.99% over the slot after a 13 dB drop at "
+                          "leak shift 14, because a dense stream of peaks spends more than the gate predicts",
+                   strict=True, raises=CheckFailed)
 def test_cfr_slot_after_drop_active_leak14():
     from common.sim import run
     run("sdf_cfr_tb", "test_cfr_slot", HERE, filelists=(), extra_sources=stage_sources(), build_name="cfr-stage",
