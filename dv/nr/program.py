@@ -157,6 +157,7 @@ async def program_spill(port, branch, carriers, log=None):
             if source != target:
                 spill, cross = table[source][target]
                 await port.write_branch(branch, "SDF_BR_CFR_SPILL", spill | cross << 16, source, target)
+    await port.write_branch(branch, "SDF_BR_CFR_STALE", value("SDF_BR_CFR_STALE_CARRIER_MASK"))
     if log:
         log.info("branch %d spill table %s", branch, table)
     return table

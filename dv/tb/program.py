@@ -37,6 +37,9 @@ async def program_branch(regs, branch, config, pulses=True, enable=True):
                 await regs.write_branch(branch, "BR_CFR_SPILL", regs.pack("BR_CFR_SPILL", SPILL=spill, CROSS=cross),
                                         source, target)
 
+    # Clear the stale marks that carrier writes made while an earlier setting had the detectors on
+    await regs.write_branch(branch, "BR_CFR_STALE", regs.mask("BR_CFR_STALE_CARRIER"))
+
     # DPD lags, protection and group limits
     for term, (memory, envelope) in enumerate(config.lags):
         await regs.write_branch(branch, "BR_DPD_LAG", regs.pack(

@@ -132,6 +132,7 @@ def branch_words(branch):
         ]
     entries += [("BR_CFR_SPILL", (source, target), "RW", value("SDF_BR_CFR_SPILL_WRITABLE", source, target))
                 for source in range(NUM_CARRIERS) for target in range(NUM_CARRIERS)]
+    entries += [("BR_CFR_STALE", (), "W1C", 0)]
     entries += [("BR_DPD_LAG", (term,), "RW", field_mask("BR_DPD_LAG_MEM", "BR_DPD_LAG_ENV"))
                 for term in range(NUM_TERMS)]
     entries += [
