@@ -803,12 +803,13 @@ CREDIT_SHARES = (0.25, 0.5, 0.8, 1.0)
 CREDIT_DROPS = (3.0, 6.0, 10.0, 13.0, 17.0, 20.0)
 
 
-def hold_shift(leak):
-    """Hold shift of the budget gate: at most an eighth of the allowance and 256 clocks of budget."""
-    return max(3, leak - 8)
+def hold_shift(leak, active=False):
+    """Shift of the saved room: an eighth of the allowance for an active carrier, about 32 clocks of
+    budget for a quiet one."""
+    return 3 if active else max(3, leak - 5)
 
 
-def greedy_two_stages(leak, shares, drops, fast_shift=2, charged=True):
+def greedy_two_stages(leak, shares, drops, fast_shift=2, charged=True, active=False):
     """EVM over one time constant and over a slot after a drop, both stages greedy, per share and drop.
 
     Time runs in the clocks of each stage's own copy of the samples, so both stages see the drop at
@@ -825,7 +826,7 @@ def greedy_two_stages(leak, shares, drops, fast_shift=2, charged=True):
     fast_leak = max(leak - fast_shift, 0)
     fast_decay = 1.0 - 2.0 ** -fast_leak
     scale = 2.0 ** (leak - fast_leak)
-    keep = 1.0 - 2.0 ** -hold_shift(leak)
+    keep = 1.0 - 2.0 ** -hold_shift(leak, active)
     slow = np.full(len(share), 2.0 ** leak)
     fast = np.full(len(share), 2.0 ** fast_leak)
     allowance = np.minimum(slow, fast * scale)
@@ -863,27 +864,33 @@ def greedy_two_stages(leak, shares, drops, fast_shift=2, charged=True):
     return (constant.reshape(shape) if constant is not None else None), slot
 
 
+CREDIT_BUDGETS = (0.025, 0.05, 0.1)
+
+
 def credit_two_stages():
     """Worst EVM over a 0.5 ms slot after a drop, over the stage 0 shares and over a stage 1 that decides
-    with or without stage 0's charge, and the largest drop within 2.5% plus 0.3 points, by leak shift."""
-    limit = (0.025 + 0.003) / 0.025
+    with or without stage 0's charge, for a quiet and an active carrier, and the largest drop within each
+    budget plus 0.3 points, by leak shift."""
     rows = []
     for leak in (8, 10, 11, 12, 13, 14, 15, 16):
-        constant, slot = greedy_two_stages(leak, CREDIT_SHARES, CREDIT_DROPS)
-        _, uncharged = greedy_two_stages(leak, CREDIT_SHARES, CREDIT_DROPS, charged=False)
-        print(f"leak {leak}: stage 1 without the charge, by share "
-              + "; ".join(f"{share}: " + ", ".join(f"{value:.3f}" for value in row)
-                          for share, row in zip(CREDIT_SHARES, uncharged)), flush=True)
-        worst = np.maximum(slot, uncharged).max(axis=0)
-        passed = [drop for drop, value in zip(CREDIT_DROPS, worst) if value <= limit]
-        largest = max(passed) if passed else 0.0
-        at_constant = None if constant is None else float(constant[:, CREDIT_DROPS.index(10.0)].max())
-        rows.append(dict(leak=leak, worst=dict(zip(CREDIT_DROPS, worst.tolist())), largest=largest,
-                         constant_10db=at_constant))
-        print(f"leak {leak}, hold shift {hold_shift(leak)}: over a slot "
-              + ", ".join(f"{drop:.0f} dB {value:.3f}" for drop, value in zip(CREDIT_DROPS, worst))
-              + f"; largest drop {largest:.0f} dB"
-              + ("" if at_constant is None else f"; over 2^leak clocks 10 dB {at_constant:.3f}"), flush=True)
+        for active in (False, True):
+            constant, slot = greedy_two_stages(leak, CREDIT_SHARES, CREDIT_DROPS, active=active)
+            _, uncharged = greedy_two_stages(leak, CREDIT_SHARES, CREDIT_DROPS, charged=False, active=active)
+            worst = np.maximum(slot, uncharged).max(axis=0)
+            largest = {}
+            for budget in CREDIT_BUDGETS:
+                limit = 1 + EVM_MARGIN / (100 * budget)
+                passed = [drop for drop, value in zip(CREDIT_DROPS, worst) if value <= limit]
+                largest[budget] = max(passed) if passed else 0.0
+            at_constant = None if constant is None else float(constant[:, CREDIT_DROPS.index(10.0)].max())
+            label = "active" if active else "quiet"
+            rows.append(dict(leak=leak, carrier=label, worst=dict(zip(CREDIT_DROPS, worst.tolist())),
+                             largest=largest, constant_10db=at_constant))
+            print(f"leak {leak}, {label}, saved room shift {hold_shift(leak, active)}: over a slot "
+                  + ", ".join(f"{drop:.0f} dB {value:.3f}" for drop, value in zip(CREDIT_DROPS, worst))
+                  + "; largest drop " + ", ".join(f"{largest[budget]:.0f} dB at {100 * budget:g}%"
+                                                  for budget in CREDIT_BUDGETS)
+                  + ("" if at_constant is None else f"; over 2^leak clocks 10 dB {at_constant:.3f}"), flush=True)
     return rows
 
 
