@@ -49,6 +49,9 @@ def branch_pattern(word, branch, groups):
     if name.startswith("BR_DPD_LAG"):
         term = int(name[len("BR_DPD_LAG["):-1])
         return ((term + 1) % 4) | (((term + 2) % 4) << 4)
+    if name.startswith("BR_CFR_SPILL"):
+        pair = 4 * int(name[len("BR_CFR_SPILL[")]) + int(name[-2])
+        return (0x0040 + 0x10 * pair + branch) * 0x0001_0001 & word.mask
     return patterns[name]
 
 
