@@ -402,7 +402,9 @@ Test plan
        keeps the carriers busy with peaks from one time constant on, pauses
        for 2,048 clocks and then drops carriers 1 and 3 by 10 and 13 dB, the
        largest drop of an active carrier at a 2.5% budget and leak shift 14.
-     - see `Results`_
+     - passing, except ``slot_after_drop_active_leak14``, a strict expected
+       failure (2.99% after the 13 dB drop, 2.45% after the 10 dB drop,
+       limit 2.8%). The 12.5% test gave at most 12.17% against 12.8%
    * - Stage 1 decides with stage 0's charge on the same peak
      - ``cfr/test_cfr_carry.py``, ``charge_alignments``
      - Pairs of peaks with stage 1 at -76, -17, -16, -1, 0 and +15 clocks
@@ -423,7 +425,7 @@ Test plan
        samples and the drop and refusal counters are compared bit for bit
        with the reference model, and the PAPR and every carrier's EVM are
        measured from the design's own samples.
-     - see `Results`_
+     - passing, bit-true in all 39,888 clocks at both thresholds
    * - Every carrier within its budget against all cancellation in its
        band, with uneven budgets
      - ``top_nr/test_nr_model.py``, ``adjacent``
@@ -431,8 +433,12 @@ Test plan
        in group 1, then the other way round, both thresholds at 7.0 dB and
        the plan's spill table. Bit-true against the reference model, every
        carrier has parts admitted, so both groups cancel, and every
-       carrier's EVM is within its own budget plus 0.3 points.
-     - see `Results`_
+       carrier's EVM is within its own budget plus 0.3 points. The EVM is
+       the error in the carrier's occupied band against the composite
+       before CFR, because the demodulating measurement of `EVM`_ lets the
+       neighbours 2 MHz away through its channel filter and reads 0.9% to
+       1.7% on this plan without any CFR.
+     - passing, bit-true in all 39,888 clocks both ways round
    * - Identical behaviour on all branches
      - ``top_nr/test_nr_four_branch.py``
      - The same frame and settings on four branches give bit-identical DAC
@@ -741,6 +747,40 @@ before the change. Thresholds of 8.4 and 8.6 dB gave 8.42 and 8.61 dB. The
 PAPR still rises as the thresholds fall, by 1.15 dB from 8.2 to 6.6 dB, so
 the sweep fails its rule of at most 0.1 dB. The raised-level admission that
 would remove the rise is not specified.
+
+On the one-branch top, ``cfr_papr_evm`` of ``test_nr_one_branch.py`` at the
+tuned thresholds of 8.2 dB (8 symbols, 210,816 samples) gave a PAPR of 8.28
+dB with EVMs of 1.99, 1.86, 1.68 and 1.69%, budget refusals of 46, 45, 34
+and 32 in stage 0 and 58, 56, 58 and 56 in stage 1, and no peak drops. At
+7.9 dB it gave 8.50 dB with 2.23, 1.97, 2.03 and 2.05%. The bit-true sweep
+over 8 symbols (``--symbols 8``) gave 8.28 dB at 8.2 dB. ``test_nr_model.py``
+matched the model in every clock at 6.6 and 8.2 dB over 3 symbols, where
+the design's own samples gave 9.81 dB (EVMs 2.37, 1.95, 2.27 and 2.37%) and
+8.73 dB (1.77, 1.56, 1.51 and 1.52%).
+
+.. list-table:: Plan ``adjacent`` on the one-branch top, 3 symbols, thresholds 7.0 dB
+   :header-rows: 1
+   :widths: 22 14 40 24
+
+   * - Budgets of groups 0 and 1
+     - PAPR (dB)
+     - EVM in each band, carriers 0 to 3 (%)
+     - Limits (%)
+   * - 5% and 1%
+     - 10.02
+     - 1.18, 1.34, 0.84, 0.86
+     - 5.3, 5.3, 1.3, 1.3
+   * - 1% and 5%
+     - 9.80
+     - 0.87, 0.79, 1.35, 1.18
+     - 1.3, 1.3, 5.3, 5.3
+
+Every carrier stays within its budget plus 0.3 points both ways round. The
+carriers at 5% spend little of their budget, because most of their parts
+go in only as far as the spill into the neighbour at 1% allows. Over 8
+symbols the bit-true model gave 1.29, 1.43, 0.94 and 0.95% and 0.96, 0.85,
+1.39 and 1.18% (``make cfr-study CFR_STUDY_PART=adjacent`` with
+``--symbols 8``).
 
 CFR study
 ---------
