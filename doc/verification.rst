@@ -775,9 +775,8 @@ the design's own samples gave 9.81 dB (EVMs 2.37, 1.95, 2.27 and 2.37%) and
      - 0.87, 0.79, 1.35, 1.18
      - 1.3, 1.3, 5.3, 5.3
 
-Every carrier stays within its budget plus 0.3 points both ways round. The
-carriers at 5% spend little of their budget, because most of their parts
-go in only as far as the spill into the neighbour at 1% allows. Over 8
+Every carrier stays within its budget plus 0.3 points both ways round, and
+the carriers at 5% use less than a third of their budget. Over 8
 symbols the bit-true model gave 1.29, 1.43, 0.94 and 0.95% and 0.96, 0.85,
 1.39 and 1.18% (``make cfr-study CFR_STUDY_PART=adjacent`` with
 ``--symbols 8``).
