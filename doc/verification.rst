@@ -419,12 +419,14 @@ Test plan
      - passing, and failing on the stage from before the fix
    * - The design against the reference model on NR frames, and every
        carrier's EVM within its budget plus 0.3 points
-     - ``top_nr/test_nr_model.py``, ``mixed_lowest`` and ``mixed_best``
+     - ``top_nr/test_nr_model.py``, ``mixed_lowest``
      - Plan ``mixed`` over 3 symbols with both thresholds at 6.6 dB, the
-       lowest of the sweep in `CFR study`_, and at the tuned 8.2 dB. The DAC
-       samples and the drop and refusal counters are compared bit for bit
-       with the reference model, and the PAPR and every carrier's EVM are
-       measured from the design's own samples.
+       lowest of the sweep in `CFR study`_. The DAC samples and the drop
+       and refusal counters are compared bit for bit with the reference
+       model, and the PAPR and every carrier's EVM are measured from the
+       design's own samples. The cocotb test ``mixed_best`` does the same at
+       the tuned 8.2 dB and runs outside CI with ``SDF_TESTCASE=mixed_best``,
+       because ``cfr_papr_evm`` already runs the design at that point.
      - passing, bit-true in all 39,888 clocks at both thresholds
    * - Every carrier within its budget against all cancellation in its
        band, with uneven budgets
