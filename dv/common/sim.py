@@ -316,6 +316,7 @@ LONG_TESTS = [
     "dv/tests/cfr/test_cfr_gate.py",
     "dv/tests/cfr/test_cfr_slot.py",
     "dv/tests/top_nr/test_nr_one_branch.py",
+    "dv/tests/top_nr/test_nr_model.py",
     "dv/tests/top_bittrue/test_bittrue_four_branches.py",
     "dv/tests/top_latency/test_latency_four_branches.py",
     "dv/tests/top_bittrue/test_bittrue_four_branches_limits.py",
