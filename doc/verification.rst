@@ -264,7 +264,8 @@ carrier of group 0 sits next to the 50 MHz carrier of group 1 and most of
 a pulse's energy outside its own band lands in a neighbour's band. The NR
 tools compute the spill table of every plan from its pulse tables and
 programmed frequencies as *CFR cancellation*, section Spill between
-carriers, gives it, and write it with the other CFR settings. The ideal composite, which the library builds by
+carriers, gives it, write it with the other CFR settings and then clear
+the stale marks. The ideal composite, which the library builds by
 interpolating each carrier by six with a 385-tap linear-phase filter and
 shifting it by its quantized NCO frequency, is the reference for the raw
 PAPR.
@@ -407,9 +408,9 @@ Test plan
        limit 2.8%). The 12.5% test gave at most 12.17% against 12.8%
    * - Stage 1 decides with stage 0's charge on the same peak
      - ``cfr/test_cfr_carry.py``, ``charge_alignments``
-     - Pairs of peaks with stage 1 at -76, -17, -16, -1, 0 and +15 clocks
-       from stage 0, sized so that the part fits stage 1 whole only
-       without the charge. About 80 s with the model.
+     - Pairs of peaks with stage 1 at -76, -33, -32, -17, -16, -1, 0 and
+       +15 clocks from stage 0, sized so that the part fits stage 1 whole
+       only without the charge. About 15 s with the model.
      - passing, and failing at -16 and -1 on the stage from before the fix
    * - Peaks of one LSB take no generator
      - ``cfr/test_cfr_faint.py``, ``faint_peaks`` and ``faint_owner_peaks``
@@ -755,7 +756,7 @@ tuned thresholds of 8.2 dB (8 symbols, 210,816 samples) gave a PAPR of 8.28
 dB with EVMs of 1.99, 1.86, 1.68 and 1.69%, budget refusals of 46, 45, 34
 and 32 in stage 0 and 58, 56, 58 and 56 in stage 1, and no peak drops. At
 7.9 dB it gave 8.50 dB with 2.23, 1.97, 2.03 and 2.05%. The bit-true sweep
-over 8 symbols (``--symbols 8``) gave 8.28 dB at 8.2 dB. ``test_nr_model.py``
+over 8 symbols gave 8.28 dB at 8.2 dB. ``test_nr_model.py``
 matched the model in every clock at 6.6 and 8.2 dB over 3 symbols, where
 the design's own samples gave 9.81 dB (EVMs 2.37, 1.95, 2.27 and 2.37%) and
 8.73 dB (1.77, 1.56, 1.51 and 1.52%).
@@ -780,8 +781,7 @@ the design's own samples gave 9.81 dB (EVMs 2.37, 1.95, 2.27 and 2.37%) and
 Every carrier stays within its budget plus 0.3 points both ways round, and
 the carriers at 5% use less than a third of their budget. Over 8
 symbols the bit-true model gave 1.29, 1.43, 0.94 and 0.95% and 0.96, 0.85,
-1.39 and 1.18% (``make cfr-study CFR_STUDY_PART=adjacent`` with
-``--symbols 8``).
+1.39 and 1.18% (``dv/nr/cfr_study.py adjacent --symbols 8``).
 
 CFR study
 ---------
@@ -1000,8 +1000,9 @@ whose EVMs pass. Part ``adjacent`` runs plan ``adjacent`` over the same
 settings at thresholds of 7.0 dB, with budgets of 5% in one group and 1% in
 the other, both ways round, and fails when a carrier's EVM in its own band
 is above its budget plus 0.3 points. Run them with ``make cfr-study
-CFR_STUDY_PART=sweep`` and ``CFR_STUDY_PART=adjacent``, or with
-``--symbols 8`` to compare with the top-level runs.
+CFR_STUDY_PART=sweep`` and ``CFR_STUDY_PART=adjacent``. To compare with the
+top-level runs, run ``PYTHONPATH=dv python3 dv/nr/cfr_study.py sweep
+--symbols 8``, and give other thresholds with ``--levels``.
 
 Tests of the closed loop
 ------------------------
