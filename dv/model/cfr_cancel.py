@@ -445,6 +445,7 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
                 if shifts[target] is not None:
                     admitted_spill += sum(cross[source][target] >> (2 * shifts[target])
                                           for source in others[target] if shifts[source] is not None)
+                admitted_spill = min(CHARGE_MAX, admitted_spill)
                 pending = sum(spills[source][target] + cross[source][target] for source in others[target])
                 spill_flight[target] += pending
                 retire.setdefault(clock + SPILL_FLIGHT_CLOCKS, [0] * NUM_CARRIERS)
