@@ -448,9 +448,10 @@ Test plan
        samples. NCO frequencies are written exactly 1,024 clocks apart on a
        grid where that spacing leaves no phase offset. Also checks the two
        targets on branch 0 over 1 symbol.
-     - failing on the PAPR target. Over 2 symbols it gave 8.44 dB (52,992
-       samples), branches bit-identical over 56,998 samples, EVM 2.06% to
-       2.25%, before the frame was cut to one symbol
+     - failing on the PAPR target, 9.27 dB over one symbol at the tuned
+       8.2 dB, where the meters of leak shift 14 are still filling, with the
+       branches bit-identical. Over 2 symbols at 7.9 dB, before the spill
+       and the cut to one symbol, it gave 8.44 dB (52,992 samples)
    * - More qualifying peaks than generators
      - ``top_corner/test_peak_overload.py``
      - Thresholds 3 dB over RMS and pulse length 2: drops counted per group
