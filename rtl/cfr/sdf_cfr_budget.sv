@@ -23,8 +23,8 @@ module sdf_cfr_budget #(
     input sdf_pkg::charge_t spill_sample,
     input sdf_pkg::cancel_iq_t gamma,
     input logic [NC-1:0] pulse_before,
-    input logic [NC-1:0][sdf_cfr_stage_pkg::PREDICT_W-1:0] spill_in,
-    output logic [NC-1:0][sdf_cfr_stage_pkg::PREDICT_W-1:0] spill_out,
+    input logic [NC-1:0][sdf_cfr_stage_pkg::MAGNITUDE_W-1:0] magnitude_in,
+    output logic [sdf_cfr_stage_pkg::MAGNITUDE_W-1:0] magnitude_out,
     input logic decide,
     input logic [INDEX_W-1:0] decide_index,
     input logic peak_grant,
@@ -115,6 +115,7 @@ module sdf_cfr_budget #(
   spill_partial_t [NC-1:0][1:0] spill_partial;
   spill_partial_t [NC-1:0][1:0] cross_partial;
   predict_t [NC-1:0] cross_own;
+  predict_t [NC-1:0] spill_value;
   predict_t [NC-1:0] spill_masked;
   predict_t [NC-1:0] cross_masked;
   sum_t [TRIES-1:0] measured_plus_predict;
@@ -303,13 +304,17 @@ module sdf_cfr_budget #(
     end
   end
 
+  // Form the other parts' spill into this carrier here, from their |gamma|^2, so that the path
+  // from the other gates ends in a multiplier rather than in the adder trees below
+  assign magnitude_out = magnitude;
+
   always_ff @(posedge clk) begin
     for (int unsigned other = 0; other < NC; other++) begin
-      spill_partial[other][1] <= magnitude[MAGNITUDE_W-1:SPLIT] * spill_own_factor[other];
-      spill_partial[other][0] <= magnitude[SPLIT-1:0] * spill_own_factor[other];
+      spill_partial[other][1] <= magnitude_in[other][MAGNITUDE_W-1:SPLIT] * spill_own_factor[other];
+      spill_partial[other][0] <= magnitude_in[other][SPLIT-1:0] * spill_own_factor[other];
       cross_partial[other][1] <= magnitude[MAGNITUDE_W-1:SPLIT] * cross_own_factor[other];
       cross_partial[other][0] <= magnitude[SPLIT-1:0] * cross_own_factor[other];
-      spill_out[other] <= !pulse_before[CARRIER] ? '0 : PREDICT_W'(((64'(spill_partial[other][1]) << SPLIT)
+      spill_value[other] <= !pulse_before[other] ? '0 : PREDICT_W'(((64'(spill_partial[other][1]) << SPLIT)
           + 64'(spill_partial[other][0])) >> EPSILON_FRAC);
       cross_own[other] <= !(pulse_before[other] && pulse_before[CARRIER]) ? '0
           : PREDICT_W'(((64'(cross_partial[other][1]) << SPLIT)
@@ -317,12 +322,12 @@ module sdf_cfr_budget #(
     end
   end
 
-  // Count only the parts of the peak that carry a pulse, which each sender has masked already,
-  // and this carrier's cross-term halves only when both parts carry one. The flags come a clock
-  // ahead of the sums so that no mask sits in front of their adders.
+  // Count only the parts of the peak that carry a pulse, and this carrier's cross-term halves only
+  // when both parts carry one. The flags come a clock ahead of the sums so that no mask sits in
+  // front of their adders.
   always_comb begin
     for (int unsigned other = 0; other < NC; other++) begin
-      spill_masked[other] = other != CARRIER ? spill_in[other] : '0;
+      spill_masked[other] = other != CARRIER ? spill_value[other] : '0;
       cross_masked[other] = cross_own[other];
     end
   end
@@ -451,7 +456,7 @@ module sdf_cfr_budget #(
 
   // Keep the other parts' spill and this carrier's cross-term halves until the decisions are known
   always_ff @(posedge clk) begin
-    spill_held <= spill_in;
+    spill_held <= spill_masked;
     cross_held <= cross_own;
     spill_late <= spill_held;
     cross_late <= cross_held;

@@ -116,8 +116,8 @@ module sdf_cfr_stage #(
   logic [NC-1:0] pulse_before;
   spill_table_t spill_entry;
   logic [NC-1:0][NC-1:0][SPILL_W:0] spill_sum;
-  logic [NC-1:0][NC-1:0][PREDICT_W-1:0] spill_predict;
-  logic [NC-1:0][NC-1:0][PREDICT_W-1:0] spill_into;
+  logic [NC-1:0][MAGNITUDE_W-1:0] magnitudes;
+  logic [NC-1:0][NC-1:0][SPILL_W:0] spill_from;
   logic [NC-1:0][NC-1:0][SPILL_W-1:0] cross_into;
   logic [NC-1:0][NC-1:0][PART_TRIES-1:0] room_fits;
   logic [NC-1:0][PART_TRIES-1:0] neighbour_fits;
@@ -396,7 +396,7 @@ module sdf_cfr_stage #(
   always_comb begin
     for (int unsigned source = 0; source < NC; source++) begin
       for (int unsigned target = 0; target < NC; target++) begin
-        spill_into[target][source] = spill_predict[source][target];
+        spill_from[target][source] = spill_sum[source][target];
         cross_into[target][source] = spill_entry[source][target].cross_bound;
       end
     end
@@ -430,7 +430,7 @@ module sdf_cfr_stage #(
         .budget        (carrier_cfg[carrier].evm_budget),
         .share         ((STAGE == 0) ? SHARE_W'(stage_cfg.budget_share) : SHARE_FULL),
         .pulse_energy  (carrier_cfg[carrier].pulse_energy),
-        .spill_factor  (spill_sum[carrier]),
+        .spill_factor  (spill_from[carrier]),
         .cross_factor  (cross_into[carrier]),
         .total         (total[carrier]),
         .feed          (live_subtract),
@@ -439,8 +439,8 @@ module sdf_cfr_stage #(
         .spill_sample  (spill_sample[carrier]),
         .gamma         (gamma[carrier][GAMMA_TO_BUDGET]),
         .pulse_before  (pulse_before),
-        .spill_in      (spill_into[carrier]),
-        .spill_out     (spill_predict[carrier]),
+        .magnitude_in  (magnitudes),
+        .magnitude_out (magnitudes[carrier]),
         .decide        (decide[carrier]),
         .decide_index  (grant_index),
         .peak_grant    (grant),
