@@ -255,7 +255,10 @@ module sdf_cfr_budget #(
   // quiet room of 2^QUIET_CLOCKS_SHIFT clocks of budget
   assign hold_shift = leak_shift > QUIET_LEAK ? leak_shift - 5'(QUIET_CLOCKS_SHIFT) : 5'(HOLD_SHIFT);
   assign room_quiet = allow >> hold_shift;
-  assign room_active = spend > room_quiet ? spend : room_quiet;
+
+  // Cap the spend meter first, because the quiet room never exceeds the cap, so the leak shift
+  // only meets the last compare
+  assign room_active = spend < (allow >> HOLD_SHIFT) ? spend : allow >> HOLD_SHIFT;
 
   // Hold the allowance at zero until its pipeline holds values from after reset or soft reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -278,7 +281,7 @@ module sdf_cfr_budget #(
       end else begin
         allow <= BUCKET_W'(allow_full >> SCALE_FRAC);
       end
-      room <= room_active < (allow >> HOLD_SHIFT) ? room_active : allow >> HOLD_SHIFT;
+      room <= room_active > room_quiet ? room_active : room_quiet;
       hold <= allow > room ? allow - room : '0;
     end
   end
