@@ -19,8 +19,12 @@ class BranchResult:
     pass
 
 
-def run_cfr(bus, config, stages=NUM_CFR_STAGES):
-    """Both CFR stages on a combiner bus; returns the last bus and each stage's records and events."""
+def run_cfr(bus, config, stages=NUM_CFR_STAGES, stale_marks=None):
+    """Both CFR stages on a combiner bus; returns the last bus and each stage's records and events.
+
+    stale_marks lists (bus clock, BR_CFR_STALE mask), each the first combiner clock whose
+    peaks the gates decide with that mask.
+    """
     records = []
     events = []
     pulse_tables = [c.pulse for c in config.carriers]
@@ -28,15 +32,18 @@ def run_cfr(bus, config, stages=NUM_CFR_STAGES):
         settings = config.cfr[stage]
         peaks = cfr_peak.detect(bus["x"], bus["x0"], settings.threshold, settings.pulse_len,
                                 bus.get("raw_x"), bus.get("raw_x0"))
+        # Stage s decides its clock u at combiner clock u + s * stage_latency()
+        offset = stage * stage_latency(cfr_peak.PEAK_LATENCY)
+        marks = [(clock - offset, mask) for clock, mask in stale_marks or []]
         model = CfrCancelModel(stage, cfr_peak.PEAK_LATENCY, settings, config.carriers, pulse_tables,
-                               config.cfr_spill)
+                               config.cfr_spill, stale_marks=marks)
         bus, stage_events = model.run(bus, peaks)
         records.append(peaks)
         events.append(stage_events)
     return bus, records, events
 
 
-def run_branch(bus, config, protect_window_start=0):
+def run_branch(bus, config, protect_window_start=0, stale_marks=None):
     """Chain from the combiner bus to the DAC, all in the clock domain of the bus.
 
     The DAC sample of bus clock u leaves at bus clock u plus tail_latency().
@@ -44,7 +51,7 @@ def run_branch(bus, config, protect_window_start=0):
     result = BranchResult()
     result.protect_window_start = protect_window_start
     result.comb = bus
-    cfr_bus, result.peaks, result.cfr_events = run_cfr(bus, config)
+    cfr_bus, result.peaks, result.cfr_events = run_cfr(bus, config, stale_marks=stale_marks)
     result.cfr = cfr_bus
     u, clamped = actuate(cfr_bus["x"].reshape(-1), config.lut, config.lags)
     result.u = u

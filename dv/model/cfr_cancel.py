@@ -33,6 +33,7 @@ ROOM_SHIFT = 3
 SPILL_FLIGHT_CLOCKS = 4
 SPILL_FEED_DELAY = 3
 ENERGY_SHIFT = 10
+SPILL_FULL_SCALE = 0xFFFF
 
 # An earlier stage's charge on a peak of input clock u is in flight from clock u + CARRY_FIRST
 # to u + CARRY_LAST, from the grant of a peak of this stage a whole pulse span earlier to A + 42
@@ -223,12 +224,27 @@ def spill_energies(spill_table):
     return pairs
 
 
-def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks, spill_table=None):
+def stale_pairs(pairs, marks):
+    """The pairs that the gate charges while the carriers of the mask `marks` are stale."""
+    charged = [list(row) for row in pairs]
+    for carrier in range(NUM_CARRIERS):
+        if not marks >> carrier & 1:
+            continue
+        for other in range(NUM_CARRIERS):
+            if other != carrier:
+                charged[carrier][other] = (SPILL_FULL_SCALE, SPILL_FULL_SCALE)
+                charged[other][carrier] = (SPILL_FULL_SCALE, SPILL_FULL_SCALE)
+    return charged
+
+
+def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks, spill_table=None,
+              stale_marks=None):
     """One CFR stage, clock by clock, for `clocks` clocks; input clock u enters in clock u.
 
     peaks are PeakRecords by record clock, carriers the CarrierConfigs, and
     table_at(clock) returns the pulse tables (carriers x 32) read in that clock.
     clear is a boolean array over clocks. spill_table[c][d] holds (eta, xi) in Q6.10.
+    stale_marks lists (clock, mask): from that clock on, the gate decides with the BR_CFR_STALE mask.
     The output of input clock u leaves in clock u + STAGE_LATENCY.
     """
     n_in = len(inputs)
@@ -278,7 +294,9 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
     own_charge = {}
     own_spill = {}
     spill_feed = {}
-    pairs = spill_energies(spill_table)
+    table_pairs = spill_energies(spill_table)
+    marked_pairs = {0: table_pairs}
+    mark_changes = sorted(stale_marks or [])
     pulses = []
     active = []
     leak = stage_cfg.leak_shift
@@ -380,6 +398,15 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
         if grant is not None and not clear[clock]:
             index, (peak, parts, _) = grant
             gammas = []
+
+            # Charge the rows and columns of stale carriers at full scale
+            marks = 0
+            for start, mask in mark_changes:
+                if start <= clock:
+                    marks = mask
+            if marks not in marked_pairs:
+                marked_pairs[marks] = stale_pairs(table_pairs, marks)
+            pairs = marked_pairs[marks]
             carrying = [carries_pulse(enabled, gamma) for enabled, gamma, _ in parts]
 
             # Form the spill V and each part's half of the cross term T of every pair
@@ -583,7 +610,8 @@ class CfrCancelModel:
     run_stage() does the work, with no soft reset and the carriers' own pulse tables.
     """
 
-    def __init__(self, stage, peak_latency, stage_cfg, carrier_cfgs, pulse_tables, spill_table=None):
+    def __init__(self, stage, peak_latency, stage_cfg, carrier_cfgs, pulse_tables, spill_table=None,
+                 stale_marks=None):
         if peak_latency != PEAK_LATENCY:
             raise ValueError(f"the stage model is built for PEAK_LATENCY {PEAK_LATENCY}")
         self.stage = stage
@@ -591,13 +619,15 @@ class CfrCancelModel:
         self.carriers = carrier_cfgs
         self.tables = [np.asarray(table, dtype=np.int64).tolist() for table in pulse_tables]
         self.spill_table = spill_table
+        self.stale_marks = stale_marks
 
     def run(self, bus, peaks):
         clocks = np.asarray(bus["x"]).shape[0]
         total = clocks + STAGE_LATENCY + 2
         inputs = StageBus.from_bus(bus)
         result = run_stage(self.stage, inputs, peaks, self.cfg, self.carriers, lambda clock: self.tables,
-                           np.zeros(total, bool), total, spill_table=self.spill_table)
+                           np.zeros(total, bool), total, spill_table=self.spill_table,
+                           stale_marks=self.stale_marks)
         out = result.out.to_bus(bus, STAGE_LATENCY, clocks)
 
         # List the events by the clock of their strobe

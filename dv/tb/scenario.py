@@ -91,11 +91,13 @@ async def stream(env, branches, stimuli, configs, extra_clocks=260):
     return first
 
 
-def model_dac(config, stimulus, origin, retunes=None, gain_steps=None, group_steps=None, syncs=None):
+def model_dac(config, stimulus, origin, retunes=None, gain_steps=None, group_steps=None, syncs=None,
+              stale_marks=None):
     """Model DAC samples per bus clock for a stimulus that starts at the first period after a flush.
 
     origin is the first handshake clock less the clock of NCO phase 0. Zeros follow the
-    stimulus, as the carriers underflow once their samples run out.
+    stimulus, as the carriers underflow once their samples run out. stale_marks lists
+    (bus clock, BR_CFR_STALE mask) as run_cfr() takes them.
     """
     stimulus = [np.concatenate([np.nan_to_num(np.asarray(s, dtype=np.complex128)), np.zeros(TAIL_PERIODS)])
                 for s in stimulus]
@@ -104,7 +106,7 @@ def model_dac(config, stimulus, origin, retunes=None, gain_steps=None, group_ste
                            retunes=retunes, gain_steps=gain_steps, group_steps=group_steps, syncs=syncs)
     release = -origin - PHASE_ZERO_AFTER_RELEASE
     window = release + PROTECT_WINDOW_AFTER_RELEASE - combiner.LATENCY - branch_model.monitor_offset()
-    return branch_model.run_branch(bus, config, protect_window_start=window)
+    return branch_model.run_branch(bus, config, protect_window_start=window, stale_marks=stale_marks)
 
 
 def recorded(env, branch):
