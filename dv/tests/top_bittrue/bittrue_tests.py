@@ -9,6 +9,8 @@ from cocotb.triggers import ClockCycles
 
 from model import combiner
 from model.branch import documented_latency, monitor_offset
+from model.cfr_cancel import stage_latency
+from model.cfr_peak import PEAK_LATENCY
 from model.config import BranchConfig, CfrStageConfig
 from model.dpd import ACTUATOR_LATENCY, PROTECT_LATENCY, SWAP_TO_ACTUATOR, CoefBank
 from model.signals import nr_carrier
@@ -18,6 +20,7 @@ from tb.top import TopEnv
 
 PERIODS = 1200
 FREQUENCIES = [0x0B1C71C7, -0x0B1C71C7, 0x04A3D70A, -0x1638E38E, 0x1638E38E, 0]
+STALE_SETTLE_CLOCKS = 8
 
 
 def word(value):
@@ -726,12 +729,57 @@ async def retune_and_gain_step(dut):
         gain_period = -(-(seen_from - first[b]) // 3)
         env.log.info(f"branch {b}: carrier {freq_carrier} retuned to 0x{freq:08x} from bus clock {retune_clock}, "
                      f"carrier {gain_carrier} gain 0x{gain:04x} from period {gain_period}")
-        ok, _, detail = compare(env, b, first[b], configs[b], stimulus[b], "retune and gain step",
-                                retunes={freq_carrier: [(retune_clock, freq)]},
-                                gain_steps={gain_carrier: [(gain_period, gain)]})
+
+        # The retune marks the carrier's spill entries stale, as both detectors are on
+        mark_clock = written[(b, "freq")] - 1 - (first[b] + combiner.LATENCY)
+        ok, detail = compare_with_mark(env, b, first[b], configs[b], stimulus[b], "retune and gain step",
+                                       mark_clock, 1 << freq_carrier,
+                                       retunes={freq_carrier: [(retune_clock, freq)]},
+                                       gain_steps={gain_carrier: [(gain_period, gain)]})
         if not ok:
             failures.append(detail)
+
+        # Check that the retune alone set a mark, not the gain write
+        marks = await regs.read_branch(b, "BR_CFR_STALE")
+        if marks != 1 << freq_carrier:
+            failures.append(f"branch {b}: BR_CFR_STALE 0b{marks:04b} after the retune of carrier {freq_carrier}")
     assert not failures, "\n".join(failures)
+
+
+def compare_with_mark(env, branch, first, config, stimulus, label, mark_clock, mask, **changes):
+    """compare() after an operator write that sets BR_CFR_STALE bits in bus clock mark_clock.
+
+    A peak decided 8 clocks or more after the write uses the mark and one decided earlier
+    can use either, so every split of the peaks decided in between is tried.
+    """
+    settled = mark_clock + STALE_SETTLE_CLOCKS
+    origin = phase_origin(env, branch, first) if first is not None else None
+    if origin is None:
+        ok, _, detail = compare(env, branch, first, config, stimulus, label, **changes)
+        return ok, detail
+
+    # List the peaks decided between the write and the settled mark
+    result = model_dac(config, stimulus, origin, stale_marks=[(settled, mask)], **changes)
+    stage_clocks = stage_latency(PEAK_LATENCY)
+    decided = sorted({clock + stage * stage_clocks for stage, events in enumerate(result.cfr_events)
+                      for clock, _, _ in events.grants
+                      if mark_clock <= clock + stage * stage_clocks < settled})
+    env.log.info(f"{label}: branch {branch} carriers 0b{mask:04b} marked stale from bus clock {mark_clock}, "
+                 f"{len(decided)} peaks decided in the next {STALE_SETTLE_CLOCKS} clocks")
+
+    # Try the settled mark first, then each of those peaks as the first to see it
+    dac = recorded(env, branch)
+    for start in [settled] + decided:
+        expected = result.dac if start == settled else \
+            model_dac(config, stimulus, origin, stale_marks=[(start, mask)], **changes).dac
+        wrong, _, _ = mismatches(dac, first, documented_latency(), expected.reshape(-1, 2))
+        if len(wrong) == 0:
+            env.log.info(f"{label}: branch {branch} follows the mark from bus clock {start}")
+            ok, _, detail = compare(env, branch, first, config, stimulus, label,
+                                    stale_marks=[(start, mask)], **changes)
+            return ok, detail
+    ok, _, detail = compare(env, branch, first, config, stimulus, label, stale_marks=[(settled, mask)], **changes)
+    return ok, detail
 
 
 @cocotb.test()
