@@ -27,7 +27,8 @@ async def empty_peaks_hold_no_generator(dut):
     config = empty_peaks.branch_config()
     with_empty, without_empty, quiet = empty_peaks.stimulus(config)
     env.log.info(f"{quiet} quiet lobes trimmed to zero coefficients at threshold {empty_peaks.THRESHOLD}, "
-                 f"a real peak every {empty_peaks.REAL_EVERY} lobes, guarantees {empty_peaks.GUARANTEE}")
+                 f"a real peak every {empty_peaks.REAL_EVERY} lobes, guarantees {empty_peaks.GUARANTEE}, "
+                 f"no empty lobe before input sample {empty_peaks.WARM_UP}")
 
     # Run both stimuli and compare each with the model
     failures = []

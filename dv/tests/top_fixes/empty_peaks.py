@@ -15,6 +15,10 @@ REAL_EVERY = 5
 REAL_GAIN = 1.3
 QUIET_GAIN = 0.97
 
+# Input samples before the first empty lobe. The real peaks there raise the spend meter, because
+# under the saved room of a quiet carrier the first peak's admission turns on small meter differences.
+WARM_UP = 120
+
 # Excess of an empty lobe, inside the band where both parts of the coefficient round to zero
 EMPTY_EXCESS = 2.0
 
@@ -68,19 +72,26 @@ def stimulus(config, iterations=12):
 
     Carriers 1 to 3 carry the plain lobes. Carrier 0 carries them with each quiet
     lobe trimmed, against the model's combiner and detector, until every quiet
-    lobe gives a record whose coefficients are zero.
+    lobe gives a record whose coefficients are zero. Both stimuli are the same
+    before WARM_UP.
     """
     n, ramp, real = lobes()
     base = envelope()
     plain = quantize(base)
     trimmed = base.copy()
-    quiet = [m for m in n if m % 3 == 0 and ramp[m] == 1 and not real[m]]
+    quiet = [m for m in n if m % 3 == 0 and ramp[m] == 1 and not real[m] and m >= WARM_UP]
     direction = -(1 + 1j) / np.sqrt(2)
+
+    def both(carrier0):
+        with_empty = [carrier0, plain, plain, plain]
+        without_empty = [np.where(real, c, quantize(c * QUIET_GAIN)) for c in with_empty]
+        with_empty = [np.where(n < WARM_UP, without, c) for c, without in zip(with_empty, without_empty)]
+        return with_empty, without_empty
 
     # Trim each quiet lobe by its excess
     for _ in range(iterations):
-        carrier0 = quantize(trimmed)
-        bus = combiner.combine([carrier0, plain, plain, plain], config)
+        with_empty, without_empty = both(quantize(trimmed))
+        bus = combiner.combine(with_empty, config)
         records = {record.sample(): record for record in
                    cfr_peak.detect(bus["x"], bus["x0"], THRESHOLD, config.cfr[0].pulse_len)}
         untrimmed = 0
@@ -97,8 +108,6 @@ def stimulus(config, iterations=12):
     else:
         raise RuntimeError(f"{untrimmed} quiet lobes still carry a pulse after {iterations} trims")
 
-    with_empty = [carrier0, plain, plain, plain]
-    without_empty = [np.where(real, c, quantize(c * QUIET_GAIN)) for c in with_empty]
     return with_empty, without_empty, len(quiet)
 
 
