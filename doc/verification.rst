@@ -1174,7 +1174,12 @@ dv/tests/top_fixes``.
        guaranteed two generators) with a real peak every fifth lobe. Both
        stages take no generator and drop no peak, every real peak leaves at
        the level of a run without the empty peaks, and both runs match the
-       model bit for bit with every counter.
+       model bit for bit with every counter. The first 120 input samples
+       hold real peaks only, in both runs, so the spend meter has risen
+       before the first empty peak. A quiet carrier keeps only the saved
+       room ``Z_c >> h`` (*CFR cancellation*, section EVM budget gate), and
+       under it the first real peak goes in as a fraction that turns on
+       the small meter differences the empty lobes make.
      - passing (one-branch build)
    * - ``test_cfr_near_empty_peaks.py``
      - The same stream with each quiet lobe trimmed so that every part of
