@@ -4,15 +4,15 @@ CFR cancellation
 Each branch has two CFR stages in series. A stage takes the composite from
 the combiner or from the stage before it, finds its peaks with the peak
 detector (see *CFR peak detection*), and subtracts band-limited cancellation
-pulses from a delayed copy of the composite. The cancellation part of a
-stage contains the pulse allocator, eight pulse generators, the EVM budget
-gate, the per-carrier sums, the upconversion and the subtractor. One pulse
-table per branch holds the pulse shapes of both stages.
+pulses from a delayed copy of the composite. The cancellation part of the
+stage contains the pulse allocator, eight cancellation pulse generators, the
+EVM budget gate, the per-carrier sums, the upconversion and the subtractor.
+The per-branch pulse table holds the pulse shapes of both stages.
 
-Every pulse is built per carrier. The excess ``alpha_g`` of operator group
-``g`` is cancelled only in the carriers of group ``g``, each with its own
-pulse shape and frequency, so the noise of a pulse falls inside the carriers
-that pay for it.
+Every pulse is built per carrier. A peak's excess ``alpha_g`` of operator
+group ``g`` is cancelled only in the carriers of group ``g``, each carrier
+with its own pulse shape and at its own frequency, so the noise that a pulse
+injects falls inside the carriers that pay for it.
 
 Ports
 -----
@@ -22,58 +22,104 @@ Ports
    :widths: 22 10 68
 
    * - Port
-     - Dir
+     - Direction
      - Description
    * - ``clk``, ``rst_n``
      - in
      - Clock and asynchronous active-low reset.
    * - ``clear``
      - in
-     - Soft reset of the branch.
+     - Soft reset of the branch, see `Reset and soft reset`_.
    * - ``stage_cfg``
      - in
      - ``cfr_stage_cfg_t`` of this stage, see `Settings`_.
    * - ``carrier_cfg``
      - in
-     - ``carrier_cfg_t`` of the four carriers.
+     - ``carrier_cfg_t`` of the four carriers of the branch.
    * - ``pulse_table``
      - in
-     - The branch's pulse table.
-   * - ``in``, ``out``
-     - in, out
+     - The branch's pulse table from ``sdf_pulse_table``.
+   * - ``spill_table``, ``spill_stale``
+     - in
+     - The branch's spill table and the marks of stale entries, see
+       `Spill between carriers`_.
+   * - ``in``
+     - in
      - ``cfr_bus_t`` with the composite and its side information
        (``main``), the raw composite (``raw``), the cancellation of the
-       stages so far (``cancel``) and the energy they charged on each peak
-       (``charge``).
+       stages before this one (``cancel``), the energy they charged on
+       each peak (``charge``) and the spill they put into each carrier's
+       band on each peak (``spill``).
+   * - ``out``
+     - out
+     - ``cfr_bus_t`` after this stage.
    * - ``peak_drop[g]``
      - out
      - One-clock strobe, a peak of group ``g`` found no generator.
    * - ``budget_refusal[c]``
      - out
-     - One-clock strobe, the gate admitted less than the full part of
-       carrier ``c``.
+     - One-clock strobe, the budget gate admitted less than the full
+       pulse part of carrier ``c`` (a fraction or nothing).
 
-Every field of ``in`` leaves on ``out`` with the delay of ``x``. The fields
-of ``main`` other than ``x`` and ``x0`` leave unchanged. ``raw`` holds the
-composite and its group-0 part as they entered stage 0, which takes its own
-input as the raw composite. ``charge[c]`` (42 bits) is nonzero only in the
-clock that holds a peak sample, where it is the sum of what the earlier
-stages charged for carrier ``c`` on that peak. Every stage but the last
-adds its own admitted charge, saturated at 2\ :sup:`42` - 1, and the last
-stage drives zero.
+Apart from ``x`` and ``x0`` (and ``cancel``), every field of ``in.main``
+(``phase``, ``energy``, ``enable``, ``group``) leaves on ``out.main``
+unchanged and with the same delay as ``x``, so the next stage sees the
+phase words, energies and carrier state of the samples it receives.
+
+``raw.x`` and ``raw.x0`` hold the composite and its group-0 part as they
+entered stage 0, before any cancellation. Stage 0 takes its own ``in.main.x``
+and ``in.main.x0`` as the raw composite and does not read ``in.raw``. A later
+stage reads ``in.raw``. Every stage sends the raw composite of each sample
+on ``out.raw`` with the same delay as ``x``. The peak detector uses it for
+the group split (see *CFR peak detection*, section Group split).
+
+``charge[c]`` is a 42-bit unsigned energy per carrier. In a clock that
+holds the sample of a peak, it is the sum of the energies that the stages
+before this one charged for carrier ``c`` on that peak, and in every other
+clock it is zero. At most one peak falls on a clock, so the field is never
+shared. A stage's own charge on a peak is the ``E_c >> 2r`` that its budget
+gate admitted plus the spill ``X_c`` that the peak's other parts put into
+carrier ``c`` (see `Spill between carriers`_). The first term is zero for a
+refused part, for a part that carries no pulse and for a dropped or empty
+peak. Every stage but the last sends
+``in.charge`` plus its own charge, saturated at 2\ :sup:`42` - 1, on
+``out.charge`` with the same delay as ``x``. The last stage drives
+``out.charge`` to zero. Stage 0 does not read ``in.charge``, and a later
+stage counts it in its budget gate (see `EVM budget gate`_).
+
+``spill[c]`` is a 42-bit unsigned energy per carrier with the same timing.
+In a clock that holds the sample of a peak, it is the sum of the spill
+``X_c`` that the stages before this one put into carrier ``c`` on that peak,
+and in every other clock it is zero. Every stage but the last sends
+``in.spill`` plus its own ``X_c``, saturated at 2\ :sup:`42` - 1, on
+``out.spill`` with the same delay as ``x``. The last stage drives
+``out.spill`` to zero. Stage 0 does not read ``in.spill``, and a later
+stage feeds it into its buckets, because no stage ever measures the spill.
 
 Latency
 -------
 
-A sample that enters in clock ``u`` leaves in clock ``u + L``, with
-``L = STAGE_LATENCY = PEAK_LATENCY + 38`` (76 clocks) whatever the settings.
-``L`` is the latency from a peak sample at the input to the first sample of
-its pulse at the subtractor plus half the pulse span, so every pulse is
-centred on its peak. The long delay segments are held in ``sdf_ram_1r1w``
-register files.
+A sample that enters the stage in clock ``u`` leaves in clock ``u + L``, with
+the stage latency
 
-A peak record that leaves the detector in clock ``P`` with slot ``s``
-refers to the peak sample ``n_k = 2 * (P - PEAK_LATENCY) + s``.
+``L = STAGE_LATENCY = PEAK_LATENCY + 38``
+
+clocks (``sdf_cfr_stage_pkg::STAGE_LATENCY``, 76 clocks). ``L`` does not
+depend on any setting. It is the latency from a
+peak's sample at the stage input to the first sample of its pulse at the
+subtractor, plus half of the pulse span, so the centre of every pulse lands
+on the sample of its peak.
+
+Every field of ``in`` travels through the same delay. The two long
+segments of this delay, up to the peak record and from there to the
+upconversion, are held in ``sdf_ram_1r1w`` register files, and the short
+segments near the subtractor in flip-flops.
+
+Samples and slots are numbered as in *CFR peak detection*, section Ports,
+counting clocks at the stage input. A peak record that leaves the peak
+detector in clock ``P`` with slot ``s`` refers to the peak sample
+``n_k = 2 * (P - PEAK_LATENCY) + s``. Its
+clocks in the stage are named as follows.
 
 .. list-table:: Clocks of one peak
    :header-rows: 1
@@ -82,176 +128,530 @@ refers to the peak sample ``n_k = 2 * (P - PEAK_LATENCY) + s``.
    * - Clock
      - Event
    * - ``P``
-     - The record is valid. Each carrier's group, enable and phase word of
-       the peak sample are picked.
+     - The peak record is valid. The stage picks each carrier's group,
+       enable bit and phase word of the peak sample.
    * - ``P + 7``
-     - The coefficients are known. An empty peak leaves, and a peak whose
-       pulses are all in the other group passes to that group.
+     - The coefficients are known. An empty peak leaves the pipeline, and a
+       peak whose pulses are all in the other group passes to that group
+       (see `Pulse allocator`_).
    * - ``P + 11``
      - The allocator decides.
    * - ``A = P + 12``
-     - The grant or ``peak_drop`` is valid, and the budget gate decides.
+     - The grant (or ``peak_drop``) is valid and the budget gate decides
+       every carrier's part.
    * - ``A + 1``
      - ``budget_refusal`` is valid. The generator runs its first count.
+   * - ``A + 3``
+     - The spill that the admitted parts put into other carriers enters
+       their buckets (see `Spill between carriers`_).
 
 Coefficients
 ------------
 
-For every valid record the stage forms one coefficient per carrier,
-``gamma_c = alpha_g * w_c * conj(e^(j theta_c))``, with ``g`` the carrier's
-group, ``w_c`` its CFR weight (read in clock ``P + 1``) and ``theta_c`` its
-phase word at the peak sample. With ``sat18`` a clamp to 18 signed bits and
-``cos`` and ``sin`` from ``sdf_sincos`` (*Carrier combiner*, section Sine and
-cosine generator)::
+For every valid record the stage forms one coefficient per carrier ``c``:
+
+``gamma_c = alpha_g * w_c * conj(e^(j theta_c))``
+
+where ``g`` is the carrier's group bit, ``w_c`` its CFR weight and
+``theta_c`` its phase word, all taken from the peak sample (phase word
+``phase[c][s]`` of the clock that entered the stage ``PEAK_LATENCY`` clocks
+before the record). The weight is read in clock ``P + 1``. With ``>>`` an
+arithmetic shift (floor), ``sat18`` a clamp to the signed 18-bit range and
+``cos``, ``sin`` the outputs of ``sdf_sincos`` for ``theta_c``
+(see *Carrier combiner*, section Sine and cosine generator)::
 
    v_i = sat18((alpha_g.i * w_c + 2**14) >> 15)
    v_q = sat18((alpha_g.q * w_c + 2**14) >> 15)
    gamma_c.i = sat18((v_i * cos + v_q * sin + 2**14) >> 15)
    gamma_c.q = sat18((v_q * cos - v_i * sin + 2**14) >> 15)
 
-Set the weights of the enabled carriers of a group to sum to one (32768),
-so that the group's pulses add up to ``alpha_g`` at the peak.
+``alpha`` has the scale of the composite samples. Set the weights of the
+enabled carriers of a group to sum to one (32768), so that the pulses of the
+group add up to ``alpha_g`` at the peak sample.
 
 Pulse allocator
 ---------------
 
-The guaranteed shares are clamped group 0 first, ``q_0 = min(G_0, 8)`` and
-``q_1 = min(G_1, 8 - q_0)``, with ``G_g`` of ``stage_cfg.guaranteed[g]``. A
-group's unused share is ``max(q_g - b_g, 0)``, with ``b_g`` its busy
-generators.
+The allocator keeps the busy state and owner group of the eight generators.
+The guaranteed shares are clamped to the generators, group 0 first:
+``q_0 = min(G_0, 8)`` and ``q_1 = min(G_1, 8 - q_0)``, where ``G_g`` is
+``stage_cfg.guaranteed[g]``. If the programmed shares sum past eight, group 1
+loses the excess. A group's unused share is ``max(q_g - b_g, 0)``,
+where ``b_g`` counts the busy generators that group ``g`` owns.
 
-The part of carrier ``c`` carries a pulse when the carrier's ``enable`` at
-the peak sample is high and ``|gamma_c.i| >= 2`` or ``|gamma_c.q| >= 2``. A
-part of one LSB is treated as zero, because with table entries below 1.5
-(24,576) it changes the cancellation by at most one LSB. A peak with no
-part that carries a pulse is empty and is removed in clock ``P + 7``. It
-takes no generator, raises no strobe and changes no state. If no part of
-the owner group carries a pulse but a part of the other group does, the
-peak passes to the other group in clock ``P + 7``.
+The part of carrier ``c`` *carries a pulse* when the carrier's ``enable``
+bit at the peak sample is high and ``|gamma_c.i| >= 2`` or ``|gamma_c.q| >=
+2``. A part of at most one LSB in both components is treated like a zero
+part, because with table entries below 1.5 (24,576) its pulse changes each
+component of the carrier's cancellation by at most one LSB. A peak is
+*empty* when none of its parts carries a pulse. The stage removes an
+empty peak in clock ``P + 7``, before it reaches the allocator. It takes no
+generator, is not dropped, asserts neither strobe and changes no state of
+the allocator or the budget gate. This keeps peaks whose excess rounds to
+one LSB or less (an excess of (2, 2) with a CFR weight of 0x2000, for
+example) from holding every generator of their group. A peak whose parts
+the budget gate refuses is not empty and holds its generator.
 
-In clock ``P + 11`` the owner group may take a generator if the free
-generators outnumber the other group's unused share. It takes the lowest
-free one. Otherwise the peak is dropped, ``peak_drop`` of the owner group
-is raised in clock ``A``, and the peak stays in the signal for the next
-stage. A generator granted in clock ``A`` for slot ``s`` is busy in clocks
-``A`` to ``A + 30 + s`` and is not granted again before clock ``A + 32``,
-which concurrent assertions check.
+The part of a carrier belongs to the group of the carrier's group bit at
+the peak sample. If no part of the owner group ``o`` carries a pulse while a
+part of the other group does, the peak is handed to the other group in
+clock ``P + 7``. That group is then the peak's owner group for the
+allocator and for ``peak_drop``. This keeps a stream of peaks whose owner
+group's parts are one LSB from holding the owner group's generators for
+pulses of the other group only.
+
+In clock ``P + 11`` the owner group ``o`` of a peak that is not empty may
+take a generator if the number of free generators is larger than the unused
+share of the other group. It then takes the lowest-numbered free generator
+and owns it. Otherwise the peak is dropped and ``peak_drop[o]`` is
+asserted in clock ``A``. A dropped peak stays in the signal for the next
+stage.
+
+A generator granted in clock ``A`` for a peak in slot ``s`` is busy in clocks
+``A`` to ``A + 30 + s`` and can be granted again from clock ``A + 32 + s``.
+Its last pulse sample leaves the generator in clock ``A + 32 + s``, and
+the next peak's first sample follows in the clock after. The allocator never
+grants a busy generator. The stage checks this, and that a generator
+granted in clock ``A`` is not granted again before clock ``A + 32``, with
+concurrent assertions.
 
 Pulse generators
 ----------------
 
 A generator granted in clock ``A`` runs counts ``j = 0`` to ``31 + s`` in
 clocks ``A + 1`` to ``A + 32 + s``. Count ``j`` covers the two samples at
-offsets ``d = 2 j + m - 32 - s`` from the peak sample, for slot ``m``. The
-pulse of carrier ``c`` is ``g_c(d) = T_c[|d|]`` for ``|d| <= 31`` and 0
-otherwise, with ``T_c[k]`` read from the pulse table in clock ``A + 2 + j``.
-The contribution is the exact product ``gamma_c * g_c(d)`` with the
-coefficient that the budget gate admits. A table write therefore reaches
-pulses in flight from the next count, so write the table while the peak
-detector is off.
+offsets ``d = 2 j + m - 32 - s`` from the peak sample, for slot ``m`` of the
+clock. A peak in slot 0 thus spans offsets -32 to +31 and a peak in slot 1
+offsets -33 to +32. The pulse of carrier ``c`` is
+
+``g_c(d) = T_c[|d|]`` for ``|d| <= 31``, and 0 otherwise,
+
+where ``T_c[k]`` is entry ``k`` of the carrier's pulse table, read in clock
+``A + 2 + j``. The generator's contribution to carrier ``c`` at offset ``d``
+is the full product ``gamma_c * g_c(d)``, with 34-bit real and imaginary
+parts. ``gamma_c`` is the coefficient that the EVM budget gate lets through,
+which can be a fraction of the one above. A refused part and a part that
+carries no pulse have ``gamma_c = 0``.
+
+The pulse table is read in every count, so a table write takes effect on
+pulses in flight from the next count on. To avoid a pulse built from two
+tables, write the table while the peak detector is off (see *CFR peak
+detection*, section Settings).
 
 Cancellation signal
 -------------------
 
-For every carrier and sample::
+For every carrier and sample the stage sums the products of all eight
+generators and scales the sum back to the sample scale::
 
-   c_c(n)  = sat18((sum over generators of gamma_c * g_c(n - n_k) + 2**13) >> 14)
-   r_i(n)  = c_c.i * cos - c_c.q * sin
-   r_q(n)  = c_c.i * sin + c_c.q * cos
-   R(n)    = (sum over all carriers of r(n) + 2**14) >> 15
-   R0(n)   = (sum over carriers with group bit 0 of r(n) + 2**14) >> 15
+   c_c(n) = sat18((sum over generators of gamma_c * g_c(n - n_k) + 2**13) >> 14)
+
+``c_c(n)`` is zero while the carrier's ``enable`` bit of sample ``n`` is low,
+so a disabled carrier stops receiving cancellation from its first disabled
+sample on, including the rest of pulses in flight. ``c_c`` is the carrier's
+baseband cancellation signal.
+
+Each carrier's signal is moved to its frequency with the carrier's phase
+word of the same sample, ``cos`` and ``sin`` again from ``sdf_sincos``::
+
+   r_i(n) = c_c.i * cos - c_c.q * sin
+   r_q(n) = c_c.i * sin + c_c.q * cos
+   R(n)   = (sum over all carriers of r(n) + 2**14) >> 15
+   R0(n)  = (sum over carriers with group bit 0 of r(n) + 2**14) >> 15
+
+and subtracted from the delayed composites with saturation to 16 bits::
+
    out.x(n)  = sat16(in.x(n) - R(n))
    out.x0(n) = sat16(in.x0(n) - R0(n))
-   out.cancel[c](n) = sat18(in.cancel[c](n) + c_c(n))
 
-``c_c(n)`` is zero while the carrier's ``enable`` of sample ``n`` is low, so
-a disabled carrier receives nothing from its first disabled sample, pulses
-in flight included. The phase word and the group bit are those of sample
-``n``, so a group reassignment moves the rest of a pulse in flight between
-``x0`` and ``x - x0``.
+The group bit for ``R0`` is the one of sample ``n``, so a group reassignment
+moves the rest of a pulse in flight from ``x0`` to ``x - x0`` or back,
+while its coefficients keep the values latched at its start.
+
+The cancellation bus carries every carrier's baseband cancellation of all
+stages so far::
+
+   out.cancel[c](n) = sat18(in.cancel[c](n) + c_c(n))
 
 EVM budget gate
 ---------------
 
-The gate keeps, per carrier and stage, buckets that leak at
-``lambda = stage_cfg.leak_shift``. ``P_c`` accumulates the carrier's energy,
-``B_c`` the measured energy of the cancellation it receives, and the fast
-meter ``Q_c`` the carrier's energy with a shorter leak. All are 48-bit
-unsigned and saturate. A sample entering in clock ``u`` feeds them in clock
-``u + PEAK_LATENCY + 37``::
+The gate keeps, per carrier and stage, two leaky buckets that leak at the
+same rate, ``lambda = stage_cfg.leak_shift``. ``P_c`` accumulates the
+carrier's energy and ``B_c`` the measured energy of the cancellation that the
+carrier receives. Both are 48-bit unsigned registers that saturate at
+2\ :sup:`48` - 1. A sample entering in clock ``u`` feeds both in clock
+``u + TAP``, with ``TAP = PEAK_LATENCY + 37``::
 
    P_c <= sat48(P_c - (P_c >> lambda) + e_c(u))
+   B_c <= max(sat48(B_c - (B_c >> lambda) + m_c(u) + s_c(u) + x_c), H_c)
+
+In clocks without a sample to feed, ``e_c``, ``m_c`` and ``s_c`` are zero
+and both buckets still leak. ``H_c`` is the hold level defined below.
+``s_c(u)`` is ``in.spill[c]`` of clock ``u`` in a later stage and zero in
+stage 0. ``x_c`` is the spill that this stage's own decisions put into the
+carrier, which enters in the clock given in `Spill between carriers`_
+whether or not a sample is fed in that clock.
+
+``e_c(u)`` is ``in.main.energy[c]`` of clock ``u``, which holds a quarter
+of the energy of the carrier's two samples (see *Carrier combiner*,
+section Sums and output). The allowance below makes up for that factor. ``m_c(u)`` is the
+energy of the cancellation ``t_c`` over both samples of clock ``u``,
+``sum(t.i**2 + t.q**2)``. In stage 0, ``t_c = c_c``. In a later stage,
+``t_c = in.cancel[c] + c_c`` without saturation, the total that the carrier
+receives from all stages up to this one.
+
+A third register, the fast meter ``Q_c``, sums the carrier's energy like
+``P_c`` but with a shorter leak. It is fed in the same clock as ``P_c`` and
+saturates in the same way::
+
    Q_c <= sat48(Q_c - (Q_c >> lambda_f) + e_c(u))
-   B_c <= max(sat48(B_c - (B_c >> lambda) + m_c(u)), H_c)
+
+with ``lambda_f = lambda - 2`` when ``lambda >= 2`` and ``lambda_f = 0``
+otherwise. Both meters are compared on the scale of ``P_c`` in a register
+that is loaded in every clock::
+
    M_c <= min(P_c, Q_c * 2**(lambda - lambda_f))
 
-``e_c`` is ``in.main.energy[c]``, a quarter of the energy of the carrier's
-two samples, and ``m_c`` is ``sum(t.i**2 + t.q**2)`` of the carrier's
-cancellation over both samples. In stage 0, ``t_c = c_c``, and in a later
-stage ``t_c = in.cancel[c] + c_c``, the total that the carrier receives.
-``lambda_f`` is ``lambda - 2``, or 0 when ``lambda`` is below 2. Clocks
-without a sample still leak.
+The product is formed exactly in 50 bits, and ``M_c`` always fits 48 bits
+because it is at most ``P_c``. After a drop in power ``M_c`` falls with the
+fast meter's time constant, and after a rise it follows ``P_c``.
 
-The allowance and the hold level are
+The spend meter ``K_c`` sums the same input as ``B_c`` with the fast
+meter's leak and without a hold::
 
-.. code-block:: text
+   K_c <= sat48(K_c - (K_c >> lambda_f) + m_c(u) + s_c(u) + x_c)
 
-   k_c = (beta_c**2 * f) >> 16
-   Z_c = min(2**48 - 1, (M_c * k_c) >> 30)
-   H_c <= Z_c - (Z_c >> h),   h = max(3, lambda - 8)
+It holds about the cancellation of the last 2\ :sup:`lambda_f` clocks. A
+carrier that receives cancellation at its full budget rate has ``K_c`` near
+a quarter of its allowance. ``K_c`` is never more than ``B_c``, and it falls
+below ``Z_c >> h`` (defined below) once the carrier has received nothing
+for 2\ :sup:`lambda + 2` clocks, at every ``lambda`` up to 27.
 
-with ``beta_c`` the EVM budget and ``f`` the share, ``budget_share`` in
-stage 0 and one in later stages. ``Z_c`` in clock ``A`` uses ``M_c`` and
-``k_c`` of clock ``A - 3``, and ``k_c`` the settings of three clocks
-before. The hold keeps a quiet carrier from saving more than an eighth of
-its allowance, and never more than about 256 clocks of its budget, and the
-fast meter pulls the allowance down within about 2\ :sup:`lambda_f` clocks
-after a drop in power.
+The register ``F_c`` holds the predicted energy still in flight. The
+predicted energy of the part of carrier ``c`` is::
 
-``F_c`` holds the predicted energy in flight. A part admitted in clock
-``A`` counts ``E_c = ((gamma_c.i**2 + gamma_c.q**2) * eps_c) >> 10``, shifted
-as admitted, in clocks ``A + 1`` to ``A + 42``. In a later stage the
-``in.charge[c]`` of input clock ``u`` also counts, in clocks
-``u + PEAK_LATENCY - 4`` to ``u + PEAK_LATENCY + 54``, so a peak of this
-stage under the earlier stage's pulse is decided with that charge counted.
+   E_c = ((gamma_c.i**2 + gamma_c.q**2) * eps_c) >> 10
 
-In clock ``A`` the gate tries each carrier's part at shifts ``r`` from 0 to
-3 and admits the smallest that passes
+A part admitted in clock ``A`` is part of ``F_c`` in clocks ``A + 1`` to
+``A + 42``, by which time its last sample has been measured into ``B_c``.
 
-``B_c(A - 1) + (E_c >> 2r) + F_c(A) <= Z_c(A)``
+In a later stage ``F_c`` also holds the charges of the earlier stages. The
+``in.charge[c]`` of the input clock ``u`` is part of ``F_c`` in clocks ``u +
+PEAK_LATENCY - 20`` to ``u + PEAK_LATENCY + 54``. The earlier pulse on that
+peak spans input clocks ``u - 16`` to ``u + 16``. A peak of this stage whose
+pulse overlaps it has its sample in clocks ``u - 32`` to ``u + 32`` and is
+decided in clock ``u + PEAK_LATENCY - 20`` or later, so the stage decides
+with the earlier stages' charge already counted wherever the two pulses
+overlap, in full or in part. The last sample of the earlier pulse has been
+measured into ``B_c`` by the end of the window. ``F_c`` is 50 bits wide and never
+saturates.
 
-The generator then gets each part of ``gamma_c`` shifted right by ``r``
-toward zero, which keeps the charge at or above the energy applied. For
-example, ``gamma_c = (-9, -3)`` with ``eps_c = 7680`` has ``E_c = 675``, and
-at ``r = 2`` the generator gets ``(-2, 0)`` and ``F_c`` is charged 42, where
-``(-2, 0)`` alone predicts 30. If no
-shift passes, the part is set to zero. ``budget_refusal[c]`` is raised in
-clock ``A + 1`` whenever less than the full part goes in. A part that
-carries no pulse is neither admitted nor refused.
+The allowance is ``Z_c = min(2**48 - 1, (M_c * k_c) >> 30)`` with
+``k_c = (beta_c**2 * f) >> 16``, where ``beta_c`` is the EVM budget and
+``f`` the stage's share, ``stage_cfg.budget_share`` in stage 0 and 65536
+(one) in later stages. ``Z_c`` in clock ``A`` uses ``M_c`` and ``k_c``
+of clock ``A - 3``, so ``M_c`` is formed from ``P_c`` and ``Q_c`` of clock
+``A - 4``. ``k_c`` in a clock uses the settings of three clocks earlier.
 
-Stage 0 checks its own cancellation against its share. Later stages check
-the carrier's total cancellation against the full budget, because two
-stages cancelling one peak add in amplitude.
+The bucket is held below the allowance by at most the saved room
+``G_c``. Both are registers loaded in every clock::
+
+   G_c <= min(Z_c >> 3, max(Z_c >> h, K_c)),   h = max(3, lambda - 5)
+   H_c <= max(0, Z_c - G_c)
+
+so the bucket in clock ``t + 1`` is at least ``H_c`` of clock ``t``, which
+comes from ``Z_c`` of clock ``t - 1`` and ``G_c`` of clock ``t - 1``, and
+``G_c`` of clock ``t - 1`` comes from ``Z_c`` and ``K_c`` of clock
+``t - 2``. The allowance holds about 2\ :sup:`lambda` clocks of the
+carrier's budget. A carrier that has received cancellation recently can
+therefore keep up to an eighth of its allowance unspent, as much as it
+received over the last 2\ :sup:`lambda_f` clocks. A carrier that has been
+quiet keeps at most ``Z_c >> h``, which is never more than about 32 clocks
+of its budget. The registers before ``Z_c`` in its pipeline are not reset,
+so ``Z_c`` is held at zero in the three clocks that follow a clock with
+``clear`` asserted or ``rst_n`` low. ``G_c`` and ``H_c`` are zero in a clock
+that follows a clock with ``clear`` asserted or ``rst_n`` low.
+
+In clock ``A`` the gate tries the part of carrier ``c`` of a granted peak at
+the full size and at a half, a quarter and an eighth of it. For the shift
+``r`` from 0 to 3 it charges ``E_c >> 2r`` and tests
+
+``B_c(A - 1) + (E_c >> 2r) + Y_c(r) + F_c(A) <= Z_c(A)``
+
+where ``B_c(A - 1)`` is the bucket's value one clock earlier and ``Y_c(r)``
+what the other parts of the same peak put into carrier ``c`` (see `Spill
+between carriers`_, zero with the reset spill table). The smallest ``r``
+that passes this test and the neighbour tests of the same section is
+admitted. The generator then gets ``gamma_c`` divided by ``2**r``, with the
+real and imaginary parts each rounded toward zero::
+
+   gamma_c.i <= sign(gamma_c.i) * (|gamma_c.i| >> r)
+   gamma_c.q <= sign(gamma_c.q) * (|gamma_c.q| >> r)
+
+and ``E_c >> 2r`` enters ``F_c``. Rounding toward zero keeps the charge at
+or above the predicted energy of the coefficient that goes in, because
+``|gamma_c|**2`` falls by at least ``4**r``. For example, ``gamma_c = (-9,
+-3)`` with ``eps_c = 7680`` has ``E_c = 675``. At ``r = 2`` the generator
+gets ``(-2, 0)`` and ``F_c`` is charged 42, where ``(-2, 0)`` alone
+predicts 30. A floor shift would give ``(-3, -1)``, which predicts 75 and
+would exceed the charge.
+
+If no shift passes, ``gamma_c`` is set to zero. ``budget_refusal[c]`` is
+asserted in clock ``A + 1`` whenever less than the full part goes in, so it
+counts the fractions as well as the parts set to zero. Whether a part
+carries a pulse (see `Pulse allocator`_) is tested first. A part that
+carries no pulse is neither admitted nor refused, and it adds nothing to
+``F_c`` or to the charge. A dropped peak does not reach the gate.
+
+The fractions matter for the largest peaks. A carrier that runs near its
+allowance has little room left when a large peak arrives, and a part that
+does not fit whole still cancels a half, a quarter or an eighth of its
+excess instead of none.
+
+The measured energy charges the coherent overlap of pulses that a sum of
+per-pulse energies would miss, and the prediction charges the pulses that
+have been admitted but not yet measured.
+
+The hold level and the fast meter together limit the allowance that a
+quiet carrier can save. Without them, a carrier that receives no
+cancellation for a long time empties its bucket while ``P_c`` keeps its
+allowance. If its power then drops, ``P_c`` follows the old power for about
+2\ :sup:`lambda` clocks and the carrier can spend a whole allowance of the
+old power at once. The hold level keeps the bucket within ``G_c`` of the
+allowance, and the fast meter pulls the allowance down to the new power
+within about 2\ :sup:`lambda_f` clocks, well before the held bucket has
+leaked, so no further cancellation is admitted until the bucket has leaked
+below the new allowance. The allowance and the hold level both come from
+``M_c``, so what a carrier can save follows the fast meter.
+
+The saved room ``G_c`` follows the spend meter so that a carrier at steady
+power keeps the room it needs for the next cluster of peaks, while a
+carrier that has been quiet loses it. A carrier that receives cancellation
+at half its budget rate or more keeps up to an eighth of its allowance,
+which is what a large peak after a short pause needs. A quiet carrier keeps
+at most ``Z_c >> h``, at most about 32 clocks of its budget, so after a
+power drop it spends an eighth of what the bound of 256 clocks allowed. The
+cost is
+the case of a carrier that received cancellation in the last
+2\ :sup:`lambda` clocks, paused, and drops in power exactly when a
+cluster of peaks arrives, which `Limits after a power drop`_ gives.
+
+Stage 0 checks its own cancellation against its share ``f =
+stage_cfg.budget_share``. Every later stage measures the total cancellation
+of the carrier, its own and that of the stages before it, and checks it
+against the full budget (``budget_share`` is ignored), because two stages
+can cancel the same peak. With the first threshold above the second, the
+second stage finds what is left of a peak at the same position and cancels
+it with a pulse of the same phase and shape, so the two pulses add in
+amplitude. If each stage checked only its own pulses against
+its own share, two pulses charged at 0.2\ :sup:`2` each would put 0.4\
+:sup:`2` into the carrier and its EVM would pass the budget unnoticed.
+Measuring the sum charges that coherent addition.
+
+The earlier stage's pulse on a peak of input clock ``u`` reaches a later
+stage's bucket in clocks ``u + PEAK_LATENCY + 21`` to ``u + PEAK_LATENCY +
+53``, mostly after the later stage has decided on the same peak. The
+carried charge covers the pulse from the earliest such decision until its
+last sample has been measured, so a later stage spends only what the
+earlier stages have left of its allowance. The cross term of the two
+pulses is not predicted. It is charged when the pulses reach the bucket,
+and the limits below include it.
+
+A part is counted twice for a while, which costs room but never admits
+more than the allowance. Its prediction stays in ``F_c`` until clock ``A +
+42`` while its samples enter ``B_c`` from about clock ``A + 9`` on, and a
+carried charge of input clock ``u`` stays in ``F_c`` until ``u +
+PEAK_LATENCY + 54`` while the earlier pulse enters ``B_c`` from ``u +
+PEAK_LATENCY + 21`` and its spill from ``u + PEAK_LATENCY + 37``. The
+excess is at most the part's own charge, for at most 34 clocks. Releasing
+the prediction sample by sample would need a second pulse energy per
+sample, and the double count leaves the limits below on the safe side.
+
+Spill between carriers
+~~~~~~~~~~~~~~~~~~~~~~
+
+A 64-sample pulse is not confined to its own carrier's band. The pulse of a
+20 MHz carrier keeps about 76% of its energy in its occupied band, and on
+carriers about 2 MHz apart much of the rest lands in the neighbour's band.
+The neighbour's bucket measures only the neighbour's own cancellation
+``t_d``, so the gate charges each bucket with the spill that it receives
+from the other carriers' parts, whichever group they belong to. The spill is
+predicted from the branch's spill table, never measured.
+
+Each entry of the spill table holds two energies of the pair of carriers
+``c`` and ``d`` in the format of ``eps_c`` (unsigned Q6.10). ``eta[c][d]``
+is the energy of carrier ``c``'s pulse in the occupied band of carrier
+``d``. ``xi[c][d]`` bounds the cross term of the two carriers' pulses in
+that band. You compute both from the pulse tables and the carrier
+frequencies, with ``N = 4096``, ``f_s = 737.28`` MHz, the frequencies
+``f_c`` and ``f_d`` of the two carriers and the occupied bandwidth ``W_d``
+of carrier ``d``::
+
+   G_x(f)    = sum over n from -31 to 31 of (T_x[|n|] / 16384) * cos(2 * pi * f * n / f_s)
+   eta[c][d] = ceil(1024 / N * sum over k in K of G_c(f_k - f_c)**2)
+   xi[c][d]  = ceil(1024 / N * sum over k in K of |G_c(f_k - f_c)| * |G_d(f_k - f_d)|)
+
+with ``f_k = f_s * k / N``. ``K`` holds every ``k`` from 0 to ``N - 1`` for
+which ``f_k - f_d``, wrapped into ``-f_s / 2`` to ``f_s / 2``, lies within
+``W_d / 2``. The frequencies ``f_k - f_c`` and ``f_k - f_d`` are wrapped in
+the same way. ``G_x`` is real because the pulse is symmetric. The sum of
+``G_c**2`` over every ``k`` gives ``eps_c`` before rounding, so
+``eta[c][d]`` is at most ``eps_c + 1``. The diagonal entries are not stored.
+Both stages use the same table, because they use the same pulse table.
+Entries of carriers whose bands lie further apart than the pulse's skirts
+can stay zero, which is the reset value.
+
+With the coefficients ``gamma_c`` and ``gamma_d`` of two parts of one peak,
+and ``|gamma|**2 = gamma.i**2 + gamma.q**2``, the gate forms::
+
+   V_cd = (|gamma_c|**2 * (eta[c][d] + xi[c][d])) >> 10
+   T_cd = (|gamma_d|**2 * xi[c][d]) >> 10
+
+in the same clocks as ``E_c``, with ``T_cd`` zero where part ``d`` carries
+no pulse. ``V_cd`` is the spill of part ``c`` into
+carrier ``d`` with part ``c``'s half of the cross-term bound, and ``T_cd``
+is part ``d``'s half. The cross term of the two pulses in ``d``'s band is at
+most ``2 * |gamma_c| * |gamma_d| * xi[c][d]``, which is at most ``(|gamma_c|**2
++ |gamma_d|**2) * xi[c][d]``, so ``V_cd + T_cd`` covers the spill and the
+cross term in every phase. Both shrink by at least ``4**r`` with the shift
+of their own part.
+
+On a granted peak, let ``S`` be the parts that carry a pulse. The own test
+of part ``d`` at shift ``r`` (see `EVM budget gate`_) counts
+
+``Y_d(r) = sum over c in S, c != d of (V_cd + (T_cd >> 2r))``
+
+so every other part at full size and the own half of each cross term at the
+own shift. The neighbour test of part ``c`` at shift ``r`` on carrier ``d``
+is
+
+``B_d(A - 1) + sum over e in S, e != c, e != d of V_ed + (V_cd >> 2r) + sum over e in S, e != d of T_ed + F_d(A) <= Z_d(A)``
+
+which counts part ``c`` at the tried shift and every other part, ``d``'s
+own cross-term halves included, at full size, and leaves out ``d``'s own
+energy. Part ``c`` is admitted at the smallest ``r`` for which its own test
+and its neighbour test on every carrier ``d != c`` with ``eta[c][d] != 0``
+or ``xi[c][d] != 0`` whose ``enable`` bit at the peak sample is high pass.
+If no ``r`` passes, the part is refused, ``gamma_c`` is set to zero and
+``budget_refusal[c]`` is asserted. A disabled carrier transmits nothing, so
+spill into it is not tested. It is still charged, which does no harm.
+
+The energy that the peak puts into carrier ``d`` beside ``d``'s own part is
+
+``X_d = sum over admitted c != d of (V_cd >> 2r_c) + (sum over admitted c != d of (T_cd >> 2r_d) if d is admitted, else 0)``
+
+with ``r_c`` the shift of part ``c``. The pending spill of a granted peak
+decided in clock ``A``, ``sum over c in S, c != d of (V_cd + T_cd)``, is
+part of ``F_d`` in clocks ``A + 1`` to ``A + 4``. ``X_d`` is the ``x_d`` of
+the bucket and spend meter inputs of clock ``A + 3``, so ``B_d(A + 4)``
+holds it, and in every other clock ``x_d`` is zero. Every stage but the last
+also sends ``X_d`` on ``out.spill`` and in its charge with the peak's
+sample. A later stage feeds it into its own buckets in the clock of that
+sample's energies (``s_c``) and counts it in flight through the charge
+until then, so the spill of stage 0 counts against the full budget in
+stage 1 as well.
+
+An operator can retune its carrier or load a new pulse while the stages
+run, and the table is then stale. The register file marks such a carrier
+(``spill_stale[c]``, see *Interface specification*, ``BR_CFR_STALE``).
+While carrier ``c`` is marked, the gate takes both energies of every entry
+of row ``c`` and of column ``c`` as 0xFFFF, the full scale of the field,
+which bounds the spill and cross term of every pulse whose table entries
+are at most 1.0 (16384) in magnitude, because such a pulse has ``eps`` below
+63. The parts that spill into a marked carrier, and its own parts, then go
+in only as far as that bound fits, often not at all, until the host has
+rewritten the row and column and cleared the mark. A marked entry counts as
+nonzero for the neighbour test. A peak decided 8 clocks or more after the
+write that sets or clears a mark uses the new mark, and one decided earlier
+can use either.
+
+The tests are safe whatever the other parts of the peak do. If part ``d``
+is admitted at shift ``r_d``, its own test counted ``E_d >> 2r_d``, every
+``V_cd`` at full size and every ``T_cd >> 2r_d``. If it is not, ``X_d``
+holds no ``T`` term, and the neighbour test of any admitted part counted
+every ``V`` at least at its admitted size. Either way the energy that
+enters bucket ``d`` on the peak is at most what a passed test counted.
+
+The rule has these limits:
+
+* A quiet carrier keeps little room, so a part that spills into it goes
+  in only as far as the quiet carrier's room allows, often as an eighth.
+  An operator that lowers its carrier's budget or power therefore cuts the
+  cancellation of the other operator's adjacent carrier. It never stops it
+  while the eighth fits.
+* The cross term of the spills of two other carriers into the same band
+  is not charged. It arises only where a carrier has neighbours with spill
+  on both sides, and it is at most ``2 * sqrt(V_ad * V_bd)`` per peak.
+* The table is only as good as the pulse tables and frequencies it was
+  computed from. The host window cannot read the pulse tables (see
+  *Interface specification*, section Address map), so the host must compute
+  it from the pulse shapes that it gives the operators, and it must rewrite
+  it whenever a carrier's frequency, bandwidth or pulse changes.
+* The charge and spill fields of the bus and ``X_d`` saturate at
+  2\ :sup:`42` - 1. With coefficients near the 18-bit clamp and spill
+  energies near 64, ``X_d`` of three parts can pass that, and the bucket
+  and a later stage then count less than was admitted.
 
 Limits after a power drop
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every carrier's EVM must stay within its budget plus 0.3 percentage points
-over every 0.5 ms slot, a multiple of at most ``1 + 0.3 / b`` of a budget of
-``b`` percent (1.12 at 2.5%). The worst case is a carrier that was quiet
-until its power drops and then spends every admitted unit at once. The
-table gives that case in multiples of ``beta_c``, the worse of stage 1 with
-the charge and pulses adding in amplitude and stage 1 without it and
-pulses adding in power, over stage 0 shares of 0.25 to 1, measured by
-``make cfr-study CFR_STUDY_PART=credit``. It leaves out the partial overlap
-of a stage 1 peak 17 to 32 clocks before stage 0's, and it assumes that
-every admitted unit costs its prediction.
+over every 0.5 ms slot (184,320 clocks). For a budget of ``b`` percent this
+is a multiple of at most ``1 + 0.3 / b`` of the budget, which is 1.12 at
+2.5%, 1.06 at 5% and 1.03 at 10%. The worst case is a carrier that was
+quiet until its power drops and then spends every admitted unit at once.
+The figures below come from the clock-by-clock run of that case in the
+CFR study (``greedy_two_stages`` in ``dv/nr/cfr_study.py``, which
+``make cfr-study CFR_STUDY_PART=credit`` runs) with the hold shift of each
+row, ``max(3, lambda - 5)`` for a quiet carrier and 3 for an active one,
+and are multiples of ``beta_c``.
+
+For one stage and a drop by a power ratio ``D``, the cancellation energy
+over a window of ``W`` clocks that starts at the drop is at most about what
+the carrier saved, plus the steady rate of the new allowance once the
+bucket has leaked below it. With ``S`` clocks of saved budget, the EVM over
+the window is then at most about
+
+``beta_c * sqrt(f) * sqrt((D * S + max(0, W - 2**lambda * ln D)) / W)``
+
+as long as ``2**(lambda - lambda_f) * (1 - 1 / D)`` is at least one, which
+with ``lambda`` of 2 or more covers every drop of more than 1.25 dB. A burst
+of ``D * S`` clocks of the new budget must fit into one slot, so ``S``
+depends on what the carrier received before the drop:
+
+* A *quiet* carrier received no cancellation in the 2\ :sup:`lambda + 2`
+  clocks before the drop. Its spend meter is below ``Z_c >> h``, and ``S =
+  min(2**lambda / 8, 32)``.
+* An *active* carrier received cancellation at half its budget rate or
+  more until a pause of about 2\ :sup:`lambda` / 8 clocks just before
+  the drop. It can have saved ``S = 2**lambda / 8``.
+
+With both stages, stage 1 decides with stage 0's charge wherever its pulse
+overlaps stage 0's pulse, so their saved allowances on one peak are bounded
+by stage 1's. The two pulses then add in amplitude, or in part where they
+overlap in part, which the charges do not predict. A stage 1 peak more than
+32 clocks before stage 0's peak is decided before the charge counts, and one
+more than 76 clocks before it is decided even before stage 0 decides. Their
+pulses do not overlap and add in power, but both stages can spend their
+saved allowance, ``(1 + f) * S`` clocks of saved budget together.
+
+The run covers both cases, stage 1 with the charge and pulses that add in
+amplitude, and stage 1 without the charge and pulses that add in power. A
+partial overlap is decided with the charge and has a smaller cross term
+than pulses on the same sample, so the first case bounds it. The next table
+gives the worse of the two cases in each entry, as the worst EVM over the
+slot that starts at the drop, over stage 0 shares of 0.25, 0.5, 0.8 and 1
+and with the same ``lambda`` in both stages, for a quiet and an active
+carrier. A slot that starts earlier holds less cancellation and more
+carrier energy.
 
 .. list-table:: Both stages, worst EVM over a 0.5 ms slot after a drop
    :header-rows: 1
-   :widths: 16 14 14 14 14 14 14
+   :widths: 12 16 12 12 12 12 12 12
 
    * - ``lambda``
+     - Before the drop
      - 3 dB
      - 6 dB
      - 10 dB
@@ -259,6 +659,15 @@ every admitted unit costs its prediction.
      - 17 dB
      - 20 dB
    * - 8
+     - quiet
+     - 1.017
+     - 1.017
+     - 1.018
+     - 1.020
+     - 1.028
+     - 1.041
+   * - 8
+     - active
      - 1.017
      - 1.017
      - 1.018
@@ -266,6 +675,15 @@ every admitted unit costs its prediction.
      - 1.028
      - 1.041
    * - 10
+     - quiet
+     - 1.003
+     - 1.002
+     - 1.001
+     - 1.002
+     - 1.008
+     - 1.022
+   * - 10
+     - active
      - 1.004
      - 1.004
      - 1.005
@@ -273,6 +691,15 @@ every admitted unit costs its prediction.
      - 1.034
      - 1.072
    * - 11
+     - quiet
+     - 0.999
+     - 0.996
+     - 0.992
+     - 0.991
+     - 0.996
+     - 1.008
+   * - 11
+     - active
      - 1.001
      - 1.000
      - 1.004
@@ -280,55 +707,172 @@ every admitted unit costs its prediction.
      - 1.055
      - 1.122
    * - 12
-     - 0.996
-     - 0.991
-     - 0.990
-     - 0.997
-     - 1.033
-     - 1.098
-   * - 13
-     - 0.988
-     - 0.975
-     - 0.963
-     - 0.963
-     - 0.989
-     - 1.050
-   * - 14
+     - quiet
+     - 0.994
+     - 0.987
+     - 0.978
      - 0.973
-     - 0.943
-     - 0.908
-     - 0.891
-     - 0.897
-     - 0.947
+     - 0.973
+     - 0.981
+   * - 12
+     - active
+     - 0.998
+     - 0.996
+     - 1.003
+     - 1.024
+     - 1.098
+     - 1.217
+   * - 13
+     - quiet
+     - 0.986
+     - 0.971
+     - 0.951
+     - 0.938
+     - 0.927
+     - 0.927
+   * - 13
+     - active
+     - 0.996
+     - 0.992
+     - 1.005
+     - 1.045
+     - 1.180
+     - 1.390
+   * - 14
+     - quiet
+     - 0.970
+     - 0.938
+     - 0.895
+     - 0.864
+     - 0.827
+     - 0.809
+   * - 14
+     - active
+     - 0.992
+     - 0.983
+     - 1.009
+     - 1.086
+     - 1.332
+     - 1.683
    * - 15
-     - 0.941
-     - 0.875
-     - 0.787
-     - 0.726
-     - 0.676
-     - 0.698
+     - quiet
+     - 0.939
+     - 0.870
+     - 0.773
+     - 0.693
+     - 0.579
+     - 0.495
+   * - 15
+     - active
+     - 0.985
+     - 0.966
+     - 1.018
+     - 1.165
+     - 1.593
+     - 2.154
    * - 16
-     - 0.876
-     - 0.722
-     - 0.459
-     - 0.248
-     - 0.392
-     - 0.554
+     - quiet
+     - 0.873
+     - 0.716
+     - 0.433
+     - 0.113
+     - 0.179
+     - 0.253
+   * - 16
+     - active
+     - 0.969
+     - 0.930
+     - 1.035
+     - 1.334
+     - 2.114
+     - 2.986
 
-At a 2.5% budget the requirement holds for drops up to 20 dB at every
-``lambda`` except 11, where it holds up to 17 dB. After a 20 dB drop it
-holds for budgets up to 4.1% at ``lambda = 10``, 3.0% at 12 and every budget
-at 14. It is shown by test only at a 2.5% budget with a share of one half,
-at ``lambda`` of 10, 12 and 14. The hardware does not limit ``lambda``, and
-you should set it to 14.
+For a quiet carrier the requirement holds over every 0.5 ms slot for drops
+up to 20 dB at every ``lambda`` of the table and every budget up to 7.3% at
+``lambda = 8`` (1.041), up to 13% at 10 (1.022), up to 37% at 11 (1.008)
+and for every budget from 12 up. For an active carrier the largest drop
+depends on the budget, through the limit ``1 + 0.3 / b``:
+
+.. list-table:: Largest drop of an active carrier within its budget plus 0.3 points
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - ``lambda``
+     - 2.5% (1.12)
+     - 5% (1.06)
+     - 10% (1.03)
+   * - 8
+     - 20 dB
+     - 20 dB
+     - 17 dB
+   * - 10
+     - 20 dB
+     - 17 dB
+     - 13 dB
+   * - 11
+     - 17 dB
+     - 17 dB
+     - 13 dB
+   * - 12
+     - 17 dB
+     - 13 dB
+     - 13 dB
+   * - 13
+     - 13 dB
+     - 13 dB
+     - 10 dB
+   * - 14
+     - 13 dB
+     - 10 dB
+     - 10 dB
+   * - 15
+     - 10 dB
+     - 10 dB
+     - 10 dB
+   * - 16
+     - 10 dB
+     - 10 dB
+     - 6 dB
+
+This is the price of the room that a carrier at steady power keeps for its
+next cluster of peaks. Over a window of one time constant (2\ :sup:`lambda` clocks) the
+two stages can still reach 2.15 times the budget after a 10 dB drop at
+``lambda = 8``, so the limit is given per slot only.
+
+The tables assume that every admitted unit costs what the gate predicts.
+Overlapping pulses of neighbouring peaks in one stage can add in amplitude
+too, and the bucket measures that only up to 42 clocks later, so a dense
+stream of peaks right after a drop spends more than the tables show. For a
+quiet carrier the margin covers it, and the requirement is shown by test at
+a 2.5% budget with a stage 0 share of 0.5, at ``lambda`` of 10 and 14 with
+both stages on the same peak samples, at 12 with every stage 1 peak in the
+clock before stage 0's, and at 10 with budgets of 12.5%. For an active
+carrier it does not. At ``lambda = 14`` and a 2.5% budget, with dense peaks
+until a pause of 2\ :sup:`lambda` / 8 clocks before the drop, the test
+measured 2.45% over the slot after a 10 dB drop, within the limit, and
+2.99% after a 13 dB drop, where the table gives 2.72% (see `Verification`_).
+Under a dense stream the last table therefore overstates the largest drop
+of an active carrier. The measured limit at ``lambda = 14`` and 2.5% is
+10 dB, and the other entries of that table are not measured.
+
+The hardware does not limit ``lambda``. Pick it from the last table for the
+largest budget and the largest drop of an active carrier that the radio
+must carry, with a margin where peaks are dense. At 2.5% that is 14 for
+drops up to 10 dB.
 
 PAPR within the budgets
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The float model gives the PAPR below on plan ``mixed`` (40 symbols) with
-every budget at 2.5%, as the lowest PAPR at thresholds of 7.5 to 8.4 dB
-whose worst EVM is at most 2.8%. It leaves out the carried charge, so it
-understates the PAPR of the hardware.
+The float model of the two stages gives the PAPR of the next table on plan
+``mixed`` (40 symbols) with every budget at 2.5%. The PAPR within the
+budgets is the lowest PAPR at thresholds of 7.5 to 8.4 dB whose worst EVM
+is at most 2.8%. The float model leaves out the carried charge, which
+lowers the room of stage 1 further, so the figures understate the PAPR of
+the hardware. It does not follow the spend meter either. Its row with an
+eighth of the allowance saved is the room that the spend meter leaves a
+carrier at steady power, where every carrier receives cancellation all the
+time, and its row with 256 clocks is the bound that the spend meter
+replaces.
 
 .. list-table:: PAPR on plan ``mixed`` in the float model
    :header-rows: 1
@@ -340,12 +884,17 @@ understates the PAPR of the hardware.
      - At thresholds of 7.5 dB, PAPR and EVMs
      - Make target
    * - 14
+     - an eighth of the allowance (2,048 clocks)
+     - 8.08 dB (thresholds 8.0 dB)
+     - 8.71 dB, 2.43, 2.06, 2.36, 2.42%
+     - ``make cfr-study CFR_STUDY_PART=hold``, label ``gated``
+   * - 14
      - 256 clocks
      - 8.60 dB (thresholds 8.4 dB)
      - 8.89 dB, 2.12, 1.81, 2.04, 2.09%
      - ``make cfr-study CFR_STUDY_PART=hold``
    * - 10
-     - 128 clocks
+     - 128 clocks (an eighth of the allowance)
      - 8.80 dB (thresholds 8.4 dB)
      - 9.01 dB, 1.87, 1.59, 1.79, 1.85%
      - ``make cfr-study``, parts ``leak10`` and ``leak10extra``
@@ -369,14 +918,25 @@ Settings
        2.5%).
    * - ``carrier_cfg[c].pulse_energy``
      - unsigned Q6.10
-     - ``eps_c``, ``round(1024 * sum over d from -31 to 31 of
-       (g_c(d) / 16384)**2)``.
+     - ``eps_c``, the energy of the carrier's pulse, ``round(1024 * sum over
+       d from -31 to 31 of (g_c(d) / 16384)**2)``.
+   * - ``spill_stale[c]``
+     - bit
+     - Carrier ``c``'s spill entries are stale (``BR_CFR_STALE``), see
+       `Spill between carriers`_.
+   * - ``spill_table[c][d]``
+     - two unsigned Q6.10
+     - ``eta[c][d]`` and ``xi[c][d]``, the energy of carrier ``c``'s pulse
+       in the band of carrier ``d`` and the bound of the cross term there
+       (``BR_CFR_SPILL``), see `Spill between carriers`_. The diagonal is
+       zero.
    * - ``stage_cfg.budget_share``
      - unsigned Q0.16
      - ``f`` of stage 0 (``0x8000`` is one half). Stage 1 ignores it.
    * - ``stage_cfg.leak_shift``
      - 0 to 31
-     - ``lambda``. Values from 16 up can saturate the buckets at
+     - ``lambda``, which also sets the fast meter's ``lambda_f`` and the
+       hold shift ``h``. Values from 16 up can saturate the buckets at
        full-scale power.
    * - ``stage_cfg.guaranteed[g]``
      - 0 to 15
@@ -386,85 +946,218 @@ Settings
      - Used by the peak detector only.
 
 A change of ``evm_budget`` or ``budget_share`` reaches the gate 6 clocks
-later. Every other field acts in the clock given above.
+later. Change the spill table only while the peak detector is off, as
+you do the pulse table, because a peak decided within 8 clocks of the
+change can use either value. Every other field acts in the clock given
+above.
 
 Pulse table
 -----------
 
 ``sdf_pulse_table`` holds 4 carriers by 32 entries of 16 bits in flip-flops
 and drives the whole table to both stages. Entry ``k`` of carrier ``c`` is
-``T_c[k]``, the pulse at offsets ``+k`` and ``-k``, in signed Q2.14. A pulse
-normally has ``T_c[0] = 16384`` and fills the carrier's occupied band.
+``T_c[k]``, the pulse at offsets ``+k`` and ``-k``, in signed Q2.14, so
+16384 is unity. A pulse normally has ``T_c[0] = 16384`` and fills the
+carrier's occupied band.
 
-The table answers a ``mem_req_t`` in the clock of ``valid``. The word
-address is ``{c[1:0], k[4:0]}``. A write takes bits 15:0 at the end of that
-clock, and a read returns the entry sign-extended, the value before a write
-in the same clock. An address of 128 or more completes with ``error``,
-changes nothing and reads zero. Reset does not clear the table, so you must
-load it before you enable the stage.
+The table answers a request of type ``mem_req_t`` in the clock where
+``valid`` is high (``ready = valid``). The word address is ``{c[1:0],
+k[4:0]}``. A write takes bits 15:0 of ``wdata`` and changes the entry at the
+end of that clock. A read returns the entry sign-extended to 32 bits, the
+value before a write in the same clock. An address of 128 or more completes
+with ``error`` high, changes nothing and reads zero. Reset does not clear the
+table, so you must load it before you enable the stage.
 
 Reset and soft reset
 --------------------
 
-``rst_n`` resets the allocator, the generators, the buckets, meters,
-allowance and hold registers and the in-flight energies, but not the delay
-lines. ``Z_c`` is held at zero for three clocks after a clock with ``clear``
-or reset, and ``H_c`` for one. The stage drives ``out`` to zero until a
-sample taken after reset reaches it, ``L`` clocks after the release.
+``rst_n`` resets the allocator, the generators, the buckets, the meters
+(``P_c``, ``Q_c``, ``M_c``, ``K_c``), the allowance, saved room and hold
+registers (see `EVM budget gate`_ for the three clocks after reset), the
+in-flight energies and the spill waiting for the bucket (``x_c``).
+The delay lines are not reset. The stage therefore drives ``out`` to zero
+until a sample taken after reset reaches it, ``L`` clocks after reset is
+released, and ignores peak records, bucket inputs and carried charges that
+refer to samples from before the release.
 
-While ``clear`` is asserted the stage takes zeros, ignores peak records and
-holds its state at reset. ``out`` is zero from the clock after ``clear``
-rises until ``L`` clocks after its release. A peak record is lost if
-``clear`` is asserted in any clock from ``P`` to ``A``, the buckets keep
-leaking, and a carried charge counts only if ``clear`` was low from its
-input clock on. ``out.charge`` is zero whenever ``out`` is.
+While ``clear`` is asserted the stage takes zeros instead of ``in``,
+ignores peak records, and holds the allocator, the generators, the buckets,
+the meters, the saved room and hold levels, the in-flight energies, the
+spill waiting for the bucket and the peak pipeline at their reset state. ``out`` is zero from the clock after ``clear`` is
+first asserted until the first sample taken after its release, ``L`` clocks
+after the release. Peak records that refer to samples taken during
+``clear`` are ignored, and such samples feed zero into the buckets and
+meters, which keep leaking. A peak record is lost if ``clear`` is asserted
+in any clock from ``P`` to ``A``. The carried
+charge of input clock ``u`` is part of ``F_c`` in a clock ``t`` of its
+window only if ``clear`` was low in every clock from ``u`` to ``t - 1``, so
+``F_c`` never gives back a charge that it did not take. The same holds for
+``Y_c``, and ``in.spill`` of a sample taken during ``clear`` is not fed.
+``out.charge`` and ``out.spill`` are zero whenever ``out`` is.
 
 Verification
 ------------
 
-The testbench in ``dv/tests/cfr`` compares both stages bit for bit with the
-reference model on every output field and strobe, mostly with peak records
-driven directly, and with the real detector in ``detector_frames`` and
-``refused_group_split``. Run it with ``make test TEST_ARGS=dv/tests/cfr``.
+The testbench in ``dv/tests/cfr`` compares both stages bit for bit against
+a Python model written from this document, on every output field and every
+event strobe. Most tests drive the peak records directly into the stages
+through a test version of the peak detector, so that every peak position,
+slot, group and excess is chosen by the test. ``detector_frames`` and
+``refused_group_split`` run the real peak detector and feed its records to
+the model. Run the tests with ``make test TEST_ARGS=dv/tests/cfr``.
 
 The EVM of a carrier in these tests is ``sqrt(sum |t_c|**2 / sum |s_c|**2)``
-over the window, with ``t_c`` the carrier's cancellation on
-``out.cancel[c]`` of stage 1 and ``s_c`` its own baseband signal. The four
-carriers are band-limited noise at -180, -60, +50 and +170 MHz, 40, 20, 40
-and 20 MHz wide, rms 1500, groups 0, 0, 1 and 1, budgets ``0x0666``. In the
-slot tests carriers 1 and 3 drop by 10 and 20 dB after ``4 * 2**lambda``
-quiet clocks, and every local maximum above 1.5 times the rms is then a peak
-in both stages.
+over the clocks of the window, where ``t_c`` is the carrier's baseband
+cancellation on ``out.cancel[c]`` of stage 1 and ``s_c`` is the carrier's
+own baseband signal of the same input clocks. The four carriers are
+band-limited noise at -180, -60, +50 and +170 MHz with bandwidths of 40, 20,
+40 and 20 MHz, an rms of 1500, groups 0, 0, 1 and 1, budgets of ``0x0666``
+and pulse tables fitted to their bands. In the slot tests carriers 1 and 3
+drop by 10 and 20 dB after ``4 * 2**lambda`` clocks without peaks. Every
+local maximum of the composite above 1.5 times its rms after the drop, at
+least 4 samples from the last, is then a peak in both stages with the
+excess above that level.
 
 .. list-table:: Stage tests
    :header-rows: 1
-   :widths: 30 70
+   :widths: 26 74
 
-   * - Tests
-     - What they show
-   * - ``table_access``, ``isolated_peaks``, ``saturation``
-     - Pulse table access, every pulse length in both slots with the
-       cancellation centred on the peak, and the 18-bit and 16-bit clamps.
-   * - ``dense_peaks``, ``guaranteed_shares``
-     - Drops per group, generator spacing, a reassignment in flight, and
-       guaranteed shares under flooding.
-   * - ``budget_step``, ``small_fractions``, ``two_stage_overlap``
-     - EVM within budget plus 0.3 points through a 10 dB step and a
-       disable, fractions rounded toward zero, and two stages on one peak.
-   * - ``empty_peaks``, ``faint_peaks``, ``faint_owner_peaks``
-     - Peaks of zero or one LSB take no generator, and owner-less peaks
-       pass to the other group.
-   * - ``slot_after_drop_leak10``, ``slot_after_drop_leak14``,
-       ``slot_after_drop_earlier_leak12``
-     - EVM within budget plus 0.3 points over the 0.5 ms slot after 10 and
-       20 dB drops.
-   * - ``charge_alignments``, ``credit_after_drop``,
-       ``credit_after_drop_two_stages``, ``refused_group_split``
-     - The carried charge at -76 to +15 clocks, the saved credit after a
-       drop, and a refused group's split.
-   * - ``leak_extremes``, ``power_steps``, ``meter_saturation``,
-       ``clear_midstream``, ``detector_frames``
-     - ``lambda`` of 0 to 31, power steps, saturated meters, soft reset
-       with pulses in flight, and records from the real detector.
+   * - Test
+     - Stimulus and check
+   * - ``table_access``
+     - Writes, reads, sign extension and error responses of the pulse
+       table.
+   * - ``isolated_peaks``
+     - One peak at every pulse length from 2 to 16, in both slots, with the
+       table rewritten between peaks and one entry changed in the middle
+       of a pulse. Every carrier's largest cancellation and the largest
+       change of ``x`` land on the peak sample, and ``x`` changes there by
+       the excess.
+   * - ``dense_peaks``
+     - More qualifying peaks of both groups than generators within one
+       span, and a group reassignment with pulses in flight. Drops per
+       group match the model, and a generator granted in clock ``A`` is not
+       granted again before clock ``A + 32``.
+   * - ``guaranteed_shares``
+     - One group floods the stage while the other group's peaks take their
+       guaranteed generators, with shares (6, 2), (3, 5), (0, 0) and (12, 7).
+   * - ``saturation``
+     - Excess near full scale with weights near two, so that the 18-bit
+       and 16-bit clamps are reached.
+   * - ``budget_step``
+     - A carrier's power steps down 10 dB and another carrier is disabled
+       in mid-frame, with dense overlapping pulses, ``lambda = 10`` and
+       stage 0 at the full budget. Every carrier's EVM stays within its
+       budget plus 0.3 points before and after each change, the disabled
+       carrier receives no cancellation, and some parts go in as
+       fractions.
+   * - ``small_fractions``
+     - Excesses of a few LSB against a budget of ``0x0030``, so that most
+       parts go in as fractions. Among them are coefficients with parts of
+       -1, -3 and -9, which check the rounding toward zero.
+   * - ``two_stage_overlap``
+     - Both stages cancel the same peaks with the same pulses. The EVM of
+       the summed cancellation stays within the budget plus 0.3 points.
+   * - ``clear_midstream``
+     - Soft reset with pulses in flight and with peak records that refer
+       to samples before it, then a restart. The output is zero over the
+       stated clocks.
+   * - ``detector_frames``
+     - A four-carrier frame through both stages with the real peak
+       detector. Every record points at the sample that owns its peak.
+   * - ``empty_peaks``
+     - A stream of peaks whose coefficients all round to zero, mixed with
+       real peaks of the same group that need every generator of the
+       group. No empty peak is granted or dropped, and the real peaks are
+       granted and cancelled exactly as in a run without the empty ones.
+   * - ``faint_peaks``
+     - The case of ``empty_peaks`` with peaks whose parts are all one LSB
+       (an excess of (2, 2) with a weight of 0x2000) in place of the empty
+       ones.
+   * - ``faint_owner_peaks``
+     - Real group 0 peaks with a peak of excess (4, 0) in each group between
+       them, owned by group 0, whose three carriers have weights of
+       0x2AAB, while the one group 1 carrier has 0x8000. Every such peak
+       goes to group 1, no group 0 peak is dropped, and the group 0
+       carriers are cancelled exactly as without those peaks.
+   * - ``slot_after_drop_leak10``, ``slot_after_drop_leak14``
+     - Two carriers that were quiet drop by 10 and 20 dB, and dense peaks
+       follow in both stages, with stage 0 at a share of one half, at
+       ``lambda = 10`` and at ``lambda = 14``. Every carrier's EVM over the
+       0.5 ms slot that starts at the drop stays within its budget plus 0.3
+       points.
+   * - ``slot_after_drop_wide_budget_leak10``
+     - The slot case at ``lambda = 10`` with every budget at 12.5%
+       (``0x2000``). Every carrier's EVM over the slot stays within its
+       budget plus 0.3 points.
+   * - ``slot_after_drop_active_leak14``
+     - The slot case at ``lambda = 14`` with carriers that receive dense
+       peaks until a pause of 2\ :sup:`lambda` / 8 clocks before drops of
+       10 and 13 dB. It fails on the 13 dB drop (2.99%) and is a known
+       issue.
+   * - ``slot_after_drop_earlier_leak12``
+     - The slot case at ``lambda = 12``, with every stage 1 peak on the
+       last sample of the clock before stage 0's peak, so that the stage 1
+       peak of a stage 0 peak in slot 0 lies one sample earlier across a
+       clock boundary.
+   * - ``charge_alignments``
+     - Pairs of peaks at ``lambda = 8`` with steady carrier energies, one
+       in stage 0 and one in stage 1 at -76, -33, -32, -17, -16, -1, 0 and
+       +15 clocks from it. The part of carrier 0 is 0.6 of stage 1's room
+       and fits stage 0's share of 0.75 whole. Stage 0 admits it whole
+       every time, and stage 1 refuses the full part exactly when its
+       peak lies 32 clocks or less before stage 0's peak or after it
+       (-32 to +15).
+   * - ``spill_neighbour``
+     - Carriers 1 (20 MHz, group 0) and 2 (40 MHz, group 1) about 2 MHz
+       apart, with the spill table from the formula of `Spill between
+       carriers`_ and budgets of 5% in group 0 and 1% in group 1. Peaks of
+       group 1 alone fill carrier 2's bucket first, then peaks with parts
+       in both groups follow. Bit-true against the model. Over the second
+       part the
+       EVM of every carrier, counting all cancellation in its band whichever
+       carrier's pulse put it there, stays within its budget plus 0.3
+       points, and stage 0 refuses more parts of carrier 1 than a model run
+       without the spill table.
+   * - ``spill_stale``
+     - The case of ``spill_neighbour`` with carrier 2's entries marked stale.
+       Bit-true against the model run with row 2 and column 2 at full
+       scale. Carrier 2 stays within its budget plus 0.3 points, and stage
+       0 refuses more parts of carrier 1 than with the table alone.
+   * - ``saved_room``
+     - At ``lambda = 12``, stage 0 gets parts of carrier 0 at twice its
+       budget rate for 2,000 clocks. A part of 380 clocks of its budget
+       after a pause of 500 clocks goes in whole, and the same part after
+       2\ :sup:`lambda + 1` clocks without cancellation goes in as a
+       fraction. Bit-true against the model.
+   * - ``credit_after_drop``
+     - A carrier that was quiet at full power drops 10 dB at
+       ``lambda = 10``, and peaks at 1.5 times the rms follow in stage 0.
+       The carrier receives no cancellation before the drop, the gate
+       refuses some of its parts, and every carrier's EVM over the
+       11 * 2\ :sup:`lambda` clocks after the drop stays within its budget
+       plus 0.3 points.
+   * - ``credit_after_drop_two_stages``
+     - The case of ``credit_after_drop`` with stage 0 at a share of one
+       half and stage 1 cancelling the same peaks.
+   * - ``refused_group_split``
+     - Coherent peaks on noise through both stages with the real peak
+       detector, group 0 at a budget of ``0x0020`` and group 1 at
+       ``0xFFFF``. Group 0 is refused on every peak and receives no
+       cancellation, group 1 is never refused, and the cancellation of
+       group 1 stays within its own share of each peak.
+   * - ``leak_extremes``
+     - ``lambda`` of 0, 1, 2 and 31 with a power rise and a drop under
+       dense peaks, bit-true against the model.
+   * - ``power_steps``
+     - A rise of 10 dB and drops of 3, 13 and 20 dB on quiet carriers at
+       ``lambda = 8``, then dense peaks, bit-true against the model.
+   * - ``meter_saturation``
+     - Full-scale energy for 2\ :sup:`16` clocks at ``lambda = 31``, which
+       saturates both meters, then peaks, bit-true against the model.
 
-``test_cfr_model.py`` checks the model itself without the RTL.
+The model itself is checked without the RTL in ``test_cfr_model.py`` on
+the worked examples of this document (the group split of *CFR peak
+detection* and the charge of ``(-9, -3)``), on the parts of the split
+against the excess, on the meters and the hold after a 10 dB drop, on the
+allowance after a clear and on the cases of ``test_cfr_gate.py``.

@@ -253,6 +253,13 @@ matters. The raw PAPR is taken from an ideal composite, each carrier
 interpolated by a 385-tap linear-phase filter and shifted by its quantized
 NCO frequency.
 
+Plan ``adjacent`` has the carriers of ``mixed`` at -50, 10.5, 45.5 and 121
+MHz, about 2 MHz apart at their edges, so the 20 MHz carrier of group 0 sits
+next to the 50 MHz carrier of group 1. The NR tools compute every plan's
+spill table from its pulse tables and frequencies as *CFR cancellation*,
+section Spill between carriers, gives it, write it with the other CFR
+settings and then clear the stale marks.
+
 Each carrier's pulse is a Kaiser-windowed sinc (beta 6) whose main lobe
 matches the occupied bandwidth, over offsets -31 to +31 with entry 0 at
 16,384. The CFR weights of a group follow the square root of carrier power
@@ -300,23 +307,47 @@ Test plan
        power drop
      - ``cfr/test_cfr_slot.py``
      - Drops of 10 and 20 dB on quiet carriers, dense peaks in both stages,
-       leak shifts 10, 12 and 14.
-     - passing
+       leak shifts 10, 12 and 14, and every budget at 12.5% at leak shift 10.
+       ``slot_after_drop_active_leak14`` drops busy carriers by 10 and 13 dB
+       after a pause of 2,048 clocks.
+     - passing, except ``slot_after_drop_active_leak14``, a strict expected
+       failure (2.99% after the 13 dB drop, limit 2.8%)
    * - Stage 1 decides with stage 0's charge
      - ``cfr/test_cfr_carry.py``
      - Peak pairs from -76 to +15 clocks apart.
+     - passing
+   * - Spill between carriers, stale marks and the saved room
+     - ``cfr/test_cfr_spill.py``, ``ctrl/test_regfile.py``
+     - Parts of both groups on one peak next to a full neighbour, the stale
+       row and column at full scale, and the saved room of a quiet carrier.
      - passing
    * - Peaks of one LSB take no generator
      - ``cfr/test_cfr_faint.py``
      - One-LSB peaks between real peaks, and peaks whose only pulse is in
        the other group.
      - passing
+   * - The design against the model on NR frames
+     - ``top_nr/test_nr_model.py``, ``mixed_lowest``
+     - Plan ``mixed`` over 3 symbols at thresholds of 6.6 dB, bit for bit
+       with the counters, and every carrier's EVM within its budget plus 0.3
+       points. ``mixed_best`` (8.2 dB) runs outside CI with
+       ``SDF_TESTCASE=mixed_best``.
+     - passing
+   * - Every carrier within its budget against all cancellation in its
+       band, with uneven budgets
+     - ``top_nr/test_nr_model.py``, ``adjacent``
+     - Plan ``adjacent`` over 3 symbols, budgets of 5% in one group and 1% in
+       the other, both ways round, thresholds of 7.0 dB, bit-true. The EVM is
+       the error in the carrier's own band against the composite before
+       CFR, because the demodulating measurement lets neighbours 2 MHz away
+       through its filter.
+     - passing both ways round
    * - Identical behaviour on all branches
      - ``top_nr/test_nr_four_branch.py``
      - Four branches give bit-identical DAC samples, and the targets hold
-       on branch 0 over 2 symbols.
-     - expected failure on the PAPR (8.44 dB), branches bit-identical,
-       EVM 2.06% to 2.25%
+       on branch 0 over 1 symbol.
+     - expected failure on the PAPR (9.27 dB over one symbol, meters still
+       filling), branches bit-identical
    * - More qualifying peaks than generators
      - ``top_corner/test_peak_overload.py``
      - Drops counted per group and stage, EVM within budget, nothing
@@ -389,6 +420,97 @@ they are given. With the budgets in force, lower thresholds make the PAPR
 worse, because the gate admits pulses in the order their peaks arrive and
 spends the budget on the many small excursions before the largest peaks.
 
+The tables above were measured before the spend meter's saved room and the
+spill between carriers. With them, the bit-true sweep of `CFR study`_
+(``make cfr-study CFR_STUDY_PART=sweep``, 40 symbols, 1,053,239 samples,
+every budget 2.5%, leak shift 14, stage 0 share 0.8) gave the following.
+The column before the change is the same sweep on the model of the bound of
+256 clocks.
+
+.. list-table:: Bit-true sweep on plan ``mixed``, 40 symbols
+   :header-rows: 1
+   :widths: 16 16 20 48
+
+   * - Thresholds (dB)
+     - PAPR (dB)
+     - PAPR before the change (dB)
+     - EVM of carriers 0 to 3 (%)
+   * - 8.2
+     - 8.23
+     - 8.77
+     - 1.87, 1.71, 1.73, 1.71
+   * - 8.0
+     - 8.32
+     - 8.83
+     - 2.13, 1.91, 2.00, 1.99
+   * - 7.8
+     - 8.52
+     - 8.90
+     - 2.29, 1.99, 2.19, 2.20
+   * - 7.6
+     - 8.79
+     - 8.97
+     - 2.37, 2.03, 2.26, 2.31
+   * - 7.4
+     - 8.99
+     - 9.01
+     - 2.39, 2.02, 2.30, 2.35
+   * - 7.2
+     - 9.10
+     - 9.07
+     - 2.39, 2.01, 2.31, 2.38
+   * - 7.0
+     - 9.16
+     - 9.16
+     - 2.39, 1.98, 2.29, 2.38
+   * - 6.8
+     - 9.28
+     - 9.26
+     - 2.39, 1.98, 2.30, 2.39
+   * - 6.6
+     - 9.38
+     - 9.34
+     - 2.38, 1.96, 2.29, 2.38
+
+Every EVM is within its budget plus 0.3 points at every threshold, so the
+PAPR within the budgets is 8.23 dB at thresholds of 8.2 dB, against 8.77 dB
+before the change. Thresholds of 8.4 and 8.6 dB gave 8.42 and 8.61 dB. The
+PAPR still rises as the thresholds fall, by 1.15 dB from 8.2 to 6.6 dB, so
+the sweep fails its rule of at most 0.1 dB. The raised-level admission that
+would remove the rise is not specified.
+
+On the one-branch top, ``cfr_papr_evm`` of ``test_nr_one_branch.py`` at the
+tuned thresholds of 8.2 dB (8 symbols, 210,816 samples) gave a PAPR of 8.28
+dB with EVMs of 1.99, 1.86, 1.68 and 1.69%, budget refusals of 46, 45, 34
+and 32 in stage 0 and 58, 56, 58 and 56 in stage 1, and no peak drops. At
+7.9 dB it gave 8.50 dB with 2.23, 1.97, 2.03 and 2.05%. The bit-true sweep
+over 8 symbols gave 8.28 dB at 8.2 dB. ``test_nr_model.py``
+matched the model in every clock at 6.6 and 8.2 dB over 3 symbols, where
+the design's own samples gave 9.81 dB (EVMs 2.37, 1.95, 2.27 and 2.37%) and
+8.73 dB (1.77, 1.56, 1.51 and 1.52%).
+
+.. list-table:: Plan ``adjacent`` on the one-branch top, 3 symbols, thresholds 7.0 dB
+   :header-rows: 1
+   :widths: 22 14 40 24
+
+   * - Budgets of groups 0 and 1
+     - PAPR (dB)
+     - EVM in each band, carriers 0 to 3 (%)
+     - Limits (%)
+   * - 5% and 1%
+     - 10.02
+     - 1.18, 1.34, 0.84, 0.86
+     - 5.3, 5.3, 1.3, 1.3
+   * - 1% and 5%
+     - 9.80
+     - 0.87, 0.79, 1.35, 1.18
+     - 1.3, 1.3, 5.3, 5.3
+
+Every carrier stays within its budget plus 0.3 points both ways round, and
+the carriers at 5% use less than a third of their budget. Over 8
+symbols the bit-true model gave 1.29, 1.43, 0.94 and 0.95% and 0.96, 0.85,
+1.39 and 1.18% (``dv/nr/cfr_study.py adjacent --symbols 8``).
+
 CFR study
 ---------
 
@@ -459,6 +581,24 @@ and every pulse candidate needs 3.5% to 4.5% EVM for 7.5 dB. The target and
 the 2.5% budgets therefore cannot both be met on this plan by cancellation
 inside the carriers. The figures leave out the charge carried between the
 stages.
+
+Bit-true sweep
+~~~~~~~~~~~~~~
+
+Part ``sweep`` runs the bit-true model of both stages (``branch.run_cfr``)
+on plan ``mixed`` over 40 symbols, with both thresholds at 6.6 to 8.2 dB in
+steps of 0.2 dB, every budget at 2.5%, leak shift 14, a stage 0 share of 0.8
+and the plan's spill table. It prints the PAPR and the EVMs at every
+threshold and fails when a carrier's EVM is above its budget plus 0.3 points
+or when the PAPR at a threshold lies more than 0.1 dB above the lowest PAPR
+of any higher threshold. The PAPR within the budgets is the lowest PAPR
+whose EVMs pass. Part ``adjacent`` runs plan ``adjacent`` over the same
+settings at thresholds of 7.0 dB, with budgets of 5% in one group and 1% in
+the other, both ways round, and fails when a carrier's EVM in its own band
+is above its budget plus 0.3 points. Run them with ``make cfr-study
+CFR_STUDY_PART=sweep`` and ``CFR_STUDY_PART=adjacent``. To compare with the
+top-level runs, run ``PYTHONPATH=dv python3 dv/nr/cfr_study.py sweep
+--symbols 8``, and give other thresholds with ``--levels``.
 
 Tests of the closed loop
 ------------------------
@@ -533,6 +673,12 @@ delayed, compressed and scaled. Every test below passed in the CI run.
    * - Held delay
      - Write, readback, learning, use and soft reset of ``ENG_BR_LAG``.
      - ``top_loop/test_loop_held_lag.py``
+   * - Peaks whose coefficients round to zero
+     - A stream of empty peaks with a real peak every fifth lobe takes no
+       generator, and every real peak leaves as without the empty ones. Both
+       runs start with 120 samples of real peaks, so the spend meter has
+       risen before the first empty peak.
+     - ``top_bittrue/test_cfr_empty_peaks.py``, ``test_cfr_near_empty_peaks.py``
 
 Tests of the engine units
 -------------------------

@@ -12,8 +12,8 @@ from scipy.signal import lfilter
 
 from model import branch, cfr_peak, combiner
 from model.config import BranchConfig, CfrStageConfig
-from nr.measure import downconvert, evm, papr
-from nr.program import expected_rms, pulse_plan, threshold_word
+from nr.measure import band_evm, downconvert, evm, papr
+from nr.program import expected_rms, pulse_plan, spill_plan, threshold_word
 from nr.pulse import cfr_weights, pulse_energy, pulse_shape
 from nr.waveform import (CASES, NRB_30KHZ, OUTPUT_RATE, Carrier, backoff_rms, modulate, nco_word,
                          quantize, word_frequency)
@@ -36,11 +36,6 @@ EXTRA_PLANS = {
          "power_db": -3.0},
         {"bandwidth_mhz": 100, "modulation": "16qam", "offset_mhz": 170.0, "group": 1, "seed": 104}]},
 }
-EXTRA_PLANS["adjacent"] = {"backoff_db": 21.0, "carriers": [
-    {"bandwidth_mhz": 100, "modulation": "256qam", "offset_mhz": -50.0, "group": 0, "seed": 401},
-    {"bandwidth_mhz": 20, "modulation": "qpsk", "offset_mhz": 10.5, "group": 0, "seed": 402},
-    {"bandwidth_mhz": 50, "modulation": "64qam", "offset_mhz": 45.5, "group": 1, "seed": 403},
-    {"bandwidth_mhz": 100, "modulation": "16qam", "offset_mhz": 121.0, "group": 1, "seed": 404}]}
 EXTRA_PLANS["drop"] = dict(json.loads((CASES / "nr_frames.json").read_text())["mixed"], drop=(1, 20, -10.0))
 
 
@@ -60,6 +55,7 @@ class Design:
     level_db: float = 2.0
     knee: float = 0.875
     group0_budget: float = 0.0
+    group_budgets: tuple = ()
     burst_fix: bool = False
     fast_shift: int = 4
     room_shift: int = 3
@@ -120,6 +116,8 @@ def build_frame(name, symbols, design=Design()):
         settings.cfr_weight = int(round(weights[index] * 32768))
         settings.pulse_energy = min(0xFFFF, int(round(energies[index] * 1024)))
         settings.pulse = np.asarray(tables[index], dtype=np.int64)
+    for source, row in enumerate(spill_plan(carriers)):
+        config.cfr_spill[source][:len(row)] = row
     inputs = [carrier.samples for carrier in carriers]
     inputs += [np.zeros(len(carriers[0].samples))] * (4 - len(carriers))
     bus = combiner.combine(inputs, config)
@@ -138,10 +136,18 @@ def measure(samples, frame):
 
 # Bit-true runs
 
+def carrier_budgets(frame, design):
+    """Budget of every carrier, from the group budgets where they are given."""
+    if design.group_budgets:
+        return [design.group_budgets[carrier.group] for carrier in frame.carriers]
+    return [design.group0_budget if design.group0_budget and carrier.group == 0 else design.budget
+            for carrier in frame.carriers]
+
+
 def run_bittrue(frame, thresholds_db, design):
     config = frame.config
-    for carrier in config.carriers[:len(frame.carriers)]:
-        carrier.evm_budget = min(0xFFFF, int(round(design.budget * 65536)))
+    for carrier, budget in zip(config.carriers, carrier_budgets(frame, design)):
+        carrier.evm_budget = min(0xFFFF, int(round(budget * 65536)))
     config.cfr = [CfrStageConfig(threshold=threshold_word(frame.rms, thresholds_db[stage]),
                                  pulse_len=8 if stage == 0 else design.second_len,
                                  leak_shift=design.leak,
@@ -507,11 +513,18 @@ def run_case(case):
         output, cancellation, stats = run_float(frame, case["thresholds"], design, first)
     figure, evms = measure(output, frame)
     result = dict(case, papr=figure.papr_db, samples=figure.samples, evm=evms, stats=stats,
+                  budgets=carrier_budgets(frame, design),
                   gap_dbc=gap_emission(frame, output), seconds=time.time() - started)
     if case["plan"] == "drop":
         result["after_drop"] = evm_after_drop(frame, output)
         result["evm"] = [result["after_drop"] if index == EXTRA_PLANS["drop"]["drop"][0] else value
                          for index, value in enumerate(evms)]
+    if case.get("band"):
+        reference = frame.bus["x"].reshape(-1)
+        result["demod_evm"] = evms
+        result["evm"] = [band_evm(output[:len(reference)], reference, carrier, frame.config.carriers[index].freq,
+                                  np.mean(np.abs(carrier.samples) ** 2))
+                         for index, carrier in enumerate(frame.carriers)]
     if case.get("sources") and kind == "float":
         result["sources"] = error_sources(frame, cancellation).tolist()
     print(f"{case['label']:>10} {case['plan']:>9} {kind:>7} {format_levels(case['thresholds'])}: "
@@ -679,6 +692,70 @@ def split_check_cases(symbols):
             for label in ("present", "carried") for group0 in (0.01, 0.05)]
 
 
+# Threshold sweep and uneven budgets in the bit-true model
+
+SWEEP_LEVELS = tuple(round(6.6 + 0.2 * step, 1) for step in range(9))
+SWEEP_RISE_DB = 0.1
+ADJACENT_BUDGETS = ((0.05, 0.01), (0.01, 0.05))
+ADJACENT_LEVELS = (7.0,)
+
+
+def sweep_cases(symbols, levels=SWEEP_LEVELS):
+    """Both thresholds swept together on plan mixed, every budget 2.5%."""
+    return [case("sweep", "mixed", symbols, "bittrue", BASE, (level, level), scenario="sweep")
+            for level in levels]
+
+
+def adjacent_cases(symbols, levels=ADJACENT_LEVELS):
+    """Plan adjacent with one group at 5% and the other at 1%, both ways round."""
+    return [case(f"budgets {100 * first:.0f}/{100 * second:.0f}", "adjacent", symbols, "bittrue",
+                 replace(BASE, group_budgets=(first, second)), (level, level), scenario="adjacent", band=True)
+            for first, second in ADJACENT_BUDGETS for level in levels]
+
+
+def budget_failures(result):
+    """Carriers whose EVM is above their budget plus 0.3 points."""
+    return [f"{result['label']} at {format_levels(result['thresholds'])} dB: carrier {index} EVM {value:.2f}% "
+            f"above {100 * budget + EVM_MARGIN:.2f}%"
+            for index, (value, budget) in enumerate(zip(result["evm"], result["budgets"]))
+            if not value <= 100 * budget + EVM_MARGIN]
+
+
+def check_sweep(results):
+    """PAPR never more than 0.1 dB above that of any higher threshold, every EVM within its budget."""
+    rows = sorted(results, key=lambda r: -r["thresholds"][0])
+    failures = []
+    lowest = None
+    print(f"{'thresholds':>11} {'PAPR':>6} {'rise':>6}  EVM of carriers 0 to 3 (%)", flush=True)
+    for row in rows:
+        rise = 0.0 if lowest is None else row["papr"] - lowest
+        print(f"{format_levels(row['thresholds']):>11} {row['papr']:6.2f} {rise:+6.2f}  "
+              + ", ".join(f"{value:.2f}" for value in row["evm"]), flush=True)
+        if rise > SWEEP_RISE_DB:
+            failures.append(f"PAPR {row['papr']:.2f} dB at {format_levels(row['thresholds'])} dB, "
+                            f"{rise:.2f} dB above the lowest PAPR of a higher threshold")
+        failures += budget_failures(row)
+        lowest = row["papr"] if lowest is None else min(lowest, row["papr"])
+    within = [r for r in rows if not budget_failures(r)]
+    if within:
+        best = min(within, key=lambda r: r["papr"])
+        print(f"PAPR within the budgets {best['papr']:.2f} dB at thresholds {format_levels(best['thresholds'])} "
+              f"dB over {best['samples']} samples", flush=True)
+    return failures
+
+
+def check_adjacent(results):
+    """Every carrier within its own budget plus 0.3 points, and both groups cancelling."""
+    failures = []
+    for result in results:
+        print(f"{result['label']} at {format_levels(result['thresholds'])} dB: PAPR {result['papr']:.2f} dB, EVM in "
+              "each band " + ", ".join(f"{value:.2f}% (budget {100 * budget:.0f}%)"
+                                        for value, budget in zip(result["evm"], result["budgets"]))
+              + ", demodulated " + ", ".join(f"{value:.2f}%" for value in result["demod_evm"]), flush=True)
+        failures += budget_failures(result)
+    return failures
+
+
 # Saved credit after a power drop
 
 LAG_CLOCKS = 28
@@ -726,12 +803,13 @@ CREDIT_SHARES = (0.25, 0.5, 0.8, 1.0)
 CREDIT_DROPS = (3.0, 6.0, 10.0, 13.0, 17.0, 20.0)
 
 
-def hold_shift(leak):
-    """Hold shift of the budget gate: at most an eighth of the allowance and 256 clocks of budget."""
-    return max(3, leak - 8)
+def hold_shift(leak, active=False):
+    """Shift of the saved room: an eighth of the allowance for an active carrier, about 32 clocks of
+    budget for a quiet one."""
+    return 3 if active else max(3, leak - 5)
 
 
-def greedy_two_stages(leak, shares, drops, fast_shift=2, charged=True):
+def greedy_two_stages(leak, shares, drops, fast_shift=2, charged=True, active=False):
     """EVM over one time constant and over a slot after a drop, both stages greedy, per share and drop.
 
     Time runs in the clocks of each stage's own copy of the samples, so both stages see the drop at
@@ -748,7 +826,7 @@ def greedy_two_stages(leak, shares, drops, fast_shift=2, charged=True):
     fast_leak = max(leak - fast_shift, 0)
     fast_decay = 1.0 - 2.0 ** -fast_leak
     scale = 2.0 ** (leak - fast_leak)
-    keep = 1.0 - 2.0 ** -hold_shift(leak)
+    keep = 1.0 - 2.0 ** -hold_shift(leak, active)
     slow = np.full(len(share), 2.0 ** leak)
     fast = np.full(len(share), 2.0 ** fast_leak)
     allowance = np.minimum(slow, fast * scale)
@@ -786,27 +864,33 @@ def greedy_two_stages(leak, shares, drops, fast_shift=2, charged=True):
     return (constant.reshape(shape) if constant is not None else None), slot
 
 
+CREDIT_BUDGETS = (0.025, 0.05, 0.1)
+
+
 def credit_two_stages():
     """Worst EVM over a 0.5 ms slot after a drop, over the stage 0 shares and over a stage 1 that decides
-    with or without stage 0's charge, and the largest drop within 2.5% plus 0.3 points, by leak shift."""
-    limit = (0.025 + 0.003) / 0.025
+    with or without stage 0's charge, for a quiet and an active carrier, and the largest drop within each
+    budget plus 0.3 points, by leak shift."""
     rows = []
     for leak in (8, 10, 11, 12, 13, 14, 15, 16):
-        constant, slot = greedy_two_stages(leak, CREDIT_SHARES, CREDIT_DROPS)
-        _, uncharged = greedy_two_stages(leak, CREDIT_SHARES, CREDIT_DROPS, charged=False)
-        print(f"leak {leak}: stage 1 without the charge, by share "
-              + "; ".join(f"{share}: " + ", ".join(f"{value:.3f}" for value in row)
-                          for share, row in zip(CREDIT_SHARES, uncharged)), flush=True)
-        worst = np.maximum(slot, uncharged).max(axis=0)
-        passed = [drop for drop, value in zip(CREDIT_DROPS, worst) if value <= limit]
-        largest = max(passed) if passed else 0.0
-        at_constant = None if constant is None else float(constant[:, CREDIT_DROPS.index(10.0)].max())
-        rows.append(dict(leak=leak, worst=dict(zip(CREDIT_DROPS, worst.tolist())), largest=largest,
-                         constant_10db=at_constant))
-        print(f"leak {leak}, hold shift {hold_shift(leak)}: over a slot "
-              + ", ".join(f"{drop:.0f} dB {value:.3f}" for drop, value in zip(CREDIT_DROPS, worst))
-              + f"; largest drop {largest:.0f} dB"
-              + ("" if at_constant is None else f"; over 2^leak clocks 10 dB {at_constant:.3f}"), flush=True)
+        for active in (False, True):
+            constant, slot = greedy_two_stages(leak, CREDIT_SHARES, CREDIT_DROPS, active=active)
+            _, uncharged = greedy_two_stages(leak, CREDIT_SHARES, CREDIT_DROPS, charged=False, active=active)
+            worst = np.maximum(slot, uncharged).max(axis=0)
+            largest = {}
+            for budget in CREDIT_BUDGETS:
+                limit = 1 + EVM_MARGIN / (100 * budget)
+                passed = [drop for drop, value in zip(CREDIT_DROPS, worst) if value <= limit]
+                largest[budget] = max(passed) if passed else 0.0
+            at_constant = None if constant is None else float(constant[:, CREDIT_DROPS.index(10.0)].max())
+            label = "active" if active else "quiet"
+            rows.append(dict(leak=leak, carrier=label, worst=dict(zip(CREDIT_DROPS, worst.tolist())),
+                             largest=largest, constant_10db=at_constant))
+            print(f"leak {leak}, {label}, saved room shift {hold_shift(leak, active)}: over a slot "
+                  + ", ".join(f"{drop:.0f} dB {value:.3f}" for drop, value in zip(CREDIT_DROPS, worst))
+                  + "; largest drop " + ", ".join(f"{largest[budget]:.0f} dB at {100 * budget:g}%"
+                                                  for budget in CREDIT_BUDGETS)
+                  + ("" if at_constant is None else f"; over 2^leak clocks 10 dB {at_constant:.3f}"), flush=True)
     return rows
 
 
@@ -911,11 +995,12 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("part", choices=("designs", "extra", "clip", "bittrue", "weights", "split", "drop",
                                          "pulses", "tune", "gate", "gatetune", "splitcheck", "leak10", "leak10extra",
-                                         "hold", "credit",
+                                         "hold", "credit", "sweep", "adjacent",
                                          "summary"))
     parser.add_argument("--plans", default="mixed,single100")
     parser.add_argument("--labels", default="")
     parser.add_argument("--symbols", type=int, default=SYMBOLS)
+    parser.add_argument("--levels", default="", help="thresholds of parts sweep and adjacent, in dB")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--best", default="proposed", choices=sorted(DESIGNS))
     parser.add_argument("--out", default="build/cfr_study")
@@ -924,6 +1009,7 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     plans = args.plans.split(",")
     labels = [label for label in args.labels.split(",") if label]
+    levels = tuple(float(level) for level in args.levels.split(",") if level)
 
     if args.part == "pulses":
         pulse_containment()
@@ -958,6 +1044,10 @@ def main():
         cases = leak10_extra_cases(args.symbols)
     elif args.part == "hold":
         cases = hold_cases(args.symbols, labels)
+    elif args.part == "sweep":
+        cases = sweep_cases(args.symbols, levels or SWEEP_LEVELS)
+    elif args.part == "adjacent":
+        cases = adjacent_cases(args.symbols, levels or ADJACENT_LEVELS)
     elif args.part == "splitcheck":
         cases = split_check_cases(args.symbols)
     elif args.part == "extra":
@@ -986,6 +1076,16 @@ def main():
             log.flush()
     if args.part in ("designs", "clip", "weights"):
         summarize(results)
+
+    # Fail the run on a broken rule
+    checks = {"sweep": check_sweep, "adjacent": check_adjacent}
+    if args.part in checks:
+        failures = checks[args.part](results)
+        for failure in failures:
+            print(f"FAILED: {failure}", flush=True)
+        if failures:
+            raise SystemExit(f"{args.part}: {len(failures)} checks failed")
+        print(f"{args.part}: every check passed", flush=True)
 
 
 if __name__ == "__main__":

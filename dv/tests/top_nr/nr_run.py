@@ -9,7 +9,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, Timer
 from cocotb.utils import get_sim_time
 
 from nr.measure import evm, papr
-from nr.program import CfrSettings, Port, expected_rms, program_carriers, program_cfr, value
+from nr.program import (CfrSettings, Port, expected_rms, program_carriers, program_cfr, program_spill,
+                        value)
 from nr.waveform import INTERPOLATION, OUTPUT_RATE, nco_word
 from tb.apb import ApbMaster
 from tb.bench import CLOCK_PS, Bench, start_clock_and_reset
@@ -19,9 +20,10 @@ EVM_MARGIN = 0.3
 DRAIN_CLOCKS = 1500
 ALIGN_CLOCKS = 1024
 
-# Best settings found for the mixed plan at the default 2.5% budgets. Lower thresholds spend
-# the budget on small excursions, and the gate then refuses the largest peaks.
-TUNED = dict(threshold_db=(7.9, 7.9), leak_shift=14, share=(0.8, 1.0), pulse_len=8)
+# Best settings found for the mixed plan at the default 2.5% budgets, from the bit-true sweep of
+# the CFR study. Lower thresholds spend the budget on small excursions, and the gate then cuts the
+# largest peaks.
+TUNED = dict(threshold_db=(8.2, 8.2), leak_shift=14, share=(0.8, 1.0), pulse_len=8)
 
 
 def settings_from_environment():
@@ -70,6 +72,7 @@ async def program_branches(dut, port, branches, carriers, settings=None):
         await program_carriers(port, branch, carriers, log=dut._log if branch == 0 else None,
                                budgets=settings.budgets if settings else None, tune=not aligned)
         if settings is not None:
+            await program_spill(port, branch, carriers, log=dut._log if branch == 0 else None)
             await program_cfr(port, branch, settings, expected_rms(carriers),
                               log=dut._log if branch == 0 else None)
     if not aligned:
