@@ -1095,11 +1095,6 @@ excess above that level.
        peaks until a pause of 2\ :sup:`lambda` / 8 clocks before drops of
        10 and 13 dB. It fails on the 13 dB drop (2.99%) and is a known
        issue.
-   * - ``slot_after_drop_earlier_leak12``
-     - The slot case at ``lambda = 12``, with every stage 1 peak on the
-       last sample of the clock before stage 0's peak, so that the stage 1
-       peak of a stage 0 peak in slot 0 lies one sample earlier across a
-       clock boundary.
    * - ``charge_alignments``
      - Pairs of peaks at ``lambda = 8`` with steady carrier energies, one
        in stage 0 and one in stage 1 at -76, -33, -32, -17, -16, -1, 0 and

@@ -686,7 +686,7 @@ decision marked "known issue" is listed in the README.
      - high
      - Fixed. The charge counts from ``PEAK_LATENCY - 4`` to ``PEAK_LATENCY +
        54`` clocks after its input clock.
-     - ``charge_alignments``, ``slot_after_drop_earlier_leak12``.
+     - ``charge_alignments`` (a stage 1 peak -1 clock from stage 0's).
    * - K2
      - Parts of one LSB still hold generators.
      - medium

@@ -33,17 +33,7 @@ ACTIVE_PAUSE_SHIFT = 3
 ACTIVE_RATE = 0.5
 
 
-def earlier_records(peaks, clocks):
-    """Stage 1 records on the last sample of the clock before each stage 0 peak's clock."""
-    second = {}
-    for clock, peak in peaks.items():
-        record = clock + LATENCY - 1
-        if record < clocks - LATENCY - 40:
-            second[record] = PeakRecord(clock=record, slot=1, owner=peak.owner, alpha=peak.alpha)
-    return second
-
-
-async def slot_after_drop(dut, leak, earlier=False, budget=0x0666, active=False, steps=DROPS):
+async def slot_after_drop(dut, leak, budget=0x0666, active=False, steps=DROPS):
     log = dut._log
     drop = SETTLE_CONSTANTS << leak
     clocks = drop + SLOT_CLOCKS + 2 * LATENCY + 40
@@ -67,15 +57,11 @@ async def slot_after_drop(dut, leak, earlier=False, budget=0x0666, active=False,
         peaks.update(find_peaks(inputs, threshold=level, spacing=4, first=1 << leak, last=pause))
 
     # Give stage 1 the same peaks, so that both stages cancel each of them
-    if earlier:
-        second = earlier_records(peaks, clocks)
-    else:
-        second = {clock + LATENCY: PeakRecord(clock=clock + LATENCY, slot=peak.slot, owner=peak.owner,
-                                              alpha=peak.alpha)
-                  for clock, peak in peaks.items() if clock + LATENCY < clocks - LATENCY - 40}
-    log.info("leak shift %d: drops %s in clock %d of %s carriers, %d peaks in stage 0 and %d in stage 1%s over "
+    second = {clock + LATENCY: PeakRecord(clock=clock + LATENCY, slot=peak.slot, owner=peak.owner, alpha=peak.alpha)
+              for clock, peak in peaks.items() if clock + LATENCY < clocks - LATENCY - 40}
+    log.info("leak shift %d: drops %s in clock %d of %s carriers, %d peaks in stage 0 and %d in stage 1 over "
              "a slot of %d clocks, stage 0 share %#06x, budgets %#06x", leak, steps, drop,
-             "active" if active else "quiet", len(peaks), len(second), " one clock earlier" if earlier else "",
+             "active" if active else "quiet", len(peaks), len(second),
              SLOT_CLOCKS, STAGE0_SHARE, budget)
 
     bench = Bench(dut)
@@ -132,12 +118,6 @@ async def slot_after_drop_active_leak14(dut):
     await slot_after_drop(dut, 14, active=True, steps=ACTIVE_DROPS)
 
 
-@cocotb.test()
-async def slot_after_drop_earlier_leak12(dut):
-    """Drops of 10 and 20 dB at leak shift 12, with each stage 1 peak in the clock before stage 0's."""
-    await slot_after_drop(dut, 12, earlier=True)
-
-
 def test_cfr_slot_after_drop_leak10():
     from common.sim import run
     run("sdf_cfr_tb", "test_cfr_slot", HERE, filelists=(), extra_sources=stage_sources(), build_name="cfr-stage",
@@ -148,12 +128,6 @@ def test_cfr_slot_after_drop_leak14():
     from common.sim import run
     run("sdf_cfr_tb", "test_cfr_slot", HERE, filelists=(), extra_sources=stage_sources(), build_name="cfr-stage",
         testcase="slot_after_drop_leak14")
-
-
-def test_cfr_slot_after_drop_earlier_leak12():
-    from common.sim import run
-    run("sdf_cfr_tb", "test_cfr_slot", HERE, filelists=(), extra_sources=stage_sources(), build_name="cfr-stage",
-        testcase="slot_after_drop_earlier_leak12")
 
 
 def test_cfr_slot_after_drop_wide_budget_leak10():
