@@ -946,6 +946,7 @@ Settings
      - Used by the peak detector only.
 
 A change of ``evm_budget`` or ``budget_share`` reaches the gate 6 clocks
+later. A change of ``leak_shift`` reaches the gate one clock
 later. Change the spill table only while the peak detector is off, as
 you do the pulse table, because a peak decided within 8 clocks of the
 change can use either value. Every other field acts in the clock given

@@ -78,6 +78,7 @@ module sdf_cfr_budget #(
   logic [BUCKET_W:0] hold_gap;
   logic below_hold;
 
+  logic [4:0] leak;
   logic [4:0] fast_shift;
   logic [4:0] fast_step;
   bucket_t carrier_fast;
@@ -120,7 +121,6 @@ module sdf_cfr_budget #(
   predict_t [NC-1:0] cross_masked;
   sum_t [TRIES-1:0] measured_plus_predict;
   sum_t [TRIES-1:0] spill_own;
-  sum_t bucket_base;
   // The own carrier's row is summed with the others and left unread
   /* verilator lint_off UNUSEDSIGNAL */
   sum_t [NC-1:0][TRIES-1:0] room_sum;
@@ -139,6 +139,10 @@ module sdf_cfr_budget #(
 
   predict_t [NUM_CPG-1:0][1:0] bank;
   logic [NUM_CPG-1:0] bank_select;
+  logic bank_write;
+  logic [INDEX_W-1:0] write_index;
+  logic write_bank;
+  predict_t write_value;
   logic [RETIRE_DELAY-1:0] retire_valid;
   logic [RETIRE_DELAY-1:0][INDEX_W-1:0] retire_index;
   logic [RETIRE_DELAY-1:0] retire_bank;
@@ -179,9 +183,18 @@ module sdf_cfr_budget #(
     end
   end
 
+  // Take the leak shift and the shifts derived from it a clock late, so that the path from the
+  // register file does not reach the hold and room compares
+  always_ff @(posedge clk) begin
+    leak <= leak_shift;
+    fast_shift <= leak_shift >= 5'(FAST_STEP) ? leak_shift - 5'(FAST_STEP) : '0;
+    fast_step <= leak_shift >= 5'(FAST_STEP) ? 5'(FAST_STEP) : leak_shift;
+    hold_shift <= leak_shift > QUIET_LEAK ? leak_shift - 5'(QUIET_CLOCKS_SHIFT) : 5'(HOLD_SHIFT);
+  end
+
   // Leak both buckets at the same rate
-  assign carrier_kept = carrier_bucket - (carrier_bucket >> leak_shift);
-  assign injected_kept = injected_bucket - (injected_bucket >> leak_shift);
+  assign carrier_kept = carrier_bucket - (carrier_bucket >> leak);
+  assign injected_kept = injected_bucket - (injected_bucket >> leak);
   assign carrier_next = (BUCKET_W + 1)'(carrier_kept) + (BUCKET_W + 1)'(feed ? energy : '0);
   assign injected_next = (BUCKET_W + 1)'(injected_kept) + (BUCKET_W + 1)'(measured);
 
@@ -190,8 +203,6 @@ module sdf_cfr_budget #(
   assign below_hold = !hold_gap[BUCKET_W] && (BUCKET_W + 1)'(injected_kept) < hold_gap;
 
   // Leak the fast meter and the spend meter by a shift FAST_STEP shorter
-  assign fast_shift = leak_shift >= 5'(FAST_STEP) ? leak_shift - 5'(FAST_STEP) : '0;
-  assign fast_step = leak_shift - fast_shift;
   assign fast_kept = carrier_fast - (carrier_fast >> fast_shift);
   assign fast_next = (BUCKET_W + 1)'(fast_kept) + (BUCKET_W + 1)'(feed ? energy : '0);
   assign fast_scaled = SCALED_FAST_W'(carrier_fast) << fast_step;
@@ -249,12 +260,11 @@ module sdf_cfr_budget #(
                 + ((BUCKET_W + 2)'(allow_partial[2][1]) << HALF_W);
   end
 
-  assign allow_full = ALLOW_FULL_W'(allow_low) + (ALLOW_FULL_W'(allow_high) << (2 * HALF_W));
+  assign allow_full  = ALLOW_FULL_W'(allow_low) + (ALLOW_FULL_W'(allow_high) << (2 * HALF_W));
 
   // Save at most an eighth of the allowance, and no more than the spend meter once above the
   // quiet room of 2^QUIET_CLOCKS_SHIFT clocks of budget
-  assign hold_shift = leak_shift > QUIET_LEAK ? leak_shift - 5'(QUIET_CLOCKS_SHIFT) : 5'(HOLD_SHIFT);
-  assign room_quiet = allow >> hold_shift;
+  assign room_quiet  = allow >> hold_shift;
 
   // Cap the spend meter first, because the quiet room never exceeds the cap, so the leak shift
   // only meets the last compare
@@ -335,10 +345,8 @@ module sdf_cfr_budget #(
     end
   end
 
-  // Sum the bucket and the carried charge apart from the other parts a clock ahead, so that
-  // the other parts' spill, which comes from another gate, passes one adder tree only
+  // Sum the bucket, the carried charge and the spill a clock ahead
   always_ff @(posedge clk) begin
-    bucket_base <= sum_t'(injected_bucket) + sum_t'(carried);
     for (int unsigned part = 0; part < TRIES; part++) begin
       measured_plus_predict[part] <= sum_t'(injected_bucket) + sum_t'(carried)
           + (sum_t'(predict) >> (2 * part));
@@ -349,7 +357,8 @@ module sdf_cfr_budget #(
     end
     for (int unsigned other = 0; other < NC; other++) begin
       for (int unsigned part = 0; part < TRIES; part++) begin
-        room_sum[other][part] <= sum_t'(spill_masked[0]) + sum_t'(spill_masked[1])
+        room_sum[other][part] <= sum_t'(injected_bucket) + sum_t'(carried)
+            + sum_t'(spill_masked[0]) + sum_t'(spill_masked[1])
             + sum_t'(spill_masked[2]) + sum_t'(spill_masked[3])
             - sum_t'(spill_masked[other]) + (sum_t'(spill_masked[other]) >> (2 * part))
             + sum_t'(cross_masked[0]) + sum_t'(cross_masked[1])
@@ -389,8 +398,8 @@ module sdf_cfr_budget #(
         assign room_slack[other][part] = '0;
         assign room_fits[other][part]  = 1'b1;
       end else begin : g_other
-        assign room_slack[other][part] = slack_t'(allow) - slack_t'(bucket_base)
-                                       - slack_t'(room_sum[other][part]) - slack_t'(in_flight);
+        assign room_slack[other][part] = slack_t'(allow) - slack_t'(room_sum[other][part])
+                                       - slack_t'(in_flight);
         assign room_fits[other][part] = !room_slack[other][part][SUM_W];
       end
     end
@@ -424,9 +433,21 @@ module sdf_cfr_budget #(
     assign flight_take[part] = flight_keep + (flight_t'(predict_held) >> (2 * part));
   end
 
+  // Write the bank a clock after the decision to keep its enables off the neighbours' test
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_write <= '0;
+    end else begin
+      bank_write <= admit;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (admit) begin
-      bank[decide_index][bank_select[decide_index]] <= charge;
+    write_index <= decide_index;
+    write_bank  <= bank_select[decide_index];
+    write_value <= charge;
+    if (bank_write) begin
+      bank[write_index][write_bank] <= write_value;
     end
   end
 
