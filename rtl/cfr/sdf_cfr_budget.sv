@@ -119,6 +119,7 @@ module sdf_cfr_budget #(
   predict_t [NC-1:0] spill_value;
   predict_t [NC-1:0] spill_masked;
   predict_t [NC-1:0] cross_masked;
+  predict_t [NC-1:0][NC-1:0] spill_others;
   sum_t [TRIES-1:0] measured_plus_predict;
   sum_t [TRIES-1:0] spill_own;
   // The own carrier's row is summed with the others and left unread
@@ -345,6 +346,15 @@ module sdf_cfr_budget #(
     end
   end
 
+  // Leave out the tested part's own spill, which enters the room test at its fraction only
+  always_comb begin
+    for (int unsigned other = 0; other < NC; other++) begin
+      for (int unsigned source = 0; source < NC; source++) begin
+        spill_others[other][source] = source == other ? '0 : spill_masked[source];
+      end
+    end
+  end
+
   // Sum the bucket, the carried charge and the spill a clock ahead
   always_ff @(posedge clk) begin
     for (int unsigned part = 0; part < TRIES; part++) begin
@@ -358,9 +368,9 @@ module sdf_cfr_budget #(
     for (int unsigned other = 0; other < NC; other++) begin
       for (int unsigned part = 0; part < TRIES; part++) begin
         room_sum[other][part] <= sum_t'(injected_bucket) + sum_t'(carried)
-            + sum_t'(spill_masked[0]) + sum_t'(spill_masked[1])
-            + sum_t'(spill_masked[2]) + sum_t'(spill_masked[3])
-            - sum_t'(spill_masked[other]) + (sum_t'(spill_masked[other]) >> (2 * part))
+            + sum_t'(spill_others[other][0]) + sum_t'(spill_others[other][1])
+            + sum_t'(spill_others[other][2]) + sum_t'(spill_others[other][3])
+            + (sum_t'(spill_masked[other]) >> (2 * part))
             + sum_t'(cross_masked[0]) + sum_t'(cross_masked[1])
             + sum_t'(cross_masked[2]) + sum_t'(cross_masked[3]);
       end

@@ -54,7 +54,6 @@ module sdf_cfr_stage #(
 
   typedef logic signed [WEIGHTED_W-1:0] weighted_t;
   typedef logic signed [ROTATED_W-1:0] rotated_t;
-  typedef logic signed [QUAD_SUM_W-1:0] quad_t;
   typedef charge_t [NC-1:0] charges_t;
 
   // Stage 0 takes its own input as the raw composite and leaves in.raw unread
@@ -129,7 +128,6 @@ module sdf_cfr_stage #(
   logic [NUM_CPG-1:0] cpg_active;
   cpg_product_t [NUM_CPG-1:0] cpg_product;
 
-  quad_t [NC-1:0][NS-1:0][1:0][1:0] quad;
   cancel_t own_cancel;
   total_iq_t [NC-1:0][NS-1:0] total;
   cancel_t cancel_sum;
@@ -640,61 +638,19 @@ module sdf_cfr_stage #(
     );
   end
 
-  // Sum the generators per carrier in two stages
-  always_ff @(posedge clk) begin
-    for (int unsigned carrier = 0; carrier < NC; carrier++) begin
-      for (int unsigned sample = 0; sample < NS; sample ++) begin
-        for (int unsigned half = 0; half < 2; half++) begin
-          quad[carrier][sample][half][0] <= quad_t'(cpg_product[4*half][carrier][sample].i)
-                                          + quad_t'(cpg_product[4*half+1][carrier][sample].i)
-                                          + quad_t'(cpg_product[4*half+2][carrier][sample].i)
-                                          + quad_t'(cpg_product[4*half+3][carrier][sample].i);
-          quad[carrier][sample][half][1] <= quad_t'(cpg_product[4*half][carrier][sample].q)
-                                          + quad_t'(cpg_product[4*half+1][carrier][sample].q)
-                                          + quad_t'(cpg_product[4*half+2][carrier][sample].q)
-                                          + quad_t'(cpg_product[4*half+3][carrier][sample].q);
-        end
-      end
-    end
-  end
-
-  // Round, saturate and drop disabled carriers
-  always_ff @(posedge clk) begin
-    for (int unsigned carrier = 0; carrier < NC; carrier++) begin
-      for (int unsigned sample = 0; sample < NS; sample ++) begin
-        if (tap_enable.main.enable[carrier]) begin
-          own_cancel[carrier][sample].i <= saturate_cancel(
-              (64'(quad[carrier][sample][0][0]) + 64'(quad[carrier][sample][1][0])
-               + 64'(2 ** (PULSE_FRAC - 1))) >>> PULSE_FRAC
-          );
-          own_cancel[carrier][sample].q <= saturate_cancel(
-              (64'(quad[carrier][sample][0][1]) + 64'(quad[carrier][sample][1][1])
-               + 64'(2 ** (PULSE_FRAC - 1))) >>> PULSE_FRAC
-          );
-        end else begin
-          own_cancel[carrier][sample] <= '0;
-        end
-      end
-    end
-  end
-
-  // Add the earlier stages' cancellation
-  always_ff @(posedge clk) begin
-    for (int unsigned carrier = 0; carrier < NC; carrier++) begin
-      for (int unsigned sample = 0; sample < NS; sample ++) begin
-        total[carrier][sample].i <= TOTAL_W'(own_cancel[carrier][sample].i)
-            + ((STAGE > 0) ? TOTAL_W'(tap_cancel.cancel[carrier][sample].i) : '0);
-        total[carrier][sample].q <= TOTAL_W'(own_cancel[carrier][sample].q)
-            + ((STAGE > 0) ? TOTAL_W'(tap_cancel.cancel[carrier][sample].q) : '0);
-        cancel_sum[carrier][sample].i <= saturate_cancel(
-            64'(own_cancel[carrier][sample].i) + 64'(tap_cancel.cancel[carrier][sample].i)
-        );
-        cancel_sum[carrier][sample].q <= saturate_cancel(
-            64'(own_cancel[carrier][sample].q) + 64'(tap_cancel.cancel[carrier][sample].q)
-        );
-      end
-    end
-  end
+  // Sum the generators and add the earlier stages' cancellation
+  sdf_cfr_cancel_sum #(
+      .CFG  (CFG),
+      .STAGE(STAGE)
+  ) u_cancel_sum (
+      .clk    (clk),
+      .product(cpg_product),
+      .enable (tap_enable.main.enable),
+      .earlier(tap_cancel.cancel),
+      .own    (own_cancel),
+      .total  (total),
+      .sum    (cancel_sum)
+  );
 
   sdf_delay #(
       .T    (cancel_t),
