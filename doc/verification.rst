@@ -209,6 +209,87 @@ tests with ``build/sim/times.log``:
 The generated C++ of ``sdf_top`` grows from 77 MB to 88 MB with the
 counters. The slowdown of the top-level builds and runs was not measured.
 
+Netlist simulation
+~~~~~~~~~~~~~~~~~~
+
+``make netlist-sim`` runs a bit-true top-level test on the synthesized
+netlist of ``sdf_top_reduced`` (``syn/sdf_top_reduced.sv``), which is
+``sdf_top`` at ``sdf_pnr_pkg::CFG_REDUCED``: one branch, 8 basis terms,
+1,024-sample captures and 2 MAC lanes. It is the smallest top that contains
+every unit, about 3.0 million cells, and the target runs outside CI.
+
+The target first synthesizes the top with ``syn/synth.py`` into
+``build/flow/netlist/synth``, one netlist per kept module.
+``syn/netlist/cell_models.py`` then writes a Verilog model of every RVT cell
+from the ``function``, ``ff`` and ``latch`` groups of the slow-corner Liberty
+files into ``build/flow/netlist/cells.v``, and ``syn/netlist/check_cells.tcl``
+proves each model equal to Yosys' own reading of the same cell over eight
+clocks from a zero state. The clock-gating cells are described only by a
+``statetable`` and get no model, so a netlist that uses one fails to build.
+Verilator builds every kept module once as a hierarchical block, with the
+macro models of ``syn/pnr/sim/fake_macros.v``. With ``--inline``,
+``syn/netlist/netlist_sim.py`` first merges the cell models into each module
+netlist in Yosys (``syn/netlist/inline_cells.tcl``). The test is ``dpd_path`` of
+``dv/tests/top_bittrue/bittrue_tests.py``, which drives only the top's ports
+and compares the DAC output with the reference model. Set ``NETLIST_TESTS``
+to run other tests of that file.
+
+A layout job's routed netlist can also be run beside its RTL on the job's
+unit test. ``syn/netlist/lockstep.py <job>`` renames the RTL module and the
+netlist module, and a wrapper under ``syn/netlist/lockstep`` takes the
+module's name, feeds both copies the same inputs and stops the simulation
+with ``$error`` on the first clock after reset on which their outputs differ.
+The unit test itself is unchanged. Wrappers exist for ``obs_sched``, which
+runs the four scheduler tests at four branches, for ``power_protect``, which
+runs ``test_dpd_protect.py``, and for ``dpd_term``, which runs
+``test_dpd_actuator.py`` with every one of the 24 term instances replaced.
+The term has no reset, so its outputs are compared from the 32nd clock. Pass
+``--pnr`` to read the netlists of another tree.
+
+The table lists what was run on the RTL of commit 11ad49a, with every
+Verilator build capped at 10 GB of virtual memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Result
+   * - Synthesis of ``sdf_top_reduced``
+     - 2,982,370 cells and 130 macros, 1,463,799 cell instances in the 20
+       unique module netlists (180 MB of Verilog), worst setup slack +455 ps
+   * - Cell models
+     - 192 cells written and proved equal to their Liberty cells, 10
+       clock-gating cells left out
+   * - Verilator build of the netlist, cells as modules
+     - stopped on ``std::bad_alloc`` at the cap after 72 s, peak 10.4 GB
+   * - Verilator build of the netlist, models merged in Yosys
+     - stopped on ``std::bad_alloc`` at the cap after 40 s, peak 10.4 GB
+       (518 MB of merged Verilog)
+   * - ``dpd_path`` on the netlist
+     - not run, because the build failed
+
+Both builds failed in Verilator's first pass, which reads and links the
+whole design before it hands each hierarchical block to a run of its own, so
+building each module once does not bound the peak. A top-level netlist test
+therefore needs more than 10 GB for Verilator or a smaller netlist, and until
+then the layout jobs are checked one by one with ``syn/netlist/lockstep.py``.
+
+The first ``obs_sched`` lockstep run stopped at time 0 on the RTL's own assertion
+that a decision grants at most one branch, because the assertion is sampled
+before the test drives reset and some random start states violate it. The
+scheduler runs therefore start from zero (``+verilator+rand+reset+0``). The
+``dpd_term`` build was stopped by hand after 7 minutes of Verilator at
+6.1 GB, before the verilation had ended.
+
+The ``obs_sched`` run from zero and the ``power_protect`` run were queued
+for the machine's build slot and had not run when these figures were
+recorded.
+
+Every routed netlist so far also passes ``syn/pnr/reset_x.py`` (from X in
+Icarus, every control output known one clock and 100 clocks after reset):
+``obs_sched``, ``dpd_term`` and ``power_protect``.
+
 Test signals
 ------------
 
@@ -881,7 +962,7 @@ scheduler's expected grants come from ``dv/model/sched.py``.
        adjacent-channel leakage, measured by Welch PSD through the PA model,
        by at least 20 dB, on every branch of the four-branch build, with
        2,048-sample captures.
-     - built, ``top_fixes/test_drive.py``, which adapts every branch at
+     - built, ``top_loop/test_drive.py``, which adapts every branch at
        full drive (see `Tests of peaks, windows, phase and drive`_). The
        same claim at a lower drive, one branch per simulation, is no longer
        run, because it repeated this one on the same build.
@@ -1004,12 +1085,15 @@ scheduler's expected grants come from ``dv/model/sched.py``.
 Tests of peaks, windows, phase and drive
 ----------------------------------------
 
-These top-level tests are in ``dv/tests/top_fixes``. Each checks one rule of
+These top-level tests sit beside the other tests of their feature: the CFR
+tests in ``dv/tests/top_bittrue``, the window and late-slot tests in
+``dv/tests/top_sched``, the drive and louder tests in ``dv/tests/top_loop``
+and the phase sync tests in ``dv/tests/top_sync``. Each checks one rule of
 the unit documents on the whole block, with the expected values from the
 reference model or from an independent computation. The one-branch build
 runs the CFR tests, and the four-branch build runs the others. You can run
-them with ``PYTHONPATH=dv python3 -m pytest -p common.sim
-dv/tests/top_fixes``.
+one of them with ``PYTHONPATH=dv python3 -m pytest -p common.sim`` and its
+path, for example ``dv/tests/top_sync/test_phase_sync.py``.
 
 .. list-table::
    :header-rows: 1
@@ -1428,9 +1512,11 @@ same property is checked in every simulation of ``make test``.
    * - The actuator never reads a mix of two banks
      - ``sdf_coef_bank`` with ``sdf_coef_swap``: 12 terms, 64 entries, two
        samples per clock (``dv/formal/bank``)
-     - Every point-RAM read of a clock addresses the active bank, and the
-       response reports the bank and bypass state of its read clock. No
-       point-RAM or replica write lands in the active bank. The rollback
+     - Every point-RAM read of a clock addresses the bank that was active
+       when its index was registered, one clock earlier, and the response
+       reports the bank and bypass state of that clock. No point-RAM or
+       replica write lands in the active bank or in the bank that a
+       point RAM reads in the same clock. The rollback
        copy is read from the active bank in entry order, and a table
        rollback state always has a whole copy behind it.
      - no swap or rollback while the bank is busy, which the register file
@@ -1603,8 +1689,8 @@ never holds them.
    * - Coefficient bank
      - Covers, depth 70: a swap out of bypass, a shadow write landing in
        the clock of a swap request, and a reset in mid-swap. Fault: the
-       lookup bank select toggled on ``swap_done`` instead of ``flip``
-       (fails at step 67).
+       lower point RAMs addressed with ``active_bank`` instead of the bank
+       select registered with the index (fails at step 67).
    * - Scheduler
      - No cover file. Fault: ``>`` for ``>=`` in the deadline test
        (``tight``), fails at step 6.
@@ -1702,7 +1788,7 @@ of its own at the top level, of up to 13,312 clocks in these tests.
      - ``top_sched/test_engine_refusals.py`` (clipped, low power, invalid
        observation), ``test_engine_trips.py`` (tripped),
        ``test_engine_ownership.py`` (cancelled), ``test_engine_rollback.py``
-       and ``top_fixes/test_drive.py`` (OK). The remaining codes are
+       and ``top_loop/test_drive.py`` (OK). The remaining codes are
        reached only in ``ctrl/test_job_seq.py``, where the testbench plays
        the units, and ``OUTCOME_GAIN_CHANGED`` is not reachable at the top
        level (see the known issues).

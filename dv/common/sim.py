@@ -138,7 +138,7 @@ class SdfVerilator(cocotb_runner.Verilator):
 
 def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources=(),
         build_name=None, parameters=None, testcase=None, seed=1, defines=None,
-        extra_args=(), hierarchy=None, quick_build=False):
+        extra_args=(), hierarchy=None, quick_build=False, cover=True, plusargs=()):
     """Compile with assertions on and random initial state, run, and fail on any failed test.
 
     Tests with the same top level, sources, parameters, defines and arguments
@@ -147,6 +147,8 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
     makes every signal visible to cocotb, the default outside PORTS_ONLY.
     quick_build=True compiles the C++ without optimization, for a build that
     runs one short test, where the compile takes longer than the run.
+    cover=False leaves out the cover modules, which bind to RTL modules that a
+    netlist does not have. plusargs go to the simulator after the default ones.
     """
     # Run one cocotb test alone when the mutant runner names it
     if os.environ.get("SDF_TESTCASE"):
@@ -156,7 +158,8 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
     for filelist in filelists:
         sources += read_filelist(filelist)
     sources += [Path(source) for source in extra_sources]
-    sources += read_filelist("dv/cover/sdf_cover.f")
+    if cover:
+        sources += read_filelist("dv/cover/sdf_cover.f")
     if hierarchy is None:
         hierarchy = toplevel not in PORTS_ONLY
     if not hierarchy:
@@ -209,7 +212,8 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
               f"after waiting {build_start - wait_start:.0f} s")
 
     print(f"running {test_module} on {toplevel}, seed {seed}", flush=True)
-    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    extra_plusargs = list(plusargs)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *extra_plusargs]
 
     # Name the run's coverage file before the run, so that a run that writes none is noticed
     if COVERAGE:
@@ -295,7 +299,7 @@ def run_top(test_module, test_dir, branches, **options):
 # sdf_top, and the four-branch tests follow, longest first, to keep both cores of a two-core
 # run busy to the end.
 LONG_TESTS = [
-    "dv/tests/top_fixes/test_drive.py",
+    "dv/tests/top_loop/test_drive.py",
     "dv/tests/top_loop/test_loop_sweep.py",
     "dv/tests/cfr/test_cfr.py",
     "dv/tests/dpd/test_dpd_reset.py",
@@ -307,7 +311,7 @@ LONG_TESTS = [
     "dv/tests/top_sched/test_contain_trip.py",
     "dv/tests/top_sched/test_contain_capture.py",
     "dv/tests/top_sched/test_engine_slots.py",
-    "dv/tests/top_fixes/test_late_slot.py",
+    "dv/tests/top_sched/test_late_slot.py",
     "dv/tests/top_sched/test_engine_resets.py",
     "dv/tests/top_bittrue/test_bittrue_four_branches_dpd.py",
     "dv/tests/top_bittrue/test_bittrue_one_branch.py",

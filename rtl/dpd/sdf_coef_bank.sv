@@ -64,7 +64,6 @@ module sdf_coef_bank #(
   } engine_state_t;
 
   // Swap sequencer
-  logic flip;
   logic copy_read;
   logic restore_read;
   lut_index_t seq_entry;
@@ -87,10 +86,12 @@ module sdf_coef_bank #(
   logic host_error_q;
   logic [DATA_W-1:0] host_rdata_q;
   logic host_forward;
+  logic host_forward_merge;
   entry_word_t host_word;
   logic engine_error_q;
 
-  // Shadow write, read at the accepting edge and written at the next
+  // Shadow write, registered at the accepting edge, read from the write replica
+  // at the next edge and written at the one after
   logic write_accept;
   logic [TERM_ADDR_W-1:0] write_term;
   lut_index_t write_entry;
@@ -101,6 +102,12 @@ module sdf_coef_bank #(
   lut_index_t write_entry_q;
   logic write_part_q;
   logic signed [LUT_W-1:0] write_value_q;
+  logic merge_valid_q;
+  logic merge_bank_q;
+  logic [TERM_ADDR_W-1:0] merge_term_q;
+  lut_index_t merge_entry_q;
+  logic merge_part_q;
+  logic signed [LUT_W-1:0] merge_value_q;
   logic write_forward;
   entry_word_t write_base;
   entry_word_t write_word;
@@ -141,6 +148,7 @@ module sdf_coef_bank #(
 
   // Actuator reads
   lut_entry_t [NS-1:0][NT-1:0][1:0] read_entry;
+  logic lookup_bypass_q;
   logic read_bypass;
   logic read_bank;
 
@@ -155,7 +163,6 @@ module sdf_coef_bank #(
       .rollback_valid (rollback_valid),
       .rollback_bypass(rollback_bypass),
       .swap_done      (swap_done),
-      .flip           (flip),
       .copy_read      (copy_read),
       .restore_read   (restore_read),
       .entry          (seq_entry)
@@ -229,9 +236,20 @@ module sdf_coef_bank #(
     end
   end
 
-  // Take the word from an engine write that lands at the edge of the replica read
+  // Take the word from an engine write that lands at the edge of the replica
+  // read, or from one accepted with the read that is still being merged
   assign host_forward = last_valid_q && last_bank_q == host_bank_q && last_entry_q == host_entry_q;
-  assign host_word = host_forward ? last_word_q : read_replica_word;
+  assign host_forward_merge = merge_valid_q && merge_bank_q == host_bank_q && merge_entry_q == host_entry_q;
+
+  always_comb begin
+    if (host_forward_merge) begin
+      host_word = write_word;
+    end else if (host_forward) begin
+      host_word = last_word_q;
+    end else begin
+      host_word = read_replica_word;
+    end
+  end
 
   assign host_rsp = '{
           ready: host_state == HOST_RESPOND,
@@ -265,10 +283,12 @@ module sdf_coef_bank #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_valid_q <= 1'b0;
+      merge_valid_q <= 1'b0;
       last_valid_q  <= 1'b0;
     end else begin
       write_valid_q <= write_accept;
-      last_valid_q  <= write_valid_q;
+      merge_valid_q <= write_valid_q;
+      last_valid_q  <= merge_valid_q;
     end
   end
 
@@ -281,24 +301,31 @@ module sdf_coef_bank #(
       write_value_q <= host_write ? host_req.wdata[LUT_W-1:0] : engine_req.wdata[LUT_W-1:0];
     end
     if (write_valid_q) begin
-      last_bank_q  <= write_bank_q;
-      last_entry_q <= write_entry_q;
+      merge_bank_q  <= write_bank_q;
+      merge_term_q  <= write_term_q;
+      merge_entry_q <= write_entry_q;
+      merge_part_q  <= write_part_q;
+      merge_value_q <= write_value_q;
+    end
+    if (merge_valid_q) begin
+      last_bank_q  <= merge_bank_q;
+      last_entry_q <= merge_entry_q;
       last_word_q  <= write_word;
     end
   end
 
   // Merge the new part into the word read, or into the word written at the read edge
-  assign write_forward = last_valid_q && last_bank_q == write_bank_q && last_entry_q == write_entry_q;
+  assign write_forward = last_valid_q && last_bank_q == merge_bank_q && last_entry_q == merge_entry_q;
   assign write_base = write_forward ? last_word_q : write_replica_word;
 
   always_comb begin
     write_word = write_base;
     for (int unsigned term = 0; term < NT; term++) begin
-      if (write_term_q == TERM_ADDR_W'(term)) begin
-        if (write_part_q) begin
-          write_word[term].q = write_value_q;
+      if (merge_term_q == TERM_ADDR_W'(term)) begin
+        if (merge_part_q) begin
+          write_word[term].q = merge_value_q;
         end else begin
-          write_word[term].i = write_value_q;
+          write_word[term].i = merge_value_q;
         end
       end
     end
@@ -321,11 +348,11 @@ module sdf_coef_bank #(
   end
 
   // Write the shadow half of every replica, from a shadow write or the restore
-  assign write_next = write_accept || restore_read;
-  assign write_entry_next = restore_read ? seq_entry : write_entry;
+  assign write_next = write_valid_q || restore_read;
+  assign write_entry_next = restore_read ? seq_entry : write_entry_q;
 
   for (genvar term = 0; term < NT; term++) begin : g_term_write
-    assign term_write_next[term] = restore_read || write_accept && write_term == TERM_ADDR_W'(term);
+    assign term_write_next[term] = restore_read || write_valid_q && write_term_q == TERM_ADDR_W'(term);
   end
 
   // Register the write ports of each term apart, because the flow adds no fanout
@@ -357,19 +384,20 @@ module sdf_coef_bank #(
 
   assign ram_word = restore_we_q ? restore_word : write_word;
 
-  // Keep a bank select per term for the lookups. Each copy toggles from its own
-  // value for the same reason.
+  // Keep a bank select per term for the lookups, taken at the edge that registers
+  // the indices, so that it follows active_bank one clock late. Each copy toggles
+  // from its own value for the same reason.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_bank_q <= '0;
-    end else if (flip) begin
+    end else if (swap_done) begin
       lookup_bank_q <= ~lookup_bank_q;
     end
   end
 
-  // Write replica, read by shadow writes
-  assign write_replica_re = write_accept;
-  assign write_replica_raddr = {!active_bank, write_entry};
+  // Write replica, read by shadow writes from registers, so that no port drives its pins
+  assign write_replica_re = write_valid_q;
+  assign write_replica_raddr = {write_bank_q, write_entry_q};
 
   sdf_ram_1r1w #(
       .T    (entry_word_t),
@@ -405,13 +433,22 @@ module sdf_coef_bank #(
   for (genvar slot = 0; slot < NS; slot++) begin : g_slot
     for (genvar term = 0; term < NT; term++) begin : g_term
       lut_index_t index;
+      lut_index_t lower_index_q;
+      lut_index_t upper_index_q;
       ram_addr_t  lower_raddr;
       ram_addr_t  upper_raddr;
 
-      // Read word 62 of the upper RAM for index 63, which holds entry 63
+      // Register the index for each RAM, so that no port drives a macro pin.
+      // Index 63 reads word 62 of the upper RAM, which holds entry 63.
       assign index = lut_req.index[slot][term];
-      assign lower_raddr = {lookup_bank_q[term], index};
-      assign upper_raddr = {lookup_bank_q[term], (index == LAST_ENTRY) ? LAST_ENTRY - 1'b1 : index};
+
+      always_ff @(posedge clk) begin
+        lower_index_q <= index;
+        upper_index_q <= (index == LAST_ENTRY) ? LAST_ENTRY - 1'b1 : index;
+      end
+
+      assign lower_raddr = {lookup_bank_q[term], lower_index_q};
+      assign upper_raddr = {lookup_bank_q[term], upper_index_q};
 
       sdf_ram_1r1w #(
           .T    (lut_entry_t),
@@ -441,14 +478,16 @@ module sdf_coef_bank #(
     end
   end
 
-  // Answer with the bank state of the read edge
+  // Answer with the bank state taken with the indices
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      lookup_bypass_q <= 1'b1;
       read_bypass <= 1'b1;
-      read_bank   <= 1'b0;
+      read_bank <= 1'b0;
     end else begin
-      read_bypass <= bypass;
-      read_bank   <= active_bank;
+      lookup_bypass_q <= bypass;
+      read_bypass <= lookup_bypass_q;
+      read_bank <= lookup_bank_q[0];
     end
   end
 
@@ -477,6 +516,7 @@ module sdf_coef_bank #(
   // Mirror both banks in a plain array, so each response can be matched to one bank
   entry_word_t model_word[NB][NE];
   logic [NT-1:0] model_written[NB][NE];
+  lut_index_t [NS-1:0][NT-1:0] model_index;
   lut_entry_t [NB-1:0][NS-1:0][NT-1:0][1:0] model_entry;
   logic [NB-1:0][NS-1:0][NT-1:0] model_known;
   logic mixed;
@@ -505,12 +545,13 @@ module sdf_coef_bank #(
   end
 
   always_ff @(posedge clk) begin
+    model_index <= lut_req.index;
     for (int unsigned bank = 0; bank < NB; bank++) begin
       for (int unsigned slot = 0; slot < NS; slot++) begin
         for (int unsigned term = 0; term < NT; term++) begin
           lut_index_t low;
           lut_index_t high;
-          low  = lut_req.index[slot][term];
+          low  = model_index[slot][term];
           high = (low == LAST_ENTRY) ? LAST_ENTRY : low + 1'b1;
           model_entry[bank][slot][term][0] <= model_word[bank][low][term];
           model_entry[bank][slot][term][1] <= model_word[bank][high][term];
@@ -536,12 +577,14 @@ module sdf_coef_bank #(
   else $error("sdf_coef_bank: LUT response mixes two banks");
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
+  ) && $past(
+      rst_n, 2
   ) |-> lut_rsp.bank == $past(
-      active_bank
+      active_bank, 2
   ) && lut_rsp.bypass == $past(
-      bypass
+      bypass, 2
   ))
-  else $error("sdf_coef_bank: LUT response not from the active bank");
+  else $error("sdf_coef_bank: LUT response not from the bank state of its request");
 
   // Commands and accesses
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> !swap && !rollback)
@@ -550,12 +593,16 @@ module sdf_coef_bank #(
   else $error("sdf_coef_bank: shadow write accepted during a swap");
   assert property (@(posedge clk) disable iff (!rst_n) write_valid_q |-> write_bank_q == !active_bank)
   else $error("sdf_coef_bank: shadow write lands in the active bank");
+  assert property (@(posedge clk) disable iff (!rst_n) merge_valid_q |-> merge_bank_q == !active_bank)
+  else $error("sdf_coef_bank: shadow write lands in the active bank");
 
   // One write per RAM per clock
   assert property (@(posedge clk) disable iff (!rst_n) !(host_write && engine_write))
   else $error("sdf_coef_bank: host and engine write together");
-  assert property (@(posedge clk) disable iff (!rst_n) !(write_valid_q && restore_we_q))
+  assert property (@(posedge clk) disable iff (!rst_n) !(merge_valid_q && restore_we_q))
   else $error("sdf_coef_bank: shadow write and restore write together");
+  assert property (@(posedge clk) disable iff (!rst_n) !(write_valid_q && restore_read))
+  else $error("sdf_coef_bank: shadow write and restore read together");
   assert property (@(posedge clk) disable iff (!rst_n) !(copy_we_q && restore_read))
   else $error("sdf_coef_bank: copy write and restore read together");
   assert property (@(posedge clk) disable iff (!rst_n) !(copy_read && host_state == HOST_READ))
@@ -580,14 +627,18 @@ module sdf_coef_bank #(
   end
 
   // Replicated write ports and bank selects
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_bank_q == {NT{active_bank}})
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> lookup_bank_q == {NT{$past(
+      active_bank
+  )}})
   else $error("sdf_coef_bank: lookup bank select copies differ");
   assert property (@(posedge clk) disable iff (!rst_n)
-      ram_write == (write_valid_q || restore_we_q) &&
-      lower_we_q == (restore_we_q ? '1 : {NT{write_valid_q}} & (NT'(1) << write_term_q)))
+      ram_write == (merge_valid_q || restore_we_q) &&
+      lower_we_q == (restore_we_q ? '1 : {NT{merge_valid_q}} & (NT'(1) << merge_term_q)))
   else $error("sdf_coef_bank: write enables out of step");
   assert property (@(posedge clk) disable iff (!rst_n)
-      ram_write |-> ram_waddr == {!active_bank, restore_we_q ? restore_index_q : write_entry_q})
+      ram_write |-> ram_waddr == {!active_bank, restore_we_q ? restore_index_q : merge_entry_q})
   else $error("sdf_coef_bank: replica write address out of step");
   for (genvar term = 0; term < NT; term++) begin : g_write_check
     assert property (@(posedge clk) disable iff (!rst_n)
