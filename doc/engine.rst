@@ -348,8 +348,9 @@ held delay in eighths of a sample in ``ENG_BR_LAG`` (see *Interface
 specification*, section Engine branch registers). You can write it from a
 loop delay that you calibrated, and a slot of the branch that ends with
 ``OUTCOME_OK`` sets it while it is not valid. While it is valid, the
-integer delay is the lag nearest the held delay, no side-peak check is
-made, and the fractional search runs around that lag (see `Held delay`_).
+integer delay is the better of the two lags around the held delay, no
+side-peak check is made, and the fractional search runs around that lag
+(see `Held delay`_).
 
 Usable samples
 ~~~~~~~~~~~~~~
@@ -444,33 +445,45 @@ The sequencer copies ``ENG_BR_LAG`` of every branch into ``slot_cfg`` with
 the other settings in clock ``W``, and the unit takes the copy of the
 slot's branch at ``start``. When its ``VALID`` is set, with
 ``Hd = ENG_BR_LAG.EIGHTHS`` the held delay in eighths and
-``Dh = (Hd + 4) >> 3`` the lag nearest it, alignment changes as follows:
+``Dh = (Hd + 4) >> 3`` the lag nearest it and ``Hl = Hd >> 3`` the lag
+at or below it, alignment changes as follows:
 
 - The envelope search runs as usual, but ``De`` is only reported. An
   envelope lag on an edge does not end alignment.
 - If ``Dh`` is ``D_first`` or below, or ``D_last`` or above, alignment
   ends with ``OUTCOME_ALIGN_EDGE`` and the delay reads ``8 * Dh``.
 - The integer pass runs on the lags from
-  ``Dc = max(D_first, min(Dh - 7, D_last - 15))``, and ``D*`` is ``Dh``.
+  ``Dc = max(D_first, min(Dh - 7, D_last - 15))``. ``D*`` is ``Hl`` when
+  ``Hd`` is a multiple of 8. Otherwise it is the lag with the larger ``M``
+  of ``Hl`` and ``Hl + 1``, the smaller lag on a tie. If ``D*`` is
+  ``D_first`` or ``D_last``, alignment ends with ``OUTCOME_ALIGN_EDGE``.
 - No side-peak check is made. Instead of the envelope check of
   `Fractional delay`_, the delay is ambiguous if
   ``|8 * D* + p* - 4 - Hd| > 4``.
 
 The fractional search, the quality check, the gain and the stream are the
-same with and without a held delay, and so is the timing. ``held`` in the
+same with and without a held delay. Both lags lie in the integer pass,
+which runs in either case, so the choice adds no pass and the timing is
+unchanged. ``held`` in the
 result is set when alignment used a held delay.
 
-The phases around ``Dh`` reach from ``8 * Dh - 4`` to ``8 * Dh + 4``
-eighths, all within one sample of ``Hd``, so a fringe of a spaced pair, at
-least 1.8 samples from the peak, cannot be picked. You must set ``Hd``
+The phases of either lag reach from ``8 * Hl - 4`` to ``8 * Hl + 12``
+eighths, all within 1 1/2 samples of ``Hd``, so a fringe of a spaced pair,
+at least 1.8 samples from the peak, cannot be picked. You must set ``Hd``
 within 1/4 sample of the loop delay. A slot that sets it writes its own
 ``delay_eighths``, which meets this wherever the tolerances of
 `Accuracy`_ hold.
 
-Because ``D*`` is ``Dh`` whatever the capture, the phases must reach half a
-sample on both sides of it. For example, ``Hd = 131`` (16.375 samples)
-gives ``Dh = 16``, and a loop delay of 16.6 samples, within 1/4 sample of
-``Hd``, is found at 16.5 samples by phase 8.
+The two lags bracket ``Hd``, so the phases of the chosen one reach at
+least half a sample past ``Hd`` on the side of the loop delay, whatever
+the fraction of ``Hd``. A fixed ``D* = Dh`` would not. For example,
+``Hd = 132`` (16.5 samples) gives ``Dh = 17``, whose phases start at 16.5,
+so a loop delay of 16.3 samples would be found 0.2 sample off in every slot
+and every step refused by ``ENG_STEP_LIMIT``. Here ``M(16)`` is the larger,
+and phase 6 or 7 of lag 16 reports 16.25 or 16.375. Likewise ``Hd = 131``
+(16.375) and a loop delay of 16.6 give ``D* = 17``, found at 16.5 or 16.625
+by phase 0 or 1. ``M`` compares the same integer filter at two lags, so the
+phase gains of `Fractional delay`_ do not bias the choice.
 
 Fractional delay
 ~~~~~~~~~~~~~~~~
@@ -498,8 +511,7 @@ envelope does not support.
 Phase 8 lies half a sample above ``D*``, so the phases cover a whole
 sample from ``D* - 1/2`` to ``D* + 1/2``. When the fraction of the true
 delay lies just above one half, the integer search can pick the lower
-integer, and with a held delay ``D*`` is ``Dh`` whatever the fraction.
-Without phase 8 such a delay would be reported at ``D* + 3/8``, up to 1/4
+integer. Without phase 8 such a delay would be reported at ``D* + 3/8``, up to 1/4
 sample off in every slot, and ``ENG_STEP_LIMIT`` would refuse every step
 solved from it (see *Job sequencing and adaptation rules*, section Step
 limit and drive level).
@@ -784,6 +796,34 @@ that were not refused.
      - 0
      - 0
      - 0.125
+   * - 20/100
+     - 28.3
+     - 0
+     - 0.993
+     - 0
+     - 0
+     - 0.125
+   * - 140/100
+     - 28.3
+     - 0
+     - 0.993
+     - 0
+     - 0
+     - 0.125
+   * - -50/100
+     - 28.3
+     - 0
+     - 0.993
+     - 0
+     - 37
+     - 0.188
+   * - 60/100
+     - 28.3
+     - 0
+     - 0.993
+     - 0
+     - 43
+     - 0.188
    * - 100/80
      - 22.6
      - 0
@@ -841,12 +881,13 @@ that were not refused.
      - 0
      - none
 
-The first five plans meet the conditions of the alignment tolerances
-under `Accuracy`_. The next three fail only the RMS bandwidth and meet the
+The first seven plans meet the conditions of the alignment tolerances
+under `Accuracy`_. The next two fail only the centroid condition and meet
+the 3/16-sample limit given there. The next three fail only the RMS bandwidth and meet the
 wider tolerance given there. The last five fail only the side-peak
 condition, with their fringes within 4.5 samples, and every delay that
 was not refused lies within 1/8 sample. In the five plans that meet every
-condition, the gain magnitude stayed within 0.43% and the phase within
+condition (the first five), the gain magnitude stayed within 0.43% and the phase within
 0.0066 rad, with the phase turned as the tolerance table describes, with
 and without ``--held``. The
 sweep of the pair of 20 MHz carriers at -100 and +100 MHz on eight more
@@ -910,6 +951,14 @@ If ``S`` falls outside 0 to 63, or ``m`` is zero, alignment ends with
 delay. ``g``, ``gi``, ``gq``, ``S``, the delay, ``De``, ``held`` and
 ``ambiguous`` are kept in ``sdf_pkg::align_result_t``, and every field
 but ``gi``, ``gq`` and ``S`` is read back per branch.
+
+The unit keeps ``D*`` (9 bits) and ``p*`` (4 bits) apart from the result,
+and the aligned stream and ``G`` use them as the search found them. They
+are never recovered from the delay, because phase 8 of ``D*`` and phase 0
+of ``D* + 1`` report the same delay but filter different samples, with
+gains up to 0.60% apart. A model that checks the stream bit-true must keep
+the pair in the same way, and the integer delay row of the tolerances is
+checked against ``D*``, not against ``ENG_BR_DELAY``.
 
 Aligned stream
 ~~~~~~~~~~~~~~
@@ -2122,10 +2171,12 @@ conditions hold:
   where ``|r|`` is at least its value at the lags just before and after
   it, so a value at either end of the interval that is still rising
   toward a peak outside it does not count.
+- A plan with an RMS bandwidth below 40 MHz has its power centroid within
+  20 MHz of the band centre or at least 140 MHz from it.
 
-A single 100 MHz carrier anywhere in the band meets the last three
-conditions, and so do the spread and wide composites of the sweep under
-`Fractional delay`_. Fringes farther than 4.5 samples from the peak are
+A single 100 MHz carrier centred at 0, +-20, +-140 MHz or beyond meets the
+last four conditions, and so do the spread and wide composites of the
+sweep under `Fractional delay`_. Fringes farther than 4.5 samples from the peak are
 left to the envelope search and do not void the tolerances.
 
 .. list-table:: Alignment tolerances
@@ -2181,6 +2232,20 @@ the RMS bandwidth must meet the wider delay limit above or be refused.
 Nothing checks a held delay that you write against the capture. A held
 delay one fringe off gives a result one fringe off, with ``De`` in
 ``envelope_lag`` as the only sign of it.
+
+A single 100 MHz carrier centred farther from the band centre than
+20 MHz and nearer than 140 MHz meets every condition but the last one. Its
+delay in eighths must lie within 3/16 sample of the true delay, and the
+other tolerances above apply. The sweep found 37 of 384 delays of a
+carrier at -50 MHz and 43 of 384 at +60 MHz more than 1/8 sample off,
+largest error 3/16 sample, with the gain within 0.32% and the phase
+within 0.0051 rad. The group delay errors of phases 1 to 3 and 5 to 7 and
+their gain skew over a band-pass carrier cause it. The step table of *Job
+sequencing and adaptation rules*, section Step limit and drive level,
+has no row for 3/16 sample. Its steps lie between those of the rows for
+1/8 and 1/4 sample, so the reset ``ENG_STEP_LIMIT`` of 1/16 can refuse
+such a slot. Such a solve ends with ``OUTCOME_DIVERGING``, so the error
+costs adaptation on those delays rather than giving a wrong step.
 
 If another condition does not hold, the tolerances do not apply. A single
 carrier narrower than 100 MHz can be found
