@@ -883,13 +883,13 @@ that were not refused.
 
 The first seven plans meet the conditions of the alignment tolerances
 under `Accuracy`_. The next two fail only the centroid condition and meet
-the 3/16-sample limit given there. The next three fail only the RMS bandwidth and meet the
-wider tolerance given there. The last five fail only the side-peak
+the 3/16-sample limit given there. The next three fail only the RMS
+bandwidth and meet the wider tolerance given there. The last five fail only the side-peak
 condition, with their fringes within 4.5 samples, and every delay that
-was not refused lies within 1/8 sample. In the five plans that meet every
-condition (the first five), the gain magnitude stayed within 0.43% and the phase within
+was not refused lies within 1/8 sample. In the seven plans that meet every
+condition, the gain magnitude stayed within 0.43% and the phase within
 0.0066 rad, with the phase turned as the tolerance table describes, with
-and without ``--held``. The
+and without a held delay. The
 sweep of the pair of 20 MHz carriers at -100 and +100 MHz on eight more
 seeds (``--seed 2`` to ``--seed 9``) refused 3,070 of 3,072 delays and
 found the other two within 1/8 sample. With ``--held`` the sweep searches
@@ -898,6 +898,10 @@ delay`_). Every delay of the five spaced pairs was then found, none more
 than 1/16 sample off, and the plans that meet every condition stayed
 within 1/8 sample. The single 20 MHz carrier was refused at 192 delays and
 found up to 0.56 sample off at the others.
+With ``--held --held-offset 1.5`` or ``-1.5`` the held delay is the true
+delay moved by 3/16 sample and rounded to eighths, so it lies 1/8 to 1/4
+sample above or below it. The first nine plans then gave the same counts
+and largest errors as without a held delay.
 
 Quality
 ~~~~~~~
