@@ -1271,15 +1271,18 @@ so all results compare bit for bit unless a tolerance is named.
        alignment is within its clock bound, and with the held delay the
        -100 and +100 MHz pair and the four-carrier plan are never refused.
        Held delays whose nearest lag is on or beyond an edge end with the
-       edge outcome. A held delay of ``8 D + 3`` eighths keeps ``D*`` at
-       ``D`` for a true delay of ``D + 0.6``, which is found within 1/8
-       sample by phase 8, result and stream bit-true.
+       edge outcome. Held delays up to 1/4 sample from the true delay on
+       either side are found within 1/8 sample from one of the two lags
+       around them, result and stream bit-true: ``8 D + 3`` eighths with
+       ``D + 0.6`` and ``D + 0.625``, and ``8 D + 4`` with ``D + 0.30``.
      - built, ``test_align_held_rtl.py`` on the unit (under a minute
        per plan, and ``held_lag_edges`` with ``held_lag_below_half`` in
        one simulation). ``test_held_below_half`` (``test_align_tolerance.py``) runs
-       the three plans at fractions 0.53, 0.58 and 0.62 on the model.
+       the three plans on the model with ``8 D + 3`` at fractions 0.53 to
+       0.623 and with ``8 D + 4`` at 0.25 to 0.375.
        ``scripts/gen_align_taps.py --sweep --held`` covers every plan at
-       384 delays outside CI
+       384 delays outside CI, and ``--held-offset 1.5`` and ``-1.5`` move
+       the held delay 1/8 to 1/4 sample off
    * - Capture unit
      - Fill and read back through the alignment port and the host port,
        every refusal at and just past its limit with its precedence, cancel
