@@ -604,6 +604,9 @@ module sdf_align #(
   else $error("sdf_align: done held for two clocks");
   assert property (@(posedge clk) disable iff (!rst_n) pass_end |-> state == ST_PASS)
   else $error("sdf_align: pass ended outside a pass");
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_WALK && mode == MODE_INTEGER && held_valid
+      |-> pick_low_lag >= side_low && pick_high_lag <= side_high)
+  else $error("sdf_align: held lags outside the integer walk");
 `endif
 
 endmodule
