@@ -180,10 +180,15 @@ within one lag of it, and the fractional search interpolates nine phases
 from half a sample below to half a sample above that peak. A delay that the
 correlations cannot tell from a fringe is refused as ambiguous.
 
-Each branch also has a held delay in ``ENG_BR_LAG``, which you can write
-from a calibrated loop delay and which a successful slot sets while it is
-not valid. While it is valid, the integer delay is the lag nearest it and
-no side-peak check is made (see `Held delay`_).
+The feedback delay of a branch does not change while the radio runs, so
+once it is known its fringes need not be resolved again. Each branch has a
+held delay in eighths of a sample in ``ENG_BR_LAG`` (see *Interface
+specification*, section Engine branch registers). You can write it from a
+loop delay that you calibrated, and a slot of the branch that ends with
+``OUTCOME_OK`` sets it while it is not valid. While it is valid, the
+integer delay is the better of the two lags around the held delay, no
+side-peak check is made, and the fractional search runs around that lag
+(see `Held delay`_).
 
 Usable samples
 ~~~~~~~~~~~~~~
@@ -249,24 +254,49 @@ lags.
 Held delay
 ~~~~~~~~~~
 
-The unit takes ``ENG_BR_LAG`` of the slot's branch from ``slot_cfg`` at
-``start``. When ``VALID`` is set, with ``Hd`` the held delay in eighths and
-``Dh = (Hd + 4) >> 3``:
+The sequencer copies ``ENG_BR_LAG`` of every branch into ``slot_cfg`` with
+the other settings in clock ``W``, and the unit takes the copy of the
+slot's branch at ``start``. When its ``VALID`` is set, with
+``Hd = ENG_BR_LAG.EIGHTHS`` the held delay in eighths and
+``Dh = (Hd + 4) >> 3`` the lag nearest it and ``Hl = Hd >> 3`` the lag
+at or below it, alignment changes as follows:
 
-- The envelope search runs, but ``De`` is only reported.
-- If ``Dh`` is ``D_first`` or below, or ``D_last`` or above, alignment ends
-  with ``OUTCOME_ALIGN_EDGE`` and the delay reads ``8 * Dh``.
-- The integer pass runs from ``Dc = max(D_first, min(Dh - 7, D_last -
-  15))``, and ``D*`` is ``Dh``.
-- No side-peak check is made. The delay is ambiguous if
-  ``|8 * D* + p* - 4 - Hd| > 4``, in place of the envelope check.
+- The envelope search runs as usual, but ``De`` is only reported. An
+  envelope lag on an edge does not end alignment.
+- If ``Dh`` is ``D_first`` or below, or ``D_last`` or above, alignment
+  ends with ``OUTCOME_ALIGN_EDGE`` and the delay reads ``8 * Dh``.
+- The integer pass runs on the lags from
+  ``Dc = max(D_first, min(Dh - 7, D_last - 15))``. ``D*`` is ``Hl`` when
+  ``Hd`` is a multiple of 8. Otherwise it is the lag with the larger ``M``
+  of ``Hl`` and ``Hl + 1``, the smaller lag on a tie. If ``D*`` is
+  ``D_first`` or ``D_last``, alignment ends with ``OUTCOME_ALIGN_EDGE``.
+- No side-peak check is made. Instead of the envelope check of
+  `Fractional delay`_, the delay is ambiguous if
+  ``|8 * D* + p* - 4 - Hd| > 4``.
 
-Everything else, the timing included, is the same, and ``held`` in the
-result is set. The phases reach from ``8 * Dh - 4`` to ``8 * Dh + 4``
-eighths, so a fringe of a spaced pair, at least 1.8 samples from the peak,
-cannot be picked. You must set ``Hd`` within 1/4 sample of the loop delay,
-which a slot's own ``delay_eighths`` meets wherever the tolerances of
+The fractional search, the quality check, the gain and the stream are the
+same with and without a held delay. Both lags lie in the integer pass,
+which runs in either case, so the choice adds no pass and the timing is
+unchanged. ``held`` in the
+result is set when alignment used a held delay.
+
+The phases of either lag reach from ``8 * Hl - 4`` to ``8 * Hl + 12``
+eighths, all within 1 1/2 samples of ``Hd``, so a fringe of a spaced pair,
+at least 1.8 samples from the peak, cannot be picked. You must set ``Hd``
+within 1/4 sample of the loop delay. A slot that sets it writes its own
+``delay_eighths``, which meets this wherever the tolerances of
 `Accuracy`_ hold.
+
+The two lags bracket ``Hd``, so the phases of the chosen one reach at
+least half a sample past ``Hd`` on the side of the loop delay, whatever
+the fraction of ``Hd``. A fixed ``D* = Dh`` would not. For example,
+``Hd = 132`` (16.5 samples) gives ``Dh = 17``, whose phases start at 16.5,
+so a loop delay of 16.3 samples would be found 0.2 sample off in every slot
+and every step refused by ``ENG_STEP_LIMIT``. Here ``M(16)`` is the larger,
+and phase 6 or 7 of lag 16 reports 16.25 or 16.375. Likewise ``Hd = 131``
+(16.375) and a loop delay of 16.6 give ``D* = 17``, found at 16.5 or 16.625
+by phase 0 or 1. ``M`` compares the same integer filter at two lags, so the
+phase gains of `Fractional delay`_ do not bias the choice.
 
 Fractional delay
 ~~~~~~~~~~~~~~~~
@@ -281,16 +311,31 @@ The last search pass correlates ``x`` with nine interpolated phases of
    C_p     = sum over n of  conj(x(n)) * yf_p(n)
    M_p     = (C_p.re >> 20)^2 + (C_p.im >> 20)^2
 
-The same pass forms ``Ex = sum |x(n)|^2`` and ``Ey = sum |y(n + D*)|^2``.
-``p*`` is the phase with the largest ``M_p``, the lowest on a tie, and the
-delay in eighths is ``8 * D* + p* - 4``. The delay is also ambiguous if it
-lies more than one sample from the envelope lag
-(``|8 * D* + p* - 4 - 8 * De| > 8``). Phase 8 lies half a sample above
-``D*``, so a delay whose fraction lies just above one half is found also
-when the integer search or the held delay picks the lower integer. Phase 0
-of ``D* + 1`` is not used instead, because its gain differs from phase 7 by
-up to 0.60%, which would move correct delays on a single 100 MHz carrier by
-1/8 sample, while phase 8 lies within 0.070% of phase 7.
+for I and Q separately, over the same window. ``yf`` fits 17 bits because
+the absolute taps of every phase sum to less than 1.71. The same pass forms
+``Ex = sum |x(n)|^2`` and ``Ey = sum |y(n + D*)|^2`` on two more lanes.
+The fractional phase ``p*`` is the one with the largest ``M_p``, the
+lowest ``p`` on a tie, and the delay reported in eighths of a sample is
+``8 * D* + p* - 4``. The delay is also ambiguous if it lies more than
+one sample from the envelope lag (``|8 * D* + p* - 4 - 8 * De| > 8``),
+because the complex correlation has then settled on a fringe that the
+envelope does not support.
+
+Phase 8 lies half a sample above ``D*``, so the phases cover a whole
+sample from ``D* - 1/2`` to ``D* + 1/2``. When the fraction of the true
+delay lies just above one half, the integer search can pick the lower
+integer. Without phase 8 such a delay would be reported at ``D* + 3/8``, up to 1/4
+sample off in every slot, and ``ENG_STEP_LIMIT`` would refuse every step
+solved from it (see *Job sequencing and adaptation rules*, section Step
+limit and drive level).
+
+Phase 8 is not phase 0 of ``D* + 1``, although both estimate the same
+sample. It uses the same eight samples as the other phases, with its delay
+at their centre, so over the band its gain lies within 0.070% of that of
+phase 7, the closest of any two neighbouring phases. Phase 0 of ``D* + 1``
+differs from phase 7 by up to 0.60%, which outweighs the fall of the
+correlation over 1/8 sample on a single 100 MHz carrier, so a search that
+ranked the two would move correct delays by 1/8 sample.
 
 .. list-table:: Interpolation taps ``h[p][k]`` (Q1.15)
    :header-rows: 1
@@ -397,8 +442,283 @@ so the search resolves an eighth of a sample for wide composites but not
 for a single narrow carrier, whose correlation falls too little over a
 fraction of a sample.
 
-Quality, gain and result
-~~~~~~~~~~~~~~~~~~~~~~~~
+The script measured these figures of the rounded taps over ``|f|`` up to
+230 MHz. The delay errors are the largest differences from ``d``. Above
+the band, from 230 MHz to Nyquist, the table gives the least gain and the
+largest phase error against the ideal delay. The largest gain there is
+1.0002 (phase 3).
+
+.. list-table:: Interpolator figures
+   :header-rows: 1
+   :widths: 6 10 11 11 13 13 10 12 14
+
+   * - ``p``
+     - ``d``
+     - Gain, least
+     - Gain, most
+     - Phase delay error
+     - Group delay error
+     - Sum of ``|h|``
+     - Gain above the band, least
+     - Phase error above the band (rad)
+   * - 0
+     - -0.500
+     - 0.990623
+     - 1.003225
+     - -0.01010
+     - +0.08214
+     - 1.7031
+     - 0.3050
+     - 1.5708
+   * - 1
+     - -0.375
+     - 0.993248
+     - 1.002194
+     - -0.00809
+     - +0.09503
+     - 1.6629
+     - 0.6264
+     - 1.1781
+   * - 2
+     - -0.250
+     - 0.996653
+     - 1.001715
+     - -0.00516
+     - +0.08007
+     - 1.5262
+     - 0.8655
+     - 0.7854
+   * - 3
+     - -0.125
+     - 0.998769
+     - 1.001068
+     - -0.00220
+     - +0.04339
+     - 1.3003
+     - 0.9948
+     - 0.3927
+   * - 4
+     - +0.000
+     - 1.000000
+     - 1.000000
+     - +0.00000
+     - +0.00000
+     - 1.0000
+     - 1.0000
+     - 0.0000
+   * - 5
+     - +0.125
+     - 0.998754
+     - 1.001288
+     - +0.00150
+     - -0.03314
+     - 1.2827
+     - 0.8819
+     - 0.3927
+   * - 6
+     - +0.250
+     - 0.997233
+     - 1.002513
+     - +0.00156
+     - -0.04398
+     - 1.4998
+     - 0.6555
+     - 0.7854
+   * - 7
+     - +0.375
+     - 0.995485
+     - 1.003654
+     - +0.00116
+     - -0.03000
+     - 1.6364
+     - 0.3490
+     - 1.1781
+   * - 8
+     - +0.500
+     - 0.994787
+     - 1.004095
+     - -0.00003
+     - -0.00003
+     - 1.6831
+     - 0.0001
+     - 1.5708
+
+The gains of the phases differ by at most 0.95% (0.082 dB) at any one
+frequency of the band, and by at most 0.51% below 50 MHz. The largest
+differences lie near the band edge.
+
+The phase with the largest ``M_p`` is the nearest one only if the gains of
+the phases at the frequencies of ``x`` differ by less than the fall of the
+correlation over a fraction of a sample. That fall grows with the square
+of the RMS bandwidth of ``x`` about its centroid, so the search resolves an
+eighth of a sample for wide composites but not for a single narrow carrier.
+
+The sweep of the script (``scripts/gen_align_taps.py --sweep``) searched
+384 delays of every plan below, on a 1/32-sample grid at integer delays of
+12 to 17 and 37 to 42 in a range of lags 0 to 63. ``x`` was at -12 dBFS
+RMS, with channel gains of 0.5 to 1 at random phases, 30 dB SNR and a
+window of 2,048 samples. Each plan is flat noise with equal power in every
+carrier. The side peak is the largest local peak of the normalized
+autocorrelation magnitude ``|r(t)|`` at lags 1 to 4.5, and ``|r(1/2)|`` is
+its value half a sample from zero. No delay was refused on an edge, and
+every refused delay was ambiguous. The last two columns count the delays
+that were not refused.
+
+.. list-table:: Search on flat noise carriers
+   :header-rows: 1
+   :widths: 30 12 10 10 10 14 14
+
+   * - Carriers, offset and bandwidth in MHz
+     - RMS bandwidth (MHz)
+     - Side peak
+     - ``|r(1/2)|``
+     - Refused
+     - Delays outside 1/8 sample
+     - Largest delay error
+   * - -180/100, -70/20, 40/50, 170/100
+     - 131.6
+     - 0.191
+     - 0.850
+     - 0
+     - 0
+     - 0.063
+   * - -150/20, -50/50, 50/20, 150/50
+     - 112.3
+     - 0.264
+     - 0.889
+     - 0
+     - 0
+     - 0.063
+   * - -180/100, -80/100
+     - 57.4
+     - 0
+     - 0.970
+     - 0
+     - 0
+     - 0.063
+   * - 0/100
+     - 28.3
+     - 0
+     - 0.993
+     - 0
+     - 0
+     - 0.094
+   * - 170/100
+     - 28.3
+     - 0
+     - 0.993
+     - 0
+     - 0
+     - 0.125
+   * - 20/100
+     - 28.3
+     - 0
+     - 0.993
+     - 0
+     - 0
+     - 0.125
+   * - 140/100
+     - 28.3
+     - 0
+     - 0.993
+     - 0
+     - 0
+     - 0.125
+   * - -50/100
+     - 28.3
+     - 0
+     - 0.993
+     - 0
+     - 37
+     - 0.188
+   * - 60/100
+     - 28.3
+     - 0
+     - 0.993
+     - 0
+     - 43
+     - 0.188
+   * - 100/80
+     - 22.6
+     - 0
+     - 0.995
+     - 0
+     - 36
+     - 0.188
+   * - -130/50
+     - 14.1
+     - 0
+     - 0.998
+     - 0
+     - 229
+     - 0.500
+   * - -70/20
+     - 5.7
+     - 0
+     - 1.000
+     - 25
+     - 298
+     - 1.188
+   * - -100/50, 100/50
+     - 101.0
+     - 0.906
+     - 0.909
+     - 166
+     - 0
+     - 0.063
+   * - -100/20, 100/20
+     - 100.2
+     - 0.984
+     - 0.910
+     - 384
+     - 0
+     - none
+   * - -138.24/20, 138.24/20
+     - 138.4
+     - 0.992
+     - 0.831
+     - 352
+     - 0
+     - 0.031
+   * - -150/100, 150/100
+     - 152.7
+     - 0.839
+     - 0.797
+     - 112
+     - 0
+     - 0.063
+   * - -200/20, 200/20
+     - 200.1
+     - 0.996
+     - 0.658
+     - 384
+     - 0
+     - none
+
+The first seven plans meet the conditions of the alignment tolerances
+under `Accuracy`_. The next two fail only the centroid condition and meet
+the 3/16-sample limit given there. The next three fail only the RMS
+bandwidth and meet the wider tolerance given there. The last five fail only the side-peak
+condition, with their fringes within 4.5 samples, and every delay that
+was not refused lies within 1/8 sample. In the seven plans that meet every
+condition, the gain magnitude stayed within 0.43% and the phase within
+0.0066 rad, with the phase turned as the tolerance table describes, with
+and without a held delay. The
+sweep of the pair of 20 MHz carriers at -100 and +100 MHz on eight more
+seeds (``--seed 2`` to ``--seed 9``) refused 3,070 of 3,072 delays and
+found the other two within 1/8 sample. With ``--held`` the sweep searches
+around a held delay equal to the true delay rounded to eighths (see `Held
+delay`_). Every delay of the five spaced pairs was then found, none more
+than 1/16 sample off, and the plans that meet every condition stayed
+within 1/8 sample. The single 20 MHz carrier was refused at 192 delays and
+found up to 0.56 sample off at the others.
+With ``--held --held-offset 1.5`` or ``-1.5`` the held delay is the true
+delay moved by 3/16 sample and rounded to eighths, so it lies 1/8 to 1/4
+sample above or below it. The first nine plans then gave the same counts
+and largest errors as without a held delay.
+
+Quality
+~~~~~~~
 
 With ``Q = ENG_QUALITY`` (Q0.16), alignment ends with ``OUTCOME_ALIGN_WEAK``
 unless ``M_p* * 2^16 >= Q * (Ex >> 20) * (Ey >> 20)``. The edge checks come
@@ -420,8 +740,54 @@ exponent of the larger of ``|g.re|`` and ``|g.im|`` and ``S = 16 - E``:
    gq = clamp(round_even(g.im * 2^S), -131072, 131071)
 
 If ``S`` falls outside 0 to 63, or ``m`` is zero, alignment ends with
-``OUTCOME_ALIGN_WEAK``. ``result`` changes only in the clock of ``done``,
-and a ``cancel`` leaves it.
+``OUTCOME_ALIGN_WEAK``. The inverse gain is not kept for an ambiguous
+delay. ``g``, ``gi``, ``gq``, ``S``, the delay, ``De``, ``held`` and
+``ambiguous`` are kept in ``sdf_pkg::align_result_t``, and every field
+but ``gi``, ``gq`` and ``S`` is read back per branch.
+
+The unit keeps ``D*`` (9 bits) and ``p*`` (4 bits) apart from the result,
+and the aligned stream and ``G`` use them as the search found them. They
+are never recovered from the delay, because phase 8 of ``D*`` and phase 0
+of ``D* + 1`` report the same delay but filter different samples, with
+gains up to 0.60% apart. A model that checks the stream bit-true must keep
+the pair in the same way, and the integer delay row of the tolerances is
+checked against ``D*``, not against ``ENG_BR_DELAY``.
+
+Aligned stream
+~~~~~~~~~~~~~~
+
+On each pass request from the accumulator the unit streams the ``Nu``
+usable samples in order, one per clock without gaps, as
+``sdf_pkg::aligned_t`` with ``first`` on sample 3 and ``last`` on the final
+one. For each sample
+
+.. code-block:: text
+
+   t.i  = yf.i * gi - yf.q * gq            yf = yf_p*(n)
+   t.q  = yf.i * gq + yf.q * gi
+   ya   = clamp((t + ((1 << S) >> 1)) >> S, -131072, 131071)
+   e(n) = clamp(x(n) - ya, -131072, 131071)
+
+for each part, so ``e`` is an 18-bit value on the scale of ``x``. The first
+sample of a pass follows the pass request by at most 16 clocks.
+
+The unit reports ``done`` with ``OUTCOME_OK`` only when the first sample of
+the stream is waiting at its output, so a request right after ``done`` is
+answered in the next clock. From then on it serves pass requests until the
+next ``start`` or ``cancel``, and it accepts a ``start`` in that time as if
+it were idle. Between passes it reads the capture again from sample 3 and
+holds the first sample of the next pass at the output. A pass request
+while a pass is streaming is an assertion failure.
+
+Refusals and the result
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Besides the settings of `Usable samples`_, the start command refuses a
+capture longer than ``CFG.max_capture``. A refusal of the settings comes 2
+clocks after ``start`` and reads nothing from the capture.
+
+``result`` changes only in the clock of ``done``. Its fields after each
+outcome are:
 
 .. list-table:: Alignment result after each outcome
    :header-rows: 1
@@ -1075,18 +1441,28 @@ Alignment must recover the delay and gain of a linear test channel, with
 any gain and phase, within the tolerances below when all of these
 conditions hold:
 
-- The true delay ``Dt`` lies at least 2 samples inside the lag range.
-- The window has ``Na = 2,048`` samples and an SNR of at least 30 dB.
-- The larger of ``|C(D*).re|`` and ``|C(D*).im|`` is at least 2^31, which
-  with ``x`` at -12 dBFS RMS needs a channel gain of at least 0.022.
-- The nominal carrier plan has an RMS bandwidth of at least 28 MHz about
-  its centroid, and every carrier is at least 20 MHz wide.
-- The normalized autocorrelation magnitude ``|r(t)|`` of the plan, from its
-  power spectrum, has no local maximum above 0.9 times ``|r(1/2)|`` at
-  ``1 <= |t| <= 4.5``. A local maximum is at least its value at the lags
-  just before and after it.
+- The true delay ``Dt`` lies at least 2 samples inside the lag range
+  (``D_first + 2 <= Dt <= D_last - 2``).
+- The window has ``Na = 2,048`` samples.
+- The observation has an SNR of at least 30 dB.
+- The larger of ``|C(D*).re|`` and ``|C(D*).im|`` is at least 2^31. With
+  ``x`` at -12 dBFS RMS, this needs a channel gain of at least 0.022.
+- The nominal carrier plan of ``x`` has an RMS bandwidth of at least
+  28 MHz about its centroid.
+- Every carrier of the nominal plan is at least 20 MHz wide.
+- The normalized autocorrelation magnitude ``|r(t)|`` of the nominal plan,
+  computed from its power spectrum, has no local maximum above 0.9 times
+  ``|r(1/2)|`` at lags ``1 <= |t| <= 4.5``. A local maximum is a lag
+  where ``|r|`` is at least its value at the lags just before and after
+  it, so a value at either end of the interval that is still rising
+  toward a peak outside it does not count.
+- A plan with an RMS bandwidth below 40 MHz has its power centroid within
+  20 MHz of the band centre or at least 140 MHz from it.
 
-A single 100 MHz carrier anywhere in the band meets the last two.
+A single 100 MHz carrier centred at 0, +-20, +-140 MHz or beyond meets the
+last four conditions, and so do the spread and wide composites of the
+sweep under `Fractional delay`_. Fringes farther than 4.5 samples from the peak are
+left to the envelope search and do not void the tolerances.
 
 .. list-table:: Alignment tolerances
    :header-rows: 1
@@ -1127,6 +1503,33 @@ apply. Nothing checks a held delay that you write, and one a fringe off
 gives results a fringe off, with ``De`` in ``envelope_lag`` as the only
 sign.
 
-If another condition does not hold, the tolerances do not apply, and errors
-of up to 3/16 sample occur on a carrier narrower than 100 MHz, on a window
-of 1,024 samples or with ``C(D*)`` near 2^29.
+With a valid held delay within 1/4 sample of the true delay, the side-peak
+condition does not apply. A plan that meets the other conditions must
+then be aligned within the tolerances above or be refused with
+``OUTCOME_ALIGN_WEAK`` and ``ambiguous`` set, and a plan that also fails
+the RMS bandwidth must meet the wider delay limit above or be refused.
+Nothing checks a held delay that you write against the capture. A held
+delay one fringe off gives a result one fringe off, with ``De`` in
+``envelope_lag`` as the only sign of it.
+
+A single 100 MHz carrier centred farther from the band centre than
+20 MHz and nearer than 140 MHz meets every condition but the last one. Its
+delay in eighths must lie within 3/16 sample of the true delay, and the
+other tolerances above apply. The sweep found 37 of 384 delays of a
+carrier at -50 MHz and 43 of 384 at +60 MHz more than 1/8 sample off,
+largest error 3/16 sample, with the gain within 0.32% and the phase
+within 0.0051 rad. The group delay errors of phases 1 to 3 and 5 to 7 and
+their gain skew over a band-pass carrier cause it. The step table of *Job
+sequencing and adaptation rules*, section Step limit and drive level,
+has no row for 3/16 sample. Its steps lie between those of the rows for
+1/8 and 1/4 sample, so the reset ``ENG_STEP_LIMIT`` of 1/16 can refuse
+such a slot. Such a solve ends with ``OUTCOME_DIVERGING``, so the error
+costs adaptation on those delays rather than giving a wrong step.
+
+If another condition does not hold, the tolerances do not apply. A single
+carrier narrower than 100 MHz can be found
+3/16 sample or more from the true delay. With ``Na = 1,024`` the sweep found
+2 of 384 delays of a 100 MHz carrier at 170 MHz 5/32 sample off, and with
+the larger part of ``C(D*)`` near 2^29 it found up to 8 of 384 delays 3/16
+sample off, so you should expect errors of up to 3/16 sample below these
+limits.
