@@ -753,32 +753,6 @@ gains up to 0.60% apart. A model that checks the stream bit-true must keep
 the pair in the same way, and the integer delay row of the tolerances is
 checked against ``D*``, not against ``ENG_BR_DELAY``.
 
-Aligned stream
-~~~~~~~~~~~~~~
-
-On each pass request from the accumulator the unit streams the ``Nu``
-usable samples in order, one per clock without gaps, as
-``sdf_pkg::aligned_t`` with ``first`` on sample 3 and ``last`` on the final
-one. For each sample
-
-.. code-block:: text
-
-   t.i  = yf.i * gi - yf.q * gq            yf = yf_p*(n)
-   t.q  = yf.i * gq + yf.q * gi
-   ya   = clamp((t + ((1 << S) >> 1)) >> S, -131072, 131071)
-   e(n) = clamp(x(n) - ya, -131072, 131071)
-
-for each part, so ``e`` is an 18-bit value on the scale of ``x``. The first
-sample of a pass follows the pass request by at most 16 clocks.
-
-The unit reports ``done`` with ``OUTCOME_OK`` only when the first sample of
-the stream is waiting at its output, so a request right after ``done`` is
-answered in the next clock. From then on it serves pass requests until the
-next ``start`` or ``cancel``, and it accepts a ``start`` in that time as if
-it were idle. Between passes it reads the capture again from sample 3 and
-holds the first sample of the next pass at the output. A pass request
-while a pass is streaming is an assertion failure.
-
 Refusals and the result
 ~~~~~~~~~~~~~~~~~~~~~~~
 
