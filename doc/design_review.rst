@@ -4,9 +4,10 @@ Design review
 The specifications and their changes were reviewed against the
 requirements, with only the requirements and the documents under review as
 input. The reviews of rows F1 to F6, H1 to H4, K1 to K5, M1 to M5 and T1 to
-T8 took place after the RTL was built. Rows U1, U2 and Y1 record faults
-found by measurement and synthesis. Rows P1 to P6 concern a rework of the
-CFR stages that is not built (*Verification plan*, section CFR study). A
+T8 took place after the RTL was built, and the final text of rows J5 to J7
+was not reviewed again. Rows U1, U2, Y1 and Z1 to Z4 record faults found by
+measurement, synthesis and layout. Rows P3 to P6 concern candidates of the
+CFR study that are not built (*Verification plan*, section CFR study). A
 decision marked "known issue" is listed in the README.
 
 .. list-table::
@@ -290,18 +291,32 @@ decision marked "known issue" is listed in the README.
        rolls back.
      - ``trip_on_trial``.
    * - P1
-     - In the CFR rework candidate, a quiet carrier saves a quarter of its
-       allowance and spends it after a drop (1.67 times the budget).
+     - A carrier quiet for a long time saves a quarter of its allowance,
+       then drops 10 dB and spends it at once, reaching about 1.67 times its
+       EVM budget.
      - high
-     - Candidate not built. The gate as built holds its bucket at 7/8 of an
-       allowance from the lower of two meters (Q1, Q2).
-     - ``credit_after_drop``.
+     - The bound of 256 clocks on the saved budget is replaced by a spend
+       meter (the cancellation of the last 2\ :sup:`lambda_f` clocks). A
+       carrier keeps at most an eighth of its allowance and no more than
+       the spend meter, and a quiet one at most 32 clocks of its budget.
+       *CFR cancellation*, section EVM budget gate, gives the drop limits of
+       quiet and active carriers per leak shift and budget.
+     - ``saved_room`` (``test_cfr_spill.py``), the slot tests of
+       ``test_cfr_slot.py`` and ``credit_after_drop``. The bit-true sweep
+       gave 8.23 dB within the budgets at thresholds of 8.2 dB against 8.77
+       dB with the bound (``make cfr-study CFR_STUDY_PART=sweep``), and the
+       one-branch top 8.28 dB over 8 symbols (``make test``,
+       ``test_nr_one_branch.py``), both measured by the verifier.
    * - P2
-     - In the candidate, a lower threshold can leave a peak higher with the
-       allowance nearly spent.
+     - With the allowance nearly spent, a 0.25 dB lower threshold admits a
+       smaller fraction of a larger excess and leaves the peak 0.11 dB
+       higher.
      - medium
-     - Open. The candidate is not built.
-     - None.
+     - Open. The raised-level admission that would solve it is not
+       specified or built in this change. The bit-true sweep still rises by
+       1.15 dB from thresholds of 8.2 to 6.6 dB.
+     - ``make cfr-study CFR_STUDY_PART=sweep``, which fails its rule of at
+       most 0.1 dB.
    * - P3
      - The candidate's carried split can hold a generator with empty parts
        and cancel more than the excess.
@@ -712,24 +727,39 @@ decision marked "known issue" is listed in the README.
      - Fixed.
      - None.
    * - K6
-     - A stage 1 peak 17 to 76 clocks before stage 0's is decided before
-       stage 0's charge counts.
+     - A stage 1 peak 17 to 76 clocks before stage 0's peak is decided
+       before stage 0's charge counts, so both stages spend their saved
+       allowance, and the partial cross term of a stage 1 peak 17 to 32
+       clocks earlier was in no run.
      - high
-     - Accepted. Such peaks add in power, and the worst case covers them. The
-       partial overlap 17 to 32 clocks is not covered.
-     - ``charge_alignments``. The partial overlap is not tested.
+     - Fixed for every overlap. The carried charge enters stage 1's
+       in-flight energy at ``u + PEAK_LATENCY - 20``, so every stage 1 peak
+       whose pulse overlaps stage 0's pulse is decided with the charge. A
+       peak further back does not overlap and adds in power, which the
+       clock-by-clock run covers.
+     - ``charge_alignments`` (-76 and -33 clocks admitted whole, -32 to +15
+       refused).
    * - K7
-     - The limit of budget plus 0.3 points holds only up to certain budgets
-       at leak shifts 10 and 12.
+     - The drop guarantee at leak shifts 10 and 12 held only up to budgets
+       of 4.1% and 3.0%.
      - high
-     - Fixed in the text. A leak shift of 14 is recommended.
-     - None at other budgets than 2.5%.
+     - Fixed for quiet carriers, whose saved room is now 32 clocks of
+       budget: 20 dB drops hold up to 13% at a leak shift of 10 and for
+       every budget from 12. Active carriers keep up to an eighth of the
+       allowance, and *CFR cancellation*, section Limits after a power
+       drop, gives their limits per budget and the measured limit of 10 dB
+       at a leak shift of 14 and 2.5% under dense peaks.
+     - ``slot_after_drop_wide_budget_leak10`` (passes) and
+       ``slot_after_drop_active_leak14`` (strict expected failure, 2.99%
+       after 13 dB) in ``test_cfr_slot.py``.
    * - K8
-     - The PAPR within the budgets misses 7.5 dB, and the gate counts in-
-       flight parts twice.
-     - high
-     - Open. Left to a rework of the gate. Known issue.
-     - None.
+     - The gate counts a part in ``F_c`` in full while its samples already
+       enter ``B_c`` (and a carried charge likewise).
+     - medium
+     - Stated as a limit. The double count lasts at most 34 clocks and is
+       on the safe side. Releasing the prediction sample by sample would
+       need a second energy per sample.
+     - Every bit-true CFR unit test runs with it, none isolates it.
    * - K9
      - A peak whose owner parts are all one LSB takes the owner's generator
        for the other group's pulse.
@@ -806,3 +836,215 @@ decision marked "known issue" is listed in the README.
      - low
      - Fixed. The bit-true ``step`` is the only reference.
      - ``test_solver_smoke.py``.
+   * - X1
+     - The cross term of a carrier's spill and the neighbour's own pulse on
+       one peak is uncharged and always adds, so the neighbour reaches 1.16
+       times its budget.
+     - high
+     - Fixed. Each spill table entry holds a cross-term bound ``xi`` beside
+       the spill ``eta``, and the gate charges the bound split between the
+       two parts.
+     - ``spill_neighbour`` (``test_cfr_spill.py``), with parts of both
+       groups on one peak.
+   * - X2
+     - A part refused for a quiet neighbour's room is refused whole and for
+       ever, so one operator's budget or gain setting starves the other
+       operator's cancellation.
+     - high
+     - Fixed. The neighbour test is tried at every fraction, and the part
+       goes in at the largest fraction that fits every neighbour. A quiet
+       neighbour still cuts the part, often to an eighth, which is stated.
+     - ``spill_neighbour``.
+   * - X3
+     - An operator's retune or pulse change leaves the host's spill table
+       stale, and the other operator's carrier is charged too little (1.51%
+       against 1.3% in the reviewer's case).
+     - high
+     - Fixed. An operator write to the frequency, pulse energy or pulse
+       table of a carrier while a detector is on sets its bit of
+       ``BR_CFR_STALE``, and the gates charge that carrier's row and column
+       at full scale until the host rewrites them and clears the bit.
+       *Interface specification*, ``BR_CFR_STALE``, and *CFR cancellation*,
+       section Spill between carriers.
+     - ``spill_stale`` (``test_cfr_spill.py``) and
+       ``spill_table_and_stale`` (``test_regfile.py``).
+   * - X4
+     - The leak-shift guidance does not hold for budgets above 3.5 to 4.2%.
+     - medium
+     - Fixed. *CFR cancellation* gives the largest drop of an active
+       carrier per leak shift and budget, and the guidance per budget.
+     - None (figures from ``make cfr-study CFR_STUDY_PART=credit`` with
+       the hold shift of the new rule).
+   * - X5
+     - The quiet room of 32 clocks does not hold above a leak shift of 16
+       with a quiet time of 2\ :sup:`lambda + 1` clocks.
+     - low
+     - Fixed. Quiet is defined as 2\ :sup:`lambda + 2` clocks, which holds
+       up to a leak shift of 27.
+     - None.
+   * - X6
+     - The 42-bit charge and spill fields and a 48-bit ``F_c`` can
+       saturate with coefficients near the clamp and large spill energies.
+     - low
+     - ``F_c`` is 50 bits wide and never saturates. The saturation of the
+       charge, the spill field and ``X_d`` at 2\ :sup:`42` - 1 is stated.
+     - None.
+   * - J1
+     - Review of the second fractional pass around ``D* - 1`` or
+       ``D* + 1``, run when ``p*`` is 0 or 7 (first version of the fix of
+       D3). The pass ranks phase 7 of one lag against phase 0 of the next,
+       the two filters whose gains differ most (0.60% over the band). On one
+       100 MHz carrier at 0 MHz a delay of 16.52 was moved from 16.500 to
+       16.375, and at 170 MHz 16.36 from 16.375 to 16.500, in 40 of 40
+       captures, and 14 of 256 delays of each plan left 1/8 sample.
+     - high
+     - Fixed. The second pass is gone. The one fractional pass correlates a
+       ninth phase, ``p = 8`` at ``D* + 1/2``, from the same eight samples,
+       whose gain lies within 0.070% of phase 7's, the closest of any two
+       neighbouring phases (*Adaptation engine*, section Fractional delay).
+       The sweep leaves no delay of the five plans that meet every condition
+       outside 1/8 sample (largest errors 0.063 to 0.125).
+     - ``scripts/gen_align_taps.py --sweep`` and ``--sweep --held`` (all 13
+       plans), ``test_align_tolerance.py`` (model),
+       ``test_align_tolerance_rtl.py`` and ``test_align_held_rtl.py`` (unit,
+       bit-true).
+   * - J2
+     - A held delay of ``8 D + 3`` eighths, within 1/4 sample of a loop
+       delay from ``D + 0.5`` to ``D + 0.625``, fixes ``D*`` at ``D`` in every
+       slot. The phases reached only ``D + 3/8``, so the delay was found up
+       to 1/4 sample off and every step was refused by the reset
+       ``ENG_STEP_LIMIT``. The second pass of B1 did not fix it (16.375 kept
+       for a loop delay of 16.6 in 40 of 40 captures).
+     - high
+     - Fixed by phase 8, which reports ``D + 1/2`` for such a delay. Choosing
+       ``D*`` among ``Dh - 1`` to ``Dh + 1`` with a held delay was not taken,
+       because it leaves a delay just above one half found on the lower
+       integer without a held delay 1/4 sample off.
+     - ``test_held_below_half`` (``test_align_tolerance.py``, three plans at
+       ``D + 0.53``, ``0.58`` and ``0.62``) and ``held_lag_below_half``
+       (``test_align_held_rtl.py``, unit, ``D + 0.6``, result and stream
+       bit-true). On the RTL before the change the unit case found 0.17 and
+       0.24 sample off at ``D + 0.55`` and ``D + 0.62``.
+   * - J3
+     - The slot minimum for 40 terms (280,000 clocks) no longer covered the
+       step bounds with the alignment bound of the second pass (280,296).
+     - medium
+     - No longer applies. The ninth phase uses lane 8 of the one fractional
+       pass, so the alignment bound stays ``BLOCKS * (Na + 64) + 2 * (Na +
+       32) + 200`` (12,808 clocks at default settings). Walking the ninth
+       lane adds one clock (12,650 measured).
+     - ``test_align_smoke.py`` (clock bound of every case).
+   * - J4
+     - D3 at the top level. A branch whose PA has a negative first memory
+       tap and whose loop delay lies 0.575 sample past a whole sample is
+       found on the lower lag in every slot. On the RTL before the change it
+       ended diverging in 16 of 16 slots, never learned a held delay and
+       kept its identity ACLR.
+     - high
+     - Fixed by phase 8: the branch was accepted in 10 of 10 slots, learned
+       a held delay of 140.5 samples without a software write and its ACLR
+       fell by 34.4 dB. Learning the held delay from a refused solve was not
+       built, because it would learn ``8 D + 3`` and keep ``D*`` on the lower
+       lag. The case is not kept in CI: added to ``test_drive.py`` as branch
+       1 (commits e8e358d to 68f5771), it moved branch 0's extra-carrier part
+       to 12.4 dB against 20 dB, and was taken out again (e879c2d).
+     - Runs of ``test_drive.py`` with the lower-lag branch on the RTL before
+       and after the change (not in CI). Open: a closed-loop test that keeps
+       the case.
+   * - J5
+     - A held delay of ``8 D + 4`` eighths gives ``Dh = D + 1``, whose phases
+       start at ``D + 1/2``. A loop delay of ``D + 0.25`` to ``D + 0.375``,
+       within the 1/4 sample that Held delay allows, was found 1/8 to 1/4
+       sample off in every slot, and the reset ``ENG_STEP_LIMIT`` refused
+       every step, so the branch never adapted. On the RTL before the fix a
+       loop delay of 30.30 with ``Hd = 244`` was found at 30.500 (0.20 off,
+       gain 2.45% low).
+     - high
+     - Fixed as the review suggested. With a held delay, ``D*`` is the lag
+       with the larger ``M`` of ``Hd >> 3`` and ``(Hd >> 3) + 1`` (``Hd >> 3``
+       alone when ``Hd`` is a multiple of 8), so the phases reach at least
+       half a sample past ``Hd`` toward the loop delay. Both lags already lie
+       in the integer pass, which ran with a held delay, so only the pick
+       window changed and the alignment bound is unchanged (*Adaptation
+       engine*, section Held delay).
+     - ``held_lag_below_half`` (``test_align_held_rtl.py``, unit, result and
+       stream bit-true) at ``Hd = 8 D + 4`` with ``D + 0.30`` and
+       ``Hd = 8 D + 3`` with ``D + 0.6`` and ``D + 0.625``.
+       ``test_held_below_half`` (``test_align_tolerance.py``, model, three
+       plans each at ``8 D + 4`` with ``D + 0.25`` to ``D + 0.375`` and at
+       ``8 D + 3`` with ``D + 0.53`` to ``D + 0.623``).
+       ``scripts/gen_align_taps.py --sweep --held --held-offset 1.5`` and
+       ``-1.5``. ``test_loop_held_lag.py`` (top level).
+   * - J6
+     - Phase 8 of ``D*`` and phase 0 of ``D* + 1`` report the same
+       ``delay_eighths``, so the lag recovered from the delay does not name
+       the filter of the stream and of ``G``.
+     - low
+     - Stated in *Adaptation engine*, section Gain and inverse gain: the unit
+       keeps ``D*`` and ``p*`` apart from the result, and the stream and
+       ``G`` use them as the search found them. The integer delay row of the
+       tolerances is checked against ``D*``. The RTL and the model already
+       kept the pair.
+     - The stream comparison of ``held_lag_below_half``. On the RTL before
+       the R4 fix, ``D + 0.6`` with ``Hd = 8 D + 3`` reported the same delay
+       as the model (30.500) from lag 30 phase 8 against the model's lag 31
+       phase 0, and all 2,105 stream samples differed.
+   * - J7
+     - A single 100 MHz carrier at -50 or +60 MHz meets every stated
+       condition, yet 37 and 43 of 384 sweep delays were found more than 1/8
+       sample off (largest 3/16).
+     - medium
+     - The conditions are narrowed: a plan with an RMS bandwidth below
+       40 MHz must have its centroid within 20 MHz of the band centre or at
+       least 140 MHz from it. Such a carrier between 20 and 140 MHz has a
+       stated delay limit of 3/16 sample, the measured miss, and the text
+       says that the reset ``ENG_STEP_LIMIT`` can refuse those slots
+       (*Adaptation engine*, section Accuracy). The 1/8-sample tolerance is
+       unchanged.
+     - ``scripts/gen_align_taps.py --sweep`` with the added plans at
+       -50, +20, +60 and +140 MHz (20 and 140 MHz found within 1/8).
+   * - Z1
+     - The coefficient bank drove its point RAMs' read addresses from the
+       ``lut_req`` port, and the write replica's read port from the host and
+       engine ports. Laid out alone, every such path missed hold (worst -764
+       ps, 1,370 endpoints), and in the whole design the actuator's index
+       register fanned out through the port to 64 macros.
+     - high
+     - Fixed. The bank registers every index, the bank select and bypass at
+       one edge and reads the RAMs at the next, and registers shadow writes
+       before the replica read. The actuator latency is 22 clocks and the
+       handshake-to-DAC latency 202 clocks on every branch (*DPD actuator
+       and coefficient banks*).
+     - Bank proof of ``make formal``, ``dv/tests/dpd``,
+       ``top_latency``, ``dpd_swap_midstream``.
+   * - Z2
+     - Layout jobs failed hold repair because input delays were counted
+       from an ideal clock while the job's own clock reached its registers
+       about one insertion delay later.
+     - high
+     - Fixed in the layout constraints. The port delays are timed against
+       a virtual clock whose source latency, set after clock tree
+       synthesis, is the job's smallest insertion delay at the fast corner
+       for early paths and at the slow corner for late paths. Hold is
+       repaired with 20 ps to spare.
+     - ``make pnr``. ``coef_bank`` repaired all 903 hold endpoints at clock
+       tree synthesis.
+   * - Z3
+     - The smallest top with every unit is about 2.6 million cells, too
+       large for Icarus.
+     - medium
+     - Open. ``make netlist-sim`` builds it in Verilator with cell models
+       generated from the Liberty files, and the build stopped at its 10 GB
+       cap. Layout jobs' netlists run in lockstep with their RTL instead
+       (``syn/netlist/lockstep.py``).
+     - ``make netlist-sim`` (not passing), ``syn/netlist/lockstep.py`` on
+       ``obs_sched`` and ``power_protect`` (passing).
+   * - Z4
+     - Three modules exceeded about 600 lines of logic, 24 RTL files
+       differed from Verible's format, and the README and documents had
+       grown past what an integrator reads.
+     - low
+     - Fixed. ``sdf_align``, ``sdf_solver_seq``, ``sdf_job_seq`` and
+       ``sdf_cfr_stage`` are split, every RTL file is formatted, and
+       ``make lint`` fails on a file that differs.
+     - ``make lint``, bit-true unit tests of the split modules.
