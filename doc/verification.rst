@@ -701,9 +701,7 @@ order, so all compare bit for bit unless a tolerance is named.
        tolerances. Edge, weak and bad-settings refusals, narrow and
        fringe-spaced plans found or refused as ambiguous, and the held
        delay, also at fractions of 0.53 to 0.62 found by phase 8 from the
-       lower lag, and held delays of ``8 D + 3`` and ``8 D + 4`` a quarter
-       sample from the true delay, found from the better of the two lags
-       around them. One case misses by 0.0009 sample and is an expected
+       lower lag. One case misses by 0.0009 sample and is an expected
        failure.
      - ``test_align_*.py``
    * - Capture unit

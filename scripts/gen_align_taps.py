@@ -134,10 +134,6 @@ PLANS = {
     "wide": ((-180.0, 100.0), (-80.0, 100.0)),
     "centre": ((0.0, 100.0),),
     "offset": ((170.0, 100.0),),
-    "below50": ((-50.0, 100.0),),
-    "above60": ((60.0, 100.0),),
-    "above20": ((20.0, 100.0),),
-    "above140": ((140.0, 100.0),),
     "single80": ((100.0, 80.0),),
     "medium": ((-130.0, 50.0),),
     "narrow": ((-70.0, 20.0),),
@@ -152,11 +148,6 @@ LAGS = 64
 OCCUPANCY = 0.98
 MINIMUM_RMS_BANDWIDTH_MHZ = 28.0
 SIDE_PEAK_LIMIT = 0.9
-
-# A plan below this RMS bandwidth must have its centroid near the centre or far from it
-PLACED_RMS_BANDWIDTH_MHZ = 40.0
-CENTROID_NEAR_MHZ = 20.0
-CENTROID_FAR_MHZ = 140.0
 SIDE_PEAK_FIRST = 1
 SIDE_PEAK_LAST = 4.5
 NARROWEST_CARRIER_MHZ = 20.0
@@ -226,19 +217,12 @@ def sweep(table, plan, arguments):
     side = side_peak(power, SIDE_PEAK_FIRST, SIDE_PEAK_LAST)
     half = np.abs(np.sum(power * np.exp(1j * np.pi * frequency))) / power.sum()
     narrowest = min(width for _, width in PLANS[plan])
-    offset = abs(centroid) * SAMPLE_RATE_MHZ
-    placed = (bandwidth >= PLACED_RMS_BANDWIDTH_MHZ or offset <= CENTROID_NEAR_MHZ + 1e-9
-              or offset >= CENTROID_FAR_MHZ - 1e-9)
-    conditions = (bandwidth >= MINIMUM_RMS_BANDWIDTH_MHZ and side < SIDE_PEAK_LIMIT * half
-                  and narrowest >= NARROWEST_CARRIER_MHZ)
-    eligible = conditions and placed
-
-    # A plan that fails only the centroid condition must be found within 3/16 sample
-    misplaced = conditions and not placed
+    eligible = (bandwidth >= MINIMUM_RMS_BANDWIDTH_MHZ and side < SIDE_PEAK_LIMIT * half
+                and narrowest >= NARROWEST_CARRIER_MHZ)
 
     # A plan that fails only the side-peak condition must be found or refused
     refusable = (bandwidth >= MINIMUM_RMS_BANDWIDTH_MHZ and narrowest >= NARROWEST_CARRIER_MHZ
-                 and not conditions)
+                 and not eligible)
     window = arguments.window
     snr_db = arguments.snr
     signals = arguments.signals
@@ -251,7 +235,6 @@ def sweep(table, plan, arguments):
     cases = 0
     edges = 0
     refusals = 0
-    wide_misses = 0
     print(f"gen_align_taps: sweep of plan {plan}, RMS bandwidth {bandwidth:.1f} MHz, side peak {side:.3f}, "
           f"|r(1/2)| {half:.3f}, {signals} signals, SNR {snr_db} dB, window {window}, gain {arguments.gain}")
     for signal in range(signals):
@@ -287,11 +270,10 @@ def sweep(table, plan, arguments):
                 nearby = (envelope_lag - 1, envelope_lag, envelope_lag + 1)
                 best_lag = max(nearby, key=lambda lag: (magnitudes[lag], -lag))
 
-                # Take the better of the two lags around a held delay near the true delay
-                held = int(round(8 * true_delay + arguments.held_offset)) if arguments.held else None
+                # Take the lag nearest a held delay of the true delay rounded to eighths
+                held = int(round(8 * true_delay)) if arguments.held else None
                 if held is not None:
-                    around = (held >> 3, (held >> 3) + 1) if held % 8 else (held >> 3,)
-                    best_lag = max(around, key=lambda lag: (magnitudes[lag], -lag))
+                    best_lag = (held + 4) >> 3
                 if best_lag in (0, LAGS - 1):
                     edges += 1
                     continue
@@ -329,7 +311,6 @@ def sweep(table, plan, arguments):
                 error = found - true_delay
                 cases += 1
                 misses += abs(error) > 1 / 8 + 1e-9
-                wide_misses += abs(error) > 3 / 16 + 1e-9
                 if abs(error) > abs(worst_delay):
                     worst_delay = error
                 worst_gain = max(worst_gain, abs(abs(estimate) / abs(gain) - 1))
@@ -339,13 +320,9 @@ def sweep(table, plan, arguments):
           f"as ambiguous, {misses} outside 1/8 sample, largest delay error "
           f"{worst_delay:+.4f}, gain error {100 * worst_gain:.3f}%, phase error {worst_phase:.4f} rad, "
           f"smallest larger part of C(D*) >> 20 {smallest}"
-          + ("" if eligible else ", found or refused" if refusable
-             else f", off centre, {wide_misses} outside 3/16 sample" if misplaced
-             else ", outside the conditions of the tolerances"))
+          + ("" if eligible else ", found or refused" if refusable else ", outside the conditions of the tolerances"))
     if eligible:
         return misses + edges + refusals
-    if misplaced:
-        return wide_misses + edges + refusals
     return misses if refusable else 0
 
 
@@ -359,8 +336,6 @@ def main():
     parser.add_argument("--gain", type=float, default=1.0, help="largest channel gain of the sweep")
     parser.add_argument("--seed", type=int, default=1, help="seed of the signals, gains and noise of the sweep")
     parser.add_argument("--held", action="store_true", help="search around a held delay of the true delay")
-    parser.add_argument("--held-offset", type=float, default=0.0,
-                        help="eighths added to the true delay before it is rounded to the held delay")
     parser.add_argument("--normalize", action="store_true",
                         help="divide each M_p by the energy of its phase (not the specified search)")
     arguments = parser.parse_args()
@@ -374,9 +349,9 @@ def main():
     if arguments.sweep:
         misses = sum(sweep(table, plan, arguments) for plan in arguments.plan or PLANS)
         if misses:
-            raise SystemExit(f"gen_align_taps: {misses} delays outside their limit on plans that meet the "
+            raise SystemExit(f"gen_align_taps: {misses} delays outside 1/8 sample on plans that meet the "
                              "conditions of the tolerances")
-        print("gen_align_taps: every plan that meets the conditions of the tolerances within its delay limit")
+        print("gen_align_taps: every plan that meets the conditions of the tolerances within 1/8 sample")
 
 
 if __name__ == "__main__":

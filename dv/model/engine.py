@@ -318,20 +318,17 @@ def align(x, y, settings, capture_length=None):
     else:
         centre = envelope_lag
 
-    # Search the integer lag next to the envelope lag, or between the lags around the held delay
+    # Search the integer lag next to the envelope lag, or take the held one
     base = max(first, min(centre - 7, last - 15))
     walked = range(max(base, centre - 7), min(base + 16, centre + 8))
     magnitudes = {lag: _magnitude(conj_dot(x_re, x_im, y_re[3 + lag:3 + lag + window],
                                            y_im[3 + lag:3 + lag + window])) for lag in walked}
-    if held:
-        low = settings.held_delay >> 3
-        candidates = range(low, low + 1 + (settings.held_delay % 8 != 0))
-    else:
-        candidates = range(centre - 1, centre + 2)
-    best_lag, best = candidates[0], -1
-    for lag in candidates:
-        if magnitudes[lag] > best:
-            best_lag, best = lag, magnitudes[lag]
+    best_lag, best = centre, magnitudes[centre]
+    if not held:
+        best_lag, best = centre - 1, -1
+        for lag in range(centre - 1, centre + 2):
+            if magnitudes[lag] > best:
+                best_lag, best = lag, magnitudes[lag]
     if best_lag in (first, last):
         return AlignResult(OUTCOME_ALIGN_EDGE, lag=best_lag, envelope_lag=envelope_lag, held=held)
 

@@ -278,15 +278,7 @@ module sdf_align #(
   lag_t side_low;
   lag_t side_high;
 
-  // Walk De - 7 to De + 7 inside the integer pass, and pick D* within one lag of De or around Hd
-  lag_t held_floor;
-  lag_t pick_low_lag;
-  lag_t pick_high_lag;
-
-  assign held_floor = lag_t'(held_eighths >> 3);
-  assign pick_low_lag = held_valid ? held_floor : search_lag - 1'b1;
-  assign pick_high_lag = held_valid ? held_floor + lag_t'(held_eighths[2:0] != '0) : search_lag + 1'b1;
-
+  // Walk De - 7 to De + 7 inside the integer pass, and pick D* within one lag of De or at Dh
   assign side_low  = (search_lag - integer_base > lag_t'(SIDE_REACH)) ? search_lag - lag_t'(SIDE_REACH)
       : integer_base;
   assign side_high = (integer_base + lag_t'(LANES - 1) - search_lag > lag_t'(SIDE_REACH))
@@ -304,8 +296,8 @@ module sdf_align #(
       MODE_INTEGER: begin
         peak_count = COUNT_W'(side_high - side_low + 1'b1);
         peak_first = $bits(peak_first)'(side_low - integer_base);
-        peak_pick_low = $bits(peak_pick_low)'(pick_low_lag - integer_base);
-        peak_pick_high = $bits(peak_pick_high)'(pick_high_lag - integer_base);
+        peak_pick_low = $bits(peak_pick_low)'(search_lag - integer_base - lag_t'(!held_valid));
+        peak_pick_high = $bits(peak_pick_high)'(search_lag - integer_base + lag_t'(!held_valid));
         peak_base = integer_base;
       end
       default: begin
@@ -604,9 +596,6 @@ module sdf_align #(
   else $error("sdf_align: done held for two clocks");
   assert property (@(posedge clk) disable iff (!rst_n) pass_end |-> state == ST_PASS)
   else $error("sdf_align: pass ended outside a pass");
-  assert property (@(posedge clk) disable iff (!rst_n) state == ST_WALK && mode == MODE_INTEGER && held_valid
-      |-> pick_low_lag >= side_low && pick_high_lag <= side_high)
-  else $error("sdf_align: held lags outside the integer walk");
 `endif
 
 endmodule

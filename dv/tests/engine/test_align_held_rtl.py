@@ -103,17 +103,16 @@ async def held_lag_edges(dut):
 
 @cocotb.test()
 async def held_lag_below_half(dut):
-    """Held delays of D + 3/8 and D + 1/2 with loop delays up to 1/4 sample off, found with their stream."""
+    """A held delay of D + 3/8 keeps D* at D for a delay of D + 0.6, found by phase 8 with its stream."""
     bench = Bench(dut)
     await bench.reset()
     mismatches = []
     misses = []
     whole = 30
-    # Pair the eighths of the held delay with the fraction of the loop delay
-    for index, (eighths, fraction) in enumerate(((3, 0.6), (4, 0.30), (3, 0.625))):
+    for index, fraction in enumerate((0.6,)):
         data = capture(LENGTH, Channel(delay=whole + fraction, gain=0.7, phase=1.1, branch=2), 2, "composite",
                        SETTINGS, noise_seed=60 + index)
-        settings = replace(SETTINGS, held_delay=8 * whole + eighths)
+        settings = replace(SETTINGS, held_delay=8 * whole + 3)
         label = f"delay {data.delay:.4f}, held delay {settings.held_delay / 8}"
         expected = engine.align(data.x, data.y, settings)
         outcome, clocks, seen, found = await bench.align_against_model(label, settings, data.x, data.y, expected,

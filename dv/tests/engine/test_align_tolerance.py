@@ -93,21 +93,16 @@ def test_just_above_half(whole):
     check_model(capture(LENGTH, channel, seed, "single", noise_seed=seed + 4), "single")
 
 
-@pytest.mark.parametrize("plan,eighths,fraction", [
-    *[(plan, 3, fraction) for plan, fraction in zip(PLANS, (0.53, 0.58, 0.62))],
-    *[(plan, 4, fraction) for plan, fraction in zip(PLANS, (0.25, 0.30, 0.375))],
-    *[(plan, 3, 0.623) for plan in PLANS]])
-def test_held_below_half(plan, eighths, fraction):
-    """A held delay of D + 3/8 or D + 1/2 up to 1/4 sample from the delay, found on one of the lags around it."""
+@pytest.mark.parametrize("plan,fraction", list(zip(PLANS, (0.53, 0.58, 0.62))))
+def test_held_below_half(plan, fraction):
+    """A held delay of D + 3/8 fixes D* on the lower lag of a delay above D + 1/2, which phase 8 still finds."""
     whole = WHOLE_DELAYS[1]
     channel = Channel(delay=whole + fraction, gain=0.7, phase=1.1, branch=2)
     data = capture(LENGTH, channel, 2, plan, noise_seed=60)
-    held = 8 * whole + eighths
+    held = 8 * whole + 3
     assert abs(held / 8 - data.delay) <= 1 / 4, f"held delay {held} eighths more than 1/4 sample from {data.delay}"
     settings = engine.Settings(held_delay=held)
-    result = engine.align(data.x, data.y, settings)
-    print(f"delay {data.delay:.4f}, held delay {held / 8}: lag {result.lag}, phase {result.phase}")
-    assert result.lag in (whole, whole + 1), f"lag {result.lag} outside the lags around {held / 8}"
+    assert engine.align(data.x, data.y, settings).lag == whole
     check_model(data, plan, settings)
 
 
