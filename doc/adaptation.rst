@@ -459,12 +459,13 @@ The table gives the first ``step`` from identity coefficients at the reset
      - 0.097 to 0.21
 
 The reset value of 1/16 (``0x3D800000``) passes every sound step and every
-step with a delay off by 1/8 sample, and refuses the other faults. A delay
-off by 1/4 sample is therefore refused, which alignment does not leave on a
-capture within the conditions of its tolerances (see *Adaptation engine*,
-section Fractional delay). A limit above the steps of a compressed
-observation lets them through, and such a table is then rolled back only if
-the next error grows by more than ``ENG_ERR_RATIO``.
+step with a delay off by 1/8 sample, which the alignment may leave on a
+sound capture, and refuses the other faults. Note that a delay off by 1/4
+sample is refused, although the alignment allows that much when the
+fraction of the true delay lies just above one half and the lower integer
+delay is chosen. A limit above the steps of a compressed observation lets
+them through, and such a table is then rolled back only if the next error
+grows by more than ``ENG_ERR_RATIO``.
 
 LUT entries beyond the signal
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

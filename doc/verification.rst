@@ -700,9 +700,7 @@ order, so all compare bit for bit unless a tolerance is named.
        capture lengths of 1,024 to 8,192, bit-true and within the
        tolerances. Edge, weak and bad-settings refusals, narrow and
        fringe-spaced plans found or refused as ambiguous, and the held
-       delay, also at fractions of 0.53 to 0.62 found by phase 8 from the
-       lower lag. One case misses by 0.0009 sample and is an expected
-       failure.
+       delay. One case misses by 0.0009 sample and is an expected failure.
      - ``test_align_*.py``
    * - Capture unit
      - Every buffer transition, refusal, cancel, hold and free.

@@ -5,8 +5,7 @@ import argparse
 
 import numpy as np
 
-EIGHTHS = 8
-PHASES = EIGHTHS + 1
+PHASES = 8
 TAPS = 8
 FIRST_TAP = -3
 FRACTION_BITS = 15
@@ -22,7 +21,7 @@ OFFSETS = np.arange(FIRST_TAP, FIRST_TAP + TAPS)
 
 
 def delay_of(phase):
-    return (phase - EIGHTHS // 2) / EIGHTHS
+    return (phase - PHASES // 2) / PHASES
 
 
 def design_phase(delay):
@@ -59,7 +58,7 @@ def quantize(taps):
 def design_table():
     table = []
     for phase in range(PHASES):
-        if phase == EIGHTHS // 2:
+        if phase == PHASES // 2:
             identity = np.zeros(TAPS, dtype=np.int64)
             identity[-FIRST_TAP] = ONE
             table.append(identity)
@@ -121,10 +120,6 @@ def print_figures(table):
     low = frequency <= 50.0 / SAMPLE_RATE_MHZ
     print(f"gen_align_taps: largest gain spread across phases {100 * spread.max():.3f}% "
           f"({20 * np.log10(1 + spread.max()):.4f} dB), {100 * spread[low].max():.3f}% below 50 MHz")
-    neighbours = np.abs(gains[1:] / gains[:-1] - 1).max(axis=1)
-    print("gen_align_taps: largest gain difference of neighbouring phases "
-          + ", ".join(f"{p} and {p + 1} {100 * value:.3f}%" for p, value in enumerate(neighbours))
-          + f", 7 and 0 of the next lag {100 * np.abs(gains[0] / gains[7] - 1).max():.3f}%")
 
 
 # Carrier plans of the sweep, (offset, bandwidth) in MHz
@@ -297,7 +292,7 @@ def sweep(table, plan, arguments):
                     scores.append(magnitude)
                     correlations.append(value)
                 best_phase = int(np.argmax(scores))
-                peak = max(abs(int(round(correlations[EIGHTHS // 2].real))), abs(int(round(correlations[EIGHTHS // 2].imag))))
+                peak = max(abs(int(round(correlations[PHASES // 2].real))), abs(int(round(correlations[PHASES // 2].imag))))
                 smallest = peak >> 20 if smallest is None else min(smallest, peak >> 20)
                 found = best_lag + delay_of(best_phase)
                 far = abs(8 * found - held) > 4 if held is not None else abs(found - envelope_lag) > 1

@@ -41,9 +41,7 @@ INTERPOLATION_TAPS = (
     (-207, 861, -2781, 31615, 4381, -1515, 542, -128),
     (-352, 1462, -4538, 28959, 9461, -3041, 1074, -257),
     (-425, 1760, -5297, 25046, 14878, -4341, 1510, -363),
-    (-426, 1762, -5170, 20219, 20217, -5170, 1762, -426),
 )
-ALIGN_PHASES = len(INTERPOLATION_TAPS)
 
 
 @dataclass
@@ -340,9 +338,9 @@ def align(x, y, settings, capture_length=None):
             ambiguous |= peak and 8 * magnitudes[lag] >= 7 * best
     ambiguous &= not held
 
-    # Search the fractional phase from D* - 1/2 to D* + 1/2
+    # Search the fractional phase
     correlations = []
-    for phase in range(ALIGN_PHASES):
+    for phase in range(8):
         f_re, f_im = interpolate(y, 3 + best_lag, window, phase)
         correlations.append(conj_dot(x_re, x_im, f_re, f_im))
     magnitudes = [_magnitude(value) for value in correlations]

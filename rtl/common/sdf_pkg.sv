@@ -283,8 +283,7 @@ package sdf_pkg;
   localparam int unsigned MAX_CAPTURE_LIMIT = 8192;
   localparam int unsigned ALIGN_LANES = 16;
   localparam int unsigned ALIGN_WINDOW = 2048;
-  // Fractional phases from half a sample below the integer lag to half a sample above it
-  localparam int unsigned ALIGN_PHASES = 9;
+  localparam int unsigned ALIGN_PHASES = 8;
   localparam int unsigned ALIGN_TAPS = 8;
   localparam int unsigned MAX_POWER = 7;
   localparam int unsigned BASIS_INDEX_W = $clog2(MAX_BASIS_LIMIT);

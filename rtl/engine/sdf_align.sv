@@ -40,8 +40,6 @@ module sdf_align #(
   localparam int unsigned BLOCK_W = 3;
   localparam int unsigned POWER_W = 49;
   localparam int unsigned PHASE_W = $clog2(PHASES);
-  localparam int unsigned EIGHTHS = 8;
-  localparam int unsigned HALF_SAMPLE = EIGHTHS / 2;
   localparam int unsigned COUNT_W = $clog2(LANES + 1);
 
   // First usable sample and the samples that fill the lines ahead of it
@@ -389,7 +387,7 @@ module sdf_align #(
   lag_t integer_start;
   logic held_outside;
 
-  assign held_wide = (SEARCH_LAG_W + 1)'(({1'b0, held_eighths} + (HELD_EIGHTHS_W + 1)'(HALF_SAMPLE)) >> 3);
+  assign held_wide = (SEARCH_LAG_W + 1)'(({1'b0, held_eighths} + (HELD_EIGHTHS_W + 1)'(PHASES / 2)) >> 3);
   assign held_lag = held_wide[SEARCH_LAG_W-1:0];
   assign integer_centre = held_valid ? held_lag : peak_index;
   assign integer_top = lag_last - lag_t'(LANES - 1);
@@ -404,16 +402,10 @@ module sdf_align #(
   logic envelope_far;
   logic envelope_far_held;
 
-  assign envelope_offset = eighths_t'({best_lag, 3'b000}) + eighths_t'(PHASE_W'(peak_index))
-      - eighths_t'(HALF_SAMPLE)
+  assign envelope_offset = eighths_t'({best_lag, PHASE_W'(peak_index)}) - eighths_t'(PHASES / 2)
       - (held_valid ? eighths_t'(held_eighths) : eighths_t'({envelope_lag, 3'b000}));
-  assign offset_limit = held_valid ? eighths_t'(HELD_WINDOW) : eighths_t'(EIGHTHS);
+  assign offset_limit = held_valid ? eighths_t'(HELD_WINDOW) : eighths_t'(PHASES);
   assign envelope_far = envelope_offset > offset_limit || envelope_offset < -offset_limit;
-
-  // Report the delay in eighths, phase 8 lying half a sample past D*
-  logic [DELAY_W-1:0] found_eighths;
-
-  assign found_eighths = {best_lag, 3'b000} + DELAY_W'(best_phase) - DELAY_W'(HALF_SAMPLE);
 
   // Sequence the passes
   always_ff @(posedge clk or negedge rst_n) begin
@@ -515,7 +507,7 @@ module sdf_align #(
               done.done <= 1'b1;
               done.outcome <= OUTCOME_ALIGN_WEAK;
               result <= '0;
-              result.delay_eighths <= found_eighths;
+              result.delay_eighths <= {best_lag, best_phase} - DELAY_W'(PHASES / 2);
               result.ambiguous <= 1'b1;
               result.held <= held_valid;
               result.envelope_lag <= envelope_lag;
@@ -526,7 +518,7 @@ module sdf_align #(
               result.ambiguous <= 1'b0;
               result.held <= held_valid;
               result.envelope_lag <= envelope_lag;
-              result.delay_eighths <= found_eighths;
+              result.delay_eighths <= {best_lag, best_phase} - DELAY_W'(PHASES / 2);
               result.inv_gain_re <= inv_gain_re;
               result.inv_gain_im <= inv_gain_im;
               result.inv_gain_i <= '0;
@@ -548,7 +540,7 @@ module sdf_align #(
               result.ambiguous <= 1'b0;
               result.held <= held_valid;
               result.envelope_lag <= envelope_lag;
-              result.delay_eighths <= found_eighths;
+              result.delay_eighths <= {best_lag, best_phase} - DELAY_W'(PHASES / 2);
               result.inv_gain_re <= inv_gain_re;
               result.inv_gain_im <= inv_gain_im;
               result.inv_gain_i <= inv_gain_i;

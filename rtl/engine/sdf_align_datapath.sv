@@ -147,7 +147,7 @@ module sdf_align_datapath #(
     end
   end
 
-  // Interpolate nine phases around the integer lag
+  // Interpolate eight phases around the integer lag
   logic signed [PHASES-1:0][YF_W-1:0] yf_i;
   logic signed [PHASES-1:0][YF_W-1:0] yf_q;
   iq_t [INTERP_LATENCY-1:0] x_interp;

@@ -1,4 +1,4 @@
-// Fractional delay interpolator
+// Eight-phase interpolator
 
 module sdf_align_interp #(
     localparam int unsigned PHASES = sdf_pkg::ALIGN_PHASES,
@@ -34,8 +34,7 @@ module sdf_align_interp #(
       '{0, 0, 0, 32768, 0, 0, 0, 0},
       '{-207, 861, -2781, 31615, 4381, -1515, 542, -128},
       '{-352, 1462, -4538, 28959, 9461, -3041, 1074, -257},
-      '{-425, 1760, -5297, 25046, 14878, -4341, 1510, -363},
-      '{-426, 1762, -5170, 20219, 20217, -5170, 1762, -426}
+      '{-425, 1760, -5297, 25046, 14878, -4341, 1510, -363}
   };
 
   localparam sum_t ROUND = sum_t'(1) <<< (SHIFT - 1);

@@ -3,7 +3,6 @@
 from dataclasses import replace
 from pathlib import Path
 
-import numpy as np
 import pytest
 import cocotb
 
@@ -101,47 +100,9 @@ async def held_lag_edges(dut):
     assert not mismatches, f"{len(mismatches)} results differ from the model: {mismatches}"
 
 
-@cocotb.test()
-async def held_lag_below_half(dut):
-    """A held delay of D + 3/8 keeps D* at D for a delay of D + 0.6, found by phase 8 with its stream."""
-    bench = Bench(dut)
-    await bench.reset()
-    mismatches = []
-    misses = []
-    whole = 30
-    for index, fraction in enumerate((0.6,)):
-        data = capture(LENGTH, Channel(delay=whole + fraction, gain=0.7, phase=1.1, branch=2), 2, "composite",
-                       SETTINGS, noise_seed=60 + index)
-        settings = replace(SETTINGS, held_delay=8 * whole + 3)
-        label = f"delay {data.delay:.4f}, held delay {settings.held_delay / 8}"
-        expected = engine.align(data.x, data.y, settings)
-        outcome, clocks, seen, found = await bench.align_against_model(label, settings, data.x, data.y, expected,
-                                                                       mismatches, branch=index)
-        summary, failures, _ = judge(label, outcome, seen, found, expected, data, "composite")
-        dut._log.info("%s: %s, %s, %d clocks", label, engine.OUTCOME_NAMES.get(outcome), summary, clocks)
-        misses += failures
-        if outcome != engine.OUTCOME_OK:
-            continue
-
-        # Compare one pass of the stream with the model
-        usable = engine.usable_count(LENGTH, settings)
-        stream_x, stream_e, _ = await bench.passes(1, 4, usable)
-        bad = np.flatnonzero((stream_x != data.x[3:3 + usable])
-                             | (stream_e != engine.aligned_error(data.x, data.y, expected, usable)))
-        dut._log.info("%s: %d of %d stream samples differ from the model", label, len(bad), usable)
-        if len(bad):
-            mismatches.append(f"{label}: stream samples {bad[:5]} differ")
-    assert not mismatches, f"{len(mismatches)} results differ from the model: {mismatches}"
-    assert not misses, f"{len(misses)} misses: {misses}"
-
-
-# Cocotb tests of each pytest case, the two held-delay corners sharing one simulation
-CASES = {**{plan: plan for plan in PLANS}, "held_lags": ("held_lag_edges", "held_lag_below_half")}
-
-
-@pytest.mark.parametrize("case", list(CASES))
+@pytest.mark.parametrize("case", PLANS + ("held_lag_edges",))
 def test_align_held_rtl(case):
     from common.sim import run
     here = Path(__file__).parent
     run("sdf_align_tb", "test_align_held_rtl", here, filelists=("rtl/common.f", "rtl/dpd.f", "rtl/engine.f"),
-        extra_sources=(here / "sdf_align_tb.sv",), build_name="align-plans", testcase=CASES[case])
+        extra_sources=(here / "sdf_align_tb.sv",), build_name="align-plans", testcase=case)

@@ -87,23 +87,10 @@ def test_fractional_delay(plan, whole, fraction):
 
 @pytest.mark.parametrize("whole", WHOLE_DELAYS)
 def test_just_above_half(whole):
-    """A fraction of 0.502 on one 100 MHz carrier is found within the tolerances, also on the lower lag."""
+    """A fraction of 0.502 on one 100 MHz carrier is found on the lower lag, within the wider limits."""
     seed = WHOLE_DELAYS.index(whole) + 1
     channel = Channel(delay=whole + 0.502, gain=0.7, phase=1.1, branch=seed)
     check_model(capture(LENGTH, channel, seed, "single", noise_seed=seed + 4), "single")
-
-
-@pytest.mark.parametrize("plan,fraction", list(zip(PLANS, (0.53, 0.58, 0.62))))
-def test_held_below_half(plan, fraction):
-    """A held delay of D + 3/8 fixes D* on the lower lag of a delay above D + 1/2, which phase 8 still finds."""
-    whole = WHOLE_DELAYS[1]
-    channel = Channel(delay=whole + fraction, gain=0.7, phase=1.1, branch=2)
-    data = capture(LENGTH, channel, 2, plan, noise_seed=60)
-    held = 8 * whole + 3
-    assert abs(held / 8 - data.delay) <= 1 / 4, f"held delay {held} eighths more than 1/4 sample from {data.delay}"
-    settings = engine.Settings(held_delay=held)
-    assert engine.align(data.x, data.y, settings).lag == whole
-    check_model(data, plan, settings)
 
 
 GAIN_CASES = [(0.04, -3.1, 20.3, 0), (0.05, 2.9, 37.75, 1), (0.3, -1.6, 44.55, 2), (0.7, 0.0, 25.5, 3),
