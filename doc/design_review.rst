@@ -5,7 +5,7 @@ The specifications and their changes were reviewed against the
 requirements, with only the requirements and the documents under review as
 input. The reviews of rows F1 to F6, H1 to H4, K1 to K5, M1 to M5 and T1 to
 T8 took place after the RTL was built, and the final text of rows J5 to J7
-was not reviewed again. Rows U1, U2, Y1 and Z1 to Z4 record faults found by
+was not reviewed again. The change of rows J1 to J6 was taken out (J8). Rows U1, U2, Y1 and Z1 to Z4 record faults found by
 measurement, synthesis and layout. Rows P3 to P6 concern candidates of the
 CFR study that are not built (*Verification plan*, section CFR study). A
 decision marked "known issue" is listed in the README.
@@ -898,12 +898,7 @@ decision marked "known issue" is listed in the README.
        16.375, and at 170 MHz 16.36 from 16.375 to 16.500, in 40 of 40
        captures, and 14 of 256 delays of each plan left 1/8 sample.
      - high
-     - Fixed. The second pass is gone. The one fractional pass correlates a
-       ninth phase, ``p = 8`` at ``D* + 1/2``, from the same eight samples,
-       whose gain lies within 0.070% of phase 7's, the closest of any two
-       neighbouring phases (*Adaptation engine*, section Fractional delay).
-       The sweep leaves no delay of the five plans that meet every condition
-       outside 1/8 sample (largest errors 0.063 to 0.125).
+     - Taken out. The ninth phase was built bit-true and then removed with every later change to it, see J8.
      - ``scripts/gen_align_taps.py --sweep`` and ``--sweep --held`` (all 13
        plans), ``test_align_tolerance.py`` (model),
        ``test_align_tolerance_rtl.py`` and ``test_align_held_rtl.py`` (unit,
@@ -916,10 +911,7 @@ decision marked "known issue" is listed in the README.
        ``ENG_STEP_LIMIT``. The second pass of B1 did not fix it (16.375 kept
        for a loop delay of 16.6 in 40 of 40 captures).
      - high
-     - Fixed by phase 8, which reports ``D + 1/2`` for such a delay. Choosing
-       ``D*`` among ``Dh - 1`` to ``Dh + 1`` with a held delay was not taken,
-       because it leaves a delay just above one half found on the lower
-       integer without a held delay 1/4 sample off.
+     - Taken out. The ninth phase was built bit-true and then removed with every later change to it, see J8.
      - ``test_held_below_half`` (``test_align_tolerance.py``, three plans at
        ``D + 0.53``, ``0.58`` and ``0.62``) and ``held_lag_below_half``
        (``test_align_held_rtl.py``, unit, ``D + 0.6``, result and stream
@@ -929,10 +921,7 @@ decision marked "known issue" is listed in the README.
      - The slot minimum for 40 terms (280,000 clocks) no longer covered the
        step bounds with the alignment bound of the second pass (280,296).
      - medium
-     - No longer applies. The ninth phase uses lane 8 of the one fractional
-       pass, so the alignment bound stays ``BLOCKS * (Na + 64) + 2 * (Na +
-       32) + 200`` (12,808 clocks at default settings). Walking the ninth
-       lane adds one clock (12,650 measured).
+     - Taken out. The ninth phase was built bit-true and then removed with every later change to it, see J8.
      - ``test_align_smoke.py`` (clock bound of every case).
    * - J4
      - D3 at the top level. A branch whose PA has a negative first memory
@@ -941,13 +930,7 @@ decision marked "known issue" is listed in the README.
        ended diverging in 16 of 16 slots, never learned a held delay and
        kept its identity ACLR.
      - high
-     - Fixed by phase 8: the branch was accepted in 10 of 10 slots, learned
-       a held delay of 140.5 samples without a software write and its ACLR
-       fell by 34.4 dB. Learning the held delay from a refused solve was not
-       built, because it would learn ``8 D + 3`` and keep ``D*`` on the lower
-       lag. The case is not kept in CI: added to ``test_drive.py`` as branch
-       1 (commits e8e358d to 68f5771), it moved branch 0's extra-carrier part
-       to 12.4 dB against 20 dB, and was taken out again (e879c2d).
+     - Taken out. The ninth phase was built bit-true and then removed with every later change to it, see J8.
      - Runs of ``test_drive.py`` with the lower-lag branch on the RTL before
        and after the change (not in CI). Open: a closed-loop test that keeps
        the case.
@@ -960,13 +943,7 @@ decision marked "known issue" is listed in the README.
        loop delay of 30.30 with ``Hd = 244`` was found at 30.500 (0.20 off,
        gain 2.45% low).
      - high
-     - Fixed as the review suggested. With a held delay, ``D*`` is the lag
-       with the larger ``M`` of ``Hd >> 3`` and ``(Hd >> 3) + 1`` (``Hd >> 3``
-       alone when ``Hd`` is a multiple of 8), so the phases reach at least
-       half a sample past ``Hd`` toward the loop delay. Both lags already lie
-       in the integer pass, which ran with a held delay, so only the pick
-       window changed and the alignment bound is unchanged (*Adaptation
-       engine*, section Held delay).
+     - Taken out. The ninth phase was built bit-true and then removed with every later change to it, see J8.
      - ``held_lag_below_half`` (``test_align_held_rtl.py``, unit, result and
        stream bit-true) at ``Hd = 8 D + 4`` with ``D + 0.30`` and
        ``Hd = 8 D + 3`` with ``D + 0.6`` and ``D + 0.625``.
@@ -980,11 +957,7 @@ decision marked "known issue" is listed in the README.
        ``delay_eighths``, so the lag recovered from the delay does not name
        the filter of the stream and of ``G``.
      - low
-     - Stated in *Adaptation engine*, section Gain and inverse gain: the unit
-       keeps ``D*`` and ``p*`` apart from the result, and the stream and
-       ``G`` use them as the search found them. The integer delay row of the
-       tolerances is checked against ``D*``. The RTL and the model already
-       kept the pair.
+     - Taken out. The ninth phase was built bit-true and then removed with every later change to it, see J8.
      - The stream comparison of ``held_lag_below_half``. On the RTL before
        the R4 fix, ``D + 0.6`` with ``Hd = 8 D + 3`` reported the same delay
        as the model (30.500) from lag 30 phase 8 against the model's lag 31
@@ -994,13 +967,7 @@ decision marked "known issue" is listed in the README.
        condition, yet 37 and 43 of 384 sweep delays were found more than 1/8
        sample off (largest 3/16).
      - medium
-     - The conditions are narrowed: a plan with an RMS bandwidth below
-       40 MHz must have its centroid within 20 MHz of the band centre or at
-       least 140 MHz from it. Such a carrier between 20 and 140 MHz has a
-       stated delay limit of 3/16 sample, the measured miss, and the text
-       says that the reset ``ENG_STEP_LIMIT`` can refuse those slots
-       (*Adaptation engine*, section Accuracy). The 1/8-sample tolerance is
-       unchanged.
+     - Open, listed in the README. The narrowed conditions were taken out with the ninth phase, and the sweep shows the same misses with eight phases.
      - ``scripts/gen_align_taps.py --sweep`` with the added plans at
        -50, +20, +60 and +140 MHz (20 and 140 MHz found within 1/8).
    * - Z1
@@ -1048,3 +1015,14 @@ decision marked "known issue" is listed in the README.
        ``sdf_cfr_stage`` are split, every RTL file is formatted, and
        ``make lint`` fails on a file that differs.
      - ``make lint``, bit-true unit tests of the split modules.
+   * - J8
+     - With the ninth phase the loop models' sound captures, whose true
+       delay lies near the middle of two eighths, were aligned at 16.5
+       instead of 16.375. The step of a compressed observation then fell
+       to 0.061, under the reset ``ENG_STEP_LIMIT``, and an eighth-sample
+       fault counted from the found delay became 3/16.
+     - high
+     - The ninth phase and the held pick of J5 are taken out. The
+       quarter-sample starvation (D3) stays open and listed.
+     - ``test_loop_step_limit_model.py``, ``test_loop_saturation_model.py``
+       (failed with the change, pass without).

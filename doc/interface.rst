@@ -1319,7 +1319,7 @@ The command reaches every combiner in access clock 4. The phase of sample 0
 of a selected carrier at the combiner output in access clock 16 is
 ``BR_NCO_PHASE[c]`` of its branch, and it advances from there by the
 carrier's frequency (*Carrier combiner*, section NCO and mixer). That clock
-reaches the DAC in access clock 198 on every branch. Branches with the same
+reaches the DAC in access clock 199 on every branch. Branches with the same
 ``CAR_FREQ`` and ``BR_NCO_PHASE[c]`` then mix the carrier with the same
 phase until one is retuned or soft reset. The command has no notion of
 absolute time, so to restore the relation after a retune or soft reset of

@@ -366,7 +366,7 @@ Test plan
    * - Phase relation across the branches
      - ``top_corner/test_nco_sync.py``
      - After ``NCO_SYNC`` the four branches send identical DAC words from
-       access clock 198. A branch in soft reset ignores a sync, and a sync
+       access clock 199. A branch in soft reset ignores a sync, and a sync
        on one branch leaves the others unchanged.
      - passing
    * - AXI4-Stream underflow

@@ -6,6 +6,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 
 from corner_util import (Recorder, TimedApb, branch_address, carrier_address, reset, run_corner,
                          short_carriers, value)
+from model.branch import tail_latency
 from nr.waveform import nco_word
 from tb.bench import Bench
 
@@ -15,9 +16,9 @@ TONE_MHZ = 31.25
 TONE_LEVEL = 6000
 PHASES = (0x2000_0000, 0x9876_5432)
 
-# The load reaches the combiner output in access clock 16 and the DAC 182 clocks later.
+# The load reaches the combiner output in access clock 16 and the DAC tail_latency() clocks later.
 # Access clock 6 is the first record after a write completes.
-SYNC_TO_DAC = 16 + 182 - 6
+SYNC_TO_DAC = 16 + tail_latency() - 6
 
 # Clocks after a soft reset release until a constant input has filled the filters again
 SETTLE = 400

@@ -80,12 +80,15 @@ must finish within 75 minutes on two cores (`taskset -c 0,1 bash .ci/run`).
 
 | Figure | Target | Measured | Make target, commit |
 |---|---|---|---|
-| Latency, handshake to DAC (pending rerun) | fixed, equal on all branches | 201 clocks | `make test` (`top_latency`) |
+| Latency, handshake to DAC | fixed, equal on all branches | 202 clocks on every branch | `make test` (`top_latency`), ff05b07 |
 | Passband ripple, +-49 MHz | 0.02 dB | 0.0129 dB | `make test` (`test_combiner_spectrum.py`) |
 | Image rejection, worst of 70 | 76 dB | 77.7 dB | `make test` (`test_combiner_spectrum.py`) |
 | NCO and mixer SFDR | 90 dBc | 95.6 dBc | `make test` (`test_combiner_spectrum.py`) |
-| PAPR at 0.01% CCDF, NR frame, one branch (pending rerun) | 7.5 dB | 8.85 dB, missed | `make test` (`test_nr_one_branch.py`), b6e3d96 |
-| Carrier EVM on the same frame | budget plus 0.3 points | every carrier within | `make test` (`test_nr_one_branch.py`), b6e3d96 |
+| PAPR at 0.01% CCDF, NR frame, one branch | 7.5 dB | 8.28 dB, missed | `make test` (`test_nr_one_branch.py`), 8647a5c |
+| Carrier EVM on the same frame | 2.8% | 1.68% to 1.99% | `make test` (`test_nr_one_branch.py`), 8647a5c |
+| PAPR within the budgets, plan `mixed`, 40 symbols | 7.5 dB | 8.23 dB, missed | `make cfr-study CFR_STUDY_PART=sweep`, 8647a5c |
+| PAPR rise as both thresholds fall from 8.2 to 6.6 dB | at most 0.1 dB | 1.15 dB, missed | `make cfr-study CFR_STUDY_PART=sweep`, 8647a5c |
+| In-band EVM, plan `adjacent`, budgets 5% and 1% both ways round | budget plus 0.3 points | 0.79% to 1.35%, every carrier within | `make test` (`test_nr_model.py`), 8647a5c |
 | Top level against the model | bit-true | no mismatch | `make test` (`top_bittrue`) |
 | Refused APB accesses | `PSLVERR`, nothing changed | all refused | `make test` (`test_top_isolation.py`) |
 | Solver and accumulator against the model | bit-true | no mismatch, 1 to 40 terms | `make test` (`test_solver.py`, `test_basis_accum.py`) |
@@ -95,76 +98,80 @@ must finish within 75 minutes on two cores (`taskset -c 0,1 bash .ci/run`).
 | One slot, 24 terms, 8,192 samples | 147,456 clocks | 115,385 clocks | `make test` (`test_loop_slot_time.py`) |
 | Scheduling, every branch requesting | bound met, shares within 5% | met | `make test` (`test_sched_*.py`) |
 | Allocator, bank, scheduler bound, capture, record and grant proofs | proved | all six proved | `make formal` |
-| Phase of one carrier on four branches after `NCO_SYNC` | equal | identical from access clock 198 | `make test` (`test_nco_sync.py`) |
+| Phase of one carrier on four branches after `NCO_SYNC` | equal | identical from access clock 199 | `make test` (`test_nco_sync.py`) |
 | Fault containment on one branch | others bit-identical | identical | `make test` (`test_contain_*.py`) |
 | Mutants killed or proved equivalent | all, at most two waived | 37 killed, 6 equivalent, none waived | `make mutants`, 26daf06 |
 | Coverage of `rtl/` | 90% lines and branches, every cover point | 97.5%, 96.2%, 113 of 114 bins (one unreachable) | `make coverage`, 26daf06 |
-| Synthesis, whole design, slow corner | 368.64 MHz | +509 ps slack, 10.1 million cells, 452 macros | `make synth` |
+| Synthesis, whole design, slow corner | 368.64 MHz | +509 ps slack, 10.1 million cells, 452 macros, on an older tree | `make synth` |
 | CI time, eight cores (pending rerun) | about 30 min | 1,966 s | `bash .ci/run`, 26daf06 |
 | CI time, two cores (pending rerun) | 75 min | 5,694 s, missed | `taskset -c 0,1 bash .ci/run`, cf3f002 |
 | Processor time of lint, test, elab and mutants | about 6,000 s | 8,691 s for `make test` alone, missed | `make test` (`build/sim/times.log`), 26daf06 |
 
 The NR figures come from 8 symbols of plan `mixed` (*Verification plan*,
-section Test signals) with thresholds of 7.9 dB, pulse length 8, leak shift
-14 and a stage 0 share of 0.8. The whole-design synthesis predates later
-changes to the alignment, LUT builder and budget gate, and the changed
-modules synthesized alone all show positive slack.
+section Test signals) with thresholds of 8.2 dB, pulse length 8, leak shift
+14 and a stage 0 share of 0.8. The whole-design synthesis predates the
+alignment split and ninth phase, the registered bank read and the budget
+gate rework. The first three synthesize alone with positive slack, and the
+budget gate does not (Known issues).
 
 ## Place and route
 
 `make pnr` lays out the design in jobs of at most about 30,000 cells listed
-in `syn/pnr/jobs.tsv`, with units sized by `sdf_pkg::cfg_t` at reduced sizes.
-Every job is timed at both corners against port delays of 20% of the period,
-and its routed netlist is simulated from X through reset. `make pnr-job
-JOB=<name>` runs one job.
+in `syn/pnr/jobs.tsv`, with units at reduced sizes. Every job is timed at
+both corners, its port delays launched and captured by a clock whose latency
+is the job's own smallest insertion delay after clock tree synthesis
+(`syn/pnr/port_latency.tcl`), and its routed netlist is simulated from X
+through reset. `make pnr-job JOB=<name>` runs one job. Slacks are in ps.
 
-Every row is pending and gives the state in main until today's runs replace
-it. Slacks are in ps, and "clean" means no DRC violation or unrouted net.
+| Job | Cells | WC setup / hold | BC setup / hold | State | Commit |
+|---|---|---|---|---|---|
+| `obs_sched` | 1,994 | +1647 / +18 | +2024 / +32 | clean, 13 min | 11ad49a |
+| `dpd_term` | 10,857 | +1081 / +18 | +1729 / +27 | clean, 44 min | 11ad49a |
+| `power_protect` | 18,889 | +946 / +31 | +1666 / +21 | clean, 61 min | 11ad49a |
+| `cfr_interp` | 27,408 | +867 / +55 | +1518 / -4 | BC hold on an output | 7252645 |
+| `cfr_peak_local` | 34,864 | +524 / +54 | +1341 / -14 | BC hold on an output | 7252645 |
+| `coef_bank` | 8,189, 64 macros | | | hold repaired at clock tree synthesis, then out of memory (17.8 GB) in detailed routing | 7252645 |
+| `cfr_excess` | | | | stopped in global routing for the CI run | d4a5aae |
+| `cfr_alloc`, `comb_group_limit`, `comb_nco`, `comb_halfband`, `comb_phase`, `cfr_nms` | | | | clean with port delays from an ideal clock, not rerun | 5fa2320 to 8d041c7 |
+| the other 16 jobs | | | | not run on the final RTL | |
 
-| Job | Module | Cells | WC setup / hold | BC setup / hold | State | Time | Commit |
-|---|---|---|---|---|---|---|---|
-| `obs_sched` | `sdf_obs_sched` | 2,027 | +1647 / +12 | +2051 / +26 | clean | 32 min | 5fa2320 |
-| `cfr_alloc` | `sdf_cfr_alloc` | 764 | +1328 / +10 | +1790 / +29 | clean | 7 min | 5fa2320 |
-| `comb_group_limit` | `sdf_comb_group_limit` | 18,783 | +312 / +21 | +1321 / +21 | clean | 65 min | 97f8147 |
-| `comb_nco` | `sdf_comb_nco` | 1,205 | +1881 / +0 | +2045 / +24 | clean | 7 min | 8d041c7 |
-| `comb_halfband` | `sdf_pnr_comb_fir` | 7,585 | +994 / +13 | +1642 / +19 | clean | 29 min | 8d041c7 |
-| `comb_phase` | `sdf_pnr_comb_fir` | 5,856 | +1249 / +9 | +1758 / +26 | clean | 29 min | 8d041c7 |
-| `cfr_nms` | `sdf_cfr_nms` | 6,335 | +1556 / +16 | +1902 / +21 | clean | 42 min | 8d041c7 |
-| `align_peak` | `sdf_align_peak` | 17,087 | | | failed in hold repair, -117 ps | | 8d041c7 |
-| `coef_bank` | `sdf_coef_bank` | 7,378 | | | failed in clock tree synthesis | | |
-| `dpd_term` | `sdf_dpd_term` | 10,921 | | | stopped in detailed routing | | |
-| `align_error` | `sdf_align_error` | | | | stopped, to be run again | | |
-| `align_interp` | `sdf_align_interp` | | | | hold repair, -148 ps left | | |
-| `power_protect`, `ctrl`, `lut_builder`, `capture`, `cfr_interp`, `cfr_peak_local`, `cfr_excess`, `align_gain` | | 17,320 to 49,796 | | | not yet run | | |
-| `cfr_cpg`, `cfr_budget`, `cfr_upconvert`, `align_lane`, `mac_lane`, `basis_accum`, `solver`, `dpd_actuator`, `cfr_peak_detect`, `align` | | | | | not yet run | | |
-
-Cell counts of jobs not laid out are from synthesis.
+The first three rows used one latency from the slow corner for both
+corners. The two BC hold failures came before the late latency was taken
+from the slow corner and the early one from the fast corner, with a hold
+margin of 20 ps, which every later job uses. All three clean jobs leave
+reset with every control output known, and `obs_sched` and `power_protect`
+match their RTL clock by clock on their unit tests
+(`syn/netlist/lockstep.py`).
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| PAPR target missed (8.85 dB against 7.5 dB) | Each carrier's in-band cancellation error is the cost. The float study needs 3.2 to 4.5% EVM for 7.5 dB on plan `mixed`, and the gate counts in-flight parts twice (review K8). |
-| Budget gate after a power drop | Budget plus 0.3 points is shown by test at leak shifts 10 and 14 only, holds after 20 dB only up to 4.1% (leak 10) and 3.0% (leak 12), and the 256-clock bound costs 0.52 dB PAPR. |
-| LUT node limit | A table past its trial is not put on trial again for a louder signal, so its clipped capture rolls nothing back. The 12-node margin rests on model runs, and a held node of 0 disables the clamp check. |
-| Step limit rounding | Power-of-two scaling lets one correction read up to 4 times larger at one drive than another. Weighting each term by its scaled diagonal is not built (review D2). |
-| Quarter-sample delay refused | Outside the conditions of the alignment tolerances a delay can still be left 1/4 sample off, and its step of 0.19 to 0.22 is refused on every slot, with nothing counting the refusals (review D3). |
-| Step limit on narrow carriers | The reset limit was measured on one 98.28 MHz carrier. Narrow carriers with collinear lags were not measured (review D4). |
-| Louder signal on a deeply compressing PA | `test_louder.py` improved the ACLR only from -31.5 to -32.6 dBc, because the PA saturating at 0.72 of full scale cannot follow the peaks. Why the loop does not settle there was not investigated. |
+| PAPR target missed (8.28 dB against 7.5 dB) | Each carrier's in-band cancellation error is the cost. The float study needs 3.2 to 4.5% EVM for 7.5 dB on plan `mixed`, and ideal clip-and-filter reaches 7.69 dB within the budgets. |
+| Lower thresholds raise the PAPR | From 8.2 to 6.6 dB the bit-true sweep rises 1.15 dB, against at most 0.1 dB. Raised-level admission (review P2) is not specified or built (`make cfr-study CFR_STUDY_PART=sweep`). |
+| CFR budget gate timing not closed | With port budgets `sdf_cfr_budget` misses by 39 ps from its carry and spill ports. The stage pair, last run before the room-sum fix, missed by 62 ps inside stage 0 and 468 ps from `clear`. |
+| CFR budget gate area | The spend meter, spill table and neighbour tests nearly double each gate, about 300,000 more cells per branch. `make synth` of the whole design was not rerun. |
+| Active carrier after a drop | A busy carrier dropping 13 dB at leak shift 14 and 2.5% reaches 2.99% over the slot (`slot_after_drop_active_leak14`, expected failure). The measured limit there is 10 dB. |
+| Double count in the gate | A part is counted in flight and in the bucket for up to 34 clocks, on the safe side (review K8). No test isolates it. |
+| Stale spill mark timing | The bit-true retune test checks `BR_CFR_STALE`, but no peak falls in the 8 clocks after the write, so the clock at which the mark takes effect is not checked at the top level. |
+| Quarter-sample delay starves a branch | A delay whose fraction lies just above one half can be found on the lower lag, 1/4 sample off, and the step limit then refuses every slot until software writes `ENG_BR_LAG`. A ninth phase fixed it but moved sound delays (review J8), so it was taken out. |
+| Off-centre single carrier | One 100 MHz carrier centred 20 to 140 MHz from the band centre is aligned up to 3/16 sample off, which the reset `ENG_STEP_LIMIT` can refuse (review J7). |
+| LUT node limit | A table past its trial is not put on trial again for a louder signal. The 12-node margin rests on model runs, and a held node of 0 disables the clamp check. |
+| Step limit | Power-of-two scaling lets one correction read up to 4 times larger at one drive than another (review D2), and narrow carriers with collinear lags were not measured (D4). |
+| Louder signal on a deeply compressing PA | `test_louder.py` improved the ACLR only from -31.5 to -32.6 dBc, because the PA saturating at 0.72 of full scale cannot follow the peaks. |
 | `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, which ends the slot first. |
-| Accuracy bound at high condition numbers | Without regularization an oversampled carrier gives condition numbers of 10^6 and more, where the bound of *Adaptation engine*, section Accuracy, says little. |
-| Accumulator time at 1 to 5 terms | One pass exceeds the allowance by `d + P - 3` clocks. This lies below the required 8 to 40 terms, and `test_basis_accum_timing_one_pass` is an expected failure. |
-| Alignment on narrow or widely spaced carriers | Below 28 MHz RMS bandwidth the eighth-sample search can miss, and fringe-spaced pairs are refused as ambiguous until software writes a held delay. `test_fractional_delay[offset-12-0.875]` is an expected failure. |
-| Sequencer corner cases | An adaptation slot that starts late is tested only in the sequencer unit test, because at the top level only a build slot can start late. |
-| Scheduler limits | Decides must be two clocks apart, checked in simulation only. The proof covers bounds that are never lowered, and at a load average of about 30 it did not finish within the 1,200 s limit of `make formal`. |
-| Capture unit details | A refused start and a read of a buffer not consuming are assertion failures and are not tested. The 2048 x 39 macros leave 14 of 78 bits unused. |
-| Whole-design timing not closed after placement | Synthesis times the design before placement only, and layout times units alone against port budgets. The reduced top's netlist build stopped at Verilator's 10 GB cap (*Verification plan*, section Netlist simulation). |
-| Area | 10.1 million cells and 452 macros, mostly CFR pulse generators, budget gates, carriers and DPD terms. The coefficient bank could drop 7 macros per branch if `sdf_ram_1r1w` brought out the write mask. |
+| Accuracy bound at high condition numbers | Without regularization an oversampled carrier gives condition numbers of 10^6 and more, where the bound says little. |
+| Accumulator time at 1 to 5 terms | One pass exceeds the allowance by `d + P - 3` clocks, below the required 8 to 40 terms (`test_basis_accum_timing_one_pass`, expected failure). |
+| Alignment on narrow or fringe-spaced carriers | Below 28 MHz RMS bandwidth the eighth-sample search can miss, and fringe-spaced pairs are refused as ambiguous until a held delay exists. `test_fractional_delay[offset-12-0.875]` is an expected failure. |
+| Sequencer and scheduler limits | A late adaptation slot is tested only in the sequencer unit test. Decides must be two clocks apart, checked in simulation only. |
+| Capture unit details | A refused start and a read of a buffer not consuming are assertion failures and are not tested. |
+| Netlist simulation | The reduced top's netlist (1.46 million unique cells) did not build in Verilator within a 10 GB cap. Only `obs_sched` and `power_protect` were run in lockstep with their RTL, and passed. |
+| Assertions sampled before reset | The grant assertions of `sdf_obs_sched` fire at time 0 on some random start states, before the testbench drives reset. |
+| Layout not finished | See Place and route. `make pnr` has not run every job on the final tree, and the late port latency is the slow corner's, so output hold at the fast corner is checked with up to 90 ps of pessimism. |
 | Operator separation needs the interconnect | APB4 carries no manager identity, so the SoC interconnect or MPU must keep each operator's software in its own window. |
 | No APB time-out | A window that never answered would hang the transfer. The units behind the windows always answer. |
-| Phase sync needs every branch | After a soft reset of one branch only a sync of every branch restores the phase relation, stepping the others (review T4). A sync late in a flush is not tested. |
+| Phase sync needs every branch | After a soft reset of one branch only a sync of every branch restores the phase relation (review T4). |
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. |
-| Reciprocal square root not checked exhaustively | No test checks the bounds of *CFR peak detection* over every input. A run outside the repository stayed within them. |
-| Repeated code | `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen`, `syn/pnr/sdf_pnr_ctrl.sv` repeats a testbench top's wiring, and two CFR top-level tests share about 20 lines. |
-| CI time on two cores (pending rerun) | 5,694 s on cf3f002, over 75 minutes. Coverage counters, `-O1` builds, `test_drive.py` and the unoptimized sweep builds are where the next cuts lie. |
-| Layout jobs not finished | 7 of 30 jobs are clean. `coef_bank` and `align_peak` failed hold repair with port delays counted from an ideal clock. `port_latency.tcl` now launches them from the clock tree, not yet rerun. |
+| Reciprocal square root not checked exhaustively | No test checks the bounds of *CFR peak detection* over every input. |
+| Repeated code | `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen`, and `syn/sdf_top_reduced.sv` repeats `syn/sdf_top_one_branch.sv` with another configuration. |
+| CI time | CI_TIME_LINE |
