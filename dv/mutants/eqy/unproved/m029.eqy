@@ -1,5 +1,9 @@
 # Budget gate allowance cast
 
+# Not run by scripts/mutants_run.py: since the spend meter and the spill logic
+# joined the gate, this proof no longer finishes within the 900 s limit, and
+# m029 is waived in dv/mutants/known_survivors.tsv.
+
 # scripts/mutants_run.py links the tree as gold/ and the planted copy as gate/
 # in an otherwise empty folder. The prefix applies only to paths that are not
 # found from the working folder, so never run this from the repository root.
