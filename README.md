@@ -110,9 +110,9 @@ must finish within 75 minutes on two cores (`taskset -c 0,1 bash .ci/run`).
 The NR figures come from 8 symbols of plan `mixed` (*Verification plan*,
 section Test signals) with thresholds of 8.2 dB, pulse length 8, leak shift
 14 and a stage 0 share of 0.8. The whole-design synthesis predates the
-alignment split and ninth phase, the registered bank read and the budget
-gate rework. The first three synthesize alone with positive slack, and the
-budget gate does not (Known issues).
+module splits, the registered bank read and the budget gate rework. The
+first two synthesize alone with positive slack, and the budget gate does not
+(Known issues).
 
 ## Place and route
 
@@ -135,12 +135,10 @@ through reset. `make pnr-job JOB=<name>` runs one job. Slacks are in ps.
 | `cfr_alloc`, `comb_group_limit`, `comb_nco`, `comb_halfband`, `comb_phase`, `cfr_nms` | | | | clean with port delays from an ideal clock, not rerun | 5fa2320 to 8d041c7 |
 | the other 16 jobs | | | | not run on the final RTL | |
 
-The first three rows used one latency from the slow corner for both
-corners. The two BC hold failures came before the late latency was taken
-from the slow corner and the early one from the fast corner, with a hold
-margin of 20 ps, which every later job uses. All three clean jobs leave
-reset with every control output known, and `obs_sched` and `power_protect`
-match their RTL clock by clock on their unit tests
+The first five rows used the slow corner's latency at both corners. Later
+jobs take the early latency from the fast corner and repair hold with 20 ps
+to spare. The clean jobs leave reset with every control output known, and
+`obs_sched` and `power_protect` match their RTL on their unit tests
 (`syn/netlist/lockstep.py`).
 
 ## Known issues
@@ -159,17 +157,16 @@ match their RTL clock by clock on their unit tests
 | LUT node limit | A table past its trial is not put on trial again for a louder signal. The 12-node margin rests on model runs, and a held node of 0 disables the clamp check. |
 | Step limit | Power-of-two scaling lets one correction read up to 4 times larger at one drive than another (review D2), and narrow carriers with collinear lags were not measured (D4). |
 | Louder signal on a deeply compressing PA | `test_louder.py` improved the ACLR only from -31.5 to -32.6 dBc, because the PA saturating at 0.72 of full scale cannot follow the peaks. |
-| `OUTCOME_GAIN_CHANGED` not reachable at the top level | The protection gain leaves unity only after a trip, which ends the slot first. |
-| Accuracy bound at high condition numbers | Without regularization an oversampled carrier gives condition numbers of 10^6 and more, where the bound says little. |
+| `OUTCOME_GAIN_CHANGED` unreachable at the top level | A trip, which moves the protection gain, ends the slot first. |
+| Accuracy bound at high condition numbers | Without regularization the bound says little at condition numbers of 10^6 and more. |
 | Accumulator time at 1 to 5 terms | One pass exceeds the allowance by `d + P - 3` clocks, below the required 8 to 40 terms (`test_basis_accum_timing_one_pass`, expected failure). |
 | Alignment on narrow or fringe-spaced carriers | Below 28 MHz RMS bandwidth the eighth-sample search can miss, and fringe-spaced pairs are refused as ambiguous until a held delay exists. `test_fractional_delay[offset-12-0.875]` is an expected failure. |
 | Sequencer and scheduler limits | A late adaptation slot is tested only in the sequencer unit test. Decides must be two clocks apart, checked in simulation only. |
 | Capture unit details | A refused start and a read of a buffer not consuming are assertion failures and are not tested. |
 | Netlist simulation | The reduced top's netlist (1.46 million unique cells) did not build in Verilator within a 10 GB cap. Only `obs_sched` and `power_protect` were run in lockstep with their RTL, and passed. |
 | Assertions sampled before reset | The grant assertions of `sdf_obs_sched` fire at time 0 on some random start states, before the testbench drives reset. |
-| Layout not finished | See Place and route. `make pnr` has not run every job on the final tree, and the late port latency is the slow corner's, so output hold at the fast corner is checked with up to 90 ps of pessimism. |
-| Operator separation needs the interconnect | APB4 carries no manager identity, so the SoC interconnect or MPU must keep each operator's software in its own window. |
-| No APB time-out | A window that never answered would hang the transfer. The units behind the windows always answer. |
+| Layout not finished | Most jobs have not run on the final tree (Place and route). The late port latency is the slow corner's, so fast-corner output hold carries up to 90 ps of pessimism. |
+| Operator separation and APB time-out | APB4 carries no manager identity, so the interconnect must keep each operator in its window. No time-out is built, because every window answers. |
 | Phase sync needs every branch | After a soft reset of one branch only a sync of every branch restores the phase relation (review T4). |
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. |
 | Reciprocal square root not checked exhaustively | No test checks the bounds of *CFR peak detection* over every input. |
