@@ -100,12 +100,12 @@ must finish within 75 minutes on two cores (`taskset -c 0,1 bash .ci/run`).
 | Allocator, bank, scheduler bound, capture, record and grant proofs | proved | all six proved | `make formal` |
 | Phase of one carrier on four branches after `NCO_SYNC` | equal | identical from access clock 199 | `make test` (`test_nco_sync.py`) |
 | Fault containment on one branch | others bit-identical | identical | `make test` (`test_contain_*.py`) |
-| Mutants killed or proved equivalent | all, at most two waived | 37 killed, 5 equivalent, m029 waived | `make mutants`, c8ba20a |
-| Coverage of `rtl/` | 90% lines and branches, every cover point | 97.7%, 96.2%, 113 of 114 bins (one unreachable) | `make coverage`, c8ba20a |
+| Mutants killed or proved equivalent | all, at most two waived | 37 killed, 5 equivalent, m029 waived | `make mutants`, 236b850 |
+| Coverage of `rtl/` | 90% lines and branches, every cover point | 97.7%, 96.2%, 113 of 114 bins (one unreachable) | `make coverage`, 236b850 |
 | Synthesis, whole design, slow corner | 368.64 MHz | +509 ps slack, 10.1 million cells, 452 macros, on an older tree | `make synth` |
-| CI time, eight cores | about 30 min | 1,759 s, with the layout job paused | `bash .ci/run`, c8ba20a |
+| CI time, eight cores | about 30 min | 939 s, 471 passed, 0 failed, layout paused | `bash .ci/run`, 236b850 |
 | CI time, two cores | 75 min | 5,694 s, missed, not rerun | `taskset -c 0,1 bash .ci/run`, cf3f002 |
-| Processor time of the simulations of `make test` | about 6,000 s | 4,244 s (builds 1,090 s) | `make test` (`build/sim/times.log`), c8ba20a |
+| Processor time of the simulations of `make test` | about 6,000 s | 4,130 s, builds 1,033 s of it | `make test` (`build/sim/times.log`), 236b850 |
 
 The NR figures come from 8 symbols of plan `mixed` (*Verification plan*,
 section Test signals) with thresholds of 8.2 dB, pulse length 8, leak shift
