@@ -295,8 +295,9 @@ lines load zeros, ``s_axis_tready`` is low and ``out`` is zero up to clock
 power windows and the NCO phases at 0, apart from a phase loaded by a sync
 (see `Phase sync`_).
 
-In a branch, ``clear`` is the registered soft reset. It falls in the clock
-``r`` where ``dac_valid`` rises, so ``f = r + 21``.
+In a branch, ``clear`` is the registered soft reset. It is high in the first
+clock after ``rst_n`` is released and falls in the clock before the clock
+``r`` where ``dac_valid`` rises, so ``f = r + 20``.
 
 Sine and cosine generator
 -------------------------
