@@ -86,8 +86,8 @@ The grid is off after reset. It starts in the first clock in which an
 ``ENABLE`` bit of a branch that the build has is high or a build waits, and
 that clock acts as clock ``E`` below. A build waits from the clock after
 its request until its slot is chosen. A slot lasts ``ENG_SLOT_LEN`` clocks
-(at least 256) from its boundary, and the clock after its last clock ``E``
-is the next boundary.
+from its boundary, and the clock after its last clock ``E`` is the next
+boundary. Values of ``ENG_SLOT_LEN`` below 256 act as 256.
 
 In clock ``E`` the sequencer takes ``ENG_SLOT_LEN`` and the ``ENABLE`` bits
 and chooses the next slot:
@@ -210,6 +210,8 @@ in this order, and the first one found in clock ``c`` ends the slot:
 #. Clock ``E - 1`` without the builder's successful ``done``
    (``OUTCOME_TIMEOUT``).
 
+A failed check of step 6 is found in clock ``W + 1 + S``.
+
 .. list-table:: Outcome codes
    :header-rows: 1
    :widths: 8 28 32 32
@@ -288,9 +290,10 @@ buffer that the slot captured into but did not consume is retired in
 ``X + 2`` if it is full or consuming in ``X + 1``, so every buffer of a
 stopped slot is free or held from ``X + 3``.
 
-For a rollback (outcomes 3, 4, 5, 9 and 11) clock ``X`` is the clock after
-the first clock, ``c`` or later, in which ``swap_busy[b]`` is low, the
-solver is idle and ``engine_own[b]`` has been high for two clocks. The wait
+For outcomes 3, 4, 5, 9 and 11 clock ``X`` is the clock after the first
+clock, ``c`` or later, in which ``swap_busy[b]`` is low, the solver is idle
+and ``engine_own[b]`` was high in the two clocks before it. Clock ``X``
+follows this rule whether or not a rollback follows. The wait
 is at most 66 clocks, and ``COMPARE_PENDING`` is read in the clock before
 ``X``. If the wait runs past the slot end, the next boundary comes on time
 but the next slot starts late, as if granted in ``X + 1``, and the lost

@@ -989,7 +989,8 @@ first asserted until the first sample taken after its release, ``L`` clocks
 after the release. Peak records that refer to samples taken during
 ``clear`` are ignored, and such samples feed zero into the buckets and
 meters, which keep leaking. A peak record is lost if ``clear`` is asserted
-in any clock from ``P`` to ``A``. The carried
+in any clock from ``P`` to ``A``. No ``peak_drop`` or ``budget_refusal``
+strobe is given in a clock with ``clear`` high. The carried
 charge of input clock ``u`` is part of ``F_c`` in a clock ``t`` of its
 window only if ``clear`` was low in every clock from ``u`` to ``t - 1``, so
 ``F_c`` never gives back a charge that it did not take. The same holds for

@@ -352,10 +352,11 @@ of ``2^W`` samples, with ``W`` the value of ``cfg.window_log2`` clamped to
 Both hold until the next window ends and read zero after reset and
 ``clear``. A pair presented at edge ``t`` is measured if ``clear`` is low
 and ``rst_n`` high at every edge from ``t`` to ``t + 4``. The first measured
-pair after a reset or ``clear`` starts a window, ``W`` and
-``cfg.mean_limit`` are taken at the first pair of each window, and the
-results of a window whose last pair was presented at edge ``t`` appear
-after edge ``t + 5``.
+pair after a reset or ``clear`` starts a window, and the results of a window
+whose last pair was presented at edge ``t`` appear after edge ``t + 5``.
+``W`` and ``cfg.mean_limit`` of a window whose first pair is presented at
+edge ``t`` are sampled at edge ``t + 4``, and a pair presented at edge ``t``
+is compared with ``cfg.peak_limit`` sampled at edge ``t + 3``.
 
 Trip
 ~~~~

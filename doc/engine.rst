@@ -232,10 +232,10 @@ the coefficients in the workspace, ``OP_SOLVE`` in an adaptation slot and
 ``OP_LOAD`` in a build slot, and ``sdf_engine`` picks the builder's fit
 node from it (see `LUT builder`_). The unit answers with
 ``sdf_pkg::eng_done_t``, ``done`` high for one clock with the outcome. A unit accepts a start only
-while it is idle. ``cancel`` high for one clock stops the unit at once, and
-it then returns to idle without a ``done``. ``cancel`` is used for a
-timeout, a trip or soft reset of the branch, and a cleared adaptation
-enable.
+while it is idle. ``cancel`` high for one clock stops the unit without a
+``done``. A unit is idle from the clock of its ``cancel``. ``cancel`` is
+used for a timeout, a trip or soft reset of the branch, and a cleared
+adaptation enable.
 
 Every unit reads ``sdf_pkg::eng_cfg_t`` from the sequencer's ``slot_cfg``,
 a copy of the engine settings made in clock ``W`` of each adaptation or

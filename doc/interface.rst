@@ -162,7 +162,8 @@ Reset
 ``rst_n`` is asynchronous and active low, and its release is synchronized
 to ``clk`` in two stages. Until the release has propagated,
 ``s_axis_tready``, ``pready``, ``dac_valid`` and ``irq`` are low and
-``dac_data`` is zero. Reset returns every register to its reset value and
+``dac_data`` is zero. ``dac_valid`` rises in the third clock after the
+release has propagated. Reset returns every register to its reset value and
 every counter, sticky flag and pending command to zero. It does not clear
 the DPD LUT banks or the pulse tables, which nothing uses after reset
 because the actuator starts in bypass and both CFR stages are off. You must
@@ -179,10 +180,12 @@ is set, the branch holds ``s_axis_tready`` and ``dac_valid`` low and
 register, flag, counter, LUT bank or pulse table and no other branch, and
 APB accesses work as usual. ``s_axis_tready`` is low from access clock 5 of
 the write that sets ``SOFT_RESET``, and ``dac_valid`` falls and
-``dac_data`` is zero from access clock 6. ``dac_valid`` rises in access
-clock 6 of the write that clears it, ``s_axis_tready`` resumes on the common
-cadence, and ``dac_data`` stays zero until the first sample accepted after
-the release reaches it. The NCO phases of the branch restart from zero (see
+``dac_data`` is zero from access clock 6. Events of the samples in flight
+in access clocks 5 and 6 of the write that sets ``SOFT_RESET`` may or may
+not be counted. ``dac_valid`` rises in access clock 6 of the write that
+clears it, ``s_axis_tready`` resumes on the common cadence, and
+``dac_data`` stays zero until the first sample accepted after the release
+reaches it. The NCO phases of the branch restart from zero (see
 *Carrier combiner*, section Reset, clear and flush), so you must send
 ``NCO_SYNC`` again before the branch carries a carrier whose phase relation
 to the other branches matters.
@@ -502,7 +505,8 @@ protection.
      - live
      - Coefficient bank, protection and engine ownership state of the
        branch. ``GAIN_UNITY`` is high while the protection gain of both
-       samples of a clock is exactly one.
+       samples of a clock is exactly one. It falls two clocks after
+       ``TRIPPED`` rises and rises two clocks after ``TRIPPED`` falls.
    * - ``0x00C``
      - ``BR_GROUP``
      - RW
@@ -879,6 +883,7 @@ above ``CFG.max_basis``.
      - ``LEN`` (19:0)
      - ``0x24000``
      - Slot length in clocks, 400 us (147,456 clocks) after reset.
+       Values below 256 act as 256.
    * - ``0x034``
      - ``ENG_SETTLE``
      - RW
@@ -1120,8 +1125,9 @@ read never pairs the coefficients of one table with the other table.
 a change applies from the next slot. It changes in these cases, in this
 order of priority:
 
-#. A write to ``ENG_LAG`` clears ``VALID`` of every branch in access
-   clock 3, because a held delay may then lie outside the new range.
+#. A write to ``ENG_LAG`` with any byte strobe set clears ``VALID`` of
+   every branch in access clock 3, because a held delay may then lie
+   outside the new range.
 #. A write to ``ENG_BR_LAG`` sets ``EIGHTHS`` and ``VALID`` in access
    clock 3 from the bytes whose strobes are set.
 #. In the clock in which ``ENG_BR_OUTCOME`` records an adaptation slot of
