@@ -477,6 +477,7 @@ class CombinerModel:
             self.group_trip = [0, 0]
             self.group_tripped = [0, 0]
             return
+        # Drop a clear in the clock of a trip pulse, because the trip in the same clock wins
         trip = [0, 0]
         tripped = list(self.group_tripped)
         for g in range(NUM_GROUPS):
@@ -484,7 +485,7 @@ class CombinerModel:
             if meter["compare"] and limit and not tripped[g] and self.group_power[g] > limit:
                 trip[g] = 1
                 tripped[g] = 1
-            elif inputs["group_trip_clear"][g]:
+            elif inputs["group_trip_clear"][g] and not self.group_trip[g]:
                 tripped[g] = 0
         power = list(self.group_power)
         if meter["publish"]:
