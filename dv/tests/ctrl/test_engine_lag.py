@@ -138,7 +138,66 @@ async def soft_reset(dut):
     await expect(bench, 1, VALID | 77, "soft reset released")
 
 
+@cocotb.test()
+async def zero_strobe_writes(dut):
+    """Writes with pstrb at zero change nothing and block no learning, and reserved bytes follow the strobes."""
+    bench = Bench(dut)
+    await bench.start()
+    lag = H.SDF_ENG_BASE + H.SDF_ENG_LAG
+    failures = []
+
+    async def check(branch, want, label):
+        seen = await bench.read(lag_reg(branch))
+        carried = held_field(bench.dut, branch)
+        dut._log.info(f"branch {branch}, {label}: ENG_BR_LAG {seen:#07x}, eng_cfg {carried:#07x}, "
+                      f"expected {want:#07x}")
+        if seen != want or carried != want:
+            failures.append(f"branch {branch}, {label}: read {seen:#x}, eng_cfg {carried:#x}, expected {want:#x}")
+
+    # Keep every VALID through a write to ENG_LAG without strobes
+    for branch in range(NB):
+        await bench.write(lag_reg(branch), VALID | 0x155)
+    await bench.write(lag, 0x430, strb=0)
+    assert await bench.read(lag) == 0x430
+    for branch in range(NB):
+        await check(branch, VALID | 0x155, "ENG_LAG written with pstrb 0")
+
+    # Learn after a write without strobes between two outcome records
+    for branch in (1, 2):
+        await bench.write(lag_reg(branch), 0)
+        await record(bench, branch, ok=False)
+    await bench.write(lag_reg(1), VALID | 999, strb=0)
+    await check(1, 0, "ENG_BR_LAG written with pstrb 0")
+    set_align(bench, 1, 261)
+    await record(bench, 1)
+    await check(1, VALID | 261, "successful slot after an ENG_BR_LAG write with pstrb 0")
+    await bench.write(lag, 0x521, strb=0)
+    assert await bench.read(lag) == 0x430
+    set_align(bench, 2, 300)
+    await record(bench, 2)
+    await check(2, VALID | 300, "successful slot after an ENG_LAG write with pstrb 0")
+
+    # Write reserved bytes alone, which clears every VALID through ENG_LAG only
+    for branch in range(NB):
+        await bench.write(lag_reg(branch), VALID | (0x200 + branch))
+    await bench.write(lag_reg(3), 0xFF00_0000, strb=0b1000)
+    await check(3, VALID | 0x203, "ENG_BR_LAG written on byte 3 alone")
+    await bench.write(lag, 0xFFFF_0000, strb=0b1100)
+    assert await bench.read(lag) == 0x430
+    for branch in range(NB):
+        await check(branch, 0x200 + branch, "ENG_LAG written on bytes 2 and 3 alone")
+
+    assert not failures, "; ".join(failures)
+
+
 def test_engine_lag():
     from common.sim import run
     run("sdf_ctrl_regs", "test_engine_lag", Path(__file__).parent,
-        filelists=("rtl/common.f", "rtl/ctrl.f"), build_name="ctrl-engine")
+        filelists=("rtl/common.f", "rtl/ctrl.f"), build_name="ctrl-engine",
+        testcase=["write_and_learn", "write_meets_record", "soft_reset"])
+
+
+def test_engine_lag_zero_strobes():
+    from common.sim import run
+    run("sdf_ctrl_regs", "test_engine_lag", Path(__file__).parent,
+        filelists=("rtl/common.f", "rtl/ctrl.f"), build_name="ctrl-engine", testcase="zero_strobe_writes")
