@@ -61,6 +61,7 @@ class PathHarness:
         self.mismatches = 0
         self.checked = 0
         self.expected_u = ((0, 0), (0, 0))
+        self.follow_u = False
         self.log = dut._log
         self.x_source = None
         self.events = {"swap_done": 0, "host_error": 0, "engine_ready": 0, "saturation": 0, "trip": 0,
@@ -120,7 +121,11 @@ class PathHarness:
                            int(dut.engine_own.value), host, engine)
             self.actuator.record(edge, unpack_pair(int(dut.x.value)), dead, self.bank.read_state(),
                                  int(dut.term_cfg.value))
-            u, saturation = self.actuator.output(edge)
+            # Take u from the design while the active table holds contents the model does not know
+            if self.follow_u:
+                u, saturation = unpack_pair(int(dut.u.value)), bool(int(dut.saturation.value))
+            else:
+                u, saturation = self.actuator.output(edge)
             protect = self.protect.step(edge, self.expected_u, dead, int(dut.trip_clear.value),
                                         int(dut.protect_cfg.value))
             self.expected_u = u

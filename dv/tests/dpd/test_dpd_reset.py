@@ -3,11 +3,14 @@
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge
 
 from dpd_harness import PathHarness, pack_lags, random_table
 from model.config import DPD_TERMS as TERMS, LUT_ENTRIES as ENTRIES
 from model.dpd import SWAP_CLOCKS, coef_address
+
+# Seed whose random initial state starts clk, rst_n and bank_hold high
+RANDOM_START_SEED = 42
 
 
 def random_lags(h):
@@ -118,8 +121,64 @@ async def clear_during_swap(dut):
     h.finish("clear_during_swap")
 
 
+def amplitudes(h, low, high):
+    """x samples of random amplitude from low to high, on I or on -Q."""
+    def source():
+        pair = []
+        for _ in range(2):
+            amplitude = h.rng.randint(low, high)
+            pair.append((amplitude, 0) if h.rng.random() < 0.5 else (0, -amplitude))
+        return tuple(pair)
+    h.x_source = source
+
+
+@cocotb.test()
+async def random_start(dut):
+    """From a random start, bypass traffic up to LUT index 63, then a read next to a shadow write after a swap."""
+    # Check that the seed clocks the bank before its reset
+    # Verilator takes clk starting high as a rising edge at time 0. With rst_n and bank_hold also
+    # high, that edge clocks the bank's random contents before the asynchronous reset acts, as a
+    # clock running ahead of a power-on reset does.
+    start = {name: int(getattr(dut, name).value) for name in ("clk", "rst_n", "bank_hold")}
+    dut._log.info(f"initial values {start}")
+    assert start == {"clk": 1, "rst_n": 1, "bank_hold": 1}, f"the seed starts with {start}"
+    h = PathHarness(dut, seed=27)
+    await h.start()
+
+    # Sweep every LUT index in bypass with no LUT write since reset, then stay at index 63
+    steps = iter(range(1 << 20))
+    h.x_source = lambda: tuple(((next(steps) * 256) % 32768, 0) for _ in range(2))
+    await ClockCycles(dut.clk, 80)
+    amplitudes(h, 63 << 9, 32767)
+    await ClockCycles(dut.clk, 100)
+    assert int(dut.bypass.value) == 1, "bank left bypass without a swap"
+    dut._log.info(f"bypass traffic up to index 63 done at edge {h.edge}")
+
+    # Swap to bank 1, write entry 11 of bank 0 and read index 10
+    h.follow_u = True
+    await h.command("swap")
+    await h.wait_idle()
+    assert int(dut.active_bank.value) == 1 and int(dut.bypass.value) == 0
+    error, _, _ = await h.access(True, coef_address(0, 11, 0), 0x1234)
+    assert not error, "shadow write refused"
+    amplitudes(h, 10 << 9, (11 << 9) - 1)
+    await ClockCycles(dut.clk, 60)
+    dut._log.info(f"index 10 read from bank 1 after a write of entry 11 in bank 0, edge {h.edge}")
+    await h.settle()
+    h.finish("random_start")
+
+
 def test_dpd_reset():
     from common.sim import run
     here = Path(__file__).parent
     run("sdf_dpd_path_tb", "test_dpd_reset", here, filelists=("rtl/common.f", "rtl/dpd.f"),
-        extra_sources=[here / "sdf_dpd_path_tb.sv"], build_name="dpd-reset")
+        extra_sources=[here / "sdf_dpd_path_tb.sv"], build_name="dpd-reset",
+        testcase=["reset_during_swap", "clear_during_swap"])
+
+
+def test_dpd_random_start():
+    from common.sim import run
+    here = Path(__file__).parent
+    run("sdf_dpd_path_tb", "test_dpd_reset", here, filelists=("rtl/common.f", "rtl/dpd.f"),
+        extra_sources=[here / "sdf_dpd_path_tb.sv"], build_name="dpd-reset", testcase="random_start",
+        seed=RANDOM_START_SEED)
