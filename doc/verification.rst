@@ -358,6 +358,22 @@ Test plan
      - The other branches stay bit-identical, and a disabled carrier drops
        ``tready`` without underflow.
      - passing
+   * - A group trip wins over a clear in the same clock
+     - ``combiner/test_combiner_group_limit.py``, ``trip_over_clear``
+     - One loud carrier in group 1 with 16-sample windows, and a clear of
+       group 1 in each clock from ``t_e + 3`` to ``t_e + 7``. The group
+       stays tripped for a clear up to ``t_e + 5`` and is released one
+       clock after a later one, against the model.
+     - fails on the RTL of 6353598, which releases the group after a clear
+       at ``t_e + 5``
+   * - Coefficient bank from random initial state
+     - ``dpd/test_dpd_reset.py``, ``random_start``
+     - Seed 42, whose first clock edge comes before the reset, then bypass
+       traffic over every LUT index and at index 63 with no LUT write, then
+       a swap to an unloaded bank and a read of index 10 after a shadow write
+       of entry 11.
+     - fails on the RTL of 6353598, stopped at time 0 by the bank's
+       mixed-bank assertion
    * - Resets
      - ``top_corner/test_resets.py``
      - ``rst_n`` in traffic and during an APB write, soft reset of each
@@ -719,6 +735,14 @@ order, so all compare bit for bit unless a tolerance is named.
      - Reset values, access types, ``pprot``, commands, windows and the
        held delay.
      - ``ctrl/test_engine_regs.py``, ``ctrl/test_engine_lag.py``
+   * - Held delay and byte strobes
+     - Writes to ``ENG_LAG`` and ``ENG_BR_LAG`` with ``pstrb`` at zero
+       change nothing and leave the next successful slot free to set the
+       held delay. Strobes on reserved bytes alone leave ``ENG_BR_LAG`` as it
+       is and, on ``ENG_LAG``, clear every ``VALID``. The RTL of 6353598
+       fails it, because there a write with ``pstrb`` at zero clears
+       ``VALID`` and blocks the learning.
+     - ``ctrl/test_engine_lag.py``, ``zero_strobe_writes``
    * - Accumulator
      - 1 to 40 terms, random and full-scale 8,192-sample captures, every
        sum bit-true with no overflow, and the clock allowance.
