@@ -357,7 +357,7 @@ of clock ``A - 3``, so ``M_c`` is formed from ``P_c`` and ``Q_c`` of clock
 The bucket is held below the allowance by at most the saved room
 ``G_c``. Both are registers loaded in every clock::
 
-   G_c <= min(Z_c >> 3, max(Z_c >> h, K_c)),   h = max(3, lambda - 5)
+   G_c <= min(Z_c >> 3, max(Z_c >> h, K_c)),   h = max(3, min(6, lambda - 5), lambda - 8)
    H_c <= max(0, Z_c - G_c)
 
 so the bucket in clock ``t + 1`` is at least ``H_c`` of clock ``t``, which
@@ -367,8 +367,10 @@ comes from ``Z_c`` of clock ``t - 1`` and ``G_c`` of clock ``t - 1``, and
 carrier's budget. A carrier that has received cancellation recently can
 therefore keep up to an eighth of its allowance unspent, as much as it
 received over the last 2\ :sup:`lambda_f` clocks. A carrier that has been
-quiet keeps at most ``Z_c >> h``, which is never more than about 32 clocks
-of its budget. The registers before ``Z_c`` in its pipeline are not reset,
+quiet keeps at most ``Z_c >> h``, which is about 2\ :sup:`lambda - h`
+clocks of its budget: 32 clocks for ``lambda`` from 8 to 11, twice as much
+for each step of ``lambda`` up to 14, and 256 clocks from 14 on. The
+registers before ``Z_c`` in its pipeline are not reset,
 so ``Z_c`` is held at zero in the three clocks that follow a clock with
 ``clear`` asserted or ``rst_n`` low. ``G_c`` and ``H_c`` are zero in a clock
 that follows a clock with ``clear`` asserted or ``rst_n`` low.
@@ -380,34 +382,41 @@ the full size and at a half, a quarter and an eighth of it. For the shift
 ``B_c(A - 1) + (E_c >> 2r) + Y_c(r) + F_c(A) <= Z_c(A)``
 
 where ``B_c(A - 1)`` is the bucket's value one clock earlier and ``Y_c(r)``
-what the other parts of the same peak put into carrier ``c`` (see `Spill
-between carriers`_, zero with the reset spill table). The smallest ``r``
-that passes this test and the neighbour tests of the same section is
-admitted. The generator then gets ``gamma_c`` divided by ``2**r``, with the
-real and imaginary parts each rounded toward zero::
+what the other parts of the same peak put into carrier ``c`` at the same
+shift (see `Spill between carriers`_, zero with the reset spill table). The
+smallest ``r`` that passes this test and the neighbour tests of the same
+section is the part's own shift. Every part of the peak that has an own
+shift is admitted at the peak's shift ``R``, the largest own shift among
+them, because each test counted the other parts at its own shift only. The
+generator then gets ``gamma_c`` divided by ``2**R``, with the real and
+imaginary parts each rounded toward zero::
 
-   gamma_c.i <= sign(gamma_c.i) * (|gamma_c.i| >> r)
-   gamma_c.q <= sign(gamma_c.q) * (|gamma_c.q| >> r)
+   gamma_c.i <= sign(gamma_c.i) * (|gamma_c.i| >> R)
+   gamma_c.q <= sign(gamma_c.q) * (|gamma_c.q| >> R)
 
-and ``E_c >> 2r`` enters ``F_c``. Rounding toward zero keeps the charge at
+and ``E_c >> 2R`` enters ``F_c``. Rounding toward zero keeps the charge at
 or above the predicted energy of the coefficient that goes in, because
-``|gamma_c|**2`` falls by at least ``4**r``. For example, ``gamma_c = (-9,
--3)`` with ``eps_c = 7680`` has ``E_c = 675``. At ``r = 2`` the generator
+``|gamma_c|**2`` falls by at least ``4**R``. For example, ``gamma_c = (-9,
+-3)`` with ``eps_c = 7680`` has ``E_c = 675``. At ``R = 2`` the generator
 gets ``(-2, 0)`` and ``F_c`` is charged 42, where ``(-2, 0)`` alone
 predicts 30. A floor shift would give ``(-3, -1)``, which predicts 75 and
 would exceed the charge.
 
-If no shift passes, ``gamma_c`` is set to zero. ``budget_refusal[c]`` is
-asserted in clock ``A + 1`` whenever less than the full part goes in, so it
-counts the fractions as well as the parts set to zero. Whether a part
+If no shift passes, the part is refused and ``gamma_c`` is set to zero.
+``budget_refusal[c]`` is asserted in clock ``A + 1`` whenever less than the
+full part goes in, so it counts the fractions as well as the parts set to
+zero. Whether a part
 carries a pulse (see `Pulse allocator`_) is tested first. A part that
 carries no pulse is neither admitted nor refused, and it adds nothing to
 ``F_c`` or to the charge. A dropped peak does not reach the gate.
 
 The fractions matter for the largest peaks. A carrier that runs near its
-allowance has little room left when a large peak arrives, and a part that
+allowance has little room left when a large peak arrives, and a peak that
 does not fit whole still cancels a half, a quarter or an eighth of its
-excess instead of none.
+excess instead of none. The peak's shift ties its parts together, so one
+carrier with little room lowers the cancellation of every carrier on that
+peak, and the neighbours' spill never shuts a carrier out while the eighths
+of the whole peak fit.
 
 The measured energy charges the coherent overlap of pulses that a sum of
 per-pulse energies would miss, and the prediction charges the pulses that
@@ -430,10 +439,10 @@ power keeps the room it needs for the next cluster of peaks, while a
 carrier that has been quiet loses it. A carrier that receives cancellation
 at half its budget rate or more keeps up to an eighth of its allowance,
 which is what a large peak after a short pause needs. A quiet carrier keeps
-at most ``Z_c >> h``, at most about 32 clocks of its budget, so after a
-power drop it spends an eighth of what the bound of 256 clocks allowed. The
-cost is
-the case of a carrier that received cancellation in the last
+at most ``Z_c >> h``, so it takes the eighths of a peak back in whenever
+``E_c + Y_c(0)`` is at most ``64 * (Z_c >> h)`` and nothing else is in
+flight. That is the whole allowance for ``lambda`` from 11 to 14, and a
+quarter of it at ``lambda = 16``. The cost is the case of a carrier that received cancellation in the last
 2\ :sup:`lambda` clocks, paused, and drops in power exactly when a
 cluster of peaks arrives, which `Limits after a power drop`_ gives.
 
@@ -520,30 +529,51 @@ of their own part.
 On a granted peak, let ``S`` be the parts that carry a pulse. The own test
 of part ``d`` at shift ``r`` (see `EVM budget gate`_) counts
 
-``Y_d(r) = sum over c in S, c != d of (V_cd + (T_cd >> 2r))``
+``Y_d(r) = sum over c in S, c != d of ((V_cd >> 2r) + (T_cd >> 2r))``
 
-so every other part at full size and the own half of each cross term at the
-own shift. The neighbour test of part ``c`` at shift ``r`` on carrier ``d``
-is
+so every other part and the own half of each cross term at the tried shift,
+each term shifted on its own. The neighbour test at shift ``r`` on carrier
+``d`` is
 
-``B_d(A - 1) + sum over e in S, e != c, e != d of V_ed + (V_cd >> 2r) + sum over e in S, e != d of T_ed + F_d(A) <= Z_d(A)``
+``B_d(A - 1) + Y_d(r) + F_d(A) <= Z_d(A)``
 
-which counts part ``c`` at the tried shift and every other part, ``d``'s
-own cross-term halves included, at full size, and leaves out ``d``'s own
-energy. Part ``c`` is admitted at the smallest ``r`` for which its own test
-and its neighbour test on every carrier ``d != c`` with ``eta[c][d] != 0``
-or ``xi[c][d] != 0`` whose ``enable`` bit at the peak sample is high pass.
-If no ``r`` passes, the part is refused, ``gamma_c`` is set to zero and
-``budget_refusal[c]`` is asserted. A disabled carrier transmits nothing, so
-spill into it is not tested. It is still charged, which does no harm.
+which is the own test of ``d`` without ``d``'s own energy, and is the same
+for every part ``c != d``. It is made for every carrier, whether or not
+``d`` is in ``S``.
+
+A carrier with little room next to a loud one would fail its neighbour
+test at every shift on every large peak, and so refuse the parts of
+carriers that put almost nothing into it. The pair of carriers ``c`` and
+``d`` is therefore weak when ``eta[c][d] + xi[c][d]`` is below 256 (a
+quarter in the format of ``eps_c``), and strong otherwise. The weak
+neighbour test at shift ``r`` on carrier ``d`` counts only the parts that
+are weak towards ``d``::
+
+   B_d(A - 1) + sum over e in S, e != d, (e, d) weak of (V_ed >> 2r) + F_d(A) <= Z_d(A)
+
+Part ``c`` meets carrier ``d`` at shift ``r`` if the neighbour test on
+``d`` passes at ``r``, or if ``(c, d)`` is weak, the weak neighbour test
+on ``d`` passes at ``r`` and the neighbour test on ``d`` fails at ``r =
+3``. Part ``c`` has shift ``r`` as its own shift if ``r`` is the smallest
+shift at which its own test passes and it meets every carrier ``d != c``
+with ``eta[c][d] != 0`` or ``xi[c][d] != 0`` (row ``c`` of the table) whose
+``enable`` bit at the peak sample is high. A part without an own shift is
+refused, ``gamma_c`` is set to zero and ``budget_refusal[c]`` is asserted.
+The peak's shift ``R`` is the largest own shift of the parts of the peak,
+and every part with an own shift is admitted at ``R``, also one whose own
+shift is smaller and one whose coefficient rounds to zero at ``R``.
+``budget_refusal[c]`` is asserted for every part admitted at ``R > 0``. A
+disabled carrier transmits nothing, so spill into it is not tested. It is
+still charged, which does no harm. The sums of the tests and of the
+pending spill below are formed exactly, without saturation.
 
 The energy that the peak puts into carrier ``d`` beside ``d``'s own part is
 
-``X_d = sum over admitted c != d of (V_cd >> 2r_c) + (sum over admitted c != d of (T_cd >> 2r_d) if d is admitted, else 0)``
+``X_d = sum over admitted c != d of (V_cd >> 2R) + (sum over admitted c != d of (T_cd >> 2R) if d is admitted, else 0)``
 
-with ``r_c`` the shift of part ``c``. The pending spill of a granted peak
-decided in clock ``A``, ``sum over c in S, c != d of (V_cd + T_cd)``, is
-part of ``F_d`` in clocks ``A + 1`` to ``A + 4``. ``X_d`` is the ``x_d`` of
+The pending spill of a granted peak decided in clock ``A``, ``Y_d(R)`` if
+some part of the peak is admitted and zero otherwise, is part of ``F_d`` in
+clocks ``A + 1`` to ``A + 4``. ``X_d`` is the ``x_d`` of
 the bucket and spend meter inputs of clock ``A + 3``, so ``B_d(A + 4)``
 holds it, and in every other clock ``x_d`` is zero. Every stage but the last
 also sends ``X_d`` on ``out.spill`` and in its charge with the peak's
@@ -566,20 +596,34 @@ nonzero for the neighbour test. A peak decided 8 clocks or more after the
 write that sets or clears a mark uses the new mark, and one decided earlier
 can use either.
 
-The tests are safe whatever the other parts of the peak do. If part ``d``
-is admitted at shift ``r_d``, its own test counted ``E_d >> 2r_d``, every
-``V_cd`` at full size and every ``T_cd >> 2r_d``. If it is not, ``X_d``
-holds no ``T`` term, and the neighbour test of any admitted part counted
-every ``V`` at least at its admitted size. Either way the energy that
-enters bucket ``d`` on the peak is at most what a passed test counted.
+The tests are safe because every term of every test shrinks as the shift
+grows, so a test that passes at a part's own shift also passes at the
+peak's shift ``R``, and every admitted part goes in at ``R``. If part ``d``
+is admitted, its own test at ``R`` counted ``E_d >> 2R`` and every ``V_cd
+>> 2R`` and ``T_cd >> 2R`` of the parts in ``S``, which covers its charge
+and ``X_d``. If it is not, ``X_d`` holds no ``T`` term, and the neighbour
+test on ``d`` at ``R`` of any admitted part counted every ``V_cd >> 2R``.
+Either way the energy that enters bucket ``d`` on the peak is at most what
+a passed test counted. A part that meets ``d`` only through the weak test
+does so when the neighbour test on ``d`` fails at every shift. Then the own
+test of ``d``, which counts more, fails too, and every part that is strong
+towards ``d`` has no own shift, so only weak parts put energy into ``d``,
+and the weak test at ``R`` counted all of them.
 
 The rule has these limits:
 
-* A quiet carrier keeps little room, so a part that spills into it goes
-  in only as far as the quiet carrier's room allows, often as an eighth.
-  An operator that lowers its carrier's budget or power therefore cuts the
-  cancellation of the other operator's adjacent carrier. It never stops it
-  while the eighth fits.
+* A quiet carrier keeps less room than a busy one, so a peak with a part
+  that spills into it goes in only as far as the quiet carrier's room
+  allows, often as eighths. An operator that lowers its carrier's budget
+  or power therefore cuts the cancellation of the other operator's
+  carriers on the same peaks. It stops it only on peaks whose eighths do
+  not fit.
+* The peak's shift is common to all its parts, so a carrier far from the
+  others still goes in at the shift of the carrier with the least room,
+  even through weak entries.
+* A carrier with little room next to a loud carrier of the same peak
+  refuses the loud carrier's part, and its own, while the eighths do not
+  fit. This is the budget of the quiet carrier at work.
 * The cross term of the spills of two other carriers into the same band
   is not charged. It arises only where a carrier has neighbours with spill
   on both sides, and it is at most ``2 * sqrt(V_ad * V_bd)`` per peak.
@@ -604,7 +648,7 @@ quiet until its power drops and then spends every admitted unit at once.
 The figures below come from the clock-by-clock run of that case in the
 CFR study (``greedy_two_stages`` in ``dv/nr/cfr_study.py``, which
 ``make cfr-study CFR_STUDY_PART=credit`` runs) with the hold shift of each
-row, ``max(3, lambda - 5)`` for a quiet carrier and 3 for an active one,
+row, ``max(3, min(6, lambda - 5))`` for a quiet carrier and 3 for an active one,
 and are multiples of ``beta_c``.
 
 For one stage and a drop by a power ratio ``D``, the cancellation energy
@@ -622,7 +666,7 @@ depends on what the carrier received before the drop:
 
 * A *quiet* carrier received no cancellation in the 2\ :sup:`lambda + 2`
   clocks before the drop. Its spend meter is below ``Z_c >> h``, and ``S =
-  min(2**lambda / 8, 32)``.
+  2**(lambda - h)``.
 * An *active* carrier received cancellation at half its budget rate or
   more until a pause of about 2\ :sup:`lambda` / 8 clocks just before
   the drop. It can have saved ``S = 2**lambda / 8``.
@@ -994,7 +1038,8 @@ strobe is given in a clock with ``clear`` high. The carried
 charge of input clock ``u`` is part of ``F_c`` in a clock ``t`` of its
 window only if ``clear`` was low in every clock from ``u`` to ``t - 1``, so
 ``F_c`` never gives back a charge that it did not take. The same holds for
-``Y_c``, and ``in.spill`` of a sample taken during ``clear`` is not fed.
+the pending spill of a peak, which ``clear`` removes from ``F_c`` for good,
+and ``in.spill`` of a sample taken during ``clear`` is not fed.
 ``out.charge`` and ``out.spill`` are zero whenever ``out`` is.
 
 Verification
