@@ -29,6 +29,8 @@ SLANG_FLAGS := -Wextra -Wno-case-redundant-default -Werror --error-limit=0 -q
 TEST_JOBS ?= $(shell nproc)
 TEST_ARGS ?=
 TEST_RESULTS := $(BUILD)/test/results.xml
+# Run only the test files that TEST_ARGS names, or every test under dv/tests
+TEST_PATHS = $(if $(filter dv/tests/%,$(TEST_ARGS)),,dv/tests)
 
 # Coverage, read from the instrumented simulations of make test
 COVERAGE ?= 1
@@ -121,7 +123,7 @@ test:
 	fi; \
 	if [ "$(COVERAGE)" = 1 ]; then export SDF_COVERAGE=$(abspath $(COVERAGE_DATA)); fi; \
 	status=0; \
-	PYTHONPATH=dv $(PYTHON) -m pytest dv/tests $$parallel -ra -p no:cacheprovider -p common.sim \
+	PYTHONPATH=dv $(PYTHON) -m pytest $(TEST_PATHS) $$parallel -ra -p no:cacheprovider -p common.sim \
 	  --durations=15 --junitxml=$(TEST_RESULTS) $(TEST_ARGS) || status=$$?; \
 	if [ $$status -eq 5 ]; then echo "test: FAILED, pytest collected no test"; fi; \
 	exit $$status
