@@ -221,10 +221,13 @@ class Bench:
                                                 alpha=((signed(i0, 18), signed(q0, 18)),
                                                        (signed(i1, 18), signed(q1, 18)))))
 
-    async def run(self, inputs, peaks, clocks, clear=None, table_writes=None, log=None, cancel_only=False):
+    async def run(self, inputs, peaks, clocks, clear=None, table_writes=None, log=None, cancel_only=False,
+                  cfg_writes=None, every=None):
         """Drive `clocks` clocks from clock 0 and capture both stage outputs.
 
         peaks: two dicts clock -> PeakRecord. table_writes: dict clock -> (address, value).
+        cfg_writes: dict clock -> (stage 0 word, stage 1 word), driven from that clock on.
+        every: clocks between progress lines, 20,000 with cancel_only and 1,000 otherwise by default.
         cancel_only keeps only the cancellation of stage 1, which long runs need.
         """
         dut = self.dut
@@ -233,6 +236,7 @@ class Bench:
         drops = np.zeros((2, clocks, 2), np.int64)
         refusals = np.zeros((2, clocks, NUM_CARRIERS), np.int64)
         table_writes = table_writes or {}
+        cfg_writes = cfg_writes or {}
         for clock in range(clocks):
             await FallingEdge(dut.clk)
             if clock == 0:
@@ -255,11 +259,13 @@ class Bench:
                 handle.value = peak_word(peaks[stage].get(clock))
             if not self.inject:
                 self.capture_records(clock)
+            if clock in cfg_writes:
+                dut.stage_cfg_0.value, dut.stage_cfg_1.value = cfg_writes[clock]
             if clock in table_writes:
                 address, value = table_writes[clock]
                 dut.table_req.value = table_request(1, 1, address, value)
             else:
                 dut.table_req.value = 0
-            if log is not None and clock % (20000 if cancel_only else 1000) == 0:
+            if log is not None and clock % (every or (20000 if cancel_only else 1000)) == 0:
                 log.info("clock %d of %d", clock, clocks)
         return middle, out, drops, refusals
