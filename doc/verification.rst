@@ -321,6 +321,21 @@ Test plan
      - Parts of both groups on one peak next to a full neighbour, the stale
        row and column at full scale, and the saved room of a quiet carrier.
      - passing
+   * - A quiet neighbour cuts the cancellation of an adjacent carrier but
+       never stops it while the eighth fits
+     - ``cfr/test_cfr_adjacent.py``, ``adjacent_traffic``
+     - Four 20 MHz carriers 1 MHz apart at the shipped settings (thresholds
+       of 8.2 dB, leak shift 14, stage 0 share 0.8), Hann-windowed pulses
+       and the spill table from the formula, through both stages with the
+       real peak detectors for two windows of 60,000 clocks from reset. In
+       the second window the gate admits some of the parts whose whole
+       spill overflows a quiet neighbour's saved room while their eighth
+       fits it. Every carrier's EVM in its band stays within its budget
+       plus 0.3 points, bit-true. ``adjacent_late_thresholds`` writes the
+       thresholds after 40,000 clocks and runs outside CI with
+       ``SDF_TESTCASE=adjacent_late_thresholds``.
+     - failing, the gate admits none of 260 such parts in the second
+       window
    * - Peaks of one LSB take no generator
      - ``cfr/test_cfr_faint.py``
      - One-LSB peaks between real peaks, and peaks whose only pulse is in
