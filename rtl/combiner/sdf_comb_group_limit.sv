@@ -152,7 +152,8 @@ module sdf_comb_group_limit #(
     end
   end
 
-  // Publish the mean, then compare it with the limit. A trip wins over a clear.
+  // Publish the mean, then compare it with the limit. A trip wins over a clear in the clock
+  // of its decision and in the clock of its pulse.
   logic [NUM_GROUPS-1:0] trip_now;
   logic [NUM_GROUPS-1:0][POWER_W-1:0] mean;
 
@@ -183,7 +184,7 @@ module sdf_comb_group_limit #(
         trip[group] <= trip_now[group];
         if (trip_now[group]) begin
           tripped[group] <= 1'b1;
-        end else if (trip_clear[group]) begin
+        end else if (trip_clear[group] && !trip[group]) begin
           tripped[group] <= 1'b0;
         end
       end

@@ -310,11 +310,12 @@ module sdf_ctrl_engine #(
   logic [NB-1:0] held_write;
   logic [NB-1:0] held_learn;
 
-  assign lag_range_write = settings_write && word == ENG_LAG;
+  // Count a write only when a byte strobe is set, since a write with none changes nothing
+  assign lag_range_write = settings_write && word == ENG_LAG && strb != '0;
 
   always_comb begin
     for (int unsigned index = 0; index < NB; index++) begin
-      held_write[index] = branch_write && word == ENG_BR_LAG && branch_select[index];
+      held_write[index] = branch_write && word == ENG_BR_LAG && strb != '0 && branch_select[index];
       held_learn[index] = slot_ok[index] && !readback[index].align.held &&
           !held_lag[index].valid && !held_written[index];
     end

@@ -525,21 +525,33 @@ module sdf_coef_bank #(
     assert (CFG.dpd_terms == NT);
     assert (CFG.lut_entries == NE);
     assert (NT % COPY_MACROS == 0);
-    for (int unsigned bank = 0; bank < NB; bank++) begin
-      for (int unsigned entry = 0; entry < NE; entry++) begin
-        model_written[bank][entry] = '0;
+  end
+
+  // Track each term apart, because a shadow write leaves the point RAMs of the
+  // other terms alone while the access replicas take the whole word
+  always_ff @(posedge clk) begin
+    for (int unsigned term = 0; term < NT; term++) begin
+      if (lower_we_q[term]) begin
+        model_word[ram_waddr[LUT_ADDR_W]][ram_waddr[LUT_ADDR_W-1:0]][term] <= ram_word[term];
       end
     end
   end
 
-  // Use a plain always block, because the written flags start clear in an initial block.
-  // Track each term apart, because a shadow write leaves the point RAMs of the
-  // other terms alone while the access replicas take the whole word.
-  always @(posedge clk) begin
-    for (int unsigned term = 0; term < NT; term++) begin
-      if (lower_we_q[term]) begin
-        model_word[ram_waddr[LUT_ADDR_W]][ram_waddr[LUT_ADDR_W-1:0]][term] <= ram_word[term];
-        model_written[ram_waddr[LUT_ADDR_W]][ram_waddr[LUT_ADDR_W-1:0]][term] <= 1'b1;
+  // Count only writes made after reset has acted. In a clock with rst_n low the write
+  // controls still hold their start values, and the RAMs may take a word that the
+  // mirror would place elsewhere.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned bank = 0; bank < NB; bank++) begin
+        for (int unsigned entry = 0; entry < NE; entry++) begin
+          model_written[bank][entry] <= '0;
+        end
+      end
+    end else begin
+      for (int unsigned term = 0; term < NT; term++) begin
+        if (lower_we_q[term]) begin
+          model_written[ram_waddr[LUT_ADDR_W]][ram_waddr[LUT_ADDR_W-1:0]][term] <= 1'b1;
+        end
       end
     end
   end
