@@ -17,8 +17,11 @@ set_load 2 [all_outputs]
 
 # Reset
 # The reset input is asynchronous and is released through the synchronizer, so
-# no path from it is timed. Before placement the synchronized reset is not yet
-# buffered, so its recovery and removal checks are left to the layout flow.
+# no path from it is timed. Before placement the synchronized reset is one
+# unbuffered net, and syn/sta.tcl leaves out recovery and removal. The layout
+# jobs time the release at their own reset port (syn/pnr/constraints.sdc), but
+# no job holds sdf_top, so the net from the synchronizer to the units is timed
+# nowhere.
 set reset_ports [get_ports -quiet rst_n]
 if {[llength $reset_ports] > 0} {
   set_false_path -from $reset_ports

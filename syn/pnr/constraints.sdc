@@ -7,8 +7,9 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # Port delays
 # A neighbouring block gets 20 % of the period on each side. The minimum delays
 # model its clock-to-output time (inputs) and its hold time (outputs). The reset
-# input is timed like any data input, because every unit receives it from the
-# synchronizer's last flip-flop.
+# input gets the same budget, and OpenSTA's recovery and removal checks time it
+# to every asynchronous reset pin of the job. The synchronizer's last flip-flop
+# and the net from it to the jobs lie in sdf_top, which no job holds.
 #
 # The ports are timed against clk_port, the neighbour's clock. Its source
 # latency is zero while the clock is ideal, and syn/pnr/port_latency.tcl sets
