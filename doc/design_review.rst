@@ -5,8 +5,8 @@ The specifications and their changes were reviewed against the
 requirements, with only the requirements and the documents under review as
 input. The reviews of rows F1 to F6, H1 to H4, K1 to K5, M1 to M5 and T1 to
 T8 took place after the RTL was built, and the final text of rows J5 to J7
-was not reviewed again. The change of rows J1 to J6 was taken out (J8). Rows U1, U2, Y1 and Z1 to Z4 record faults found by
-measurement, synthesis and layout. Rows P3 to P6 concern candidates of the
+was not reviewed again. The change of rows J1 to J6 was taken out (J8). Rows U1, U2, Y1 and Z1 to
+Z10 record faults found by measurement, synthesis and layout. Rows P3 to P6 concern candidates of the
 CFR study that are not built (*Verification plan*, section CFR study). A
 decision marked "known issue" is listed in the README.
 
@@ -1026,3 +1026,62 @@ decision marked "known issue" is listed in the README.
        quarter-sample starvation (D3) stays open and listed.
      - ``test_loop_step_limit_model.py``, ``test_loop_saturation_model.py``
        (failed with the change, pass without).
+   * - B1
+     - A first version of the budget gate mend tried a whole peak again at
+       an eighth only when no part passed. A far carrier with weak spill
+       entries passing at ``r = 2`` shut that retry, and two adjacent quiet
+       carriers of the other operator stayed refused for good.
+     - high
+     - Fixed before the RTL. Every test counts the other parts at the
+       tried shift, and every admitted part goes in at the peak's shift
+       ``R``.
+     - ``test_cfr_adjacent.py``, CFR unit tests against the model.
+   * - B2
+     - At ``lambda = 14`` a quiet carrier kept ``Z >> 9``, less than the
+       eighth of a large peak's own part, so a stream of such peaks was
+       refused whole for good.
+     - medium
+     - Fixed. The quiet room's shift is at most 6 up to ``lambda = 14``.
+     - ``test_cfr_adjacent.py``.
+   * - B3
+     - The pending spill of a peak stayed in flight at full size for four
+       clocks and refused the next peak whole.
+     - low
+     - Fixed. The pending spill is ``Y_d(R)``.
+     - CFR unit tests against the model.
+   * - B4
+     - The strobe of a part that carries no pulse was left open by the
+       first version.
+     - low
+     - Fixed in the text. Only parts that carry a pulse are admitted or
+       refused.
+     - CFR unit tests against the model.
+   * - B5
+     - A carrier 20 dB below its neighbours fails its neighbour test at
+       every shift on large peaks, and the shared test refused the parts of
+       the other operator's carriers, which put almost nothing into it.
+     - high
+     - Fixed as the review suggested. Weak pairs meet a carrier through a
+       test of the weak parts alone once its full test fails at every
+       shift. This text was not reviewed again.
+     - CFR unit tests against the model.
+   * - B6
+     - The common shift ties a far carrier to the carrier with the least
+       room, and a little less room can give the other carriers more
+       cancellation.
+     - medium
+     - Known issue. It costs cancellation, never budget.
+     - None.
+   * - B7
+     - A quiet room of 2\ :sup:`lambda - 6` clocks lets a quiet carrier
+       pass 1.03 times its budget after a 20 dB drop at ``lambda = 16``.
+     - medium
+     - Fixed. The quiet room is at most 256 clocks of budget
+       (``h >= lambda - 8``).
+     - ``make cfr-study CFR_STUDY_PART=credit``.
+   * - B8
+     - The text claimed that a quiet carrier always takes peaks back in,
+       which fails for peaks above its allowance.
+     - low
+     - Fixed in the text, which gives the condition.
+     - None.
