@@ -10,7 +10,7 @@ from model.config import DPD_TERMS as TERMS, LUT_ENTRIES as ENTRIES
 from model.dpd import SWAP_CLOCKS, coef_address
 
 # Seed whose random initial state starts clk, rst_n and bank_hold high
-RANDOM_START_SEED = 42
+RANDOM_START_SEED = 3
 
 
 def random_lags(h):
@@ -135,13 +135,14 @@ def amplitudes(h, low, high):
 @cocotb.test()
 async def random_start(dut):
     """From a random start, bypass traffic up to LUT index 63, then a read next to a shadow write after a swap."""
-    # Check that the seed clocks the bank before its reset
-    # Verilator takes clk starting high as a rising edge at time 0. With rst_n and bank_hold also
-    # high, that edge clocks the bank's random contents before the asynchronous reset acts, as a
-    # clock running ahead of a power-on reset does.
-    start = {name: int(getattr(dut, name).value) for name in ("clk", "rst_n", "bank_hold")}
+    # Check that the seed starts with reset low and the clock low
+    # With rst_n starting low there is no falling edge of rst_n, so the first clock edge meets the
+    # bank's write controls while they still hold their random start values, as after a power-on
+    # reset whose release is synchronized. A clock starting high would give Verilator an edge at
+    # time 0, before any input is driven.
+    start = {name: int(getattr(dut, name).value) for name in ("clk", "rst_n")}
     dut._log.info(f"initial values {start}")
-    assert start == {"clk": 1, "rst_n": 1, "bank_hold": 1}, f"the seed starts with {start}"
+    assert start == {"clk": 0, "rst_n": 0}, f"the seed starts with {start}"
     h = PathHarness(dut, seed=27)
     await h.start()
 
