@@ -293,12 +293,16 @@ Test plan
      - Test
      - What it checks
      - Status
-   * - PAPR at 0.01% CCDF of 7.5 dB or less, every carrier's EVM within its
-       budget plus 0.3 points
-     - ``top_nr/test_nr_one_branch.py``, ``cfr_papr_evm``
-     - Both targets together on plan ``mixed``, 2.5% budgets, settings over
-       APB.
-     - expected failure on the PAPR, see `Results`_
+   * - Every carrier's EVM within its budget plus 0.3 points
+     - ``top_nr/test_nr_one_branch.py``, ``test_nr_one_branch_cfr_evm``
+     - Plan ``mixed`` over 8 symbols with both stages on, 2.5% budgets,
+       settings over APB. The cocotb test ``cfr_papr_evm`` runs the frame
+       once and writes its figures, which this test and the next read.
+     - passing, 1.68% to 1.99%
+   * - PAPR at 0.01% CCDF of 7.5 dB or less
+     - ``test_nr_one_branch.py``, ``test_nr_one_branch_cfr_papr``
+     - The PAPR of the same frame.
+     - strict expected failure, 8.28 dB, see `Results`_
    * - Combiner path without CFR
      - ``test_nr_one_branch.py``, ``raw_composite``
      - Raw PAPR within 0.25 dB of the ideal composite, EVM below 0.3%.
@@ -327,11 +331,10 @@ Test plan
        the other group.
      - passing
    * - The design against the model on NR frames
-     - ``top_nr/test_nr_model.py``, ``mixed_lowest``
-     - Plan ``mixed`` over 3 symbols at thresholds of 6.6 dB, bit for bit
-       with the counters, and every carrier's EVM within its budget plus 0.3
-       points. ``mixed_best`` (8.2 dB) runs outside CI with
-       ``SDF_TESTCASE=mixed_best``.
+     - ``top_nr/test_nr_model.py``, ``mixed_lowest`` and ``mixed_best``
+     - Plan ``mixed`` over 3 symbols at thresholds of 6.6 dB and at the
+       tuned 8.2 dB, bit for bit with the counters, and every carrier's EVM
+       within its budget plus 0.3 points.
      - passing
    * - Every carrier within its budget against all cancellation in its
        band, with uneven budgets
@@ -343,11 +346,13 @@ Test plan
        through its filter.
      - passing both ways round
    * - Identical behaviour on all branches
-     - ``top_nr/test_nr_four_branch.py``
-     - Four branches give bit-identical DAC samples, and the targets hold
-       on branch 0 over 1 symbol.
-     - expected failure on the PAPR (9.27 dB over one symbol, meters still
-       filling), branches bit-identical
+     - ``top_nr/test_nr_four_branch.py``, ``test_nr_four_branch_identical``,
+       ``_evm`` and ``_papr``
+     - One simulation of plan ``mixed`` over 1 symbol on four branches. The
+       first test checks that the branches give bit-identical DAC samples,
+       the second every carrier's EVM on branch 0 and the third its PAPR.
+     - identical and EVM passing (0.022% to 0.054%), PAPR a strict expected
+       failure (9.27 dB over one symbol, meters still filling)
    * - More qualifying peaks than generators
      - ``top_corner/test_peak_overload.py``
      - Drops counted per group and stage, EVM within budget, nothing
@@ -388,9 +393,11 @@ Test plan
        every configuration.
      - passing
 
-The statuses are those of the eight-core CI run in the README, in which
-every test passed apart from the four expected failures listed there as
-known issues. The unit testbenches are described in the unit documents.
+The statuses are those of the eight-core CI run in the README, apart from
+the rows of ``test_nr_one_branch.py``, ``test_nr_model.py`` and
+``test_nr_four_branch.py``, which give runs of those files alone. Every
+expected failure is listed in the README as a known issue. The unit
+testbenches are described in the unit documents.
 
 Results
 -------

@@ -2,6 +2,7 @@
 
 import fcntl
 import hashlib
+import json
 import os
 import resource
 import shutil
@@ -19,6 +20,7 @@ DEFAULT_BRANCHES = 4
 
 CRASHES = ROOT / "build" / "sim" / "crashes"
 TIMES = ROOT / "build" / "sim" / "times.log"
+FIGURES = ROOT / "build" / "sim" / "figures"
 
 # Coverage data of the instrumented runs, one file per simulation
 # make test sets SDF_COVERAGE, and make coverage merges what the runs wrote there.
@@ -291,6 +293,37 @@ def run_top(test_module, test_dir, branches, **options):
     else:
         run("sdf_tb_top", test_module, test_dir, extra_sources=(ROOT / "dv" / "tb" / "sdf_tb_top.sv",),
             parameters={"NUM_BRANCHES": branches}, **options)
+
+
+def run_figures(runner, *args, **options):
+    """Run a simulation through runner (run or run_top) and return the figures it wrote with write_figures.
+
+    The checks on the figures are then separate pytest tests, each with its own outcome. A
+    simulation that fails or writes no figures raises TestError, which no expected failure
+    of a check accepts.
+    """
+    name = options.get("testcase") or options.get("build_name") or "figures"
+    path = FIGURES / f"{name}-{os.getpid()}.json"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.unlink(missing_ok=True)
+    try:
+        runner(*args, plusargs=(f"+sdf_figures={path}",), **options)
+    except AssertionError as error:
+        raise TestError(f"the simulation failed before its figures were judged: {error}") from error
+    if not path.exists():
+        raise TestError(f"the simulation wrote no figures to {path}")
+    figures = json.loads(path.read_text())
+    print(f"figures of {name}: {figures}", flush=True)
+    return figures
+
+
+def write_figures(**figures):
+    """Write a simulation's figures for run_figures, from inside the cocotb test."""
+    import cocotb
+
+    path = cocotb.plusargs.get("sdf_figures")
+    if path:
+        Path(path).write_text(json.dumps(figures, indent=1))
 
 
 # Long tests, started ahead of the others

@@ -14,6 +14,7 @@ from nr.program import (CfrSettings, Port, expected_rms, program_carriers, progr
 from nr.waveform import INTERPOLATION, OUTPUT_RATE, nco_word
 from tb.apb import ApbMaster
 from tb.bench import CLOCK_PS, Bench, start_clock_and_reset
+from common.sim import CheckFailed
 
 PAPR_TARGET_DB = 7.5
 EVM_MARGIN = 0.3
@@ -131,3 +132,22 @@ def measure(dut, samples, carriers, budgets=None, name=None):
         dut._log.info("carrier %d (%d MHz %s, group %d): %s%s", index, carrier.bandwidth_mhz,
                       carrier.modulation, carrier.group, result, budget)
     return figure, results
+
+
+def check_evm(figures):
+    """Fail unless every carrier's EVM of a run's figures is within its budget plus EVM_MARGIN."""
+    failures = []
+    for index, (percent, budget) in enumerate(zip(figures["evm_percent"], figures["budgets"], strict=True)):
+        limit = 100 * budget + EVM_MARGIN
+        print(f"carrier {index}: EVM {percent:.3f}%, limit {limit:.2f}%", flush=True)
+        if not percent <= limit:
+            failures.append(f"carrier {index} EVM {percent:.3f}% above {limit:.2f}%")
+    if failures:
+        raise CheckFailed("; ".join(failures))
+
+
+def check_papr(figures):
+    """Fail unless the PAPR at 0.01% CCDF of a run's figures is at most PAPR_TARGET_DB."""
+    print(f"PAPR {figures['papr_db']:.2f} dB, target {PAPR_TARGET_DB} dB", flush=True)
+    if not figures["papr_db"] <= PAPR_TARGET_DB:
+        raise CheckFailed(f"PAPR {figures['papr_db']:.2f} dB above {PAPR_TARGET_DB} dB")

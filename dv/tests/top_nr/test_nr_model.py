@@ -12,5 +12,9 @@ def test_nr_model_mixed_lowest():
     run_case("mixed_lowest")
 
 
+def test_nr_model_mixed_best():
+    run_case("mixed_best")
+
+
 def test_nr_model_adjacent():
     run_case("adjacent_uneven_budgets")

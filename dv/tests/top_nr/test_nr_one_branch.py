@@ -8,9 +8,9 @@ import pytest
 
 from nr.measure import papr
 from nr.waveform import composite, load_plan
-from nr_run import (EVM_MARGIN, PAPR_TARGET_DB, bring_up, frame_output, measure, play,
-                    program_branches, settings_from_environment)
-from common.sim import CheckFailed
+from nr_run import (bring_up, check_evm, check_papr, frame_output, measure, play, program_branches,
+                    settings_from_environment)
+from common.sim import CheckFailed, write_figures
 
 PLAN = "mixed"
 RAW_SYMBOLS = 2
@@ -40,7 +40,7 @@ async def raw_composite(dut):
 
 @cocotb.test()
 async def cfr_papr_evm(dut):
-    """With both CFR stages on, PAPR at 0.01% CCDF is at most 7.5 dB and every carrier meets its budget."""
+    """With both CFR stages on, measure the PAPR at 0.01% CCDF and every carrier's EVM for their own checks."""
     carriers = load_plan(PLAN, symbols=CFR_SYMBOLS)
     reference = papr(composite(carriers))
     dut._log.info("ideal composite of plan %s: %s", PLAN, reference)
@@ -56,18 +56,10 @@ async def cfr_papr_evm(dut):
         refusals = [await port.read_branch(0, "SDF_BR_CNT_BUDGET_REFUSAL", stage, carrier)
                     for carrier in range(4)]
         dut._log.info("stage %d: peak drops %s, budget refusals %s", stage, drops, refusals)
-
-    failures = []
-    if not figure.papr_db <= PAPR_TARGET_DB:
-        failures.append(f"PAPR {figure.papr_db:.2f} dB above {PAPR_TARGET_DB} dB "
-                        f"(raw {reference.papr_db:.2f} dB)")
-    for index, result in enumerate(results):
-        limit = 100 * SETTINGS.budgets[index] + EVM_MARGIN
-        if not result.percent <= limit:
-            failures.append(f"carrier {index} EVM {result.percent:.3f}% above {limit:.2f}%")
     dut._log.info("PAPR %.2f dB (raw %.2f dB), EVM %s", figure.papr_db, reference.papr_db,
                   ", ".join(f"{result.percent:.3f}%" for result in results))
-    assert not failures, "; ".join(failures)
+    write_figures(papr_db=figure.papr_db, raw_papr_db=reference.papr_db,
+                  evm_percent=[result.percent for result in results], budgets=SETTINGS.budgets)
 
 
 def test_nr_one_branch_raw():
@@ -77,10 +69,19 @@ def test_nr_one_branch_raw():
         build_name="system-nr1", testcase="raw_composite")
 
 
-@pytest.mark.xfail(reason="known issue: PAPR above the 7.5 dB target at 0.01% CCDF, "
-                          "every carrier's EVM within its budget", strict=True, raises=CheckFailed)
-def test_nr_one_branch_cfr():
-    from common.sim import ROOT, run
-    run("sdf_tb_top", "test_nr_one_branch", Path(__file__).parent,
-        extra_sources=(ROOT / "dv" / "tb" / "sdf_tb_top.sv",), parameters={"NUM_BRANCHES": 1},
-        build_name="system-nr1", testcase="cfr_papr_evm")
+@pytest.fixture(scope="module")
+def cfr_frame():
+    from common.sim import ROOT, run, run_figures
+    return run_figures(run, "sdf_tb_top", "test_nr_one_branch", Path(__file__).parent,
+                       extra_sources=(ROOT / "dv" / "tb" / "sdf_tb_top.sv",), parameters={"NUM_BRANCHES": 1},
+                       build_name="system-nr1", testcase="cfr_papr_evm")
+
+
+def test_nr_one_branch_cfr_evm(cfr_frame):
+    check_evm(cfr_frame)
+
+
+@pytest.mark.xfail(reason="known issue: PAPR above the 7.5 dB target at 0.01% CCDF", strict=True,
+                   raises=CheckFailed)
+def test_nr_one_branch_cfr_papr(cfr_frame):
+    check_papr(cfr_frame)
