@@ -931,9 +931,8 @@ decision marked "known issue" is listed in the README.
        kept its identity ACLR.
      - high
      - Taken out. The ninth phase was built bit-true and then removed with every later change to it, see J8.
-     - Runs of ``test_drive.py`` with the lower-lag branch on the RTL before
-       and after the change (not in CI). Open: a closed-loop test that keeps
-       the case.
+     - ``test_drive_lower_lag_branch`` (``test_drive.py``), a strict
+       expected failure, diverging in 16 of 16 slots on the final RTL.
    * - J5
      - A held delay of ``8 D + 4`` eighths gives ``Dh = D + 1``, whose phases
        start at ``D + 1/2``. A loop delay of ``D + 0.25`` to ``D + 0.375``,

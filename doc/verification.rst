@@ -616,7 +616,9 @@ the RF switch and the observation receiver are the models of
 the previous branch or noise until it settles, and a receiver with delay,
 gain, phase, noise and 16-bit saturation). The scheduling and containment
 tests in ``dv/tests/top_sched`` use the selected branch's DAC output,
-delayed, compressed and scaled. Every test below passed in the CI run.
+delayed, compressed and scaled. Every test below passed in the CI run of
+the README, apart from the two expected failures of ``test_drive.py``, whose
+figures come from a run of that file alone.
 
 .. list-table::
    :header-rows: 1
@@ -626,9 +628,24 @@ delayed, compressed and scaled. Every test below passed in the CI run.
      - What the test shows
      - Test
    * - Convergence near full drive
-     - Ten adaptations from identity on every branch lower the ACLR by at
-       least 20 dB, and a carrier added to a branch in service is adapted
-       to.
+     - One simulation adapts every branch ten times from identity, with
+       every capture peaking at node 56 or more. Branch 2 carries two 20 MHz
+       carriers at -100 and +100 MHz. Branch 1 has a PA with a first memory
+       tap of -0.08+0.03j and a path to the switch 0.2 sample longer, which
+       puts its loop delay 0.575 sample past a whole sample, and it must
+       learn its held delay from a slot of its own. A 20 MHz carrier is then
+       enabled at +30 MHz on branch 0 and adapted to four times.
+       ``test_drive`` checks that branches 0, 2 and 3 are accepted 10 times
+       and lower their ACLR by at least 20 dB, and that branch 0 is accepted
+       4 times after the extra carrier. ``test_drive_lower_lag_branch``
+       checks the same and a learned held delay on branch 1, and
+       ``test_drive_extra_carrier`` that branch 0 ends 20 dB below the
+       identity ACLR of the louder signal. The last two are strict expected
+       failures. Branch 1 diverged in 16 of 16 slots and learned no held
+       delay, and branch 0 was accepted in 4 of 6 slots with the extra
+       carrier (two ``OUTCOME_ERROR_GREW``) and reached 12.3 dB below
+       identity. Branches 0, 2 and 3 lowered their ACLR by 30.3, 26.5 and
+       26.5 dB, in 1,384,448 clocks.
      - ``top_loop/test_drive.py``
    * - Solve against lstsq
      - A held capture read back over APB gives coefficients bit-true against

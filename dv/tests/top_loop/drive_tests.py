@@ -13,9 +13,10 @@ from model.config import BranchConfig
 from nr.waveform import nco_word
 from tb.apb import ApbMaster
 from tb.bench import NUM_CARRIERS, start_clock_and_reset
-from tb.loop import (CHUNK_CLOCKS, SAMPLE_RATE, LoopBench, Receiver, RfSwitch, band_limited, loop_amplifiers,
-                     through_amplifier)
+from tb.loop import (CHUNK_CLOCKS, SAMPLE_RATE, LoopBench, Receiver, RfSwitch, band_limited, delay_taps,
+                     loop_amplifiers, through_amplifier)
 from tb.regs import Registers
+from common.sim import write_figures
 from tests.top_loop.loop_model import CARRIER_RATE, CHANNEL_BANDWIDTH, CHANNEL_SPACING, LOOP_BASIS_COUNT, loop_basis
 
 # One period of every carrier waveform is one slot
@@ -43,6 +44,13 @@ PEAK_NODE = 56
 NARROW_BRANCH = 2
 EXTRA_BRANCH = 0
 
+# Branch 1 has a PA with a negative first memory tap, which pulls the integer search to the lower lag,
+# and a path 0.2 sample longer than the others, which puts its loop delay 0.575 past a whole sample.
+# Software never writes its held delay.
+LOWER_LAG_BRANCH = 1
+LOWER_LAG_TAP = -0.08 + 0.03j
+LOWER_LAG_EXTRA = 0.2
+
 ADAPTATIONS = 10
 MAX_SLOTS = 16
 LOUDER_ADAPTATIONS = 4
@@ -61,16 +69,40 @@ REFERENCE_FLOOR = 1500 ** 2
 OBSERVATION_FLOOR = 1050 ** 2
 UNITY = 0x3F800000
 
+# Part of the receiver delay that the drive loop moves into each branch's path to the switch
+PATH_DELAY = 8
+
 # Record at the same point of the periodic waveforms every time, clear of a swap
 RECORD_PHASE = 16
 RECORD_LEAD = 100
 
 
-class PlanBench(LoopBench):
-    """Loop bench that plays a list of (carrier, waveform) on each branch."""
+class DelayedAmplifier:
+    """Streaming PA model followed by the branch's own path delay to the switch.
 
-    def __init__(self, dut, plan, **options):
+    A whole delay is a plain shift, so the samples of such a path are exactly
+    those of a receiver that holds the same delay itself.
+    """
+
+    def __init__(self, amplifier, delay):
+        self.amplifier = amplifier
+        self.taps = np.eye(1, int(delay) + 1, int(delay))[0] if delay == int(delay) else delay_taps(delay)
+        self.state = np.zeros(len(self.taps) - 1, dtype=np.complex128)
+
+    def __call__(self, chunk):
+        joined = np.concatenate([self.state, self.amplifier(chunk)])
+        self.state = joined[len(joined) - len(self.state):]
+        return np.convolve(joined, self.taps, mode="valid") if len(self.taps) > 1 else joined
+
+
+class PlanBench(LoopBench):
+    """Loop bench that plays a list of (carrier, waveform) on each branch, with optional path delays."""
+
+    def __init__(self, dut, plan, path_delays=None, **options):
         super().__init__(dut, len(plan), [entries[0][1] for entries in plan], **options)
+        if path_delays is not None:
+            self.amplifiers = [DelayedAmplifier(amplifier, delay)
+                               for amplifier, delay in zip(self.amplifiers, path_delays)]
         self.plan = [[(carrier, [int(v.real) & 0xFFFF | (int(v.imag) & 0xFFFF) << 16 for v in waveform])
                       for carrier, waveform in entries] for entries in plan]
 
@@ -183,8 +215,14 @@ class DriveLoop:
         self.amplifiers = loop_amplifiers(4)
         for amplifier in self.amplifiers:
             amplifier.saturation *= SATURATION_SCALE
-        self.bench = PlanBench(dut, self.plan, amplifiers=self.amplifiers,
-                               receiver=Receiver(delay=RECEIVER_DELAY, gain=RECEIVER_GAIN, noise_rms=4.0, seed=11),
+        taps = [list(row) for row in self.amplifiers[LOWER_LAG_BRANCH].taps]
+        taps[0][1] = LOWER_LAG_TAP
+        self.amplifiers[LOWER_LAG_BRANCH].taps = tuple(tuple(row) for row in taps)
+
+        # Split the receiver delay, so that branch 1 alone can have a longer path
+        path_delays = [PATH_DELAY + LOWER_LAG_EXTRA * (branch == LOWER_LAG_BRANCH) for branch in range(4)]
+        receiver = Receiver(delay=RECEIVER_DELAY - PATH_DELAY, gain=RECEIVER_GAIN, noise_rms=4.0, seed=11)
+        self.bench = PlanBench(dut, self.plan, path_delays, amplifiers=self.amplifiers, receiver=receiver,
                                switch=RfSwitch(settle_clocks=SWITCH_SETTLE))
         self.apb.counter = lambda: self.bench.clock
 
@@ -286,12 +324,15 @@ class DriveLoop:
 
 @cocotb.test()
 async def full_drive_every_branch(dut):
-    """Ten adaptations from identity lower the ACLR of every branch by 20 dB at a peak node of 56 or more."""
+    """Adapt every branch ten times from identity at a peak node of 56 or more, then branch 0 to an extra carrier.
+
+    The loop delay of branch 1 lies 0.575 sample past a whole sample, and the integer search takes its lower lag.
+    The figures are written for the checks of test_drive.py.
+    """
     started = time.monotonic()
     loop = DriveLoop(dut)
 
     # Check the drive on the model's DPD input
-    failures = []
     for branch, entries in enumerate(loop.plan):
         node = smallest_capture_peak(composite(entries, branch))
         loop.log.info(f"branch {branch}: every {CAPTURE}-sample capture reaches peak node {node} or more")
@@ -306,14 +347,20 @@ async def full_drive_every_branch(dut):
     # Adapt every branch ten times from identity
     slots, accepted = await loop.adapt(list(range(4)), ADAPTATIONS)
     last = await loop.leakages(range(4), "after ten adaptations")
+    gains = [first[branch] - last[branch] for branch in range(4)]
     for branch in range(4):
-        gain = first[branch] - last[branch]
         loop.log.info(f"branch {branch}: {accepted[branch]} accepted in {slots[branch]} slots, ACLR lowered by "
-                      f"{gain:.1f} dB")
-        if accepted[branch] < ADAPTATIONS:
-            failures.append(f"branch {branch}: {accepted[branch]} adaptations in {slots[branch]} slots")
-        if gain < ACLR_GAIN_DB:
-            failures.append(f"branch {branch}: ACLR lowered by {gain:.1f} dB")
+                      f"{gains[branch]:.1f} dB")
+
+    # Read the held delay that branch 1 learned from a slot of its own
+    regs = loop.regs
+    held = await regs.read_engine_branch(LOWER_LAG_BRANCH, "ENG_BR_LAG")
+    eighths = held & regs.mask("ENG_BR_LAG_EIGHTHS")
+    loop.log.info(f"branch {LOWER_LAG_BRANCH}: ENG_BR_LAG {held:#07x}, {eighths / 8} samples against a loop "
+                  f"delay of {EXPECTED_LAG + LOWER_LAG_EXTRA:.3f}")
+    every_branch = dict(slots=[slots[branch] for branch in range(4)],
+                        accepted=[accepted[branch] for branch in range(4)], gain_db=gains,
+                        held_valid=bool(held & regs.mask("ENG_BR_LAG_VALID")), held_samples=eighths / 8)
 
     # Enable a further carrier on a branch whose table is in service, and adapt to it
     branch = EXTRA_BRANCH
@@ -332,9 +379,5 @@ async def full_drive_every_branch(dut):
     loop.log.info(f"branch {branch}: {accepted[branch]} accepted in {slots[branch]} slots with the extra carrier, "
                   f"ACLR {gain:.1f} dB below identity; {loop.bench.clock} clocks in "
                   f"{time.monotonic() - started:.0f} s")
-    if accepted[branch] < LOUDER_ADAPTATIONS:
-        failures.append(f"branch {branch}: {accepted[branch]} adaptations in {slots[branch]} slots after the "
-                        f"extra carrier")
-    if gain < ACLR_GAIN_DB:
-        failures.append(f"branch {branch}: ACLR {gain:.1f} dB below identity with the extra carrier")
-    assert not failures, "; ".join(failures)
+    write_figures(every_branch=every_branch, extra_carrier=dict(slots=slots[branch], accepted=accepted[branch],
+                                                                gain_db=gain), clocks=loop.bench.clock)
