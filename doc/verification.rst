@@ -98,10 +98,9 @@ because every visible internal signal keeps Verilator from optimizing. A
 test that reads an internal signal passes ``hierarchy=True`` to ``run()``
 and gets a build of its own. Every build compiles its C++ at ``-O1``
 (``CXX_OPT``), which costs far less compile time than ``-Os`` for about the
-same run time, and the builds that run a single sweep point pass
-``quick_build=True`` and skip C++ optimization. The top levels compile with
-one job for every two cores of the run. Every build and simulation adds its
-wall and processor time to ``build/sim/times.log``.
+same run time. The top levels compile with one job for every two cores of
+the run. Every build and simulation adds its wall and processor time to
+``build/sim/times.log``.
 
 Coverage
 ~~~~~~~~

@@ -140,15 +140,13 @@ class SdfVerilator(cocotb_runner.Verilator):
 
 def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources=(),
         build_name=None, parameters=None, testcase=None, seed=1, defines=None,
-        extra_args=(), hierarchy=None, quick_build=False, cover=True, plusargs=()):
+        extra_args=(), hierarchy=None, cover=True, plusargs=()):
     """Compile with assertions on and random initial state, run, and fail on any failed test.
 
     Tests with the same top level, sources, parameters, defines and arguments
     share one build, whatever build_name they give, and a file lock keeps
     parallel workers from building the same folder at once. hierarchy=True
     makes every signal visible to cocotb, the default outside PORTS_ONLY.
-    quick_build=True compiles the C++ without optimization, for a build that
-    runs one short test, where the compile takes longer than the run.
     cover=False leaves out the cover modules, which bind to RTL modules that a
     netlist does not have. plusargs go to the simulator after the default ones.
     """
@@ -178,7 +176,7 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
     ]
     if COVERAGE:
         build_args += COVERAGE_ARGS
-    optimization = os.environ.get("SDF_CXX_OPT") or ("-O0" if quick_build else CXX_OPT)
+    optimization = os.environ.get("SDF_CXX_OPT") or CXX_OPT
     key = repr((toplevel, [str(source) for source in sources], sorted((parameters or {}).items()),
                 sorted((defines or {}).items()), build_args, optimization))
     digest = hashlib.sha1(key.encode()).hexdigest()[:12]

@@ -13,19 +13,15 @@ def test_loop_sweep_one_branch(basis_count, capture_length):
     run_top("loop_tests", HERE, 1, testcase=f"sweep_{basis_count}_terms_{capture_length}_samples")
 
 
-# Builds that run one test compile without C++ optimization, because the compile of a
-# whole top level takes far longer than the one slot they simulate
 def test_loop_sweep_40_terms():
     # CFG.max_basis of 40 needs its own wrapper, because sdf_pkg has no such named config
     from common.sim import run
     run("sdf_loop_tb_top", "loop_tests", HERE, extra_sources=[HERE / "sdf_loop_tb_top.sv"],
         parameters={"NUM_BRANCHES": 1, "MAX_BASIS": 40}, testcase="sweep_40_terms_1024_samples",
-        hierarchy=False, quick_build=True)
+        hierarchy=False)
 
 
-# The four-branch point runs on the shared default build, so it keeps the optimized compile
 @pytest.mark.parametrize("branches", [2, 3, 4])
 def test_loop_sweep_branches(branches):
-    from common.sim import DEFAULT_BRANCHES, run_top
-    run_top("loop_tests", HERE, branches, testcase="sweep_24_terms_1024_samples",
-            quick_build=branches != DEFAULT_BRANCHES)
+    from common.sim import run_top
+    run_top("loop_tests", HERE, branches, testcase="sweep_24_terms_1024_samples")
