@@ -84,8 +84,8 @@ must finish within 75 minutes on two cores (`taskset -c 0,1 bash .ci/run`).
 | Passband ripple, +-49 MHz | 0.02 dB | 0.0129 dB | `make test` (`test_combiner_spectrum.py`) |
 | Image rejection, worst of 70 | 76 dB | 77.7 dB | `make test` (`test_combiner_spectrum.py`) |
 | NCO and mixer SFDR | 90 dBc | 95.6 dBc | `make test` (`test_combiner_spectrum.py`) |
-| PAPR at 0.01% CCDF, NR frame, one branch | 7.5 dB | 8.28 dB, missed | `make test` (`test_nr_one_branch.py`), 8647a5c |
-| Carrier EVM on the same frame | 2.8% | 1.68% to 1.99% | `make test` (`test_nr_one_branch.py`), 8647a5c |
+| PAPR at 0.01% CCDF, NR frame, one branch | 7.5 dB | 8.28 dB, missed | `make test` (`test_nr_one_branch.py`), 4272230 |
+| Carrier EVM on the same frame | 2.8% | 1.68% to 1.99% | `make test` (`test_nr_one_branch.py`), 4272230 |
 | PAPR within the budgets, plan `mixed`, 40 symbols | 7.5 dB | 8.23 dB, missed | `make cfr-study CFR_STUDY_PART=sweep`, 8647a5c |
 | PAPR rise as both thresholds fall from 8.2 to 6.6 dB | at most 0.1 dB | 1.15 dB, missed | `make cfr-study CFR_STUDY_PART=sweep`, 8647a5c |
 | In-band EVM, plan `adjacent`, budgets 5% and 1% both ways round | budget plus 0.3 points | 0.79% to 1.35%, every carrier within | `make test` (`test_nr_model.py`), 8647a5c |
@@ -93,7 +93,8 @@ must finish within 75 minutes on two cores (`taskset -c 0,1 bash .ci/run`).
 | Refused APB accesses | `PSLVERR`, nothing changed | all refused | `make test` (`test_top_isolation.py`) |
 | Solver and accumulator against the model | bit-true | no mismatch, 1 to 40 terms | `make test` (`test_solver.py`, `test_basis_accum.py`) |
 | Solve against lstsq, error over bound | at most 1 | at most 0.125 unit, 0.014 top level | `make test` (`test_solver.py`, `test_loop_sweep.py`) |
-| ACLR after ten adaptations, every branch | 20 dB lower | passed, figures not recorded | `make test` (`test_drive.py`), cf3f002 |
+| ACLR after ten adaptations, every branch | 20 dB lower | 26.5 to 30.3 dB lower on branches 0, 2 and 3, branch 1 never accepted, missed | `make test` (`test_drive.py`), 80180a4 |
+| ACLR of branch 0 after an extra carrier | 20 dB below identity | 12.3 dB, missed | `make test` (`test_drive.py`), 80180a4 |
 | The same in the model loop | 20 dB lower | 21.3 to 24.6 dB lower | `make test` (`test_loop_drive_model.py`) |
 | One slot, 24 terms, 8,192 samples | 147,456 clocks | 115,385 clocks | `make test` (`test_loop_slot_time.py`) |
 | Scheduling, every branch requesting | bound met, shares within 5% | met | `make test` (`test_sched_*.py`) |
@@ -145,14 +146,15 @@ to spare. The clean jobs leave reset with every control output known, and
 
 | Issue | Reason |
 |---|---|
-| PAPR target missed (8.28 dB against 7.5 dB) | Each carrier's in-band cancellation error is the cost. The float study needs 3.2 to 4.5% EVM for 7.5 dB on plan `mixed`, and ideal clip-and-filter reaches 7.69 dB within the budgets. |
+| PAPR target missed (8.28 dB against 7.5 dB) | Each carrier's in-band cancellation error is the cost. The float study needs 3.2 to 4.5% EVM for 7.5 dB on plan `mixed`, and ideal clip-and-filter reaches 7.69 dB within the budgets. `test_nr_one_branch_cfr_papr` and `test_nr_four_branch_papr` (9.27 dB over one symbol) are expected failures. |
 | Lower thresholds raise the PAPR | From 8.2 to 6.6 dB the bit-true sweep rises 1.15 dB, against at most 0.1 dB. Raised-level admission (review P2) is not specified or built (`make cfr-study CFR_STUDY_PART=sweep`). |
 | CFR budget gate timing not closed | With port budgets `sdf_cfr_budget` misses by 39 ps from its carry and spill ports. The stage pair, last run before the room-sum fix, missed by 62 ps inside stage 0 and 468 ps from `clear`. |
 | CFR budget gate area | The spend meter, spill table and neighbour tests nearly double each gate, about 300,000 more cells per branch. `make synth` of the whole design was not rerun. |
 | Active carrier after a drop | A busy carrier dropping 13 dB at leak shift 14 and 2.5% reaches 2.99% over the slot (`slot_after_drop_active_leak14`, expected failure). The measured limit there is 10 dB. |
 | Double count in the gate | A part is counted in flight and in the bucket for up to 34 clocks, on the safe side (review K8). No test isolates it. |
 | Stale spill mark timing | The bit-true retune test checks `BR_CFR_STALE`, but no peak falls in the 8 clocks after the write, so the clock at which the mark takes effect is not checked at the top level. |
-| Quarter-sample delay starves a branch | A delay whose fraction lies just above one half can be found on the lower lag, 1/4 sample off, and the step limit then refuses every slot until software writes `ENG_BR_LAG`. A ninth phase fixed it but moved sound delays (review J8), so it was taken out. |
+| Quarter-sample delay starves a branch | A delay whose fraction lies just above one half can be found on the lower lag, 1/4 sample off, and the step limit then refuses every slot until software writes `ENG_BR_LAG`. A ninth phase fixed it but moved sound delays (review J8), so it was taken out. In `test_drive.py` branch 1, whose loop delay lies 0.575 sample past a whole sample, diverged in 16 of 16 slots and learned no held delay (`test_drive_lower_lag_branch`, expected failure). |
+| Extra carrier beside a starved branch | With branch 1 diverging in the same loop, branch 0 with an extra 20 MHz carrier at +30 MHz was accepted in 4 of 6 slots and reached 12.3 dB below its identity ACLR, against 20 dB (`test_drive_extra_carrier`, expected failure). Without the lower-lag branch it reached 27.6 dB. |
 | Off-centre single carrier | One 100 MHz carrier centred 20 to 140 MHz from the band centre is aligned up to 3/16 sample off, which the reset `ENG_STEP_LIMIT` can refuse (review J7). |
 | LUT node limit | A table past its trial is not put on trial again for a louder signal. The 12-node margin rests on model runs, and a held node of 0 disables the clamp check. |
 | Step limit | Power-of-two scaling lets one correction read up to 4 times larger at one drive than another (review D2), and narrow carriers with collinear lags were not measured (D4). |
@@ -171,5 +173,5 @@ to spare. The clean jobs leave reset with every control output known, and
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. |
 | Reciprocal square root not checked exhaustively | No test checks the bounds of *CFR peak detection* over every input. |
 | Repeated code | `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen`, and `syn/sdf_top_reduced.sv` repeats `syn/sdf_top_one_branch.sv` with another configuration. |
-| CI time on two cores | 5,694 s on cf3f002, over 75 minutes, and not measured since. The spill tests added about 100 processor seconds that no cut has paid for. |
+| CI time on two cores | 5,694 s on cf3f002, over 75 minutes, and not measured since. The spill tests added about 100 processor seconds. Without coverage counters, compiling the 2-branch, 3-branch and 40-term sweep points at `-O1` saved 155 s, against 76 s that the lower-lag drive branch and `mixed_best` added. |
 | Mutant m029 waived | Its eqy proof no longer finishes within 900 s since the budget gate grew, and no test kills it. |
