@@ -98,10 +98,9 @@ because every visible internal signal keeps Verilator from optimizing. A
 test that reads an internal signal passes ``hierarchy=True`` to ``run()``
 and gets a build of its own. Every build compiles its C++ at ``-O1``
 (``CXX_OPT``), which costs far less compile time than ``-Os`` for about the
-same run time, and the builds that run a single sweep point pass
-``quick_build=True`` and skip C++ optimization. The top levels compile with
-one job for every two cores of the run. Every build and simulation adds its
-wall and processor time to ``build/sim/times.log``.
+same run time. The top levels compile with one job for every two cores of
+the run. Every build and simulation adds its wall and processor time to
+``build/sim/times.log``.
 
 Coverage
 ~~~~~~~~
@@ -293,12 +292,16 @@ Test plan
      - Test
      - What it checks
      - Status
-   * - PAPR at 0.01% CCDF of 7.5 dB or less, every carrier's EVM within its
-       budget plus 0.3 points
-     - ``top_nr/test_nr_one_branch.py``, ``cfr_papr_evm``
-     - Both targets together on plan ``mixed``, 2.5% budgets, settings over
-       APB.
-     - expected failure on the PAPR, see `Results`_
+   * - Every carrier's EVM within its budget plus 0.3 points
+     - ``top_nr/test_nr_one_branch.py``, ``test_nr_one_branch_cfr_evm``
+     - Plan ``mixed`` over 8 symbols with both stages on, 2.5% budgets,
+       settings over APB. The cocotb test ``cfr_papr_evm`` runs the frame
+       once and writes its figures, which this test and the next read.
+     - passing, 1.68% to 1.99%
+   * - PAPR at 0.01% CCDF of 7.5 dB or less
+     - ``test_nr_one_branch.py``, ``test_nr_one_branch_cfr_papr``
+     - The PAPR of the same frame.
+     - strict expected failure, 8.28 dB, see `Results`_
    * - Combiner path without CFR
      - ``test_nr_one_branch.py``, ``raw_composite``
      - Raw PAPR within 0.25 dB of the ideal composite, EVM below 0.3%.
@@ -342,11 +345,10 @@ Test plan
        the other group.
      - passing
    * - The design against the model on NR frames
-     - ``top_nr/test_nr_model.py``, ``mixed_lowest``
-     - Plan ``mixed`` over 3 symbols at thresholds of 6.6 dB, bit for bit
-       with the counters, and every carrier's EVM within its budget plus 0.3
-       points. ``mixed_best`` (8.2 dB) runs outside CI with
-       ``SDF_TESTCASE=mixed_best``.
+     - ``top_nr/test_nr_model.py``, ``mixed_lowest`` and ``mixed_best``
+     - Plan ``mixed`` over 3 symbols at thresholds of 6.6 dB and at the
+       tuned 8.2 dB, bit for bit with the counters, and every carrier's EVM
+       within its budget plus 0.3 points.
      - passing
    * - Every carrier within its budget against all cancellation in its
        band, with uneven budgets
@@ -358,11 +360,13 @@ Test plan
        through its filter.
      - passing both ways round
    * - Identical behaviour on all branches
-     - ``top_nr/test_nr_four_branch.py``
-     - Four branches give bit-identical DAC samples, and the targets hold
-       on branch 0 over 1 symbol.
-     - expected failure on the PAPR (9.27 dB over one symbol, meters still
-       filling), branches bit-identical
+     - ``top_nr/test_nr_four_branch.py``, ``test_nr_four_branch_identical``,
+       ``_evm`` and ``_papr``
+     - One simulation of plan ``mixed`` over 1 symbol on four branches. The
+       first test checks that the branches give bit-identical DAC samples,
+       the second every carrier's EVM on branch 0 and the third its PAPR.
+     - identical and EVM passing (0.022% to 0.054%), PAPR a strict expected
+       failure (9.27 dB over one symbol, meters still filling)
    * - More qualifying peaks than generators
      - ``top_corner/test_peak_overload.py``
      - Drops counted per group and stage, EVM within budget, nothing
@@ -419,9 +423,11 @@ Test plan
        every configuration.
      - passing
 
-The statuses are those of the eight-core CI run in the README, in which
-every test passed apart from the four expected failures listed there as
-known issues. The unit testbenches are described in the unit documents.
+The statuses are those of the eight-core CI run in the README, apart from
+the rows of ``test_nr_one_branch.py``, ``test_nr_model.py`` and
+``test_nr_four_branch.py``, which give runs of those files alone. Every
+expected failure is listed in the README as a known issue. The unit
+testbenches are described in the unit documents.
 
 Results
 -------
@@ -640,7 +646,9 @@ the RF switch and the observation receiver are the models of
 the previous branch or noise until it settles, and a receiver with delay,
 gain, phase, noise and 16-bit saturation). The scheduling and containment
 tests in ``dv/tests/top_sched`` use the selected branch's DAC output,
-delayed, compressed and scaled. Every test below passed in the CI run.
+delayed, compressed and scaled. Every test below passed in the CI run of
+the README, apart from the two expected failures of ``test_drive.py``, whose
+figures come from a run of that file alone.
 
 .. list-table::
    :header-rows: 1
@@ -650,9 +658,24 @@ delayed, compressed and scaled. Every test below passed in the CI run.
      - What the test shows
      - Test
    * - Convergence near full drive
-     - Ten adaptations from identity on every branch lower the ACLR by at
-       least 20 dB, and a carrier added to a branch in service is adapted
-       to.
+     - One simulation adapts every branch ten times from identity, with
+       every capture peaking at node 56 or more. Branch 2 carries two 20 MHz
+       carriers at -100 and +100 MHz. Branch 1 has a PA with a first memory
+       tap of -0.08+0.03j and a path to the switch 0.2 sample longer, which
+       puts its loop delay 0.575 sample past a whole sample, and it must
+       learn its held delay from a slot of its own. A 20 MHz carrier is then
+       enabled at +30 MHz on branch 0 and adapted to four times.
+       ``test_drive`` checks that branches 0, 2 and 3 are accepted 10 times
+       and lower their ACLR by at least 20 dB, and that branch 0 is accepted
+       4 times after the extra carrier. ``test_drive_lower_lag_branch``
+       checks the same and a learned held delay on branch 1, and
+       ``test_drive_extra_carrier`` that branch 0 ends 20 dB below the
+       identity ACLR of the louder signal. The last two are strict expected
+       failures. Branch 1 diverged in 16 of 16 slots and learned no held
+       delay, and branch 0 was accepted in 4 of 6 slots with the extra
+       carrier (two ``OUTCOME_ERROR_GREW``) and reached 12.3 dB below
+       identity. Branches 0, 2 and 3 lowered their ACLR by 30.3, 26.5 and
+       26.5 dB, in 1,384,448 clocks.
      - ``top_loop/test_drive.py``
    * - Solve against lstsq
      - A held capture read back over APB gives coefficients bit-true against
