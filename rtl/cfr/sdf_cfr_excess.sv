@@ -141,9 +141,9 @@ module sdf_cfr_excess #(
     alpha_15.i <= rounded_i[PEAK_FRAC_W+:CANCEL_W];
     alpha_15.q <= rounded_q[PEAK_FRAC_W+:CANCEL_W];
     total_i_15 <= total_t'(signed'(scaled_i_14[PEAK_FRAC_W+:CANCEL_W]))
-                + total_t'(scaled_i_14[PEAK_FRAC_W-1]) + total_t'(done_i_14);
+                + total_t'(unsigned'(scaled_i_14[PEAK_FRAC_W-1])) + total_t'(done_i_14);
     total_q_15 <= total_t'(signed'(scaled_q_14[PEAK_FRAC_W+:CANCEL_W]))
-                + total_t'(scaled_q_14[PEAK_FRAC_W-1]) + total_t'(done_q_14);
+                + total_t'(unsigned'(scaled_q_14[PEAK_FRAC_W-1])) + total_t'(done_q_14);
   end
 
   // Select the raw peak sample and form Re(r0 * conj(r)) and |r|^2
@@ -303,9 +303,9 @@ module sdf_cfr_excess #(
 
   for (genvar axis = 0; axis < 2; axis++) begin : g_clip
     assign target[axis] = part_16[axis][PEAK_FRAC_W+:TARGET_W]
-                        + target_t'(part_16[axis][PEAK_FRAC_W-1]) + less_done0_16[axis];
+                        + target_t'(unsigned'(part_16[axis][PEAK_FRAC_W-1])) + less_done0_16[axis];
     assign rest[axis] = upper_16[axis] - part_16[axis][PEAK_FRAC_W+:TARGET_W]
-                      - target_t'(part_16[axis][PEAK_FRAC_W-1]);
+                      - target_t'(unsigned'(part_16[axis][PEAK_FRAC_W-1]));
 
     // Clip the group-0 part between zero and the excess
     always_comb begin
