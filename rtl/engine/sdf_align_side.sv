@@ -58,7 +58,7 @@ module sdf_align_side #(
   logic checking;
 
   function automatic logic lane_written(logic [LANES-1:0] mask, signed_lane_t lane);
-    return lane >= 0 && lane < signed_lane_t'(LANES) && mask[lane[LANE_W-1:0]];
+    return lane >= 0 && lane < signed_lane_t'(LANES) && mask[unsigned'(lane[LANE_W-1:0])];
   endfunction
 
   always_ff @(posedge clk) begin
@@ -69,7 +69,7 @@ module sdf_align_side #(
       automatic signed_lane_t lane = signed_lane_t'({2'b00, best_lane}) + offset;
       side_inside[side] <= lane_written(written, lane - 1'b1) && lane_written(written, lane + 1'b1);
       side_before[side] <= saved[LANE_W'(lane-1'b1)];
-      side_power[side] <= saved[LANE_W'(lane)];
+      side_power[side] <= saved[LANE_W'(unsigned'(lane))];
       side_after[side] <= saved[LANE_W'(lane+1'b1)];
     end
     seven_best <= (SCALED_W'(best_power) << 3) - SCALED_W'(best_power);
