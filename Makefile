@@ -67,13 +67,14 @@ MUTANT_ARGS ?=
 .PHONY: $(addprefix elab-,$(BUILDS))
 
 help:
-	@echo "targets: lint test coverage elab synth netlist-sim formal mutants cfr-study pnr"
+	@echo "targets: lint test coverage elab synth netlist-sim netlist-random formal mutants cfr-study pnr"
 	@echo "  lint     Verilator -Wall and slang on every shipped build"
 	@echo "  test     every cocotb test under dv/tests, instrumented for coverage unless COVERAGE=0"
 	@echo "  coverage line, branch and cover-point coverage of rtl/ from the runs of make test"
 	@echo "  elab     Yosys elaboration check of every shipped build"
 	@echo "  synth    ASAP7 synthesis and static timing of the four-branch build"
 	@echo "  netlist-sim  bit-true test $(NETLIST_TESTS) on the netlist of $(NETLIST_TOP)"
+	@echo "  netlist-random  generic netlists of single modules against their RTL on random inputs"
 	@echo "  formal   SymbiYosys proofs of $(FORMAL_PROOFS)"
 	@echo "  mutants  mutation runs of $(MUTANT_TABLE)"
 	@echo "  cfr-study  one part of the CFR study (float or bit-true model), CFR_STUDY_PART=$(CFR_STUDY_PART)"
@@ -153,6 +154,17 @@ netlist-sim:
 	$(PYTHON) syn/synth.py --out $(NETLIST_DIR)/synth --top $(NETLIST_TOP) --keep "$(SYNTH_KEEP)" --jobs $(SYNTH_JOBS)
 	$(PYTHON) syn/netlist/netlist_sim.py --synth $(NETLIST_DIR)/synth --top $(NETLIST_TOP) --out $(NETLIST_DIR) \
 	  --tests "$(NETLIST_TESTS)"
+
+# Run generic netlists of the modules of syn/netlist/random_lockstep.tsv
+# beside their RTL on random inputs, outside CI (RANDOM_CHECKS empty for all)
+RANDOM_CHECKS ?=
+RANDOM_CLOCKS ?= 4000
+RANDOM_JOBS ?= 2
+
+.PHONY: netlist-random
+netlist-random:
+	$(PYTHON) syn/netlist/random_lockstep.py --out $(BUILD)/random_lockstep --clocks $(RANDOM_CLOCKS) \
+	  --jobs $(RANDOM_JOBS) $(RANDOM_CHECKS)
 
 # Prove every property of each proof, and fail on anything short of a pass
 formal:
