@@ -74,7 +74,7 @@ help:
 	@echo "  elab     Yosys elaboration check of every shipped build"
 	@echo "  synth    ASAP7 synthesis and static timing of the four-branch build"
 	@echo "  netlist-sim  bit-true test $(NETLIST_TESTS) on the netlist of $(NETLIST_TOP)"
-	@echo "  netlist-random  generic netlists of single modules against their RTL on random inputs"
+	@echo "  netlist-random  generic netlists of single modules against their RTL, RANDOM_CHECKS=$(RANDOM_CHECKS)"
 	@echo "  formal   SymbiYosys proofs of $(FORMAL_PROOFS)"
 	@echo "  mutants  mutation runs of $(MUTANT_TABLE)"
 	@echo "  cfr-study  one part of the CFR study (float or bit-true model), CFR_STUDY_PART=$(CFR_STUDY_PART)"
@@ -156,7 +156,7 @@ netlist-sim:
 	  --tests "$(NETLIST_TESTS)"
 
 # Run generic netlists of the modules of syn/netlist/random_lockstep.tsv
-# beside their RTL on random inputs, outside CI (RANDOM_CHECKS empty for all)
+# beside their RTL on random inputs or a unit test, outside CI (RANDOM_CHECKS empty for all)
 RANDOM_CHECKS ?=
 RANDOM_CLOCKS ?= 4000
 RANDOM_JOBS ?= 2

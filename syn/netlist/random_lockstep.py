@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Generic netlists of single modules in lockstep with their RTL on random inputs."""
+"""Generic netlists of single modules in lockstep with their RTL on random inputs or a unit test."""
 
 import argparse
 import os
@@ -14,7 +14,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 
-from common.sim import read_filelist  # noqa: E402
+from common.sim import TestError, read_filelist, run  # noqa: E402
 
 TABLE = ROOT / "syn" / "netlist" / "random_lockstep.tsv"
 
@@ -124,13 +124,92 @@ def bench(top, ports, parameters, clocks, clock, reset, seed):
     for name, _ in outputs:
         lines.append(f"    if (errors_{name} != 0) $display(\"random-lockstep: {name} differs on %0d clocks\", "
                      f"errors_{name});")
-    quiet = " ".join(f"{name}=%0d" for name, _ in outputs)
-    lines.append(f"    $display(\"random-lockstep: output changes {quiet}\", "
+    counts = " ".join(f"{name}=%0d" for name, _ in outputs)
+    lines.append(f"    $display(\"random-lockstep: output changes {counts}\", "
                  f"{', '.join(f'changes_{name}' for name, _ in outputs)});")
     lines += ["    if (errors == 0) $display(\"random-lockstep: PASSED, %0d clocks\", clocks);",
               "    else $display(\"random-lockstep: FAILED, %0d differences in %0d clocks\", errors, clocks);",
               "    $finish;", "  end", "endmodule", ""]
     return "\n".join(lines)
+
+
+def parameter_header(text, top):
+    """Return the parameter port list of a module and the names of its overridable parameters."""
+    match = re.search(rf"^\s*module\s+{top}\s*#\s*\(", text, re.MULTILINE)
+    if not match:
+        return "", []
+    depth, end = 1, match.end()
+    while depth:
+        depth += {"(": 1, ")": -1}.get(text[end], 0)
+        end += 1
+    header = text[match.end():end - 1]
+    items, depth, item = [], 0, ""
+    for char in header:
+        depth += {"(": 1, ")": -1, "{": 1, "}": -1, "[": 1, "]": -1}.get(char, 0)
+        if char == "," and depth == 0:
+            items.append(item)
+            item = ""
+        else:
+            item += char
+    items.append(item)
+    names = []
+    for item in items:
+        item = re.sub(r"/\*.*?\*/|//[^\n]*", "", item, flags=re.DOTALL).strip()
+        found = re.search(r"(\w+)\s*=", item)
+        if found and not item.startswith("localparam"):
+            names.append(found.group(1))
+    return f" #({header})", names
+
+
+def unit_test(name, top, settings, netlist, ports, sources, work):
+    """Run a unit test with the module replaced by its RTL and netlist side by side.
+
+    Both copies start from zero and read X as zero, because registers outside
+    reset and don't-care values would otherwise take different random values.
+    """
+    test_dir, test_module, toplevel, bench_source, *cases = settings.test.split(":")
+    rtl = next(source for source in sources
+               if re.search(rf"^\s*module\s+{top}\b", Path(source).read_text(), re.MULTILINE))
+    text = Path(rtl).read_text()
+    renamed = work / f"{top}__rtl.sv"
+    renamed.write_text(re.sub(rf"^(\s*module\s+){top}\b", rf"\g<1>{top}__rtl", text, count=1, flags=re.MULTILINE))
+    header, parameters = parameter_header(text, top)
+
+    # Write the wrapper that takes the module's own name
+    outputs = [(port, width) for direction, port, width in ports if direction == "output"]
+    lines = ["/* verilator lint_off UNUSEDPARAM */", f"module {top}{header} ("]
+    lines.append(",\n".join(f"    {direction} logic [{width - 1}:0] {port}" for direction, port, width in ports))
+    lines += [");", "  logic reset_seen = 1'b0;"]
+    lines += [f"  logic [{width - 1}:0] netlist_{port};" for port, width in outputs]
+    override = ", ".join(f".{parameter}({parameter})" for parameter in parameters)
+    connections = ", ".join(f".{port}({port})" for _, port, _ in ports)
+    # Tests of the module alone reach its internals through u_dut
+    instance = "u_dut" if toplevel == top else "u_rtl"
+    lines.append(f"  {top}__rtl{f' #({override})' if override else ''} {instance} ({connections});")
+    connections = ", ".join(f".{port}({'netlist_' if direction == 'output' else ''}{port})"
+                            for direction, port, _ in ports)
+    lines.append(f"  {top}__netlist u_netlist ({connections});")
+    for port, _ in outputs:
+        lines += [f"  always @(posedge {settings.clock}) begin",
+                  f"    if (!{settings.reset}) reset_seen <= 1'b1;",
+                  f"    else if (reset_seen && netlist_{port} !== {port})",
+                  f"      $error(\"random-lockstep: {top} {port} netlist %h, RTL %h\", netlist_{port}, {port});",
+                  "  end"]
+    lines += ["endmodule", ""]
+    wrapper = work / f"{top}__wrapper.sv"
+    wrapper.write_text("\n".join(lines))
+
+    log(f"{name}: {test_module} on {toplevel} with {top} as netlist beside RTL")
+    others = [source for source in sources if Path(source) != Path(rtl)]
+    try:
+        run(toplevel, test_module, ROOT / test_dir, filelists=(),
+            extra_sources=[*others, renamed, wrapper, netlist, *([ROOT / bench_source] if bench_source != "-" else [])],
+            build_name=f"random-lockstep-{name}", testcase=cases or None, cover=False,
+            extra_args=("--x-assign", "0"), plusargs=("+verilator+rand+reset+0",))
+    except (AssertionError, TestError, RuntimeError) as error:
+        return f"{name}: FAILED, {error}"
+    log(f"{name}: {test_module} passed with netlist and RTL in agreement")
+    return None
 
 
 def check(name, top, options, args):
@@ -141,6 +220,7 @@ def check(name, top, options, args):
     parser.add_argument("--param", action="append", default=[])
     parser.add_argument("--clock", default="clk")
     parser.add_argument("--reset", default="rst_n")
+    parser.add_argument("--test", help="test_dir:test_module:toplevel:bench[:case...] instead of random inputs")
     settings = parser.parse_args(options)
 
     start = time.monotonic()
@@ -156,6 +236,8 @@ def check(name, top, options, args):
     if netlist is None:
         return f"{name}: FAILED, Yosys, see {work}/yosys.log"
     ports = read_ports(netlist, top)
+    if settings.test:
+        return unit_test(name, top, settings, netlist, ports, sources, work)
 
     # Build both copies into one bench
     (work / "bench.sv").write_text(bench(top, ports, parameters, args.clocks, settings.clock, settings.reset,

@@ -70,7 +70,7 @@ Every target runs from the repository root and writes to `build/`.
 | `make mutants` | Planted test bugs of `dv/mutants/mutants.tsv` and their equivalence proofs |
 | `make synth` | ASAP7 synthesis and timing before placement, each unique module once (outside CI) |
 | `make netlist-sim` | Bit-true top-level test on the synthesized netlist of the reduced one-branch top (outside CI) |
-| `make netlist-random` | Generic Yosys netlist of each module of `syn/netlist/random_lockstep.tsv` beside its RTL on random inputs (outside CI) |
+| `make netlist-random` | Generic Yosys netlist of each module of `syn/netlist/random_lockstep.tsv` beside its RTL on random inputs or its unit test (outside CI) |
 | `make pnr` | OpenROAD layout of every job of `syn/pnr/jobs.tsv` at both corners, with a netlist simulation from X through reset (outside CI) |
 | `make cfr-study` | One part of the CFR study in the float model (outside CI) |
 
