@@ -1084,3 +1084,52 @@ decision marked "known issue" is listed in the README.
      - low
      - Fixed in the text, which gives the condition.
      - None.
+   * - Z5
+     - Four adjacent 20 MHz carriers at the shipped settings. Once every
+       carrier had gone quiet, each part's tests counted the other parts
+       at full size, which exceeded every quiet room, and the gate refused
+       every part for good.
+     - high
+     - Fixed by the change of rows B1 to B8.
+     - ``test_cfr_adjacent.py`` (failed before the change).
+   * - Z6
+     - Yosys ``read_slang`` reads a bit- or part-select of a variable of a
+       signed typedef as signed. The rounding bits of ``sdf_cfr_excess``
+       then subtracted one in the netlist, and ``sdf_align_side`` indexed
+       its lane mask out of range.
+     - high
+     - Fixed. Each such select that is widened goes through
+       ``unsigned'()``. Every module of the list was compared as a generic
+       netlist against its RTL.
+     - ``make netlist-random`` (87 modules matched, outside CI).
+   * - Z7
+     - A group trip clear in the clock of the trip pulse released the
+       group, because the clear lost only to the decision of the clock
+       before.
+     - medium
+     - Fixed. The trip pulse also wins over a clear.
+     - ``test_combiner_group_trip_over_clear`` (failed before the fix).
+   * - Z8
+     - A write with ``pstrb`` at zero to ``ENG_LAG`` cleared every held
+       delay, and one to ``ENG_BR_LAG`` stopped the running slot from
+       learning its held delay.
+     - medium
+     - Fixed. Both writes act only with a byte strobe set.
+     - ``test_engine_lag_zero_strobes`` (failed before the fix).
+   * - Z9
+     - The coefficient bank's mirror recorded writes of the first clock
+       edge while reset had not yet acted, and its assertion then stopped
+       simulations whose bank returned what its RAMs held.
+     - medium
+     - Fixed. The mirror's written flags are reset by ``rst_n`` and count
+       only writes made with ``rst_n`` high.
+     - ``test_dpd_random_start`` (passes before and after, the unit bench
+       did not reproduce the top-level failure).
+   * - Z10
+     - The synchronizer's release reaches about 70,900 reset flip-flops
+       through a net that no layout job holds, and ``make synth`` leaves
+       recovery and removal out.
+     - medium
+     - Known issue. Each layout job times its reset port for recovery and
+       removal with 20% of the period. The net in ``sdf_top`` is not timed.
+     - ``make pnr`` (per job only).
