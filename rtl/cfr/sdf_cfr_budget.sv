@@ -57,6 +57,8 @@ module sdf_cfr_budget #(
   localparam int unsigned SETTLE_CLOCKS = 2;
   localparam logic [BUCKET_W-1:0] BUCKET_MAX = '1;
   localparam logic [4:0] QUIET_LEAK = 5'(HOLD_SHIFT + QUIET_CLOCKS_SHIFT);
+  localparam logic [4:0] CAPPED_LEAK = 5'(QUIET_SHIFT_CAP + QUIET_CLOCKS_SHIFT);
+  localparam logic [4:0] LONG_LEAK = 5'(QUIET_SHIFT_CAP + LONG_CLOCKS_SHIFT);
 
   typedef logic [BUCKET_W-1:0] bucket_t;
   typedef logic [FLIGHT_W-1:0] flight_t;
@@ -190,7 +192,15 @@ module sdf_cfr_budget #(
     leak <= leak_shift;
     fast_shift <= leak_shift >= 5'(FAST_STEP) ? leak_shift - 5'(FAST_STEP) : '0;
     fast_step <= leak_shift >= 5'(FAST_STEP) ? 5'(FAST_STEP) : leak_shift;
-    hold_shift <= leak_shift > QUIET_LEAK ? leak_shift - 5'(QUIET_CLOCKS_SHIFT) : 5'(HOLD_SHIFT);
+    if (leak_shift > LONG_LEAK) begin
+      hold_shift <= leak_shift - 5'(LONG_CLOCKS_SHIFT);
+    end else if (leak_shift > CAPPED_LEAK) begin
+      hold_shift <= 5'(QUIET_SHIFT_CAP);
+    end else if (leak_shift > QUIET_LEAK) begin
+      hold_shift <= leak_shift - 5'(QUIET_CLOCKS_SHIFT);
+    end else begin
+      hold_shift <= 5'(HOLD_SHIFT);
+    end
   end
 
   // Leak both buckets at the same rate
@@ -264,7 +274,7 @@ module sdf_cfr_budget #(
   assign allow_full  = ALLOW_FULL_W'(allow_low) + (ALLOW_FULL_W'(allow_high) << (2 * HALF_W));
 
   // Save at most an eighth of the allowance, and no more than the spend meter once above the
-  // quiet room of 2^QUIET_CLOCKS_SHIFT clocks of budget
+  // quiet room
   assign room_quiet  = allow >> hold_shift;
 
   // Cap the spend meter first, because the quiet room never exceeds the cap, so the leak shift

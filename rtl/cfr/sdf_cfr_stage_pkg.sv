@@ -26,10 +26,13 @@ package sdf_cfr_stage_pkg;
   localparam int unsigned UPCONVERT_W = 24;
 
   // Fast meter and spend meter leak 2^FAST_STEP times faster. A carrier saves at most an eighth
-  // of its allowance, and a quiet one at most 2^QUIET_CLOCKS_SHIFT clocks of budget.
+  // of its allowance. A quiet one saves 2^QUIET_CLOCKS_SHIFT clocks of budget, more as the leak
+  // grows while its shift stays at QUIET_SHIFT_CAP, and 2^LONG_CLOCKS_SHIFT clocks beyond.
   localparam int unsigned FAST_STEP = 2;
   localparam int unsigned HOLD_SHIFT = 3;
   localparam int unsigned QUIET_CLOCKS_SHIFT = 5;
+  localparam int unsigned QUIET_SHIFT_CAP = 6;
+  localparam int unsigned LONG_CLOCKS_SHIFT = 8;
 
   // Budget gate tries the full part and a half, a quarter and an eighth
   localparam int unsigned PART_TRIES = 4;
