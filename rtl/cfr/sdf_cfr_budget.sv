@@ -16,6 +16,7 @@ module sdf_cfr_budget #(
     input logic [15:0] pulse_energy,
     input logic [NC-1:0][sdf_pkg::SPILL_W:0] spill_factor,
     input logic [NC-1:0][sdf_pkg::SPILL_W-1:0] cross_factor,
+    input logic [NC-1:0] weak_pair,
     input sdf_cfr_stage_pkg::total_iq_t [sdf_pkg::SAMPLES_PER_CLK-1:0] total,
     input logic feed,
     input logic feed_next,
@@ -27,16 +28,17 @@ module sdf_cfr_budget #(
     output logic [sdf_cfr_stage_pkg::MAGNITUDE_W-1:0] magnitude_out,
     input logic decide,
     input logic [INDEX_W-1:0] decide_index,
-    input logic peak_grant,
     input logic [TRIES-1:0] neighbour_fits,
-    output logic [NC-1:0][TRIES-1:0] room_fits,
+    output logic [TRIES-1:0] room_fits,
+    output logic [TRIES-1:0] weak_fits,
     input logic [NC-1:0] admit_all,
-    input logic [NC-1:0][sdf_cfr_stage_pkg::PART_SHIFT_W-1:0] shift_all,
+    input logic peak_admit,
+    input logic [TRIES-1:1] peak_at_least,
     input logic [sdf_cfr_stage_pkg::PREDICT_W-1:0] carry_in,
     input logic [sdf_cfr_stage_pkg::PREDICT_W-1:0] carry_out,
     output logic admit,
     output logic refuse,
-    output logic [sdf_cfr_stage_pkg::PART_SHIFT_W-1:0] part_shift,
+    output logic [TRIES-1:1] own_at_least,
     output logic [sdf_cfr_stage_pkg::PREDICT_W-1:0] admitted,
     output sdf_pkg::charge_t spill_charge
 );
@@ -119,26 +121,25 @@ module sdf_cfr_budget #(
   spill_partial_t [NC-1:0][1:0] cross_partial;
   predict_t [NC-1:0] cross_own;
   predict_t [NC-1:0] spill_value;
+  predict_t [NC-1:0] spill_weak;
   predict_t [NC-1:0] spill_masked;
   predict_t [NC-1:0] cross_masked;
-  predict_t [NC-1:0][NC-1:0] spill_others;
-  sum_t [TRIES-1:0] measured_plus_predict;
+  sum_t [TRIES-1:0] own_sum;
+  sum_t [TRIES-1:0] room_sum;
+  sum_t [TRIES-1:0] weak_sum;
   sum_t [TRIES-1:0] spill_own;
-  // The own carrier's row is summed with the others and left unread
-  /* verilator lint_off UNUSEDSIGNAL */
-  sum_t [NC-1:0][TRIES-1:0] room_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
-  sum_t pending;
+  sum_t [TRIES-1:0] spill_take;
   bucket_t carried;
   flight_t in_flight;
   slack_t [TRIES-1:0] own_slack;
-  // The own carrier's row of slacks is tied off and left unread
-  /* verilator lint_off UNUSEDSIGNAL */
-  slack_t [NC-1:0][TRIES-1:0] room_slack;
-  /* verilator lint_on UNUSEDSIGNAL */
+  slack_t [TRIES-1:0] room_slack;
+  slack_t [TRIES-1:0] weak_slack;
   logic [TRIES-1:0] fits;
   logic [TRIES-1:0] passes;
+  logic [TRIES-1:0] peak_select;
+  logic [PART_SHIFT_W-1:0] peak_shift;
   predict_t charge;
+  sum_t pending;
 
   predict_t [NUM_CPG-1:0][1:0] bank;
   logic [NUM_CPG-1:0] bank_select;
@@ -152,14 +153,17 @@ module sdf_cfr_budget #(
   predict_t retire_value;
   sum_t [SPILL_PENDING-1:0] pending_line;
   flight_t flight_keep;
+  flight_t [TRIES-1:0] flight_spill;
   flight_t [TRIES-1:0] flight_take;
+  flight_t flight_spill_pick;
+  flight_t flight_take_pick;
 
   predict_t [NC-1:0] spill_held;
   predict_t [NC-1:0] cross_held;
   predict_t [NC-1:0] spill_late;
   predict_t [NC-1:0] cross_late;
   logic [NC-1:0] admit_late;
-  logic [NC-1:0][PART_SHIFT_W-1:0] shift_late;
+  logic [PART_SHIFT_W-1:0] shift_late;
   logic [RECEIVED_W-1:0] spill_received;
   sdf_pkg::charge_t spill_feed;
 
@@ -340,6 +344,9 @@ module sdf_cfr_budget #(
       cross_partial[other][0] <= magnitude[SPLIT-1:0] * cross_own_factor[other];
       spill_value[other] <= !pulse_before[other] ? '0 : PREDICT_W'(((64'(spill_partial[other][1]) << SPLIT)
           + 64'(spill_partial[other][0])) >> EPSILON_FRAC);
+      spill_weak[other] <= !(pulse_before[other] && weak_pair[other]) ? '0
+          : PREDICT_W'(((64'(spill_partial[other][1]) << SPLIT)
+                       + 64'(spill_partial[other][0])) >> EPSILON_FRAC);
       cross_own[other] <= !(pulse_before[other] && pulse_before[CARRIER]) ? '0
           : PREDICT_W'(((64'(cross_partial[other][1]) << SPLIT)
                        + 64'(cross_partial[other][0])) >> EPSILON_FRAC);
@@ -356,39 +363,35 @@ module sdf_cfr_budget #(
     end
   end
 
-  // Leave out the tested part's own spill, which enters the room test at its fraction only
-  always_comb begin
-    for (int unsigned other = 0; other < NC; other++) begin
-      for (int unsigned source = 0; source < NC; source++) begin
-        spill_others[other][source] = source == other ? '0 : spill_masked[source];
-      end
-    end
-  end
-
-  // Sum the bucket, the carried charge and the spill a clock ahead
+  // Sum the bucket, the carried charge and the spill at every shift a clock ahead. Every term is
+  // shifted on its own, as the rule rounds each of them down.
   always_ff @(posedge clk) begin
     for (int unsigned part = 0; part < TRIES; part++) begin
-      measured_plus_predict[part] <= sum_t'(injected_bucket) + sum_t'(carried)
-          + (sum_t'(predict) >> (2 * part));
-      spill_own[part] <= sum_t'(spill_masked[0]) + sum_t'(spill_masked[1])
-          + sum_t'(spill_masked[2]) + sum_t'(spill_masked[3])
+      own_sum[part] <= sum_t'(injected_bucket) + sum_t'(carried)
+          + (sum_t'(predict) >> (2 * part))
+          + (sum_t'(spill_masked[0]) >> (2 * part)) + (sum_t'(spill_masked[1]) >> (2 * part))
+          + (sum_t'(spill_masked[2]) >> (2 * part)) + (sum_t'(spill_masked[3]) >> (2 * part))
+          + (sum_t'(cross_masked[0]) >> (2 * part)) + (sum_t'(cross_masked[1]) >> (2 * part))
+          + (sum_t'(cross_masked[2]) >> (2 * part)) + (sum_t'(cross_masked[3]) >> (2 * part));
+      room_sum[part] <= sum_t'(injected_bucket) + sum_t'(carried)
+          + (sum_t'(spill_masked[0]) >> (2 * part)) + (sum_t'(spill_masked[1]) >> (2 * part))
+          + (sum_t'(spill_masked[2]) >> (2 * part)) + (sum_t'(spill_masked[3]) >> (2 * part))
+          + (sum_t'(cross_masked[0]) >> (2 * part)) + (sum_t'(cross_masked[1]) >> (2 * part))
+          + (sum_t'(cross_masked[2]) >> (2 * part)) + (sum_t'(cross_masked[3]) >> (2 * part));
+      weak_sum[part] <= sum_t'(injected_bucket) + sum_t'(carried)
+          + (sum_t'(spill_weak[0]) >> (2 * part)) + (sum_t'(spill_weak[1]) >> (2 * part))
+          + (sum_t'(spill_weak[2]) >> (2 * part)) + (sum_t'(spill_weak[3]) >> (2 * part));
+      spill_own[part] <= (sum_t'(spill_masked[0]) >> (2 * part))
+          + (sum_t'(spill_masked[1]) >> (2 * part))
+          + (sum_t'(spill_masked[2]) >> (2 * part)) + (sum_t'(spill_masked[3]) >> (2 * part))
+          + (sum_t'(cross_masked[0]) >> (2 * part)) + (sum_t'(cross_masked[1]) >> (2 * part))
+          + (sum_t'(cross_masked[2]) >> (2 * part)) + (sum_t'(cross_masked[3]) >> (2 * part));
+      spill_take[part] <= (sum_t'(predict) >> (2 * part))
+          + (sum_t'(spill_masked[0]) >> (2 * part)) + (sum_t'(spill_masked[1]) >> (2 * part))
+          + (sum_t'(spill_masked[2]) >> (2 * part)) + (sum_t'(spill_masked[3]) >> (2 * part))
           + (sum_t'(cross_masked[0]) >> (2 * part)) + (sum_t'(cross_masked[1]) >> (2 * part))
           + (sum_t'(cross_masked[2]) >> (2 * part)) + (sum_t'(cross_masked[3]) >> (2 * part));
     end
-    for (int unsigned other = 0; other < NC; other++) begin
-      for (int unsigned part = 0; part < TRIES; part++) begin
-        room_sum[other][part] <= sum_t'(injected_bucket) + sum_t'(carried)
-            + sum_t'(spill_others[other][0]) + sum_t'(spill_others[other][1])
-            + sum_t'(spill_others[other][2]) + sum_t'(spill_others[other][3])
-            + (sum_t'(spill_masked[other]) >> (2 * part))
-            + sum_t'(cross_masked[0]) + sum_t'(cross_masked[1])
-            + sum_t'(cross_masked[2]) + sum_t'(cross_masked[3]);
-      end
-    end
-    pending <= sum_t'(spill_masked[0]) + sum_t'(spill_masked[1])
-             + sum_t'(spill_masked[2]) + sum_t'(spill_masked[3])
-             + sum_t'(cross_masked[0]) + sum_t'(cross_masked[1])
-             + sum_t'(cross_masked[2]) + sum_t'(cross_masked[3]);
   end
 
   // Count the earlier stages' charges a clock ahead, since they reach the test through the sum above
@@ -402,42 +405,41 @@ module sdf_cfr_budget #(
     end
   end
 
-  // Try the full part and each smaller fraction against the allowance, as the sign of one
-  // three-operand sum to keep a second carry chain off the decision
+  // Try the part at each shift against the allowance, and this carrier's room for the other parts
+  // and for the weak parts alone, each as the sign of one three-operand sum to keep a second carry
+  // chain off the decision
   for (genvar part = 0; part < TRIES; part++) begin : g_try
-    assign own_slack[part] = slack_t'(allow) - slack_t'(measured_plus_predict[part])
-                           - slack_t'(spill_own[part]) - slack_t'(in_flight);
+    assign own_slack[part] = slack_t'(allow) - slack_t'(own_sum[part]) - slack_t'(in_flight);
+    assign room_slack[part] = slack_t'(allow) - slack_t'(room_sum[part]) - slack_t'(in_flight);
+    assign weak_slack[part] = slack_t'(allow) - slack_t'(weak_sum[part]) - slack_t'(in_flight);
     assign fits[part] = !own_slack[part][SUM_W];
+    assign room_fits[part] = !room_slack[part][SUM_W];
+    assign weak_fits[part] = !weak_slack[part][SUM_W];
     assign passes[part] = fits[part] && neighbour_fits[part];
   end
 
-  // Try every other part's spill at each fraction against this carrier's allowance
-  for (genvar other = 0; other < NC; other++) begin : g_room
-    for (genvar part = 0; part < TRIES; part++) begin : g_part
-      if (other == CARRIER) begin : g_self
-        assign room_slack[other][part] = '0;
-        assign room_fits[other][part]  = 1'b1;
-      end else begin : g_other
-        assign room_slack[other][part] = slack_t'(allow) - slack_t'(room_sum[other][part])
-                                       - slack_t'(in_flight);
-        assign room_fits[other][part] = !room_slack[other][part][SUM_W];
-      end
-    end
+  // Tell the stage how far the own shift lies above each fraction
+  for (genvar part = 1; part < TRIES; part++) begin : g_reach
+    assign own_at_least[part] = admit && passes[part-1:0] == '0;
   end
 
-  // Pick the largest fraction that passes
+  // Decode the peak's shift from the stage's thermometer code
   always_comb begin
-    part_shift = '0;
-    for (int part = TRIES - 1; part >= 0; part--) begin
-      if (passes[part]) begin
-        part_shift = PART_SHIFT_W'(part);
+    peak_shift = '0;
+    for (int unsigned part = 1; part < TRIES; part++) begin
+      if (peak_at_least[part]) begin
+        peak_shift = PART_SHIFT_W'(part);
       end
+    end
+    for (int unsigned part = 0; part < TRIES; part++) begin
+      peak_select[part] = (part == 0 || peak_at_least[part])
+                       && (part == TRIES - 1 || !peak_at_least[part+1]);
     end
   end
 
   assign admit = decide && passes != '0;
-  assign refuse = decide && !passes[0];
-  assign charge = predict_held >> (2 * part_shift);
+  assign refuse = decide && (passes == '0 || peak_at_least[1]);
+  assign charge = predict_held >> (2 * peak_shift);
   assign admitted = admit ? charge : '0;
 
   // Hold each admitted prediction until the pulse has been measured
@@ -445,12 +447,25 @@ module sdf_cfr_budget #(
                       ? bank[retire_index[RETIRE_DELAY-1]][retire_bank[RETIRE_DELAY-1]] : '0;
 
   // Form every outcome ahead of the decision to keep it off the adder path. The other parts'
-  // spill of a granted peak stays in flight until the bucket holds what was admitted of it.
-  assign flight_keep = in_flight - flight_t'(retire_value) - flight_t'(pending_line[SPILL_PENDING-1])
-                     + (peak_grant ? flight_t'(pending) : '0);
+  // spill of a peak with an admitted part stays in flight at the peak's shift until the bucket
+  // holds what was admitted of it.
+  assign flight_keep = in_flight - flight_t'(retire_value) - flight_t'(pending_line[SPILL_PENDING-1]);
 
   for (genvar part = 0; part < TRIES; part++) begin : g_take
-    assign flight_take[part] = flight_keep + (flight_t'(predict_held) >> (2 * part));
+    assign flight_spill[part] = flight_keep + flight_t'(spill_own[part]);
+    assign flight_take[part]  = flight_keep + flight_t'(spill_take[part]);
+  end
+
+  // Select with the one-hot shift, which is a few gates behind the other gates' tests
+  always_comb begin
+    flight_spill_pick = '0;
+    flight_take_pick = '0;
+    pending = '0;
+    for (int unsigned part = 0; part < TRIES; part++) begin
+      flight_spill_pick |= peak_select[part] ? flight_spill[part] : '0;
+      flight_take_pick |= peak_select[part] ? flight_take[part] : '0;
+      pending |= peak_select[part] ? spill_own[part] : '0;
+    end
   end
 
   // Write the bank a clock after the decision to keep its enables off the neighbours' test
@@ -487,14 +502,20 @@ module sdf_cfr_budget #(
       retire_bank <= '0;
       pending_line <= '0;
     end else begin
-      in_flight <= admit ? flight_take[part_shift] : flight_keep;
+      if (admit) begin
+        in_flight <= flight_take_pick;
+      end else if (peak_admit) begin
+        in_flight <= flight_spill_pick;
+      end else begin
+        in_flight <= flight_keep;
+      end
       if (admit) begin
         bank_select[decide_index] <= !bank_select[decide_index];
       end
       retire_valid <= {retire_valid[RETIRE_DELAY-2:0], admit};
       retire_index <= {retire_index[RETIRE_DELAY-2:0], decide_index};
       retire_bank  <= {retire_bank[RETIRE_DELAY-2:0], bank_select[decide_index]};
-      pending_line <= {pending_line[SPILL_PENDING-2:0], peak_grant ? pending : '0};
+      pending_line <= {pending_line[SPILL_PENDING-2:0], peak_admit ? pending : '0};
     end
   end
 
@@ -512,7 +533,7 @@ module sdf_cfr_budget #(
       shift_late <= '0;
     end else begin
       admit_late <= clear ? '0 : admit_all;
-      shift_late <= shift_all;
+      shift_late <= peak_shift;
     end
   end
 
@@ -521,10 +542,9 @@ module sdf_cfr_budget #(
     spill_received = '0;
     for (int unsigned other = 0; other < NC; other++) begin
       if (other != CARRIER && admit_late[other]) begin
-        spill_received = spill_received + RECEIVED_W'(spill_late[other] >> (2 * shift_late[other]));
+        spill_received = spill_received + RECEIVED_W'(spill_late[other] >> (2 * shift_late));
         if (admit_late[CARRIER]) begin
-          spill_received = spill_received
-                         + RECEIVED_W'(cross_late[other] >> (2 * shift_late[CARRIER]));
+          spill_received = spill_received + RECEIVED_W'(cross_late[other] >> (2 * shift_late));
         end
       end
     end
@@ -548,21 +568,27 @@ module sdf_cfr_budget #(
     assert (CARRIER < NC);
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) admit && refuse |-> part_shift != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) admit && refuse |-> peak_shift != '0)
   else $error("sdf_cfr_budget: full part counted as refused");
   assert property (@(posedge clk) disable iff (!rst_n)
-    FLIGHT_W'(in_flight) + (peak_grant ? flight_t'(pending) : '0)
-        >= flight_t'(retire_value) + flight_t'(pending_line[SPILL_PENDING-1]))
+    FLIGHT_W'(in_flight) >= flight_t'(retire_value) + flight_t'(pending_line[SPILL_PENDING-1]))
   else $error("sdf_cfr_budget: in-flight energy below its release");
   assert property (@(posedge clk) disable iff (!rst_n || clear)
     (BUCKET_W + 1)'(carried) + (BUCKET_W + 1)'(carry_in) >= (BUCKET_W + 1)'(carry_out))
   else $error("sdf_cfr_budget: carried charge released before it entered");
   assert property (@(posedge clk) disable iff (!rst_n)
-    admit |-> measured_plus_predict[part_shift] + spill_own[part_shift] + sum_t'(in_flight)
-        <= sum_t'(allow))
-  else $error("sdf_cfr_budget: pulse admitted past the allowance");
-  assert property (@(posedge clk) disable iff (!rst_n) admit && part_shift != '0 |-> refuse)
+    admit |-> own_sum[peak_shift] + sum_t'(in_flight) <= sum_t'(allow))
+  else $error("sdf_cfr_budget: pulse admitted past the allowance at the peak's shift");
+  assert property (@(posedge clk) disable iff (!rst_n) admit && peak_shift != '0 |-> refuse)
   else $error("sdf_cfr_budget: fraction admitted without a refusal");
+  assert property (@(posedge clk) disable iff (!rst_n) admit |-> peak_admit)
+  else $error("sdf_cfr_budget: part admitted outside an admitted peak");
+  for (genvar part = 1; part < TRIES; part++) begin : g_reach_check
+    assert property (@(posedge clk) disable iff (!rst_n) own_at_least[part] |-> peak_at_least[part])
+    else $error("sdf_cfr_budget: peak's shift below the own shift of an admitted part");
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(peak_select))
+  else $error("sdf_cfr_budget: peak's shift not one-hot");
   assert property (@(posedge clk) disable iff (!rst_n) !clear |=> lower <= $past(carrier_bucket))
   else $error("sdf_cfr_budget: lower meter above the slow meter");
   assert property (@(posedge clk) disable iff (!rst_n) !clear |=> injected_bucket >= $past(hold))
@@ -571,8 +597,11 @@ module sdf_cfr_budget #(
       allow
   ) >> HOLD_SHIFT)
   else $error("sdf_cfr_budget: saved room above an eighth of the allowance");
-  assert property (@(posedge clk) disable iff (!rst_n) admit |-> neighbour_fits[part_shift])
-  else $error("sdf_cfr_budget: part admitted past a neighbour's room");
+  assert property (@(posedge clk) disable iff (!rst_n) admit |-> neighbour_fits[peak_shift])
+  else $error("sdf_cfr_budget: part admitted past a neighbour's room at the peak's shift");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    room_fits[0] |-> weak_fits[0] && room_fits == '1)
+  else $error("sdf_cfr_budget: room test not monotonic in the shift");
 `endif
 
 endmodule

@@ -97,7 +97,10 @@ module sdf_cfr_stage #(
   logic [NC-1:0] decide;
   logic [NC-1:0] admit;
   logic [NC-1:0] refuse;
-  logic [NC-1:0][PART_SHIFT_W-1:0] part_shift;
+  logic [NC-1:0][PART_TRIES-1:1] own_at_least;
+  logic [PART_TRIES-1:1] peak_at_least;
+  logic [PART_SHIFT_W-1:0] peak_shift;
+  logic peak_admit;
   // The last stage sends no charge on and leaves the admitted energies unread
   /* verilator lint_off UNUSEDSIGNAL */
   charges_t admitted;
@@ -115,12 +118,16 @@ module sdf_cfr_stage #(
   logic [NC-1:0] pulse_before;
   spill_table_t spill_entry;
   logic [NC-1:0][NC-1:0][SPILL_W:0] spill_sum;
+  logic [NC-1:0][NC-1:0] spill_weak;
   logic [NC-1:0][MAGNITUDE_W-1:0] magnitudes;
   logic [NC-1:0][NC-1:0][SPILL_W:0] spill_from;
   logic [NC-1:0][NC-1:0][SPILL_W-1:0] cross_into;
-  logic [NC-1:0][NC-1:0][PART_TRIES-1:0] room_fits;
+  logic [NC-1:0][NC-1:0] weak_into;
+  logic [NC-1:0][PART_TRIES-1:0] room_fits;
+  logic [NC-1:0][PART_TRIES-1:0] weak_fits;
+  logic [NC-1:0][NC-1:0][PART_TRIES-1:0] meets;
   logic [NC-1:0][PART_TRIES-1:0] neighbour_fits;
-  logic [NC-1:0][PART_SHIFT_W-1:0] load_shift;
+  logic [PART_SHIFT_W-1:0] load_shift;
   logic [1:0] load_valid;
   logic [1:0][CPG_INDEX_W-1:0] load_index;
   cancel_iq_t [1:0][NC-1:0] load_gamma;
@@ -380,12 +387,16 @@ module sdf_cfr_stage #(
     end
   end
 
-  // Add each pair's spill and cross-term bound once, since the table only changes with the detectors off
+  // Add each pair's spill and cross-term bound once and mark the weak pairs, since the table only
+  // changes with the detectors off
   always_ff @(posedge clk) begin
     for (int unsigned source = 0; source < NC; source++) begin
       for (int unsigned target = 0; target < NC; target++) begin
         spill_sum[source][target] <= (SPILL_W + 1)'(spill_entry[source][target].spill)
                                    + (SPILL_W + 1)'(spill_entry[source][target].cross_bound);
+        spill_weak[source][target] <= (SPILL_W + 1)'(spill_entry[source][target].spill)
+            + (SPILL_W + 1)'(spill_entry[source][target].cross_bound)
+            < (SPILL_W + 1)'(WEAK_PAIR_LIMIT);
       end
     end
   end
@@ -396,14 +407,41 @@ module sdf_cfr_stage #(
       for (int unsigned target = 0; target < NC; target++) begin
         spill_from[target][source] = spill_sum[source][target];
         cross_into[target][source] = spill_entry[source][target].cross_bound;
+        weak_into[target][source]  = spill_weak[source][target];
+      end
+    end
+  end
+
+  // Let a weak part meet a carrier through the weak test once the carrier's room test fails at
+  // every shift
+  always_comb begin
+    for (int unsigned carrier = 0; carrier < NC; carrier++) begin
+      for (int unsigned other = 0; other < NC; other++) begin
+        meets[carrier][other] = room_fits[other] | ({PART_TRIES{spill_weak[carrier][other]
+            && !room_fits[other][PART_TRIES-1]}} & weak_fits[other]);
       end
     end
     for (int unsigned carrier = 0; carrier < NC; carrier++) begin
       neighbour_fits[carrier] = '1;
       for (int unsigned other = 0; other < NC; other++) begin
         if (other != carrier && granted.enable[other] && spill_entry[carrier][other] != '0) begin
-          neighbour_fits[carrier] &= room_fits[other][carrier];
+          neighbour_fits[carrier] &= meets[carrier][other];
         end
+      end
+    end
+  end
+
+  // Admit every part with an own shift at the largest of them
+  always_comb begin
+    peak_admit = admit != '0;
+    peak_at_least = '0;
+    for (int unsigned carrier = 0; carrier < NC; carrier++) begin
+      peak_at_least |= own_at_least[carrier];
+    end
+    peak_shift = '0;
+    for (int unsigned part = 1; part < PART_TRIES; part++) begin
+      if (peak_at_least[part]) begin
+        peak_shift = PART_SHIFT_W'(part);
       end
     end
   end
@@ -430,6 +468,7 @@ module sdf_cfr_stage #(
         .pulse_energy  (carrier_cfg[carrier].pulse_energy),
         .spill_factor  (spill_from[carrier]),
         .cross_factor  (cross_into[carrier]),
+        .weak_pair     (weak_into[carrier]),
         .total         (total[carrier]),
         .feed          (live_subtract),
         .feed_next     (feed_next),
@@ -441,16 +480,17 @@ module sdf_cfr_stage #(
         .magnitude_out (magnitudes[carrier]),
         .decide        (decide[carrier]),
         .decide_index  (grant_index),
-        .peak_grant    (grant),
         .neighbour_fits(neighbour_fits[carrier]),
         .room_fits     (room_fits[carrier]),
+        .weak_fits     (weak_fits[carrier]),
         .admit_all     (admit),
-        .shift_all     (part_shift),
+        .peak_admit    (peak_admit),
+        .peak_at_least (peak_at_least),
         .carry_in      (carry_in[carrier]),
         .carry_out     (carry_out[carrier]),
         .admit         (admit[carrier]),
         .refuse        (refuse[carrier]),
-        .part_shift    (part_shift[carrier]),
+        .own_at_least  (own_at_least[carrier]),
         .admitted      (admitted[carrier]),
         .spill_charge  (spill_charge[carrier])
     );
@@ -610,13 +650,13 @@ module sdf_cfr_stage #(
     end
   end
 
-  // Scale each admitted coefficient down to the fraction the gate chose
+  // Scale each admitted coefficient down to the peak's fraction
   always_ff @(posedge clk) begin
+    load_shift <= peak_shift;
     for (int unsigned carrier = 0; carrier < NC; carrier++) begin
-      load_gamma[0][carrier] <= admit[carrier] ? gamma[carrier][GAMMA_HOLD] : '0;
-      load_shift[carrier] <= part_shift[carrier];
-      load_gamma[1][carrier].i <= shift_toward_zero(load_gamma[0][carrier].i, load_shift[carrier]);
-      load_gamma[1][carrier].q <= shift_toward_zero(load_gamma[0][carrier].q, load_shift[carrier]);
+      load_gamma[0][carrier]   <= admit[carrier] ? gamma[carrier][GAMMA_HOLD] : '0;
+      load_gamma[1][carrier].i <= shift_toward_zero(load_gamma[0][carrier].i, load_shift);
+      load_gamma[1][carrier].q <= shift_toward_zero(load_gamma[0][carrier].q, load_shift);
     end
   end
 

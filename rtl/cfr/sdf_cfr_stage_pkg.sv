@@ -38,6 +38,9 @@ package sdf_cfr_stage_pkg;
   localparam int unsigned PART_TRIES = 4;
   localparam int unsigned PART_SHIFT_W = $clog2(PART_TRIES);
 
+  // A pair whose spill and cross bound add up to less than a quarter is weak
+  localparam int unsigned WEAK_PAIR_LIMIT = 256;
+
   // Pulse span in clocks and generator hold after a grant
   localparam int unsigned SPAN_CLOCKS = PULSE_SPAN / SAMPLES_PER_CLK;
   localparam int unsigned HOLD_CLOCKS = SPAN_CLOCKS - 1;
