@@ -29,11 +29,14 @@ MAX_FRACTION_SHIFT = 3
 FAST_METER_SHIFT = 2
 HOLD_SHIFT = 3
 HOLD_LEAK_OFFSET = 5
+HOLD_SHIFT_CAP = 6
+HOLD_LONG_OFFSET = 8
 ROOM_SHIFT = 3
 SPILL_FLIGHT_CLOCKS = 4
 SPILL_FEED_DELAY = 3
 ENERGY_SHIFT = 10
 SPILL_FULL_SCALE = 0xFFFF
+WEAK_PAIR_LIMIT = 256
 
 # An earlier stage's charge on a peak of input clock u is in flight from clock u + CARRY_FIRST
 # to u + CARRY_LAST, from the grant of a peak of this stage a whole pulse span earlier to A + 42
@@ -48,7 +51,7 @@ def carries_pulse(enabled, gamma):
 
 
 def hold_shift(leak):
-    return max(HOLD_SHIFT, leak - HOLD_LEAK_OFFSET)
+    return max(HOLD_SHIFT, min(HOLD_SHIFT_CAP, leak - HOLD_LEAK_OFFSET), leak - HOLD_LONG_OFFSET)
 
 
 def stage_latency(peak_latency=PEAK_LATENCY):
@@ -426,37 +429,65 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
             flights = [int(in_flight[clock][c]) for c in range(NUM_CARRIERS)]
             others = [[source for source in range(NUM_CARRIERS) if source != target] for target in range(NUM_CARRIERS)]
 
-            def own_fits(target, shift, predict):
-                spill = sum(spills[source][target] + (cross[source][target] >> (2 * shift))
-                            for source in others[target])
-                return measured_all[target] + (predict >> (2 * shift)) + spill + flights[target] <= limits[target]
+            def spill_at(target, shift):
+                return sum((spills[source][target] >> (2 * shift)) + (cross[source][target] >> (2 * shift))
+                           for source in others[target])
 
-            def neighbour_fits(source, target, shift):
-                spill = sum(spills[other][target] for other in others[target] if other != source)
-                spill += spills[source][target] >> (2 * shift)
-                spill += sum(cross[other][target] for other in others[target])
-                return measured_all[target] + spill + flights[target] <= limits[target]
+            def weak(source, target):
+                eta, xi = pairs[source][target]
+                return eta + xi < WEAK_PAIR_LIMIT
 
-            # Admit each part at the smallest shift that fits its own room and every neighbour's
+            def weak_spill_at(target, shift):
+                return sum(spills[source][target] >> (2 * shift)
+                           for source in others[target] if weak(source, target))
+
+            # Test every carrier's room at every shift, with the other parts at the same shift
+            shift_range = range(MAX_FRACTION_SHIFT + 1)
+            base = [measured_all[target] + flights[target] for target in range(NUM_CARRIERS)]
+            neighbour_fits = [[base[target] + spill_at(target, shift) <= limits[target] for shift in shift_range]
+                              for target in range(NUM_CARRIERS)]
+            weak_fits = [[base[target] + weak_spill_at(target, shift) <= limits[target] for shift in shift_range]
+                         for target in range(NUM_CARRIERS)]
+
+            def meets(source, target, shift):
+                if neighbour_fits[target][shift]:
+                    return True
+                return (weak(source, target) and weak_fits[target][shift]
+                        and not neighbour_fits[target][MAX_FRACTION_SHIFT])
+
+            # Find each part's own shift, the smallest that fits its own room and meets every neighbour
+            own_shifts = [None] * NUM_CARRIERS
+            predicts = [0] * NUM_CARRIERS
+            for carrier in range(NUM_CARRIERS):
+                if not carrying[carrier]:
+                    continue
+                predicts[carrier] = (strength[carrier] * carriers[carrier].pulse_energy) >> ENERGY_SHIFT
+                neighbours = [target for target in others[carrier]
+                              if any(pairs[carrier][target]) and parts[target][0]]
+                own_shifts[carrier] = next(
+                    (shift for shift in shift_range
+                     if base[carrier] + (predicts[carrier] >> (2 * shift)) + spill_at(carrier, shift)
+                     <= limits[carrier]
+                     and all(meets(carrier, target, shift) for target in neighbours)), None)
+
+            # Admit every part that has an own shift at the largest of them
+            found = [shift for shift in own_shifts if shift is not None]
+            peak_shift = max(found) if found else None
             shifts = [None] * NUM_CARRIERS
             for carrier in range(NUM_CARRIERS):
-                enabled, gamma, _ = parts[carrier]
+                _, gamma, _ = parts[carrier]
                 if not carrying[carrier]:
                     gammas.append((0, 0))
                     continue
-                predict = (strength[carrier] * carriers[carrier].pulse_energy) >> ENERGY_SHIFT
-                neighbours = [target for target in others[carrier]
-                              if any(pairs[carrier][target]) and parts[target][0]]
-                shift = next((part for part in range(MAX_FRACTION_SHIFT + 1)
-                              if own_fits(carrier, part, predict)
-                              and all(neighbour_fits(carrier, target, part) for target in neighbours)), None)
+                if own_shifts[carrier] is None:
+                    refusal[clock + 1][carrier] = 1
+                    gammas.append((0, 0))
+                    continue
+                shift = peak_shift
                 shifts[carrier] = shift
                 if shift != 0:
                     refusal[clock + 1][carrier] = 1
-                if shift is None:
-                    gammas.append((0, 0))
-                    continue
-                charge = predict >> (2 * shift)
+                charge = predicts[carrier] >> (2 * shift)
                 admitted[carrier] = charge
                 retire.setdefault(clock + FLIGHT_CLOCKS, [0] * NUM_CARRIERS)
                 retire[clock + FLIGHT_CLOCKS][carrier] += charge
@@ -464,16 +495,18 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
                 gammas.append((shift_toward_zero(gamma[0], shift), shift_toward_zero(gamma[1], shift)))
                 result.admissions.append((clock, carrier, shift, gamma))
 
-            # Charge the admitted spill, and the whole spill while it is in flight
+            # Charge the admitted spill, and hold the spill at the peak's shift while it is in flight
             origin = peak.clock - PEAK_LATENCY
             for target in range(NUM_CARRIERS):
-                admitted_spill = sum(spills[source][target] >> (2 * shifts[source])
+                if peak_shift is None:
+                    continue
+                admitted_spill = sum(spills[source][target] >> (2 * peak_shift)
                                      for source in others[target] if shifts[source] is not None)
                 if shifts[target] is not None:
-                    admitted_spill += sum(cross[source][target] >> (2 * shifts[target])
+                    admitted_spill += sum(cross[source][target] >> (2 * peak_shift)
                                           for source in others[target] if shifts[source] is not None)
                 admitted_spill = min(CHARGE_MAX, admitted_spill)
-                pending = sum(spills[source][target] + cross[source][target] for source in others[target])
+                pending = spill_at(target, peak_shift)
                 spill_flight[target] += pending
                 retire.setdefault(clock + SPILL_FLIGHT_CLOCKS, [0] * NUM_CARRIERS)
                 retire[clock + SPILL_FLIGHT_CLOCKS][target] += pending
