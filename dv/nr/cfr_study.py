@@ -804,9 +804,9 @@ CREDIT_DROPS = (3.0, 6.0, 10.0, 13.0, 17.0, 20.0)
 
 
 def hold_shift(leak, active=False):
-    """Shift of the saved room: an eighth of the allowance for an active carrier, about 32 clocks of
-    budget for a quiet one."""
-    return 3 if active else max(3, leak - 5)
+    """Shift of the saved room: an eighth of the allowance for an active carrier, and for a quiet one
+    32 clocks of budget up to leak 11, doubling per step to 256 clocks at 14 and held there."""
+    return 3 if active else max(3, min(6, leak - 5), leak - 8)
 
 
 def greedy_two_stages(leak, shares, drops, fast_shift=2, charged=True, active=False):
