@@ -648,7 +648,7 @@ quiet until its power drops and then spends every admitted unit at once.
 The figures below come from the clock-by-clock run of that case in the
 CFR study (``greedy_two_stages`` in ``dv/nr/cfr_study.py``, which
 ``make cfr-study CFR_STUDY_PART=credit`` runs) with the hold shift of each
-row, ``max(3, min(6, lambda - 5))`` for a quiet carrier and 3 for an active one,
+row, ``h`` of `EVM budget gate`_ for a quiet carrier and 3 for an active one,
 and are multiples of ``beta_c``.
 
 For one stage and a drop by a power ratio ``D``, the cancellation energy
@@ -754,10 +754,10 @@ carrier energy.
      - quiet
      - 0.994
      - 0.987
-     - 0.978
-     - 0.973
-     - 0.973
-     - 0.981
+     - 0.980
+     - 0.977
+     - 0.982
+     - 0.999
    * - 12
      - active
      - 0.998
@@ -768,12 +768,12 @@ carrier energy.
      - 1.217
    * - 13
      - quiet
-     - 0.986
-     - 0.971
-     - 0.951
-     - 0.938
-     - 0.927
-     - 0.927
+     - 0.987
+     - 0.972
+     - 0.956
+     - 0.949
+     - 0.954
+     - 0.982
    * - 13
      - active
      - 0.996
@@ -784,12 +784,12 @@ carrier energy.
      - 1.390
    * - 14
      - quiet
-     - 0.970
-     - 0.938
-     - 0.895
-     - 0.864
-     - 0.827
-     - 0.809
+     - 0.973
+     - 0.943
+     - 0.908
+     - 0.891
+     - 0.897
+     - 0.947
    * - 14
      - active
      - 0.992
@@ -800,12 +800,12 @@ carrier energy.
      - 1.683
    * - 15
      - quiet
-     - 0.939
-     - 0.870
-     - 0.773
-     - 0.693
-     - 0.579
-     - 0.495
+     - 0.941
+     - 0.875
+     - 0.787
+     - 0.726
+     - 0.676
+     - 0.698
    * - 15
      - active
      - 0.985
@@ -816,12 +816,12 @@ carrier energy.
      - 2.154
    * - 16
      - quiet
-     - 0.873
-     - 0.716
-     - 0.433
-     - 0.113
-     - 0.179
-     - 0.253
+     - 0.876
+     - 0.722
+     - 0.459
+     - 0.248
+     - 0.392
+     - 0.554
    * - 16
      - active
      - 0.969
@@ -834,7 +834,9 @@ carrier energy.
 For a quiet carrier the requirement holds over every 0.5 ms slot for drops
 up to 20 dB at every ``lambda`` of the table and every budget up to 7.3% at
 ``lambda = 8`` (1.041), up to 13% at 10 (1.022), up to 37% at 11 (1.008)
-and for every budget from 12 up. For an active carrier the largest drop
+and for every budget from 12 up. From 12 up the margin is smallest at 12,
+where a quiet carrier keeps 64 clocks of its budget and a 20 dB drop
+reaches 0.999 of the budget. For an active carrier the largest drop
 depends on the budget, through the limit ``1 + 0.3 / b``:
 
 .. list-table:: Largest drop of an active carrier within its budget plus 0.3 points
