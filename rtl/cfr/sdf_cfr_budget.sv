@@ -26,9 +26,8 @@ module sdf_cfr_budget #(
     input logic [NC-1:0] pulse_before,
     input logic [NC-1:0][sdf_cfr_stage_pkg::MAGNITUDE_W-1:0] magnitude_in,
     output logic [sdf_cfr_stage_pkg::MAGNITUDE_W-1:0] magnitude_out,
-    input logic decide,
     input logic [INDEX_W-1:0] decide_index,
-    input logic [TRIES-1:0] neighbour_fits,
+    output logic [TRIES-1:0] fits,
     output logic [TRIES-1:0] room_fits,
     output logic [TRIES-1:0] weak_fits,
     input logic [NC-1:0] admit_all,
@@ -36,9 +35,7 @@ module sdf_cfr_budget #(
     input logic [TRIES-1:1] peak_at_least,
     input logic [sdf_cfr_stage_pkg::PREDICT_W-1:0] carry_in,
     input logic [sdf_cfr_stage_pkg::PREDICT_W-1:0] carry_out,
-    output logic admit,
-    output logic refuse,
-    output logic [TRIES-1:1] own_at_least,
+    input logic admit,
     output logic [sdf_cfr_stage_pkg::PREDICT_W-1:0] admitted,
     output sdf_pkg::charge_t spill_charge
 );
@@ -134,8 +131,6 @@ module sdf_cfr_budget #(
   slack_t [TRIES-1:0] own_slack;
   slack_t [TRIES-1:0] room_slack;
   slack_t [TRIES-1:0] weak_slack;
-  logic [TRIES-1:0] fits;
-  logic [TRIES-1:0] passes;
   logic [TRIES-1:0] peak_select;
   logic [PART_SHIFT_W-1:0] peak_shift;
   predict_t charge;
@@ -407,7 +402,7 @@ module sdf_cfr_budget #(
 
   // Try the part at each shift against the allowance, and this carrier's room for the other parts
   // and for the weak parts alone, each as the sign of one three-operand sum to keep a second carry
-  // chain off the decision
+  // chain off the decision. The stage decides the peak from these tests.
   for (genvar part = 0; part < TRIES; part++) begin : g_try
     assign own_slack[part] = slack_t'(allow) - slack_t'(own_sum[part]) - slack_t'(in_flight);
     assign room_slack[part] = slack_t'(allow) - slack_t'(room_sum[part]) - slack_t'(in_flight);
@@ -415,12 +410,6 @@ module sdf_cfr_budget #(
     assign fits[part] = !own_slack[part][SUM_W];
     assign room_fits[part] = !room_slack[part][SUM_W];
     assign weak_fits[part] = !weak_slack[part][SUM_W];
-    assign passes[part] = fits[part] && neighbour_fits[part];
-  end
-
-  // Tell the stage how far the own shift lies above each fraction
-  for (genvar part = 1; part < TRIES; part++) begin : g_reach
-    assign own_at_least[part] = admit && passes[part-1:0] == '0;
   end
 
   // Decode the peak's shift from the stage's thermometer code
@@ -437,8 +426,6 @@ module sdf_cfr_budget #(
     end
   end
 
-  assign admit = decide && passes != '0;
-  assign refuse = decide && (passes == '0 || peak_at_least[1]);
   assign charge = predict_held >> (2 * peak_shift);
   assign admitted = admit ? charge : '0;
 
@@ -568,8 +555,6 @@ module sdf_cfr_budget #(
     assert (CARRIER < NC);
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) admit && refuse |-> peak_shift != '0)
-  else $error("sdf_cfr_budget: full part counted as refused");
   assert property (@(posedge clk) disable iff (!rst_n)
     FLIGHT_W'(in_flight) >= flight_t'(retire_value) + flight_t'(pending_line[SPILL_PENDING-1]))
   else $error("sdf_cfr_budget: in-flight energy below its release");
@@ -579,14 +564,8 @@ module sdf_cfr_budget #(
   assert property (@(posedge clk) disable iff (!rst_n)
     admit |-> own_sum[peak_shift] + sum_t'(in_flight) <= sum_t'(allow))
   else $error("sdf_cfr_budget: pulse admitted past the allowance at the peak's shift");
-  assert property (@(posedge clk) disable iff (!rst_n) admit && peak_shift != '0 |-> refuse)
-  else $error("sdf_cfr_budget: fraction admitted without a refusal");
   assert property (@(posedge clk) disable iff (!rst_n) admit |-> peak_admit)
   else $error("sdf_cfr_budget: part admitted outside an admitted peak");
-  for (genvar part = 1; part < TRIES; part++) begin : g_reach_check
-    assert property (@(posedge clk) disable iff (!rst_n) own_at_least[part] |-> peak_at_least[part])
-    else $error("sdf_cfr_budget: peak's shift below the own shift of an admitted part");
-  end
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(peak_select))
   else $error("sdf_cfr_budget: peak's shift not one-hot");
   assert property (@(posedge clk) disable iff (!rst_n) !clear |=> lower <= $past(carrier_bucket))
@@ -597,11 +576,11 @@ module sdf_cfr_budget #(
       allow
   ) >> HOLD_SHIFT)
   else $error("sdf_cfr_budget: saved room above an eighth of the allowance");
-  assert property (@(posedge clk) disable iff (!rst_n) admit |-> neighbour_fits[peak_shift])
-  else $error("sdf_cfr_budget: part admitted past a neighbour's room at the peak's shift");
   assert property (@(posedge clk) disable iff (!rst_n)
     room_fits[0] |-> weak_fits[0] && room_fits == '1)
   else $error("sdf_cfr_budget: room test not monotonic in the shift");
+  assert property (@(posedge clk) disable iff (!rst_n) (fits & ~room_fits) == '0)
+  else $error("sdf_cfr_budget: own test passed where the room test failed");
 `endif
 
 endmodule

@@ -97,6 +97,8 @@ module sdf_cfr_stage #(
   logic [NC-1:0] decide;
   logic [NC-1:0] admit;
   logic [NC-1:0] refuse;
+  logic [NC-1:0][PART_TRIES-1:0] fits;
+  logic [NC-1:0][PART_TRIES-1:0] passes;
   logic [NC-1:0][PART_TRIES-1:1] own_at_least;
   logic [PART_TRIES-1:1] peak_at_least;
   logic [PART_SHIFT_W-1:0] peak_shift;
@@ -125,6 +127,7 @@ module sdf_cfr_stage #(
   logic [NC-1:0][NC-1:0] weak_into;
   logic [NC-1:0][PART_TRIES-1:0] room_fits;
   logic [NC-1:0][PART_TRIES-1:0] weak_fits;
+  logic [NC-1:0][NC-1:0] neighbour;
   logic [NC-1:0][NC-1:0][PART_TRIES-1:0] meets;
   logic [NC-1:0][PART_TRIES-1:0] neighbour_fits;
   logic [PART_SHIFT_W-1:0] load_shift;
@@ -424,14 +427,30 @@ module sdf_cfr_stage #(
     for (int unsigned carrier = 0; carrier < NC; carrier++) begin
       neighbour_fits[carrier] = '1;
       for (int unsigned other = 0; other < NC; other++) begin
-        if (other != carrier && granted.enable[other] && spill_entry[carrier][other] != '0) begin
+        neighbour[carrier][other] = other != carrier && granted.enable[other]
+                                 && spill_entry[carrier][other] != '0;
+        if (neighbour[carrier][other]) begin
           neighbour_fits[carrier] &= meets[carrier][other];
         end
       end
     end
   end
 
-  // Admit every part with an own shift at the largest of them
+  // Find each part's own shift, the smallest at which its own test passes and it meets every
+  // neighbour. The stage decides here rather than in the gates, so that the other gates' tests
+  // cross a gate's ports only once on their way to the peak's shift.
+  always_comb begin
+    for (int unsigned carrier = 0; carrier < NC; carrier++) begin
+      passes[carrier] = fits[carrier] & neighbour_fits[carrier];
+      admit[carrier]  = decide[carrier] && passes[carrier] != '0;
+      for (int unsigned part = 1; part < PART_TRIES; part++) begin
+        own_at_least[carrier][part] = admit[carrier]
+            && (passes[carrier] & PART_TRIES'((1 << part) - 1)) == '0;
+      end
+    end
+  end
+
+  // Admit every part with an own shift at the largest of them, and count a fraction as a refusal
   always_comb begin
     peak_admit = admit != '0;
     peak_at_least = '0;
@@ -443,6 +462,9 @@ module sdf_cfr_stage #(
       if (peak_at_least[part]) begin
         peak_shift = PART_SHIFT_W'(part);
       end
+    end
+    for (int unsigned carrier = 0; carrier < NC; carrier++) begin
+      refuse[carrier] = decide[carrier] && (!admit[carrier] || peak_at_least[1]);
     end
   end
 
@@ -459,40 +481,37 @@ module sdf_cfr_stage #(
         .CFG    (CFG),
         .CARRIER(carrier)
     ) u_budget (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .clear         (clear),
-        .leak_shift    (stage_cfg.leak_shift),
-        .budget        (carrier_cfg[carrier].evm_budget),
-        .share         ((STAGE == 0) ? SHARE_W'(stage_cfg.budget_share) : SHARE_FULL),
-        .pulse_energy  (carrier_cfg[carrier].pulse_energy),
-        .spill_factor  (spill_from[carrier]),
-        .cross_factor  (cross_into[carrier]),
-        .weak_pair     (weak_into[carrier]),
-        .total         (total[carrier]),
-        .feed          (live_subtract),
-        .feed_next     (feed_next),
-        .energy        (tap_subtract.energy[carrier]),
-        .spill_sample  (spill_sample[carrier]),
-        .gamma         (gamma[carrier][GAMMA_TO_BUDGET]),
-        .pulse_before  (pulse_before),
-        .magnitude_in  (magnitudes),
-        .magnitude_out (magnitudes[carrier]),
-        .decide        (decide[carrier]),
-        .decide_index  (grant_index),
-        .neighbour_fits(neighbour_fits[carrier]),
-        .room_fits     (room_fits[carrier]),
-        .weak_fits     (weak_fits[carrier]),
-        .admit_all     (admit),
-        .peak_admit    (peak_admit),
-        .peak_at_least (peak_at_least),
-        .carry_in      (carry_in[carrier]),
-        .carry_out     (carry_out[carrier]),
-        .admit         (admit[carrier]),
-        .refuse        (refuse[carrier]),
-        .own_at_least  (own_at_least[carrier]),
-        .admitted      (admitted[carrier]),
-        .spill_charge  (spill_charge[carrier])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .clear        (clear),
+        .leak_shift   (stage_cfg.leak_shift),
+        .budget       (carrier_cfg[carrier].evm_budget),
+        .share        ((STAGE == 0) ? SHARE_W'(stage_cfg.budget_share) : SHARE_FULL),
+        .pulse_energy (carrier_cfg[carrier].pulse_energy),
+        .spill_factor (spill_from[carrier]),
+        .cross_factor (cross_into[carrier]),
+        .weak_pair    (weak_into[carrier]),
+        .total        (total[carrier]),
+        .feed         (live_subtract),
+        .feed_next    (feed_next),
+        .energy       (tap_subtract.energy[carrier]),
+        .spill_sample (spill_sample[carrier]),
+        .gamma        (gamma[carrier][GAMMA_TO_BUDGET]),
+        .pulse_before (pulse_before),
+        .magnitude_in (magnitudes),
+        .magnitude_out(magnitudes[carrier]),
+        .decide_index (grant_index),
+        .fits         (fits[carrier]),
+        .room_fits    (room_fits[carrier]),
+        .weak_fits    (weak_fits[carrier]),
+        .admit_all    (admit),
+        .peak_admit   (peak_admit),
+        .peak_at_least(peak_at_least),
+        .carry_in     (carry_in[carrier]),
+        .carry_out    (carry_out[carrier]),
+        .admit        (admit[carrier]),
+        .admitted     (admitted[carrier]),
+        .spill_charge (spill_charge[carrier])
     );
   end
 
@@ -780,6 +799,20 @@ module sdf_cfr_stage #(
 
   assert property (@(posedge clk) disable iff (!rst_n) clear |=> out == '0)
   else $error("sdf_cfr_stage: output not zero in soft reset");
+
+  // Admitted parts pass their tests at the peak's shift, and meet a carrier that they are strong
+  // towards only through its full room test
+  for (genvar carrier = 0; carrier < NC; carrier++) begin : g_admit_check
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+      admit[carrier] |-> fits[carrier][peak_shift] && neighbour_fits[carrier][peak_shift])
+    else $error("sdf_cfr_stage: part %0d admitted past a test at the peak's shift", carrier);
+    for (genvar other = 0; other < NC; other++) begin : g_strong
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+        admit[carrier] && neighbour[carrier][other] && !spill_weak[carrier][other]
+            |-> room_fits[other][peak_shift])
+      else $error("sdf_cfr_stage: part %0d admitted past the room of carrier %0d", carrier, other);
+    end
+  end
 `endif
 
 endmodule
