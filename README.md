@@ -147,7 +147,7 @@ to spare. The clean jobs leave reset with every control output known, and
 |---|---|
 | PAPR target missed (8.28 dB against 7.5 dB) | Each carrier's in-band cancellation error is the cost. The float study needs 3.2 to 4.5% EVM for 7.5 dB on plan `mixed`, and ideal clip-and-filter reaches 7.69 dB within the budgets. |
 | Lower thresholds raise the PAPR | From 8.2 to 6.6 dB the bit-true sweep rises 1.15 dB, against at most 0.1 dB. Raised-level admission (review P2) is not specified or built (`make cfr-study CFR_STUDY_PART=sweep`). |
-| CFR budget gate timing not closed | With port budgets `sdf_cfr_budget` misses by 39 ps from its carry and spill ports. The stage pair, last run before the room-sum fix, missed by 62 ps inside stage 0 and 468 ps from `clear`. |
+| CFR budget gate timing not closed | With port budgets `sdf_cfr_budget` misses by 79 ps from its spill sample port into the measured-energy adder, which the common peak shift left unchanged (39 ps from its carry ports before). The stage pair, last run before the room-sum fix, missed by 62 ps inside stage 0 and 468 ps from `clear`. |
 | CFR budget gate area | The spend meter, spill table and neighbour tests nearly double each gate, about 300,000 more cells per branch. `make synth` of the whole design was not rerun. |
 | Active carrier after a drop | A busy carrier dropping 13 dB at leak shift 14 and 2.5% reaches 2.99% over the slot (`slot_after_drop_active_leak14`, expected failure). The measured limit there is 10 dB. |
 | Double count in the gate | A part is counted in flight and in the bucket for up to 34 clocks, on the safe side (review K8). No test isolates it. |
