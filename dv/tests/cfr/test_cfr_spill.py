@@ -196,6 +196,11 @@ async def saved_room(dut):
     inputs.energy[:] = np.mean(inputs.energy, axis=0).astype(np.int64)
     tables = band_tables(ADJACENT)
     carriers = carrier_settings(ADJACENT, tables)
+
+    # Silence carrier 1, the other carrier of group 0
+    # Every part of a peak goes in at the largest own shift, and carrier 1 would receive a part of each
+    # excess and set that shift from its own room.
+    carriers[1].cfr_weight = 0
     settings = [stage_settings(share=0xFFFF, leak_shift=ROOM_LEAK), stage_settings(leak_shift=ROOM_LEAK)]
     table_at = lambda clock: tables
 
