@@ -53,6 +53,10 @@ async def charge_alignments(dut):
     inputs.energy[:] = np.mean(inputs.energy, axis=0).astype(np.int64)
     tables = band_tables(PLANS)
     carriers = carrier_settings(PLANS, tables)
+
+    # Silence carrier 1, the other carrier of group 0
+    # Every part of a peak goes in at the largest own shift, so carrier 1's part would set carrier 0's shift.
+    carriers[1].cfr_weight = 0
     settings = [stage_settings(share=STAGE0_SHARE, leak_shift=LEAK), stage_settings(leak_shift=LEAK)]
     table_at = lambda clock: tables
     quiet = np.zeros(clocks, bool)
