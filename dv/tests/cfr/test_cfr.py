@@ -453,11 +453,13 @@ async def small_fractions(dut):
 
 @cocotb.test()
 async def two_stage_overlap(dut):
-    """Both stages cancel the same peaks with the same pulses."""
+    """Both stages cancel the same peaks with the same pulses, where per-stage checks would exceed the budget."""
     log = dut._log
     clocks = 3600
+
+    # Place peaks from 1.9 times the rms, dense enough that per-stage checks would exceed the budget
     bench, inputs, signals, tables, carriers, settings, peaks = await budget_case(
-        dut, None, None, clocks, seed=31)
+        dut, None, None, clocks, seed=31, level=1.9)
     second = {clock + LATENCY: PeakRecord(clock=clock + LATENCY, slot=peak.slot, owner=peak.owner,
                                     alpha=peak.alpha)
               for clock, peak in peaks.items() if clock + LATENCY < clocks - LATENCY - 40}
