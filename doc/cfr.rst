@@ -1105,8 +1105,12 @@ excess above that level.
        parts go in as fractions. Among them are coefficients with parts of
        -1, -3 and -9, which check the rounding toward zero.
    * - ``two_stage_overlap``
-     - Both stages cancel the same peaks with the same pulses. The EVM of
-       the summed cancellation stays within the budget plus 0.3 points.
+     - Both stages cancel the same peaks, from 1.9 times the composite rms,
+       with the same pulses and stage 0 at a share of one half. A model run
+       of the second stage that checks only its own pulses against that
+       share exceeds the budget on at least one carrier. The EVM of the
+       summed cancellation of the design stays within the budget plus 0.3
+       points on every carrier.
    * - ``clear_midstream``
      - Soft reset with pulses in flight and with peak records that refer
        to samples before it, then a restart. The output is zero over the
@@ -1147,8 +1151,9 @@ excess above that level.
    * - ``charge_alignments``
      - Pairs of peaks at ``lambda = 8`` with steady carrier energies, one
        in stage 0 and one in stage 1 at -76, -33, -32, -17, -16, -1, 0 and
-       +15 clocks from it. The part of carrier 0 is 0.6 of stage 1's room
-       and fits stage 0's share of 0.75 whole. Stage 0 admits it whole
+       +15 clocks from it. Carrier 1 has a weight of zero, so that the
+       peak's shift is carrier 0's own. The part of carrier 0 is 0.6 of
+       stage 1's room and fits stage 0's share of 0.75 whole. Stage 0 admits it whole
        every time, and stage 1 refuses the full part exactly when its
        peak lies 32 clocks or less before stage 0's peak or after it
        (-32 to +15).
@@ -1170,8 +1175,9 @@ excess above that level.
        0 refuses more parts of carrier 1 than with the table alone.
    * - ``saved_room``
      - At ``lambda = 12``, stage 0 gets parts of carrier 0 at twice its
-       budget rate for 2,000 clocks. A part of 380 clocks of its budget
-       after a pause of 500 clocks goes in whole, and the same part after
+       budget rate for 2,000 clocks, with carrier 1 at a weight of zero so
+       that the peak's shift is carrier 0's own. A part of 380 clocks of its
+       budget after a pause of 500 clocks goes in whole, and the same part after
        2\ :sup:`lambda + 1` clocks without cancellation goes in as a
        fraction. Bit-true against the model.
    * - ``credit_after_drop``

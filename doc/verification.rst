@@ -315,14 +315,25 @@ Test plan
        after a pause of 2,048 clocks.
      - passing, except ``slot_after_drop_active_leak14``, a strict expected
        failure (2.99% after the 13 dB drop, limit 2.8%)
+   * - Two stages on the same peak keep every carrier within its budget
+       plus 0.3 points
+     - ``cfr/test_cfr.py``, ``two_stage_overlap``
+     - Both stages cancel the same peaks from 1.9 times the rms, dense
+       enough that a second stage checked against its own share alone would
+       exceed the budget, as a model run in the test shows. The summed
+       cancellation stays within the budget plus 0.3 points.
+     - passing, 2.25% to 2.34% against 3.86% to 4.27% with per-stage
+       checks
    * - Stage 1 decides with stage 0's charge
      - ``cfr/test_cfr_carry.py``
-     - Peak pairs from -76 to +15 clocks apart.
+     - Peak pairs from -76 to +15 clocks apart, with carrier 0 alone in
+       its group at a nonzero weight.
      - passing
    * - Spill between carriers, stale marks and the saved room
      - ``cfr/test_cfr_spill.py``, ``ctrl/test_regfile.py``
      - Parts of both groups on one peak next to a full neighbour, the stale
-       row and column at full scale, and the saved room of a quiet carrier.
+       row and column at full scale, and the saved room of a quiet carrier
+       alone in its group at a nonzero weight.
      - passing
    * - A quiet neighbour cuts the cancellation of an adjacent carrier but
        never stops it while the eighth fits
@@ -337,8 +348,8 @@ Test plan
        plus 0.3 points, bit-true. ``adjacent_late_thresholds`` writes the
        thresholds after 40,000 clocks and runs outside CI with
        ``SDF_TESTCASE=adjacent_late_thresholds``.
-     - failing, the gate admits none of 260 such parts in the second
-       window
+     - passing, the gate admits all 43 such parts in the second window
+       (72 of 81 in the first)
    * - Peaks of one LSB take no generator
      - ``cfr/test_cfr_faint.py``
      - One-LSB peaks between real peaks, and peaks whose only pulse is in
