@@ -85,11 +85,12 @@ must finish within 75 minutes on two cores (`taskset -c 0,1 bash .ci/run`).
 | Passband ripple, +-49 MHz | 0.02 dB | 0.0129 dB | `make test` (`test_combiner_spectrum.py`) |
 | Image rejection, worst of 70 | 76 dB | 77.7 dB | `make test` (`test_combiner_spectrum.py`) |
 | NCO and mixer SFDR | 90 dBc | 95.6 dBc | `make test` (`test_combiner_spectrum.py`) |
-| PAPR at 0.01% CCDF, NR frame, one branch | 7.5 dB | 8.28 dB, missed | `make test` (`test_nr_one_branch.py`), 4272230 |
-| Carrier EVM on the same frame | 2.8% | 1.68% to 1.99% | `make test` (`test_nr_one_branch.py`), 4272230 |
-| PAPR within the budgets, plan `mixed`, 40 symbols | 7.5 dB | 8.23 dB, missed | `make cfr-study CFR_STUDY_PART=sweep`, 8647a5c |
-| PAPR rise as both thresholds fall from 8.2 to 6.6 dB | at most 0.1 dB | 1.15 dB, missed | `make cfr-study CFR_STUDY_PART=sweep`, 8647a5c |
-| In-band EVM, plan `adjacent`, budgets 5% and 1% both ways round | budget plus 0.3 points | 0.79% to 1.35%, every carrier within | `make test` (`test_nr_model.py`), 8647a5c |
+| PAPR at 0.01% CCDF, NR frame, one branch | 7.5 dB | 8.36 dB, missed | `make test` (`test_nr_one_branch.py`), 0dda913 |
+| Carrier EVM on the same frame | 2.8% | 1.64% to 1.98% | `make test` (`test_nr_one_branch.py`), 0dda913 |
+| PAPR within the budgets, plan `mixed`, 40 symbols | 7.5 dB | 8.23 dB, missed | `make cfr-study CFR_STUDY_PART=sweep`, 5f7fa95 |
+| PAPR rise as both thresholds fall from 8.2 to 6.6 dB | at most 0.1 dB | 1.03 dB, missed | `make cfr-study CFR_STUDY_PART=sweep`, 5f7fa95 |
+| Steady traffic on four adjacent carriers | gate keeps admitting, budget plus 0.3 points | 272 and 150 parts admitted in the second 60,000 clocks by stages 0 and 1, EVM 1.11% to 1.14% | `make test` (`test_cfr_adjacent.py`), 0dda913 |
+| In-band EVM, plan `adjacent`, budgets 5% and 1% both ways round | budget plus 0.3 points | every carrier within (0.79% to 1.35% at 8647a5c) | `make test` (`test_nr_model.py`), 0dda913 |
 | Top level against the model | bit-true | no mismatch | `make test` (`top_bittrue`) |
 | Refused APB accesses | `PSLVERR`, nothing changed | all refused | `make test` (`test_top_isolation.py`) |
 | Solver and accumulator against the model | bit-true | no mismatch, 1 to 40 terms | `make test` (`test_solver.py`, `test_basis_accum.py`) |
@@ -147,10 +148,13 @@ to spare. The clean jobs leave reset with every control output known, and
 
 | Issue | Reason |
 |---|---|
-| PAPR target missed (8.28 dB against 7.5 dB) | Each carrier's in-band cancellation error is the cost. The float study needs 3.2 to 4.5% EVM for 7.5 dB on plan `mixed`, and ideal clip-and-filter reaches 7.69 dB within the budgets. `test_nr_one_branch_cfr_papr` and `test_nr_four_branch_papr` (9.27 dB over one symbol) are expected failures. |
-| Lower thresholds raise the PAPR | From 8.2 to 6.6 dB the bit-true sweep rises 1.15 dB, against at most 0.1 dB. Raised-level admission (review P2) is not specified or built (`make cfr-study CFR_STUDY_PART=sweep`). |
+| PAPR target missed (8.36 dB against 7.5 dB) | Each carrier's in-band cancellation error is the cost. The float study needs 3.2 to 4.5% EVM for 7.5 dB on plan `mixed`, and ideal clip-and-filter reaches 7.69 dB within the budgets. `test_nr_one_branch_cfr_papr` and `test_nr_four_branch_papr` (9.27 dB over one symbol) are expected failures. |
+| Lower thresholds raise the PAPR | From 8.2 to 6.6 dB the bit-true sweep rises 1.03 dB, against at most 0.1 dB, with every EVM within its budget. Raised-level admission (review P2) is not specified or built (`make cfr-study CFR_STUDY_PART=sweep`). |
 | CFR budget gate timing not closed | With port budgets `sdf_cfr_budget` misses by 79 ps from its spill sample port into the measured-energy adder, which the common peak shift left unchanged (39 ps from its carry ports before). The stage pair, last run before the room-sum fix, missed by 62 ps inside stage 0 and 468 ps from `clear`. |
-| CFR budget gate area | The spend meter, spill table and neighbour tests nearly double each gate, about 300,000 more cells per branch. `make synth` of the whole design was not rerun. |
+| CFR budget gate area | The spend meter, spill table and room tests nearly double each gate (85,829 cells alone, `make synth SYNTH_TOP=sdf_cfr_budget`), about 300,000 more cells per branch. `make synth` of the whole design was not rerun. |
+| Common peak shift | Every part of a peak goes in at the shift of the part with the least room, so a far carrier is cut back with its neighbours (review B6). |
+| Reset release timed only inside the layout jobs | Each job times its `rst_n` port for recovery and removal with 20% of the period, but no job holds `sdf_top`, where the synchronizer drives about 70,900 reset flip-flops, and `make synth` leaves recovery and removal out (review Z10). The integrator must build and time that distribution. |
+| Random start of the DPD bench | With the DPD bench's own start, 45 of 150 seeds stop at time 0 on a bank, swap or protection assertion, because a clock starting high gives Verilator an edge before any reset. `make test` runs seed 1, which starts cleanly. The top-level benches drive the clock low first. |
 | Active carrier after a drop | A busy carrier dropping 13 dB at leak shift 14 and 2.5% reaches 2.99% over the slot (`slot_after_drop_active_leak14`, expected failure). The measured limit there is 10 dB. |
 | Double count in the gate | A part is counted in flight and in the bucket for up to 34 clocks, on the safe side (review K8). No test isolates it. |
 | Stale spill mark timing | The bit-true retune test checks `BR_CFR_STALE`, but no peak falls in the 8 clocks after the write, so the clock at which the mark takes effect is not checked at the top level. |
