@@ -460,12 +460,55 @@ The table gives the first ``step`` from identity coefficients at the reset
 
 The reset value of 1/16 (``0x3D800000``) passes every sound step and every
 step with a delay off by 1/8 sample, which the alignment may leave on a
-sound capture, and refuses the other faults. Note that a delay off by 1/4
-sample is refused, although the alignment allows that much when the
-fraction of the true delay lies just above one half and the lower integer
-delay is chosen. A limit above the steps of a compressed observation lets
-them through, and such a table is then rolled back only if the next error
-grows by more than ``ENG_ERR_RATIO``.
+sound capture, and refuses the other faults. A limit above the steps of a
+compressed observation lets them through, and such a table is then rolled
+back only if the next error grows by more than ``ENG_ERR_RATIO``.
+
+A delay off by 1/4 sample is refused, although the alignment allows that
+much when the fraction of the loop delay lies just above one half and the
+lower integer delay is chosen. Such a refusal on phase 7 starts a lag
+trial (*Adaptation engine*, section Lag trial), whose slot searches the
+next lag and is held to half the limit, 1/32 at reset. The table gives the
+model figures behind that half, on the loop PA models above with the first
+memory tap replaced by -0.08 + 0.03j and loop delays of ``D + 0.53`` to
+``D + 0.625``, and on the same models with a sound delay and every capture
+compressed as above. They come from closed loops of the engine model with
+the trial, up to 12 slots per case, and are not yet measured by a test.
+
+.. list-table:: Steps of the lag trial
+   :header-rows: 1
+   :widths: 52 16 32
+
+   * - Capture
+     - Peak node
+     - ``step``
+   * - Loop delay ``D + 0.53`` to ``D + 0.6``, refused slot on phase 7
+     - 30 to 59
+     - 0.066 to 0.14
+   * - Same, trial slot on phase 0 of ``D + 1``
+     - 30 to 59
+     - 0.0033 to 0.023
+   * - Loop delay ``D + 0.625``, trial slot, PA saturation 0.72 of full
+       scale
+     - 30
+     - 0.030
+   * - Observation compressed to 0.6 of its peak, trial slot
+     - 30 to 59
+     - 0.033 to 0.24
+
+On the four PA models at five loop delays from ``D + 0.53`` to
+``D + 0.625``, every branch adapted by its second slot. A trial that fails clears the held delay, so a branch
+whose observation stays compressed alternates between slots without a held
+delay and trial slots. No such trial slot passed in the model, and of 80
+compressed slots on the ten loop models, 24 were accepted with the trial
+and 40 without it, all on the sound delay.
+
+A branch whose first capture is compressed and whose next one is sound can
+learn a held delay 1/8 sample late, because the step of a sound capture
+1/8 sample late (0.027 to 0.036) straddles the trial limit. Two of the ten
+loop models did so. Such a delay is within the alignment tolerances, but it
+brings the step of a compressed capture closer to the limit, so you should
+clear ``VALID`` if the first slots of a branch were refused.
 
 LUT entries beyond the signal
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

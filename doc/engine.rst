@@ -350,6 +350,8 @@ loop delay that you calibrated, and a slot of the branch that ends with
 ``OUTCOME_OK`` sets it while it is not valid. While it is valid, the
 integer delay is the lag nearest the held delay, no side-peak check is
 made, and the fractional search runs around that lag (see `Held delay`_).
+A slot without a held delay whose step is refused on phase 7 of its lag
+starts a trial of the next lag (see `Lag trial`_).
 
 Usable samples
 ~~~~~~~~~~~~~~
@@ -466,6 +468,46 @@ least 1.8 samples from the peak, cannot be picked. You must set ``Hd`` within 1/
 that sets it writes its own ``delay_eighths``, which meets this wherever
 the tolerances of `Accuracy`_ hold.
 
+Lag trial
+~~~~~~~~~
+
+The phases of ``D*`` reach only ``D* + 3/8``. A loop delay whose fraction
+lies just above one half can still be found on the lower lag, for example
+when a negative first memory tap of the PA pulls the correlation peak
+early, and it is then reported at ``D* + 3/8``, up to 1/4 sample off. The
+correlation cannot tell such a capture from a sound one. A parabola
+through ``M(D - 1)``, ``M(D)`` and ``M(D + 1)`` puts the peak of the loop PA
+models with the sound delay ``D + 3/8`` at ``D + 0.41`` to ``D + 0.44``, and
+that of a loop delay of ``D + 0.575`` with a first memory tap of
+-0.08 + 0.03j at ``D + 0.45``.
+The solve tells them apart. The DPD basis takes up the PA's memory taps,
+so its step grows with the distance from the loop delay itself, and the
+reset ``ENG_STEP_LIMIT`` refuses a step 1/4 sample off. Without a held
+delay such a branch is refused in every slot and never learns one.
+
+The lag trial moves the search to the next lag after such a refusal. It
+needs no change to the search. When a slot without a held delay is
+refused by the solver with ``OUTCOME_DIVERGING`` and its delay lies on
+phase 7 (``p* = 7``), the register file sets a trial held delay of
+``8 * D* + 4`` eighths, so ``Dh`` is ``D* + 1`` and the next slot of the
+branch searches its phases from ``D* + 1/2``. That slot is a trial slot. Its
+alignment is the one of `Held delay`_, and its solve is held to half of
+``ENG_STEP_LIMIT`` (see `Update and step limit`_), because the step of a
+compressed capture one eighth later stays above that half in the model
+(*Job sequencing and adaptation rules*, section Step limit and drive
+level). A trial slot that ends with ``OUTCOME_OK`` sets the held delay
+to its own ``delay_eighths``, and every other outcome clears it, so the
+next slot searches without a held delay again. *Interface specification*,
+section Engine branch registers, gives the clocks and priorities of these
+changes and the ``TRIAL`` bit that shows a trial.
+
+Phase 0 needs no trial, because a delay found on the upper lag at
+``D* - 1/2`` is at most 1/8 sample from the loop delay. The reset limit
+passes the steps of sound captures (*Job sequencing and adaptation rules*,
+section Step limit and drive level), so no trial starts on a branch whose
+captures are sound, and its delay does not move. A branch with a held
+delay, a written one included, starts no trial.
+
 Fractional delay
 ~~~~~~~~~~~~~~~~
 
@@ -490,7 +532,7 @@ because the complex correlation has then settled on a fringe that the
 envelope does not support. No phase lies half a
 sample above ``D*``, so a delay whose fraction is just above one half,
 found with ``D*`` the lower integer, is reported at ``D* + 3/8`` (see
-`Accuracy`_).
+`Accuracy`_ and `Lag trial`_).
 
 .. list-table:: Interpolation taps ``h[p][k]`` (Q1.15)
    :header-rows: 1
@@ -1415,8 +1457,13 @@ With ``mu = ENG_MU``, ``c`` the branch's current coefficients and
    step = fl(fl(fl(mu * mu) * n2) * recip(fp32(Ex)))
    c_new[t] = (fl(c[t].re + fl(mu * delta[t].re)), fl(c[t].im + fl(mu * delta[t].im)))
 
-The solve ends with ``OUTCOME_DIVERGING`` unless ``step <= ENG_STEP_LIMIT``,
-so a NaN step or limit refuses the step, and it also ends so if any
+The limit ``L`` is ``ENG_STEP_LIMIT``. In a trial slot of `Lag trial`_,
+which the solver knows from ``TRIAL`` of the slot's ``ENG_BR_LAG`` copy in
+``slot_cfg``, taken at ``start``, it is ``ENG_STEP_LIMIT * 2^-1``. The
+halving changes only the exponent as `Floating-point rules`_ describe, so
+it gives zero below ``2^-126`` and leaves an infinite or NaN limit as it
+is. The solve ends with ``OUTCOME_DIVERGING`` unless ``step <= L``, so a NaN
+step or limit refuses the step, and it also ends so if any
 ``delta`` or ``c_new`` value is infinite or NaN. The solver checks all of
 them after the update and then skips the gain hold, so the outcome does not
 depend on which check failed first. ``c`` is read from the current half
@@ -1434,7 +1481,8 @@ output, and the limit must refuse it although its exact output energy is
 small.
 
 ``ENG_STEP_LIMIT`` must be positive and finite. A negative or NaN limit
-refuses every step, and an infinite one refuses only a NaN step.
+refuses every step, and an infinite one refuses only a NaN step, in a
+trial slot as in any other.
 *Job sequencing and adaptation rules*, section Step limit and drive
 level, gives the figures behind the reset value.
 

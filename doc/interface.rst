@@ -1111,32 +1111,60 @@ read never pairs the coefficients of one table with the other table.
    * - ``0x34``
      - ``ENG_BR_LAG``
      - RW
-     - ``EIGHTHS`` (11:0), ``VALID`` (16)
+     - ``EIGHTHS`` (11:0), ``VALID`` (16), ``TRIAL`` (17, RO)
      - 0
-     - Held delay of the observation, in eighths of a sample.
+     - Held delay of the observation, in eighths of a sample, and whether
+       it is a lag trial.
 
 ``ENG_BR_LAG`` holds the delay around which alignment searches (see
-*Adaptation engine*, section Held delay). A slot takes it in clock ``W``, so
-a change applies from the next slot. It changes in these cases, in this
-order of priority:
+*Adaptation engine*, section Held delay). A slot takes it in clock ``W``,
+``TRIAL`` included, so a change applies from the next slot. A slot that
+took ``TRIAL`` set is a trial slot (*Adaptation engine*, section Lag
+trial). The register changes in these cases, in this order of priority:
 
-#. A write to ``ENG_LAG`` clears ``VALID`` of every branch in access
-   clock 3, because a held delay may then lie outside the new range.
+#. A write to ``ENG_LAG`` clears ``VALID`` and ``TRIAL`` of every branch in
+   access clock 3, because a held delay may then lie outside the new
+   range.
 #. A write to ``ENG_BR_LAG`` sets ``EIGHTHS`` and ``VALID`` in access
-   clock 3 from the bytes whose strobes are set.
+   clock 3 from the bytes whose strobes are set and clears ``TRIAL``
+   whatever its strobes.
 #. In the clock in which ``ENG_BR_OUTCOME`` records an adaptation slot of
-   the branch with ``OUTCOME_OK``, ``EIGHTHS`` takes ``EIGHTHS`` of the new
-   ``ENG_BR_DELAY`` and ``VALID`` is set, if all of these hold:
-   ``VALID`` is clear, ``HELD`` of the new ``ENG_BR_DELAY`` is clear (the
-   slot took no held delay), and no write to the branch's ``ENG_BR_LAG``
-   or to ``ENG_LAG`` has taken effect since the previous outcome record of
-   the branch, a build's included, or in the clock of that record. A build
-   never sets it.
+   the branch while ``TRIAL`` is set, the trial ends. If the slot ended
+   with ``OUTCOME_OK``, ``EIGHTHS`` takes ``EIGHTHS`` of the new
+   ``ENG_BR_DELAY`` and ``VALID`` stays set. After any other outcome
+   ``VALID`` is cleared and ``EIGHTHS`` is kept. ``TRIAL`` is cleared in
+   both cases.
+#. In the clock in which ``ENG_BR_OUTCOME`` records an adaptation slot of
+   the branch, if ``VALID`` is clear, ``HELD`` of the new ``ENG_BR_DELAY``
+   is clear (the slot took no held delay), and no write to the branch's
+   ``ENG_BR_LAG`` or to ``ENG_LAG`` has taken effect since the previous
+   outcome record of the branch, a build's included, or in the clock of
+   that record:
 
-A valid held delay stays until you write the register or ``ENG_LAG`` or
-reset the block. Soft reset keeps it. Clear ``VALID`` after a change to the
-feedback path, and the next successful slot finds the delay again. Read
-``ENVELOPE`` of ``ENG_BR_DELAY`` to check a delay that you wrote.
+   - After ``OUTCOME_OK``, ``EIGHTHS`` takes ``EIGHTHS`` of the new
+     ``ENG_BR_DELAY`` and ``VALID`` is set.
+   - After ``OUTCOME_DIVERGING`` from the solver, when bits 2:0 of the new
+     ``ENG_BR_DELAY.EIGHTHS`` are 3 (phase 7 of ``D*``), a trial starts.
+     ``EIGHTHS`` takes the new ``ENG_BR_DELAY.EIGHTHS`` plus 1, and
+     ``VALID`` and ``TRIAL`` are set. ``OUTCOME_DIVERGING`` from the LUT
+     builder starts no trial.
+
+The conditions read the register as it was before the clock of the
+record. ``TRIAL`` is never set while ``VALID`` is clear, so the last two
+cases never apply in the same clock. A build never changes the register,
+and neither does soft reset. A trial that is set when the branch is soft
+reset therefore carries over to the next slot, and a soft reset during the
+trial slot ends it with ``OUTCOME_TRIPPED``, which clears ``VALID``.
+
+A valid held delay stays until you write the register or ``ENG_LAG``,
+a trial slot fails, or you reset the block. Clear ``VALID`` after a change
+to the feedback path, and the next successful slot finds the delay again.
+Read ``ENVELOPE`` of ``ENG_BR_DELAY`` to check a delay that you wrote. While
+``TRIAL`` is set, ``EIGHTHS`` is one eighth above the delay that the
+refused slot reported in ``ENG_BR_DELAY``, and ``HELD`` of the next
+``ENG_BR_DELAY`` shows that the trial slot took it. A write to the
+register during the trial slot keeps the written value, as for any other
+slot.
 
 Read ``ENG_BR_OUTCOME`` first. Its ``COUNT`` changes in the same clock as
 the other readback registers, so if it reads the same before and after
@@ -1531,11 +1559,13 @@ where two requests meet on one resource.
      - The window access waits until ``SWAP_BUSY`` is low and sees the new
        coefficients, and ``ENG_BR_STATUS`` shows the old state until then,
        as ``BR_STATUS`` does (see `Engine branch registers`_).
-   * - An ``ENG_BR_LAG`` write in the clock in which a successful slot of
-       that branch is recorded.
-     - The write wins, and the register holds the written value. The
-       slot's ``ENG_BR_DELAY`` is recorded in the same clock, and a read of
-       it that is served from the next clock on shows the new value.
+   * - An ``ENG_BR_LAG`` write in the clock in which a slot of that
+       branch is recorded that would set the held delay, start a trial or
+       end one.
+     - The write wins, and the register holds the written value with
+       ``TRIAL`` clear. The slot's ``ENG_BR_DELAY`` is recorded in the same
+       clock, and a read of it that is served from the next clock on shows
+       the new value.
    * - A successful slot recorded after a write to ``ENG_BR_LAG`` or
        ``ENG_LAG`` during that slot, also one that cleared ``VALID``.
      - The register keeps the written value. The slot took its copy
