@@ -71,6 +71,20 @@ Ports
    * - ``readback``, ``branch_evt``, ``slot_stat``
      - out
      - Engine branch registers, engine events and ``ENG_SLOT_STATUS``.
+   * - ``slot_copy``
+     - out
+     - High for one clock for branch ``b`` in clock ``W`` of a slot of
+       ``b``, when ``slot_cfg`` takes ``eng_cfg``.
+   * - ``slot_ok``, ``slot_end``
+     - out
+     - Held delay updates of branch ``b`` in the clock of its record
+       (`Readback and events`_). ``slot_ok[b]`` is high for an adaptation
+       slot that ended with ``OUTCOME_OK``. ``slot_end[b].probe`` is the
+       ``PROBE`` bit of ``ENG_BR_LAG`` that the slot took in clock ``W``,
+       and 0 for a slot that stopped before ``W``.
+       ``slot_end[b].solver_diverging`` is high for an adaptation slot
+       whose ``OUTCOME_DIVERGING`` came from the solver, that is, whose
+       builder sent no ``done``.
    * - ``obs_sw_sel``, ``obs_sw_strobe``
      - out
      - Observation switch, as at ``sdf_top``.
@@ -469,49 +483,70 @@ back only if the next error grows by more than ``ENG_ERR_RATIO``.
 
 A delay off by 1/4 sample is refused, although the alignment allows that
 much when the fraction of the loop delay lies just above one half and the
-lower integer delay is chosen. Such a refusal on phase 7 starts a lag
-trial (*Adaptation engine*, section Lag trial), whose slot searches the
-next lag and is held to half the limit, 1/32 at reset. The table gives the
-model figures behind that half, on the loop PA models above with the first
-memory tap replaced by -0.08 + 0.03j and loop delays of ``D + 0.53`` to
-``D + 0.625``, and on the same models with a sound delay and every capture
-compressed as above. They come from closed loops of the engine model with
-the trial, up to 12 slots per case, and are not yet measured by a test.
+lower integer delay is chosen. Such a refusal on phase 7 starts a delay
+probe (*Adaptation engine*, section Delay probe), whose slot searches the
+next lag and passes only a step of at most a quarter of the refused one.
+The table gives the model figures behind that quarter. The starving cases
+are the loop PA models above with the first memory tap replaced by
+-0.08 + 0.03j and loop delays of ``D + 0.53``, ``0.55``, ``0.575``, ``0.6`` and
+``0.625``, on four PAs (nominal branch 1, saturation 0.72 of full scale,
+the same with carrier gain 1.9, and saturation 1.6 times nominal branch 1)
+and on the 0.72 PA at carrier gains 1.38 and 1.96. The compressed cases
+are the ten loop PA models with a sound delay and every capture compressed
+as above, eight slots each. The figures come from closed loops of the
+engine model, up to 12 slots per case, and are measured by
+``make test TEST_ARGS="-k probe_model"`` (``test_loop_probe_model.py``).
 
-.. list-table:: Steps of the lag trial
+.. list-table:: Steps of the delay probe
    :header-rows: 1
-   :widths: 52 16 32
+   :widths: 50 22 28
 
    * - Capture
-     - Peak node
      - ``step``
-   * - Loop delay ``D + 0.53`` to ``D + 0.6``, refused slot on phase 7
-     - 30 to 59
+     - Probe step over refused step
+   * - Starving cases, refused slot on phase 7 of ``D``
      - 0.066 to 0.14
-   * - Same, trial slot on phase 0 of ``D + 1``
-     - 30 to 59
-     - 0.0033 to 0.023
-   * - Loop delay ``D + 0.625``, trial slot, PA saturation 0.72 of full
-       scale
-     - 30
-     - 0.030
-   * - Observation compressed to 0.6 of its peak, trial slot
-     - 30 to 59
-     - 0.033 to 0.24
+     -
+   * - Same, probe slot on ``D + 1``
+     - 0.0033 to 0.030
+     - 0.050 to 0.23
+   * - Compressed cases, probe slot
+     - 0.034 to 0.24
+     - 0.28 to 2.7
 
-On the four PA models at five loop delays from ``D + 0.53`` to
-``D + 0.625``, every branch adapted by its second slot. A trial that fails clears the held delay, so a branch
-whose observation stays compressed alternates between slots without a held
-delay and trial slots. No such trial slot passed in the model, and of 80
-compressed slots on the ten loop models, 24 were accepted with the trial
-and 40 without it, all on the sound delay.
+Every starving case adapted by its second slot, either on phase 7 of ``D``
+at once or through one probe slot, and every probe slot of a starving
+case was accepted. A quarter of the refused step separates the two rows
+at every drive, with margins of 8 % (0.23) and 11 % (0.28). A limit of
+half ``ENG_STEP_LIMIT`` passes the same starving cases with a margin of
+3 % (probe step 0.030 against 1/32 at ``D + 0.625``), which a drive that
+raises every step by more than that removes. None of the ten
+loop models started a probe on sound captures, and each kept its delay
+of ``D + 3/8``.
 
-A branch whose first capture is compressed and whose next one is sound can
-learn a held delay 1/8 sample late, because the step of a sound capture
-1/8 sample late (0.027 to 0.036) straddles the trial limit. Two of the ten
-loop models did so. Such a delay is within the alignment tolerances, but it
-brings the step of a compressed capture closer to the limit, so you should
-clear ``VALID`` if the first slots of a branch were refused.
+A probe that fails clears the held delay, so a branch whose observation
+stays compressed alternates between slots without a held delay and
+refused probe slots. Of 80 compressed slots on the ten loop models, 24
+were accepted with the probe and 40 without it, all on the sound delay.
+The loss costs little, because a table fitted to a compressed observation
+makes the leakage worse. On the 0.72 PA the worst ACLR went from -43.6 dB
+to -28.8 dB over the eight slots without the probe and to -30.5 dB with
+it.
+
+A branch whose first capture is compressed and whose next one is sound
+can learn a held delay 1/8 sample late, because the step of a sound
+capture 1/8 sample late (0.027 to 0.036) is below a quarter of a
+compressed step. Four of the ten loop models did so (ratios 0.14 to 0.23).
+Such a delay is within the alignment tolerances, but the window around it
+does not reach the sound delay again. ``PROBED`` of ``ENG_BR_LAG`` shows
+every held delay that a probe slot set, so you should clear ``VALID``
+when ``PROBED`` is set and the first slots of the branch were refused as
+diverging.
+
+The top-level test ``test_drive_probe.py`` runs the drive test's branch with
+a first memory tap of -0.08 + 0.03j and a loop delay of ``D + 0.575`` on the
+RTL. Its branch must adapt within two slots of its first refusal and keep
+the probed delay ``8 * D + 4``.
 
 LUT entries beyond the signal
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -351,7 +351,7 @@ loop delay that you calibrated, and a slot of the branch that ends with
 integer delay is the lag nearest the held delay, no side-peak check is
 made, and the fractional search runs around that lag (see `Held delay`_).
 A slot without a held delay whose step is refused on phase 7 of its lag
-starts a trial of the next lag (see `Lag trial`_).
+starts a probe of the next lag (see `Delay probe`_).
 
 Usable samples
 ~~~~~~~~~~~~~~
@@ -442,7 +442,8 @@ refuses such delays instead of settling on one fringe.
 Held delay
 ~~~~~~~~~~
 
-The sequencer copies ``ENG_BR_LAG`` of every branch into ``slot_cfg`` with
+The sequencer copies ``EIGHTHS``, ``VALID`` and ``PROBE`` of ``ENG_BR_LAG``
+of every branch into ``slot_cfg.held_lag`` (``sdf_pkg::held_lag_t``) with
 the other settings in clock ``W``, and the unit takes the copy of the
 slot's branch at ``start``. When its ``VALID`` is set, with
 ``Hd = ENG_BR_LAG.EIGHTHS`` the held delay in eighths and
@@ -468,8 +469,8 @@ least 1.8 samples from the peak, cannot be picked. You must set ``Hd`` within 1/
 that sets it writes its own ``delay_eighths``, which meets this wherever
 the tolerances of `Accuracy`_ hold.
 
-Lag trial
-~~~~~~~~~
+Delay probe
+~~~~~~~~~~~
 
 The phases of ``D*`` reach only ``D* + 3/8``. A loop delay whose fraction
 lies just above one half can still be found on the lower lag, for example
@@ -485,28 +486,43 @@ so its step grows with the distance from the loop delay itself, and the
 reset ``ENG_STEP_LIMIT`` refuses a step 1/4 sample off. Without a held
 delay such a branch is refused in every slot and never learns one.
 
-The lag trial moves the search to the next lag after such a refusal. It
-needs no change to the search. When a slot without a held delay is
-refused by the solver with ``OUTCOME_DIVERGING`` and its delay lies on
-phase 7 (``p* = 7``), the register file sets a trial held delay of
-``8 * D* + 4`` eighths, so ``Dh`` is ``D* + 1`` and the next slot of the
-branch searches its phases from ``D* + 1/2``. That slot is a trial slot. Its
-alignment is the one of `Held delay`_, and its solve is held to half of
-``ENG_STEP_LIMIT`` (see `Update and step limit`_), because the step of a
-compressed capture one eighth later stays above that half in the model
-(*Job sequencing and adaptation rules*, section Step limit and drive
-level). A trial slot that ends with ``OUTCOME_OK`` sets the held delay
-to its own ``delay_eighths``, and every other outcome clears it, so the
-next slot searches without a held delay again. *Interface specification*,
-section Engine branch registers, gives the clocks and priorities of these
-changes and the ``TRIAL`` bit that shows a trial.
+The delay probe moves the search to the next lag after such a refusal,
+with no change to the search. When a slot without a held delay ends with
+``OUTCOME_DIVERGING`` from the solver and its delay lies on phase 7
+(``p* = 7``), the register file sets a probe delay of ``8 * D* + 4``
+eighths with ``PROBE`` set in ``ENG_BR_LAG``. ``Dh`` is then ``D* + 1``, and
+the next slot of the branch that reaches clock ``W`` searches the phases
+from ``D* + 1/2`` to ``D* + 11/8``. That slot is the probe slot. Its
+alignment is the one of `Held delay`_, and its solve is refused unless its
+step is also at most a quarter of the refused slot's step (see `Update and
+step limit`_). A probe slot that ends with ``OUTCOME_OK`` sets the held
+delay to its own ``delay_eighths`` and sets ``PROBED``. Every other outcome
+clears the held delay, so the next slot searches without one again.
+*Interface specification*, section Engine branch registers, gives the
+clocks and priorities of these changes.
 
-Phase 0 needs no trial, because a delay found on the upper lag at
+The probe slot is judged against the refused slot because both see the
+same drive, while the step of one delay error changes by up to a factor
+of 4 with the drive (*Job sequencing and adaptation rules*, section Step
+limit and drive level). The step grows about as the square of the delay
+error, so a quarter of the refused step passes a probe delay that is about
+half as far from the loop delay as the refused one. A step refused because
+the observation was compressed changes little when the delay moves by one
+eighth, so its probe slot is refused.
+
+A refusal on phase 7 of ``D_last - 1`` starts no probe, because ``Dh`` would
+be ``D_last`` and the probe slot would end with ``OUTCOME_ALIGN_EDGE``.
+Phase 0 needs no probe, because a delay found on the upper lag at
 ``D* - 1/2`` is at most 1/8 sample from the loop delay. The reset limit
-passes the steps of sound captures (*Job sequencing and adaptation rules*,
-section Step limit and drive level), so no trial starts on a branch whose
+passes the steps of sound captures, so no probe starts on a branch whose
 captures are sound, and its delay does not move. A branch with a held
-delay, a written one included, starts no trial.
+delay, a written one included, starts no probe.
+
+A held delay that a probe slot sets can be 1/8 sample late when the
+refused slot's observation was compressed and the probe slot's was sound,
+and the window around ``Dh`` then never reaches the loop delay again.
+``PROBED`` shows such a delay, and you can clear ``VALID`` to have the next
+successful slot find the delay afresh.
 
 Fractional delay
 ~~~~~~~~~~~~~~~~
@@ -532,7 +548,7 @@ because the complex correlation has then settled on a fringe that the
 envelope does not support. No phase lies half a
 sample above ``D*``, so a delay whose fraction is just above one half,
 found with ``D*`` the lower integer, is reported at ``D* + 3/8`` (see
-`Accuracy`_ and `Lag trial`_).
+`Accuracy`_ and `Delay probe`_).
 
 .. list-table:: Interpolation taps ``h[p][k]`` (Q1.15)
    :header-rows: 1
@@ -1457,14 +1473,20 @@ With ``mu = ENG_MU``, ``c`` the branch's current coefficients and
    step = fl(fl(fl(mu * mu) * n2) * recip(fp32(Ex)))
    c_new[t] = (fl(c[t].re + fl(mu * delta[t].re)), fl(c[t].im + fl(mu * delta[t].im)))
 
-The limit ``L`` is ``ENG_STEP_LIMIT``. In a trial slot of `Lag trial`_,
-which the solver knows from ``TRIAL`` of the slot's ``ENG_BR_LAG`` copy in
-``slot_cfg``, taken at ``start``, it is ``ENG_STEP_LIMIT * 2^-1``. The
-halving changes only the exponent as `Floating-point rules`_ describe, so
-it gives zero below ``2^-126`` and leaves an infinite or NaN limit as it
-is. The solve ends with ``OUTCOME_DIVERGING`` unless ``step <= L``, so a NaN
-step or limit refuses the step, and it also ends so if any
-``delta`` or ``c_new`` value is infinite or NaN. The solver checks all of
+The solve ends with ``OUTCOME_DIVERGING`` unless ``step <= ENG_STEP_LIMIT``.
+In a probe slot of `Delay probe`_, which the solver knows from ``PROBE`` of
+the slot's ``ENG_BR_LAG`` copy in ``slot_cfg``, taken at ``start``, it also
+ends so unless ``step <= fl(S_b * 2^-2)``. ``S_b`` is the step of the last
+solve of branch ``b`` that formed one. The solver keeps ``S_b`` for every
+branch and stores it at the step check of every ``OP_SOLVE``, after the
+comparison. Reset sets it to zero, and soft reset and the other operations
+keep it. A probe slot always follows the refused slot of its branch with no
+solve of the branch between, so ``S_b`` is the step of the refused slot.
+The scaling by ``2^-2`` changes only the exponent as `Floating-point
+rules`_ describe, so it gives zero below ``2^-126`` and leaves an infinite
+or NaN ``S_b`` as it is. A NaN step or limit, and in a probe slot a NaN
+``S_b``, therefore refuses the step, and the solve also ends with ``OUTCOME_DIVERGING`` if any ``delta`` or
+``c_new`` value is infinite or NaN. The solver checks all of
 them after the update and then skips the gain hold, so the outcome does not
 depend on which check failed first. ``c`` is read from the current half
 when the update starts.
@@ -1482,7 +1504,7 @@ small.
 
 ``ENG_STEP_LIMIT`` must be positive and finite. A negative or NaN limit
 refuses every step, and an infinite one refuses only a NaN step, in a
-trial slot as in any other.
+probe slot as in any other.
 *Job sequencing and adaptation rules*, section Step limit and drive
 level, gives the figures behind the reset value.
 

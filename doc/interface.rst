@@ -1116,60 +1116,72 @@ read never pairs the coefficients of one table with the other table.
    * - ``0x34``
      - ``ENG_BR_LAG``
      - RW
-     - ``EIGHTHS`` (11:0), ``VALID`` (16), ``TRIAL`` (17, RO)
+     - ``EIGHTHS`` (11:0), ``VALID`` (16), ``PROBE`` (17, RO),
+       ``PROBED`` (18, RO)
      - 0
-     - Held delay of the observation, in eighths of a sample, and whether
-       it is a lag trial.
+     - Held delay of the observation, in eighths of a sample, whether it
+       is a probe delay, and whether a probe slot set it.
 
 ``ENG_BR_LAG`` holds the delay around which alignment searches (see
-*Adaptation engine*, section Held delay). A slot takes it in clock ``W``,
-``TRIAL`` included, so a change applies from the next slot. A slot that
-took ``TRIAL`` set is a trial slot (*Adaptation engine*, section Lag
-trial). The register changes in these cases, in this order of priority:
+*Adaptation engine*, section Held delay). A slot takes ``EIGHTHS``,
+``VALID`` and ``PROBE`` in clock ``W``, so a change applies from the next
+slot. A slot that took ``PROBE`` set is a probe slot (*Adaptation engine*,
+section Delay probe). ``PROBE`` is set only with ``VALID``, and ``PROBED``
+only with ``VALID`` and without ``PROBE``.
 
-#. A write to ``ENG_LAG`` with any byte strobe set clears ``VALID`` and
-   ``TRIAL`` of every branch in access clock 3, because a held delay may
-   then lie outside the new range.
-#. A write to ``ENG_BR_LAG`` sets ``EIGHTHS`` and ``VALID`` in access
-   clock 3 from the bytes whose strobes are set and clears ``TRIAL``
-   whatever its strobes.
-#. In the clock in which ``ENG_BR_OUTCOME`` records an adaptation slot of
-   the branch while ``TRIAL`` is set, the trial ends. If the slot ended
-   with ``OUTCOME_OK``, ``EIGHTHS`` takes ``EIGHTHS`` of the new
-   ``ENG_BR_DELAY`` and ``VALID`` stays set. After any other outcome
-   ``VALID`` is cleared and ``EIGHTHS`` is kept. ``TRIAL`` is cleared in
-   both cases.
-#. In the clock in which ``ENG_BR_OUTCOME`` records an adaptation slot of
-   the branch, if ``VALID`` is clear, ``HELD`` of the new ``ENG_BR_DELAY``
-   is clear (the slot took no held delay), and no write to the branch's
-   ``ENG_BR_LAG`` or to ``ENG_LAG`` has taken effect since the previous
-   outcome record of the branch, a build's included, or in the clock of
-   that record:
+A write to ``ENG_BR_LAG`` or ``ENG_LAG`` takes effect in access clock 3 if
+at least one of its byte strobes is set. A write with ``pstrb`` at zero
+changes nothing and does not count as a write in the rules below. In each
+clock the first of these cases that applies changes the register, and every
+field that it does not name keeps its value:
 
-   - After ``OUTCOME_OK``, ``EIGHTHS`` takes ``EIGHTHS`` of the new
-     ``ENG_BR_DELAY`` and ``VALID`` is set.
-   - After ``OUTCOME_DIVERGING`` from the solver, when bits 2:0 of the new
-     ``ENG_BR_DELAY.EIGHTHS`` are 3 (phase 7 of ``D*``), a trial starts.
-     ``EIGHTHS`` takes the new ``ENG_BR_DELAY.EIGHTHS`` plus 1, and
-     ``VALID`` and ``TRIAL`` are set. ``OUTCOME_DIVERGING`` from the LUT
-     builder starts no trial.
+#. A write to ``ENG_LAG`` clears ``VALID``, ``PROBE`` and ``PROBED`` of every
+   branch, because a held delay may then lie outside the new range.
+#. A write to the branch's ``ENG_BR_LAG`` sets ``EIGHTHS`` from its strobed
+   bytes (byte 0 for bits 7:0 and byte 1 for bits 11:8) and clears
+   ``PROBE`` and ``PROBED``. With byte 2 strobed, ``VALID`` takes bit 16.
+   Without it, ``VALID`` keeps its value, unless ``PROBE`` was set, in which
+   case ``VALID`` is cleared. A probe delay therefore becomes a held delay
+   only when its probe slot succeeds or when you write ``VALID``.
+#. The record of an adaptation slot of the branch that reached clock ``W``,
+   if no write to the branch's ``ENG_BR_LAG`` or to ``ENG_LAG`` took effect
+   from clock ``W`` of that slot to the clock of the record, both included.
+   Only the first of these that holds applies:
 
-The conditions read the register as it was before the clock of the
-record. ``TRIAL`` is never set while ``VALID`` is clear, so the last two
-cases never apply in the same clock. A build never changes the register,
-and neither does soft reset. A trial that is set when the branch is soft
-reset therefore carries over to the next slot, and a soft reset during the
-trial slot ends it with ``OUTCOME_TRIPPED``, which clears ``VALID``.
+   a. The slot took ``PROBE`` set, so the probe ends. After
+      ``OUTCOME_OK``, ``EIGHTHS`` takes ``EIGHTHS`` of the new
+      ``ENG_BR_DELAY``, ``PROBED`` is set and ``PROBE`` is cleared. After
+      any other outcome, ``VALID`` and ``PROBE`` are cleared.
+   b. ``VALID`` is clear, ``HELD`` of the new ``ENG_BR_DELAY`` is clear and
+      the outcome is ``OUTCOME_OK``. ``EIGHTHS`` takes ``EIGHTHS`` of the
+      new ``ENG_BR_DELAY`` and ``VALID`` is set.
+   c. ``VALID`` is clear, ``HELD`` of the new ``ENG_BR_DELAY`` is clear, the
+      outcome is ``OUTCOME_DIVERGING`` from the solver, bits 2:0 of the new
+      ``ENG_BR_DELAY.EIGHTHS`` are 3 (phase 7 of ``D*``), and ``D* + 1`` is
+      below ``D_last`` of ``ENG_LAG``, with ``D*`` bits 11:3 of that
+      ``EIGHTHS``. A probe starts. ``EIGHTHS`` takes the new
+      ``ENG_BR_DELAY.EIGHTHS`` plus 1, and ``VALID`` and ``PROBE`` are set.
+      ``OUTCOME_DIVERGING`` from the LUT builder starts no probe.
+
+The record is made in clock ``X``, or ``E`` for a swap, in which
+``ENG_BR_OUTCOME`` and ``ENG_BR_DELAY`` show the slot (*Job sequencing and
+adaptation rules*, section Readback and events). The conditions read the
+register as it is in that clock, and the register changes at its end, so
+a read whose access clock 3 is ``X + 1`` or later shows the new value. The
+record of a slot that stopped before clock ``W``, and that of a build,
+changes nothing. Soft reset changes nothing either, so a probe that is set
+when the branch is soft reset carries over to the next slot, and a soft
+reset during the probe slot ends it with ``OUTCOME_TRIPPED``, which clears
+``VALID``.
 
 A valid held delay stays until you write the register or ``ENG_LAG``,
-a trial slot fails, or you reset the block. Clear ``VALID`` after a change
-to the feedback path, and the next successful slot finds the delay again.
-Read ``ENVELOPE`` of ``ENG_BR_DELAY`` to check a delay that you wrote. While
-``TRIAL`` is set, ``EIGHTHS`` is one eighth above the delay that the
-refused slot reported in ``ENG_BR_DELAY``, and ``HELD`` of the next
-``ENG_BR_DELAY`` shows that the trial slot took it. A write to the
-register during the trial slot keeps the written value, as for any other
-slot.
+a probe slot fails, or you reset the block. Clear ``VALID`` after a change
+to the feedback path, and a successful slot that takes its copy after the
+write finds the delay again. Read ``ENVELOPE`` of ``ENG_BR_DELAY`` to check
+a delay that you wrote. While ``PROBE`` is set, ``EIGHTHS`` is one eighth
+above the delay that the refused slot reported in ``ENG_BR_DELAY``, and
+``HELD`` of the next ``ENG_BR_DELAY`` shows that the probe slot took it.
+``PROBED`` stays set until a write to the register or to ``ENG_LAG``.
 
 Read ``ENG_BR_OUTCOME`` first. Its ``COUNT`` changes in the same clock as
 the other readback registers, so if it reads the same before and after
@@ -1565,16 +1577,17 @@ where two requests meet on one resource.
        coefficients, and ``ENG_BR_STATUS`` shows the old state until then,
        as ``BR_STATUS`` does (see `Engine branch registers`_).
    * - An ``ENG_BR_LAG`` write in the clock in which a slot of that
-       branch is recorded that would set the held delay, start a trial or
+       branch is recorded that would set the held delay, start a probe or
        end one.
      - The write wins, and the register holds the written value with
-       ``TRIAL`` clear. The slot's ``ENG_BR_DELAY`` is recorded in the same
-       clock, and a read of it that is served from the next clock on shows
-       the new value.
-   * - A successful slot recorded after a write to ``ENG_BR_LAG`` or
-       ``ENG_LAG`` during that slot, also one that cleared ``VALID``.
-     - The register keeps the written value. The slot took its copy
-       before the write.
+       ``PROBE`` and ``PROBED`` clear. The slot's ``ENG_BR_DELAY`` shows
+       the slot from that clock on.
+   * - A slot recorded after a write to ``ENG_BR_LAG`` or ``ENG_LAG`` that
+       took effect in or after its clock ``W``, also one that cleared
+       ``VALID``.
+     - The register keeps the written value, because the slot took its
+       copy before the write. A write before clock ``W`` of the slot does
+       not stop the record from acting.
    * - ``NCO_SYNC`` while a CFR pulse of a selected carrier is in flight.
      - The pulse follows the new phase for the rest of its span, as the
        carrier does.
