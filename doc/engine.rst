@@ -442,10 +442,11 @@ refuses such delays instead of settling on one fringe.
 Held delay
 ~~~~~~~~~~
 
-The sequencer copies ``EIGHTHS``, ``VALID`` and ``PROBE`` of ``ENG_BR_LAG``
-of every branch into ``slot_cfg.held_lag`` (``sdf_pkg::held_lag_t``) with
-the other settings in clock ``W``, and the unit takes the copy of the
-slot's branch at ``start``. When its ``VALID`` is set, with
+The sequencer copies ``EIGHTHS`` and ``VALID`` of ``ENG_BR_LAG`` of every
+branch into ``slot_cfg.held_lag`` and ``PROBE`` into ``slot_cfg.held_probe``
+with the other settings in clock ``W``, and the unit takes the copy of the
+slot's branch at ``start``. ``held_probe`` is the first field of
+``sdf_pkg::eng_cfg_t``, so the other fields keep their bit positions. When its ``VALID`` is set, with
 ``Hd = ENG_BR_LAG.EIGHTHS`` the held delay in eighths and
 ``Dh = (Hd + 4) >> 3`` the lag nearest it, alignment changes as follows:
 
