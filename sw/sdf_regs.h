@@ -467,10 +467,15 @@
 #define SDF_ENG_BR_CTRL_WEIGHT_MASK     0x000000f0u
 #define SDF_ENG_BR_LAG                  0x034u /* RW */
 #define SDF_ENG_BR_LAG_RESET            0x00000000u
+#define SDF_ENG_BR_LAG_WRITABLE         0x00010fffu
 #define SDF_ENG_BR_LAG_EIGHTHS_SHIFT    0u
 #define SDF_ENG_BR_LAG_EIGHTHS_MASK     0x00000fffu
 #define SDF_ENG_BR_LAG_VALID_SHIFT      16u
 #define SDF_ENG_BR_LAG_VALID_MASK       0x00010000u
+#define SDF_ENG_BR_LAG_PROBE_SHIFT      17u
+#define SDF_ENG_BR_LAG_PROBE_MASK       0x00020000u
+#define SDF_ENG_BR_LAG_PROBED_SHIFT     18u
+#define SDF_ENG_BR_LAG_PROBED_MASK      0x00040000u
 
 /* Outcome codes of ENG_BR_OUTCOME */
 #define SDF_OUTCOME_OK                  0u

@@ -381,7 +381,9 @@ package sdf_pkg;
     logic [HELD_EIGHTHS_W-1:0] eighths;
   } held_lag_t;
 
+  // The probe flags lead the struct, so every other field keeps its bit position
   typedef struct packed {
+    logic [MAX_BRANCHES-1:0] held_probe;
     held_lag_t [MAX_BRANCHES-1:0] held_lag;
     basis_term_t [MAX_BASIS_LIMIT-1:0] basis;
     logic [BASIS_COUNT_W-1:0] basis_count;
@@ -599,6 +601,12 @@ package sdf_pkg;
     logic swap;
     logic rollback;
   } eng_bank_cmd_t;
+
+  // Held delay updates of one branch, single-clock with its outcome record
+  typedef struct packed {
+    logic probe;
+    logic solver_diverging;
+  } eng_slot_end_t;
 
   // Single-clock engine events of one branch, made sticky in the register file
   typedef struct packed {

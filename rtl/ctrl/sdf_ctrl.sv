@@ -64,6 +64,8 @@ module sdf_ctrl #(
   eng_branch_stat_t [NB-1:0] readback;
   eng_branch_evt_t [NB-1:0] eng_branch_evt;
   logic [NB-1:0] slot_ok;
+  eng_slot_end_t [NB-1:0] slot_end;
+  logic [NB-1:0] slot_copy;
   eng_cfg_t live_cfg;
   coef_state_t [NB-1:0] coef_view;
   coef_req_t window_req;
@@ -113,6 +115,8 @@ module sdf_ctrl #(
       .readback      (readback),
       .eng_branch_evt(eng_branch_evt),
       .slot_ok       (slot_ok),
+      .slot_end      (slot_end),
+      .slot_copy     (slot_copy),
       .coef_state    (coef_view),
       .coef_host_req (window_req),
       .coef_host_rsp (coef_host_rsp),
@@ -173,6 +177,8 @@ module sdf_ctrl #(
       .readback        (readback),
       .branch_evt      (eng_branch_evt),
       .slot_ok         (slot_ok),
+      .slot_end        (slot_end),
+      .slot_copy       (slot_copy),
       .slot_stat       (slot_stat),
       .obs_sw_sel      (obs_sw_sel),
       .obs_sw_strobe   (obs_sw_strobe)

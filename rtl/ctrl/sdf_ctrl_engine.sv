@@ -32,7 +32,9 @@ module sdf_ctrl_engine #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  sdf_pkg::eng_branch_evt_t  [                      NB-1:0] eng_branch_evt,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                      [                      NB-1:0] slot_ok
+    input  logic                      [                      NB-1:0] slot_ok,
+    input  sdf_pkg::eng_slot_end_t    [                      NB-1:0] slot_end,
+    input  logic                      [                      NB-1:0] slot_copy
 );
 
   import sdf_pkg::*;
@@ -67,6 +69,8 @@ module sdf_ctrl_engine #(
   logic [NB-1:0][WEIGHT_W-1:0] weight;
   logic [CAP_ADDR_W:0] capture_words;
   held_lag_t [NB-1:0] held_lag;
+  logic [NB-1:0] held_probe;
+  logic [NB-1:0] held_probed;
   logic [NB-1:0] held_written;
 
   // The coefficient state comes live from coef_state, so the readback's copy stays unread
@@ -79,6 +83,8 @@ module sdf_ctrl_engine #(
   logic selected_enable;
   logic [WEIGHT_W-1:0] selected_weight;
   held_lag_t selected_lag;
+  logic selected_probe;
+  logic selected_probed;
 
   logic [DATA_W-1:0] read_word;
   logic [DATA_W-1:0] merged;
@@ -104,6 +110,8 @@ module sdf_ctrl_engine #(
     selected_enable = 1'b0;
     selected_weight = '0;
     selected_lag = '0;
+    selected_probe = 1'b0;
+    selected_probed = 1'b0;
     for (int unsigned index = 0; index < NB; index++) begin
       if (branch_select[index]) begin
         selected_readback = readback[index];
@@ -113,6 +121,8 @@ module sdf_ctrl_engine #(
         selected_enable = enable[index];
         selected_weight = weight[index];
         selected_lag = held_lag[index];
+        selected_probe = held_probe[index];
+        selected_probed = held_probed[index];
       end
     end
   end
@@ -162,6 +172,8 @@ module sdf_ctrl_engine #(
         ENG_BR_LAG: begin
           read_word[HELD_EIGHTHS_W-1:0] = selected_lag.eighths;
           read_word[16] = selected_lag.valid;
+          read_word[17] = selected_probe;
+          read_word[18] = selected_probed;
         end
         default: mapped = 1'b0;
       endcase
@@ -306,40 +318,71 @@ module sdf_ctrl_engine #(
   end
 
   // Hold the delay of each branch
+  localparam int unsigned LAG_END_W = LAG_FIRST_W + 2;
+
   logic lag_range_write;
   logic [NB-1:0] held_write;
+  logic [NB-1:0] probe_end;
   logic [NB-1:0] held_learn;
+  logic [NB-1:0] probe_start;
+  logic [LAG_END_W-1:0] lag_end;
+  logic [NB-1:0][LAG_END_W-1:0] probe_reach;
 
-  assign lag_range_write = settings_write && word == ENG_LAG;
+  // A write without a strobe is no write
+  assign lag_range_write = settings_write && word == ENG_LAG && strb != '0;
+  assign lag_end = LAG_END_W'(lag_first) + LAG_END_W'({lag_blocks, 4'b0000});
 
   always_comb begin
     for (int unsigned index = 0; index < NB; index++) begin
-      held_write[index] = branch_write && word == ENG_BR_LAG && branch_select[index];
+      held_write[index] = branch_write && word == ENG_BR_LAG && branch_select[index] && strb != '0;
+      probe_reach[index] = LAG_END_W'(readback[index].align.delay_eighths[DELAY_W-1:3]) + LAG_END_W'(2);
+      probe_end[index] = slot_end[index].probe && !held_written[index];
       held_learn[index] = slot_ok[index] && !readback[index].align.held &&
           !held_lag[index].valid && !held_written[index];
+      probe_start[index] = slot_end[index].solver_diverging && !readback[index].align.held &&
+          !held_lag[index].valid && !held_written[index] &&
+          readback[index].align.delay_eighths[2:0] == 3'd3 && probe_reach[index] < lag_end;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_lag <= '0;
+      held_probe <= '0;
+      held_probed <= '0;
       held_written <= '0;
     end else begin
       for (int unsigned index = 0; index < NB; index++) begin
         if (lag_range_write) begin
           held_lag[index].valid <= 1'b0;
+          held_probe[index] <= 1'b0;
+          held_probed[index] <= 1'b0;
         end else if (held_write[index]) begin
           held_lag[index].eighths <= merged[HELD_EIGHTHS_W-1:0];
-          held_lag[index].valid   <= merged[16];
+          held_lag[index].valid <= strb[2] ? merged[16] : held_lag[index].valid && !held_probe[index];
+          held_probe[index] <= 1'b0;
+          held_probed[index] <= 1'b0;
+        end else if (probe_end[index]) begin
+          if (slot_ok[index]) begin
+            held_lag[index].eighths <= readback[index].align.delay_eighths;
+            held_probed[index] <= 1'b1;
+          end else begin
+            held_lag[index].valid <= 1'b0;
+          end
+          held_probe[index] <= 1'b0;
         end else if (held_learn[index]) begin
           held_lag[index].eighths <= readback[index].align.delay_eighths;
           held_lag[index].valid   <= 1'b1;
+        end else if (probe_start[index]) begin
+          held_lag[index].eighths <= readback[index].align.delay_eighths + 1'b1;
+          held_lag[index].valid <= 1'b1;
+          held_probe[index] <= 1'b1;
         end
 
-        // Block learning by a slot that may have taken its copy before a write
+        // Block the record of a slot that may have taken its copy before a write
         if (lag_range_write || held_write[index]) begin
           held_written[index] <= 1'b1;
-        end else if (eng_branch_evt[index].outcome) begin
+        end else if (slot_copy[index] || eng_branch_evt[index].outcome) begin
           held_written[index] <= 1'b0;
         end
       end
@@ -401,7 +444,8 @@ module sdf_ctrl_engine #(
   always_comb begin
     eng_cfg = '0;
     for (int unsigned index = 0; index < NB; index++) begin
-      eng_cfg.held_lag[index] = held_lag[index];
+      eng_cfg.held_lag[index]   = held_lag[index];
+      eng_cfg.held_probe[index] = held_probe[index];
     end
     eng_cfg.basis = basis;
     eng_cfg.basis_count = basis_count;
@@ -457,6 +501,15 @@ module sdf_ctrl_engine #(
       !sequencer_cap_ctrl.consume && !sequencer_cap_ctrl.retire)
   else $error("sdf_ctrl_engine: free sent over a sequencer command");
 
+  // A probe delay is always valid, and a probed one is no longer a probe
+  for (genvar index = 0; index < NB; index++) begin : g_probe_check
+    assert property (@(posedge clk) disable iff (!rst_n) held_probe[index] |-> held_lag[index].valid)
+    else $error("sdf_ctrl_engine: probe without a valid held delay");
+    assert property (@(posedge clk) disable iff (!rst_n) held_probed[index] |->
+        held_lag[index].valid && !held_probe[index])
+    else $error("sdf_ctrl_engine: probed delay not valid or still a probe");
+  end
+
   for (genvar index = 0; index < NB; index++) begin : g_build_check
     assert property (@(posedge clk) disable iff (!rst_n) build_request[index] |-> $past(
         !engine_own[index] && coef_state[index].coef_valid &&
@@ -471,6 +524,7 @@ module sdf_ctrl_engine #(
   always_comb begin
     settings_check = eng_cfg;
     settings_check.held_lag = '0;
+    settings_check.held_probe = '0;
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) access && (!mapped || build_error) |=>

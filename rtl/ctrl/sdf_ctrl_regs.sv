@@ -45,6 +45,8 @@ module sdf_ctrl_regs #(
     input  sdf_pkg::eng_branch_stat_t [             NB-1:0] readback,
     input  sdf_pkg::eng_branch_evt_t  [             NB-1:0] eng_branch_evt,
     input  logic                      [             NB-1:0] slot_ok,
+    input  sdf_pkg::eng_slot_end_t    [             NB-1:0] slot_end,
+    input  logic                      [             NB-1:0] slot_copy,
     input  sdf_pkg::coef_state_t      [             NB-1:0] coef_state,
     output coef_req_t                                       coef_host_req,
     input  coef_rsp_t                                       coef_host_rsp,
@@ -449,7 +451,9 @@ module sdf_ctrl_regs #(
       .engine_own        (engine_own),
       .swap_busy         (swap_busy),
       .eng_branch_evt    (eng_branch_evt),
-      .slot_ok           (slot_ok)
+      .slot_ok           (slot_ok),
+      .slot_end          (slot_end),
+      .slot_copy         (slot_copy)
   );
 
   // Pass the sequencer's commands on, with the capture frees merged in

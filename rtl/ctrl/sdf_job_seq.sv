@@ -14,6 +14,7 @@ module sdf_job_seq #(
     parameter type readback_t = sdf_pkg::eng_branch_stat_t,
     parameter type branch_evt_t = sdf_pkg::eng_branch_evt_t,
     parameter type slot_stat_t = sdf_pkg::eng_slot_stat_t,
+    parameter type slot_end_t = sdf_pkg::eng_slot_end_t,
     localparam int unsigned NB = CFG.num_branches,
     localparam int unsigned SW = (CFG.num_branches > 1) ? $clog2(CFG.num_branches) : 1
 ) (
@@ -45,6 +46,8 @@ module sdf_job_seq #(
     output readback_t      [NB-1:0] readback,
     output branch_evt_t    [NB-1:0] branch_evt,
     output logic           [NB-1:0] slot_ok,
+    output slot_end_t      [NB-1:0] slot_end,
+    output logic           [NB-1:0] slot_copy,
     output slot_stat_t              slot_stat,
     output logic           [SW-1:0] obs_sw_sel,
     output logic                    obs_sw_strobe
@@ -404,6 +407,25 @@ module sdf_job_seq #(
     end
   end
 
+  // Take the probe bit with the settings in clock W
+  logic copy_now;
+  logic probe_taken;
+  logic record_probe;
+
+  assign copy_now = state == ST_WAIT_BANK && bank_free;
+  assign slot_copy = copy_now ? branch_hot : '0;
+  assign record_probe = copy_now ? eng_cfg.held_probe[branch] : probe_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_taken <= 1'b0;
+    end else if (pickup_build || pickup_adapt) begin
+      probe_taken <= 1'b0;
+    end else if (copy_now) begin
+      probe_taken <= eng_cfg.held_probe[branch];
+    end
+  end
+
   // Count slots and track builds
   logic [NB-1:0] bank_swaps;
 
@@ -613,7 +635,8 @@ module sdf_job_seq #(
       .align_result_t(align_result_t),
       .accum_result_t(accum_result_t),
       .readback_t    (readback_t),
-      .branch_evt_t  (branch_evt_t)
+      .branch_evt_t  (branch_evt_t),
+      .slot_end_t    (slot_end_t)
   ) u_record (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -626,6 +649,7 @@ module sdf_job_seq #(
       .accum_reached   (accum_reached),
       .solve_reached   (solve_reached),
       .build_reached   (build_reached),
+      .record_probe    (record_probe),
       .align_result    (align_result),
       .accum_result    (accum_result),
       .normalized_error(normalized_error),
@@ -636,7 +660,8 @@ module sdf_job_seq #(
       .coef_state      (coef_state),
       .readback        (readback),
       .branch_evt      (branch_evt),
-      .slot_ok         (slot_ok)
+      .slot_ok         (slot_ok),
+      .slot_end        (slot_end)
   );
 
   // Follow the trials and select the slot's branch

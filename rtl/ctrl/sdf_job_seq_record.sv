@@ -7,6 +7,7 @@ module sdf_job_seq_record #(
     parameter type accum_result_t = sdf_pkg::accum_result_t,
     parameter type readback_t = sdf_pkg::eng_branch_stat_t,
     parameter type branch_evt_t = sdf_pkg::eng_branch_evt_t,
+    parameter type slot_end_t = sdf_pkg::eng_slot_end_t,
     localparam int unsigned NB = CFG.num_branches
 ) (
     input  logic                                           clk,
@@ -21,6 +22,7 @@ module sdf_job_seq_record #(
     input  logic                                           accum_reached,
     input  logic                                           solve_reached,
     input  logic                                           build_reached,
+    input  logic                                           record_probe,
     // Results of the units
     input  align_result_t                                  align_result,
     // The diagonal positions stay with the solver
@@ -36,7 +38,8 @@ module sdf_job_seq_record #(
     input  coef_state_t       [                    NB-1:0] coef_state,
     output readback_t         [                    NB-1:0] readback,
     output branch_evt_t       [                    NB-1:0] branch_evt,
-    output logic              [                    NB-1:0] slot_ok
+    output logic              [                    NB-1:0] slot_ok,
+    output slot_end_t         [                    NB-1:0] slot_end
 );
 
   import sdf_pkg::*;
@@ -65,10 +68,14 @@ module sdf_job_seq_record #(
       end
       branch_evt <= '0;
       slot_ok <= '0;
+      slot_end <= '0;
     end else begin
       for (int unsigned index = 0; index < NB; index++) begin
         branch_evt[index].outcome <= record && record_hot[index];
         slot_ok[index] <= record && record_hot[index] && record_slot && record_outcome == OUTCOME_OK;
+        slot_end[index].probe <= record && record_hot[index] && record_slot && record_probe;
+        slot_end[index].solver_diverging <= record && record_hot[index] && record_slot &&
+            record_outcome == OUTCOME_DIVERGING && !build_reached;
         branch_evt[index].rollback <= record && record_rollback && record_hot[index];
         branch_evt[index].swap <= swap_complete[index];
 
@@ -122,5 +129,14 @@ module sdf_job_seq_record #(
       readback[index].coef = swap_busy[index] ? coef_held[index] : coef_state[index];
     end
   end
+
+`ifndef SYNTHESIS
+  // Held delay updates come only with an outcome record
+  for (genvar index = 0; index < NB; index++) begin : g_end_check
+    assert property (@(posedge clk) disable iff (!rst_n) slot_end[index] != '0 |->
+        branch_evt[index].outcome)
+    else $error("sdf_job_seq_record: held delay update without an outcome record");
+  end
+`endif
 
 endmodule

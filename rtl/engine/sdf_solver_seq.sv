@@ -80,6 +80,7 @@ module sdf_solver_seq #(
     fp32_t step_limit;
     fp32_t error_ratio;
     cfp32_t gain_target;
+    logic probe;
   } solve_cfg_t;
 
   solve_cfg_t cfg;
@@ -121,6 +122,9 @@ module sdf_solver_seq #(
   logic factor_valid;
   cfp32_t beta;
   logic beta_valid;
+  fp32_t probe_limit;
+  fp32_t step_quarter[NB];
+  logic step_refused;
 
   // Scalar units
   fp32_t x_energy_conv;
@@ -352,8 +356,15 @@ module sdf_solver_seq #(
                   pivot_fraction: settings.pivot_fraction,
                   step_limit: settings.step_limit,
                   error_ratio: settings.error_ratio,
-                  gain_target: settings.gain_target
+                  gain_target: settings.gain_target,
+                  probe: settings.held_probe[start.branch]
               };
+              probe_limit <= '0;
+              for (int unsigned index = 0; index < NB; index++) begin
+                if (32'(start.branch) == index) begin
+                  probe_limit <= step_quarter[index];
+                end
+              end
               basis <= settings.basis_count;
               x_energy <= accum_result.x_energy;
               e_energy <= accum_result.e_energy;
@@ -502,7 +513,7 @@ module sdf_solver_seq #(
           // A NaN step or limit refuses the step
           ST_UP_CHECK: begin
             if (step_valid) begin
-              if (diverging || !fp_at_most(step, cfg.step_limit)) begin
+              if (diverging || step_refused) begin
                 finish(OUTCOME_DIVERGING);
               end else begin
                 element <= '0;
@@ -625,6 +636,29 @@ module sdf_solver_seq #(
         // leaves the factor when the last substitution sum arrives in that clock
         if (factor_scale) begin
           start_scale(factor_scale_kind, factor_scale_a, factor_scale_s, factor_scale_tag);
+        end
+      end
+    end
+  end
+
+  // Hold a probe slot's step to a quarter of the refused one as well
+  logic within_limit;
+  logic within_probe;
+
+  assign within_limit = fp_at_most(step, cfg.step_limit);
+  assign within_probe = fp_at_most(step, probe_limit);
+  assign step_refused = !within_limit || cfg.probe && !within_probe;
+
+  // Keep a quarter of each branch's last step for its probe slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned index = 0; index < NB; index++) begin
+        step_quarter[index] <= '0;
+      end
+    end else if (state == ST_UP_CHECK && step_valid && !(start.cancel && busy)) begin
+      for (int unsigned index = 0; index < NB; index++) begin
+        if (32'(branch) == index) begin
+          step_quarter[index] <= scale_down(step, shift_t'(2));
         end
       end
     end

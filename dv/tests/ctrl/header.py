@@ -118,7 +118,9 @@ def register_instances(header, branches):
 
             # Take a per-instance writable mask where the header gives one
             if header.has(name + "_WRITABLE"):
-                writable = header.namespace[name + "_WRITABLE"](*values)
+                writable = header.namespace[name + "_WRITABLE"]
+                if callable(writable):
+                    writable = writable(*values)
             label = name + (str(values) if params else "")
             if name.startswith("SDF_BR_") or name.startswith("SDF_ENG_BR_"):
                 scope = "branch" if name.startswith("SDF_BR_") else "engine_branch"

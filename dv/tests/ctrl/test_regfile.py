@@ -559,8 +559,8 @@ async def random_access(dut):
                 if reg.scope == "branch" and reg.offset == H.SDF_BR_GROUP:
                     groups[reg.branch] = values[key]
 
-                # Clear every held delay on a write to the lag range
-                if reg.scope == "engine" and reg.offset == H.SDF_ENG_LAG:
+                # Clear every held delay on a write to the lag range, which needs a strobe
+                if reg.scope == "engine" and reg.offset == H.SDF_ENG_LAG and strb != 0:
                     for other in values:
                         if other[0] == "engine_branch" and other[3] == H.SDF_ENG_BR_LAG:
                             values[other] &= ~H.SDF_ENG_BR_LAG_VALID_MASK
