@@ -60,6 +60,7 @@ class Settings:
     error_ratio: float = 2.0
     gain: complex = 1.0 + 0j
     held_delay: int = None
+    probe: bool = False
 
 
 def default_basis():
@@ -406,6 +407,63 @@ def aligned_error(x, y, result, usable):
     return e_re + 1j * e_im
 
 
+# Keep the held delay of a branch
+@dataclass
+class HeldLag:
+    """ENG_BR_LAG of one branch, with the write that blocks the record of the running slot."""
+    eighths: int = 0
+    valid: bool = False
+    probe: bool = False
+    probed: bool = False
+    written: bool = False
+
+    @property
+    def word(self):
+        return self.eighths | self.valid << 16 | self.probe << 17 | self.probed << 18
+
+    def write(self, data, strobe=0xF):
+        """Write of ENG_BR_LAG, from its strobed bytes."""
+        if not strobe & 0xF:
+            return
+        if strobe & 1:
+            self.eighths = self.eighths & 0xF00 | data & 0xFF
+        if strobe & 2:
+            self.eighths = self.eighths & 0xFF | data & 0xF00
+        if strobe & 4:
+            self.valid = bool(data >> 16 & 1)
+        elif self.probe:
+            self.valid = False
+        self.probe = self.probed = False
+        self.written = True
+
+    def clear(self, strobe=0xF):
+        """Write of ENG_LAG."""
+        if strobe & 0xF:
+            self.valid = self.probe = self.probed = False
+            self.written = True
+
+    def copy(self):
+        """Held delay and PROBE that a slot takes in clock W."""
+        self.written = False
+        return (self.eighths if self.valid else None), self.probe
+
+    def record(self, probe, outcome, delay_eighths, held, lag_last, solver_diverging=False):
+        """Record of an adaptation slot that reached clock W and took PROBE as probe."""
+        if self.written:
+            return
+        if probe:
+            if outcome == OUTCOME_OK:
+                self.eighths, self.probed = delay_eighths, True
+            else:
+                self.valid = False
+            self.probe = False
+        elif not self.valid and not held and outcome == OUTCOME_OK:
+            self.eighths, self.valid = delay_eighths, True
+        elif (not self.valid and not held and solver_diverging and delay_eighths & 7 == 3
+              and (delay_eighths >> 3) + 1 < lag_last):
+            self.eighths, self.valid, self.probe = delay_eighths + 1, True, True
+
+
 # Keep the coefficient store
 @dataclass
 class BranchState:
@@ -417,6 +475,7 @@ class BranchState:
     error_ref: int = 0
     fits: list = field(default_factory=lambda: [63, 63])
     helds: list = field(default_factory=lambda: [[64] * DPD_TERMS, [64] * DPD_TERMS])
+    last_step: float = 0.0
 
     def coefficients(self, count):
         return [fp32.from_cbits(self.halves[self.current][t] or 0) for t in range(count)]
@@ -445,6 +504,7 @@ class SolveResult:
     stage: str = ""
     step: float = 0.0
     delta: list = field(default_factory=list)
+    builder: bool = False
 
 
 class Solver:
@@ -695,10 +755,13 @@ def solve(settings, x_energy, e_energy, diag_log2, workspace, state):
     step = fp32.mul(fp32.mul(fp32.mul(mu, mu), n2), fp32.recip(ex))
     result = SolveResult(OUTCOME_OK, eps_bits, words, step=float(step),
                          delta=[fp32.to_complex(value) for value in delta])
-    if (not float(step) <= float(_register(settings.step_limit))
-            or not all(fp32.cfinite(value) for value in delta + updated)):
+    within_limit = float(step) <= float(_register(settings.step_limit))
+    within_probe = not settings.probe or float(step) <= float(fp32.scale(np.float32(state.last_step), 2))
+    finite = all(fp32.cfinite(value) for value in delta + updated)
+    state.last_step = float(step)
+    if not (within_limit and within_probe and finite):
         result.outcome = OUTCOME_DIVERGING
-        result.stage = "step limit"
+        result.stage = "probe step" if within_limit and finite else "step limit"
         return result
 
     # Hold the linear gain

@@ -1,6 +1,6 @@
 """Closed loop on the reference model and the lstsq reference"""
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -48,6 +48,7 @@ class ModelSlot:
     aclr: object
     delay_eighths: int
     step: float
+    probe: bool = False
 
 
 @dataclass
@@ -75,6 +76,7 @@ class ModelLoop:
             self.solver.host_write(0, 0, t, 0, fp32.to_bits(re))
             self.solver.host_write(0, 0, t, 1, fp32.to_bits(im))
         self.rng = np.random.default_rng(self.seed + 1)
+        self.lag = engine.HeldLag()
 
     def dac(self, count=40000):
         coefficients = self.solver.branches[0].coefficients(self.basis_count)
@@ -92,22 +94,32 @@ class ModelLoop:
         x = self.x[start:start + self.capture_length]
         y = y[start:start + self.capture_length]
 
+        # Take the held delay in clock W
+        held_delay, probe = self.lag.copy()
+        settings = replace(self.settings, held_delay=held_delay, probe=probe)
+        lag_last = settings.lag_first + 16 * settings.lag_blocks - 1
+
         # Align, accumulate and solve
-        aligned = engine.align(x, y, self.settings)
+        aligned = engine.align(x, y, settings)
         if aligned.outcome != engine.OUTCOME_OK:
-            self.slots.append(ModelSlot(aligned.outcome, "align", before, aligned.delay_eighths, 0.0))
+            self.lag.record(probe, aligned.outcome, aligned.delay_eighths, aligned.held, lag_last)
+            self.slots.append(ModelSlot(aligned.outcome, "align", before, aligned.delay_eighths, 0.0, probe))
             return self.slots[-1]
-        usable = engine.usable_count(self.capture_length, self.settings)
+        usable = engine.usable_count(self.capture_length, settings)
         e = engine.aligned_error(x, y, aligned, usable)
-        accum = engine.accumulate(x[3:3 + usable], e, self.settings.basis, self.basis_count,
+        accum = engine.accumulate(x[3:3 + usable], e, settings.basis, self.basis_count,
                                   engine.default_lags())
         workspace = dict(accum.words)
-        result = self.solver.solve(0, self.settings, accum, workspace)
+        result = self.solver.solve(0, settings, accum, workspace)
         if result.outcome == engine.OUTCOME_OK:
-            self.solver.commit(0, self.settings, workspace)
+            self.solver.commit(0, settings, workspace)
         elif result.outcome == engine.OUTCOME_ERROR_GREW:
             self.solver.rollback_op(0)
-        self.slots.append(ModelSlot(result.outcome, result.stage, before, aligned.delay_eighths, result.step))
+
+        # Record the slot in the held delay
+        solver_diverging = result.outcome == engine.OUTCOME_DIVERGING and not result.builder
+        self.lag.record(probe, result.outcome, aligned.delay_eighths, aligned.held, lag_last, solver_diverging)
+        self.slots.append(ModelSlot(result.outcome, result.stage, before, aligned.delay_eighths, result.step, probe))
         return self.slots[-1]
 
 

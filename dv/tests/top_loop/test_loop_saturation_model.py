@@ -52,6 +52,7 @@ class BuildingSolver(engine.Solver):
         if build.outcome != engine.OUTCOME_OK:
             result.outcome = build.outcome
             result.stage = f"LUT entry clamped at or below fit node {self.fit} and below its held node"
+            result.builder = True
             self.last = None
         elif engine.build_table(coefficients, settings.basis, settings.basis_count, fit=self.fit, limit=63).clamped:
             result.stage = f"polynomial past the range above node limit {self.limit}"
