@@ -84,6 +84,10 @@ class ModelLoop:
         u, _ = dpd.actuate(self.x[:count], lut, engine.default_lags())
         return u
 
+    def observe(self, y):
+        """Observation as the capture holds it."""
+        return y
+
     def slot(self):
         """Run one slot and commit or roll back as the sequencer would."""
         u = self.dac()
@@ -92,7 +96,7 @@ class ModelLoop:
         y = receiver(self.amplifier(u.astype(np.complex128)))
         start = int(self.rng.integers(100, len(u) - self.capture_length - 100))
         x = self.x[start:start + self.capture_length]
-        y = y[start:start + self.capture_length]
+        y = self.observe(y[start:start + self.capture_length])
 
         # Take the held delay in clock W
         held_delay, probe = self.lag.copy()
