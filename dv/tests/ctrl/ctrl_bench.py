@@ -59,6 +59,7 @@ class MemoryModel:
 # Sequencer-side inputs of sdf_ctrl_regs, with the layout of one element
 ENGINE_INPUTS = {"sequencer_cmd": L.ENG_CMD, "slot_stat": L.ENG_SLOT_STAT, "cap_stat": L.CAP_STAT,
                  "readback": L.ENG_BRANCH_STAT, "eng_branch_evt": L.ENG_BRANCH_EVT, "slot_ok": L.SLOT_OK,
+                 "slot_copy": L.SLOT_COPY, "slot_end": L.SLOT_END,
                  "coef_state": L.COEF_STATE}
 
 

@@ -106,7 +106,8 @@ MAX_BASIS_LIMIT = 40
 
 BASIS_TERM = Layout([("term", 4), ("power", 3)])
 CFP32 = Layout([("im", 32), ("re", 32)])
-ENG_CFG = Layout(_array("held_lag", MAX_BRANCHES, 13) + _array("basis", MAX_BASIS_LIMIT, BASIS_TERM.width)
+HELD_LAG = Layout([("probe", 1), ("valid", 1), ("eighths", 12)])
+ENG_CFG = Layout(_array("held_lag", MAX_BRANCHES, HELD_LAG.width) + _array("basis", MAX_BASIS_LIMIT, BASIS_TERM.width)
                  + [("basis_count", 6), ("lag_first", 8), ("lag_blocks", 4), ("quality", 16),
                     ("diag_floor_log2", 6), ("lambda", 32), ("mu", 32), ("pivot_fraction", 32),
                     ("step_limit", 32), ("error_ratio", 32), ("gain_target", CFP32.width)])
@@ -124,6 +125,8 @@ ENG_BRANCH_STAT = Layout([("outcome", 4), ("outcome_count", 16), ("clamped", 10)
                           ("build_busy", 1), ("coef", COEF_STATE.width)])
 ENG_BRANCH_EVT = Layout([("outcome", 1), ("swap", 1), ("rollback", 1)])
 SLOT_OK = Layout([("ok", 1)])
+SLOT_COPY = Layout([("copy", 1)])
+SLOT_END = Layout([("probe", 1), ("solver_diverging", 1)])
 ENG_SLOT_STAT = Layout([("busy", 1), ("branch", 2), ("slot_count", 16)])
 CAP_STAT = Layout(_array("state", 2, 3) + _array("branch", 2, 2))
 

@@ -10,17 +10,30 @@ from ctrl_bench import H, Bench, branch_reg
 
 NB = 4
 VALID = H.SDF_ENG_BR_LAG_VALID_MASK
+PROBE = 1 << 17
+PROBED = 1 << 18
 EIGHTHS = H.SDF_ENG_BR_LAG_EIGHTHS_MASK
+ENG_LAG = H.SDF_ENG_BASE + H.SDF_ENG_LAG
+
+OK, DIVERGING, ALIGN_WEAK, TRIPPED = 0, 2, 3, 11
+
+# Last lag at the reset ENG_LAG, lags 48 to 111
+LAG_LAST = 111
 
 
 def lag_reg(branch):
     return H.SDF_ENG_BRANCH_BASE(branch) + H.SDF_ENG_BR_LAG
 
 
+def phase_7(lag):
+    return 8 * lag + 3
+
+
 def held_field(dut, branch):
     """Held delay of a branch as eng_cfg carries it, in the register's bit positions."""
     value = L.ENG_CFG.get(int(dut.eng_cfg.value), f"held_lag[{branch}]")
-    return ((value >> 12) << 16) | (value & EIGHTHS)
+    return (L.HELD_LAG.get(value, "eighths") | L.HELD_LAG.get(value, "valid") << 16
+            | L.HELD_LAG.get(value, "probe") << 17)
 
 
 def set_align(bench, branch, eighths, held=0):
@@ -28,15 +41,53 @@ def set_align(bench, branch, eighths, held=0):
     bench.set_engine("readback", "align", align, branch)
 
 
-async def record(bench, branch, ok=True):
-    """One outcome record of a slot of the branch, successful or not."""
+def drive_copy(bench, branch, on):
+    bench.set_engine("slot_copy", "copy", int(on), branch)
+
+
+def drive_record(bench, branch, on, code=OK, probe=0):
+    """Record inputs of one slot end: outcome strobe, slot_ok and slot_end."""
+    bench.set_engine("readback", "outcome", code if on else 0, branch)
+    bench.set_engine("slot_ok", "ok", int(on and code == OK), branch)
+    bench.set_engine("slot_end", "probe", int(on) & probe, branch)
+    bench.set_engine("slot_end", "solver_diverging", int(on and code == DIVERGING), branch)
+    bench.set_engine("eng_branch_evt", "outcome", int(on), branch)
+
+
+async def copy(bench, branch):
+    """Clock W of a slot of the branch, returning the PROBE bit that the slot takes."""
     await FallingEdge(bench.dut.clk)
-    bench.set_engine("slot_ok", "ok", int(ok), branch)
-    bench.set_engine("eng_branch_evt", "outcome", 1, branch)
+    drive_copy(bench, branch, True)
+    took = held_field(bench.dut, branch) >> 17 & 1
     await FallingEdge(bench.dut.clk)
-    bench.set_engine("slot_ok", "ok", 0, branch)
-    bench.set_engine("eng_branch_evt", "outcome", 0, branch)
+    drive_copy(bench, branch, False)
+    return took
+
+
+async def record(bench, branch, code=OK, probe=0):
+    """One outcome record of a slot of the branch."""
+    await FallingEdge(bench.dut.clk)
+    drive_record(bench, branch, True, code, probe)
+    await FallingEdge(bench.dut.clk)
+    drive_record(bench, branch, False)
     await ClockCycles(bench.dut.clk, 2)
+
+
+async def slot(bench, branch, eighths, code=OK, held=0):
+    """Adaptation slot of the branch from clock W to its record, with a solver outcome."""
+    set_align(bench, branch, eighths, held)
+    took = await copy(bench, branch)
+    await ClockCycles(bench.dut.clk, 3)
+    await record(bench, branch, code, took)
+    return took
+
+
+def in_clock_3(bench, action):
+    """on_clock callback that drives action in access clock 3 only."""
+    def drive(clock):
+        if clock in (3, 4):
+            action(clock == 3)
+    return drive
 
 
 async def expect(bench, branch, want, label):
@@ -44,7 +95,12 @@ async def expect(bench, branch, want, label):
     carried = held_field(bench.dut, branch)
     bench.dut._log.info(f"branch {branch}, {label}: ENG_BR_LAG {seen:#07x}, eng_cfg {carried:#07x}")
     assert seen == want, f"branch {branch}, {label}: read {seen:#x}, expected {want:#x}"
-    assert carried == want, f"branch {branch}, {label}: eng_cfg carries {carried:#x}, expected {want:#x}"
+    assert carried == want & ~PROBED, f"branch {branch}, {label}: eng_cfg carries {carried:#x}, expected {want:#x}"
+
+
+async def start_probe(bench, branch, lag):
+    await slot(bench, branch, phase_7(lag), DIVERGING)
+    await expect(bench, branch, VALID | PROBE | (phase_7(lag) + 1), "slot refused by the solver on phase 7")
 
 
 @cocotb.test()
@@ -55,7 +111,7 @@ async def write_and_learn(dut):
     for branch in range(NB):
         await expect(bench, branch, 0, "after reset")
 
-    # Write every branch and read back, the unused bits set
+    # Write every branch and read back, the read-only and unused bits set
     for branch in range(NB):
         await bench.write(lag_reg(branch), VALID | (800 + 700 * branch) | 0xFFFE_F000)
     for branch in range(NB):
@@ -64,78 +120,190 @@ async def write_and_learn(dut):
     await expect(bench, 3, VALID | ((800 + 2100) & 0xF00) | 0x12, "byte 0 written alone")
 
     # Keep a valid delay through a successful slot
-    set_align(bench, 0, 8 * 55 + 2)
-    await record(bench, 0)
+    await slot(bench, 0, 8 * 55 + 2)
     await expect(bench, 0, VALID | 800, "slot recorded while valid")
 
-    # A write blocks learning until the next outcome record of the branch
+    # Learn in a slot that copies after a write
     await bench.write(lag_reg(1), 0)
-    set_align(bench, 1, 261)
-    await record(bench, 1)
-    await expect(bench, 1, 0, "first slot after a write")
-    await record(bench, 1)
-    await expect(bench, 1, VALID | 261, "second slot after a write")
+    await slot(bench, 1, 261)
+    await expect(bench, 1, VALID | 261, "slot that copied after a write")
 
     # A slot that took a held delay, or one that failed, sets nothing
     await bench.write(lag_reg(2), 0)
-    await record(bench, 2, ok=False)
-    set_align(bench, 2, 300, held=1)
-    await record(bench, 2)
+    await slot(bench, 2, 300, held=1)
     await expect(bench, 2, 0, "slot that took a held delay")
-    set_align(bench, 2, 300)
-    await record(bench, 2, ok=False)
-    await expect(bench, 2, 0, "outcome without a successful slot")
-    await record(bench, 2)
+    await slot(bench, 2, 300, ALIGN_WEAK)
+    await expect(bench, 2, 0, "slot refused by alignment")
+    await slot(bench, 2, 300)
     await expect(bench, 2, VALID | 300, "successful slot")
 
 
 @cocotb.test()
 async def write_meets_record(dut):
-    """A write in the clock of a successful slot record wins, and a write to ENG_LAG clears VALID everywhere."""
+    """A write in the clock of a record or from clock W of the slot wins, and a write to ENG_LAG clears VALID."""
     bench = Bench(dut)
     await bench.start()
+
+    # Write in the record clock
     set_align(bench, 2, 8 * 20)
-    await record(bench, 2, ok=False)
-
-    def record_in_clock_3(clock):
-        if clock in (3, 4):
-            bench.set_engine("slot_ok", "ok", int(clock == 3), 2)
-            bench.set_engine("eng_branch_evt", "outcome", int(clock == 3), 2)
-
-    result = await bench.apb.write(lag_reg(2), 45, on_clock=record_in_clock_3)
+    await copy(bench, 2)
+    result = await bench.apb.write(lag_reg(2), 45, on_clock=in_clock_3(bench, lambda on: drive_record(bench, 2, on)))
     assert not result.error
-    await expect(bench, 2, 45, "write with VALID clear in the clock of a slot record")
-    await record(bench, 2)
-    await expect(bench, 2, 45, "next slot, which may have copied before the write")
-    await record(bench, 2)
-    await expect(bench, 2, VALID | 160, "slot after that")
+    await expect(bench, 2, 45, "write with VALID clear in the clock of a successful record")
 
-    # Clear every VALID with a write to ENG_LAG
+    # Write after clock W of the slot
+    await copy(bench, 2)
+    await bench.write(lag_reg(2), 46)
+    await record(bench, 2)
+    await expect(bench, 2, 46, "write between clock W and the record")
+
+    # Write in clock W itself
+    result = await bench.apb.write(lag_reg(2), 47, on_clock=in_clock_3(bench, lambda on: drive_copy(bench, 2, on)))
+    assert not result.error
+    await record(bench, 2)
+    await expect(bench, 2, 47, "write in clock W")
+    await slot(bench, 2, 8 * 20)
+    await expect(bench, 2, VALID | 160, "next slot")
+
+    # Clear every VALID with a write to ENG_LAG, which blocks a slot that copied before it
     for branch in range(NB):
         await bench.write(lag_reg(branch), VALID | (500 + branch))
-    lag = H.SDF_ENG_BASE + H.SDF_ENG_LAG
-    await bench.write(lag, await bench.read(lag))
+    set_align(bench, 0, 400)
+    await copy(bench, 0)
+    await bench.write(ENG_LAG, await bench.read(ENG_LAG))
     for branch in range(NB):
         await expect(bench, branch, 500 + branch, "after a write to ENG_LAG")
-    set_align(bench, 0, 400)
     await record(bench, 0)
-    await expect(bench, 0, 500, "first slot after the ENG_LAG write")
+    await expect(bench, 0, 500, "slot that copied before the ENG_LAG write")
+    await slot(bench, 0, 400)
+    await expect(bench, 0, VALID | 400, "slot that copied after it")
 
 
 @cocotb.test()
 async def soft_reset(dut):
-    """Soft reset keeps the held delay, and a write during it is taken."""
+    """Soft reset keeps the held delay and a probe, and a write during it is taken."""
     bench = Bench(dut)
     await bench.start()
-    for branch in range(NB):
+    for branch in (0, 1, 3):
         await bench.write(lag_reg(branch), VALID | (40 + branch))
+    await start_probe(bench, 2, 60)
     await bench.write(branch_reg(1, H.SDF_BR_CTRL), H.SDF_BR_CTRL_SOFT_RESET_MASK)
-    for branch in range(NB):
-        await expect(bench, branch, VALID | (40 + branch), "branch 1 in soft reset")
+    await bench.write(branch_reg(2, H.SDF_BR_CTRL), H.SDF_BR_CTRL_SOFT_RESET_MASK)
+    for branch in (0, 1, 3):
+        await expect(bench, branch, VALID | (40 + branch), "branches 1 and 2 in soft reset")
+    await expect(bench, 2, VALID | PROBE | (phase_7(60) + 1), "probe in soft reset")
     await bench.write(lag_reg(1), VALID | 77)
     await expect(bench, 1, VALID | 77, "written during soft reset")
     await bench.write(branch_reg(1, H.SDF_BR_CTRL), 0)
+    await bench.write(branch_reg(2, H.SDF_BR_CTRL), 0)
     await expect(bench, 1, VALID | 77, "soft reset released")
+    await expect(bench, 2, VALID | PROBE | (phase_7(60) + 1), "probe after soft reset")
+
+
+@cocotb.test()
+async def probe_start_and_end(dut):
+    """A solver refusal on phase 7 starts a probe, whose slot sets PROBED on success and clears VALID otherwise."""
+    bench = Bench(dut)
+    await bench.start()
+
+    # Succeed, keep the probed delay through later slots and clear PROBED with a write
+    await start_probe(bench, 0, 70)
+    assert await slot(bench, 0, 8 * 71 + 1, held=1), "the probe slot did not take PROBE"
+    await expect(bench, 0, VALID | PROBED | (8 * 71 + 1), "probe slot accepted")
+    await slot(bench, 0, 8 * 71, held=1)
+    await slot(bench, 0, phase_7(70), DIVERGING, held=1)
+    await expect(bench, 0, VALID | PROBED | (8 * 71 + 1), "later slots with the probed delay")
+    await bench.write(lag_reg(0), VALID | 300, strb=0b0011)
+    await expect(bench, 0, VALID | 300, "EIGHTHS written after the probe")
+
+    # Fail the probe slot on the solver, on alignment and by a trip before the record
+    for code in (DIVERGING, ALIGN_WEAK, TRIPPED):
+        await start_probe(bench, 1, 70)
+        assert await slot(bench, 1, 8 * 71, code, held=1), "the probe slot did not take PROBE"
+        await expect(bench, 1, phase_7(70) + 1, f"probe slot ended with outcome {code}")
+
+    # Keep the probe through the record of a slot that stopped before clock W
+    await start_probe(bench, 2, 70)
+    set_align(bench, 2, 0)
+    await record(bench, 2, TRIPPED)
+    await expect(bench, 2, VALID | PROBE | (phase_7(70) + 1), "record of a slot that stopped before clock W")
+
+    # Start no probe off phase 7, from the builder, with a valid delay, or next to the last lag
+    await slot(bench, 3, 8 * 70 + 2, DIVERGING)
+    await expect(bench, 3, 0, "solver refusal on phase 6")
+    set_align(bench, 3, phase_7(70))
+    await copy(bench, 3)
+    await FallingEdge(dut.clk)
+    drive_record(bench, 3, True, DIVERGING)
+    bench.set_engine("slot_end", "solver_diverging", 0, 3)
+    await FallingEdge(dut.clk)
+    drive_record(bench, 3, False)
+    await expect(bench, 3, 0, "builder refusal on phase 7")
+    await slot(bench, 3, phase_7(LAG_LAST - 1), DIVERGING)
+    await expect(bench, 3, 0, "solver refusal on phase 7 of D_last - 1")
+    await start_probe(bench, 3, LAG_LAST - 2)
+    await bench.write(lag_reg(3), VALID | 200)
+    await slot(bench, 3, phase_7(70), DIVERGING, held=1)
+    await expect(bench, 3, VALID | 200, "solver refusal on phase 7 with a held delay")
+
+
+@cocotb.test()
+async def probe_writes(dut):
+    """Writes during a probe: no strobe changes nothing, a strobe clears PROBE, and VALID follows byte 2."""
+    bench = Bench(dut)
+    await bench.start()
+    probe_delay = phase_7(70) + 1
+
+    # Write with no strobe, which neither changes nor blocks
+    await start_probe(bench, 0, 70)
+    await bench.write(lag_reg(0), 0x7_0123, strb=0)
+    await bench.write(ENG_LAG, 0x0510, strb=0)
+    await expect(bench, 0, VALID | PROBE | probe_delay, "writes with no strobe")
+    set_align(bench, 0, 8 * 71, held=1)
+    took = await copy(bench, 0)
+    await bench.write(lag_reg(0), 0, strb=0)
+    await record(bench, 0, OK, took)
+    await expect(bench, 0, VALID | PROBED | (8 * 71), "probe slot with a strobeless write after clock W")
+    assert await bench.read(ENG_LAG) == 0x430, "a strobeless write changed ENG_LAG"
+
+    # Write the reserved byte or EIGHTHS alone, which clears VALID with PROBE
+    await start_probe(bench, 1, 70)
+    await bench.write(lag_reg(1), 0xFF00_0000, strb=0b1000)
+    await expect(bench, 1, probe_delay, "reserved byte written during a probe")
+    await start_probe(bench, 1, 70)
+    await bench.write(lag_reg(1), VALID | 0x345, strb=0b0011)
+    await expect(bench, 1, 0x345, "EIGHTHS written during a probe")
+
+    # Write VALID alone, which keeps the probe delay as a held delay
+    await start_probe(bench, 2, 70)
+    await bench.write(lag_reg(2), VALID, strb=0b0100)
+    await expect(bench, 2, VALID | probe_delay, "VALID written during a probe")
+
+    # Write in the record clock of a probe slot, and in that of a refusal that would start one
+    await start_probe(bench, 3, 70)
+    set_align(bench, 3, 8 * 71, held=1)
+    took = await copy(bench, 3)
+    result = await bench.apb.write(lag_reg(3), VALID | 0x222, strb=0b0111, on_clock=in_clock_3(
+        bench, lambda on: drive_record(bench, 3, on, OK, took)))
+    assert not result.error
+    await expect(bench, 3, VALID | 0x222, "write in the record clock of a probe slot")
+    await bench.write(lag_reg(3), 0)
+    set_align(bench, 3, phase_7(70))
+    await copy(bench, 3)
+    result = await bench.apb.write(lag_reg(3), 0x111, strb=0b0011, on_clock=in_clock_3(
+        bench, lambda on: drive_record(bench, 3, on, DIVERGING)))
+    assert not result.error
+    await expect(bench, 3, 0x111, "write in the record clock of a refusal on phase 7")
+
+    # Clear VALID, PROBE and PROBED everywhere with ENG_LAG, also in the record clock of a probe slot
+    await start_probe(bench, 1, 70)
+    set_align(bench, 1, 8 * 71, held=1)
+    took = await copy(bench, 1)
+    result = await bench.apb.write(ENG_LAG, 0x430, strb=0b0001, on_clock=in_clock_3(
+        bench, lambda on: drive_record(bench, 1, on, OK, took)))
+    assert not result.error
+    await expect(bench, 0, 8 * 71, "PROBED after a write to ENG_LAG")
+    await expect(bench, 1, probe_delay, "probe slot recorded in the clock of a write to ENG_LAG")
 
 
 def test_engine_lag():
