@@ -106,8 +106,9 @@ MAX_BASIS_LIMIT = 40
 
 BASIS_TERM = Layout([("term", 4), ("power", 3)])
 CFP32 = Layout([("im", 32), ("re", 32)])
-HELD_LAG = Layout([("probe", 1), ("valid", 1), ("eighths", 12)])
-ENG_CFG = Layout(_array("held_lag", MAX_BRANCHES, HELD_LAG.width) + _array("basis", MAX_BASIS_LIMIT, BASIS_TERM.width)
+HELD_LAG = Layout([("valid", 1), ("eighths", 12)])
+ENG_CFG = Layout(_array("held_probe", MAX_BRANCHES, 1) + _array("held_lag", MAX_BRANCHES, HELD_LAG.width)
+                 + _array("basis", MAX_BASIS_LIMIT, BASIS_TERM.width)
                  + [("basis_count", 6), ("lag_first", 8), ("lag_blocks", 4), ("quality", 16),
                     ("diag_floor_log2", 6), ("lambda", 32), ("mu", 32), ("pivot_fraction", 32),
                     ("step_limit", 32), ("error_ratio", 32), ("gain_target", CFP32.width)])

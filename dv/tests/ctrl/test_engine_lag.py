@@ -31,9 +31,10 @@ def phase_7(lag):
 
 def held_field(dut, branch):
     """Held delay of a branch as eng_cfg carries it, in the register's bit positions."""
-    value = L.ENG_CFG.get(int(dut.eng_cfg.value), f"held_lag[{branch}]")
+    eng_cfg = int(dut.eng_cfg.value)
+    value = L.ENG_CFG.get(eng_cfg, f"held_lag[{branch}]")
     return (L.HELD_LAG.get(value, "eighths") | L.HELD_LAG.get(value, "valid") << 16
-            | L.HELD_LAG.get(value, "probe") << 17)
+            | L.ENG_CFG.get(eng_cfg, f"held_probe[{branch}]") << 17)
 
 
 def set_align(bench, branch, eighths, held=0):

@@ -32,9 +32,9 @@ def pack_start(op=engine.OP_SOLVE, branch=0, start=1, cancel=0, words=4096):
 
 
 def pack_settings(settings, branch=0, others=0):
-    """Settings word, with the held lag of settings on the given branch and others on the rest."""
-    fields = []
+    """Settings word, with the held lag and probe of settings on the given branch and others on the rest."""
     held = getattr(settings, "held_delay", None)
+    fields = [(1, b == branch and getattr(settings, "probe", False)) for b in reversed(range(BRANCHES))]
     for b in reversed(range(BRANCHES)):
         if b == branch:
             fields.append((13, 0 if held is None else (1 << 12) | held))
