@@ -85,8 +85,8 @@ async def start(dut):
                          ("eng_cmd", L.ENG_CMD), ("readback", L.ENG_BRANCH_STAT),
                          ("coef_state", L.COEF_STATE), ("cap_stat", L.CAP_STAT),
                          ("slot_stat", L.ENG_SLOT_STAT), ("eng_branch_evt", L.ENG_BRANCH_EVT),
-                         ("slot_ok", L.SLOT_OK)):
-        count = NB if name in ("readback", "coef_state", "eng_branch_evt", "slot_ok") else 1
+                         ("slot_ok", L.SLOT_OK), ("slot_copy", L.SLOT_COPY), ("slot_end", L.SLOT_END)):
+        count = NB if name in ("readback", "coef_state", "eng_branch_evt", "slot_ok", "slot_copy", "slot_end") else 1
         width = len(getattr(dut, name))
         assert width == layout.width * count, f"{name}: {width} bits, layout {layout.width * count}"
     return bench

@@ -1,5 +1,6 @@
 """Solver against the engine model and numpy.linalg.lstsq."""
 
+from dataclasses import replace
 from pathlib import Path
 
 import numpy as np
@@ -89,11 +90,12 @@ async def solve_case(bench, label, settings, accum, branch=0, coefficients=None,
     dut = bench.dut
     if coefficients is not None:
         await bench.write_coefficients(branch, coefficients)
-    dut.settings.value = pack_settings(settings)
+    dut.settings.value = pack_settings(settings, branch)
     dut.accum_result.value = pack_accum(accum.x_energy, accum.e_energy, accum.diag_log2)
     await bench.ws_write_all(accum.words)
 
     expected = bench.model.solve(branch, settings, accum, bench.workspace)
+    bench.expected = expected
     outcome, clocks = await bench.run(engine.OP_SOLVE, branch)
     dut._log.info("%s: %d terms, outcome %s after %d clocks (model %s%s)", label, settings.basis_count,
                   OUTCOME.get(outcome, outcome), clocks, OUTCOME[expected.outcome],
@@ -110,7 +112,7 @@ async def solve_case(bench, label, settings, accum, branch=0, coefficients=None,
 
     # Compare the workspace words that the outcome defines
     checked = 0
-    if expected.outcome == engine.OUTCOME_OK or expected.stage == "step limit":
+    if expected.outcome == engine.OUTCOME_OK or expected.stage in ("step limit", "probe step"):
         addresses = sorted(expected.words)
         seen = await bench.ws_read_all(addresses)
         wrong = [address for address in addresses if seen[address] != expected.words[address]]
@@ -253,6 +255,35 @@ async def step_limit(dut):
         assert model.outcome == intended, f"{label}: model {OUTCOME[model.outcome]} {model.stage}"
         found, _ = await solve_case(bench, label, settings, accum, 1, identity(settings.basis_count))
         failures += [f"{label}: {text}" for text in found]
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test()
+async def probe_step(dut):
+    """A probe solve passes only a step within a quarter of the last step of its branch, which every solve keeps."""
+    from tests.top_loop.step_cases import first_steps
+    bench = start_bench(dut)
+    await bench.reset()
+    cases = first_steps("quiet", [None, "eighth", "quarter"])
+    failures = []
+
+    # Refuse a probe after reset, then follow one branch from a refused step
+    sequence = ((1, None, True, engine.OUTCOME_DIVERGING),
+                (2, "quarter", False, engine.OUTCOME_DIVERGING),
+                (2, "eighth", True, engine.OUTCOME_OK),
+                (2, "eighth", True, engine.OUTCOME_DIVERGING),
+                (2, None, True, engine.OUTCOME_OK))
+    for branch, fault, probe, intended in sequence:
+        settings, accum, model = cases[fault]
+        settings = replace(settings, probe=probe)
+        label = f"branch {branch}, {fault or 'sound'}{' probe' if probe else ''}, step {model.step:.4f}"
+        found, _ = await solve_case(bench, label, settings, accum, branch, identity(settings.basis_count))
+        if bench.expected.outcome != intended:
+            found.append(f"model outcome {OUTCOME[bench.expected.outcome]} {bench.expected.stage}, "
+                         f"intended {OUTCOME[intended]}")
+        failures += [f"{label}: {text}" for text in found]
+        dut._log.info(f"{label}: {bench.expected.stage or 'accepted'}, branch keeps step "
+                      f"{bench.model.branches[branch].last_step:.4f}")
     assert not failures, "; ".join(failures)
 
 
@@ -656,6 +687,10 @@ def test_solver_edges():
 
 def test_solver_step_limit():
     run_solver("step_limit")
+
+
+def test_solver_probe():
+    run_solver("probe_step")
 
 
 def test_solver_store():
