@@ -717,7 +717,9 @@ order, so all compare bit for bit unless a tolerance is named.
      - ``ctrl/test_job_seq.py``, ``ctrl/test_job_seq_states.py``
    * - Engine registers
      - Reset values, access types, ``pprot``, commands, windows and the
-       held delay.
+       held delay, with the start and end of a delay probe, writes from
+       clock ``W`` and in the record clock, writes without a strobe and
+       ``PROBED``.
      - ``ctrl/test_engine_regs.py``, ``ctrl/test_engine_lag.py``
    * - Accumulator
      - 1 to 40 terms, random and full-scale 8,192-sample captures, every
@@ -725,8 +727,9 @@ order, so all compare bit for bit unless a tolerance is named.
      - ``test_basis_accum*.py``
    * - Solver
      - Solves at 8, 24 and 40 terms against the model and
-       ``numpy.linalg.lstsq``, refusals, step limit, gain hold, store
-       operations and node words.
+       ``numpy.linalg.lstsq``, refusals, step limit, the probe step
+       against the branch's last step, gain hold, store operations and
+       node words.
      - ``test_solver.py``, ``test_fp_add.py``
    * - LUT builder
      - Entries bit-true in write order, the clamp, held nodes and an engine
@@ -734,8 +737,12 @@ order, so all compare bit for bit unless a tolerance is named.
      - ``test_lut_builder_smoke.py``
    * - Model loop
      - Convergence near full drive and the step limit over drive and delay
-       faults, in the reference model only.
-     - ``test_loop_drive_model.py``, ``test_loop_step_limit_model.py``
+       faults, in the reference model only. The delay probe on loop delays
+       of ``D + 0.53`` to ``D + 0.625`` with a first memory tap of
+       -0.08 + 0.03j at six drives, on the ten loop models with sound
+       captures, and on the same models with every capture compressed.
+     - ``test_loop_drive_model.py``, ``test_loop_step_limit_model.py``,
+       ``test_loop_probe_model.py``
 
 Three checks are partial. The seed tables of the reciprocal and reciprocal
 square root are exercised only inside solves. The scaled and rotated gain
