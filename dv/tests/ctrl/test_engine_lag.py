@@ -83,12 +83,14 @@ async def slot(bench, branch, eighths, code=OK, held=0):
     return took
 
 
-def in_clock_3(bench, action):
-    """on_clock callback that drives action in access clock 3 only."""
+async def write_in_clock_3(bench, addr, data, action, strb=0xF):
+    """Write with action driven in access clock 3, where the write takes effect."""
     def drive(clock):
         if clock in (3, 4):
             action(clock == 3)
-    return drive
+    result = await bench.apb.write(addr, data, strb, on_clock=drive)
+    action(False)
+    assert not result.error, f"write {addr:#07x} failed"
 
 
 async def expect(bench, branch, want, label):
@@ -148,8 +150,7 @@ async def write_meets_record(dut):
     # Write in the record clock
     set_align(bench, 2, 8 * 20)
     await copy(bench, 2)
-    result = await bench.apb.write(lag_reg(2), 45, on_clock=in_clock_3(bench, lambda on: drive_record(bench, 2, on)))
-    assert not result.error
+    await write_in_clock_3(bench, lag_reg(2), 45, lambda on: drive_record(bench, 2, on))
     await expect(bench, 2, 45, "write with VALID clear in the clock of a successful record")
 
     # Write after clock W of the slot
@@ -159,8 +160,7 @@ async def write_meets_record(dut):
     await expect(bench, 2, 46, "write between clock W and the record")
 
     # Write in clock W itself
-    result = await bench.apb.write(lag_reg(2), 47, on_clock=in_clock_3(bench, lambda on: drive_copy(bench, 2, on)))
-    assert not result.error
+    await write_in_clock_3(bench, lag_reg(2), 47, lambda on: drive_copy(bench, 2, on))
     await record(bench, 2)
     await expect(bench, 2, 47, "write in clock W")
     await slot(bench, 2, 8 * 20)
@@ -284,25 +284,20 @@ async def probe_writes(dut):
     await start_probe(bench, 3, 70)
     set_align(bench, 3, 8 * 71, held=1)
     took = await copy(bench, 3)
-    result = await bench.apb.write(lag_reg(3), VALID | 0x222, strb=0b0111, on_clock=in_clock_3(
-        bench, lambda on: drive_record(bench, 3, on, OK, took)))
-    assert not result.error
+    await write_in_clock_3(bench, lag_reg(3), VALID | 0x222, lambda on: drive_record(bench, 3, on, OK, took),
+                           strb=0b0111)
     await expect(bench, 3, VALID | 0x222, "write in the record clock of a probe slot")
     await bench.write(lag_reg(3), 0)
     set_align(bench, 3, phase_7(70))
     await copy(bench, 3)
-    result = await bench.apb.write(lag_reg(3), 0x111, strb=0b0011, on_clock=in_clock_3(
-        bench, lambda on: drive_record(bench, 3, on, DIVERGING)))
-    assert not result.error
+    await write_in_clock_3(bench, lag_reg(3), 0x111, lambda on: drive_record(bench, 3, on, DIVERGING), strb=0b0011)
     await expect(bench, 3, 0x111, "write in the record clock of a refusal on phase 7")
 
     # Clear VALID, PROBE and PROBED everywhere with ENG_LAG, also in the record clock of a probe slot
     await start_probe(bench, 1, 70)
     set_align(bench, 1, 8 * 71, held=1)
     took = await copy(bench, 1)
-    result = await bench.apb.write(ENG_LAG, 0x430, strb=0b0001, on_clock=in_clock_3(
-        bench, lambda on: drive_record(bench, 1, on, OK, took)))
-    assert not result.error
+    await write_in_clock_3(bench, ENG_LAG, 0x430, lambda on: drive_record(bench, 1, on, OK, took), strb=0b0001)
     await expect(bench, 0, 8 * 71, "PROBED after a write to ENG_LAG")
     await expect(bench, 1, probe_delay, "probe slot recorded in the clock of a write to ENG_LAG")
 
