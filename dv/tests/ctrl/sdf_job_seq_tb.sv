@@ -13,6 +13,7 @@ module sdf_job_seq_tb #(
     input  logic [  15:0]       settle,
     input  logic [  12:0]       capture_words,
     input  logic [   5:0]       basis_count,
+    input  logic [NB-1:0]       held_probe,
     // Scheduler
     output logic                decide,
     output logic [   3:0]       request,
@@ -64,6 +65,10 @@ module sdf_job_seq_tb #(
     output logic [NB-1:0]       evt_outcome,
     output logic [NB-1:0]       evt_swap,
     output logic [NB-1:0]       evt_rollback,
+    output logic [NB-1:0]       slot_ok,
+    output logic [NB-1:0]       slot_copy,
+    output logic [NB-1:0]       end_probe,
+    output logic [NB-1:0]       end_solver_diverging,
     output logic                slot_busy,
     output logic [   1:0]       slot_branch,
     output logic [  15:0]       slot_count,
@@ -86,6 +91,7 @@ module sdf_job_seq_tb #(
   eng_branch_stat_t [NB-1:0] readback;
   eng_branch_evt_t [NB-1:0] branch_evt;
   eng_slot_stat_t slot_stat;
+  eng_slot_end_t [NB-1:0] slot_end;
   eng_start_t [4:0] starts;
   eng_done_t [4:0] dones;
 
@@ -99,6 +105,7 @@ module sdf_job_seq_tb #(
     cap_cfg.capture_words = capture_words;
     eng_cfg = '0;
     eng_cfg.basis_count = basis_count;
+    eng_cfg.held_probe = MAX_BRANCHES'(held_probe);
     align_result = '0;
     align_result.delay_eighths = delay_eighths;
     align_result.ambiguous = align_ambiguous;
@@ -151,6 +158,9 @@ module sdf_job_seq_tb #(
       .bank_cmd        (bank_cmd),
       .readback        (readback),
       .branch_evt      (branch_evt),
+      .slot_ok         (slot_ok),
+      .slot_end        (slot_end),
+      .slot_copy       (slot_copy),
       .slot_stat       (slot_stat),
       .obs_sw_sel      (obs_sw_sel),
       .obs_sw_strobe   (obs_sw_strobe)
@@ -192,6 +202,8 @@ module sdf_job_seq_tb #(
       evt_outcome[branch] = branch_evt[branch].outcome;
       evt_swap[branch] = branch_evt[branch].swap;
       evt_rollback[branch] = branch_evt[branch].rollback;
+      end_probe[branch] = slot_end[branch].probe;
+      end_solver_diverging[branch] = slot_end[branch].solver_diverging;
     end
   end
 

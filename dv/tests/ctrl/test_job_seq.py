@@ -61,6 +61,7 @@ class Bench:
         self.settle = 12
         self.capture_words = 4096
         self.basis_count = 24
+        self.held_probe = 0
         self.sched_latency = 2
         self.grant_plan = []
         self.answers = {}
@@ -212,6 +213,10 @@ class Bench:
         self.last_status = status
         if int(dut.obs_sw_strobe.value):
             self.note("strobe", branch=int(dut.obs_sw_sel.value))
+        copies = int(dut.slot_copy.value)
+        for branch in range(BRANCHES):
+            if copies >> branch & 1:
+                self.note("copy", branch=branch)
         for name in ("evt_outcome", "evt_swap", "evt_rollback"):
             bits = int(getattr(dut, name).value)
             for branch in range(BRANCHES):
@@ -220,6 +225,9 @@ class Bench:
                     if name == "evt_outcome":
                         details["outcome"] = field(int(dut.rb_outcome.value), branch, 4)
                         details["count"] = field(int(dut.rb_count.value), branch, 16)
+                        details["ok"] = int(dut.slot_ok.value) >> branch & 1
+                        details["probe"] = int(dut.end_probe.value) >> branch & 1
+                        details["solver"] = int(dut.end_solver_diverging.value) >> branch & 1
                     self.note(name, **details)
 
         # Apply the changes planned for this clock
@@ -245,6 +253,7 @@ class Bench:
         dut.settle.value = self.settle
         dut.capture_words.value = self.capture_words
         dut.basis_count.value = self.basis_count
+        dut.held_probe.value = self.held_probe
 
         answer = self.answers.pop(cycle, "none")
         if answer not in ("none", None):
@@ -375,6 +384,52 @@ async def slot_sequence(dut):
     swap_event, _ = bench.find("evt_swap", branch=2)
     assert swap_event == last + SWAP_CLOCKS + 2
     assert int(dut.slot_count.value) == 1 and not int(dut.slot_busy.value)
+    bench.check_clean()
+
+
+@cocotb.test()
+async def held_delay_flags(dut):
+    """slot_copy in clock W, and slot_ok and slot_end with each record, for the held delay updates."""
+    bench = await new_bench(dut)
+    bench.enable = 1
+    expected = []
+
+    # Refuse in the solver, then in the builder, with PROBE taken in the first slot only
+    bench.held_probe = 1
+    bench.plan[SOLVER] = [(UNIT_CLOCKS[SOLVER], DIVERGING)]
+    await bench.outcome(0, 1)
+    expected.append({"outcome": DIVERGING, "ok": 0, "probe": 1, "solver": 1, "copied": True})
+    bench.held_probe = 0
+    bench.plan[BUILD] = [(UNIT_CLOCKS[BUILD], DIVERGING)]
+    await bench.outcome(0, 2)
+    expected.append({"outcome": DIVERGING, "ok": 0, "probe": 0, "solver": 0, "copied": True})
+
+    # Succeed with PROBE taken, then trip the next slot before its clock W
+    bench.held_probe = 1
+    await bench.outcome(0, 3)
+    expected.append({"outcome": OK, "ok": 1, "probe": 1, "solver": 0, "copied": True})
+    swap, _ = bench.find("swap")
+    await bench.until(lambda: bench.find("own", after=swap + 1, value=1) is not None)
+    own_rise, _ = bench.find("own", after=swap + 1, value=1)
+    bench.at(own_rise + 2, ("tripped", 0), 1)
+    await bench.outcome(0, 4)
+    bench.enable = 0
+    bench.tripped[0] = 0
+    expected.append({"outcome": TRIPPED, "ok": 0, "probe": 0, "solver": 0, "copied": False})
+
+    # Compare each record, and the copy of each slot with its switch strobe
+    start = 0
+    for count, want in enumerate(expected, 1):
+        cycle, details = bench.find("evt_outcome", branch=0, count=count)
+        copies = [c for c, _ in bench.find_all("copy", after=start) if c <= cycle]
+        strobes = [c for c, _ in bench.find_all("strobe", after=start) if c <= cycle]
+        seen = {key: details[key] for key in ("outcome", "ok", "probe", "solver")}
+        seen["copied"] = bool(copies)
+        dut._log.info(f"slot {count}: record in clock {cycle} {seen}, copies in {copies}, strobes in {strobes}")
+        assert seen == want, f"slot {count}: {seen}, expected {want}"
+        assert copies == [strobe - 1 for strobe in strobes], f"slot {count}: copies {copies}, strobes {strobes}"
+        start = cycle + 1
+    assert not [c for c, d in bench.find_all("copy") if d["branch"] != 0]
     bench.check_clean()
 
 
