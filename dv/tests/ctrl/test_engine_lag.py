@@ -247,6 +247,13 @@ async def probe_start_and_end(dut):
     await slot(bench, 3, phase_7(70), DIVERGING, held=1)
     await expect(bench, 3, VALID | 200, "solver refusal on phase 7 with a held delay")
 
+    # Take D_last from a written ENG_LAG, lags 8 to 23
+    await bench.write(ENG_LAG, 8 | 1 << 8)
+    await slot(bench, 1, phase_7(22), DIVERGING)
+    await expect(bench, 1, phase_7(70) + 1, "solver refusal on phase 7 of lag 22, D_last 23")
+    await slot(bench, 1, phase_7(21), DIVERGING)
+    await expect(bench, 1, VALID | PROBE | (phase_7(21) + 1), "solver refusal on phase 7 of lag 21, D_last 23")
+
 
 @cocotb.test()
 async def probe_writes(dut):
