@@ -116,3 +116,44 @@ def test_compressed_probe_refused():
                 assert not loop.lag.word & (VALID | PROBE | PROBED), f"{name}: refused probe left {loop.lag.word:#x}"
     print(f"{probes} probe slots, probe step over refused step {min(ratios):.3f} to {max(ratios):.3f}")
     assert probes, "no compressed slot started a probe"
+
+
+def test_register_rules():
+    """ENG_BR_LAG of the model against the write and record rules, as the register file test drives them."""
+    lag = engine.HeldLag()
+
+    def refuse(eighths=SOUND_EIGHTHS):
+        lag.copy()
+        lag.record(False, engine.OUTCOME_DIVERGING, eighths, False, 111, solver_diverging=True)
+
+    # Start a probe, ignore writes without a strobe and end it with a success
+    refuse()
+    assert lag.word == VALID | PROBE | PROBE_EIGHTHS
+    lag.write(0x7_0123, strobe=0)
+    lag.clear(strobe=0)
+    _, probe = lag.copy()
+    lag.write(0, strobe=0)
+    lag.record(probe, engine.OUTCOME_OK, PROBE_EIGHTHS + 1, True, 111)
+    assert lag.word == VALID | PROBED | (PROBE_EIGHTHS + 1)
+
+    # Clear VALID with PROBE on a write without byte 2, or keep the probe delay with it
+    lag.clear()
+    refuse()
+    lag.write(0xFF00_0000, strobe=0b1000)
+    assert lag.word == PROBE_EIGHTHS
+    refuse()
+    lag.write(VALID, strobe=0b0100)
+    assert lag.word == VALID | PROBE_EIGHTHS
+
+    # Let a write from clock W on win over the record, and start no probe next to D_last
+    lag.clear()
+    refuse()
+    _, probe = lag.copy()
+    lag.write(VALID | 0x222, strobe=0b0111)
+    lag.record(probe, engine.OUTCOME_OK, PROBE_EIGHTHS, True, 111)
+    assert lag.word == VALID | 0x222
+    lag.clear()
+    refuse(8 * 110 + 3)
+    assert lag.word == 0x222
+    refuse(8 * 109 + 3)
+    assert lag.word == VALID | PROBE | (8 * 109 + 4)
