@@ -711,7 +711,8 @@ order, so all compare bit for bit unless a tolerance is named.
      - ``test_obs_sched.py``
    * - Job sequencer
      - Slot order, swap and commit clocks, timeout, every refusal, rollback,
-       trial, builds, late slots, and 20,000 clocks of random events, with
+       trial, builds, late slots, the held delay outputs (``slot_copy``,
+       ``slot_ok`` and ``slot_end``), and 20,000 clocks of random events, with
        the units played by the testbench. A second test passes a swap and a
        soft reset through every state.
      - ``ctrl/test_job_seq.py``, ``ctrl/test_job_seq_states.py``
