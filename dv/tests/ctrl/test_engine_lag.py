@@ -333,19 +333,20 @@ async def zero_strobe_writes(dut):
     for branch in range(NB):
         await check(branch, VALID | 0x155, "ENG_LAG written with pstrb 0")
 
-    # Learn after a write without strobes between two outcome records
+    # Learn after a write without strobes between clock W and the record
     for branch in (1, 2):
         await bench.write(lag_reg(branch), 0)
-        await record(bench, branch, ok=False)
+    set_align(bench, 1, 261)
+    took = await copy(bench, 1)
     await bench.write(lag_reg(1), VALID | 999, strb=0)
     await check(1, 0, "ENG_BR_LAG written with pstrb 0")
-    set_align(bench, 1, 261)
-    await record(bench, 1)
+    await record(bench, 1, OK, took)
     await check(1, VALID | 261, "successful slot after an ENG_BR_LAG write with pstrb 0")
+    set_align(bench, 2, 300)
+    took = await copy(bench, 2)
     await bench.write(lag, 0x521, strb=0)
     assert await bench.read(lag) == 0x430
-    set_align(bench, 2, 300)
-    await record(bench, 2)
+    await record(bench, 2, OK, took)
     await check(2, VALID | 300, "successful slot after an ENG_LAG write with pstrb 0")
 
     # Write reserved bytes alone, which clears every VALID through ENG_LAG only
