@@ -5,7 +5,8 @@ The specifications and their changes were reviewed against the
 requirements, with only the requirements and the documents under review as
 input. The reviews of rows F1 to F6, H1 to H4, K1 to K5, M1 to M5 and T1 to
 T8 took place after the RTL was built, and the final text of rows J5 to J7
-was not reviewed again. The change of rows J1 to J6 was taken out (J8). Rows U1, U2, Y1 and Z1 to
+was not reviewed again. The change of rows J1 to J6 was taken out (J8), and the final text of
+rows B5 and O1 to O6 was not reviewed again. Rows U1, U2, Y1 and Z1 to
 Z10 record faults found by measurement, synthesis and layout. Rows P3 to P6 concern candidates of the
 CFR study that are not built (*Verification plan*, section CFR study). A
 decision marked "known issue" is listed in the README.
@@ -807,8 +808,9 @@ decision marked "known issue" is listed in the README.
      - A delay left 1/4 sample off by alignment gives a step that is refused
        on every slot.
      - high
-     - Not fixed. The gap is in the alignment. Known issue.
-     - ``test_first_steps``. No alignment test.
+     - Fixed by the delay probe (rows O1 to O6), which tries the next lag
+       after such a refusal.
+     - ``test_loop_probe_model.py``, ``test_drive_lower_lag_branch``.
    * - D4
      - Narrow carriers with collinear lags can give sound steps above the
        limit.
@@ -930,9 +932,10 @@ decision marked "known issue" is listed in the README.
        ended diverging in 16 of 16 slots, never learned a held delay and
        kept its identity ACLR.
      - high
-     - Taken out. The ninth phase was built bit-true and then removed with every later change to it, see J8.
-     - ``test_drive_lower_lag_branch`` (``test_drive.py``), a strict
-       expected failure, diverging in 16 of 16 slots on the final RTL.
+     - Fixed by the delay probe (rows O1 to O6). The ninth phase was taken
+       out, see J8.
+     - ``test_drive_lower_lag_branch`` (``test_drive.py``), 10 of 11 slots
+       accepted and 33.9 dB lower ACLR.
    * - J5
      - A held delay of ``8 D + 4`` eighths gives ``Dh = D + 1``, whose phases
        start at ``D + 1/2``. A loop delay of ``D + 0.25`` to ``D + 0.375``,
@@ -1133,3 +1136,47 @@ decision marked "known issue" is listed in the README.
      - Known issue. Each layout job times its reset port for recovery and
        removal with 20% of the period. The net in ``sdf_top`` is not timed.
      - ``make pnr`` (per job only).
+   * - O1
+     - A first version of the delay probe let a write with no byte strobe,
+       or with only reserved bytes strobed, end the probe while ``VALID``
+       stayed set, so a refused probe delay became a held delay.
+     - medium
+     - Fixed. A write without a strobe is no write, and ``VALID`` and
+       ``PROBE`` follow the byte that holds them.
+     - ``test_engine_lag.py``.
+   * - O2
+     - The priority of a write and a record in the same clock did not say
+       which fields the record still changed.
+     - medium
+     - Fixed. A write that takes effect in the record clock suppresses
+       every record update of that clock.
+     - ``test_engine_lag.py``.
+   * - O3
+     - The first version held a probe slot to half of ``ENG_STEP_LIMIT``.
+       The starving cases passed by 4% and compressed ones were refused by
+       6%, on a step that changes by up to a factor of 4 with the drive.
+     - high
+     - Fixed. A probe slot must also keep its step within a quarter of the
+       refused slot's step, taken at the same drive. The starving cases
+       give 0.05 to 0.23 of the refused step at six drives, and compressed
+       probes 0.28 or more.
+     - ``test_loop_probe_model.py``, ``test_solver.py`` (``probe_step``).
+   * - O4
+     - A probe after a compressed capture on a sound delay can leave a held
+       delay 1/8 sample late, which the window never leaves.
+     - medium
+     - Known issue. ``PROBED`` shows a delay that a probe set, so that
+       software can clear ``VALID``.
+     - ``test_engine_lag.py``.
+   * - O5
+     - A software write that cleared ``VALID`` blocked learning by the next
+       slot even when it came before that slot's copy.
+     - low
+     - Fixed. Only writes from clock ``W`` of the recorded slot on block it.
+     - ``test_engine_lag.py``.
+   * - O6
+     - A slot that stopped before clock ``W`` ended a probe that it had not
+       taken.
+     - low
+     - Fixed. A probe ends only at the record of a slot that took its copy.
+     - ``test_engine_lag.py``, ``test_job_seq.py``.

@@ -679,14 +679,13 @@ figures come from a run of that file alone.
        ``test_drive`` checks that branches 0, 2 and 3 are accepted 10 times
        and lower their ACLR by at least 20 dB, and that branch 0 is accepted
        4 times after the extra carrier. ``test_drive_lower_lag_branch``
-       checks the same and a learned held delay on branch 1, and
-       ``test_drive_extra_carrier`` that branch 0 ends 20 dB below the
-       identity ACLR of the louder signal. The last two are strict expected
-       failures. Branch 1 diverged in 16 of 16 slots and learned no held
-       delay, and branch 0 was accepted in 4 of 6 slots with the extra
-       carrier (two ``OUTCOME_ERROR_GREW``) and reached 12.3 dB below
-       identity. Branches 0, 2 and 3 lowered their ACLR by 30.3, 26.5 and
-       26.5 dB, in 1,384,448 clocks.
+       checks the same and a held delay learned by a delay probe on branch
+       1, and ``test_drive_extra_carrier``, a strict expected failure, that
+       branch 0 ends 20 dB below the identity ACLR of the louder signal.
+       Branches 0 to 3 lowered their ACLR by 30.3, 33.9, 25.9 and 26.5 dB,
+       branch 1 in 10 of 11 slots with a held delay of 142.5 samples, and
+       branch 0 was accepted in 4 of 6 slots with the extra carrier and
+       reached 12.3 dB below identity, in 1,261,568 clocks.
      - ``top_loop/test_drive.py``
    * - Solve against lstsq
      - A held capture read back over APB gives coefficients bit-true against

@@ -28,8 +28,8 @@ def check_branch(figures, branch):
 
 
 def test_drive(drive):
-    """Every branch but the lower-lag one is accepted ten times and lowers its ACLR by 20 dB, and branch 0 is
-    accepted four times after the extra carrier."""
+    """Branches 0, 2 and 3 are accepted ten times and lower their ACLR by 20 dB, and branch 0 is accepted four
+    times after the extra carrier."""
     failures = []
     for branch in range(4):
         if branch != LOWER_LAG_BRANCH:
@@ -44,10 +44,9 @@ def test_drive(drive):
         raise CheckFailed("; ".join(failures))
 
 
-@pytest.mark.xfail(reason="known issue: the branch whose loop delay lies 0.575 sample past a whole sample is "
-                          "refused in every slot and learns no held delay", strict=True, raises=CheckFailed)
 def test_drive_lower_lag_branch(drive):
-    """Branch 1 is accepted ten times, lowers its ACLR by 20 dB and learns its held delay."""
+    """Branch 1, whose loop delay lies 0.575 sample past a whole sample, is accepted ten times, lowers its ACLR by
+    20 dB and learns its held delay through a delay probe."""
     figures = drive["every_branch"]
     failures = check_branch(figures, LOWER_LAG_BRANCH)
     print(f"branch {LOWER_LAG_BRANCH}: held delay {figures['held_samples']} samples, "
@@ -58,8 +57,8 @@ def test_drive_lower_lag_branch(drive):
         raise CheckFailed("; ".join(failures))
 
 
-@pytest.mark.xfail(reason="known issue: with the lower-lag branch in the loop, branch 0 with the extra carrier "
-                          "falls short of 20 dB below its identity ACLR", strict=True, raises=CheckFailed)
+@pytest.mark.xfail(reason="known issue: in the four-branch loop, branch 0 with the extra carrier falls short of "
+                          "20 dB below its identity ACLR", strict=True, raises=CheckFailed)
 def test_drive_extra_carrier(drive):
     """Adaptations to an extra carrier bring branch 0 20 dB below its identity ACLR."""
     gain = drive["extra_carrier"]["gain_db"]

@@ -32,7 +32,7 @@ sdf_engine (one instance, one branch per slot):
 | CFR | Two stages, 4x interpolated peak search, eight pulse generators per stage with shares per operator group, leaky-bucket EVM budget gate per carrier |
 | DPD and protection | Twelve terms with lags 0 to 3, 64-entry LUTs, atomic bank swap with rollback, windowed mean and peak power trip with ramp-down |
 | Control | APB4 register file with host and operator windows, `pprot` checks, sticky status, counters, interrupts, soft reset per branch |
-| Adaptation engine | Weighted scheduler with a deadline bound, double-buffered capture with checks, alignment with a held delay, up to 40 basis terms, FP32 Cholesky solver with step limit and gain hold, LUT builder |
+| Adaptation engine | Weighted scheduler with a deadline bound, double-buffered capture with checks, alignment with a held delay and a delay probe, up to 40 basis terms, FP32 Cholesky solver with step limit and gain hold, LUT builder |
 
 The register map is in `sw/sdf_regs.h` and in the Interface specification.
 `doc/` holds the Interface specification, one specification per unit, the
@@ -95,8 +95,8 @@ must finish within 75 minutes on two cores (`taskset -c 0,1 bash .ci/run`).
 | Refused APB accesses | `PSLVERR`, nothing changed | all refused | `make test` (`test_top_isolation.py`) |
 | Solver and accumulator against the model | bit-true | no mismatch, 1 to 40 terms | `make test` (`test_solver.py`, `test_basis_accum.py`) |
 | Solve against lstsq, error over bound | at most 1 | at most 0.125 unit, 0.014 top level | `make test` (`test_solver.py`, `test_loop_sweep.py`) |
-| ACLR after ten adaptations, every branch | 20 dB lower | 26.5 to 30.3 dB lower on branches 0, 2 and 3, branch 1 never accepted, missed | `make test` (`test_drive.py`), 80180a4 |
-| ACLR of branch 0 after an extra carrier | 20 dB below identity | 12.3 dB, missed | `make test` (`test_drive.py`), 80180a4 |
+| ACLR after ten adaptations, every branch | 20 dB lower | 30.3, 33.9, 25.9 and 26.5 dB lower, branch 1 through a delay probe | `make test` (`test_drive.py`), d753788 |
+| ACLR of branch 0 after an extra carrier | 20 dB below identity | 12.3 dB, missed | `make test` (`test_drive.py`), d753788 |
 | The same in the model loop | 20 dB lower | 21.3 to 24.6 dB lower | `make test` (`test_loop_drive_model.py`) |
 | One slot, 24 terms, 8,192 samples | 147,456 clocks | 115,385 clocks | `make test` (`test_loop_slot_time.py`) |
 | Scheduling, every branch requesting | bound met, shares within 5% | met | `make test` (`test_sched_*.py`) |
@@ -158,8 +158,8 @@ to spare. The clean jobs leave reset with every control output known, and
 | Active carrier after a drop | A busy carrier dropping 13 dB at leak shift 14 and 2.5% reaches 2.99% over the slot (`slot_after_drop_active_leak14`, expected failure). The measured limit there is 10 dB. |
 | Double count in the gate | A part is counted in flight and in the bucket for up to 34 clocks, on the safe side (review K8). No test isolates it. |
 | Stale spill mark timing | The bit-true retune test checks `BR_CFR_STALE`, but no peak falls in the 8 clocks after the write, so the clock at which the mark takes effect is not checked at the top level. |
-| Quarter-sample delay starves a branch | A delay whose fraction lies just above one half can be found on the lower lag, 1/4 sample off, and the step limit then refuses every slot until software writes `ENG_BR_LAG`. A ninth phase fixed it but moved sound delays (review J8), so it was taken out. In `test_drive.py` branch 1, whose loop delay lies 0.575 sample past a whole sample, diverged in 16 of 16 slots and learned no held delay (`test_drive_lower_lag_branch`, expected failure). |
-| Extra carrier beside a starved branch | With branch 1 diverging in the same loop, branch 0 with an extra 20 MHz carrier at +30 MHz was accepted in 4 of 6 slots and reached 12.3 dB below its identity ACLR, against 20 dB (`test_drive_extra_carrier`, expected failure). Without the lower-lag branch it reached 27.6 dB. |
+| Delay set by a probe | A probe after a compressed capture on a sound delay can leave a held delay 1/8 sample late, which the held window never leaves. `PROBED` in `ENG_BR_LAG` shows such a delay, and software must clear `VALID` (review O4). The probe's quarter of the refused step is met with thin margins (0.232 on the quietest PA, 0.277 for compressed captures), measured in the model loop only (`test_loop_probe_model.py`). |
+| Extra carrier in the four-branch drive loop | Branch 0 with an extra 20 MHz carrier at +30 MHz was accepted in 4 of 6 slots (two `OUTCOME_ERROR_GREW`) and reached 12.3 dB below its identity ACLR, against 20 dB (`test_drive_extra_carrier`, expected failure). The cause is not found. |
 | Off-centre single carrier | One 100 MHz carrier centred 20 to 140 MHz from the band centre is aligned up to 3/16 sample off, which the reset `ENG_STEP_LIMIT` can refuse (review J7). |
 | LUT node limit | A table past its trial is not put on trial again for a louder signal. The 12-node margin rests on model runs, and a held node of 0 disables the clamp check. |
 | Step limit | Power-of-two scaling lets one correction read up to 4 times larger at one drive than another (review D2), and narrow carriers with collinear lags were not measured (D4). |
