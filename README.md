@@ -174,7 +174,7 @@ to spare. The clean jobs leave reset with every control output known, and
 | Capture unit details | A refused start and a read of a buffer not consuming are assertion failures and are not tested. |
 | Netlist simulation | The reduced top's netlist (1.46 million unique cells) did not build in Verilator within a 10 GB cap. Only `obs_sched` and `power_protect` were run in lockstep with their RTL, and passed. |
 | Assertions sampled before reset | The grant assertions of `sdf_obs_sched` fire at time 0 on some random start states, before the testbench drives reset. |
-| Layout not finished | Most jobs have not run on the final tree (Place and route). No job holds the changed budget gate, CFR stage, excess, side-peak check, group limit, engine registers, sequencer or solver, and `make synth` was not rerun on them. Fast-corner output hold fails by 4 to 14 ps on `cfr_interp`, `cfr_peak_local` and `cfr_cpg`, with the early port latency of the fast corner, where hold repair does not reach the output ports. |
+| Layout not finished | Most jobs have not run on the final tree (Place and route). No job holds the changed budget gate, CFR stage, excess, side-peak check, group limit, engine registers, sequencer or solver, and `make synth` was not rerun on them. Fast-corner output hold fails by 4 to 14 ps on `cfr_interp`, `cfr_peak_local` and `cfr_cpg`, with the early port latency of the fast corner. Hold repair left these output paths short, and the cause was not looked into. |
 | Operator separation and APB time-out | APB4 carries no manager identity, so the interconnect must keep each operator in its window. No time-out is built, because every window answers. |
 | Phase sync needs every branch | After a soft reset of one branch only a sync of every branch restores the phase relation (review T4). |
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. |
