@@ -113,9 +113,21 @@ must finish within 75 minutes on two cores (`taskset -c 0,1 bash .ci/run`).
 The NR figures come from 8 symbols of plan `mixed` (*Verification plan*,
 section Test signals) with thresholds of 8.2 dB, pulse length 8, leak shift
 14 and a stage 0 share of 0.8. The whole-design synthesis predates the
-module splits, the registered bank read and the budget gate rework. The
-first two synthesize alone with positive slack, and the budget gate does not
-(Known issues).
+module splits, the registered bank read, the budget gate rework and the
+delay probe. The modules that changed since were synthesized alone at the
+slow corner (`make synth SYNTH_TOP=<module>`), the first three on abc56ac
+and the budget gate on 8ac79fa, whose text is the same:
+
+| Module | Cells | Worst setup slack |
+|---|---|---|
+| `sdf_job_seq` | 9,764 | +1,283 ps |
+| `sdf_ctrl` | 62,816 | +1,285 ps |
+| `sdf_solver` | 123,086 | +1,114 ps |
+| `sdf_cfr_budget` | 85,829 | -79 ps at the port budgets, +201 ps inside (Known issues) |
+
+`sdf_cfr_stage`, `sdf_cfr_excess` and `sdf_align` were not synthesized
+again. Their changed modules match their RTL as generic netlists
+(`make netlist-random`).
 
 ## Place and route
 
