@@ -63,7 +63,7 @@ Every target runs from the repository root and writes to `build/`.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the four-branch and one-branch builds, and Verible's format check of `rtl/` |
-| `make test` | Every cocotb test under `dv/tests` with assertions on, random initial state and coverage counters (`TEST_ARGS` passes options to pytest) |
+| `make test` | Every cocotb test under `dv/tests` with assertions on, random initial state and coverage counters (`TEST_ARGS` passes options to pytest, and the test files it names run alone) |
 | `make coverage` | Merges the coverage of the last `make test`, fails below 90% of lines or branches or on a cover point never hit |
 | `make elab` | Yosys `read_slang`, failing on latches, loops and undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs of the allocator, coefficient bank, scheduler and sequencer |
