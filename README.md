@@ -103,12 +103,12 @@ must finish within 75 minutes on two cores (`taskset -c 0,1 bash .ci/run`).
 | Allocator, bank, scheduler bound, capture, record and grant proofs | proved | all six proved | `make formal` |
 | Phase of one carrier on four branches after `NCO_SYNC` | equal | identical from access clock 199 | `make test` (`test_nco_sync.py`) |
 | Fault containment on one branch | others bit-identical | identical | `make test` (`test_contain_*.py`) |
-| Mutants killed or proved equivalent | all, at most two waived | 37 killed, 5 equivalent, m029 waived | `make mutants`, 236b850 |
-| Coverage of `rtl/` | 90% lines and branches, every cover point | 97.7%, 96.2%, 113 of 114 bins (one unreachable) | `make coverage`, 236b850 |
+| Mutants killed or proved equivalent | all, at most two waived | 37 killed, 5 equivalent, m029 waived | `make mutants`, abc56ac |
+| Coverage of `rtl/` | 90% lines and branches, every cover point | 97.7%, 96.2%, 113 of 114 bins (one unreachable) | `make coverage`, abc56ac |
 | Synthesis, whole design, slow corner | 368.64 MHz | +509 ps slack, 10.1 million cells, 452 macros, on an older tree | `make synth` |
-| CI time, eight cores | about 30 min | 939 s, 471 passed, 0 failed, layout paused | `bash .ci/run`, 236b850 |
+| CI time, eight cores | about 30 min | 885 s, 524 passed, 0 failed, layout stopped | `bash .ci/run`, abc56ac |
 | CI time, two cores | 75 min | 5,694 s, missed, not rerun | `taskset -c 0,1 bash .ci/run`, cf3f002 |
-| Processor time of the simulations of `make test` | about 6,000 s | 4,130 s, builds 1,033 s of it | `make test` (`build/sim/times.log`), 236b850 |
+| Processor time of the simulations of `make test` | about 6,000 s | 5,046 s, builds 1,348 s of it | `make test` (`build/sim/times.log`), abc56ac |
 
 The NR figures come from 8 symbols of plan `mixed` (*Verification plan*,
 section Test signals) with thresholds of 8.2 dB, pulse length 8, leak shift
@@ -192,5 +192,5 @@ to spare. The clean jobs leave reset with every control output known, and
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. |
 | Reciprocal square root not checked exhaustively | No test checks the bounds of *CFR peak detection* over every input. |
 | Repeated code | `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen`, and `syn/sdf_top_reduced.sv` repeats `syn/sdf_top_one_branch.sv` with another configuration. |
-| CI time on two cores | 5,694 s on cf3f002, over 75 minutes, and not measured since. The spill tests added about 100 processor seconds. Without coverage counters, compiling the 2-branch, 3-branch and 40-term sweep points at `-O1` saved 155 s, against 76 s that the lower-lag drive branch and `mixed_best` added. |
+| CI time on two cores | 5,694 s on cf3f002, over 75 minutes, and not measured since. The processor time of the simulations of `make test` rose from 4,130 s on 236b850 to 5,046 s on abc56ac (builds from 1,033 to 1,348 s), so the two-core run is expected to have grown by several minutes, against the rule that it never grows. The largest items are the four-branch drive loop (559 s), its build (275 s) and the gain drift loop (166 s). |
 | Mutant m029 waived | Its eqy proof no longer finishes within 900 s since the budget gate grew, and no test kills it. |
