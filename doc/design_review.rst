@@ -299,8 +299,8 @@ decision marked "known issue" is listed in the README.
      - The bound of 256 clocks on the saved budget is replaced by a spend
        meter (the cancellation of the last 2\ :sup:`lambda_f` clocks). A
        carrier keeps at most an eighth of its allowance and no more than
-       the spend meter, and a quiet one at most 32 clocks of its budget.
-       *CFR cancellation*, section EVM budget gate, gives the drop limits of
+       the spend meter, and a quiet one at most ``Z >> h`` (see B2 and
+       B7). *CFR cancellation*, section EVM budget gate, gives the drop limits of
        quiet and active carriers per leak shift and budget.
      - ``saved_room`` (``test_cfr_spill.py``), the slot tests of
        ``test_cfr_slot.py`` and ``credit_after_drop``. The bit-true sweep
@@ -744,9 +744,9 @@ decision marked "known issue" is listed in the README.
      - The drop guarantee at leak shifts 10 and 12 held only up to budgets
        of 4.1% and 3.0%.
      - high
-     - Fixed for quiet carriers, whose saved room is now 32 clocks of
-       budget: 20 dB drops hold up to 13% at a leak shift of 10 and for
-       every budget from 12. Active carriers keep up to an eighth of the
+     - Fixed for quiet carriers, whose saved room is at most 256 clocks
+       of budget (B2, B7): 20 dB drops hold up to 13% at a leak shift of 10
+       and for every budget from 12. Active carriers keep up to an eighth of the
        allowance, and *CFR cancellation*, section Limits after a power
        drop, gives their limits per budget and the measured limit of 10 dB
        at a leak shift of 14 and 2.5% under dense peaks.
