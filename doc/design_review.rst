@@ -910,7 +910,7 @@ decision marked "known issue" is listed in the README.
        delay from ``D + 0.5`` to ``D + 0.625``, fixes ``D*`` at ``D`` in every
        slot. The phases reached only ``D + 3/8``, so the delay was found up
        to 1/4 sample off and every step was refused by the reset
-       ``ENG_STEP_LIMIT``. The second pass of B1 did not fix it (16.375 kept
+       ``ENG_STEP_LIMIT``. A second search pass did not fix it (16.375 kept
        for a loop delay of 16.6 in 40 of 40 captures).
      - high
      - Taken out. The ninth phase was built bit-true and then removed with every later change to it, see J8.
@@ -1025,7 +1025,8 @@ decision marked "known issue" is listed in the README.
        fault counted from the found delay became 3/16.
      - high
      - The ninth phase and the held pick of J5 are taken out. The
-       quarter-sample starvation (D3) stays open and listed.
+       quarter-sample starvation (D3) is ended by the delay probe (O1 to
+       O6).
      - ``test_loop_step_limit_model.py``, ``test_loop_saturation_model.py``
        (failed with the change, pass without).
    * - B1

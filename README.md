@@ -172,6 +172,7 @@ to spare. The clean jobs leave reset with every control output known, and
 | Active carrier after a drop | A busy carrier dropping 13 dB at leak shift 14 and 2.5% reaches 2.99% over the slot (`slot_after_drop_active_leak14`, expected failure). The measured limit there is 10 dB. |
 | Double count in the gate | A part is counted in flight and in the bucket for up to 34 clocks, on the safe side (review K8). No test isolates it. |
 | Stale spill mark timing | The bit-true retune test checks `BR_CFR_STALE`, but no peak falls in the 8 clocks after the write, so the clock at which the mark takes effect is not checked at the top level. |
+| Written held delay below a loop delay just above one half | A held delay that software writes as `8 D + 3` eighths for a loop delay of `D + 0.5` to `D + 0.625` keeps the search on lag `D`, and no probe starts on a branch with a valid held delay, so its steps stay refused until software writes another delay (review J2). |
 | Delay set by a probe | A probe after a compressed capture on a sound delay can leave a held delay 1/8 sample late, which the held window never leaves. `PROBED` in `ENG_BR_LAG` shows such a delay, and software must clear `VALID` (review O4). The probe's quarter of the refused step is met with thin margins (0.232 on the quietest PA, 0.277 for compressed captures), measured in the model loop only (`test_loop_probe_model.py`). |
 | Extra carrier in the four-branch drive loop | Branch 0 with an extra 20 MHz carrier at +30 MHz was accepted in 4 of 6 slots (two `OUTCOME_ERROR_GREW`) and reached 12.3 dB below its identity ACLR, against 20 dB (`test_drive_extra_carrier`, expected failure). The cause is not found. |
 | Off-centre single carrier | One 100 MHz carrier centred 20 to 140 MHz from the band centre is aligned up to 3/16 sample off, which the reset `ENG_STEP_LIMIT` can refuse (review J7). |
