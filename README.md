@@ -149,7 +149,8 @@ through reset. `make pnr-job JOB=<name>` runs one job. Slacks are in ps.
 | `cfr_upconvert` | | | | stopped in detailed routing at 20 GB for the CI run | 7b3513e |
 | `coef_bank` | 8,189, 64 macros | | | hold repaired at clock tree synthesis, then out of memory (17.8 GB) in detailed routing | 7252645 |
 | `cfr_excess` | | | | stopped in global routing for the CI run | d4a5aae |
-| `cfr_alloc`, `comb_group_limit`, `comb_nco`, `comb_halfband`, `comb_phase`, `cfr_nms` | | | | clean with port delays from an ideal clock, not rerun | 5fa2320 to 8d041c7 |
+| `comb_group_limit` | 18,575 | +75 / +46 | +1142 / -3 | BC hold on an output, 12 min | 658ab25 |
+| `cfr_alloc`, `comb_nco`, `comb_halfband`, `comb_phase`, `cfr_nms` | | | | clean with port delays from an ideal clock, not rerun | 5fa2320 to 8d041c7 |
 | the other 16 jobs | | | | not run on the final RTL | |
 
 The first five rows used the slow corner's latency at both corners. Later
@@ -187,7 +188,7 @@ to spare. The clean jobs leave reset with every control output known, and
 | Capture unit details | A refused start and a read of a buffer not consuming are assertion failures and are not tested. |
 | Netlist simulation | The reduced top's netlist (1.46 million unique cells) did not build in Verilator within a 10 GB cap. Only `obs_sched` and `power_protect` were run in lockstep with their RTL, and passed. |
 | Assertions sampled before reset | The grant assertions of `sdf_obs_sched` fire at time 0 on some random start states, before the testbench drives reset. |
-| Layout not finished | Most jobs have not run on the final tree (Place and route). No job holds the changed budget gate, CFR stage, excess, side-peak check, group limit, engine registers, sequencer or solver, and `make synth` was not rerun on them. Fast-corner output hold fails by 4 to 14 ps on `cfr_interp`, `cfr_peak_local` and `cfr_cpg`, with the early port latency of the fast corner. Hold repair left these output paths short, and the cause was not looked into. |
+| Layout not finished | Most jobs have not run on the final tree (Place and route). No job holds the changed budget gate, CFR stage, excess, side-peak check, engine registers, sequencer or solver, and `make synth` was not rerun on them. Fast-corner output hold fails by 3 to 14 ps on `cfr_interp`, `cfr_peak_local`, `cfr_cpg` and `comb_group_limit`, with the early port latency of the fast corner. Hold repair left these output paths short, and the cause was not looked into. |
 | Operator separation and APB time-out | APB4 carries no manager identity, so the interconnect must keep each operator in its window. No time-out is built, because every window answers. |
 | Phase sync needs every branch | After a soft reset of one branch only a sync of every branch restores the phase relation (review T4). |
 | Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. |
