@@ -11,13 +11,13 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # to every asynchronous reset pin of the job. The synchronizer's last flip-flop
 # and the net from it to the jobs lie in sdf_top, which no job holds.
 #
-# The ports are timed against clk_port, the neighbour's clock. Its source
-# latency is zero while the clock is ideal, and syn/pnr/port_latency.tcl sets
-# it to the smallest insertion delay of the job's own tree after clock tree
-# synthesis, because the neighbour's launching and capturing registers sit at
-# the end of a tree like this one.
+# Until clock tree synthesis the ports are timed against clk_port, an ideal
+# copy of the clock. syn/pnr/port_latency.tcl then moves the same budgets to
+# the job's own clock as it arrives at its earliest register clock pin
+# (-reference_pin), because the neighbour's launching and capturing registers
+# sit at the end of a tree like this one, at the same corner. Change the
+# budgets in both files.
 create_clock -name clk_port -period $clock_period
-set_clock_latency -source 0 [get_clocks clk_port]
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -clock clk_port -max [expr {0.2 * $clock_period}] $data_inputs
 set_input_delay -clock clk_port -min 50 $data_inputs
