@@ -1,0 +1,78 @@
+Known issues
+============
+
+These are the open issues of Silkeborg-DFE on the final RTL, each with its
+reason. A test that fails for one of them is a strict expected failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Issue
+     - Reason
+   * - PAPR target missed (8.36 dB against 7.5 dB)
+     - Each carrier's in-band cancellation error is the cost. The float study needs 3.2 to 4.5% EVM for 7.5 dB on plan ``mixed``, and ideal clip-and-filter reaches 7.69 dB within the budgets. ``test_nr_one_branch_cfr_papr`` and ``test_nr_four_branch_papr`` (9.27 dB over one symbol) are expected failures.
+   * - Lower thresholds raise the PAPR
+     - From 8.2 to 6.6 dB the bit-true sweep rises 1.03 dB, against at most 0.1 dB, with every EVM within its budget. Raised-level admission (review P2) is not specified or built (``make cfr-study CFR_STUDY_PART=sweep``).
+   * - CFR budget gate timing not closed
+     - With port budgets ``sdf_cfr_budget`` misses by 79 ps from its spill sample port into the measured-energy adder, which the common peak shift left unchanged (39 ps from its carry ports before). The stage pair, last run before the room-sum fix, missed by 62 ps inside stage 0 and 468 ps from ``clear``.
+   * - CFR budget gate area
+     - The spend meter, spill table and room tests nearly double each gate (85,829 cells alone, ``make synth SYNTH_TOP=sdf_cfr_budget``), about 300,000 more cells per branch. ``make synth`` of the whole design was not rerun.
+   * - Common peak shift
+     - Every part of a peak goes in at the shift of the part with the least room, so a far carrier is cut back with its neighbours (review B6).
+   * - Reset release timed only inside the layout jobs
+     - Each job times its ``rst_n`` port for recovery and removal with 20% of the period, but no job holds ``sdf_top``, where the synchronizer drives about 70,900 reset flip-flops, and ``make synth`` leaves recovery and removal out (review Z10). The integrator must build and time that distribution.
+   * - Random start of the DPD bench
+     - With the DPD bench's own start, 45 of 150 seeds stop at time 0 on a bank, swap or protection assertion, because a clock starting high gives Verilator an edge before any reset. ``make test`` runs seed 1, which starts cleanly. The top-level benches drive the clock low first.
+   * - Active carrier after a drop
+     - A busy carrier dropping 13 dB at leak shift 14 and 2.5% reaches 2.99% over the slot (``slot_after_drop_active_leak14``, expected failure). The measured limit there is 10 dB.
+   * - Double count in the gate
+     - A part is counted in flight and in the bucket for up to 34 clocks, on the safe side (review K8). No test isolates it.
+   * - Stale spill mark timing
+     - The bit-true retune test checks ``BR_CFR_STALE``, but no peak falls in the 8 clocks after the write, so the clock at which the mark takes effect is not checked at the top level.
+   * - Written held delay below a loop delay just above one half
+     - A held delay that software writes as ``8 D + 3`` eighths for a loop delay of ``D + 0.5`` to ``D + 0.625`` keeps the search on lag ``D``, and no probe starts on a branch with a valid held delay, so its steps stay refused until software writes another delay (review J2).
+   * - Delay set by a probe
+     - A probe after a compressed capture on a sound delay can leave a held delay 1/8 sample late, which the held window never leaves. ``PROBED`` in ``ENG_BR_LAG`` shows such a delay, and software must clear ``VALID`` (review O4). The probe's quarter of the refused step is met with thin margins (0.232 on the quietest PA, 0.277 for compressed captures), measured in the model loop only (``test_loop_probe_model.py``).
+   * - Extra carrier in the four-branch drive loop
+     - Branch 0 with an extra 20 MHz carrier at +30 MHz was accepted in 4 of 6 slots (two ``OUTCOME_ERROR_GREW``) and reached 12.3 dB below its identity ACLR, against 20 dB (``test_drive_extra_carrier``, expected failure). The cause is not found.
+   * - Off-centre single carrier
+     - One 100 MHz carrier centred 20 to 140 MHz from the band centre is aligned up to 3/16 sample off, which the reset ``ENG_STEP_LIMIT`` can refuse (review J7).
+   * - LUT node limit
+     - A table past its trial is not put on trial again for a louder signal. The 12-node margin rests on model runs, and a held node of 0 disables the clamp check.
+   * - Step limit
+     - Power-of-two scaling lets one correction read up to 4 times larger at one drive than another (review D2), and narrow carriers with collinear lags were not measured (D4).
+   * - Louder signal on a deeply compressing PA
+     - ``test_louder.py`` improved the ACLR only from -31.5 to -32.6 dBc, because the PA saturating at 0.72 of full scale cannot follow the peaks.
+   * - ``OUTCOME_GAIN_CHANGED`` unreachable at the top level
+     - A trip, which moves the protection gain, ends the slot first.
+   * - Accuracy bound at high condition numbers
+     - Without regularization the bound says little at condition numbers of 10^6 and more.
+   * - Accumulator time at 1 to 5 terms
+     - One pass exceeds the allowance by ``d + P - 3`` clocks, below the required 8 to 40 terms (``test_basis_accum_timing_one_pass``, expected failure).
+   * - Alignment on narrow or fringe-spaced carriers
+     - Below 28 MHz RMS bandwidth the eighth-sample search can miss, and fringe-spaced pairs are refused as ambiguous until a held delay exists. ``test_fractional_delay[offset-12-0.875]`` is an expected failure.
+   * - Sequencer and scheduler limits
+     - A late adaptation slot is tested only in the sequencer unit test. Decides must be two clocks apart, checked in simulation only.
+   * - Capture unit details
+     - A refused start and a read of a buffer not consuming are assertion failures and are not tested.
+   * - Netlist simulation
+     - The reduced top's netlist (1.46 million unique cells) did not build in Verilator within a 10 GB cap. Only ``obs_sched`` and ``power_protect`` were run in lockstep with their RTL, and passed.
+   * - Assertions sampled before reset
+     - The grant assertions of ``sdf_obs_sched`` fire at time 0 on some random start states, before the testbench drives reset.
+   * - Layout not finished
+     - Most jobs have not run on the final tree (*Implementation*, section Place and route). No job holds the changed budget gate, CFR stage, excess, side-peak check, engine registers, sequencer or solver, and ``make synth`` of the whole design was not rerun on them. Fast-corner output hold fails by 3 to 14 ps on ``cfr_interp``, ``cfr_peak_local``, ``cfr_cpg`` and ``comb_group_limit``. These figures were taken with the old port timing, in which the capture clock of an output's hold check at the fast corner was as late as the slow corner's tree. Timed again with ``-reference_pin``, the routed ``cfr_cpg`` of 7b3513e has +110 ps on the output that failed, and no such figure is recorded for the other three.
+   * - Operator separation and APB time-out
+     - APB4 carries no manager identity, so the interconnect must keep each operator in its window. No time-out is built, because every window answers.
+   * - Phase sync needs every branch
+     - After a soft reset of one branch only a sync of every branch restores the phase relation (review T4).
+   * - Mid-stream pulse length change
+     - A ``pulse_len`` write mixes old and new merge windows for up to 38 clocks.
+   * - Reciprocal square root not checked exhaustively
+     - No test checks the bounds of *CFR peak detection* over every input.
+   * - Repeated code
+     - ``sdf_align_envelope`` repeats the amplitude pipeline of ``sdf_basis_gen``, and ``syn/sdf_top_reduced.sv`` repeats ``syn/sdf_top_one_branch.sv`` with another configuration.
+   * - CI time on two cores
+     - 5,694 s on cf3f002, over 75 minutes, and not measured since. The processor time of the simulations of ``make test`` rose from 4,130 s on 236b850 to 5,046 s on abc56ac (builds from 1,033 to 1,348 s), so the two-core run is expected to have grown by several minutes, against the rule that it never grows. The largest items are the four-branch drive loop (559 s), its build (275 s) and the gain drift loop (166 s).
+   * - Mutant m029 waived
+     - Its eqy proof no longer finishes within 900 s since the budget gate grew, and no test kills it.

@@ -28,24 +28,21 @@ sdf_engine (one instance, one branch per slot):
 
 | Unit | What it does |
 |---|---|
-| Carrier combiner | AXI4-Stream input at 122.88 Msps, gain, 2x and 3x interpolation, 32-bit NCO with phase sync, power meters, per-group power limit |
-| CFR | Two stages, 4x interpolated peak search, eight pulse generators per stage with shares per operator group, leaky-bucket EVM budget gate per carrier |
-| DPD and protection | Twelve terms with lags 0 to 3, 64-entry LUTs, atomic bank swap with rollback, windowed mean and peak power trip with ramp-down |
-| Control | APB4 register file with host and operator windows, `pprot` checks, sticky status, counters, interrupts, soft reset per branch |
-| Adaptation engine | Weighted scheduler with a deadline bound, double-buffered capture with checks, alignment with a held delay and a delay probe, up to 40 basis terms, FP32 Cholesky solver with step limit and gain hold, LUT builder |
+| Carrier combiner | AXI4-Stream input at 122.88 Msps, gain, 2x and 3x interpolation, 32-bit NCO with phase sync, power meters, group power limit |
+| CFR | Two stages of 4x interpolated peak search and eight pulse generators, shares per operator group, EVM budget gate per carrier |
+| DPD and protection | Twelve LUT terms with lags 0 to 3, atomic bank swap with rollback, mean and peak power trip with ramp-down |
+| Control | APB4 registers with host and operator windows, `pprot` checks, counters, interrupts, soft reset per branch |
+| Adaptation engine | Weighted scheduler with a deadline bound, double-buffered capture, alignment with a held delay and a delay probe, up to 40 basis terms, FP32 Cholesky solver, LUT builder |
 
-The register map is in `sw/sdf_regs.h` and in the Interface specification.
-`doc/` holds the Interface specification, one specification per unit, the
-job sequencing and adaptation rules, the Design review and the Verification
-plan.
+The register map is in `sw/sdf_regs.h` and in the *Interface specification*.
 
-## Layout
+## Repository layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, with `rtl/sdf.f` for the whole design and one `.f` list per unit group |
 | `dv/` | cocotb tests, test inputs written by the project, reference model, testbench models, NR tools and the CFR study, formal proofs, mutants |
-| `doc/` | Specifications, design review, verification plan |
+| `doc/` | Specifications, design review, verification plan, implementation, known issues |
 | `syn/` | Lint waivers, synthesis, timing and layout scripts, constraints |
 | `scripts/` | Generators of the constant tables, mutation tooling |
 | `sw/` | C register header |
@@ -112,87 +109,25 @@ must finish within 75 minutes on two cores (`taskset -c 0,1 bash .ci/run`).
 
 The NR figures come from 8 symbols of plan `mixed` (*Verification plan*,
 section Test signals) with thresholds of 8.2 dB, pulse length 8, leak shift
-14 and a stage 0 share of 0.8. The whole-design synthesis predates the
-module splits, the registered bank read, the budget gate rework and the
-delay probe. The modules that changed since were synthesized alone at the
-slow corner (`make synth SYNTH_TOP=<module>`), the first three on abc56ac
-and the budget gate on 8ac79fa, whose text is the same:
+14 and a stage 0 share of 0.8.
 
-| Module | Cells | Worst setup slack |
-|---|---|---|
-| `sdf_job_seq` | 9,764 | +1,283 ps |
-| `sdf_ctrl` | 62,816 | +1,285 ps |
-| `sdf_solver` | 123,086 | +1,114 ps |
-| `sdf_cfr_budget` | 85,829 | -79 ps at the port budgets, +201 ps inside (Known issues) |
+### Synthesis
 
-`sdf_cfr_stage`, `sdf_cfr_excess` and `sdf_align` were not synthesized
-again. Their changed modules match their RTL as generic netlists
-(`make netlist-random`).
+The whole design met 368.64 MHz at the slow corner with +509 ps on an older
+tree. Of the modules synthesized alone since, `sdf_cfr_budget` misses by
+79 ps at its port budgets and the other three have at least +1,114 ps
+(*Implementation*, section Synthesis).
 
-## Place and route
+### Place and route
 
-`make pnr` lays out the design in jobs of at most about 30,000 cells listed
-in `syn/pnr/jobs.tsv`, with units at reduced sizes. Every job is timed at
-both corners, its port delays launched and captured by a clock whose latency
-is the job's own smallest insertion delay after clock tree synthesis
-(`syn/pnr/port_latency.tcl`), and its routed netlist is simulated from X
-through reset. `make pnr-job JOB=<name>` runs one job. Slacks are in ps.
-
-| Job | Cells | WC setup / hold | BC setup / hold | State | Commit |
-|---|---|---|---|---|---|
-| `obs_sched` | 1,994 | +1647 / +18 | +2024 / +32 | clean, 13 min | 11ad49a |
-| `dpd_term` | 10,857 | +1081 / +18 | +1729 / +27 | clean, 44 min | 11ad49a |
-| `power_protect` | 18,889 | +946 / +31 | +1666 / +21 | clean, 61 min | 11ad49a |
-| `cfr_interp` | 27,408 | +867 / +55 | +1518 / -4 | BC hold on an output, a rerun stopped for memory | 7252645 |
-| `cfr_peak_local` | 34,864 | +524 / +54 | +1341 / -14 | BC hold on an output | 7252645 |
-| `cfr_cpg` | 45,046 | +858 / +75 | +1767 / -13 | BC hold on an output, 77 min | 7b3513e |
-| `cfr_upconvert` | | | | stopped in detailed routing at 20 GB for the CI run | 7b3513e |
-| `coef_bank` | 8,189, 64 macros | | | hold repaired at clock tree synthesis, then out of memory (17.8 GB) in detailed routing | 7252645 |
-| `cfr_excess` | | | | stopped in global routing for the CI run | d4a5aae |
-| `comb_group_limit` | 18,575 | +75 / +46 | +1142 / -3 | BC hold on an output, 12 min | 658ab25 |
-| `cfr_alloc`, `comb_nco`, `comb_halfband`, `comb_phase`, `cfr_nms` | | | | clean with port delays from an ideal clock, not rerun | 5fa2320 to 8d041c7 |
-| the other 16 jobs | | | | not run on the final RTL | |
-
-The first five rows used the slow corner's latency at both corners. Later
-jobs take the early latency from the fast corner and repair hold with 20 ps
-to spare. The clean jobs leave reset with every control output known, and
-`obs_sched` and `power_protect` match their RTL on their unit tests
-(`syn/netlist/lockstep.py`).
+`make pnr` lays out the 30 jobs of `syn/pnr/jobs.tsv`. After clock tree
+synthesis a job's port delays are given with `-reference_pin` at the
+register clock pin that its own tree reaches first, so both ends of every
+port check take the clock of one corner. Every job figure so far was taken
+with an older port timing, most jobs have not run on the final RTL, and
+four jobs missed fast-corner hold on an output by 3 to 14 ps
+(*Implementation*, section Place and route).
 
 ## Known issues
 
-| Issue | Reason |
-|---|---|
-| PAPR target missed (8.36 dB against 7.5 dB) | Each carrier's in-band cancellation error is the cost. The float study needs 3.2 to 4.5% EVM for 7.5 dB on plan `mixed`, and ideal clip-and-filter reaches 7.69 dB within the budgets. `test_nr_one_branch_cfr_papr` and `test_nr_four_branch_papr` (9.27 dB over one symbol) are expected failures. |
-| Lower thresholds raise the PAPR | From 8.2 to 6.6 dB the bit-true sweep rises 1.03 dB, against at most 0.1 dB, with every EVM within its budget. Raised-level admission (review P2) is not specified or built (`make cfr-study CFR_STUDY_PART=sweep`). |
-| CFR budget gate timing not closed | With port budgets `sdf_cfr_budget` misses by 79 ps from its spill sample port into the measured-energy adder, which the common peak shift left unchanged (39 ps from its carry ports before). The stage pair, last run before the room-sum fix, missed by 62 ps inside stage 0 and 468 ps from `clear`. |
-| CFR budget gate area | The spend meter, spill table and room tests nearly double each gate (85,829 cells alone, `make synth SYNTH_TOP=sdf_cfr_budget`), about 300,000 more cells per branch. `make synth` of the whole design was not rerun. |
-| Common peak shift | Every part of a peak goes in at the shift of the part with the least room, so a far carrier is cut back with its neighbours (review B6). |
-| Reset release timed only inside the layout jobs | Each job times its `rst_n` port for recovery and removal with 20% of the period, but no job holds `sdf_top`, where the synchronizer drives about 70,900 reset flip-flops, and `make synth` leaves recovery and removal out (review Z10). The integrator must build and time that distribution. |
-| Random start of the DPD bench | With the DPD bench's own start, 45 of 150 seeds stop at time 0 on a bank, swap or protection assertion, because a clock starting high gives Verilator an edge before any reset. `make test` runs seed 1, which starts cleanly. The top-level benches drive the clock low first. |
-| Active carrier after a drop | A busy carrier dropping 13 dB at leak shift 14 and 2.5% reaches 2.99% over the slot (`slot_after_drop_active_leak14`, expected failure). The measured limit there is 10 dB. |
-| Double count in the gate | A part is counted in flight and in the bucket for up to 34 clocks, on the safe side (review K8). No test isolates it. |
-| Stale spill mark timing | The bit-true retune test checks `BR_CFR_STALE`, but no peak falls in the 8 clocks after the write, so the clock at which the mark takes effect is not checked at the top level. |
-| Written held delay below a loop delay just above one half | A held delay that software writes as `8 D + 3` eighths for a loop delay of `D + 0.5` to `D + 0.625` keeps the search on lag `D`, and no probe starts on a branch with a valid held delay, so its steps stay refused until software writes another delay (review J2). |
-| Delay set by a probe | A probe after a compressed capture on a sound delay can leave a held delay 1/8 sample late, which the held window never leaves. `PROBED` in `ENG_BR_LAG` shows such a delay, and software must clear `VALID` (review O4). The probe's quarter of the refused step is met with thin margins (0.232 on the quietest PA, 0.277 for compressed captures), measured in the model loop only (`test_loop_probe_model.py`). |
-| Extra carrier in the four-branch drive loop | Branch 0 with an extra 20 MHz carrier at +30 MHz was accepted in 4 of 6 slots (two `OUTCOME_ERROR_GREW`) and reached 12.3 dB below its identity ACLR, against 20 dB (`test_drive_extra_carrier`, expected failure). The cause is not found. |
-| Off-centre single carrier | One 100 MHz carrier centred 20 to 140 MHz from the band centre is aligned up to 3/16 sample off, which the reset `ENG_STEP_LIMIT` can refuse (review J7). |
-| LUT node limit | A table past its trial is not put on trial again for a louder signal. The 12-node margin rests on model runs, and a held node of 0 disables the clamp check. |
-| Step limit | Power-of-two scaling lets one correction read up to 4 times larger at one drive than another (review D2), and narrow carriers with collinear lags were not measured (D4). |
-| Louder signal on a deeply compressing PA | `test_louder.py` improved the ACLR only from -31.5 to -32.6 dBc, because the PA saturating at 0.72 of full scale cannot follow the peaks. |
-| `OUTCOME_GAIN_CHANGED` unreachable at the top level | A trip, which moves the protection gain, ends the slot first. |
-| Accuracy bound at high condition numbers | Without regularization the bound says little at condition numbers of 10^6 and more. |
-| Accumulator time at 1 to 5 terms | One pass exceeds the allowance by `d + P - 3` clocks, below the required 8 to 40 terms (`test_basis_accum_timing_one_pass`, expected failure). |
-| Alignment on narrow or fringe-spaced carriers | Below 28 MHz RMS bandwidth the eighth-sample search can miss, and fringe-spaced pairs are refused as ambiguous until a held delay exists. `test_fractional_delay[offset-12-0.875]` is an expected failure. |
-| Sequencer and scheduler limits | A late adaptation slot is tested only in the sequencer unit test. Decides must be two clocks apart, checked in simulation only. |
-| Capture unit details | A refused start and a read of a buffer not consuming are assertion failures and are not tested. |
-| Netlist simulation | The reduced top's netlist (1.46 million unique cells) did not build in Verilator within a 10 GB cap. Only `obs_sched` and `power_protect` were run in lockstep with their RTL, and passed. |
-| Assertions sampled before reset | The grant assertions of `sdf_obs_sched` fire at time 0 on some random start states, before the testbench drives reset. |
-| Layout not finished | Most jobs have not run on the final tree (Place and route). No job holds the changed budget gate, CFR stage, excess, side-peak check, engine registers, sequencer or solver, and `make synth` was not rerun on them. Fast-corner output hold fails by 3 to 14 ps on `cfr_interp`, `cfr_peak_local`, `cfr_cpg` and `comb_group_limit`, with the early port latency of the fast corner. Hold repair left these output paths short, and the cause was not looked into. |
-| Operator separation and APB time-out | APB4 carries no manager identity, so the interconnect must keep each operator in its window. No time-out is built, because every window answers. |
-| Phase sync needs every branch | After a soft reset of one branch only a sync of every branch restores the phase relation (review T4). |
-| Mid-stream pulse length change | A `pulse_len` write mixes old and new merge windows for up to 38 clocks. |
-| Reciprocal square root not checked exhaustively | No test checks the bounds of *CFR peak detection* over every input. |
-| Repeated code | `sdf_align_envelope` repeats the amplitude pipeline of `sdf_basis_gen`, and `syn/sdf_top_reduced.sv` repeats `syn/sdf_top_one_branch.sv` with another configuration. |
-| CI time on two cores | 5,694 s on cf3f002, over 75 minutes, and not measured since. The processor time of the simulations of `make test` rose from 4,130 s on 236b850 to 5,046 s on abc56ac (builds from 1,033 to 1,348 s), so the two-core run is expected to have grown by several minutes, against the rule that it never grows. The largest items are the four-branch drive loop (559 s), its build (275 s) and the gain drift loop (166 s). |
-| Mutant m029 waived | Its eqy proof no longer finishes within 900 s since the budget gate grew, and no test kills it. |
+The open issues and their reasons are listed in *Known issues*.
