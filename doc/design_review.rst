@@ -9,7 +9,7 @@ was not reviewed again. The change of rows J1 to J6 was taken out (J8), and the 
 rows B5 and O1 to O6 was not reviewed again. Rows U1, U2, Y1 and Z1 to
 Z10 record faults found by measurement, synthesis and layout. Rows P3 to P6 concern candidates of the
 CFR study that are not built (*Verification plan*, section CFR study). A
-decision marked "known issue" is listed in the README.
+decision marked "known issue" is listed in *Known issues*.
 
 .. list-table::
    :header-rows: 1
@@ -969,7 +969,7 @@ decision marked "known issue" is listed in the README.
        condition, yet 37 and 43 of 384 sweep delays were found more than 1/8
        sample off (largest 3/16).
      - medium
-     - Open, listed in the README. The narrowed conditions were taken out with the ninth phase, and the sweep shows the same misses with eight phases.
+     - Open, listed in *Known issues*. The narrowed conditions were taken out with the ninth phase, and the sweep shows the same misses with eight phases.
      - ``scripts/gen_align_taps.py --sweep`` with the added plans at
        -50, +20, +60 and +140 MHz (20 and 140 MHz found within 1/8).
    * - Z1
@@ -991,13 +991,15 @@ decision marked "known issue" is listed in the README.
        from an ideal clock while the job's own clock reached its registers
        about one insertion delay later.
      - high
-     - Fixed in the layout constraints. The port delays are timed against
-       a virtual clock whose source latency, set after clock tree
-       synthesis, is the job's smallest insertion delay at the fast corner
-       for early paths and at the slow corner for late paths. Hold is
-       repaired with 20 ps to spare.
-     - ``make pnr``. ``coef_bank`` repaired all 903 hold endpoints at clock
-       tree synthesis.
+     - Fixed in the layout constraints. After clock tree synthesis the
+       port delays are given with ``-reference_pin`` at the register clock
+       pin that the job's own tree reaches first, so both ends of every
+       port check take the clock of one corner. Hold is repaired with 20 ps
+       to spare (*Implementation*, section Port timing).
+     - ``make pnr`` with an earlier port timing. ``coef_bank`` repaired all
+       903 hold endpoints at clock tree synthesis. The routed ``cfr_cpg``,
+       timed again with the reference pin, has +110 ps on the output whose
+       hold failed.
    * - Z3
      - The smallest top with every unit is about 2.6 million cells, too
        large for Icarus.

@@ -437,7 +437,7 @@ Test plan
 The statuses are those of the eight-core CI run in the README, apart from
 the rows of ``test_nr_one_branch.py``, ``test_nr_model.py`` and
 ``test_nr_four_branch.py``, which give runs of those files alone. Every
-expected failure is listed in the README as a known issue. The unit
+expected failure is listed in *Known issues*. The unit
 testbenches are described in the unit documents.
 
 Results
