@@ -4,6 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from model.config import DPD_TERMS as TERMS, LUT_ENTRIES as ENTRIES
@@ -68,12 +69,21 @@ class PathHarness:
                        "host_waits": 0}
 
     async def start(self):
+        """Start the clock low, reset before its first edge and release reset after four clocks."""
         dut = self.dut
-        dut.rst_n.value = 0
-        for name in ("clear", "bank_hold", "x", "term_cfg", "host_valid", "host_write", "host_addr", "host_wdata",
+
+        # Write the clock and resets ahead of the first evaluation at time 0. Each module's copy
+        # of the clock starts at its own random value, so a clock still high there reaches some
+        # modules as a rising edge before any reset.
+        dut.clk.value = Immediate(0)
+        dut.rst_n.value = Immediate(1)
+        dut.bank_hold.value = Immediate(0)
+        for name in ("clear", "x", "term_cfg", "host_valid", "host_write", "host_addr", "host_wdata",
                      "engine_own", "engine_valid", "engine_write", "engine_addr", "engine_wdata",
                      "swap", "rollback", "protect_cfg", "trip_clear"):
             getattr(dut, name).value = 0
+        await Timer(1, unit="ns")
+        dut.rst_n.value = 0
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk, PERIOD_PS, unit="ps").start())
         cocotb.start_soon(self.monitor())
