@@ -68,15 +68,20 @@ class PathHarness:
         self.events = {"swap_done": 0, "host_error": 0, "engine_ready": 0, "saturation": 0, "trip": 0,
                        "host_waits": 0}
 
-    async def start(self):
-        """Start the clock low, reset before its first edge and release reset after four clocks."""
+    async def start(self, reset_edge=True, before_clock=None):
+        """Start the clock low, reset before its first edge and release reset after four clocks.
+
+        With reset_edge False, rst_n is low from time 0 without a falling edge, so the first
+        clock edge meets the start values, as after a synchronized power-on reset.
+        before_clock is called at 2 ns, just before the clock starts.
+        """
         dut = self.dut
 
         # Write the clock and resets ahead of the first evaluation at time 0. Each module's copy
         # of the clock starts at its own random value, so a clock still high there reaches some
         # modules as a rising edge before any reset.
         dut.clk.value = Immediate(0)
-        dut.rst_n.value = Immediate(1)
+        dut.rst_n.value = Immediate(int(reset_edge))
         dut.bank_hold.value = Immediate(0)
         for name in ("clear", "x", "term_cfg", "host_valid", "host_write", "host_addr", "host_wdata",
                      "engine_own", "engine_valid", "engine_write", "engine_addr", "engine_wdata",
@@ -85,6 +90,8 @@ class PathHarness:
         await Timer(1, unit="ns")
         dut.rst_n.value = 0
         await Timer(1, unit="ns")
+        if before_clock:
+            before_clock()
         cocotb.start_soon(Clock(dut.clk, PERIOD_PS, unit="ps").start())
         cocotb.start_soon(self.monitor())
         cocotb.start_soon(self.stimulus())

@@ -3,13 +3,15 @@
 from pathlib import Path
 
 import cocotb
+import pytest
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from dpd_harness import PathHarness, pack_lags, random_table
 from model.config import DPD_TERMS as TERMS, LUT_ENTRIES as ENTRIES
 from model.dpd import SWAP_CLOCKS, coef_address
 
-# Seed whose random initial state starts clk, rst_n and bank_hold high
+# Seed whose random start leaves the bank's reset low, so that reset first acts at a clock edge
 RANDOM_START_SEED = 3
 
 
@@ -132,41 +134,64 @@ def amplitudes(h, low, high):
     h.x_source = source
 
 
-@cocotb.test()
-async def random_start(dut):
-    """From a random start, bypass traffic up to LUT index 63, then a read next to a shadow write after a swap."""
-    # Check that the seed starts with reset low and the clock low
-    # With rst_n starting low there is no falling edge of rst_n, so the first clock edge meets the
-    # bank's write controls while they still hold their random start values, as after a power-on
-    # reset whose release is synchronized. A clock starting high would give Verilator an edge at
-    # time 0, before any input is driven.
-    start = {name: int(getattr(dut, name).value) for name in ("clk", "rst_n")}
-    dut._log.info(f"initial values {start}")
-    assert start == {"clk": 0, "rst_n": 0}, f"the seed starts with {start}"
+def write_at_first_edge(dut, entry):
+    """Give the bank start values that write term 0 of one bank 0 entry at the first clock edge.
+
+    Every value is a possible random start. The replica write address names the entry, and
+    the point RAMs of term 0 take another address, as independent registers can.
+    """
+    coef = dut.u_coef_bank
+    controls = [int(coef.ram_write.value), int(coef.lower_we_q.value), int(coef.upper_we_q.value)]
+    dut._log.info(f"write controls at the start {controls}")
+    assert any(controls), "reset acted on the bank before the first clock edge"
+    other = (entry + ENTRIES // 2) % ENTRIES
+    coef.lower_we_q.value = Immediate(1)
+    coef.upper_we_q.value = Immediate(0)
+    coef.ram_waddr.value = Immediate(entry)
+    coef.lower_waddr_q.value = Immediate(int(coef.lower_waddr_q.value) & ~(ENTRIES * 2 - 1) | other)
+
+
+async def random_start(dut, entry):
+    """Start with rst_n low and no falling edge, with a term 0 write of entry at the first edge."""
     h = PathHarness(dut, seed=27)
-    await h.start()
+    await h.start(reset_edge=False, before_clock=lambda: write_at_first_edge(dut, entry))
+    return h
 
-    # Sweep every LUT index in bypass with no LUT write since reset, then stay at index 63
-    steps = iter(range(1 << 20))
-    h.x_source = lambda: tuple(((next(steps) * 256) % 32768, 0) for _ in range(2))
-    await ClockCycles(dut.clk, 80)
-    amplitudes(h, 63 << 9, 32767)
-    await ClockCycles(dut.clk, 100)
+
+@cocotb.test()
+async def random_start_last_entry(dut):
+    """From a random start, bypass traffic reads index 63 with no LUT write since reset."""
+    h = await random_start(dut, ENTRIES - 1)
+    amplitudes(h, (ENTRIES - 1) << 9, 32767)
+    await ClockCycles(dut.clk, 40)
     assert int(dut.bypass.value) == 1, "bank left bypass without a swap"
-    dut._log.info(f"bypass traffic up to index 63 done at edge {h.edge}")
+    dut._log.info(f"bypass traffic at index 63 up to edge {h.edge}")
+    await h.settle()
+    h.finish("random_start_last_entry")
 
-    # Swap to bank 1, write entry 11 of bank 0 and read index 10
+
+@cocotb.test()
+async def random_start_after_swap(dut):
+    """From a random start, a shadow write of entry 11 of bank 0, then traffic at index 10 of bank 0."""
+    h = await random_start(dut, 10)
+
+    # Swap to bank 1, whose contents the model does not know, and write entry 11 of bank 0
     h.follow_u = True
     await h.command("swap")
     await h.wait_idle()
     assert int(dut.active_bank.value) == 1 and int(dut.bypass.value) == 0
     error, _, _ = await h.access(True, coef_address(0, 11, 0), 0x1234)
     assert not error, "shadow write refused"
+
+    # Swap back, so that index 10 reads entries 10 and 11 of bank 0
+    await h.command("swap")
+    await h.wait_idle()
+    assert int(dut.active_bank.value) == 0
     amplitudes(h, 10 << 9, (11 << 9) - 1)
-    await ClockCycles(dut.clk, 60)
-    dut._log.info(f"index 10 read from bank 1 after a write of entry 11 in bank 0, edge {h.edge}")
+    await ClockCycles(dut.clk, 40)
+    dut._log.info(f"index 10 read from bank 0 up to edge {h.edge}")
     await h.settle()
-    h.finish("random_start")
+    h.finish("random_start_after_swap")
 
 
 def test_dpd_reset():
@@ -177,9 +202,10 @@ def test_dpd_reset():
         testcase=["reset_during_swap", "clear_during_swap"])
 
 
-def test_dpd_random_start():
+@pytest.mark.parametrize("case", ["last_entry", "after_swap"])
+def test_dpd_random_start(case):
     from common.sim import run
     here = Path(__file__).parent
     run("sdf_dpd_path_tb", "test_dpd_reset", here, filelists=("rtl/common.f", "rtl/dpd.f"),
-        extra_sources=[here / "sdf_dpd_path_tb.sv"], build_name="dpd-reset", testcase="random_start",
+        extra_sources=[here / "sdf_dpd_path_tb.sv"], build_name="dpd-reset", testcase=f"random_start_{case}",
         seed=RANDOM_START_SEED)
