@@ -244,18 +244,26 @@ module sdf_obs_sched #(
     else $error("sdf_obs_sched: branch count out of range");
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) req.decide |-> !decide_in)
+  // Check from the clock after a sampled reset until the next one, because the clock can run
+  // before reset has acted, with random state. Each check starts at a reset, so no register
+  // needs a start value.
+  property after_reset(check);
+    @(posedge clk) !rst_n |=> (check until !rst_n);
+  endproperty
+
+  assert property (after_reset(req.decide -> !decide_in))
   else $error("sdf_obs_sched: decide in the clock after a decide");
-  assert property (@(posedge clk) disable iff (!rst_n) decide_rank |-> $onehot0(grant))
+  assert property (after_reset(decide_rank -> $onehot0(grant)))
   else $error("sdf_obs_sched: more than one grant in a decision");
-  assert property (@(posedge clk) disable iff (!rst_n) decide_rank |-> (grant & ~request_rank) == '0)
+  assert property (after_reset(decide_rank -> (grant & ~request_rank) == '0))
   else $error("sdf_obs_sched: grant to a branch that does not request");
-  assert property (@(posedge clk) disable iff (!rst_n) decide_rank && request_rank != '0 |-> grant != '0)
+  assert property (after_reset(decide_rank && request_rank != '0 -> grant != '0))
   else $error("sdf_obs_sched: requesting branches and no grant");
   for (genvar i = 0; i < NB; i++) begin : g_wait_check
-    assert property (@(posedge clk) disable iff (!rst_n)
-      decide_rank && guarantee_armed && bound_rank >= bound_previous && request_rank[i]
-        |-> age_rank[i] < bound_rank)
+    assert property (after_reset(
+        decide_rank && guarantee_armed && bound_rank >= bound_previous && request_rank[i] ->
+        age_rank[i] < bound_rank
+    ))
     else $error("sdf_obs_sched: branch %0d waited past the bound", i);
   end
 `endif
