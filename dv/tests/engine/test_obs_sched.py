@@ -6,7 +6,9 @@ from pathlib import Path
 import cocotb
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.handle import Immediate
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 from model.sched import MAX_BRANCHES, Scheduler
 
@@ -121,6 +123,31 @@ class Bench:
         if gap:
             await ClockCycles(dut.clk, gap)
         return expected
+
+
+@cocotb.test()
+async def clock_before_reset(dut):
+    """Clock edges from a random start before any reset, then decisions from reset against the model."""
+    assert get_sim_time() == 0, "the test must start the simulation"
+
+    # Start with reset high and the state of a decision granting two branches
+    sched = dut.u_dut
+    dut.clk.value = Immediate(0)
+    dut.rst_n.value = Immediate(1)
+    dut.decide.value = 0
+    sched.decide_rank.value = Immediate(1)
+    sched.request_rank.value = Immediate(0b0011)
+    sched.deadline_pick_rank.value = Immediate(0b0011)
+    sched.override_rank.value = Immediate(1)
+    await Timer(1, unit="ns")
+    bench = Bench(dut)
+    await ClockCycles(dut.clk, 2)
+    dut._log.info("two clock edges before reset")
+
+    await bench.reset()
+    for _ in range(4):
+        await bench.decide(0b1111, [15, 1, 1, 1], 8)
+    dut._log.info("decisions after the reset match a model started from reset")
 
 
 @cocotb.test()
@@ -257,7 +284,8 @@ async def fast_decides(dut):
 def test_obs_sched(branches):
     from common.sim import run
     here = Path(__file__).parent
-    testcases = ["shares", "random_requests", "fast_decides", "reset_in_flight"] if branches == 4 else ["random_requests"]
+    testcases = (["clock_before_reset", "shares", "random_requests", "fast_decides", "reset_in_flight"]
+                 if branches == 4 else ["random_requests"])
     run("sdf_obs_sched_tb", "test_obs_sched", here,
         filelists=("rtl/common.f",),
         extra_sources=(here.parents[2] / "rtl" / "engine" / "sdf_obs_sched.sv", here / "sdf_obs_sched_tb.sv"),
