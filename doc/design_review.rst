@@ -1127,8 +1127,7 @@ decision marked "known issue" is listed in the README.
      - medium
      - Fixed. The mirror's written flags are reset by ``rst_n`` and count
        only writes made with ``rst_n`` high.
-     - ``test_dpd_random_start`` (passes before and after, the unit bench
-       did not reproduce the top-level failure).
+     - ``test_dpd_random_start`` (both cases failed before the fix).
    * - Z10
      - The synchronizer's release reaches about 70,900 reset flip-flops
        through a net that no layout job holds, and ``make synth`` leaves

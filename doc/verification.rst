@@ -397,13 +397,16 @@ Test plan
      - fails on the RTL of 6353598, which releases the group after a clear
        at ``t_e + 5``
    * - Coefficient bank from random initial state
-     - ``dpd/test_dpd_reset.py``, ``random_start``
-     - Seed 42, whose first clock edge comes before the reset, then bypass
-       traffic over every LUT index and at index 63 with no LUT write, then
-       a swap to an unloaded bank and a read of index 10 after a shadow write
-       of entry 11.
-     - fails on the RTL of 6353598, stopped at time 0 by the bank's
-       mixed-bank assertion
+     - ``dpd/test_dpd_reset.py``, ``random_start_last_entry`` and
+       ``random_start_after_swap``
+     - Seed 3, with ``rst_n`` low from time 0 and no falling edge, so the
+       first clock edge comes before reset acts. The point RAM write
+       controls start on a term 0 write whose replica address names entry
+       63, or entry 10, of bank 0. Then bypass traffic at index 63 with no
+       LUT write, or a swap, a shadow write of entry 11 of bank 0, a second
+       swap and traffic at index 10.
+     - passing, and both fail with the bank of 7b3513e on the mixed-bank
+       assertion
    * - Resets
      - ``top_corner/test_resets.py``
      - ``rst_n`` in traffic and during an APB write, soft reset of each
