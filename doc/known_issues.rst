@@ -22,8 +22,8 @@ reason. A test that fails for one of them is a strict expected failure.
      - Every part of a peak goes in at the shift of the part with the least room, so a far carrier is cut back with its neighbours (review B6).
    * - Reset release timed only inside the layout jobs
      - Each job times its ``rst_n`` port for recovery and removal with 20% of the period, but no job holds ``sdf_top``, where the synchronizer drives about 70,900 reset flip-flops, and ``make synth`` leaves recovery and removal out (review Z10). The integrator must build and time that distribution.
-   * - Random start of the DPD bench
-     - With the DPD bench's own start, 45 of 150 seeds stop at time 0 on a bank, swap or protection assertion, because a clock starting high gives Verilator an edge before any reset. ``make test`` runs seed 1, which starts cleanly. The top-level benches drive the clock low first.
+   * - Random start of other benches
+     - The DPD bench and the scheduler test start from a random state with the clock low and reset before the first edge, and the DPD bench passed 150 of 150 seeds. The other unit benches were not run over many seeds. A bench whose build keeps each module's copy of the clock can see an edge at time 0 before reset.
    * - Active carrier after a drop
      - A busy carrier dropping 13 dB at leak shift 14 and 2.5% reaches 2.99% over the slot (``slot_after_drop_active_leak14``, expected failure). The measured limit there is 10 dB.
    * - Double count in the gate
@@ -58,8 +58,6 @@ reason. A test that fails for one of them is a strict expected failure.
      - A refused start and a read of a buffer not consuming are assertion failures and are not tested.
    * - Netlist simulation
      - The reduced top's netlist (1.46 million unique cells) did not build in Verilator within a 10 GB cap. Only ``obs_sched`` and ``power_protect`` were run in lockstep with their RTL, and passed.
-   * - Assertions sampled before reset
-     - The grant assertions of ``sdf_obs_sched`` fire at time 0 on some random start states, before the testbench drives reset.
    * - Layout not finished
      - Most jobs have not run on the final tree (*Implementation*, section Place and route). No job holds the changed budget gate, CFR stage, excess, side-peak check, engine registers, sequencer or solver, and ``make synth`` of the whole design was not rerun on them. Fast-corner output hold fails by 3 to 14 ps on ``cfr_interp``, ``cfr_peak_local``, ``cfr_cpg`` and ``comb_group_limit``. These figures were taken with the old port timing, in which the capture clock of an output's hold check at the fast corner was as late as the slow corner's tree. Timed again with ``-reference_pin``, the routed ``cfr_cpg`` of 7b3513e has +110 ps on the output that failed, and no such figure is recorded for the other three.
    * - Operator separation and APB time-out

@@ -27,7 +27,7 @@ JOBS = {
         "sources": ("dv/tests/engine/sdf_obs_sched_tb.sv",),
         "parameters": {"NUM_BRANCHES": 4},
         "tests": ["shares", "random_requests", "fast_decides", "reset_in_flight"],
-        # Start from zero, because the RTL's grant assertions fire at time 0 on some random states
+        # Start the registers at zero
         "plusargs": ("+verilator+rand+reset+0",),
     },
     "dpd_term": {
