@@ -138,6 +138,17 @@ is the job's own smallest insertion delay after clock tree synthesis
 (`syn/pnr/port_latency.tcl`), and its routed netlist is simulated from X
 through reset. `make pnr-job JOB=<name>` runs one job. Slacks are in ps.
 
+Units past 40,000 cells, and the coefficient bank with its 64 macros, are
+laid out in reduced forms. Their wrappers in `syn/pnr/` drive some inputs with
+zero, so synthesis removes the logic behind them while every pipeline stage
+keeps its full width. The upconverter keeps
+carriers 0 and 1 at sample 0, the pulse generator three of its four carriers
+and the coefficient bank the lookups of terms 0 to 5 at sample 0 (28 of its
+64 macros). The EVM budget gate is split in two jobs, `cfr_budget_meter` for
+its meters, allowance and spill charge and `cfr_budget_predict` for its
+prediction, spill terms and four tries. `cfr_excess` (41,559 cells) stays
+whole, because the peak detector places it as a block.
+
 | Job | Cells | WC setup / hold | BC setup / hold | State | Commit |
 |---|---|---|---|---|---|
 | `obs_sched` | 1,994 | +1647 / +18 | +2024 / +32 | clean, 13 min | 11ad49a |
