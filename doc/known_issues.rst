@@ -34,8 +34,8 @@ reason. A test that fails for one of them is a strict expected failure.
      - A held delay that software writes as ``8 D + 3`` eighths for a loop delay of ``D + 0.5`` to ``D + 0.625`` keeps the search on lag ``D``, and no probe starts on a branch with a valid held delay, so its steps stay refused until software writes another delay (review J2).
    * - Delay set by a probe
      - A probe after a compressed capture on a sound delay can leave a held delay 1/8 sample late, which the held window never leaves. ``PROBED`` in ``ENG_BR_LAG`` shows such a delay, and software must clear ``VALID`` (review O4). The probe's quarter of the refused step is met with thin margins (0.232 on the quietest PA, 0.277 for compressed captures), measured in the model loop only (``test_loop_probe_model.py``).
-   * - Extra carrier in the four-branch drive loop
-     - Branch 0 with an extra 20 MHz carrier at +30 MHz was accepted in 4 of 6 slots (two ``OUTCOME_ERROR_GREW``) and reached 12.3 dB below its identity ACLR, against 20 dB (``test_drive_extra_carrier``, expected failure). The cause is not found.
+   * - Extra carrier at full drive
+     - Branch 0 with an extra 20 MHz carrier at +30 MHz was accepted in 4 of 6 slots (two ``OUTCOME_ERROR_GREW``) and reached 12.3 dB below its identity ACLR, against 20 dB (``test_drive_extra_carrier``, expected failure). At unity carrier gain the extra carrier lifts the composite to LUT nodes 59 to 61, where the table in service asks for up to 36,400 of actuator output, past the 16-bit range, so the actuator clamps those peaks (``BR_CNT_DPD_SAT`` counts them). No table removes that splatter, and a clamped peak in a capture raises the normalized error above twice the reference, which ends the slot with ``OUTCOME_ERROR_GREW``. The engine model, run on the captures of the RTL, gives the same outcomes and 12.3 dB. The figure depends on where the new carrier's NCO phase puts the clamped peaks (27.7 dB with the ``CAR_FREQ`` write about 30 APB accesses later). With carrier 0 lowered to ``CAR_GAIN`` 0x3A00 the model has no clamp at any of 32 phases, and the RTL reached 30.6 dB in 4 of 4 slots in one run that is not part of ``make test``. Software must leave the table this room.
    * - Off-centre single carrier
      - One 100 MHz carrier centred 20 to 140 MHz from the band centre is aligned up to 3/16 sample off, which the reset ``ENG_STEP_LIMIT`` can refuse (review J7).
    * - LUT node limit

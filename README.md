@@ -93,7 +93,7 @@ must finish within 75 minutes on two cores (`taskset -c 0,1 bash .ci/run`).
 | Solver and accumulator against the model | bit-true | no mismatch, 1 to 40 terms | `make test` (`test_solver.py`, `test_basis_accum.py`) |
 | Solve against lstsq, error over bound | at most 1 | at most 0.125 unit, 0.014 top level | `make test` (`test_solver.py`, `test_loop_sweep.py`) |
 | ACLR after ten adaptations, every branch | 20 dB lower | 30.3, 33.9, 25.9 and 26.5 dB lower, branch 1 through a delay probe | `make test` (`test_drive.py`), d753788 |
-| ACLR of branch 0 after an extra carrier | 20 dB below identity | 12.3 dB, missed | `make test` (`test_drive.py`), d753788 |
+| ACLR of branch 0 after an extra carrier at full drive | 20 dB below identity | 12.3 dB, missed (actuator range, *Known issues*) | `make test` (`test_drive.py`), d753788 |
 | The same in the model loop | 20 dB lower | 21.3 to 24.6 dB lower | `make test` (`test_loop_drive_model.py`) |
 | One slot, 24 terms, 8,192 samples | 147,456 clocks | 115,385 clocks | `make test` (`test_loop_slot_time.py`) |
 | Scheduling, every branch requesting | bound met, shares within 5% | met | `make test` (`test_sched_*.py`) |
