@@ -688,7 +688,8 @@ figures come from a run of that file alone.
        Branches 0 to 3 lowered their ACLR by 30.3, 33.9, 25.9 and 26.5 dB,
        branch 1 in 10 of 11 slots with a held delay of 142.5 samples, and
        branch 0 was accepted in 4 of 6 slots with the extra carrier and
-       reached 12.3 dB below identity, in 1,261,568 clocks.
+       reached 12.3 dB below identity, in 1,261,568 clocks, because the actuator
+       clamps the peaks of the louder signal (*Known issues*).
      - ``top_loop/test_drive.py``
    * - Solve against lstsq
      - A held capture read back over APB gives coefficients bit-true against

@@ -57,8 +57,9 @@ def test_drive_lower_lag_branch(drive):
         raise CheckFailed("; ".join(failures))
 
 
-@pytest.mark.xfail(reason="known issue: in the four-branch loop, branch 0 with the extra carrier falls short of "
-                          "20 dB below its identity ACLR", strict=True, raises=CheckFailed)
+@pytest.mark.xfail(reason="known issue: with the extra carrier at unity gain the actuator clamps the peaks of "
+                          "branch 0, which stays short of 20 dB below its identity ACLR", strict=True,
+                   raises=CheckFailed)
 def test_drive_extra_carrier(drive):
     """Adaptations to an extra carrier bring branch 0 20 dB below its identity ACLR."""
     gain = drive["extra_carrier"]["gain_db"]
