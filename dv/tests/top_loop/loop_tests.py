@@ -144,9 +144,11 @@ def sweep_test(basis_count, capture_length):
     return run.__name__, cocotb.test()(run)
 
 
+# Drop the loop names after use, because cocotb registers a test once per module name that holds it
 for _terms, _length in ((8, 2048), (24, 2048), (40, 1024), (24, 1024), (24, 8192)):
     _name, _test = sweep_test(_terms, _length)
     globals()[_name] = _test
+del _terms, _length, _name, _test
 
 
 @cocotb.test()
