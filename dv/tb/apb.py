@@ -21,42 +21,52 @@ class ApbMaster:
         self.busy = False
         self.counter = None
         self.completed = None
+
+        # Look the ports up once, because every transfer drives and reads ten of them
+        self.psel = dut.psel
+        self.penable = dut.penable
+        self.pwrite = dut.pwrite
+        self.paddr = dut.paddr
+        self.pwdata = dut.pwdata
+        self.pstrb = dut.pstrb
+        self.pprot = dut.pprot
+        self.pready = dut.pready
+        self.prdata = dut.prdata
+        self.pslverr = dut.pslverr
         self.idle()
 
     def idle(self):
-        dut = self.dut
-        dut.psel.value = 0
-        dut.penable.value = 0
-        dut.pwrite.value = 0
-        dut.paddr.value = 0
-        dut.pwdata.value = 0
-        dut.pstrb.value = 0
-        dut.pprot.value = 0
+        self.psel.value = 0
+        self.penable.value = 0
+        self.pwrite.value = 0
+        self.paddr.value = 0
+        self.pwdata.value = 0
+        self.pstrb.value = 0
+        self.pprot.value = 0
 
     async def transfer(self, address, write, data=0, strobe=0xF, prot=HOST_PROT):
         """Run one transfer and return (read data, pslverr)."""
         # Transfers are serialized; the bus has one master.
         assert not self.busy, "overlapping APB transfers"
         self.busy = True
-        dut = self.dut
 
         # Drive the setup phase away from the sampling edge
         await FallingEdge(self.clock)
-        dut.paddr.value = address
-        dut.pwrite.value = 1 if write else 0
-        dut.pwdata.value = data if write else 0
-        dut.pstrb.value = strobe if write else 0
-        dut.pprot.value = prot
-        dut.psel.value = 1
-        dut.penable.value = 0
+        self.paddr.value = address
+        self.pwrite.value = 1 if write else 0
+        self.pwdata.value = data if write else 0
+        self.pstrb.value = strobe if write else 0
+        self.pprot.value = prot
+        self.psel.value = 1
+        self.penable.value = 0
 
         # Enter the access phase and wait for pready
         await FallingEdge(self.clock)
-        dut.penable.value = 1
+        self.penable.value = 1
         waited = 0
         while True:
             await ReadOnly()
-            if resolved(dut.pready.value) == 1:
+            if resolved(self.pready.value) == 1:
                 break
             waited += 1
             if waited > self.timeout:
@@ -67,8 +77,8 @@ class ApbMaster:
         # The transfer completes in this clock
         if self.counter is not None:
             self.completed = self.counter()
-        rdata = resolved(dut.prdata.value)
-        error = resolved(dut.pslverr.value)
+        rdata = resolved(self.prdata.value)
+        error = resolved(self.pslverr.value)
         error = None if error is None else bool(error)
 
         # Return to idle after the completing edge

@@ -9,17 +9,19 @@ from cocotb.triggers import ClockCycles, FallingEdge, Timer
 CLOCK_PS = 2712
 NUM_CARRIERS = 4
 SAMPLE_BITS = 32
-RESOLVABLE = frozenset("01LH")
 
 
 def resolved(value):
     """Unsigned value of a signal value, or None when a bit is not 0, 1, L or H.
 
     LogicArray.is_resolvable builds one Logic object per bit, which is slow for
-    the 256-bit DAC bus read in every clock, so the bits are checked on the
-    value's string instead.
+    the 256-bit DAC bus read in every clock. int() takes L and H as 0 and 1 and
+    refuses every other bit, so its error marks an unresolved value.
     """
-    return int(value) if set(str(value)) <= RESOLVABLE else None
+    try:
+        return int(value)
+    except ValueError:
+        return None
 
 
 def pack_iq(i, q):
@@ -125,13 +127,19 @@ class Bench:
     async def _run(self):
         dut = self.dut
         nb = self.num_branches
+        edge = FallingEdge(dut.clk)
+        valid_port = dut.dac_valid
+        dac_port = dut.dac_data
+        ready_port = dut.s_axis_tready
+        tdata_port = dut.s_axis_tdata
+        tvalid_port = dut.s_axis_tvalid
         while True:
-            await FallingEdge(dut.clk)
+            await edge
             self.clock += 1
 
             # Record the DAC word launched by the last rising edge
-            valid = resolved(dut.dac_valid.value)
-            data = resolved(dut.dac_data.value)
+            valid = resolved(valid_port.value)
+            data = resolved(dac_port.value)
             if valid is None or data is None:
                 if valid != 0:
                     self.unresolved.append(self.clock)
@@ -150,7 +158,7 @@ class Bench:
                     self.dac_words.append(data)
 
             # Offer the next sample of every lane and note the handshakes
-            ready = resolved(dut.s_axis_tready.value) or 0
+            ready = resolved(ready_port.value) or 0
             tdata = self.tdata
             tvalid = 0
             for b in range(nb):
@@ -172,10 +180,10 @@ class Bench:
                             lane.gaps_taken.append(self.clock)
                         lane.position += 1
             if tdata != self.tdata:
-                dut.s_axis_tdata.value = tdata
+                tdata_port.value = tdata
                 self.tdata = tdata
             if tvalid != self.tvalid:
-                dut.s_axis_tvalid.value = tvalid
+                tvalid_port.value = tvalid
                 self.tvalid = tvalid
 
     def dac(self, branch):

@@ -205,34 +205,44 @@ class LoopBench:
                 self.recordings.remove(entry)
                 entry["done"].set()
 
-        pairs = received.reshape(-1, SAMPLES_PER_CLOCK)
-        self.queue = [pack_iq(pair[0].real, pair[0].imag) | (pack_iq(pair[1].real, pair[1].imag) << 32)
-                      for pair in pairs]
+        # Pack both samples of a clock into one obs_data word
+        words = (received.real.astype(np.int64) & 0xFFFF) | ((received.imag.astype(np.int64) & 0xFFFF) << 16)
+        pairs = words.astype(np.uint64).reshape(-1, SAMPLES_PER_CLOCK)
+        self.queue = (pairs[:, 0] | (pairs[:, 1] << 32)).tolist()
 
     async def _run(self):
         dut = self.dut
-        dut.obs_valid.value = 0
+        edge = FallingEdge(dut.clk)
+        ready_port = dut.s_axis_tready
+        data_port = dut.s_axis_tdata
+        dac_port = dut.dac_data
+        obs_port = dut.obs_data
+        obs_valid_port = dut.obs_valid
+        obs_valid_port.value = 0
+        obs_valid = 0
         dut.s_axis_tvalid.value = sum(1 << (branch * NUM_CARRIERS) for branch in range(self.num_branches))
         position = 0
         first_clock = 1
         while True:
-            await FallingEdge(dut.clk)
+            await edge
             self.clock += 1
 
             # Offer the next carrier samples at the cadence
             if self.cadence is None:
-                if resolved(dut.s_axis_tready.value):
+                if resolved(ready_port.value):
                     self.cadence = self.clock % 3
             if self.cadence == self.clock % 3:
-                dut.s_axis_tdata.value = self._carrier_word()
+                data_port.value = self._carrier_word()
 
             # Gather the DAC words, zero while unresolved
-            self.words.append(resolved(dut.dac_data.value) or 0)
+            self.words.append(resolved(dac_port.value) or 0)
 
-            # Play out the previous chunk
+            # Play out the previous chunk, writing obs_valid only when it changes
             if position < len(self.queue):
-                dut.obs_data.value = self.queue[position]
-                dut.obs_valid.value = int(self.valid)
+                obs_port.value = self.queue[position]
+                if int(self.valid) != obs_valid:
+                    obs_valid = int(self.valid)
+                    obs_valid_port.value = obs_valid
                 position += 1
             if len(self.words) == CHUNK_CLOCKS:
                 self._process(first_clock)

@@ -20,6 +20,7 @@ class RegMap:
         if not self.path.exists():
             raise FileNotFoundError(f"register header {self.path} is missing")
         self.macros = {}
+        self.values = {}
         self._parse(self.path.read_text())
 
     def _parse(self, text):
@@ -99,13 +100,18 @@ class RegMap:
             raise KeyError(f"{name} is not defined in {self.path.name}")
         params, _ = self.macros[name]
         call = name if params is None else f"{name}({', '.join(str(a) for a in args)})"
+
+        # Keep each evaluated call, because the capture readback asks for thousands of addresses
+        if call in self.values:
+            return self.values[call]
         expression = self._expand(call)
         expression = _INT_SUFFIX.sub(r"\1", expression)
         expression = _CAST.sub("", expression)
         expression = expression.replace("&&", " and ").replace("||", " or ")
         expression = re.sub(r"!(?!=)", " not ", expression)
         expression = re.sub(r"(?<!/)/(?!/)", "//", expression)
-        return int(eval(expression, {"__builtins__": {}}, {}))
+        self.values[call] = int(eval(expression, {"__builtins__": {}}, {}))
+        return self.values[call]
 
     def field(self, name):
         """(shift, width) of a field from NAME_SHIFT and NAME_MASK or NAME_WIDTH."""
