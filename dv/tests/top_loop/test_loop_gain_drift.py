@@ -45,6 +45,8 @@ def test_model_gain_drift():
         assert abs(gain - 1) <= RECORD_GAIN_SPREAD
 
 
+# Run on the one-branch build, because the test adapts and records branch 0 alone and the
+# other three branches of the default build only add simulation time
 def test_loop_gain_drift():
     from common.sim import run_top
-    run_top("loop_tests", Path(__file__).parent, 4, testcase="gain_drift")
+    run_top("loop_tests", Path(__file__).parent, 1, testcase="gain_drift")
