@@ -74,32 +74,6 @@ def peak_word(peak):
     return pack([(1, 1), (peak.slot, 1), (peak.owner, 1), (q1, 18), (i1, 18), (q0, 18), (i0, 18)])
 
 
-def bus_word(inputs, u):
-    if u < 0 or u >= len(inputs):
-        return 0
-    fields = []
-    for xi, xq in ((inputs.rxi, inputs.rxq), (inputs.rx0i, inputs.rx0q), (inputs.xi, inputs.xq),
-                   (inputs.x0i, inputs.x0q)):
-        for slot in (1, 0):
-            fields += [(xq[u][slot], 16), (xi[u][slot], 16)]
-    for carrier in reversed(range(NUM_CARRIERS)):
-        for slot in (1, 0):
-            fields.append((inputs.phase[u][carrier][slot], 16))
-    for carrier in reversed(range(NUM_CARRIERS)):
-        fields.append((inputs.energy[u][carrier], 32))
-    fields.append((pack([(inputs.enable[u][c], 1) for c in reversed(range(NUM_CARRIERS))]), 4))
-    fields.append((pack([(inputs.group[u][c], 1) for c in reversed(range(NUM_CARRIERS))]), 4))
-    for carrier in reversed(range(NUM_CARRIERS)):
-        for slot in (1, 0):
-            fields += [(inputs.cq[u][carrier][slot], 18), (inputs.ci[u][carrier][slot], 18)]
-    for carrier in reversed(range(NUM_CARRIERS)):
-        fields.append((inputs.charge[u][carrier], CHARGE_W))
-    spill = spill_of(inputs)
-    for carrier in reversed(range(NUM_CARRIERS)):
-        fields.append((0 if spill is None else spill[u][carrier], CHARGE_W))
-    return pack(fields)
-
-
 def spill_of(bus):
     return getattr(bus, "spill", None)
 
@@ -108,52 +82,124 @@ BUS_WIDTHS = ([16] * 8 + [16] * 8 + [16] * 8 + [32] * 4 + [4, 4] + [18] * 16 + [
               + [CHARGE_W] * NUM_CARRIERS)
 
 
-def store_bus(target, clock, word):
-    values = unpack(word, BUS_WIDTHS)
-    index = 0
-    for xi, xq in ((target.rxi, target.rxq), (target.rx0i, target.rx0q), (target.xi, target.xq),
-                   (target.x0i, target.x0q)):
-        for slot in (1, 0):
-            xq[clock][slot] = signed(values[index], 16)
-            xi[clock][slot] = signed(values[index + 1], 16)
-            index += 2
-    for carrier in reversed(range(NUM_CARRIERS)):
-        for slot in (1, 0):
-            target.phase[clock][carrier][slot] = values[index]
-            index += 1
-    for carrier in reversed(range(NUM_CARRIERS)):
-        target.energy[clock][carrier] = values[index]
-        index += 1
-    for carrier in range(NUM_CARRIERS):
-        target.enable[clock][carrier] = (values[index] >> carrier) & 1
-        target.group[clock][carrier] = (values[index + 1] >> carrier) & 1
-    index += 2
-    for carrier in reversed(range(NUM_CARRIERS)):
-        for slot in (1, 0):
-            target.cq[clock][carrier][slot] = signed(values[index], 18)
-            target.ci[clock][carrier][slot] = signed(values[index + 1], 18)
-            index += 2
-    for carrier in reversed(range(NUM_CARRIERS)):
-        target.charge[clock][carrier] = values[index]
-        index += 1
-    spill = spill_of(target)
-    for carrier in reversed(range(NUM_CARRIERS)):
-        if spill is not None:
-            spill[clock][carrier] = values[index]
-        index += 1
-
-
 CANCEL_SHIFT = 2 * CHARGE_W * NUM_CARRIERS
 
 
-def store_cancel(target, clock, word):
-    """Keep only the cancellation fields of a bus word."""
-    word >>= CANCEL_SHIFT
+def bus_fields(bus, clocks):
+    """(values, width) of every field of the stage bus, most significant first, as arrays over clocks.
+
+    Clocks past the end of the bus are zero.
+    """
+    count = min(clocks, len(bus))
+
+    def column(values):
+        out = np.zeros(clocks, np.int64)
+        out[:count] = np.asarray(values)[:count]
+        return out
+
+    fields = []
+    for xi, xq in ((bus.rxi, bus.rxq), (bus.rx0i, bus.rx0q), (bus.xi, bus.xq), (bus.x0i, bus.x0q)):
+        for slot in (1, 0):
+            fields += [(column(xq[:, slot]), 16), (column(xi[:, slot]), 16)]
+    for carrier in reversed(range(NUM_CARRIERS)):
+        for slot in (1, 0):
+            fields.append((column(bus.phase[:, carrier, slot]), 16))
+    for carrier in reversed(range(NUM_CARRIERS)):
+        fields.append((column(bus.energy[:, carrier]), 32))
+    for flags in (bus.enable, bus.group):
+        fields.append((sum((column(flags[:, carrier]) & 1) << carrier for carrier in range(NUM_CARRIERS)), 4))
+    for carrier in reversed(range(NUM_CARRIERS)):
+        for slot in (1, 0):
+            fields += [(column(bus.cq[:, carrier, slot]), 18), (column(bus.ci[:, carrier, slot]), 18)]
+    for carrier in reversed(range(NUM_CARRIERS)):
+        fields.append((column(bus.charge[:, carrier]), CHARGE_W))
+    spill = spill_of(bus)
+    for carrier in reversed(range(NUM_CARRIERS)):
+        fields.append((np.zeros(clocks, np.int64) if spill is None else column(spill[:, carrier]), CHARGE_W))
+    return fields
+
+
+def pack_words(fields, clocks, chunk=4096):
+    """Python integers of the fields of every clock, packed as pack() does, built a chunk of clocks at a time."""
+    total = sum(width for _, width in fields)
+    pad = -total % 8
+    size = (total + pad) // 8
+    words = []
+    for start in range(0, clocks, chunk):
+        end = min(start + chunk, clocks)
+        bits = [np.zeros((end - start, pad), np.uint8)]
+        for values, width in fields:
+            shifts = np.arange(width - 1, -1, -1, dtype=np.int64)
+            bits.append(((values[start:end, None] >> shifts) & 1).astype(np.uint8))
+        raw = np.packbits(np.concatenate(bits, axis=1), axis=1).tobytes()
+        words += [int.from_bytes(raw[k:k + size], "big") for k in range(0, len(raw), size)]
+    return words
+
+
+def bus_words(bus, clocks):
+    """Packed stage bus input of every clock from 0 to clocks - 1."""
+    return pack_words(bus_fields(bus, clocks), clocks)
+
+
+def unpack_columns(words, widths):
+    """Fields of every word as unpack() gives them, one int64 column per field."""
+    total = sum(widths)
+    size = (total + 7) // 8
+    mask = (1 << total) - 1
+    raw = b"".join((word & mask).to_bytes(size, "big") for word in words)
+    bits = np.unpackbits(np.frombuffer(raw, np.uint8).reshape(len(words), size), axis=1)[:, 8 * size - total:]
+    columns = []
+    offset = 0
+    for width in widths:
+        weights = np.left_shift(1, np.arange(width - 1, -1, -1, dtype=np.int64))
+        columns.append(bits[:, offset:offset + width].astype(np.int64) @ weights)
+        offset += width
+    return columns
+
+
+def signed_array(values, width):
+    return np.where(values >> (width - 1), values - (1 << width), values)
+
+
+def store_buses(target, words):
+    """Store the bus fields of the k-th word in clock k of target."""
+    columns = iter(unpack_columns(words, BUS_WIDTHS))
+    count = len(words)
+    for xi, xq in ((target.rxi, target.rxq), (target.rx0i, target.rx0q), (target.xi, target.xq),
+                   (target.x0i, target.x0q)):
+        for slot in (1, 0):
+            xq[:count, slot] = signed_array(next(columns), 16)
+            xi[:count, slot] = signed_array(next(columns), 16)
+    for carrier in reversed(range(NUM_CARRIERS)):
+        for slot in (1, 0):
+            target.phase[:count, carrier, slot] = next(columns)
+    for carrier in reversed(range(NUM_CARRIERS)):
+        target.energy[:count, carrier] = next(columns)
+    enable, group = next(columns), next(columns)
+    for carrier in range(NUM_CARRIERS):
+        target.enable[:count, carrier] = (enable >> carrier) & 1
+        target.group[:count, carrier] = (group >> carrier) & 1
+    for carrier in reversed(range(NUM_CARRIERS)):
+        for slot in (1, 0):
+            target.cq[:count, carrier, slot] = signed_array(next(columns), 18)
+            target.ci[:count, carrier, slot] = signed_array(next(columns), 18)
+    for carrier in reversed(range(NUM_CARRIERS)):
+        target.charge[:count, carrier] = next(columns)
+    spill = spill_of(target)
+    for carrier in reversed(range(NUM_CARRIERS)):
+        values = next(columns)
+        if spill is not None:
+            spill[:count, carrier] = values
+
+
+def store_cancels(target, words):
+    """Store the cancellation fields of the k-th word in clock k of target."""
+    cancel = [word >> CANCEL_SHIFT for word in words]
+    columns = iter(reversed(unpack_columns(cancel, [18] * (4 * NUM_CARRIERS))))
     for carrier in range(NUM_CARRIERS):
         for slot in (0, 1):
-            target.ci[clock][carrier][slot] = signed(word & 0x3FFFF, 18)
-            target.cq[clock][carrier][slot] = signed((word >> 18) & 0x3FFFF, 18)
-            word >>= 36
+            target.ci[:len(words), carrier, slot] = signed_array(next(columns), 18)
+            target.cq[:len(words), carrier, slot] = signed_array(next(columns), 18)
 
 
 def table_request(valid=0, write=0, addr=0, wdata=0):
@@ -237,35 +283,68 @@ class Bench:
         refusals = np.zeros((2, clocks, NUM_CARRIERS), np.int64)
         table_writes = table_writes or {}
         cfg_writes = cfg_writes or {}
+
+        # Pack the inputs of every clock ahead of the run
+        stage_words = bus_words(inputs, clocks)
+        peak_words = [{clock: peak_word(peak) for clock, peak in stage_peaks.items()} for stage_peaks in peaks]
+        clear_words = [0] * clocks
+        if clear is not None:
+            clear_words[:min(clocks, len(clear))] = [int(value) for value in clear[:clocks]]
+
+        # Keep the raw output words and decode them after the run
+        out_words, middle_words = [], []
+        drop_words, refusal_words = ([], []), ([], [])
+        edge = FallingEdge(dut.clk)
+        out_port, middle_port = dut.out, dut.middle
+        drop_ports = (dut.peak_drop_0, dut.peak_drop_1)
+        refusal_ports = (dut.budget_refusal_0, dut.budget_refusal_1)
+        stage_port, clear_port, table_port = dut.stage_in, dut.clear, dut.table_req
+
+        # Write an input only when it changes, because each write of the wide stage bus is slow
+        written = {}
+
+        def drive(port, value):
+            if written.get(port) != value:
+                port.value = value
+                written[port] = value
+
         for clock in range(clocks):
-            await FallingEdge(dut.clk)
+            await edge
             if clock == 0:
                 dut.rst_n.value = 1
-            if cancel_only:
-                store_cancel(out, clock, int(dut.out.value))
-            else:
-                store_bus(middle, clock, int(dut.middle.value))
-                store_bus(out, clock, int(dut.out.value))
-            drop_words = (int(dut.peak_drop_0.value), int(dut.peak_drop_1.value))
-            refusal_words = (int(dut.budget_refusal_0.value), int(dut.budget_refusal_1.value))
+            out_words.append(int(out_port.value))
+            if not cancel_only:
+                middle_words.append(int(middle_port.value))
             for stage in range(2):
-                for group in range(2):
-                    drops[stage][clock][group] = (drop_words[stage] >> group) & 1
-                for carrier in range(NUM_CARRIERS):
-                    refusals[stage][clock][carrier] = (refusal_words[stage] >> carrier) & 1
-            dut.stage_in.value = bus_word(inputs, clock)
-            dut.clear.value = int(clear[clock]) if clear is not None and clock < len(clear) else 0
+                drop_words[stage].append(int(drop_ports[stage].value))
+                refusal_words[stage].append(int(refusal_ports[stage].value))
+            drive(stage_port, stage_words[clock])
+            drive(clear_port, clear_words[clock])
             for stage, handle in enumerate(self.inject):
-                handle.value = peak_word(peaks[stage].get(clock))
+                drive(handle, peak_words[stage].get(clock, 0))
             if not self.inject:
                 self.capture_records(clock)
             if clock in cfg_writes:
                 dut.stage_cfg_0.value, dut.stage_cfg_1.value = cfg_writes[clock]
             if clock in table_writes:
                 address, value = table_writes[clock]
-                dut.table_req.value = table_request(1, 1, address, value)
+                drive(table_port, table_request(1, 1, address, value))
             else:
-                dut.table_req.value = 0
+                drive(table_port, 0)
             if log is not None and clock % (every or (20000 if cancel_only else 1000)) == 0:
                 log.info("clock %d of %d", clock, clocks)
+
+        # Decode the outputs
+        if cancel_only:
+            store_cancels(out, out_words)
+        else:
+            store_buses(middle, middle_words)
+            store_buses(out, out_words)
+        for stage in range(2):
+            words = np.array(drop_words[stage], np.int64)
+            for group in range(2):
+                drops[stage, :, group] = (words >> group) & 1
+            words = np.array(refusal_words[stage], np.int64)
+            for carrier in range(NUM_CARRIERS):
+                refusals[stage, :, carrier] = (words >> carrier) & 1
         return middle, out, drops, refusals
