@@ -5,7 +5,7 @@ import time
 import cocotb
 
 from loop_model import CHECK_LAMBDA
-from loop_run import EXPECTED_LAG, LoopTop
+from loop_run import BUILD_SLOT, EXPECTED_LAG, LoopTop
 from loop_tests import adapt_once, branch_count
 
 BASIS_COUNT = 24
@@ -39,7 +39,7 @@ async def held_lag_register(dut):
 
     # Let the first accepted slot set the held delay, then adapt once more from it
     await top.load_identity(branch)
-    await top.build(branch)
+    await top.build(branch, slot_length=BUILD_SLOT)
     failures, _ = await adapt_once(top, branch, BASIS_COUNT)
     assert not failures, "; ".join(failures)
 

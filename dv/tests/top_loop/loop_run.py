@@ -34,6 +34,9 @@ ACLR_SAMPLES = 16384
 POLL_CLOCKS = 64
 UNITY_WORD = 0x3F800000
 
+# Slot of an identity build, which ends in about 3,300 clocks at 24 terms
+BUILD_SLOT = 8192
+
 
 EXPECTED_LAG = REFERENCE_LEAD + 2 * CHUNK_CLOCKS + RECEIVER_DELAY
 
@@ -82,6 +85,7 @@ class LoopTop:
                                switch=RfSwitch(settle_clocks=SWITCH_SETTLE))
         self.apb.counter = lambda: self.bench.clock
         self.max_basis = None
+        self.slot_length = None
 
     def value(self, name, *args):
         return self.map.value(name if name.startswith("SDF_") else "SDF_" + name, *args)
@@ -147,6 +151,7 @@ class LoopTop:
         self.settings = engine.Settings(basis=basis, basis_count=basis_count, lag_first=lag_first(blocks),
                                         lag_blocks=blocks, lam=lam, gain=complex(gain))
         self.capture_length = capture_length
+        self.slot_length = slot_length
         self.log.info(f"{basis_count} basis terms, {capture_length}-sample captures, lags "
                       f"{lag_first(blocks)} to {lag_first(blocks) + 16 * blocks - 1}, lambda {lam:g}, "
                       f"slot {slot_length} clocks, settle {settle} clocks, hold {int(hold)}")
@@ -174,8 +179,15 @@ class LoopTop:
         word = await self.read_engine_branch(branch, "ENG_BR_OUTCOME")
         return self.field(word, "ENG_BR_OUTCOME_CODE"), self.field(word, "ENG_BR_OUTCOME_COUNT")
 
-    async def build(self, branch, timeout=20000):
-        """Software build of the current coefficients, waiting for BUILD_BUSY to fall."""
+    async def build(self, branch, timeout=20000, slot_length=None):
+        """Software build of the current coefficients, waiting for BUILD_BUSY to fall.
+
+        With slot_length the build slot lasts that long, and ENG_SLOT_LEN is set back to the
+        programmed slot once the build is done, so a slot that follows starts without waiting
+        out a full adaptation slot.
+        """
+        if slot_length is not None:
+            await self.write_engine("ENG_SLOT_LEN", slot_length)
         _, before = await self.outcome(branch)
         await self.write_engine_branch(branch, "ENG_BR_CMD", 1)
         start = self.bench.clock
@@ -185,6 +197,8 @@ class LoopTop:
                 break
             assert self.bench.clock - start < timeout, f"branch {branch}: BUILD_BUSY high after {timeout} clocks"
             await ClockCycles(self.dut.clk, POLL_CLOCKS)
+        if slot_length is not None:
+            await self.write_engine("ENG_SLOT_LEN", self.slot_length)
         code, count = await self.outcome(branch)
         self.log.info(f"branch {branch}: build ended with {OUTCOMES[code]} after about "
                       f"{self.bench.clock - start} clocks")

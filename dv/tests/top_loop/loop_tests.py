@@ -10,7 +10,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 from model import dpd, engine, fp32
 from tb.bench import resolved, unpack_words
 from loop_model import CARRIER_RMS, CHECK_LAMBDA, LOOP_BASIS_COUNT, check_step, measure_aclr, rebuild
-from loop_run import ACLR_SAMPLES, EXPECTED_LAG, OUTCOMES, POLL_CLOCKS, LoopTop
+from loop_run import ACLR_SAMPLES, BUILD_SLOT, EXPECTED_LAG, OUTCOMES, POLL_CLOCKS, LoopTop
 
 MAX_SLOTS = 16
 ACLR_GAIN_DB = 20.0
@@ -133,7 +133,7 @@ def sweep_test(basis_count, capture_length):
         top.slot_length = await top.program(basis_count=basis_count, capture_length=capture_length,
                                             lam=CHECK_LAMBDA, hold=True)
         await top.load_identity(branch)
-        await top.build(branch)
+        await top.build(branch, slot_length=BUILD_SLOT)
         failures, check = await adapt_once(top, branch, basis_count)
         dut._log.info(f"{branches} branch(es), {basis_count} terms, {capture_length} samples: "
                       f"{check if check else 'no step'}, {top.bench.clock} clocks in "
