@@ -170,7 +170,7 @@ while the requesting branches stay within it.
      - Make target
    * - A requesting branch is granted by its ``B``-th requesting decision,
        four branches, every bound from 0 to 15 that is never lowered
-     - Proved by PDR for every depth, 282 s of processor time
+     - Proved for every depth by k-induction at depth 4, 2 s of processor time
      - ``make formal`` (``dv/formal/sched``)
    * - Every answer against the reference model, random requests, weights
        and bounds, four-branch and one-branch builds

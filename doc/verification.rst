@@ -877,8 +877,8 @@ as concurrent SVA in the RTL and checked in every simulation.
      - Result
      - Processor time
    * - ``dv/formal/sched/sdf_obs_sched.sby``
-     - proved by abc pdr for every depth
-     - 282 s
+     - proved by k-induction at depth 4
+     - 2 s
    * - ``dv/formal/alloc/sdf_cfr_alloc.sby``
      - proved by abc pdr for every depth
      - 12 s

@@ -5,13 +5,15 @@
 # at least two clocks apart. The bound may rise between decisions but never
 # falls, and no more branches request than the bound. The credits are cut to
 # free values in every clock, because the deadline override alone keeps the
-# bound whatever the round-robin picks. PDR proves the properties for every
-# depth.
+# bound whatever the round-robin picks. Lemmas bound each branch's age by the
+# last bound less the branches at least as old and tie the wait counts to the
+# ages, so k-induction proves the checks for every depth.
 [options]
 mode prove
+depth 4
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS sdf_pkg.sv sdf_obs_sched.sv sdf_obs_sched_formal.sv --top sdf_obs_sched_formal

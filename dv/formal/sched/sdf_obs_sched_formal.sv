@@ -28,6 +28,7 @@ module sdf_obs_sched_formal (
   logic [MAX_BRANCHES-1:0][BOUND_W-1:0] wait_count;
   logic [MAX_BRANCHES-1:0] request_answered;
   logic started = 1'b0;
+  logic [MAX_BRANCHES-1:0][COUNT_W-1:0] older_count;
 
   assign req.decide  = decide;
   assign req.request = request;
@@ -116,6 +117,30 @@ module sdf_obs_sched_formal (
         if (rsp.valid && request_answered[i] && 32'(wait_count[i]) + 1 >= 32'(bound_answered)) begin
           assert (rsp.grant && 32'(rsp.branch) == i);
         end
+      end
+    end
+  end
+
+  // Count the active branches at least as old as each
+  always_comb begin
+    for (int i = 0; i < MAX_BRANCHES; i++) begin
+      older_count[i] = '0;
+      for (int j = 0; j < MAX_BRANCHES; j++) begin
+        if (dut.active[j] && dut.age[j] >= dut.age[i]) older_count[i] += COUNT_W'(1);
+      end
+    end
+  end
+
+  // Check the lemmas that make the checks inductive
+  // An active branch's age plus the count of branches at least as old stays within the
+  // last bound, so the oldest branch becomes tight before it is overdue. Only an active
+  // branch has an age, and the wait counts equal the ages outside the answer clock.
+  always_comb begin
+    if (rst_n && started) begin
+      for (int i = 0; i < MAX_BRANCHES; i++) begin
+        if (dut.active[i]) assert (32'(dut.age[i]) + 32'(older_count[i]) <= 32'(bound_last));
+        if (dut.age[i] != '0) assert (dut.active[i]);
+        if (!decide_delay[LATENCY-1]) assert (wait_count[i] == dut.age[i]);
       end
     end
   end
