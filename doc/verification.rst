@@ -98,9 +98,10 @@ because every visible internal signal keeps Verilator from optimizing. A
 test that reads an internal signal passes ``hierarchy=True`` to ``run()``
 and gets a build of its own. Every build compiles its C++ at ``-O1``
 (``CXX_OPT``), which costs far less compile time than ``-Os`` for about the
-same run time. The top levels compile with one job for every two cores of
-the run. Every build and simulation adds its wall and processor time to
-``build/sim/times.log``.
+same run time. ``make mutants`` sets ``SDF_CXX_OPT`` to ``-O0`` instead,
+because every mutant builds its bench once for a run of a few seconds. The
+top levels compile with one job for every two cores of the run. Every build
+and simulation adds its wall and processor time to ``build/sim/times.log``.
 
 Coverage
 ~~~~~~~~

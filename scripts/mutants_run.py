@@ -69,6 +69,11 @@ def run_test(tree, test, log_path, timeout, jobs):
 
     # Build without coverage counters, because mutant runs are not part of the coverage figure
     environment.pop("SDF_COVERAGE", None)
+
+    # Compile at -O0, because every mutant builds its bench for a run of a few seconds
+    # A unit bench compiled in about 12 processor seconds at -O0 against 18 s at -O1, and its
+    # test ran at most 2 s longer.
+    environment.setdefault("SDF_CXX_OPT", "-O0")
     command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
                target, f"--junitxml={results}"]
     start = time.monotonic()
