@@ -7,7 +7,7 @@ import numpy as np
 from .cfr_peak import PEAK_LATENCY, PeakRecord
 from .config import NUM_CARRIERS, NUM_CFR_STAGES, NUM_CPG, NUM_GROUPS, PULSE_HALF
 from .fixed import saturate
-from .sincos import cos_sin
+from .sincos import cos_sin, sincos
 
 CANCEL_W = 18
 SAMPLE_W = 16
@@ -43,6 +43,10 @@ WEAK_PAIR_LIMIT = 256
 # of a peak of this stage on the same sample
 CARRY_FIRST = PEAK_LATENCY + GRANT_DELAY - SPAN_CLOCKS
 CARRY_LAST = PEAK_LATENCY + GRANT_DELAY + FLIGHT_CLOCKS
+
+# Sample offsets of the pulse taps from the peak, and their table indices
+TAP_OFFSETS = np.arange(-(PULSE_HALF - 1), PULSE_HALF)
+TAP_DISTANCES = np.abs(TAP_OFFSETS)
 
 
 def carries_pulse(enabled, gamma):
@@ -241,35 +245,53 @@ def stale_pairs(pairs, marks):
 
 
 def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks, spill_table=None,
-              stale_marks=None):
+              stale_marks=None, keep_state=True):
     """One CFR stage, clock by clock, for `clocks` clocks; input clock u enters in clock u.
 
     peaks are PeakRecords by record clock, carriers the CarrierConfigs, and
     table_at(clock) returns the pulse tables (carriers x 32) read in that clock.
     clear is a boolean array over clocks. spill_table[c][d] holds (eta, xi) in Q6.10.
     stale_marks lists (clock, mask): from that clock on, the gate decides with the BR_CFR_STALE mask.
-    The output of input clock u leaves in clock u + STAGE_LATENCY.
+    The output of input clock u leaves in clock u + STAGE_LATENCY. keep_state=False leaves the
+    register values per clock out of result.state.
+
+    Only the allocator, the gate and the buckets run clock by clock. Each pulse adds its taps
+    to the cancellation of the input clocks it covers when it starts, and the upconversion and
+    the output bus are formed from the cancellation of every clock after the loop.
     """
     n_in = len(inputs)
     clear = np.asarray(clear, bool)
     if len(clear) < clocks:
         clear = np.concatenate([clear, np.zeros(clocks - len(clear), bool)])
     clear_count = np.concatenate([[0], np.cumsum(clear.astype(np.int64))])
+    clear_counts = clear_count.tolist()
+    clears = clear.tolist()
 
     def clear_between(first, last):
         first = max(first, 0)
         if last < first:
             return False
-        return clear_count[last + 1] - clear_count[first] > 0
+        return clear_counts[last + 1] - clear_counts[first] > 0
 
-    def next_clear(first):
-        later = np.nonzero(clear[first:])[0]
-        return first + int(later[0]) if len(later) else 1 << 60
+    # Find the next clear from every clock
+    next_clears = [1 << 60] * (len(clears) + 1)
+    for index in range(len(clears) - 1, -1, -1):
+        next_clears[index] = index if clears[index] else next_clears[index + 1]
 
     out = StageBus.zeros(clocks)
     drop = np.zeros((clocks + 2, NUM_GROUPS), np.int64)
     refusal = np.zeros((clocks + 2, NUM_CARRIERS), np.int64)
     result = StageResult(out=out, drop=drop, refusal=refusal)
+
+    # Read the input bus as Python integers
+    groups = inputs.group.tolist()
+    enables = inputs.enable.tolist()
+    energies = inputs.energy.tolist()
+    if stage > 0:
+        earlier_i = inputs.ci.tolist()
+        earlier_q = inputs.cq.tolist()
+        earlier_spill = inputs.spill.tolist()
+    charges = inputs.charge.tolist()
 
     peaks_by_clock = {peak.clock: peak for peak in peaks}
     requests = {}
@@ -282,15 +304,16 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
 
     # Budget state, register values per clock
     factor = [allowance_factor(stage, stage_cfg, c) for c in carriers]
-    carrier_bucket = np.zeros((clocks + 2, NUM_CARRIERS), object)
-    fast_meter = np.zeros((clocks + 2, NUM_CARRIERS), object)
-    meter = np.zeros((clocks + 2, NUM_CARRIERS), object)
-    hold = np.zeros((clocks + 2, NUM_CARRIERS), object)
-    spend = np.zeros((clocks + 2, NUM_CARRIERS), object)
-    room = np.zeros((clocks + 2, NUM_CARRIERS), object)
-    allowances = np.zeros((clocks + 2, NUM_CARRIERS), object)
-    injected_bucket = np.zeros((clocks + 2, NUM_CARRIERS), object)
-    in_flight = np.zeros((clocks + 2, NUM_CARRIERS), object)
+    zero_row = [0] * NUM_CARRIERS
+    carrier_bucket = [zero_row] * (clocks + 2)
+    fast_meter = [zero_row] * (clocks + 2)
+    meter = [zero_row] * (clocks + 2)
+    hold = [zero_row] * (clocks + 2)
+    spend = [zero_row] * (clocks + 2)
+    room = [zero_row] * (clocks + 2)
+    allowances = [zero_row] * (clocks + 2)
+    injected_bucket = [zero_row] * (clocks + 2)
+    in_flight = [zero_row] * (clocks + 2)
     retire = {}
     carry_in = {}
     carry_out = {}
@@ -301,49 +324,84 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
     marked_pairs = {0: table_pairs}
     mark_changes = sorted(stale_marks or [])
     pulses = []
-    active = []
     leak = stage_cfg.leak_shift
     short_leak = fast_leak(leak)
     meter_scale = leak - short_leak
     hold_bits = hold_shift(leak)
     last_stage = stage == NUM_CFR_STAGES - 1
+    later_stage = stage > 0
+    cancel_max = (1 << (CANCEL_W - 1)) - 1
+    cancel_min = -(1 << (CANCEL_W - 1))
+
+    # Tap sums of the granted pulses and the cancellation c_c(u), per input clock, carrier and slot
+    sum_i = np.zeros((max(n_in, 1), NUM_CARRIERS, 2), np.int64)
+    sum_q = np.zeros((max(n_in, 1), NUM_CARRIERS, 2), np.int64)
+    table_cache = {}
+    own_rows = [None] * n_in
+    touched = [False] * n_in
+    zero_cancel = [((0, 0), (0, 0))] * NUM_CARRIERS
 
     def allowance(clock, carrier):
         # The allowance pipeline holds stale values for three clocks after a clear
         source = clock - 3
         if source < 0 or clear_between(source, clock - 1):
             return 0
-        return min(BUCKET_MAX, (int(meter[source][carrier]) * factor[carrier]) >> ALLOWANCE_SHIFT)
+        return min(BUCKET_MAX, (meter[source][carrier] * factor[carrier]) >> ALLOWANCE_SHIFT)
+
+    def table_array(clock):
+        """Pulse tables read in a clock as an integer array, converted once per table."""
+        tables = table_at(clock)
+        known = table_cache.get(id(tables))
+        if known is None or known[0] is not tables:
+            known = (tables, np.asarray(tables, dtype=np.int64))
+            table_cache[id(tables)] = known
+        return known[1]
+
+    def add_taps(pulse):
+        """Add a pulse's taps to the tap sums of the input clocks whose cancellation is still to come."""
+        samples = pulse.sample + TAP_OFFSETS
+        clocks_in = samples >> 1
+        slots = samples & 1
+
+        # Each tap is read from the table in the clock of its generator count
+        count_clocks = pulse.grant + 1 + (TAP_OFFSETS - slots + 32 + pulse.slot) // 2
+        keep = ((clocks_in >= max(0, pulse.grant - FEED_TAP)) & (clocks_in < n_in)
+                & (count_clocks < pulse.kill))
+        if not keep.any():
+            return
+        clocks_in = clocks_in[keep]
+        slots = slots[keep]
+        distances = TAP_DISTANCES[keep]
+        tables = [table_array(clock + 1) for clock in (count_clocks[keep] + 1).tolist()]
+        if all(table is tables[0] for table in tables):
+            taps = tables[0][:, distances].T
+        else:
+            taps = np.array([table[:, distance] for table, distance in zip(tables, distances.tolist())])
+        gamma = np.array(pulse.gamma, np.int64)
+        sum_i[clocks_in, :, slots] += taps * gamma[:, 0]
+        sum_q[clocks_in, :, slots] += taps * gamma[:, 1]
+        for u in clocks_in.tolist():
+            touched[u] = True
 
     def own_cancel(u):
-        """c_c(u) per carrier and slot, as (i, q)."""
-        values = [[(0, 0), (0, 0)] for _ in range(NUM_CARRIERS)]
-        if u < 0 or u >= n_in:
-            return values
-        while active and active[0].sample + 2 * PULSE_HALF < 2 * u:
-            active.pop(0)
+        """c_c(u) per carrier and slot, as (i, q), from the pulses granted so far."""
+        if not touched[u]:
+            own_rows[u] = zero_cancel
+            return zero_cancel
+        values = []
+        row_i = sum_i[u].tolist()
+        row_q = sum_q[u].tolist()
         for carrier in range(NUM_CARRIERS):
-            if not inputs.enable[u][carrier]:
+            if not enables[u][carrier]:
+                values.append(((0, 0), (0, 0)))
                 continue
+            parts = []
             for slot in range(2):
-                n = 2 * u + slot
-                total_i = 0
-                total_q = 0
-                for pulse in active:
-                    d = n - pulse.sample
-                    if abs(d) > PULSE_HALF - 1:
-                        continue
-
-                    # Each tap is read from the table in the clock of its generator count
-                    j = (d - slot + 32 + pulse.slot) // 2
-                    count_clock = pulse.grant + 1 + j
-                    if count_clock >= pulse.kill:
-                        continue
-                    tap = int(table_at(count_clock + 1)[carrier][abs(d)])
-                    total_i += pulse.gamma[carrier][0] * tap
-                    total_q += pulse.gamma[carrier][1] * tap
-                values[carrier][slot] = (saturate((total_i + (1 << 13)) >> 14, CANCEL_W),
-                                         saturate((total_q + (1 << 13)) >> 14, CANCEL_W))
+                value_i = max(cancel_min, min(cancel_max, (row_i[carrier][slot] + (1 << 13)) >> 14))
+                value_q = max(cancel_min, min(cancel_max, (row_q[carrier][slot] + (1 << 13)) >> 14))
+                parts.append((value_i, value_q))
+            values.append(parts)
+        own_rows[u] = values
         return values
 
     for clock in range(clocks):
@@ -354,9 +412,9 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
             parts = []
             for carrier in range(NUM_CARRIERS):
                 if sample_clock < n_in:
-                    group = int(inputs.group[sample_clock][carrier])
-                    enabled = int(inputs.enable[sample_clock][carrier])
-                    phase = int(inputs.phase[sample_clock][carrier][peak.slot])
+                    group = groups[sample_clock][carrier]
+                    enabled = enables[sample_clock][carrier]
+                    phase = int(inputs.phase[sample_clock, carrier, peak.slot])
                 else:
                     group, enabled, phase = 0, 0, 0
                 gamma = coefficient(peak.alpha[group], carriers[carrier].cfr_weight, phase)
@@ -371,7 +429,7 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
                 requests[clock + ALLOCATE_DELAY] = (peak, parts, owner_group)
 
         # Decide on a generator
-        request = requests.pop(clock, None)
+        request = requests.pop(clock, None) if requests else None
         take = None
         if request is not None and not clear_between(request[0].clock, clock):
             peak, _, owner_group = request
@@ -385,20 +443,22 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
                 grants[clock + 1] = (take, request)
             else:
                 drop[clock + 1][owner_group] = 1
-        if clear[clock]:
+        if clears[clock]:
             remaining = [0] * NUM_CPG
             owner = [0] * NUM_CPG
-        else:
+        elif any(remaining) or take is not None:
             remaining = [max(value - 1, 0) for value in remaining]
             if take is not None:
                 remaining[take] = SPAN_CLOCKS - 1 + request[0].slot
                 owner[take] = request[2]
 
         # Gate the budget and start the generator
-        admitted = [0] * NUM_CARRIERS
-        spill_flight = [0] * NUM_CARRIERS
-        grant = grants.pop(clock, None)
-        if grant is not None and not clear[clock]:
+        admitted = zero_row
+        spill_flight = zero_row
+        grant = grants.pop(clock, None) if grants else None
+        if grant is not None and not clears[clock]:
+            admitted = [0] * NUM_CARRIERS
+            spill_flight = [0] * NUM_CARRIERS
             index, (peak, parts, _) = grant
             gammas = []
 
@@ -424,9 +484,9 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
                     spills[source][target] = (strength[source] * (eta + xi)) >> ENERGY_SHIFT
                     if carrying[target]:
                         cross[source][target] = (strength[target] * xi) >> ENERGY_SHIFT
-            measured_all = [int(injected_bucket[clock - 1][c]) if clock >= 1 else 0 for c in range(NUM_CARRIERS)]
+            measured_all = list(injected_bucket[clock - 1]) if clock >= 1 else [0] * NUM_CARRIERS
             limits = [allowance(clock, c) for c in range(NUM_CARRIERS)]
-            flights = [int(in_flight[clock][c]) for c in range(NUM_CARRIERS)]
+            flights = list(in_flight[clock])
             others = [[source for source in range(NUM_CARRIERS) if source != target] for target in range(NUM_CARRIERS)]
 
             def spill_at(target, shift):
@@ -516,14 +576,14 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
                 own_spill.setdefault(origin, [0] * NUM_CARRIERS)[target] += admitted_spill
             pulse = Pulse(grant=clock, slot=peak.slot,
                           sample=2 * (peak.clock - PEAK_LATENCY) + peak.slot,
-                          gamma=gammas, kill=next_clear(clock))
+                          gamma=gammas, kill=next_clears[clock])
             pulses.append(pulse)
-            active.append(pulse)
+            add_taps(pulse)
             result.grants.append((clock, index, peak.clock))
 
         # Carry the earlier stages' charges of this input clock into the flight window
-        if stage > 0 and clock < n_in and not clear[clock] and inputs.charge[clock].any():
-            carried = [int(value) for value in inputs.charge[clock]]
+        if later_stage and clock < n_in and not clears[clock] and any(charges[clock]):
+            carried = charges[clock]
             carry_in[clock + CARRY_FIRST - 1] = carried
             carry_out[clock + CARRY_LAST] = carried
 
@@ -531,103 +591,122 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
         u = clock - FEED_TAP
         live = u >= 0 and not clear_between(u, clock)
         own = own_cancel(u) if 0 <= u < n_in else None
-        retire_now = retire.pop(clock, [0] * NUM_CARRIERS)
-        carry_now = carry_in.pop(clock, [0] * NUM_CARRIERS)
-        carry_done = carry_out.pop(clock, [0] * NUM_CARRIERS)
-        spill_now = spill_feed.pop(clock, [0] * NUM_CARRIERS)
-        if clear[clock]:
+        retire_now = retire.pop(clock, zero_row) if retire else zero_row
+        carry_now = carry_in.pop(clock, zero_row) if carry_in else zero_row
+        carry_done = carry_out.pop(clock, zero_row) if carry_out else zero_row
+        spill_now = spill_feed.pop(clock, zero_row) if spill_feed else zero_row
+        if clears[clock]:
             retire.clear()
             carry_in.clear()
             carry_out.clear()
             spill_feed.clear()
-        for carrier in range(NUM_CARRIERS):
-            energy = 0
-            measured = 0
-            if live and u < n_in:
-                energy = int(inputs.energy[u][carrier])
-                for slot in range(2):
-                    total_i = own[carrier][slot][0]
-                    total_q = own[carrier][slot][1]
-                    if stage > 0:
-                        total_i += int(inputs.ci[u][carrier][slot])
-                        total_q += int(inputs.cq[u][carrier][slot])
-                    measured += total_i * total_i + total_q * total_q
-                if stage > 0:
-                    measured += int(inputs.spill[u][carrier])
-            measured += spill_now[carrier]
-            if clear[clock]:
-                carrier_bucket[clock + 1][carrier] = 0
-                fast_meter[clock + 1][carrier] = 0
-                meter[clock + 1][carrier] = 0
-                hold[clock + 1][carrier] = 0
-                spend[clock + 1][carrier] = 0
-                room[clock + 1][carrier] = 0
-                injected_bucket[clock + 1][carrier] = 0
-                in_flight[clock + 1][carrier] = 0
-                continue
-            bucket = int(carrier_bucket[clock][carrier])
-            fast = int(fast_meter[clock][carrier])
-            carrier_bucket[clock + 1][carrier] = min(BUCKET_MAX, bucket - (bucket >> leak) + energy)
-            fast_meter[clock + 1][carrier] = min(BUCKET_MAX, fast - (fast >> short_leak) + energy)
-            meter[clock + 1][carrier] = min(bucket, fast << meter_scale)
-            limit = allowance(clock, carrier)
-            allowances[clock][carrier] = limit
-            spent = int(spend[clock][carrier])
-            spend[clock + 1][carrier] = min(BUCKET_MAX, spent - (spent >> short_leak) + measured)
-            room[clock + 1][carrier] = min(limit >> ROOM_SHIFT, max(limit >> hold_bits, spent))
-            hold[clock + 1][carrier] = max(0, limit - int(room[clock][carrier]))
-
-            # Hold the bucket at the level set from the allowance a clock earlier
-            bucket = int(injected_bucket[clock][carrier])
-            injected_bucket[clock + 1][carrier] = max(min(BUCKET_MAX, bucket - (bucket >> leak) + measured),
-                                                      int(hold[clock][carrier]))
-            in_flight[clock + 1][carrier] = (int(in_flight[clock][carrier]) + admitted[carrier] + spill_flight[carrier]
-                                             + carry_now[carrier] - retire_now[carrier] - carry_done[carrier])
-
-        # Upconvert, subtract and register the output
-        if clock + 1 < clocks and live and u < n_in:
-            target = clock + 1
-            total = [[0, 0], [0, 0]]
-            total0 = [[0, 0], [0, 0]]
-            for carrier in range(NUM_CARRIERS):
-                for slot in range(2):
-                    cos, sin = cos_sin(inputs.phase[u][carrier][slot])
-                    ci, cq = own[carrier][slot]
-                    ri = ci * cos - cq * sin
-                    rq = ci * sin + cq * cos
-                    total[slot][0] += ri
-                    total[slot][1] += rq
-                    if inputs.group[u][carrier] == 0:
-                        total0[slot][0] += ri
-                        total0[slot][1] += rq
-                    out.ci[target][carrier][slot] = saturate(int(inputs.ci[u][carrier][slot]) + ci, CANCEL_W)
-                    out.cq[target][carrier][slot] = saturate(int(inputs.cq[u][carrier][slot]) + cq, CANCEL_W)
-            for slot in range(2):
-                out.xi[target][slot] = saturate(int(inputs.xi[u][slot]) - ((total[slot][0] + (1 << 14)) >> 15), SAMPLE_W)
-                out.xq[target][slot] = saturate(int(inputs.xq[u][slot]) - ((total[slot][1] + (1 << 14)) >> 15), SAMPLE_W)
-                out.x0i[target][slot] = saturate(int(inputs.x0i[u][slot]) - ((total0[slot][0] + (1 << 14)) >> 15), SAMPLE_W)
-                out.x0q[target][slot] = saturate(int(inputs.x0q[u][slot]) - ((total0[slot][1] + (1 << 14)) >> 15), SAMPLE_W)
-            if stage == 0:
-                out.rxi[target], out.rxq[target] = inputs.xi[u], inputs.xq[u]
-                out.rx0i[target], out.rx0q[target] = inputs.x0i[u], inputs.x0q[u]
+            continue
+        if live and u < n_in:
+            energy_row = energies[u]
+            if later_stage:
+                measured_row = [
+                    (parts[0][0] + cancel_i[0]) ** 2 + (parts[0][1] + cancel_q[0]) ** 2
+                    + (parts[1][0] + cancel_i[1]) ** 2 + (parts[1][1] + cancel_q[1]) ** 2 + spill + fed
+                    for parts, cancel_i, cancel_q, spill, fed
+                    in zip(own, earlier_i[u], earlier_q[u], earlier_spill[u], spill_now)]
+            elif own is not zero_cancel:
+                measured_row = [parts[0][0] ** 2 + parts[0][1] ** 2 + parts[1][0] ** 2 + parts[1][1] ** 2 + fed
+                                for parts, fed in zip(own, spill_now)]
             else:
-                out.rxi[target], out.rxq[target] = inputs.rxi[u], inputs.rxq[u]
-                out.rx0i[target], out.rx0q[target] = inputs.rx0i[u], inputs.rx0q[u]
-            if not last_stage:
-                carried = inputs.charge[u] if stage > 0 else np.zeros(NUM_CARRIERS, np.int64)
-                mine = own_charge.pop(u, [0] * NUM_CARRIERS)
-                out.charge[target] = [min(CHARGE_MAX, int(carried[c]) + mine[c]) for c in range(NUM_CARRIERS)]
-                carried = inputs.spill[u] if stage > 0 else np.zeros(NUM_CARRIERS, np.int64)
-                mine = own_spill.pop(u, [0] * NUM_CARRIERS)
-                out.spill[target] = [min(CHARGE_MAX, int(carried[c]) + mine[c]) for c in range(NUM_CARRIERS)]
-            out.phase[target] = inputs.phase[u]
-            out.energy[target] = inputs.energy[u]
-            out.enable[target] = inputs.enable[u]
-            out.group[target] = inputs.group[u]
+                measured_row = spill_now
+        else:
+            energy_row = zero_row
+            measured_row = spill_now
+
+        # Step the meters, the allowance pipeline and the injected bucket
+        buckets = carrier_bucket[clock]
+        fasts = fast_meter[clock]
+        spents = spend[clock]
+        source = clock - 3
+        if source < 0 or clear_between(source, clock - 1):
+            limits = zero_row
+        else:
+            limits = [min(BUCKET_MAX, (level * scale) >> ALLOWANCE_SHIFT)
+                      for level, scale in zip(meter[source], factor)]
+        allowances[clock] = limits
+        carrier_bucket[clock + 1] = [min(BUCKET_MAX, bucket - (bucket >> leak) + energy)
+                                     for bucket, energy in zip(buckets, energy_row)]
+        fast_meter[clock + 1] = [min(BUCKET_MAX, fast - (fast >> short_leak) + energy)
+                                 for fast, energy in zip(fasts, energy_row)]
+        meter[clock + 1] = [min(bucket, fast << meter_scale) for bucket, fast in zip(buckets, fasts)]
+        spend[clock + 1] = [min(BUCKET_MAX, spent - (spent >> short_leak) + measured)
+                            for spent, measured in zip(spents, measured_row)]
+        room[clock + 1] = [min(limit >> ROOM_SHIFT, max(limit >> hold_bits, spent))
+                           for limit, spent in zip(limits, spents)]
+        hold[clock + 1] = [max(0, limit - held) for limit, held in zip(limits, room[clock])]
+
+        # Hold the bucket at the level set from the allowance a clock earlier
+        injected_bucket[clock + 1] = [max(min(BUCKET_MAX, bucket - (bucket >> leak) + measured), held)
+                                      for bucket, measured, held
+                                      in zip(injected_bucket[clock], measured_row, hold[clock])]
+        flights = in_flight[clock]
+        if (admitted is zero_row and spill_flight is zero_row and carry_now is zero_row
+                and retire_now is zero_row and carry_done is zero_row):
+            in_flight[clock + 1] = flights
+        else:
+            in_flight[clock + 1] = [flight + admit + spill + carried - retired - done
+                                    for flight, admit, spill, carried, retired, done
+                                    in zip(flights, admitted, spill_flight, carry_now, retire_now, carry_done)]
+
+    # Find the input clocks whose output leaves live, each in clock u + FEED_TAP + 1
+    first = 0
+    last = min(n_in, clocks - 1 - FEED_TAP)
+    if last > first:
+        feed = np.arange(first, last)
+        live = clear_count[feed + FEED_TAP + 1] - clear_count[feed] == 0
+        feed = feed[live]
+    else:
+        feed = np.zeros(0, np.int64)
+    target = feed + FEED_TAP + 1
+
+    # Upconvert, subtract and register the output
+    if len(feed):
+        cancel = np.array([own_rows[u] for u in feed.tolist()], np.int64)
+        cancel_i = cancel[..., 0]
+        cancel_q = cancel[..., 1]
+        cos, sin = sincos(inputs.phase[feed])
+        up_i = cancel_i * cos - cancel_q * sin
+        up_q = cancel_i * sin + cancel_q * cos
+        group0 = (inputs.group[feed] == 0)[:, :, None]
+        total_i = up_i.sum(axis=1)
+        total_q = up_q.sum(axis=1)
+        total0_i = np.where(group0, up_i, 0).sum(axis=1)
+        total0_q = np.where(group0, up_q, 0).sum(axis=1)
+        out.ci[target] = saturate(inputs.ci[feed] + cancel_i, CANCEL_W)
+        out.cq[target] = saturate(inputs.cq[feed] + cancel_q, CANCEL_W)
+        out.xi[target] = saturate(inputs.xi[feed] - ((total_i + (1 << 14)) >> 15), SAMPLE_W)
+        out.xq[target] = saturate(inputs.xq[feed] - ((total_q + (1 << 14)) >> 15), SAMPLE_W)
+        out.x0i[target] = saturate(inputs.x0i[feed] - ((total0_i + (1 << 14)) >> 15), SAMPLE_W)
+        out.x0q[target] = saturate(inputs.x0q[feed] - ((total0_q + (1 << 14)) >> 15), SAMPLE_W)
+        if stage == 0:
+            out.rxi[target], out.rxq[target] = inputs.xi[feed], inputs.xq[feed]
+            out.rx0i[target], out.rx0q[target] = inputs.x0i[feed], inputs.x0q[feed]
+        else:
+            out.rxi[target], out.rxq[target] = inputs.rxi[feed], inputs.rxq[feed]
+            out.rx0i[target], out.rx0q[target] = inputs.rx0i[feed], inputs.rx0q[feed]
+        if not last_stage:
+            # Add this stage's charges, which are all made before the clock that reads them
+            mine_charge = np.array([own_charge.get(u, zero_row) for u in feed.tolist()], np.int64)
+            mine_spill = np.array([own_spill.get(u, zero_row) for u in feed.tolist()], np.int64)
+            carried_charge = inputs.charge[feed] if later_stage else 0
+            carried_spill = inputs.spill[feed] if later_stage else 0
+            out.charge[target] = np.minimum(CHARGE_MAX, carried_charge + mine_charge)
+            out.spill[target] = np.minimum(CHARGE_MAX, carried_spill + mine_spill)
+        out.phase[target] = inputs.phase[feed]
+        out.energy[target] = inputs.energy[feed]
+        out.enable[target] = inputs.enable[feed]
+        out.group[target] = inputs.group[feed]
 
     result.pulses = pulses
-    result.state = dict(slow=carrier_bucket, fast=fast_meter, meter=meter, allowance=allowances, hold=hold,
-                        bucket=injected_bucket, spend=spend, room=room)
+    if keep_state:
+        result.state = {name: np.array(rows, dtype=object).reshape(clocks + 2, NUM_CARRIERS) for name, rows in (
+            ("slow", carrier_bucket), ("fast", fast_meter), ("meter", meter), ("allowance", allowances),
+            ("hold", hold), ("bucket", injected_bucket), ("spend", spend), ("room", room))}
     result.drop = drop[:clocks]
     result.refusal = refusal[:clocks]
     return result
@@ -660,7 +739,7 @@ class CfrCancelModel:
         inputs = StageBus.from_bus(bus)
         result = run_stage(self.stage, inputs, peaks, self.cfg, self.carriers, lambda clock: self.tables,
                            np.zeros(total, bool), total, spill_table=self.spill_table,
-                           stale_marks=self.stale_marks)
+                           stale_marks=self.stale_marks, keep_state=False)
         out = result.out.to_bus(bus, STAGE_LATENCY, clocks)
 
         # List the events by the clock of their strobe
