@@ -7,7 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 from model.cfr_cancel import PeakRecord, StageBus
-from model.config import NUM_CARRIERS
+from model.config import NUM_CARRIERS, NUM_GROUPS
 
 CHARGE_W = 42
 
@@ -292,21 +292,15 @@ class Bench:
             clear_words[:min(clocks, len(clear))] = [int(value) for value in clear[:clocks]]
 
         # Keep the raw output words and decode them after the run
-        out_words, middle_words = [], []
-        drop_words, refusal_words = ([], []), ([], [])
+        out_words, middle_words, event_words = [], [], []
         edge = FallingEdge(dut.clk)
-        out_port, middle_port = dut.out, dut.middle
-        drop_ports = (dut.peak_drop_0, dut.peak_drop_1)
-        refusal_ports = (dut.budget_refusal_0, dut.budget_refusal_1)
+        out_port, middle_port, events_port = dut.out, dut.middle, dut.events
         stage_port, clear_port, table_port = dut.stage_in, dut.clear, dut.table_req
+        inject = list(self.inject)
 
         # Write an input only when it changes, because each write of the wide stage bus is slow
-        written = {}
-
-        def drive(port, value):
-            if written.get(port) != value:
-                port.value = value
-                written[port] = value
+        stage_word = clear_word = table_word = None
+        inject_words = [None] * len(inject)
 
         for clock in range(clocks):
             await edge
@@ -315,22 +309,30 @@ class Bench:
             out_words.append(int(out_port.value))
             if not cancel_only:
                 middle_words.append(int(middle_port.value))
-            for stage in range(2):
-                drop_words[stage].append(int(drop_ports[stage].value))
-                refusal_words[stage].append(int(refusal_ports[stage].value))
-            drive(stage_port, stage_words[clock])
-            drive(clear_port, clear_words[clock])
-            for stage, handle in enumerate(self.inject):
-                drive(handle, peak_words[stage].get(clock, 0))
-            if not self.inject:
+            event_words.append(int(events_port.value))
+            if stage_words[clock] != stage_word:
+                stage_word = stage_words[clock]
+                stage_port.value = stage_word
+            if clear_words[clock] != clear_word:
+                clear_word = clear_words[clock]
+                clear_port.value = clear_word
+            for stage, handle in enumerate(inject):
+                word = peak_words[stage].get(clock, 0)
+                if word != inject_words[stage]:
+                    inject_words[stage] = word
+                    handle.value = word
+            if not inject:
                 self.capture_records(clock)
             if clock in cfg_writes:
                 dut.stage_cfg_0.value, dut.stage_cfg_1.value = cfg_writes[clock]
             if clock in table_writes:
                 address, value = table_writes[clock]
-                drive(table_port, table_request(1, 1, address, value))
+                word = table_request(1, 1, address, value)
             else:
-                drive(table_port, 0)
+                word = 0
+            if word != table_word:
+                table_word = word
+                table_port.value = word
             if log is not None and clock % (every or (20000 if cancel_only else 1000)) == 0:
                 log.info("clock %d of %d", clock, clocks)
 
@@ -340,11 +342,12 @@ class Bench:
         else:
             store_buses(middle, middle_words)
             store_buses(out, out_words)
+
+        # Split the event words, the drops of stages 0 and 1 below their refusals
+        words = np.array(event_words, np.int64)
         for stage in range(2):
-            words = np.array(drop_words[stage], np.int64)
-            for group in range(2):
-                drops[stage, :, group] = (words >> group) & 1
-            words = np.array(refusal_words[stage], np.int64)
+            for group in range(NUM_GROUPS):
+                drops[stage, :, group] = (words >> (stage * NUM_GROUPS + group)) & 1
             for carrier in range(NUM_CARRIERS):
-                refusals[stage, :, carrier] = (words >> carrier) & 1
+                refusals[stage, :, carrier] = (words >> (2 * NUM_GROUPS + stage * NUM_CARRIERS + carrier)) & 1
         return middle, out, drops, refusals

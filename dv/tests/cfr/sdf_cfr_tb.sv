@@ -1,6 +1,8 @@
 // CFR testbench top
 
-module sdf_cfr_tb (
+module sdf_cfr_tb #(
+    localparam int unsigned EVENTS_W = 2 * (sdf_pkg::NUM_GROUPS + sdf_pkg::NUM_CARRIERS)
+) (
     input  logic                                                clk,
     input  logic                                                rst_n,
     input  logic                                                clear,
@@ -17,10 +19,14 @@ module sdf_cfr_tb (
     output logic                    [  sdf_pkg::NUM_GROUPS-1:0] peak_drop_0,
     output logic                    [  sdf_pkg::NUM_GROUPS-1:0] peak_drop_1,
     output logic                    [sdf_pkg::NUM_CARRIERS-1:0] budget_refusal_0,
-    output logic                    [sdf_pkg::NUM_CARRIERS-1:0] budget_refusal_1
+    output logic                    [sdf_pkg::NUM_CARRIERS-1:0] budget_refusal_1,
+    output logic                    [             EVENTS_W-1:0] events
 );
 
   sdf_pkg::pulse_table_t pulse_table;
+
+  // Gather the drop and refusal strobes of both stages, which the bench reads in every clock
+  assign events = {budget_refusal_1, budget_refusal_0, peak_drop_1, peak_drop_0};
 
   // Pulse table
   sdf_pulse_table u_pulse_table (
