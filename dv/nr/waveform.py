@@ -6,7 +6,9 @@ from pathlib import Path
 
 import numpy as np
 from scipy import signal
-from py3gpp import nrCarrierConfig, nrOFDMModulate, nrSymbolModulate
+from py3gpp import nrCarrierConfig, nrOFDMModulate
+
+from model.signals import symbol_modulate
 
 CARRIER_RATE = 122.88e6
 OUTPUT_RATE = 737.28e6
@@ -61,7 +63,7 @@ def modulate(carrier, symbols):
     bits_per_symbol = BITS_PER_SYMBOL[carrier.modulation]
     count = carrier.subcarriers * symbols
     bits = rng.integers(0, 2, count * bits_per_symbol)
-    points = nrSymbolModulate(bits, carrier.modulation)
+    points = symbol_modulate(bits, carrier.modulation)
     carrier.grid = points.reshape(symbols, carrier.subcarriers).T.copy()
 
     config = nrCarrierConfig(NSizeGrid=carrier.nrb, SubcarrierSpacing=SCS_KHZ)
