@@ -150,12 +150,13 @@ synth:
 NETLIST_TOP := sdf_top_reduced
 NETLIST_TESTS ?= dpd_path
 NETLIST_DIR := $(BUILD)/netlist
+NETLIST_MEMORY ?= 8
 
 .PHONY: netlist-sim
 netlist-sim:
 	$(PYTHON) syn/synth.py --out $(NETLIST_DIR)/synth --top $(NETLIST_TOP) --keep "$(SYNTH_KEEP)" --jobs $(SYNTH_JOBS)
 	$(PYTHON) syn/netlist/netlist_sim.py --synth $(NETLIST_DIR)/synth --top $(NETLIST_TOP) --out $(NETLIST_DIR) \
-	  --tests "$(NETLIST_TESTS)"
+	  --tests "$(NETLIST_TESTS)" --memory $(NETLIST_MEMORY)
 
 # Run generic netlists of the modules of syn/netlist/random_lockstep.tsv
 # beside their RTL on random inputs or a unit test, outside CI (RANDOM_CHECKS empty for all)
