@@ -154,7 +154,8 @@ NETLIST_MEMORY ?= 8
 
 .PHONY: netlist-sim
 netlist-sim:
-	$(PYTHON) syn/synth.py --out $(NETLIST_DIR)/synth --top $(NETLIST_TOP) --keep "$(SYNTH_KEEP)" --jobs $(SYNTH_JOBS)
+	$(PYTHON) syn/synth.py --out $(NETLIST_DIR)/synth --top $(NETLIST_TOP) --keep "$(SYNTH_KEEP)" --jobs $(SYNTH_JOBS) \
+	  --netlists-only
 	$(PYTHON) syn/netlist/netlist_sim.py --synth $(NETLIST_DIR)/synth --top $(NETLIST_TOP) --out $(NETLIST_DIR) \
 	  --tests "$(NETLIST_TESTS)" --memory $(NETLIST_MEMORY)
 

@@ -248,6 +248,8 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--keep", default="")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--netlists-only", action="store_true",
+                        help="report a negative slack without failing, for a netlist simulation")
     args = parser.parse_args()
 
     start = time.monotonic()
@@ -440,7 +442,10 @@ def main():
     if failing:
         for slack, name, start_point, end_point in sorted(failing):
             log(f"failing path in {name}: {start_point} to {end_point}, {slack:+.1f} ps")
-        raise Failure(f"worst setup slack {worst[0]:+.1f} ps")
+        if not args.netlists_only:
+            raise Failure(f"worst setup slack {worst[0]:+.1f} ps")
+        log(f"netlists written, timing not met (worst setup slack {worst[0]:+.1f} ps)")
+        return
     log(f"passed, {total_cells:,} cells, worst setup slack {worst[0]:+.1f} ps")
 
 
