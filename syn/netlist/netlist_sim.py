@@ -4,6 +4,7 @@
 import argparse
 import hashlib
 import os
+import re
 import resource
 import shutil
 import subprocess
@@ -126,6 +127,13 @@ def build_block(name, sources, children, out, limit_gb, jobs):
     if status != 0:
         raise Failure(f"{name}: Verilator exited with {status} after {verilate_seconds:.0f} s "
                       f"at {verilate_peak:.1f} GB, see {build_log}")
+
+    # Give the wrapper's ports their netlist names again, outside the DPI imports
+    # Verilator prefixes a name it reserves (reference) with __SYM__ in the wrapper, whose port
+    # then no longer connects by name. The DPI calls take the ports by position.
+    parts = re.split(r'(import "DPI-C".*?\);)', wrapper.read_text(), flags=re.DOTALL)
+    wrapper.write_text("".join(part if index % 2 else part.replace("__SYM__", "")
+                               for index, part in enumerate(parts)))
 
     # Compile in a separate step, so that Verilator's memory is free again
     command = ["make", "-f", f"V{name}.mk", "-j", str(jobs), f"lib{name}.a",
