@@ -123,23 +123,38 @@ Netlist simulation
 netlist of ``sdf_top_reduced`` (``syn/sdf_top_reduced.sv``), which is
 ``sdf_top`` at ``sdf_pnr_pkg::CFG_REDUCED``: one branch, 8 basis terms,
 1,024-sample captures and 2 MAC lanes. It is the smallest top that contains
-every unit, about 3.0 million cells, and the target runs outside CI.
+every unit, about 3.3 million cells, and the target runs outside CI.
 
 The target first synthesizes the top with ``syn/synth.py`` into
-``build/flow/netlist/synth``, one netlist per kept module.
+``build/flow/netlist/synth``, one netlist per kept module. A setup miss is
+reported there but does not stop the target (``--netlists-only``).
 ``syn/netlist/cell_models.py`` then writes a Verilog model of every RVT cell
 from the ``function``, ``ff`` and ``latch`` groups of the slow-corner Liberty
 files into ``build/flow/netlist/cells.v``, and ``syn/netlist/check_cells.tcl``
 proves each model equal to Yosys' own reading of the same cell over eight
 clocks from a zero state. The clock-gating cells are described only by a
 ``statetable`` and get no model, so a netlist that uses one fails to build.
-Verilator builds every kept module once as a hierarchical block, with the
-macro models of ``syn/pnr/sim/fake_macros.v``. With ``--inline``,
+Each kept module below the top is verilated alone as a library
+(``--lib-create``) from the cell models, the macro models of
+``syn/pnr/sim/fake_macros.v``, its own netlist and the wrappers of its kept
+children, and compiled in a second step, children first. The top's netlist is
+then built with the wrappers of its children and linked with every library.
+This is the block structure of Verilator's ``--hierarchical``, whose own first
+pass reads and links the whole netlist and needed more than 10 GB. Every
+build and the simulation are limited to ``NETLIST_MEMORY`` GB of address
+space (8 by default), and a block is built again only when its netlist, its
+children or the options change. With ``--inline``,
 ``syn/netlist/netlist_sim.py`` first merges the cell models into each module
 netlist in Yosys (``syn/netlist/inline_cells.tcl``). The test is ``dpd_path`` of
 ``dv/tests/top_bittrue/bittrue_tests.py``, which drives only the top's ports
 and compares the DAC output with the reference model. Set ``NETLIST_TESTS``
 to run other tests of that file.
+
+``--netlist-modules "<module> ..."`` puts the netlists of the named kept
+modules, each with every kept module below it, into the RTL of
+``sdf_top_reduced`` and runs the same test. A variant of a parameterized
+module (``sdf_cfr_stage_0``, ``sdf_cfr_budget_1``) has no RTL module of its
+own and can only come in with its parent.
 
 A layout job's routed netlist can also be run beside its RTL on the job's
 unit test. ``syn/netlist/lockstep.py <job>`` renames the RTL module and the
@@ -153,8 +168,8 @@ runs ``test_dpd_protect.py``, and for ``dpd_term``, which runs
 The term has no reset, so its outputs are compared from the 32nd clock. Pass
 ``--pnr`` to read the netlists of another tree.
 
-The table lists what was run on the RTL of commit 11ad49a, with every
-Verilator build capped at 10 GB of virtual memory.
+The table lists what was run on the RTL of commit 4826608 with
+``SYNTH_JOBS=1``, while two layout jobs and other builds shared the machine.
 
 .. list-table::
    :header-rows: 1
@@ -163,24 +178,30 @@ Verilator build capped at 10 GB of virtual memory.
    * - Step
      - Result
    * - Synthesis of ``sdf_top_reduced``
-     - 2,982,370 cells and 130 macros, 1,463,799 cell instances in the 20
-       unique module netlists (180 MB of Verilog), worst setup slack +455 ps
+     - 3,306,308 cells and 130 macros, 1,782,881 cell instances in the 23
+       unique module netlists, 6,079 s. Setup is missed by 121 ps from the
+       stage clear register of ``sdf_branch`` and by up to 285 ps at the
+       port budgets, which the netlist test does not depend on.
    * - Cell models
      - 192 cells written and proved equal to their Liberty cells, 10
        clock-gating cells left out
-   * - Verilator build of the netlist, cells as modules
-     - stopped on ``std::bad_alloc`` at the cap after 72 s, peak 10.4 GB
-   * - Verilator build of the netlist, models merged in Yosys
-     - stopped on ``std::bad_alloc`` at the cap after 40 s, peak 10.4 GB
-       (518 MB of merged Verilog)
-   * - ``dpd_path`` on the netlist
-     - not run, because the build failed
-
-Both builds failed in Verilator's first pass, which reads and links the
-whole design before it hands each hierarchical block to a run of its own, so
-building each module once does not bound the peak. A top-level netlist test
-therefore needs more than 10 GB for Verilator or a smaller netlist, and until
-then the layout jobs are checked one by one with ``syn/netlist/lockstep.py``.
+   * - Largest block, ``sdf_align`` (332,959 cells)
+     - verilated in 15 minutes at 4.9 GB, compiled in one unit in 12
+       minutes at 2.9 GB, before the compile was split into 16 units
+   * - Other blocks
+     - the CFR stages (about 220,000 cells each) verilated in 5 to 6 minutes
+       at 3.4 GB and compiled in 10 minutes at 0.7 GB, every other block
+       within 1.7 GB and 8 minutes
+   * - ``dpd_path`` on ``sdf_top_reduced`` with the netlists of
+       ``sdf_solver``, ``sdf_align``, ``sdf_ctrl``, ``sdf_lut_builder``,
+       ``sdf_combiner``, ``sdf_cfr_peak_detect``, ``sdf_basis_accum`` and
+       ``sdf_coef_bank``
+     - passed, 866,442 unique netlist cells, 68,254 clocks (185 us) in
+       242 s, top-level build 51 s
+   * - ``dpd_path`` on the whole netlist (``make netlist-sim``)
+     - passed, 68,254 clocks (185 us) in 500 s, top-level build 17 s.
+       With every block built, the target took 9 minutes at a peak of
+       0.3 GB.
 
 The first ``obs_sched`` lockstep run stopped at time 0 on the RTL's own assertion
 that a decision grants at most one branch, because the assertion is sampled
@@ -196,6 +217,23 @@ recorded.
 Every routed netlist so far also passes ``syn/pnr/reset_x.py`` (from X in
 Icarus, every control output known one clock and 100 clocks after reset):
 ``obs_sched``, ``dpd_term`` and ``power_protect``.
+
+The netlist test above is a two-state run from a random start, so it does
+not show that the synthesized netlist leaves reset without X. Icarus needed
+about 1 GB per 100,000 cells here, so the whole reduced top (3.3 million cells)
+was not run from X. Each leaf module's netlist of the same synthesis was run
+alone with ``syn/pnr/reset_x.py <name> --top <module> --netlist <netlist>``,
+its inputs idle at zero. ``sdf_solver``, ``sdf_ctrl``, ``sdf_lut_builder``,
+``sdf_cfr_peak_detect``, the four ``sdf_cfr_budget`` variants,
+``sdf_cfr_cpg``, ``sdf_dpd_term``, ``sdf_power_protect`` and
+``sdf_obs_sched`` pass, and so do ``sdf_capture`` and ``sdf_coef_bank``
+under their job names, whose data fields are listed in
+``syn/pnr/reset_x_data.tsv``. In ``sdf_align``, ``sdf_basis_accum`` and
+``sdf_carrier`` only data bits stay unknown (the sample and error fields of
+``stream``, the write data of ``ws_req``, and ``mixed_i`` and ``mixed_q``),
+and these are not listed, so the script reports them as failures. The
+parents (``sdf_combiner``, ``sdf_dpd_actuator``, the CFR stages,
+``sdf_branch`` and the top) were not run from X.
 
 Test signals
 ------------

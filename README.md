@@ -186,7 +186,7 @@ to spare. The clean jobs leave reset with every control output known, and
 | Alignment on narrow or fringe-spaced carriers | Below 28 MHz RMS bandwidth the eighth-sample search can miss, and fringe-spaced pairs are refused as ambiguous until a held delay exists. `test_fractional_delay[offset-12-0.875]` is an expected failure. |
 | Sequencer and scheduler limits | A late adaptation slot is tested only in the sequencer unit test. Decides must be two clocks apart, checked in simulation only. |
 | Capture unit details | A refused start and a read of a buffer not consuming are assertion failures and are not tested. |
-| Netlist simulation | The reduced top's netlist (1.46 million unique cells) did not build in Verilator within a 10 GB cap. Only `obs_sched` and `power_protect` were run in lockstep with their RTL, and passed. |
+| Netlist simulation | `make netlist-sim` passes `dpd_path` on the reduced top's netlist (3.3 million cells, 1.78 million unique), with each kept module built alone within 8 GB, but as a two-state run from a random start. From X in Icarus only the layout jobs and the leaf modules' netlists alone were run (*Verification plan*, section Netlist simulation), and `sdf_align`, `sdf_basis_accum` and `sdf_carrier` keep unlisted data bits unknown. |
 | Assertions sampled before reset | The grant assertions of `sdf_obs_sched` fire at time 0 on some random start states, before the testbench drives reset. |
 | Layout not finished | Most jobs have not run on the final tree (Place and route). No job holds the changed budget gate, CFR stage, excess, side-peak check, engine registers, sequencer or solver, and `make synth` was not rerun on them. Fast-corner output hold fails by 3 to 14 ps on `cfr_interp`, `cfr_peak_local`, `cfr_cpg` and `comb_group_limit`, with the early port latency of the fast corner. Hold repair left these output paths short, and the cause was not looked into. |
 | Operator separation and APB time-out | APB4 carries no manager identity, so the interconnect must keep each operator in its window. No time-out is built, because every window answers. |
