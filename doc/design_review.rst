@@ -1002,12 +1002,12 @@ decision marked "known issue" is listed in the README.
      - The smallest top with every unit is about 2.6 million cells, too
        large for Icarus.
      - medium
-     - Open. ``make netlist-sim`` builds it in Verilator with cell models
-       generated from the Liberty files, and the build stopped at its 10 GB
-       cap. Layout jobs' netlists run in lockstep with their RTL instead
-       (``syn/netlist/lockstep.py``).
-     - ``make netlist-sim`` (not passing), ``syn/netlist/lockstep.py`` on
-       ``obs_sched`` and ``power_protect`` (passing).
+     - Partly closed. ``make netlist-sim`` builds each kept module of its
+       netlist alone in Verilator, within 8 GB, and passes ``dpd_path``. It
+       is two-state, and only the leaf modules' netlists were run from X in
+       Icarus.
+     - ``make netlist-sim`` (passing on 4826608), ``syn/netlist/lockstep.py``
+       on ``obs_sched`` and ``power_protect`` (passing).
    * - Z4
      - Three modules exceeded about 600 lines of logic, 24 RTL files
        differed from Verible's format, and the README and documents had
