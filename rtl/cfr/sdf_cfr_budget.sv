@@ -70,6 +70,7 @@ module sdf_cfr_budget #(
   logic [SAMPLES_PER_CLK-1:0][1:0][SQUARE_W-1:0] square;
   logic [FEED_W-1:0] measured;
   logic [FEED_W-1:0] squares_sum;
+  logic [FEED_W-1:0] squares_spill;
   bucket_t carrier_bucket;
   bucket_t injected_bucket;
   bucket_t carrier_kept;
@@ -172,16 +173,18 @@ module sdf_cfr_budget #(
 
   assign squares_sum = FEED_W'(square[0][0]) + FEED_W'(square[0][1])
                      + FEED_W'(square[1][0]) + FEED_W'(square[1][1]);
+  assign squares_spill = squares_sum + FEED_W'(spill_feed);
 
   // Add the earlier stages' spill with the sample and this stage's own spill a clock ahead of
-  // the bucket, so that the bucket adder keeps two operands
+  // the bucket, so that the bucket adder keeps two operands. The spill sample comes late from
+  // its port, so it is added last, in an adder of its own.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       measured <= '0;
     end else if (clear) begin
       measured <= '0;
     end else begin
-      measured <= (feed_next ? squares_sum + FEED_W'(spill_sample) : '0) + FEED_W'(spill_feed);
+      measured <= feed_next ? squares_spill + FEED_W'(spill_sample) : FEED_W'(spill_feed);
     end
   end
 
