@@ -128,6 +128,10 @@ module sdf_cfr_budget #(
   sum_t [TRIES-1:0] spill_own;
   sum_t [TRIES-1:0] spill_take;
   bucket_t carried;
+  bucket_t carry_plus;
+  bucket_t carry_minus;
+  bucket_t carry_save_sum;
+  logic [BUCKET_W-2:0] carry_save_carry;
   flight_t in_flight;
   slack_t [TRIES-1:0] own_slack;
   slack_t [TRIES-1:0] room_slack;
@@ -392,6 +396,15 @@ module sdf_cfr_budget #(
     end
   end
 
+  // Reduce the carried charge and both port charges to two operands in one carry-save row, because
+  // the charges come late from their ports. The one of the subtraction fills the free low carry bit.
+  assign carry_plus = BUCKET_W'(carry_in);
+  assign carry_minus = ~BUCKET_W'(carry_out);
+  assign carry_save_sum = carried ^ carry_plus ^ carry_minus;
+  assign carry_save_carry = (carried[BUCKET_W-2:0] & carry_plus[BUCKET_W-2:0])
+                          | (carried[BUCKET_W-2:0] & carry_minus[BUCKET_W-2:0])
+                          | (carry_plus[BUCKET_W-2:0] & carry_minus[BUCKET_W-2:0]);
+
   // Count the earlier stages' charges a clock ahead, since they reach the test through the sum above
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -399,7 +412,7 @@ module sdf_cfr_budget #(
     end else if (clear) begin
       carried <= '0;
     end else begin
-      carried <= carried + BUCKET_W'(carry_in) - BUCKET_W'(carry_out);
+      carried <= carry_save_sum + {carry_save_carry, 1'b1};
     end
   end
 
