@@ -16,6 +16,7 @@ module sdf_cfr_budget #(
     input logic [15:0] pulse_energy,
     input logic [NC-1:0][sdf_pkg::SPILL_W:0] spill_factor,
     input logic [NC-1:0][sdf_pkg::SPILL_W-1:0] cross_factor,
+    input logic [NC-1:0] cross_stale,
     input logic [NC-1:0] weak_pair,
     input sdf_cfr_stage_pkg::total_iq_t [sdf_pkg::SAMPLES_PER_CLK-1:0] total,
     input logic feed,
@@ -115,6 +116,8 @@ module sdf_cfr_budget #(
   predict_t predict_held;
   logic [NC-1:0][SPILL_W:0] spill_own_factor;
   logic [NC-1:0][SPILL_W-1:0] cross_own_factor;
+  logic [NC-1:0] cross_own_stale;
+  spill_partial_t [1:0] cross_full;
   spill_partial_t [NC-1:0][1:0] spill_partial;
   spill_partial_t [NC-1:0][1:0] cross_partial;
   predict_t [NC-1:0] cross_own;
@@ -331,8 +334,16 @@ module sdf_cfr_budget #(
     for (int unsigned other = 0; other < NC; other++) begin
       spill_own_factor[other] = other == CARRIER ? '0 : spill_factor[other];
       cross_own_factor[other] = other == CARRIER ? '0 : cross_factor[other];
+      cross_own_stale[other]  = other != CARRIER && cross_stale[other];
     end
   end
+
+  // Form the cross term at the full scale of a stale entry beside the product, so that the late
+  // stale mark only selects between the two
+  assign cross_full[1] = (spill_partial_t'(magnitude[MAGNITUDE_W-1:SPLIT]) << SPILL_W)
+                       - spill_partial_t'(magnitude[MAGNITUDE_W-1:SPLIT]);
+  assign cross_full[0] = (spill_partial_t'(magnitude[SPLIT-1:0]) << SPILL_W)
+                       - spill_partial_t'(magnitude[SPLIT-1:0]);
 
   // Form the other parts' spill into this carrier here, from their |gamma|^2, so that the path
   // from the other gates ends in a multiplier rather than in the adder trees below
@@ -342,8 +353,10 @@ module sdf_cfr_budget #(
     for (int unsigned other = 0; other < NC; other++) begin
       spill_partial[other][1] <= magnitude_in[other][MAGNITUDE_W-1:SPLIT] * spill_own_factor[other];
       spill_partial[other][0] <= magnitude_in[other][SPLIT-1:0] * spill_own_factor[other];
-      cross_partial[other][1] <= magnitude[MAGNITUDE_W-1:SPLIT] * cross_own_factor[other];
-      cross_partial[other][0] <= magnitude[SPLIT-1:0] * cross_own_factor[other];
+      cross_partial[other][1] <= cross_own_stale[other] ? cross_full[1]
+          : magnitude[MAGNITUDE_W-1:SPLIT] * cross_own_factor[other];
+      cross_partial[other][0] <= cross_own_stale[other] ? cross_full[0]
+          : magnitude[SPLIT-1:0] * cross_own_factor[other];
       spill_value[other] <= !pulse_before[other] ? '0 : PREDICT_W'(((64'(spill_partial[other][1]) << SPLIT)
           + 64'(spill_partial[other][0])) >> EPSILON_FRAC);
       spill_weak[other] <= !(pulse_before[other] && weak_pair[other]) ? '0

@@ -124,6 +124,7 @@ module sdf_cfr_stage #(
   logic [NC-1:0][MAGNITUDE_W-1:0] magnitudes;
   logic [NC-1:0][NC-1:0][SPILL_W:0] spill_from;
   logic [NC-1:0][NC-1:0][SPILL_W-1:0] cross_into;
+  logic [NC-1:0][NC-1:0] stale_into;
   logic [NC-1:0][NC-1:0] weak_into;
   logic [NC-1:0][PART_TRIES-1:0] room_fits;
   logic [NC-1:0][PART_TRIES-1:0] weak_fits;
@@ -404,12 +405,15 @@ module sdf_cfr_stage #(
     end
   end
 
-  // Route each part's spill to the carrier it lands in, and each test of it back to the part
+  // Route each part's spill to the carrier it lands in, and each test of it back to the part. The
+  // cross-term bounds go out with their stale marks, which the gate applies after its multipliers
+  // because the marks come late from the register file.
   always_comb begin
     for (int unsigned source = 0; source < NC; source++) begin
       for (int unsigned target = 0; target < NC; target++) begin
         spill_from[target][source] = spill_sum[source][target];
-        cross_into[target][source] = spill_entry[source][target].cross_bound;
+        cross_into[target][source] = spill_table[source][target].cross_bound;
+        stale_into[target][source] = spill_stale[source] || spill_stale[target];
         weak_into[target][source]  = spill_weak[source][target];
       end
     end
@@ -490,6 +494,7 @@ module sdf_cfr_stage #(
         .pulse_energy (carrier_cfg[carrier].pulse_energy),
         .spill_factor (spill_from[carrier]),
         .cross_factor (cross_into[carrier]),
+        .cross_stale  (stale_into[carrier]),
         .weak_pair    (weak_into[carrier]),
         .total        (total[carrier]),
         .feed         (live_subtract),
