@@ -456,7 +456,17 @@ module sdf_cfr_budget #(
   end
 
   assign charge = predict_held >> (2 * peak_shift);
-  assign admitted = admit ? charge : '0;
+
+  // Register the admitted charge for the stage here, so that the peak's shift ends in a register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admitted <= '0;
+    end else if (clear) begin
+      admitted <= '0;
+    end else begin
+      admitted <= admit ? charge : '0;
+    end
+  end
 
   // Hold each admitted prediction until the pulse has been measured
   assign retire_value = retire_valid[RETIRE_DELAY-1]

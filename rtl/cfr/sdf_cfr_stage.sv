@@ -578,7 +578,6 @@ module sdf_cfr_stage #(
     assign charge_out = '0;
     assign spill_out  = '0;
   end else begin : g_charge_send
-    charges_t own_charge;
     charges_t own_charge_late;
     charges_t own_total;
     charges_t own_spill;
@@ -588,18 +587,15 @@ module sdf_cfr_stage #(
     // Add the spill that the peak's other parts put into each carrier, which is known a clock later
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        own_charge <= '0;
         own_charge_late <= '0;
         own_total <= '0;
         own_spill <= '0;
       end else if (clear) begin
-        own_charge <= '0;
         own_charge_late <= '0;
         own_total <= '0;
         own_spill <= '0;
       end else begin
-        own_charge <= admitted;
-        own_charge_late <= own_charge;
+        own_charge_late <= admitted;
         for (int unsigned carrier = 0; carrier < NC; carrier++) begin
           own_total[carrier] <= saturate_charge(own_charge_late[carrier], spill_charge[carrier]);
         end
