@@ -482,18 +482,15 @@ module sdf_cfr_budget #(
     assign flight_take[part]  = flight_keep + flight_t'(spill_take[part]);
   end
 
-  // Select with the stage's thermometer code itself, which is a few gates behind the other gates'
-  // tests, so that no decode sits ahead of the wide selects
+  // Select with the one-hot shift, which is a few gates behind the other gates' tests
   always_comb begin
-    flight_spill_pick = flight_spill[0];
-    flight_take_pick = flight_take[0];
-    pending = spill_own[0];
-    for (int unsigned part = 1; part < TRIES; part++) begin
-      if (peak_at_least[part]) begin
-        flight_spill_pick = flight_spill[part];
-        flight_take_pick = flight_take[part];
-        pending = spill_own[part];
-      end
+    flight_spill_pick = '0;
+    flight_take_pick = '0;
+    pending = '0;
+    for (int unsigned part = 0; part < TRIES; part++) begin
+      flight_spill_pick |= peak_select[part] ? flight_spill[part] : '0;
+      flight_take_pick |= peak_select[part] ? flight_take[part] : '0;
+      pending |= peak_select[part] ? spill_own[part] : '0;
     end
   end
 
