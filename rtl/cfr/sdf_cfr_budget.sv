@@ -16,6 +16,7 @@ module sdf_cfr_budget #(
     input logic [15:0] pulse_energy,
     input logic [NC-1:0][sdf_pkg::SPILL_W:0] spill_factor,
     input logic [NC-1:0][sdf_pkg::SPILL_W-1:0] cross_factor,
+    input logic [NC-1:0] cross_stale,
     input logic [NC-1:0] weak_pair,
     input sdf_cfr_stage_pkg::total_iq_t [sdf_pkg::SAMPLES_PER_CLK-1:0] total,
     input logic feed,
@@ -70,6 +71,7 @@ module sdf_cfr_budget #(
   logic [SAMPLES_PER_CLK-1:0][1:0][SQUARE_W-1:0] square;
   logic [FEED_W-1:0] measured;
   logic [FEED_W-1:0] squares_sum;
+  logic [FEED_W-1:0] squares_spill;
   bucket_t carrier_bucket;
   bucket_t injected_bucket;
   bucket_t carrier_kept;
@@ -114,6 +116,8 @@ module sdf_cfr_budget #(
   predict_t predict_held;
   logic [NC-1:0][SPILL_W:0] spill_own_factor;
   logic [NC-1:0][SPILL_W-1:0] cross_own_factor;
+  logic [NC-1:0] cross_own_stale;
+  spill_partial_t [1:0] cross_full;
   spill_partial_t [NC-1:0][1:0] spill_partial;
   spill_partial_t [NC-1:0][1:0] cross_partial;
   predict_t [NC-1:0] cross_own;
@@ -127,6 +131,10 @@ module sdf_cfr_budget #(
   sum_t [TRIES-1:0] spill_own;
   sum_t [TRIES-1:0] spill_take;
   bucket_t carried;
+  bucket_t carry_plus;
+  bucket_t carry_minus;
+  bucket_t carry_save_sum;
+  logic [BUCKET_W-2:0] carry_save_carry;
   flight_t in_flight;
   slack_t [TRIES-1:0] own_slack;
   slack_t [TRIES-1:0] room_slack;
@@ -172,16 +180,18 @@ module sdf_cfr_budget #(
 
   assign squares_sum = FEED_W'(square[0][0]) + FEED_W'(square[0][1])
                      + FEED_W'(square[1][0]) + FEED_W'(square[1][1]);
+  assign squares_spill = squares_sum + FEED_W'(spill_feed);
 
   // Add the earlier stages' spill with the sample and this stage's own spill a clock ahead of
-  // the bucket, so that the bucket adder keeps two operands
+  // the bucket, so that the bucket adder keeps two operands. The spill sample comes late from
+  // its port, so it is added last, in an adder of its own.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       measured <= '0;
     end else if (clear) begin
       measured <= '0;
     end else begin
-      measured <= (feed_next ? squares_sum + FEED_W'(spill_sample) : '0) + FEED_W'(spill_feed);
+      measured <= feed_next ? squares_spill + FEED_W'(spill_sample) : FEED_W'(spill_feed);
     end
   end
 
@@ -324,8 +334,16 @@ module sdf_cfr_budget #(
     for (int unsigned other = 0; other < NC; other++) begin
       spill_own_factor[other] = other == CARRIER ? '0 : spill_factor[other];
       cross_own_factor[other] = other == CARRIER ? '0 : cross_factor[other];
+      cross_own_stale[other]  = other != CARRIER && cross_stale[other];
     end
   end
+
+  // Form the cross term at the full scale of a stale entry beside the product, so that the late
+  // stale mark only selects between the two
+  assign cross_full[1] = (spill_partial_t'(magnitude[MAGNITUDE_W-1:SPLIT]) << SPILL_W)
+                       - spill_partial_t'(magnitude[MAGNITUDE_W-1:SPLIT]);
+  assign cross_full[0] = (spill_partial_t'(magnitude[SPLIT-1:0]) << SPILL_W)
+                       - spill_partial_t'(magnitude[SPLIT-1:0]);
 
   // Form the other parts' spill into this carrier here, from their |gamma|^2, so that the path
   // from the other gates ends in a multiplier rather than in the adder trees below
@@ -335,8 +353,10 @@ module sdf_cfr_budget #(
     for (int unsigned other = 0; other < NC; other++) begin
       spill_partial[other][1] <= magnitude_in[other][MAGNITUDE_W-1:SPLIT] * spill_own_factor[other];
       spill_partial[other][0] <= magnitude_in[other][SPLIT-1:0] * spill_own_factor[other];
-      cross_partial[other][1] <= magnitude[MAGNITUDE_W-1:SPLIT] * cross_own_factor[other];
-      cross_partial[other][0] <= magnitude[SPLIT-1:0] * cross_own_factor[other];
+      cross_partial[other][1] <= cross_own_stale[other] ? cross_full[1]
+          : magnitude[MAGNITUDE_W-1:SPLIT] * cross_own_factor[other];
+      cross_partial[other][0] <= cross_own_stale[other] ? cross_full[0]
+          : magnitude[SPLIT-1:0] * cross_own_factor[other];
       spill_value[other] <= !pulse_before[other] ? '0 : PREDICT_W'(((64'(spill_partial[other][1]) << SPLIT)
           + 64'(spill_partial[other][0])) >> EPSILON_FRAC);
       spill_weak[other] <= !(pulse_before[other] && weak_pair[other]) ? '0
@@ -389,6 +409,15 @@ module sdf_cfr_budget #(
     end
   end
 
+  // Reduce the carried charge and both port charges to two operands in one carry-save row, because
+  // the charges come late from their ports. The one of the subtraction fills the free low carry bit.
+  assign carry_plus = BUCKET_W'(carry_in);
+  assign carry_minus = ~BUCKET_W'(carry_out);
+  assign carry_save_sum = carried ^ carry_plus ^ carry_minus;
+  assign carry_save_carry = (carried[BUCKET_W-2:0] & carry_plus[BUCKET_W-2:0])
+                          | (carried[BUCKET_W-2:0] & carry_minus[BUCKET_W-2:0])
+                          | (carry_plus[BUCKET_W-2:0] & carry_minus[BUCKET_W-2:0]);
+
   // Count the earlier stages' charges a clock ahead, since they reach the test through the sum above
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -396,7 +425,7 @@ module sdf_cfr_budget #(
     end else if (clear) begin
       carried <= '0;
     end else begin
-      carried <= carried + BUCKET_W'(carry_in) - BUCKET_W'(carry_out);
+      carried <= carry_save_sum + {carry_save_carry, 1'b1};
     end
   end
 
@@ -427,7 +456,17 @@ module sdf_cfr_budget #(
   end
 
   assign charge = predict_held >> (2 * peak_shift);
-  assign admitted = admit ? charge : '0;
+
+  // Register the admitted charge for the stage here, so that the peak's shift ends in a register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admitted <= '0;
+    end else if (clear) begin
+      admitted <= '0;
+    end else begin
+      admitted <= admit ? charge : '0;
+    end
+  end
 
   // Hold each admitted prediction until the pulse has been measured
   assign retire_value = retire_valid[RETIRE_DELAY-1]

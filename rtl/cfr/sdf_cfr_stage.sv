@@ -124,6 +124,7 @@ module sdf_cfr_stage #(
   logic [NC-1:0][MAGNITUDE_W-1:0] magnitudes;
   logic [NC-1:0][NC-1:0][SPILL_W:0] spill_from;
   logic [NC-1:0][NC-1:0][SPILL_W-1:0] cross_into;
+  logic [NC-1:0][NC-1:0] stale_into;
   logic [NC-1:0][NC-1:0] weak_into;
   logic [NC-1:0][PART_TRIES-1:0] room_fits;
   logic [NC-1:0][PART_TRIES-1:0] weak_fits;
@@ -404,12 +405,15 @@ module sdf_cfr_stage #(
     end
   end
 
-  // Route each part's spill to the carrier it lands in, and each test of it back to the part
+  // Route each part's spill to the carrier it lands in, and each test of it back to the part. The
+  // cross-term bounds go out with their stale marks, which the gate applies after its multipliers
+  // because the marks come late from the register file.
   always_comb begin
     for (int unsigned source = 0; source < NC; source++) begin
       for (int unsigned target = 0; target < NC; target++) begin
         spill_from[target][source] = spill_sum[source][target];
-        cross_into[target][source] = spill_entry[source][target].cross_bound;
+        cross_into[target][source] = spill_table[source][target].cross_bound;
+        stale_into[target][source] = spill_stale[source] || spill_stale[target];
         weak_into[target][source]  = spill_weak[source][target];
       end
     end
@@ -490,6 +494,7 @@ module sdf_cfr_stage #(
         .pulse_energy (carrier_cfg[carrier].pulse_energy),
         .spill_factor (spill_from[carrier]),
         .cross_factor (cross_into[carrier]),
+        .cross_stale  (stale_into[carrier]),
         .weak_pair    (weak_into[carrier]),
         .total        (total[carrier]),
         .feed         (live_subtract),
@@ -573,7 +578,6 @@ module sdf_cfr_stage #(
     assign charge_out = '0;
     assign spill_out  = '0;
   end else begin : g_charge_send
-    charges_t own_charge;
     charges_t own_charge_late;
     charges_t own_total;
     charges_t own_spill;
@@ -583,18 +587,15 @@ module sdf_cfr_stage #(
     // Add the spill that the peak's other parts put into each carrier, which is known a clock later
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        own_charge <= '0;
         own_charge_late <= '0;
         own_total <= '0;
         own_spill <= '0;
       end else if (clear) begin
-        own_charge <= '0;
         own_charge_late <= '0;
         own_total <= '0;
         own_spill <= '0;
       end else begin
-        own_charge <= admitted;
-        own_charge_late <= own_charge;
+        own_charge_late <= admitted;
         for (int unsigned carrier = 0; carrier < NC; carrier++) begin
           own_total[carrier] <= saturate_charge(own_charge_late[carrier], spill_charge[carrier]);
         end
