@@ -57,7 +57,7 @@ reason. A test that fails for one of them is a strict expected failure.
    * - Capture unit details
      - A refused start and a read of a buffer not consuming are assertion failures and are not tested.
    * - Netlist simulation
-     - ``make netlist-sim`` passes ``dpd_path`` on the reduced top's netlist (3.3 million cells, 1.78 million unique), with each kept module built alone within 8 GB, but as a two-state run from a random start. From X in Icarus only the layout jobs and the leaf modules' netlists alone were run (*Verification plan*, section Netlist simulation), and ``sdf_align``, ``sdf_basis_accum`` and ``sdf_carrier`` keep unlisted data bits unknown.
+     - ``make netlist-sim`` passes ``dpd_path`` on the reduced top's netlist (3.3 million cells, 1.78 million unique), with each kept module built alone within 8 GB, but as a two-state run from a random start. From X in Icarus only the layout jobs and the leaf modules' netlists alone were run (*Verification plan*, section Netlist simulation), and the leaf netlists keep only listed data fields unknown. The parents and the top were not run from X.
    * - Layout not finished
      - Most jobs have not run on the final tree (*Implementation*, section Place and route). No job holds the changed budget gate, CFR stage, excess, side-peak check, engine registers, sequencer or solver, and ``make synth`` of the whole design was not rerun on them. Fast-corner output hold fails by 3 to 14 ps on ``cfr_interp``, ``cfr_peak_local``, ``cfr_cpg`` and ``comb_group_limit``. These figures were taken with the old port timing, in which the capture clock of an output's hold check at the fast corner was as late as the slow corner's tree. Timed again with ``-reference_pin``, the routed ``cfr_cpg`` of 7b3513e has +110 ps on the output that failed, and no such figure is recorded for the other three.
    * - Operator separation and APB time-out

@@ -227,14 +227,53 @@ alone with ``syn/pnr/reset_x.py <name> --top <module> --netlist <netlist>``,
 its inputs idle at zero. ``sdf_solver``, ``sdf_ctrl``, ``sdf_lut_builder``,
 ``sdf_cfr_peak_detect``, the four ``sdf_cfr_budget`` variants,
 ``sdf_cfr_cpg``, ``sdf_dpd_term``, ``sdf_power_protect`` and
-``sdf_obs_sched`` pass, and so do ``sdf_capture`` and ``sdf_coef_bank``
-under their job names, whose data fields are listed in
-``syn/pnr/reset_x_data.tsv``. In ``sdf_align``, ``sdf_basis_accum`` and
-``sdf_carrier`` only data bits stay unknown (the sample and error fields of
-``stream``, the write data of ``ws_req``, and ``mixed_i`` and ``mixed_q``),
-and these are not listed, so the script reports them as failures. The
-parents (``sdf_combiner``, ``sdf_dpd_actuator``, the CFR stages,
-``sdf_branch`` and the top) were not run from X.
+``sdf_obs_sched`` pass, and so does ``sdf_capture`` under the job name
+``capture``. The modules below keep data bits unknown and pass with the
+module's own name as the job name, under which ``syn/pnr/reset_x_data.tsv``
+lists those bits. The layout job names do not fit these runs, because the
+row of ``coef_bank`` names a port of its wrapper and ``align`` adds the
+netlists of its blocks. In every run the qualifying outputs were known
+(valid and enable low, bypass high), and no control output stayed unknown.
+
+.. list-table:: Leaf netlists with data bits unknown after reset
+   :header-rows: 1
+   :widths: 18 32 26 24
+
+   * - Module
+     - Unknown bits
+     - Qualified by
+     - Run
+   * - ``sdf_align``
+     - ``stream[67:0]``, the sample ``x`` and the error ``e``
+     - ``stream.valid``, ``first`` and ``last``
+     - passed, 54 s, 3.5 GB
+   * - ``sdf_basis_accum``
+     - ``ws_req[139:76]`` and ``ws_req[63:0]``, the write data of both
+       ports
+     - ``ws_req[1].valid`` and ``ws_req[0].valid``
+     - passed, 14 s, 0.9 GB
+   * - ``sdf_carrier``
+     - ``mixed_i[37:0]`` and ``mixed_q[37:0]``, both samples
+     - ``enable``
+     - passed, 10 s, 0.8 GB
+   * - ``sdf_coef_bank``
+     - ``lut_rsp[1729:2]``, the entries
+     - ``lut_rsp.bypass`` (high)
+     - passed, 2 s, 0.1 GB
+
+The mixer output of ``sdf_carrier`` is unknown only because the script
+holds ``flush`` low. With ``flush`` high for the first 22 clocks after
+reset, as ``sdf_combiner`` drives it, the same netlist left every output
+known, the mixer output included. That testbench was written for the one
+run and is not kept. The rows of ``capture`` and ``align_peak`` were
+checked by running without them: they list exactly the bits of ``rd_rsp``
+that stay unknown in ``sdf_capture``, and exactly those of
+``power_value``, ``best_re`` and ``best_im`` in a routed ``align_peak``
+netlist of commit cef72b1, whose ``sdf_align_peak`` is unchanged since.
+The ``coef_bank`` row matches the 432 bits of ``lut_entry`` of the layout
+wrapper, but no routed ``coef_bank`` netlist was run. The parents
+(``sdf_combiner``, ``sdf_dpd_actuator``, the CFR stages, ``sdf_branch`` and
+the top) were not run from X.
 
 Test signals
 ------------
