@@ -1,7 +1,7 @@
-// DPD coefficient bank at one sample and six terms
+// DPD coefficient bank at one sample and two terms
 
 module sdf_pnr_coef_bank #(
-    localparam int unsigned TERMS = 6
+    localparam int unsigned TERMS = 2
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -31,9 +31,9 @@ module sdf_pnr_coef_bank #(
   sdf_pkg::lut_rd_rsp_t lut_rsp;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Look up terms 0 to 5 at sample 0
+  // Look up terms 0 and 1 at sample 0
   // The point RAMs of the other lookups have no load, so synthesis removes
-  // 36 of the 64 macros. Host and engine access, both replicas, the rollback
+  // 44 of the 64 macros. Host and engine access, both replicas, the rollback
   // copy and the swap keep every term.
   always_comb begin
     lut_req = '0;
