@@ -20,9 +20,9 @@ module sdf_cfr_budget #(
     input logic [NC-1:0] weak_pair,
     input sdf_cfr_stage_pkg::total_iq_t [sdf_pkg::SAMPLES_PER_CLK-1:0] total,
     input logic feed,
-    input logic feed_next,
+    input logic feed_ahead,
     input sdf_pkg::energy_t energy,
-    input sdf_pkg::charge_t spill_sample,
+    input sdf_pkg::charge_t spill_next,
     input sdf_pkg::cancel_iq_t gamma,
     input logic [NC-1:0] pulse_before,
     input logic [NC-1:0][sdf_cfr_stage_pkg::MAGNITUDE_W-1:0] magnitude_in,
@@ -34,8 +34,8 @@ module sdf_cfr_budget #(
     input logic [NC-1:0] admit_all,
     input logic peak_admit,
     input logic [TRIES-1:1] peak_at_least,
-    input logic [sdf_cfr_stage_pkg::PREDICT_W-1:0] carry_in,
-    input logic [sdf_cfr_stage_pkg::PREDICT_W-1:0] carry_out,
+    input logic [sdf_cfr_stage_pkg::PREDICT_W-1:0] carry_in_next,
+    input logic [sdf_cfr_stage_pkg::PREDICT_W-1:0] carry_out_next,
     input logic admit,
     output logic [sdf_cfr_stage_pkg::PREDICT_W-1:0] admitted,
     output sdf_pkg::charge_t spill_charge
@@ -68,6 +68,10 @@ module sdf_cfr_budget #(
   typedef logic [2*HALF_W-1:0] partial_t;
   typedef logic [SPILL_PARTIAL_W-1:0] spill_partial_t;
 
+  logic feed_next;
+  sdf_pkg::charge_t spill_sample;
+  predict_t carry_in;
+  predict_t carry_out;
   logic [SAMPLES_PER_CLK-1:0][1:0][SQUARE_W-1:0] square;
   logic [FEED_W-1:0] measured;
   logic [FEED_W-1:0] squares_sum;
@@ -170,6 +174,29 @@ module sdf_cfr_budget #(
   logic [RECEIVED_W-1:0] spill_received;
   sdf_pkg::charge_t spill_feed;
 
+  // Take the feed flag, the earlier stages' spill and the carried charges a clock early and
+  // register them here, because a path from these ports into the adders behind them would be
+  // stretched up to the period by the mapping. Soft reset zeroes what the stage would have gated.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feed_next <= '0;
+      carry_in  <= '0;
+      carry_out <= '0;
+    end else if (clear) begin
+      feed_next <= '0;
+      carry_in  <= '0;
+      carry_out <= '0;
+    end else begin
+      feed_next <= feed_ahead;
+      carry_in  <= carry_in_next;
+      carry_out <= carry_out_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    spill_sample <= spill_next;
+  end
+
   // Measure the cancellation energy
   always_ff @(posedge clk) begin
     for (int unsigned sample = 0; sample < SAMPLES_PER_CLK; sample ++) begin
@@ -183,8 +210,7 @@ module sdf_cfr_budget #(
   assign squares_spill = squares_sum + FEED_W'(spill_feed);
 
   // Add the earlier stages' spill with the sample and this stage's own spill a clock ahead of
-  // the bucket, so that the bucket adder keeps two operands. The spill sample comes late from
-  // its port, so it is added last, in an adder of its own.
+  // the bucket, so that the bucket adder keeps two operands
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       measured <= '0;
@@ -409,8 +435,8 @@ module sdf_cfr_budget #(
     end
   end
 
-  // Reduce the carried charge and both port charges to two operands in one carry-save row, because
-  // the charges come late from their ports. The one of the subtraction fills the free low carry bit.
+  // Reduce the carried charge and both charges to two operands in one carry-save row. The one of
+  // the subtraction fills the free low carry bit.
   assign carry_plus = BUCKET_W'(carry_in);
   assign carry_minus = ~BUCKET_W'(carry_out);
   assign carry_save_sum = carried ^ carry_plus ^ carry_minus;

@@ -107,16 +107,16 @@ module sdf_cfr_stage #(
   /* verilator lint_off UNUSEDSIGNAL */
   charges_t admitted;
   /* verilator lint_on UNUSEDSIGNAL */
-  charges_t carry_in;
-  charges_t carry_out;
+  charges_t carry_in_next;
+  charges_t carry_out_next;
   charges_t charge_out;
   charges_t spill_out;
   // The last stage feeds its spill into its own buckets only
   /* verilator lint_off UNUSEDSIGNAL */
   charges_t spill_charge;
   /* verilator lint_on UNUSEDSIGNAL */
-  charges_t spill_sample;
-  logic feed_next;
+  charges_t spill_next;
+  logic feed_ahead;
   logic [NC-1:0] pulse_before;
   spill_table_t spill_entry;
   logic [NC-1:0][NC-1:0][SPILL_W:0] spill_sum;
@@ -472,62 +472,61 @@ module sdf_cfr_stage #(
     end
   end
 
-  // Feed the measured energy a clock ahead of the bucket
-  assign feed_next = live[TAP_SUBTRACT-2] && !clear;
+  // Flag the measured energy's feed two clocks ahead of the bucket, since the gate registers it
+  assign feed_ahead = live[TAP_SUBTRACT-3];
 
   // Gate each carrier's part against its budget
   for (genvar carrier = 0; carrier < NC; carrier++) begin : g_budget
     assign decide[carrier] = grant && granted.enable[carrier] && !faint(gamma[carrier][GAMMA_HOLD]);
 
-    // Leave clear out of the feed, because the gate resets on clear anyway and the late clear
-    // input would otherwise reach the bucket adders
     sdf_cfr_budget #(
         .CFG    (CFG),
         .CARRIER(carrier)
     ) u_budget (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .clear        (clear),
-        .leak_shift   (stage_cfg.leak_shift),
-        .budget       (carrier_cfg[carrier].evm_budget),
-        .share        ((STAGE == 0) ? SHARE_W'(stage_cfg.budget_share) : SHARE_FULL),
-        .pulse_energy (carrier_cfg[carrier].pulse_energy),
-        .spill_factor (spill_from[carrier]),
-        .cross_factor (cross_into[carrier]),
-        .cross_stale  (stale_into[carrier]),
-        .weak_pair    (weak_into[carrier]),
-        .total        (total[carrier]),
-        .feed         (live_subtract),
-        .feed_next    (feed_next),
-        .energy       (tap_subtract.energy[carrier]),
-        .spill_sample (spill_sample[carrier]),
-        .gamma        (gamma[carrier][GAMMA_TO_BUDGET]),
-        .pulse_before (pulse_before),
-        .magnitude_in (magnitudes),
-        .magnitude_out(magnitudes[carrier]),
-        .decide_index (grant_index),
-        .fits         (fits[carrier]),
-        .room_fits    (room_fits[carrier]),
-        .weak_fits    (weak_fits[carrier]),
-        .admit_all    (admit),
-        .peak_admit   (peak_admit),
-        .peak_at_least(peak_at_least),
-        .carry_in     (carry_in[carrier]),
-        .carry_out    (carry_out[carrier]),
-        .admit        (admit[carrier]),
-        .admitted     (admitted[carrier]),
-        .spill_charge (spill_charge[carrier])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .clear         (clear),
+        .leak_shift    (stage_cfg.leak_shift),
+        .budget        (carrier_cfg[carrier].evm_budget),
+        .share         ((STAGE == 0) ? SHARE_W'(stage_cfg.budget_share) : SHARE_FULL),
+        .pulse_energy  (carrier_cfg[carrier].pulse_energy),
+        .spill_factor  (spill_from[carrier]),
+        .cross_factor  (cross_into[carrier]),
+        .cross_stale   (stale_into[carrier]),
+        .weak_pair     (weak_into[carrier]),
+        .total         (total[carrier]),
+        .feed          (live_subtract),
+        .feed_ahead    (feed_ahead),
+        .energy        (tap_subtract.energy[carrier]),
+        .spill_next    (spill_next[carrier]),
+        .gamma         (gamma[carrier][GAMMA_TO_BUDGET]),
+        .pulse_before  (pulse_before),
+        .magnitude_in  (magnitudes),
+        .magnitude_out (magnitudes[carrier]),
+        .decide_index  (grant_index),
+        .fits          (fits[carrier]),
+        .room_fits     (room_fits[carrier]),
+        .weak_fits     (weak_fits[carrier]),
+        .admit_all     (admit),
+        .peak_admit    (peak_admit),
+        .peak_at_least (peak_at_least),
+        .carry_in_next (carry_in_next[carrier]),
+        .carry_out_next(carry_out_next[carrier]),
+        .admit         (admit[carrier]),
+        .admitted      (admitted[carrier]),
+        .spill_charge  (spill_charge[carrier])
     );
   end
 
-  // Carry the earlier stages' charge of each sample into the gate and out again
+  // Carry the earlier stages' charge of each sample into the gate and out again, tapped a clock
+  // early because the gate registers it
   if (STAGE > 0) begin : g_carry
     charges_t carry_enter;
     charges_t carry_leave;
 
     sdf_cfr_delay #(
         .T    (charges_t),
-        .DELAY(TAP_CARRY)
+        .DELAY(TAP_CARRY - 1)
     ) u_delay_carry_in (
         .clk  (clk),
         .rst_n(rst_n),
@@ -546,23 +545,23 @@ module sdf_cfr_stage #(
     );
 
     // Count only charges of samples taken since the last reset or soft reset
-    assign carry_in  = live[TAP_CARRY-1] ? carry_enter : '0;
-    assign carry_out = live[TAP_RELEASE-1] ? carry_leave : '0;
+    assign carry_in_next  = live[TAP_CARRY-2] ? carry_enter : '0;
+    assign carry_out_next = live[TAP_RELEASE-2] ? carry_leave : '0;
 
     // Feed the earlier stages' spill with the energies of its sample
     sdf_cfr_delay #(
         .T    (charges_t),
-        .DELAY(TAP_SUBTRACT - 1)
+        .DELAY(TAP_SUBTRACT - 2)
     ) u_delay_spill (
         .clk  (clk),
         .rst_n(rst_n),
         .din  (in_gated.spill),
-        .dout (spill_sample)
+        .dout (spill_next)
     );
   end else begin : g_no_carry
-    assign carry_in     = '0;
-    assign carry_out    = '0;
-    assign spill_sample = '0;
+    assign carry_in_next  = '0;
+    assign carry_out_next = '0;
+    assign spill_next     = '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -637,10 +636,10 @@ module sdf_cfr_stage #(
 
       sdf_delay #(
           .T    (charges_t),
-          .DELAY(1)
+          .DELAY(2)
       ) u_delay_spill_earlier (
           .clk (clk),
-          .din (spill_sample),
+          .din (spill_next),
           .dout(spill_earlier)
       );
 
