@@ -121,6 +121,7 @@ module sdf_cfr_stage #(
   spill_table_t spill_entry;
   logic [NC-1:0][NC-1:0][SPILL_W:0] spill_sum;
   logic [NC-1:0][NC-1:0] spill_weak;
+  logic [NC-1:0][NC-1:0] spill_nonzero;
   logic [NC-1:0][MAGNITUDE_W-1:0] magnitudes;
   logic [NC-1:0][NC-1:0][SPILL_W:0] spill_from;
   logic [NC-1:0][NC-1:0][SPILL_W-1:0] cross_into;
@@ -391,11 +392,14 @@ module sdf_cfr_stage #(
     end
   end
 
-  // Add each pair's spill and cross-term bound once and mark the weak pairs, since the table only
-  // changes with the detectors off
+  // Add each pair's spill and cross-term bound once and mark the weak and the nonzero pairs, since
+  // the table only changes with the detectors off. The neighbour test reads the stale marks through
+  // this register too, to keep the late ports off the decision, which the 8 clocks that a mark may
+  // take to settle allow.
   always_ff @(posedge clk) begin
     for (int unsigned source = 0; source < NC; source++) begin
       for (int unsigned target = 0; target < NC; target++) begin
+        spill_nonzero[source][target] <= spill_entry[source][target] != '0;
         spill_sum[source][target] <= (SPILL_W + 1)'(spill_entry[source][target].spill)
                                    + (SPILL_W + 1)'(spill_entry[source][target].cross_bound);
         spill_weak[source][target] <= (SPILL_W + 1)'(spill_entry[source][target].spill)
@@ -432,7 +436,7 @@ module sdf_cfr_stage #(
       neighbour_fits[carrier] = '1;
       for (int unsigned other = 0; other < NC; other++) begin
         neighbour[carrier][other] = other != carrier && granted.enable[other]
-                                 && spill_entry[carrier][other] != '0;
+                                 && spill_nonzero[carrier][other];
         if (neighbour[carrier][other]) begin
           neighbour_fits[carrier] &= meets[carrier][other];
         end
