@@ -43,11 +43,17 @@ synthesized alone at the slow corner.
      - +1,114 ps
      - abc56ac
    * - ``sdf_cfr_budget``
-     - 85,829
-     - -79 ps at the port budgets, +201 ps inside (*Known issues*)
-     - 8ac79fa, whose text of the module is that of the final tree
+     - 86,727
+     - +167 ps at the port budgets, +313 ps inside
+     - 4a2eba6, whose text of the module is that of the final tree
+   * - ``sdf_cfr_stage_pair``
+     - 1,983,945
+     - -82 ps inside stage 0, +208 ps at the port budgets (*Known issues*)
+     - b22476f
 
-``sdf_cfr_stage``, ``sdf_cfr_excess`` and ``sdf_align`` were not
+The stage pair (``syn/sdf_cfr_stage_pair.sv``) holds both CFR stages, so
+``sdf_cfr_stage`` is timed there with the gates and generators of each
+stage as kept modules. ``sdf_cfr_excess`` and ``sdf_align`` were not
 synthesized again. Their changed modules match their RTL as generic
 netlists (``make netlist-random``).
 

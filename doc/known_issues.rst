@@ -15,9 +15,9 @@ reason. A test that fails for one of them is a strict expected failure.
    * - Lower thresholds raise the PAPR
      - From 8.2 to 6.6 dB the bit-true sweep rises 1.03 dB, against at most 0.1 dB, with every EVM within its budget. Raised-level admission (review P2) is not specified or built (``make cfr-study CFR_STUDY_PART=sweep``).
    * - CFR budget gate timing not closed
-     - With port budgets ``sdf_cfr_budget`` misses by 79 ps from its spill sample port into the measured-energy adder, which the common peak shift left unchanged (39 ps from its carry ports before). The stage pair, last run before the room-sum fix, missed by 62 ps inside stage 0 and 468 ps from ``clear``.
+     - The path from a gate's room test through the stage's decision into the gates' in-flight registers crosses the gate's ports twice, and the mapping, which does not see the port budgets, stretches both halves. The stage pair (``make synth SYNTH_TOP=sdf_cfr_stage_pair``) misses by 82 ps inside stage 0 on that path at b22476f, where the gate's room test alone takes 2,030 ps, and met by 38 ps on the same path at 25aaa05, before the gate registered its carry and spill ports. ``sdf_cfr_budget`` alone meets its port budgets by 167 ps, and ``clear`` has 1,446 ps at the stage pair's ports. The reduced top was not synthesized again.
    * - CFR budget gate area
-     - The spend meter, spill table and room tests nearly double each gate (85,829 cells alone, ``make synth SYNTH_TOP=sdf_cfr_budget``), about 300,000 more cells per branch. ``make synth`` of the whole design was not rerun.
+     - The spend meter, spill table and room tests nearly double each gate (86,727 cells alone, ``make synth SYNTH_TOP=sdf_cfr_budget``), about 300,000 more cells per branch. ``make synth`` of the whole design was not rerun.
    * - Common peak shift
      - Every part of a peak goes in at the shift of the part with the least room, so a far carrier is cut back with its neighbours (review B6).
    * - Reset release timed only inside the layout jobs

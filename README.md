@@ -114,8 +114,9 @@ section Test signals) with thresholds of 8.2 dB, pulse length 8, leak shift
 ### Synthesis
 
 The whole design met 368.64 MHz at the slow corner with +509 ps on an older
-tree. Of the modules synthesized alone since, `sdf_cfr_budget` misses by
-79 ps at its port budgets and the other three have at least +1,114 ps
+tree. Of the modules synthesized alone since, `sdf_cfr_budget` meets its
+port budgets by 167 ps and the other three have at least +1,114 ps. The two
+CFR stages synthesized together miss by 82 ps inside stage 0
 (*Implementation*, section Synthesis).
 
 ### Place and route
