@@ -65,14 +65,14 @@ def testbench(top, ports, data):
             lines.append(f"  reg {vector}{name} = 0;")
         else:
             lines.append(f"  wire {vector}{name};")
-    lines += ["  integer unknown = 0;", ""]
+    lines += ["  integer tb_unknown = 0;", ""]
 
     # Connect the netlist
     connections = ",\n".join(f"    .{name}({name})" for _, name, _ in ports)
     lines += [f"  {top} dut (", connections, "  );", "", "  always #1 clk = ~clk;", ""]
 
     # Report every output that holds an X or Z bit outside its data fields
-    lines.append("  task check(input [8*24-1:0] when);")
+    lines.append("  task tb_check(input [8*24-1:0] tb_when);")
     lines.append("    begin")
     for direction, name, width in ports:
         if direction == "output":
@@ -85,8 +85,8 @@ def testbench(top, ports, data):
                 continue
             checked = name if mask == (1 << width) - 1 else f"({name} & {width}'h{mask:x})"
             lines.append(f"      if (^{checked} === 1'bx) begin")
-            lines.append(f"        $display(\"reset_x: %0s: {name} = %b\", when, {name});")
-            lines.append("        unknown = unknown + 1;")
+            lines.append(f"        $display(\"reset_x: %0s: {name} = %b\", tb_when, {name});")
+            lines.append("        tb_unknown = tb_unknown + 1;")
             lines.append("      end")
     if data:
         raise Failure(f"data bits listed for ports that {top} lacks: {' '.join(data)}")
@@ -97,10 +97,10 @@ def testbench(top, ports, data):
     lines.append(f"    repeat ({RESET_CLOCKS}) @(posedge clk);")
     if "rst_n" in names:
         lines.append("    @(negedge clk) rst_n = 1;")
-    lines += ["    @(negedge clk);", "    check(\"after release\");",
-              f"    repeat ({RUN_CLOCKS}) @(negedge clk);", f"    check(\"{RUN_CLOCKS} clocks later\");",
-              "    if (unknown == 0) $display(\"reset_x: PASS\");",
-              "    else $display(\"reset_x: FAIL, %0d unknown outputs\", unknown);",
+    lines += ["    @(negedge clk);", "    tb_check(\"after release\");",
+              f"    repeat ({RUN_CLOCKS}) @(negedge clk);", f"    tb_check(\"{RUN_CLOCKS} clocks later\");",
+              "    if (tb_unknown == 0) $display(\"reset_x: PASS\");",
+              "    else $display(\"reset_x: FAIL, %0d unknown outputs\", tb_unknown);",
               "    $finish;", "  end", "", "endmodule", ""]
     return "\n".join(lines)
 
