@@ -996,10 +996,12 @@ decision marked "known issue" is listed in *Known issues*.
        pin that the job's own tree reaches first, so both ends of every
        port check take the clock of one corner. Hold is repaired with 20 ps
        to spare (*Implementation*, section Port timing).
-     - ``make pnr`` with an earlier port timing. ``coef_bank`` repaired all
-       903 hold endpoints at clock tree synthesis. The routed ``cfr_cpg``,
-       timed again with the reference pin, has +110 ps on the output whose
-       hold failed.
+     - ``make pnr``: eleven jobs laid out with the reference pin on
+       the final RTL meet hold at both corners (worst +22 ps), and
+       ``align_peak``, which failed hold repair at -117 ps with an ideal
+       port clock, needed no hold buffer. The routed ``cfr_cpg``, timed
+       again with the reference pin, has +110 ps on the output whose hold
+       failed.
    * - Z3
      - The smallest top with every unit is about 2.6 million cells, too
        large for Icarus.

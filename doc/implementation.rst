@@ -16,11 +16,164 @@ the same port budgets as the layout jobs. Set ``SYNTH_TOP=<module>`` to
 synthesize one module alone. The report separates the paths from and to
 the ports from the paths inside the module.
 
-The whole design met 368.64 MHz at the slow corner with +509 ps, in 10.1
-million cells and 452 macros. That tree predates the module splits, the
-registered bank read, the budget gate rework and the delay probe, and the
-whole design was not synthesized again. The modules that changed since were
-synthesized alone at the slow corner.
+The whole design (``make synth`` on a87e9d3) has 11,798,637 cells and 486
+macros and misses 368.64 MHz at the slow corner by 244 ps. Both failing
+paths lie in the CFR stages, from a budget gate's room test through the
+stage's decision into the gates' in-flight registers (*Known issues*, row
+CFR budget gate timing not closed). Every other module meets the period,
+inside and at its port budgets.
+
+.. list-table:: Whole design, slow corner, before placement, a87e9d3
+   :header-rows: 1
+   :widths: 26 10 16 10 19 19
+
+   * - Module
+     - Instances
+     - Cells in total
+     - Macros
+     - Setup slack
+     - Ports at budget
+   * - ``sdf_top``
+     - 1
+     - 1,477
+     - 0
+     - +515 ps
+     - +515 ps
+   * - ``sdf_align``
+     - 1
+     - 333,940
+     - 0
+     - 333,940      0     +740 ps
+     - +740 ps
+   * - ``sdf_basis_accum``
+     - 1
+     - 521,474
+     - 0
+     - +805 ps
+     - +805 ps
+   * - ``sdf_branch``
+     - 4
+     - 43,380
+     - 0
+     - ,845         43,380      0   +1,493 ps
+     - +133 ps
+   * - ``sdf_capture``
+     - 1
+     - 19,336
+     - 16
+     - +1,056 ps
+     - +1,056 ps
+   * - ``sdf_carrier``
+     - 16
+     - 1,230,352
+     - 0
+     - ,352      0     +861 ps
+     - +861 ps
+   * - ``sdf_cfr_budget_0``
+     - 8
+     - 689,272
+     - 0
+     - 8    86,159        689,272      0     +239 ps
+     - +142 ps
+   * - ``sdf_cfr_budget_1``
+     - 8
+     - 672,688
+     - 0
+     - 86        672,688      0      +23 ps
+     - +23 ps
+   * - ``sdf_cfr_budget_2``
+     - 8
+     - 678,576
+     - 0
+     - +144 ps
+     - +86 ps
+   * - ``sdf_cfr_budget_3``
+     - 8
+     - 681,080
+     - 0
+     - 80      0      +97 ps
+     - +71 ps
+   * - ``sdf_cfr_cpg``
+     - 64
+     - 2,537,152
+     - 0
+     - +1,061 ps
+     - +1,061 ps
+   * - ``sdf_cfr_peak_detect``
+     - 8
+     - 874,104
+     - 0
+     - 9,263        874,104      0     +947 ps
+     - +947 ps
+   * - ``sdf_cfr_stage_0``
+     - 4
+     - 878,056
+     - 22
+     - -244 ps
+     - -244 ps
+   * - ``sdf_cfr_stage_1``
+     - 4
+     - 894,016
+     - 30
+     - -217 ps
+     - -217 ps
+   * - ``sdf_coef_bank``
+     - 4
+     - 32,756
+     - 64
+     - +1,943 ps
+     - +1,705 ps
+   * - ``sdf_combiner``
+     - 4
+     - 243,820
+     - 0
+     - ,955        243,820      0     +757 ps
+     - +757 ps
+   * - ``sdf_ctrl``
+     - 1
+     - 62,816
+     - 0
+     - +1,874 ps
+     - +1,285 ps
+   * - ``sdf_dpd_actuator``
+     - 4
+     - 121,368
+     - 0
+     - ,342        121,368      0   +1,178 ps
+     - +1,178 ps
+   * - ``sdf_dpd_term``
+     - 96
+     - 1,030,080
+     - 0
+     - ,730      1,030,080      0   +1,024 ps
+     - +1,024 ps
+   * - ``sdf_lut_builder``
+     - 1
+     - 53,626
+     - 0
+     - +1,151 ps
+     - +1,151 ps
+   * - ``sdf_obs_sched``
+     - 1
+     - 1,876
+     - 0
+     - +1,831 ps
+     - +1,831 ps
+   * - ``sdf_power_protect``
+     - 4
+     - 73,584
+     - 0
+     - +1,131 ps
+     - +1,131 ps
+   * - ``sdf_solver``
+     - 1
+     - 123,808
+     - 6
+     - +1,090 ps
+     - +1,090 ps
+
+Some modules were also synthesized alone (``make synth SYNTH_TOP=<module>``)
+while they changed.
 
 .. list-table:: Modules synthesized alone, slow corner
    :header-rows: 1
@@ -53,9 +206,9 @@ synthesized alone at the slow corner.
 
 The stage pair (``syn/sdf_cfr_stage_pair.sv``) holds both CFR stages, so
 ``sdf_cfr_stage`` is timed there with the gates and generators of each
-stage as kept modules. ``sdf_cfr_excess`` and ``sdf_align`` were not
-synthesized again. Their changed modules match their RTL as generic
-netlists (``make netlist-random``).
+stage as kept modules. The changed modules of ``sdf_cfr_excess`` and
+``sdf_align`` also match their RTL as generic netlists
+(``make netlist-random``).
 
 Place and route
 ---------------
@@ -150,9 +303,20 @@ output.
 Jobs
 ~~~~
 
-The table gives the last run of each job. No job has been run with the
-reference pin, so every figure below was measured with an older port
-timing. The commit is that of the tree that was laid out.
+The table gives the last run of each job, with the commit of the tree that
+was laid out. The modules of every job timed with the reference pin have
+the RTL of the final tree (a87e9d3), except the budget gate jobs, whose
+tree is 185b9a7 with the same RTL. The older rows were laid out on earlier
+trees, and their modules were not compared with the final tree. Three jobs
+ran out of memory in detailed routing on this 23 GB machine. Units past
+40,000 cells are laid out in reduced forms: their wrappers in ``syn/pnr/``
+drive some inputs with zero, so synthesis removes the logic behind them
+while every pipeline stage keeps its full width. The budget gate is split
+into ``cfr_budget_meter`` (meters, allowance and spill charge) and
+``cfr_budget_predict`` (prediction, spill terms and the four tries), each
+with one other carrier, the upconverter keeps carriers 0 and 1 at sample
+0, the pulse generator three of its four carriers, and the coefficient
+bank the lookups of two terms at one sample.
 
 .. list-table:: Layout jobs
    :header-rows: 1
@@ -165,6 +329,76 @@ timing. The commit is that of the tree that was laid out.
      - State
      - Port timing
      - Commit
+   * - ``cfr_excess``
+     - 38,752
+     - +306 / +29
+     - +1300 / +22
+     - clean, 97 min
+     - reference pin
+     - 4826608
+   * - ``align_peak``
+     - 18,239
+     - +1167 / +46
+     - +1663 / +31
+     - clean, 47 min
+     - reference pin
+     - 3c3ecf4 (reset_x rerun with ba05db3 data list)
+   * - ``comb_group_limit``
+     - 18,444
+     - +86 / +50
+     - +1212 / +33
+     - clean, 34 min
+     - reference pin
+     - cef72b1
+   * - ``cfr_nms``
+     - 5,846
+     - +1454 / +33
+     - +1849 / +27
+     - clean, 21 min
+     - reference pin
+     - cef72b1
+   * - ``ctrl``
+     - 28,589
+     - +1157 / +34
+     - +1521 / +29
+     - clean, 46 min
+     - reference pin
+     - cef72b1
+   * - ``cfr_interp``
+     - 27,339
+     - +838 / +47
+     - +1567 / +41
+     - clean, 43 min
+     - reference pin
+     - cef72b1
+   * - ``cfr_peak_local``
+     - 34,787
+     - +486 / +57
+     - +1392 / +26
+     - clean, 56 min
+     - reference pin
+     - ecec874
+   * - ``align_side``
+     - 16,320
+     - +964 / +34
+     - +1614 / +33
+     - clean, 44 min
+     - reference pin
+     - 7bd35c4, reset check rerun on 185b9a7
+   * - ``cfr_budget_meter``
+     - 39,032
+     - +215 / +39
+     - +1270 / +27
+     - clean, 32 min
+     - reference pin
+     - 185b9a7
+   * - ``cfr_budget_predict``
+     - 37,239
+     - +300 / +33
+     - +1303 / +25
+     - clean, 29 min
+     - reference pin
+     - 185b9a7
    * - ``obs_sched``
      - 1,994
      - +1647 / +18
@@ -186,74 +420,62 @@ timing. The commit is that of the tree that was laid out.
      - clean, 61 min
      - slow latency
      - 11ad49a
-   * - ``cfr_interp``
-     - 27,408
-     - +867 / +55
-     - +1518 / -4
-     - BC hold on an output, a rerun stopped for memory
-     - slow latency
-     - 7252645
-   * - ``cfr_peak_local``
-     - 34,864
-     - +524 / +54
-     - +1341 / -14
-     - BC hold on an output
-     - slow latency
-     - 7252645
    * - ``cfr_cpg``
      - 45,046
      - +858 / +75
      - +1767 / -13
-     - BC hold on an output, 77 min
+     - BC hold on an output (whole unit, before its reduced form)
      - latency range
      - 7b3513e
-   * - ``cfr_upconvert``
-     -
-     -
-     -
-     - stopped in detailed routing at 20 GB for the CI run
-     - latency range
-     - 7b3513e
-   * - ``coef_bank``
-     - 8,189, 64 macros
-     -
-     -
-     - hold repaired at clock tree synthesis, then out of memory (17.8 GB)
-       in detailed routing
-     - slow latency
-     - 7252645
-   * - ``cfr_excess``
-     -
-     -
-     -
-     - stopped in global routing for the CI run
-     - latency range
-     - d4a5aae
-   * - ``comb_group_limit``
-     - 18,575
-     - +75 / +46
-     - +1142 / -3
-     - BC hold on an output, 12 min
-     - latency range
-     - 658ab25
-   * - ``cfr_alloc``, ``comb_nco``, ``comb_halfband``, ``comb_phase``,
-       ``cfr_nms``
+   * - ``cfr_alloc``, ``comb_nco``, ``comb_halfband``, ``comb_phase``
      -
      -
      -
      - clean, not rerun
      - ideal
      - 5fa2320 to 8d041c7
-   * - the other 15 jobs
+   * - ``solver``
+     - 118,786 in synthesis
+     -
+     -
+     - out of memory in detailed routing (22 GB)
+     - reference pin
+     - cef72b1
+   * - ``coef_bank``
+     - 6,355 and 28 macros in synthesis
+     -
+     -
+     - out of memory in detailed routing (14.4 GB); the form with 20 macros was not run
+     - reference pin
+     - cef72b1
+   * - ``align_interp``
+     - 87,650 in synthesis
+     -
+     -
+     - out of memory in detailed routing (20 GB); no reduced form
+     - reference pin
+     - cef72b1
+   * - ``cfr_cancel_sum``
+     - 30,442
+     - +288 / +68
+     - +1281 / +24
+     - clean, 35 min, detailed routing rerun alone after running out of memory beside other jobs
+     - reference pin
+     - 185b9a7
+   * - ``cfr_peak_detect``, ``align``, ``dpd_actuator``
+     -
+     -
+     -
+     - parents, not run
+     -
+     -
+   * - ``cfr_upconvert``, ``align_gain``, ``align_lane``, ``align_error``, ``mac_lane``, ``basis_accum``, ``lut_builder``, ``capture``
      -
      -
      -
      - not run on the final RTL
      -
      -
-
-The four BC hold failures are listed in *Known issues*, row Layout not
-finished.
 
 Netlist checks
 --------------

@@ -15,9 +15,9 @@ reason. A test that fails for one of them is a strict expected failure.
    * - Lower thresholds raise the PAPR
      - From 8.2 to 6.6 dB the bit-true sweep rises 1.03 dB, against at most 0.1 dB, with every EVM within its budget. Raised-level admission (review P2) is not specified or built (``make cfr-study CFR_STUDY_PART=sweep``).
    * - CFR budget gate timing not closed
-     - The path from a gate's room test through the stage's decision into the gates' in-flight registers crosses the gate's ports twice, and the mapping, which does not see the port budgets, stretches both halves. The stage pair (``make synth SYNTH_TOP=sdf_cfr_stage_pair``) misses by 82 ps inside stage 0 on that path at b22476f, where the gate's room test alone takes 2,030 ps, and met by 38 ps on the same path at 25aaa05, before the gate registered its carry and spill ports. ``sdf_cfr_budget`` alone meets its port budgets by 167 ps, and ``clear`` has 1,446 ps at the stage pair's ports. The reduced top was not synthesized again.
+     - The path from a gate's room test through the stage's decision into the gates' in-flight registers crosses the gate's ports twice, and the mapping, which does not see the port budgets, stretches both halves. ``make synth`` of the whole design on a87e9d3 misses by 244 ps in stage 0 and 217 ps in stage 1 on that path, and the stage pair alone (``make synth SYNTH_TOP=sdf_cfr_stage_pair``) misses by 82 ps at b22476f and met by 38 ps at 25aaa05 with the same logic on the path. Two attempts registered the gate's carry, spill and feed ports and took the stale mark off the decision, and every gate now meets its port budgets (``sdf_cfr_budget`` alone +167 ps). No register can sit on the loop without moving the decision by a clock. Keeping the room tests and the decision in one synthesized module, or a clock of pipeline in the room tests, is not done. The budget gate jobs, laid out with the flow's repair, meet timing (*Implementation*, section Place and route).
    * - CFR budget gate area
-     - The spend meter, spill table and room tests nearly double each gate (86,727 cells alone, ``make synth SYNTH_TOP=sdf_cfr_budget``), about 300,000 more cells per branch. ``make synth`` of the whole design was not rerun.
+     - The spend meter, spill table and room tests nearly double each gate (86,727 cells alone, ``make synth SYNTH_TOP=sdf_cfr_budget``). In ``make synth`` of the whole design on a87e9d3 the 32 gates hold 2.72 million of the 11.8 million cells.
    * - Common peak shift
      - Every part of a peak goes in at the shift of the part with the least room, so a far carrier is cut back with its neighbours (review B6).
    * - Reset release timed only inside the layout jobs
@@ -59,7 +59,7 @@ reason. A test that fails for one of them is a strict expected failure.
    * - Netlist simulation
      - ``make netlist-sim`` passes ``dpd_path`` on the reduced top's netlist (3.3 million cells, 1.78 million unique), with each kept module built alone within 8 GB, but as a two-state run from a random start. From X in Icarus only the layout jobs and the leaf modules' netlists alone were run (*Verification plan*, section Netlist simulation), and the leaf netlists keep only listed data fields unknown. The parents and the top were not run from X.
    * - Layout not finished
-     - Most jobs have not run on the final tree (*Implementation*, section Place and route). No job holds the changed budget gate, CFR stage, excess, side-peak check, engine registers, sequencer or solver, and ``make synth`` of the whole design was not rerun on them. Fast-corner output hold fails by 3 to 14 ps on ``cfr_interp``, ``cfr_peak_local``, ``cfr_cpg`` and ``comb_group_limit``. These figures were taken with the old port timing, in which the capture clock of an output's hold check at the fast corner was as late as the slow corner's tree. Timed again with ``-reference_pin``, the routed ``cfr_cpg`` of 7b3513e has +110 ps on the output that failed, and no such figure is recorded for the other three.
+     - The jobs laid out on the final RTL with the reference-pin port timing are clean at both corners, among them every job that holds the changed excess split, side-peak check, control registers and sequencer, group limit, the pulse generators' carrier sum of the CFR stage and the two budget gate views (*Implementation*, section Place and route). Three jobs ran out of memory in detailed routing on this 23 GB machine: ``solver`` (118,786 cells, 22 GB), ``align_interp`` (87,650 cells, 20 GB) and ``coef_bank`` with 28 macros (14.4 GB). The form of ``coef_bank`` with 20 macros was not run. ``solver`` and ``align_interp`` need reduced forms below 40,000 cells, which were not made. The parents ``cfr_peak_detect``, ``align`` and ``dpd_actuator`` and eight other jobs were not run on the final RTL, and no job holds ``sdf_cfr_stage`` itself, which is only synthesized (``make synth``). The older figures of ``obs_sched``, ``dpd_term``, ``power_protect``, ``cfr_alloc``, ``comb_nco``, ``comb_halfband`` and ``comb_phase`` come from earlier port timings and earlier trees.
    * - Operator separation and APB time-out
      - APB4 carries no manager identity, so the interconnect must keep each operator in its window. No time-out is built, because every window answers.
    * - Phase sync needs every branch
@@ -71,6 +71,6 @@ reason. A test that fails for one of them is a strict expected failure.
    * - Repeated code
      - ``sdf_align_envelope`` repeats the amplitude pipeline of ``sdf_basis_gen``, and ``syn/sdf_top_reduced.sv`` repeats ``syn/sdf_top_one_branch.sv`` with another configuration.
    * - CI time on two cores
-     - 5,694 s on cf3f002, over 75 minutes, and not measured since. The processor time of the simulations of ``make test`` rose from 4,130 s on 236b850 to 5,046 s on abc56ac (builds from 1,033 to 1,348 s), so the two-core run is expected to have grown by several minutes, against the rule that it never grows. The largest items are the four-branch drive loop (559 s), its build (275 s) and the gain drift loop (166 s).
+     - 2,949 s (49 minutes) on a87e9d3 with ``taskset -c 0,1 bash .ci/run`` from a clean clone with an empty HOME, within the 75 minutes, but measured while layout jobs and a synthesis ran on the other six cores, so it is not the figure of an idle machine. The processor time of the simulations of ``make test`` fell from 5,046 s on abc56ac to 4,459 s (builds 1,627 s), still above the 4,130 s of 236b850. The eight-core run was not repeated on this tree.
    * - Mutant m029 waived
      - Its eqy proof no longer finishes within 900 s since the budget gate grew, and no test kills it.

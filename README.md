@@ -100,12 +100,13 @@ must finish within 75 minutes on two cores (`taskset -c 0,1 bash .ci/run`).
 | Allocator, bank, scheduler bound, capture, record and grant proofs | proved | all six proved | `make formal` |
 | Phase of one carrier on four branches after `NCO_SYNC` | equal | identical from access clock 199 | `make test` (`test_nco_sync.py`) |
 | Fault containment on one branch | others bit-identical | identical | `make test` (`test_contain_*.py`) |
-| Mutants killed or proved equivalent | all, at most two waived | 37 killed, 5 equivalent, m029 waived | `make mutants`, abc56ac |
-| Coverage of `rtl/` | 90% lines and branches, every cover point | 97.7%, 96.2%, 113 of 114 bins (one unreachable) | `make coverage`, abc56ac |
-| Synthesis, whole design, slow corner | 368.64 MHz | +509 ps slack, 10.1 million cells, 452 macros, on an older tree | `make synth` |
+| Mutants killed or proved equivalent | all, at most two waived | 37 killed, 5 equivalent, m029 waived | `make mutants`, a87e9d3 |
+| Coverage of `rtl/` | 90% lines and branches, every cover point | 97.7%, 96.2%, 113 of 114 bins (one unreachable) | `make coverage`, a87e9d3 |
+| Synthesis, whole design, slow corner | 368.64 MHz | -244 ps in the CFR stages, missed; every other module met; 11.8 million cells, 486 macros | `make synth`, a87e9d3 |
+| Synthesized netlist, reduced top | bit-true top-level test | `dpd_path` bit-true over 68,254 clocks | `make netlist-sim`, 4826608 |
 | CI time, eight cores | about 30 min | 885 s, 524 passed, 0 failed, layout stopped | `bash .ci/run`, abc56ac |
-| CI time, two cores | 75 min | 5,694 s, missed, not rerun | `taskset -c 0,1 bash .ci/run`, cf3f002 |
-| Processor time of the simulations of `make test` | about 6,000 s | 5,046 s, builds 1,348 s of it | `make test` (`build/sim/times.log`), abc56ac |
+| CI time, two cores | 75 min | 2,949 s, 525 passed, 0 failed, other cores busy with layout | `taskset -c 0,1 bash .ci/run`, a87e9d3 |
+| Processor time of the simulations of `make test` | about 6,000 s | 4,459 s, builds 1,627 s of it | `make test` (`build/sim/times.log`), a87e9d3 |
 
 The NR figures come from 8 symbols of plan `mixed` (*Verification plan*,
 section Test signals) with thresholds of 8.2 dB, pulse length 8, leak shift
@@ -113,21 +114,22 @@ section Test signals) with thresholds of 8.2 dB, pulse length 8, leak shift
 
 ### Synthesis
 
-The whole design met 368.64 MHz at the slow corner with +509 ps on an older
-tree. Of the modules synthesized alone since, `sdf_cfr_budget` meets its
-port budgets by 167 ps and the other three have at least +1,114 ps. The two
-CFR stages synthesized together miss by 82 ps inside stage 0
-(*Implementation*, section Synthesis).
+`make synth` of the whole design on a87e9d3 gives 11.8 million cells and
+486 macros and misses 368.64 MHz by 244 ps at the slow corner, on the path
+from a CFR budget gate's room test through the stage's decision back into
+the gates. Every other module meets the period (*Implementation*, section
+Synthesis).
 
 ### Place and route
 
-`make pnr` lays out the 30 jobs of `syn/pnr/jobs.tsv`. After clock tree
-synthesis a job's port delays are given with `-reference_pin` at the
-register clock pin that its own tree reaches first, so both ends of every
-port check take the clock of one corner. Every job figure so far was taken
-with an older port timing, most jobs have not run on the final RTL, and
-four jobs missed fast-corner hold on an output by 3 to 14 ps
-(*Implementation*, section Place and route).
+`make pnr` lays out the 33 jobs of `syn/pnr/jobs.tsv`, units past 40,000
+cells in reduced forms. After clock tree synthesis a job's port delays are
+given with `-reference_pin` at the register clock pin that its own tree
+reaches first, so both ends of every port check take the clock of one
+corner. Eleven jobs were laid out on the final RTL this way and are clean at
+both corners (worst setup +86 ps, worst hold +22 ps), three ran out of
+memory in detailed routing, and the parents and eight other jobs were not
+run on the final RTL (*Implementation*, section Place and route).
 
 ## Known issues
 
