@@ -309,13 +309,24 @@ saturates in the same way::
 
 with ``lambda_f = lambda - 2`` when ``lambda >= 2`` and ``lambda_f = 0``
 otherwise. Both meters are compared on the scale of ``P_c`` in a register
-that is loaded in every clock::
+that is loaded in every clock, the fast meter with a margin of a quarter::
 
-   M_c <= min(P_c, Q_c * 2**(lambda - lambda_f))
+   S_c  = Q_c * 2**(lambda - lambda_f)
+   M_c <= min(P_c, S_c + (S_c >> 2))
 
-The product is formed exactly in 50 bits, and ``M_c`` always fits 48 bits
-because it is at most ``P_c``. After a drop in power ``M_c`` falls with the
-fast meter's time constant, and after a rise it follows ``P_c``.
+The sum is formed exactly in 51 bits, and ``M_c`` always fits 48 bits
+because it is at most ``P_c``. ``M_c`` equals ``P_c`` while the scaled fast
+meter stays above 0.8 of ``P_c``. After a drop in power of more than 1 dB
+``M_c`` falls with the fast meter's time constant to 1.25 times the new
+power and then follows ``P_c`` down, and after a rise it follows ``P_c``.
+
+The margin keeps the allowance off the short dips of the fast meter. Over
+2\ :sup:`lambda_f` clocks the power of a noise-like carrier swings by far
+more than a quiet carrier's room ``Z_c >> h``. An allowance that followed
+every such dip fell below a bucket held at an earlier, higher allowance,
+and on four adjacent carriers whose parts must meet each other's rooms the
+gate then refused nearly every part at leak shifts 10 to 13 while the
+power held.
 
 The spend meter ``K_c`` sums the same input as ``B_c`` with the fast
 meter's leak and without a hold::
@@ -428,20 +439,30 @@ cancellation for a long time empties its bucket while ``P_c`` keeps its
 allowance. If its power then drops, ``P_c`` follows the old power for about
 2\ :sup:`lambda` clocks and the carrier can spend a whole allowance of the
 old power at once. The hold level keeps the bucket within ``G_c`` of the
-allowance, and the fast meter pulls the allowance down to the new power
-within about 2\ :sup:`lambda_f` clocks, well before the held bucket has
-leaked, so no further cancellation is admitted until the bucket has leaked
-below the new allowance. The allowance and the hold level both come from
-``M_c``, so what a carrier can save follows the fast meter.
+allowance. After a drop of more than 1 dB the fast meter pulls the
+allowance down to 1.25 times the new power within about 2\ :sup:`lambda_f`
+clocks, well before the held bucket has leaked, so no further cancellation
+is admitted until the bucket has leaked below that allowance. The allowance
+and the hold level both come from ``M_c``, so what a carrier can save
+follows the fast meter.
+
+While a carrier's power holds, the gate does not refuse its parts for
+good. The hold level is at most ``M_c`` less the room of ``M_c``, and
+``M_c`` is at most ``P_c``, which loses at most ``P_c >> lambda`` per clock,
+the bucket's own leak. An allowance that follows ``P_c`` therefore never
+falls below a bucket that was held at an earlier allowance, and the room
+of a quiet carrier stays about ``Z_c >> h`` less its own cancellation since
+the hold. The allowance leaves ``P_c`` only while the scaled fast meter is
+below 0.8 of ``P_c``, and the room returns when the fast meter does.
 
 The saved room ``G_c`` follows the spend meter so that a carrier at steady
 power keeps the room it needs for the next cluster of peaks, while a
 carrier that has been quiet loses it. A carrier that receives cancellation
 at half its budget rate or more keeps up to an eighth of its allowance,
 which is what a large peak after a short pause needs. A quiet carrier keeps
-at most ``Z_c >> h``, so it takes the eighths of a peak back in whenever
-``E_c + Y_c(0)`` is at most ``64 * (Z_c >> h)`` and nothing else is in
-flight. That is the whole allowance for ``lambda`` from 11 to 14, and a
+at most ``Z_c >> h``, so once its bucket rests at the hold level it takes
+the eighths of a peak back in whenever ``E_c + Y_c(0)`` is at most
+``64 * (Z_c >> h)`` and nothing else is in flight. That is the whole allowance for ``lambda`` from 11 to 14, and a
 quarter of it at ``lambda = 16``. The cost is the case of a carrier that received cancellation in the last
 2\ :sup:`lambda` clocks, paused, and drops in power exactly when a
 cluster of peaks arrives, which `Limits after a power drop`_ gives.
@@ -657,10 +678,11 @@ the carrier saved, plus the steady rate of the new allowance once the
 bucket has leaked below it. With ``S`` clocks of saved budget, the EVM over
 the window is then at most about
 
-``beta_c * sqrt(f) * sqrt((D * S + max(0, W - 2**lambda * ln D)) / W)``
+``beta_c * sqrt(f) * sqrt((D * S + max(0, W - 2**lambda * ln(0.8 * D))) / W)``
 
-as long as ``2**(lambda - lambda_f) * (1 - 1 / D)`` is at least one, which
-with ``lambda`` of 2 or more covers every drop of more than 1.25 dB. A burst
+for a drop of more than 1 dB (``D > 1.25``). After a smaller drop the
+allowance follows ``P_c``, no cancellation is refused for the drop, and the
+bound holds with ``W`` in place of the maximum. A burst
 of ``D * S`` clocks of the new budget must fit into one slot, so ``S``
 depends on what the carrier received before the drop:
 
@@ -707,136 +729,136 @@ carrier energy.
      - 1.017
      - 1.017
      - 1.018
-     - 1.020
-     - 1.028
-     - 1.041
+     - 1.021
+     - 1.029
+     - 1.042
    * - 8
      - active
      - 1.017
      - 1.017
      - 1.018
-     - 1.020
-     - 1.028
-     - 1.041
+     - 1.021
+     - 1.029
+     - 1.042
    * - 10
      - quiet
+     - 1.005
+     - 1.004
      - 1.003
-     - 1.002
-     - 1.001
-     - 1.002
-     - 1.008
-     - 1.022
+     - 1.004
+     - 1.010
+     - 1.024
    * - 10
      - active
-     - 1.004
-     - 1.004
      - 1.005
-     - 1.011
-     - 1.034
-     - 1.072
+     - 1.005
+     - 1.007
+     - 1.013
+     - 1.035
+     - 1.073
    * - 11
      - quiet
+     - 1.002
      - 0.999
      - 0.996
-     - 0.992
-     - 0.991
-     - 0.996
-     - 1.008
+     - 0.995
+     - 1.000
+     - 1.012
    * - 11
      - active
-     - 1.001
-     - 1.000
      - 1.004
-     - 1.015
-     - 1.055
-     - 1.122
+     - 1.003
+     - 1.007
+     - 1.018
+     - 1.058
+     - 1.125
    * - 12
      - quiet
+     - 1.000
      - 0.994
      - 0.987
-     - 0.980
-     - 0.977
-     - 0.982
-     - 0.999
+     - 0.984
+     - 0.989
+     - 1.006
    * - 12
      - active
-     - 0.998
-     - 0.996
+     - 1.004
      - 1.003
-     - 1.024
-     - 1.098
-     - 1.217
+     - 1.010
+     - 1.031
+     - 1.104
+     - 1.223
    * - 13
      - quiet
-     - 0.987
-     - 0.972
-     - 0.956
-     - 0.949
-     - 0.954
-     - 0.982
-   * - 13
-     - active
-     - 0.996
-     - 0.992
-     - 1.005
-     - 1.045
-     - 1.180
-     - 1.390
-   * - 14
-     - quiet
-     - 0.973
-     - 0.943
-     - 0.908
-     - 0.891
-     - 0.897
-     - 0.947
-   * - 14
-     - active
-     - 0.992
-     - 0.983
-     - 1.009
-     - 1.086
-     - 1.332
-     - 1.683
-   * - 15
-     - quiet
-     - 0.941
-     - 0.875
-     - 0.787
-     - 0.726
-     - 0.676
-     - 0.698
-   * - 15
-     - active
-     - 0.985
-     - 0.966
-     - 1.018
-     - 1.165
-     - 1.593
-     - 2.154
-   * - 16
-     - quiet
-     - 0.876
-     - 0.722
-     - 0.459
-     - 0.248
-     - 0.392
-     - 0.554
-   * - 16
-     - active
+     - 0.999
+     - 0.986
+     - 0.971
+     - 0.964
      - 0.969
-     - 0.930
-     - 1.035
-     - 1.334
-     - 2.114
-     - 2.986
+     - 0.996
+   * - 13
+     - active
+     - 1.008
+     - 1.006
+     - 1.020
+     - 1.059
+     - 1.192
+     - 1.400
+   * - 14
+     - quiet
+     - 0.997
+     - 0.972
+     - 0.940
+     - 0.924
+     - 0.929
+     - 0.977
+   * - 14
+     - active
+     - 1.016
+     - 1.011
+     - 1.039
+     - 1.114
+     - 1.355
+     - 1.700
+   * - 15
+     - quiet
+     - 0.991
+     - 0.937
+     - 0.860
+     - 0.805
+     - 0.758
+     - 0.767
+   * - 15
+     - active
+     - 1.032
+     - 1.022
+     - 1.075
+     - 1.216
+     - 1.632
+     - 2.179
+   * - 16
+     - quiet
+     - 0.980
+     - 0.863
+     - 0.618
+     - 0.322
+     - 0.417
+     - 0.566
+   * - 16
+     - active
+     - 1.064
+     - 1.043
+     - 1.115
+     - 1.350
+     - 2.119
+     - 2.989
 
 For a quiet carrier the requirement holds over every 0.5 ms slot for drops
-up to 20 dB at every ``lambda`` of the table and every budget up to 7.3% at
-``lambda = 8`` (1.041), up to 13% at 10 (1.022), up to 37% at 11 (1.008)
-and for every budget from 12 up. From 12 up the margin is smallest at 12,
-where a quiet carrier keeps 64 clocks of its budget and a 20 dB drop
-reaches 0.999 of the budget. For an active carrier the largest drop
+up to 20 dB at every ``lambda`` of the table and every budget up to 7.1% at
+``lambda = 8`` (1.042), up to 12% at 10 (1.024), up to 25% at 11 (1.012),
+up to 50% at 12 (1.006) and for every budget from 13 up. From 13 up the
+margin is smallest at 13, where a 3 dB drop reaches 0.999 of the budget.
+For an active carrier the largest drop
 depends on the budget, through the limit ``1 + 0.3 / b``:
 
 .. list-table:: Largest drop of an active carrier within its budget plus 0.3 points
@@ -862,7 +884,7 @@ depends on the budget, through the limit ``1 + 0.3 / b``:
    * - 12
      - 17 dB
      - 13 dB
-     - 13 dB
+     - 10 dB
    * - 13
      - 13 dB
      - 13 dB
@@ -870,19 +892,19 @@ depends on the budget, through the limit ``1 + 0.3 / b``:
    * - 14
      - 13 dB
      - 10 dB
-     - 10 dB
+     - 6 dB
    * - 15
      - 10 dB
-     - 10 dB
-     - 10 dB
+     - 6 dB
+     - 6 dB
    * - 16
      - 10 dB
-     - 10 dB
      - 6 dB
+     - 0 dB
 
 This is the price of the room that a carrier at steady power keeps for its
 next cluster of peaks. Over a window of one time constant (2\ :sup:`lambda` clocks) the
-two stages can still reach 2.15 times the budget after a 10 dB drop at
+two stages can still reach 2.18 times the budget after a 10 dB drop at
 ``lambda = 8``, so the limit is given per slot only.
 
 The tables assume that every admitted unit costs what the gate predicts.
@@ -896,7 +918,7 @@ clock before stage 0's, and at 10 with budgets of 12.5%. For an active
 carrier it does not. At ``lambda = 14`` and a 2.5% budget, with dense peaks
 until a pause of 2\ :sup:`lambda` / 8 clocks before the drop, the test
 measured 2.45% over the slot after a 10 dB drop, within the limit, and
-2.99% after a 13 dB drop, where the table gives 2.72% (see `Verification`_).
+2.99% after a 13 dB drop, where the table gives 2.79% (see `Verification`_).
 Under a dense stream the last table therefore overstates the largest drop
 of an active carrier. The measured limit at ``lambda = 14`` and 2.5% is
 10 dB, and the other entries of that table are not measured.
