@@ -475,9 +475,9 @@ The table gives the first ``step`` from identity coefficients at the reset
      - 30 to 59
      - 0.097 to 0.21
 
-The reset value of 1/16 (``0x3D800000``) passes every sound step and every
-step with a delay off by 1/8 sample, which the alignment may leave on a
-sound capture, and refuses the other faults. A limit above the steps of a
+On these models the reset value of 1/16 (``0x3D800000``) passes every
+sound step and every step with a delay off by 1/8 sample, which the
+alignment may leave on a sound capture, and refuses the other faults. A limit above the steps of a
 compressed observation lets them through, and such a table is then rolled
 back only if the next error grows by more than ``ENG_ERR_RATIO``.
 

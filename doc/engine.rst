@@ -514,9 +514,9 @@ eighth, so its probe slot is refused.
 A refusal on phase 7 of ``D_last - 1`` starts no probe, because ``Dh`` would
 be ``D_last`` and the probe slot would end with ``OUTCOME_ALIGN_EDGE``.
 Phase 0 needs no probe, because a delay found on the upper lag at
-``D* - 1/2`` is at most 1/8 sample from the loop delay. The reset limit
-passes the steps of sound captures, so no probe starts on a branch whose
-captures are sound, and its delay does not move. A branch with a held
+``D* - 1/2`` is at most 1/8 sample from the loop delay. On the loop PA
+models the reset limit passes the steps of sound captures, so no probe
+starts there on sound captures, and the delay does not move. A branch with a held
 delay, a written one included, starts no probe.
 
 A held delay that a probe slot sets can be 1/8 sample late when the

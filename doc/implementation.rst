@@ -43,7 +43,7 @@ inside and at its port budgets.
      - 1
      - 333,940
      - 0
-     - 333,940      0     +740 ps
+     - +740 ps
      - +740 ps
    * - ``sdf_basis_accum``
      - 1
@@ -55,7 +55,7 @@ inside and at its port budgets.
      - 4
      - 43,380
      - 0
-     - ,845         43,380      0   +1,493 ps
+     - +1,493 ps
      - +133 ps
    * - ``sdf_capture``
      - 1
@@ -67,19 +67,19 @@ inside and at its port budgets.
      - 16
      - 1,230,352
      - 0
-     - ,352      0     +861 ps
+     - +861 ps
      - +861 ps
    * - ``sdf_cfr_budget_0``
      - 8
      - 689,272
      - 0
-     - 8    86,159        689,272      0     +239 ps
+     - +239 ps
      - +142 ps
    * - ``sdf_cfr_budget_1``
      - 8
      - 672,688
      - 0
-     - 86        672,688      0      +23 ps
+     - +23 ps
      - +23 ps
    * - ``sdf_cfr_budget_2``
      - 8
@@ -91,7 +91,7 @@ inside and at its port budgets.
      - 8
      - 681,080
      - 0
-     - 80      0      +97 ps
+     - +97 ps
      - +71 ps
    * - ``sdf_cfr_cpg``
      - 64
@@ -103,7 +103,7 @@ inside and at its port budgets.
      - 8
      - 874,104
      - 0
-     - 9,263        874,104      0     +947 ps
+     - +947 ps
      - +947 ps
    * - ``sdf_cfr_stage_0``
      - 4
@@ -127,7 +127,7 @@ inside and at its port budgets.
      - 4
      - 243,820
      - 0
-     - ,955        243,820      0     +757 ps
+     - +757 ps
      - +757 ps
    * - ``sdf_ctrl``
      - 1
@@ -139,13 +139,13 @@ inside and at its port budgets.
      - 4
      - 121,368
      - 0
-     - ,342        121,368      0   +1,178 ps
+     - +1,178 ps
      - +1,178 ps
    * - ``sdf_dpd_term``
      - 96
      - 1,030,080
      - 0
-     - ,730      1,030,080      0   +1,024 ps
+     - +1,024 ps
      - +1,024 ps
    * - ``sdf_lut_builder``
      - 1
