@@ -316,9 +316,11 @@ that is loaded in every clock, the fast meter with a margin of a quarter::
 
 The sum is formed exactly in 51 bits, and ``M_c`` always fits 48 bits
 because it is at most ``P_c``. ``M_c`` equals ``P_c`` while the scaled fast
-meter stays above 0.8 of ``P_c``. After a drop in power of more than 1 dB
-``M_c`` falls with the fast meter's time constant to 1.25 times the new
-power and then follows ``P_c`` down, and after a rise it follows ``P_c``.
+meter stays above 0.8 of ``P_c``. ``P_c`` falls too after a drop, so for
+``lambda`` of 3 and more ``M_c`` leaves ``P_c`` only after a drop of more
+than about 2 dB (a power ratio of 1.57). It then falls with the fast
+meter's time constant, settles near 1.25 times the new power and follows
+``P_c`` down from there. After a rise it follows ``P_c``.
 
 The margin keeps the allowance off the short dips of the fast meter. Over
 2\ :sup:`lambda_f` clocks the power of a noise-like carrier swings by far
@@ -439,21 +441,37 @@ cancellation for a long time empties its bucket while ``P_c`` keeps its
 allowance. If its power then drops, ``P_c`` follows the old power for about
 2\ :sup:`lambda` clocks and the carrier can spend a whole allowance of the
 old power at once. The hold level keeps the bucket within ``G_c`` of the
-allowance. After a drop of more than 1 dB the fast meter pulls the
-allowance down to 1.25 times the new power within about 2\ :sup:`lambda_f`
-clocks, well before the held bucket has leaked, so no further cancellation
-is admitted until the bucket has leaked below that allowance. The allowance
-and the hold level both come from ``M_c``, so what a carrier can save
-follows the fast meter.
+allowance. After a drop of more than about 2 dB the fast meter pulls the
+allowance down towards 1.25 times the new power well before the held
+bucket has leaked, so from then on no cancellation is admitted until the
+bucket has leaked below that allowance. Until the allowance leaves
+``P_c``, and after a smaller drop, the carrier spends at about the rate of
+its new budget. The allowance and the hold level both come from ``M_c``,
+so what a carrier can save falls with the fast meter after a drop.
 
 While a carrier's power holds, the gate does not refuse its parts for
-good. The hold level is at most ``M_c`` less the room of ``M_c``, and
-``M_c`` is at most ``P_c``, which loses at most ``P_c >> lambda`` per clock,
-the bucket's own leak. An allowance that follows ``P_c`` therefore never
-falls below a bucket that was held at an earlier allowance, and the room
-of a quiet carrier stays about ``Z_c >> h`` less its own cancellation since
-the hold. The allowance leaves ``P_c`` only while the scaled fast meter is
-below 0.8 of ``P_c``, and the room returns when the fast meter does.
+good. The hold level is the allowance less the saved room, the allowance
+comes from ``M_c``, and ``M_c`` is at most ``P_c``, which loses at most
+``P_c >> lambda`` per clock, the bucket's own leak. An allowance that
+follows ``P_c`` therefore never falls below a bucket that was held at an
+earlier allowance, and the room of a quiet carrier stays about
+``Z_c >> h`` less its own cancellation since the hold. The allowance
+leaves ``P_c`` only while the scaled fast meter is below 0.8 of ``P_c``,
+and the room returns when the fast meter does. On noise-like carriers the
+fast meter's dips below that level grow with a shorter leak and a
+narrower carrier. On four adjacent 20 MHz carriers they leave every
+carrier room in nearly every clock from ``lambda = 11`` up, and at
+``lambda`` of 8 to 10 the gate still admits parts in every window (see
+*Verification plan*).
+
+This holds while the allowance is at least 2\ :sup:`lambda`, which needs
+a mean ``e_c`` of at least 2\ :sup:`30` / ``k_c`` (a carrier rms of about
+28 at a 2.5% budget and ``f = 1``). Below it ``B_c >> lambda`` is zero, a
+bucket held above a falling allowance keeps its level, and the carrier's
+parts can stay refused while its power holds. Its budget is then below one
+unit of energy per clock, which the gate does not resolve, and it refuses
+rather than overspend. Its strong neighbours lose only the parts whose
+eighths would fit its room of ``Z_c >> h``.
 
 The saved room ``G_c`` follows the spend meter so that a carrier at steady
 power keeps the room it needs for the next cluster of peaks, while a
@@ -674,16 +692,14 @@ and are multiples of ``beta_c``.
 
 For one stage and a drop by a power ratio ``D``, the cancellation energy
 over a window of ``W`` clocks that starts at the drop is at most about what
-the carrier saved, plus the steady rate of the new allowance once the
-bucket has leaked below it. With ``S`` clocks of saved budget, the EVM over
-the window is then at most about
+the carrier saved, plus about the rate of its new budget. With ``S``
+clocks of saved budget, the EVM over the window is then at most about
 
-``beta_c * sqrt(f) * sqrt((D * S + max(0, W - 2**lambda * ln(0.8 * D))) / W)``
+``beta_c * sqrt(f) * sqrt((D * S + W) / W)``
 
-for a drop of more than 1 dB (``D > 1.25``). After a smaller drop the
-allowance follows ``P_c``, no cancellation is refused for the drop, and the
-bound holds with ``W`` in place of the maximum. A burst
-of ``D * S`` clocks of the new budget must fit into one slot, so ``S``
+After a drop of more than about 2 dB the gate refuses every part for a
+while, which the clock-by-clock run below counts, so its figures lie below
+this bound. A burst of ``D * S`` clocks of the new budget must fit into one slot, so ``S``
 depends on what the carrier received before the drop:
 
 * A *quiet* carrier received no cancellation in the 2\ :sup:`lambda + 2`
@@ -714,10 +730,13 @@ carrier energy.
 
 .. list-table:: Both stages, worst EVM over a 0.5 ms slot after a drop
    :header-rows: 1
-   :widths: 12 16 12 12 12 12 12 12
+   :widths: 8 12 8 8 8 8 8 8 8 8 8
 
    * - ``lambda``
      - Before the drop
+     - 1.5 dB
+     - 2 dB
+     - 2.5 dB
      - 3 dB
      - 6 dB
      - 10 dB
@@ -728,6 +747,9 @@ carrier energy.
      - quiet
      - 1.017
      - 1.017
+     - 1.017
+     - 1.017
+     - 1.017
      - 1.018
      - 1.021
      - 1.029
@@ -736,12 +758,18 @@ carrier energy.
      - active
      - 1.017
      - 1.017
+     - 1.017
+     - 1.017
+     - 1.017
      - 1.018
      - 1.021
      - 1.029
      - 1.042
    * - 10
      - quiet
+     - 1.005
+     - 1.005
+     - 1.005
      - 1.005
      - 1.004
      - 1.003
@@ -752,12 +780,18 @@ carrier energy.
      - active
      - 1.005
      - 1.005
+     - 1.005
+     - 1.005
+     - 1.005
      - 1.007
      - 1.013
      - 1.035
      - 1.073
    * - 11
      - quiet
+     - 1.003
+     - 1.003
+     - 1.002
      - 1.002
      - 0.999
      - 0.996
@@ -767,6 +801,9 @@ carrier energy.
    * - 11
      - active
      - 1.004
+     - 1.004
+     - 1.004
+     - 1.004
      - 1.003
      - 1.007
      - 1.018
@@ -774,6 +811,9 @@ carrier energy.
      - 1.125
    * - 12
      - quiet
+     - 1.002
+     - 1.002
+     - 1.001
      - 1.000
      - 0.994
      - 0.987
@@ -783,6 +823,9 @@ carrier energy.
    * - 12
      - active
      - 1.004
+     - 1.005
+     - 1.005
+     - 1.004
      - 1.003
      - 1.010
      - 1.031
@@ -790,6 +833,9 @@ carrier energy.
      - 1.223
    * - 13
      - quiet
+     - 1.001
+     - 1.001
+     - 1.000
      - 0.999
      - 0.986
      - 0.971
@@ -799,6 +845,9 @@ carrier energy.
    * - 13
      - active
      - 1.008
+     - 1.009
+     - 1.009
+     - 1.008
      - 1.006
      - 1.020
      - 1.059
@@ -806,6 +855,9 @@ carrier energy.
      - 1.400
    * - 14
      - quiet
+     - 1.002
+     - 1.002
+     - 1.000
      - 0.997
      - 0.972
      - 0.940
@@ -815,6 +867,9 @@ carrier energy.
    * - 14
      - active
      - 1.016
+     - 1.017
+     - 1.018
+     - 1.016
      - 1.011
      - 1.039
      - 1.114
@@ -822,6 +877,9 @@ carrier energy.
      - 1.700
    * - 15
      - quiet
+     - 1.002
+     - 1.002
+     - 0.998
      - 0.991
      - 0.937
      - 0.860
@@ -830,6 +888,9 @@ carrier energy.
      - 0.767
    * - 15
      - active
+     - 1.031
+     - 1.035
+     - 1.035
      - 1.032
      - 1.022
      - 1.075
@@ -838,6 +899,9 @@ carrier energy.
      - 2.179
    * - 16
      - quiet
+     - 1.002
+     - 1.002
+     - 0.994
      - 0.980
      - 0.863
      - 0.618
@@ -846,6 +910,9 @@ carrier energy.
      - 0.566
    * - 16
      - active
+     - 1.061
+     - 1.068
+     - 1.068
      - 1.064
      - 1.043
      - 1.115
@@ -856,10 +923,10 @@ carrier energy.
 For a quiet carrier the requirement holds over every 0.5 ms slot for drops
 up to 20 dB at every ``lambda`` of the table and every budget up to 7.1% at
 ``lambda = 8`` (1.042), up to 12% at 10 (1.024), up to 25% at 11 (1.012),
-up to 50% at 12 (1.006) and for every budget from 13 up. From 13 up the
-margin is smallest at 13, where a 3 dB drop reaches 0.999 of the budget.
-For an active carrier the largest drop
-depends on the budget, through the limit ``1 + 0.3 / b``:
+up to 49% at 12 (1.006) and for every budget that the field holds from 13
+up, where the worst drops, of 1.5 to 2.5 dB, reach 1.002 of the budget.
+For an active carrier the largest drop up to which every drop of the grid
+passes depends on the budget, through the limit ``1 + 0.3 / b``:
 
 .. list-table:: Largest drop of an active carrier within its budget plus 0.3 points
    :header-rows: 1
@@ -896,11 +963,11 @@ depends on the budget, through the limit ``1 + 0.3 / b``:
    * - 15
      - 10 dB
      - 6 dB
-     - 6 dB
+     - under 1.5 dB
    * - 16
      - 10 dB
-     - 6 dB
-     - 0 dB
+     - under 1.5 dB
+     - under 1.5 dB
 
 This is the price of the room that a carrier at steady power keeps for its
 next cluster of peaks. Over a window of one time constant (2\ :sup:`lambda` clocks) the
