@@ -7,7 +7,9 @@ input. The reviews of rows F1 to F6, H1 to H4, K1 to K5, M1 to M5 and T1 to
 T8 took place after the RTL was built, and the final text of rows J5 to J7
 was not reviewed again. The change of rows J1 to J6 was taken out (J8), and the final text of
 rows B5 and O1 to O6 was not reviewed again. Rows U1, U2, Y1 and Z1 to
-Z10 record faults found by measurement, synthesis and layout. Rows P3 to P6 concern candidates of the
+Z10 record faults found by measurement, synthesis and layout, and so does
+row I1, whose change rows I2 to I8 reviewed. The corrected text of rows I2
+to I8 was not reviewed again. Rows P3 to P6 concern candidates of the
 CFR study that are not built (*Verification plan*, section CFR study). A
 decision marked "known issue" is listed in *Known issues*.
 
@@ -1184,3 +1186,66 @@ decision marked "known issue" is listed in *Known issues*.
      - low
      - Fixed. A probe ends only at the record of a slot that took its copy.
      - ``test_engine_lag.py``, ``test_job_seq.py``.
+   * - I1
+     - Four adjacent 20 MHz carriers at the shipped thresholds and leak
+       shifts 10 to 13. The fast meter's dips pulled the allowance below
+       buckets held at an earlier, higher allowance, and some carrier had no
+       room in most clocks, so the gate admitted almost nothing.
+     - high
+     - Fixed. The meter takes the fast meter with a margin of a quarter,
+       so the allowance follows the slow meter, which falls no faster than
+       a bucket leaks, unless the power drops by more than about 2 dB.
+     - ``adjacent_traffic_leak11`` and ``adjacent_traffic_leak13`` in
+       ``test_cfr_adjacent.py`` (fail before the change).
+   * - I2
+     - Two entries of the table of largest drops were above a smaller
+       drop that failed (leak shift 15 at 10%, 16 at 5%).
+     - medium
+     - Fixed. An entry is the largest drop up to which every drop of the
+       grid passes.
+     - ``make cfr-study CFR_STUDY_PART=credit``.
+   * - I3
+     - The margin was said to act on drops of more than 1 dB. The slow
+       meter falls as well, so the allowance leaves it only after about
+       2 dB, and the worst drop then lay below the grid's 3 dB.
+     - medium
+     - Fixed in the text. The grid has drops of 1.5, 2 and 2.5 dB.
+     - ``make cfr-study CFR_STUDY_PART=credit``.
+   * - I4
+     - The closed-form bound with ``ln(0.8 * D)`` fell below the
+       clock-by-clock run, because the carrier spends at its new rate
+       until the allowance leaves the slow meter.
+     - medium
+     - Fixed. The section gives the plain bound without a refusal term and
+       takes its figures from the run.
+     - ``make cfr-study CFR_STUDY_PART=credit``.
+   * - I5
+     - On narrower carriers and shorter leaks the fast meter still dips
+       below 0.8 of the slow meter often (5 MHz carriers at leak shift 10
+       without room in about half the clocks, in a float run of the
+       reviewer's own).
+     - medium
+     - Known issue. The section says that the dips grow with a shorter
+       leak and a narrower carrier.
+     - None for narrow carriers.
+   * - I6
+     - A carrier whose allowance lies below 2\ :sup:`lambda` (a mean
+       ``e_c`` below 2\ :sup:`30` / ``k_c``) has a floored leak of zero, and
+       a bucket held above a falling allowance stays refused.
+     - medium
+     - Known issue, stated as a limit. Such a budget is below one unit of
+       energy per clock, and a leak rounded up would overspend it.
+     - None.
+   * - I7
+     - The measured drop figures in the text came from the earlier meter.
+     - medium
+     - Fixed. The slot tests were run again on the changed RTL.
+     - ``test_cfr_slot.py``.
+   * - I8
+     - No test covered the new meter rule near its threshold.
+     - low
+     - Fixed. The gate asserts the rule in every clock of every test, and
+       the model is checked against it clock by clock at leak shifts 0 to
+       31.
+     - ``test_meter_rule_every_leak`` (``test_cfr_model.py``), the gate's
+       assertions.
