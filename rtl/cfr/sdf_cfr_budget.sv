@@ -52,6 +52,7 @@ module sdf_cfr_budget #(
   localparam int unsigned SPILL_PARTIAL_W = SPLIT + SPILL_W + 1;
   localparam int unsigned ALLOW_FULL_W = BUCKET_W + SCALE_W + 2;
   localparam int unsigned SCALED_FAST_W = BUCKET_W + FAST_STEP;
+  localparam int unsigned MARGIN_W = SCALED_FAST_W + 1;
   localparam int unsigned SUM_W = FLIGHT_W + 1;
   localparam int unsigned RECEIVED_W = CHARGE_W + 4;
   localparam int unsigned SETTLE_CLOCKS = 2;
@@ -92,6 +93,15 @@ module sdf_cfr_budget #(
   bucket_t fast_kept;
   logic [BUCKET_W:0] fast_next;
   logic [SCALED_FAST_W-1:0] fast_scaled;
+  logic [SCALED_FAST_W-1:0] fast_quarter;
+  logic [MARGIN_W-1:0] fast_margin;
+  logic [MARGIN_W:0] compare_slow;
+  logic [MARGIN_W:0] compare_scaled;
+  logic [MARGIN_W:0] compare_quarter;
+  logic [MARGIN_W:0] margin_save_sum;
+  logic [MARGIN_W-1:0] margin_save_carry;
+  logic [MARGIN_W:0] margin_slack;
+  logic margin_below;
   bucket_t lower;
   bucket_t spend;
   bucket_t spend_kept;
@@ -251,9 +261,26 @@ module sdf_cfr_budget #(
   // Leak the fast meter and the spend meter by a shift FAST_STEP shorter
   assign fast_kept = carrier_fast - (carrier_fast >> fast_shift);
   assign fast_next = (BUCKET_W + 1)'(fast_kept) + (BUCKET_W + 1)'(feed ? energy : '0);
-  assign fast_scaled = SCALED_FAST_W'(carrier_fast) << fast_step;
   assign spend_kept = spend - (spend >> fast_shift);
   assign spend_next = (BUCKET_W + 1)'(spend_kept) + (BUCKET_W + 1)'(measured);
+
+  // Add a quarter to the scaled fast meter, the quarter shifted from the meter itself
+  assign fast_scaled = SCALED_FAST_W'(carrier_fast) << fast_step;
+  assign fast_quarter = SCALED_FAST_W'(carrier_fast >> (5'(FAST_STEP) - fast_step));
+  assign fast_margin = MARGIN_W'(fast_scaled) + MARGIN_W'(fast_quarter);
+
+  // Compare the margin with the slow meter as the sign of one three-operand sum beside the adder,
+  // so that the select waits for a single carry chain. The free low carry bit completes the
+  // negation, so the sum is fast_margin - carrier_bucket, negative when the margin is below.
+  assign compare_slow = ~(MARGIN_W + 1)'(carrier_bucket);
+  assign compare_scaled = (MARGIN_W + 1)'(fast_scaled);
+  assign compare_quarter = (MARGIN_W + 1)'(fast_quarter);
+  assign margin_save_sum = compare_slow ^ compare_scaled ^ compare_quarter;
+  assign margin_save_carry = (compare_slow[MARGIN_W-1:0] & compare_scaled[MARGIN_W-1:0])
+                           | (compare_slow[MARGIN_W-1:0] & compare_quarter[MARGIN_W-1:0])
+                           | (compare_scaled[MARGIN_W-1:0] & compare_quarter[MARGIN_W-1:0]);
+  assign margin_slack = margin_save_sum + {margin_save_carry, 1'b1};
+  assign margin_below = margin_slack[MARGIN_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -276,8 +303,7 @@ module sdf_cfr_budget #(
         injected_bucket <= injected_next[BUCKET_W] ? BUCKET_MAX : injected_next[BUCKET_W-1:0];
       end
       carrier_fast <= fast_next[BUCKET_W] ? BUCKET_MAX : fast_next[BUCKET_W-1:0];
-      lower <= fast_scaled < SCALED_FAST_W'(carrier_bucket) ? BUCKET_W'(fast_scaled)
-                                                             : carrier_bucket;
+      lower <= margin_below ? BUCKET_W'(fast_margin) : carrier_bucket;
       spend <= spend_next[BUCKET_W] ? BUCKET_MAX : spend_next[BUCKET_W-1:0];
     end
   end
@@ -615,6 +641,11 @@ module sdf_cfr_budget #(
   assign spill_charge = spill_feed;
 
 `ifndef SYNTHESIS
+  bucket_t lower_rule;
+
+  assign lower_rule = fast_margin < MARGIN_W'(carrier_bucket) ? BUCKET_W'(fast_margin)
+                                                               : carrier_bucket;
+
   initial begin
     assert (CFG.num_cpg == NUM_CPG);
     assert (CARRIER < NC);
@@ -635,6 +666,8 @@ module sdf_cfr_budget #(
   else $error("sdf_cfr_budget: peak's shift not one-hot");
   assert property (@(posedge clk) disable iff (!rst_n) !clear |=> lower <= $past(carrier_bucket))
   else $error("sdf_cfr_budget: lower meter above the slow meter");
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> lower == $past(lower_rule))
+  else $error("sdf_cfr_budget: lower meter not the least of the slow meter and the fast margin");
   assert property (@(posedge clk) disable iff (!rst_n) !clear |=> injected_bucket >= $past(hold))
   else $error("sdf_cfr_budget: bucket below its hold level");
   assert property (@(posedge clk) disable iff (!rst_n) !clear |=> room <= $past(
