@@ -27,6 +27,7 @@ FEED_TAP = PEAK_LATENCY + TAP_EXTRA
 ALLOWANCE_SHIFT = 30
 MAX_FRACTION_SHIFT = 3
 FAST_METER_SHIFT = 2
+FAST_MARGIN_SHIFT = 2
 HOLD_SHIFT = 3
 HOLD_LEAK_OFFSET = 5
 HOLD_SHIFT_CAP = 6
@@ -633,7 +634,9 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
                                      for bucket, energy in zip(buckets, energy_row)]
         fast_meter[clock + 1] = [min(BUCKET_MAX, fast - (fast >> short_leak) + energy)
                                  for fast, energy in zip(fasts, energy_row)]
-        meter[clock + 1] = [min(bucket, fast << meter_scale) for bucket, fast in zip(buckets, fasts)]
+        scaled = [fast << meter_scale for fast in fasts]
+        meter[clock + 1] = [min(bucket, level + (level >> FAST_MARGIN_SHIFT))
+                            for bucket, level in zip(buckets, scaled)]
         spend[clock + 1] = [min(BUCKET_MAX, spent - (spent >> short_leak) + measured)
                             for spent, measured in zip(spents, measured_row)]
         room[clock + 1] = [min(limit >> ROOM_SHIFT, max(limit >> hold_bits, spent))

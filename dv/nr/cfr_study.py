@@ -23,6 +23,7 @@ EVM_MARGIN = 0.3
 PAPR_TARGET_DB = 7.5
 PEAK_TAP_MARGIN = 20
 FLOAT_GENERATORS = 8
+FAST_MARGIN = 1.25
 
 # Plans beside the case file's own
 EXTRA_PLANS = {
@@ -213,6 +214,11 @@ def carrier_powers(frame, leak):
     return np.array([lfilter([1.0], [1.0, -decay], energy) for energy in frame.energy])
 
 
+def gate_meter(slow, fast):
+    """Allowance meter from the slow meter and the fast one on its scale, which gets a margin of a quarter."""
+    return np.minimum(slow, FAST_MARGIN * fast)
+
+
 def meter_weights(frame, shapes, design):
     """Weights in proportion to budget times the square root of power over pulse energy, per group."""
     powers = frame.energy.mean(axis=1)
@@ -271,7 +277,7 @@ def run_stage(stage, frame, design, x, x0, earlier, threshold, pulse_len, raw, f
     powers = carrier_powers(frame, design.leak)
     if design.burst_fix:
         fast = carrier_powers(frame, design.leak - design.fast_shift) * 2 ** design.fast_shift
-        powers = np.minimum(powers, fast)
+        powers = gate_meter(powers, fast)
     budgets = [design.group0_budget if design.group0_budget and carrier.group == 0 else design.budget
                for carrier in carriers]
     buckets = [Bucket(design.leak) for _ in carriers]
@@ -775,7 +781,7 @@ def greedy_after_drop(leak, fast_shift, hold, drop_db, windows):
     scale = 2.0 ** (leak - fast_leak)
     slow = 2.0 ** leak
     fast = 2.0 ** fast_leak
-    allowance = min(slow, fast * scale) if fast_shift else slow
+    allowance = min(slow, FAST_MARGIN * fast * scale) if fast_shift else slow
     bucket = hold * allowance
     spent = 0.0
     signal = 0.0
@@ -786,7 +792,7 @@ def greedy_after_drop(leak, fast_shift, hold, drop_db, windows):
         slow = slow * decay + energy
         fast = fast * fast_decay + energy
         previous = allowance
-        allowance = min(slow, fast * scale) if fast_shift else slow
+        allowance = min(slow, FAST_MARGIN * fast * scale) if fast_shift else slow
         bucket = max(bucket * decay, hold * previous)
         room = allowance - bucket
         if room > 0:
@@ -829,7 +835,7 @@ def greedy_two_stages(leak, shares, drops, fast_shift=2, charged=True, active=Fa
     keep = 1.0 - 2.0 ** -hold_shift(leak, active)
     slow = np.full(len(share), 2.0 ** leak)
     fast = np.full(len(share), 2.0 ** fast_leak)
-    allowance = np.minimum(slow, fast * scale)
+    allowance = gate_meter(slow, fast * scale)
     first = keep * allowance * share
     second = keep * allowance
     pending = np.zeros((STAGE_SEEN_CLOCKS + 1, len(share)))
@@ -841,7 +847,7 @@ def greedy_two_stages(leak, shares, drops, fast_shift=2, charged=True, active=Fa
         slow = slow * decay + energy
         fast = fast * fast_decay + energy
         previous = allowance
-        allowance = np.minimum(slow, fast * scale)
+        allowance = gate_meter(slow, fast * scale)
 
         # Stage 0 spends its room, and stage 1 what is left after stage 0's charge
         first = np.maximum(first * decay, keep * previous * share)

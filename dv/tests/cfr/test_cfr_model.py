@@ -103,12 +103,12 @@ def test_meters_after_drop():
     assert abs(fast[before] * (1 << (leak - fast_leak(leak))) / (1_000_000 << leak) - 1) < 0.01
     assert meter[before] <= slow[before - 1]
 
-    # Fast meter settles within eight of its time constants, the slow one still far above
+    # Settle the combined meter at 1.25 times the new level within eight fast time constants
     settled = drop + tap + 8 * (1 << fast_leak(leak))
     target = 100_000 << leak
     print(f"in clock {settled}: slow meter {slow[settled] / target:.2f}, combined {meter[settled] / target:.2f} "
           "times the new level")
-    assert meter[settled] <= 1.02 * target
+    assert abs(meter[settled] / (1.25 * target) - 1) < 0.02
     assert slow[settled] > 1.5 * target
 
     # Check the saved room, the hold level and that the bucket sits on it
@@ -119,6 +119,36 @@ def test_meters_after_drop():
         assert state["room"][clock, 0] == room, f"saved room in clock {clock}"
         assert state["hold"][clock, 0] == max(0, allowance - int(state["room"][clock - 1, 0]))
         assert state["bucket"][clock + 1, 0] >= state["hold"][clock, 0]
+
+
+def spec_meter(slow, fast, leak):
+    """M_c of the next clock from P_c and Q_c, as the budget gate specifies it."""
+    short = leak - 2 if leak >= 2 else 0
+    scaled = fast * 2 ** (leak - short)
+    return min(slow, scaled + scaled // 4)
+
+
+def test_meter_rule_every_leak():
+    """The combined meter takes the fast meter with a margin of a quarter, at every leak shift."""
+    clocks = 700
+    index = np.arange(clocks)
+    energies = np.where(index < 250, 3_000_000, np.where(index < 450, 40_000_000, 250_000))
+    carriers = [CarrierConfig(evm_budget=0x0666, cfr_weight=0x8000, pulse_energy=1024)
+                for _ in range(NUM_CARRIERS)]
+    for leak in range(32):
+        settings = CfrStageConfig(share=0xFFFF, leak_shift=leak)
+        state = stage_run(0, meter_bus(clocks, energies), [], settings, carriers, None, clocks).state
+        slow, fast, meter = (state[name][:, 0].tolist() for name in ("slow", "fast", "meter"))
+        mismatches = [clock for clock in range(clocks)
+                      if meter[clock + 1] != spec_meter(slow[clock], fast[clock], leak)]
+        fast_clocks = sum(1 for clock in range(clocks) if meter[clock + 1] < slow[clock])
+        print(f"leak shift {leak}: {clocks} clocks, meter below the slow meter in {fast_clocks}, "
+              f"{len(mismatches)} mismatches")
+        assert not mismatches, f"leak shift {leak}: meter differs first in clock {mismatches[0] + 1}"
+
+        # Check that the drop reaches the fast meter where its time constant is short
+        if 1 <= leak <= 8:
+            assert fast_clocks > 0, f"leak shift {leak}: the meter never took the fast meter"
 
 
 def test_allowance_after_clear():
