@@ -806,7 +806,7 @@ def greedy_after_drop(leak, fast_shift, hold, drop_db, windows):
 
 STAGE_SEEN_CLOCKS = 41
 CREDIT_SHARES = (0.25, 0.5, 0.8, 1.0)
-CREDIT_DROPS = (3.0, 6.0, 10.0, 13.0, 17.0, 20.0)
+CREDIT_DROPS = (1.5, 2.0, 2.5, 3.0, 6.0, 10.0, 13.0, 17.0, 20.0)
 
 
 def hold_shift(leak, active=False):
@@ -875,8 +875,8 @@ CREDIT_BUDGETS = (0.025, 0.05, 0.1)
 
 def credit_two_stages():
     """Worst EVM over a 0.5 ms slot after a drop, over the stage 0 shares and over a stage 1 that decides
-    with or without stage 0's charge, for a quiet and an active carrier, and the largest drop within each
-    budget plus 0.3 points, by leak shift."""
+    with or without stage 0's charge, for a quiet and an active carrier, and the largest drop up to which
+    every drop of the grid stays within each budget plus 0.3 points, by leak shift."""
     rows = []
     for leak in (8, 10, 11, 12, 13, 14, 15, 16):
         for active in (False, True):
@@ -886,15 +886,19 @@ def credit_two_stages():
             largest = {}
             for budget in CREDIT_BUDGETS:
                 limit = 1 + EVM_MARGIN / (100 * budget)
-                passed = [drop for drop, value in zip(CREDIT_DROPS, worst) if value <= limit]
-                largest[budget] = max(passed) if passed else 0.0
+                # Take the largest drop up to which every drop of the grid passes
+                largest[budget] = 0.0
+                for drop, value in zip(CREDIT_DROPS, worst):
+                    if value > limit:
+                        break
+                    largest[budget] = drop
             at_constant = None if constant is None else float(constant[:, CREDIT_DROPS.index(10.0)].max())
             label = "active" if active else "quiet"
             rows.append(dict(leak=leak, carrier=label, worst=dict(zip(CREDIT_DROPS, worst.tolist())),
                              largest=largest, constant_10db=at_constant))
             print(f"leak {leak}, {label}, saved room shift {hold_shift(leak, active)}: over a slot "
-                  + ", ".join(f"{drop:.0f} dB {value:.3f}" for drop, value in zip(CREDIT_DROPS, worst))
-                  + "; largest drop " + ", ".join(f"{largest[budget]:.0f} dB at {100 * budget:g}%"
+                  + ", ".join(f"{drop:g} dB {value:.3f}" for drop, value in zip(CREDIT_DROPS, worst))
+                  + "; largest drop " + ", ".join(f"{largest[budget]:g} dB at {100 * budget:g}%"
                                                   for budget in CREDIT_BUDGETS)
                   + ("" if at_constant is None else f"; over 2^leak clocks 10 dB {at_constant:.3f}"), flush=True)
     return rows
