@@ -415,19 +415,23 @@ Test plan
      - passing
    * - A quiet neighbour cuts the cancellation of an adjacent carrier but
        never stops it while the eighth fits
-     - ``cfr/test_cfr_adjacent.py``, ``adjacent_traffic``
+     - ``cfr/test_cfr_adjacent.py``, ``adjacent_traffic``,
+       ``adjacent_traffic_leak11`` and ``adjacent_traffic_leak13``
      - Four 20 MHz carriers 1 MHz apart at the shipped settings (thresholds
        of 8.2 dB, leak shift 14, stage 0 share 0.8), Hann-windowed pulses
        and the spill table from the formula, through both stages with the
        real peak detectors for two windows of 60,000 clocks from reset. In
-       the second window the gate admits some of the parts whose whole
-       spill overflows a quiet neighbour's saved room while their eighth
-       fits it. Every carrier's EVM in its band stays within its budget
-       plus 0.3 points, bit-true. ``adjacent_late_thresholds`` writes the
-       thresholds after 40,000 clocks and runs outside CI with
+       the second window the gate admits parts, and some of them are parts
+       whose whole spill overflows a quiet neighbour's saved room while
+       their eighth fits it. Every carrier's EVM in its band stays within
+       its budget plus 0.3 points, bit-true. The two ``leak`` cases run the
+       same plan at leak shifts 11 and 13 in both stages.
+       ``adjacent_late_thresholds`` writes the thresholds after 40,000
+       clocks and runs outside CI with
        ``SDF_TESTCASE=adjacent_late_thresholds``.
-     - passing, the gate admits all 43 such parts in the second window
-       (72 of 81 in the first)
+     - passing, in the second window the gate admits all 43 such parts at
+       leak shift 14 (72 of 81 in the first), 51 of 243 at 11 and 63 of
+       89 at 13
    * - Peaks of one LSB take no generator
      - ``cfr/test_cfr_faint.py``
      - One-LSB peaks between real peaks, and peaks whose only pulse is in

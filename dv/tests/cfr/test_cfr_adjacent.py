@@ -61,13 +61,13 @@ def window_counts(events, start, windows):
     return counts
 
 
-def spilling_parts(model, bus, records, carriers, spill):
+def spilling_parts(model, bus, records, carriers, spill, leak):
     """Decision clock and admission of every part whose whole spill overflows a quiet neighbour's room.
 
     A quiet neighbour keeps the room Z >> h, so such a part goes in only as a fraction. Only parts whose
     eighth spills no more than that room are listed.
     """
-    shift = hold_shift(LEAK)
+    shift = hold_shift(leak)
     by_clock = {record.clock: record for record in records}
     admitted = {(clock, carrier) for clock, carrier, _, _ in model.admissions}
     parts = []
@@ -90,7 +90,7 @@ def spilling_parts(model, bus, records, carriers, spill):
     return parts
 
 
-async def adjacent_case(dut, start, windows):
+async def adjacent_case(dut, start, windows, leak=LEAK):
     log = dut._log
     started = time.process_time()
     clocks = start + windows * WINDOW + 2 * LATENCY + 100
@@ -99,7 +99,7 @@ async def adjacent_case(dut, start, windows):
     carriers = [CarrierConfig(cfr_weight=WEIGHT, evm_budget=BUDGET, pulse_energy=pulse_energy(table))
                 for table in tables]
     spill = spill_table(PLANS, tables)
-    settings = [stage_settings(share=SHARE, leak_shift=LEAK), stage_settings(leak_shift=LEAK)]
+    settings = [stage_settings(share=SHARE, leak_shift=leak), stage_settings(leak_shift=leak)]
     rms = float(np.sqrt(np.mean(inputs.xi.astype(float) ** 2 + inputs.xq.astype(float) ** 2)))
     log.info("composite rms %.0f, thresholds %d (%.1f dB), pulse energy %#06x, spill table %s", rms, THRESHOLD,
              20 * np.log10(THRESHOLD / rms), carriers[0].pulse_energy, spill)
@@ -110,8 +110,8 @@ async def adjacent_case(dut, start, windows):
     if start:
         writes[start] = tuple(words)
         words = cfg_words(settings, thresholds=(THRESHOLD_OFF, THRESHOLD_OFF), pulse_len=PULSE_LEN)
-    log.info("thresholds written in clock %d, %d windows of %d clocks, %d clocks in all", start, windows, WINDOW,
-             clocks)
+    log.info("leak shift %d, thresholds written in clock %d, %d windows of %d clocks, %d clocks in all", leak, start,
+             windows, WINDOW, clocks)
 
     # Run the RTL with the real peak detectors, then the model on their records
     bench = Bench(dut, injected=False)
@@ -140,14 +140,17 @@ async def adjacent_case(dut, start, windows):
     # Count the parts that a quiet neighbour must take as a fraction, which a locked gate never admits
     spilled = np.zeros((2, windows), np.int64)
     for stage, (model, bus) in enumerate(((model0, inputs), (model1, model0.out))):
-        parts = spilling_parts(model, bus, records[stage], carriers, spill)
+        parts = spilling_parts(model, bus, records[stage], carriers, spill, leak)
         spilled[0] += window_counts([clock for clock, taken in parts if taken], start, windows)
         spilled[1] += window_counts([clock for clock, taken in parts if not taken], start, windows)
     log.info("parts too large whole for a quiet neighbour, both stages, per window: admitted %s, refused %s",
              spilled[0].tolist(), spilled[1].tolist())
     for index in range(1, windows):
-        if spilled[0][index] == 0:
-            first = start + index * WINDOW
+        first = start + index * WINDOW
+        if admitted_total[index] == 0:
+            failures.append(f"the gate admitted no part in clocks {first} to {first + WINDOW - 1} "
+                            f"({spilled[1][index]} parts too large for a quiet neighbour refused)")
+        elif spilled[0][index] == 0:
             failures.append(f"the gate admitted none of {spilled[1][index]} parts too large for a quiet neighbour "
                             f"in clocks {first} to {first + WINDOW - 1} ({admitted_total[index]} parts in all)")
 
@@ -182,6 +185,18 @@ async def adjacent_traffic(dut):
     await adjacent_case(dut, 0, WINDOWS)
 
 
+@cocotb.test()
+async def adjacent_traffic_leak11(dut):
+    """The case of adjacent_traffic at leak shift 11 in both stages."""
+    await adjacent_case(dut, 0, WINDOWS, leak=11)
+
+
+@cocotb.test()
+async def adjacent_traffic_leak13(dut):
+    """The case of adjacent_traffic at leak shift 13 in both stages."""
+    await adjacent_case(dut, 0, WINDOWS, leak=13)
+
+
 # Runs outside CI with SDF_TESTCASE=adjacent_late_thresholds, because it takes 160,000 clocks
 @cocotb.test()
 async def adjacent_late_thresholds(dut):
@@ -189,7 +204,19 @@ async def adjacent_late_thresholds(dut):
     await adjacent_case(dut, LATE_START, LATE_WINDOWS)
 
 
-def test_cfr_adjacent_traffic():
+def run_case(testcase):
     from common.sim import run
     run("sdf_cfr_tb", "test_cfr_adjacent", HERE, filelists=(), extra_sources=stage_sources(detector=True),
-        build_name="cfr-detector", testcase="adjacent_traffic")
+        build_name="cfr-detector", testcase=testcase)
+
+
+def test_cfr_adjacent_traffic():
+    run_case("adjacent_traffic")
+
+
+def test_cfr_adjacent_traffic_leak11():
+    run_case("adjacent_traffic_leak11")
+
+
+def test_cfr_adjacent_traffic_leak13():
+    run_case("adjacent_traffic_leak13")
