@@ -42,6 +42,9 @@ WINDOWS = 2
 LATE_START = 40_000
 LATE_WINDOWS = 2
 
+# A stage fails a window when some carrier has no room in this share of its clocks or more
+NO_ROOM_LIMIT = 0.10
+
 
 def hann_half(bandwidth_hz):
     """Hann-windowed sinc of the carrier's bandwidth, unity (16384) at the centre, entries 0 to 31."""
@@ -59,6 +62,18 @@ def window_counts(events, start, windows):
         if 0 <= index < windows:
             counts[index] += 1
     return counts
+
+
+def no_room_shares(model, start, windows):
+    """Share of the clocks t of every window in which some carrier has B(t - 1) >= Z(t)."""
+    shares = []
+    for index in range(windows):
+        first = max(1, start + index * WINDOW)
+        last = start + (index + 1) * WINDOW
+        bucket = model.state["bucket"][first - 1:last - 1].astype(np.int64)
+        allowance = model.state["allowance"][first:last].astype(np.int64)
+        shares.append(float(np.mean((bucket >= allowance).any(axis=1))))
+    return shares
 
 
 def spilling_parts(model, bus, records, carriers, spill, leak):
@@ -153,6 +168,17 @@ async def adjacent_case(dut, start, windows, leak=LEAK):
         elif spilled[0][index] == 0:
             failures.append(f"the gate admitted none of {spilled[1][index]} parts too large for a quiet neighbour "
                             f"in clocks {first} to {first + WINDOW - 1} ({admitted_total[index]} parts in all)")
+
+    # Check that no stage leaves a carrier without room for long, from the model run compared below
+    for stage, model in enumerate((model0, model1)):
+        shares = no_room_shares(model, start, windows)
+        log.info("stage %d, share of clocks with some carrier out of room, per window: %s", stage,
+                 ", ".join(f"{100 * share:.1f}%" for share in shares))
+        for index in range(1, windows):
+            if shares[index] >= NO_ROOM_LIMIT:
+                first = start + index * WINDOW
+                failures.append(f"stage {stage} left some carrier without room in {100 * shares[index]:.1f}% of "
+                                f"clocks {first} to {first + WINDOW - 1}, limit {100 * NO_ROOM_LIMIT:.0f}%")
 
     # Check every carrier's EVM from all cancellation in its band
     last = start + windows * WINDOW
