@@ -23,6 +23,7 @@ EVM_MARGIN = 0.3
 PAPR_TARGET_DB = 7.5
 PEAK_TAP_MARGIN = 20
 FLOAT_GENERATORS = 8
+FAST_MARGIN = 1.25
 
 # Plans beside the case file's own
 EXTRA_PLANS = {
@@ -213,6 +214,11 @@ def carrier_powers(frame, leak):
     return np.array([lfilter([1.0], [1.0, -decay], energy) for energy in frame.energy])
 
 
+def gate_meter(slow, fast):
+    """Allowance meter from the slow meter and the fast one on its scale, which gets a margin of a quarter."""
+    return np.minimum(slow, FAST_MARGIN * fast)
+
+
 def meter_weights(frame, shapes, design):
     """Weights in proportion to budget times the square root of power over pulse energy, per group."""
     powers = frame.energy.mean(axis=1)
@@ -271,7 +277,7 @@ def run_stage(stage, frame, design, x, x0, earlier, threshold, pulse_len, raw, f
     powers = carrier_powers(frame, design.leak)
     if design.burst_fix:
         fast = carrier_powers(frame, design.leak - design.fast_shift) * 2 ** design.fast_shift
-        powers = np.minimum(powers, fast)
+        powers = gate_meter(powers, fast)
     budgets = [design.group0_budget if design.group0_budget and carrier.group == 0 else design.budget
                for carrier in carriers]
     buckets = [Bucket(design.leak) for _ in carriers]
@@ -775,7 +781,7 @@ def greedy_after_drop(leak, fast_shift, hold, drop_db, windows):
     scale = 2.0 ** (leak - fast_leak)
     slow = 2.0 ** leak
     fast = 2.0 ** fast_leak
-    allowance = min(slow, fast * scale) if fast_shift else slow
+    allowance = min(slow, FAST_MARGIN * fast * scale) if fast_shift else slow
     bucket = hold * allowance
     spent = 0.0
     signal = 0.0
@@ -786,7 +792,7 @@ def greedy_after_drop(leak, fast_shift, hold, drop_db, windows):
         slow = slow * decay + energy
         fast = fast * fast_decay + energy
         previous = allowance
-        allowance = min(slow, fast * scale) if fast_shift else slow
+        allowance = min(slow, FAST_MARGIN * fast * scale) if fast_shift else slow
         bucket = max(bucket * decay, hold * previous)
         room = allowance - bucket
         if room > 0:
@@ -800,7 +806,7 @@ def greedy_after_drop(leak, fast_shift, hold, drop_db, windows):
 
 STAGE_SEEN_CLOCKS = 41
 CREDIT_SHARES = (0.25, 0.5, 0.8, 1.0)
-CREDIT_DROPS = (3.0, 6.0, 10.0, 13.0, 17.0, 20.0)
+CREDIT_DROPS = (1.5, 2.0, 2.5, 3.0, 6.0, 10.0, 13.0, 17.0, 20.0)
 
 
 def hold_shift(leak, active=False):
@@ -829,7 +835,7 @@ def greedy_two_stages(leak, shares, drops, fast_shift=2, charged=True, active=Fa
     keep = 1.0 - 2.0 ** -hold_shift(leak, active)
     slow = np.full(len(share), 2.0 ** leak)
     fast = np.full(len(share), 2.0 ** fast_leak)
-    allowance = np.minimum(slow, fast * scale)
+    allowance = gate_meter(slow, fast * scale)
     first = keep * allowance * share
     second = keep * allowance
     pending = np.zeros((STAGE_SEEN_CLOCKS + 1, len(share)))
@@ -841,7 +847,7 @@ def greedy_two_stages(leak, shares, drops, fast_shift=2, charged=True, active=Fa
         slow = slow * decay + energy
         fast = fast * fast_decay + energy
         previous = allowance
-        allowance = np.minimum(slow, fast * scale)
+        allowance = gate_meter(slow, fast * scale)
 
         # Stage 0 spends its room, and stage 1 what is left after stage 0's charge
         first = np.maximum(first * decay, keep * previous * share)
@@ -869,8 +875,8 @@ CREDIT_BUDGETS = (0.025, 0.05, 0.1)
 
 def credit_two_stages():
     """Worst EVM over a 0.5 ms slot after a drop, over the stage 0 shares and over a stage 1 that decides
-    with or without stage 0's charge, for a quiet and an active carrier, and the largest drop within each
-    budget plus 0.3 points, by leak shift."""
+    with or without stage 0's charge, for a quiet and an active carrier, and the largest drop up to which
+    every drop of the grid stays within each budget plus 0.3 points, by leak shift."""
     rows = []
     for leak in (8, 10, 11, 12, 13, 14, 15, 16):
         for active in (False, True):
@@ -880,15 +886,19 @@ def credit_two_stages():
             largest = {}
             for budget in CREDIT_BUDGETS:
                 limit = 1 + EVM_MARGIN / (100 * budget)
-                passed = [drop for drop, value in zip(CREDIT_DROPS, worst) if value <= limit]
-                largest[budget] = max(passed) if passed else 0.0
+                # Take the largest drop up to which every drop of the grid passes
+                largest[budget] = 0.0
+                for drop, value in zip(CREDIT_DROPS, worst):
+                    if value > limit:
+                        break
+                    largest[budget] = drop
             at_constant = None if constant is None else float(constant[:, CREDIT_DROPS.index(10.0)].max())
             label = "active" if active else "quiet"
             rows.append(dict(leak=leak, carrier=label, worst=dict(zip(CREDIT_DROPS, worst.tolist())),
                              largest=largest, constant_10db=at_constant))
             print(f"leak {leak}, {label}, saved room shift {hold_shift(leak, active)}: over a slot "
-                  + ", ".join(f"{drop:.0f} dB {value:.3f}" for drop, value in zip(CREDIT_DROPS, worst))
-                  + "; largest drop " + ", ".join(f"{largest[budget]:.0f} dB at {100 * budget:g}%"
+                  + ", ".join(f"{drop:g} dB {value:.3f}" for drop, value in zip(CREDIT_DROPS, worst))
+                  + "; largest drop " + ", ".join(f"{largest[budget]:g} dB at {100 * budget:g}%"
                                                   for budget in CREDIT_BUDGETS)
                   + ("" if at_constant is None else f"; over 2^leak clocks 10 dB {at_constant:.3f}"), flush=True)
     return rows
