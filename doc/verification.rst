@@ -423,15 +423,23 @@ Test plan
        real peak detectors for two windows of 60,000 clocks from reset. In
        the second window the gate admits parts, and some of them are parts
        whose whole spill overflows a quiet neighbour's saved room while
-       their eighth fits it. Every carrier's EVM in its band stays within
+       their eighth fits it. In every window after the first, neither
+       stage leaves some carrier without room (``B_c(t - 1) >= Z_c(t)``)
+       in 10% of the clocks or more, counted in the model run that the RTL
+       matches bit for bit. Every carrier's EVM in its band stays within
        its budget plus 0.3 points, bit-true. The two ``leak`` cases run the
        same plan at leak shifts 11 and 13 in both stages.
        ``adjacent_late_thresholds`` writes the thresholds after 40,000
        clocks and runs outside CI with
        ``SDF_TESTCASE=adjacent_late_thresholds``.
-     - passing, in the second window the gate admits all 43 such parts at
-       leak shift 14 (72 of 81 in the first), 51 of 243 at 11 and 63 of
-       89 at 13
+     - passing. Both stages admit 452 and 410 parts in the two windows at
+       leak shift 14, 464 and 432 at 11 and 467 and 443 at 13. In the
+       second window the gate admits all 43 such parts at 14 (72 of 80 in
+       the first), 169 of 225 at 11 and 80 of 83 at 13, and some carrier
+       is without room in 0.0% and 2.8% of the clocks in stages 0 and 1
+       at 14, 1.3% and 1.3% at 11 and 0.0% and 0.9% at 13. The EVM in
+       the band is 1.13% to 1.21% at 14, 0.37% to 0.38% at 11 and 0.80%
+       to 0.81% at 13.
    * - Peaks of one LSB take no generator
      - ``cfr/test_cfr_faint.py``
      - One-LSB peaks between real peaks, and peaks whose only pulse is in
