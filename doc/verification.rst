@@ -415,19 +415,31 @@ Test plan
      - passing
    * - A quiet neighbour cuts the cancellation of an adjacent carrier but
        never stops it while the eighth fits
-     - ``cfr/test_cfr_adjacent.py``, ``adjacent_traffic``
+     - ``cfr/test_cfr_adjacent.py``, ``adjacent_traffic``,
+       ``adjacent_traffic_leak11`` and ``adjacent_traffic_leak13``
      - Four 20 MHz carriers 1 MHz apart at the shipped settings (thresholds
        of 8.2 dB, leak shift 14, stage 0 share 0.8), Hann-windowed pulses
        and the spill table from the formula, through both stages with the
        real peak detectors for two windows of 60,000 clocks from reset. In
-       the second window the gate admits some of the parts whose whole
-       spill overflows a quiet neighbour's saved room while their eighth
-       fits it. Every carrier's EVM in its band stays within its budget
-       plus 0.3 points, bit-true. ``adjacent_late_thresholds`` writes the
-       thresholds after 40,000 clocks and runs outside CI with
+       the second window the gate admits parts, and some of them are parts
+       whose whole spill overflows a quiet neighbour's saved room while
+       their eighth fits it. In every window after the first, neither
+       stage leaves some carrier without room (``B_c(t - 1) >= Z_c(t)``)
+       in 10% of the clocks or more, counted in the model run that the RTL
+       matches bit for bit. Every carrier's EVM in its band stays within
+       its budget plus 0.3 points, bit-true. The two ``leak`` cases run the
+       same plan at leak shifts 11 and 13 in both stages.
+       ``adjacent_late_thresholds`` writes the thresholds after 40,000
+       clocks and runs outside CI with
        ``SDF_TESTCASE=adjacent_late_thresholds``.
-     - passing, the gate admits all 43 such parts in the second window
-       (72 of 81 in the first)
+     - passing. Both stages admit 452 and 410 parts in the two windows at
+       leak shift 14, 464 and 432 at 11 and 467 and 443 at 13. In the
+       second window the gate admits all 43 such parts at 14 (72 of 80 in
+       the first), 169 of 225 at 11 and 80 of 83 at 13, and some carrier
+       is without room in 0.0% and 2.8% of the clocks in stages 0 and 1
+       at 14, 1.3% and 1.3% at 11 and 0.0% and 0.9% at 13. The EVM in
+       the band is 1.13% to 1.21% at 14, 0.37% to 0.38% at 11 and 0.80%
+       to 0.81% at 13.
    * - Peaks of one LSB take no generator
      - ``cfr/test_cfr_faint.py``
      - One-LSB peaks between real peaks, and peaks whose only pulse is in
