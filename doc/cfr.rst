@@ -459,10 +459,10 @@ earlier allowance, and the room of a quiet carrier stays about
 leaves ``P_c`` only while the scaled fast meter is below 0.8 of ``P_c``,
 and the room returns when the fast meter does. On noise-like carriers the
 fast meter's dips below that level grow with a shorter leak and a
-narrower carrier. On four adjacent 20 MHz carriers they leave every
-carrier room in nearly every clock from ``lambda = 11`` up, and at
-``lambda`` of 8 to 10 the gate still admits parts in every window (see
-*Verification plan*).
+narrower carrier. On four adjacent 20 MHz carriers at ``lambda`` of 11, 13
+and 14, some carrier of a stage is without room in at most 3% of the
+clocks, against 70% and 29% at 11 and 13 without the margin (*Verification
+plan*, ``test_cfr_adjacent.py``).
 
 This holds while the allowance is at least 2\ :sup:`lambda`, which needs
 a mean ``e_c`` of at least 2\ :sup:`30` / ``k_c`` (a carrier rms of about
