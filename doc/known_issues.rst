@@ -18,6 +18,10 @@ reason. A test that fails for one of them is a strict expected failure.
      - The path from a gate's room test through the stage's decision into the gates' in-flight registers crosses the gate's ports twice, and the mapping, which does not see the port budgets, stretches both halves. ``make synth`` of the whole design on a87e9d3 misses by 244 ps in stage 0 and 217 ps in stage 1 on that path, and the stage pair alone (``make synth SYNTH_TOP=sdf_cfr_stage_pair``) misses by 82 ps at b22476f and met by 38 ps at 25aaa05 with the same logic on the path. Two attempts registered the gate's carry, spill and feed ports and took the stale mark off the decision, and every gate now meets its port budgets (``sdf_cfr_budget`` alone +167 ps). No register can sit on the loop without moving the decision by a clock. Keeping the room tests and the decision in one synthesized module, or a clock of pipeline in the room tests, is not done. The budget gate jobs, laid out with the flow's repair, meet timing (*Implementation*, section Place and route).
    * - CFR budget gate area
      - The spend meter, spill table and room tests nearly double each gate (86,727 cells alone, ``make synth SYNTH_TOP=sdf_cfr_budget``). In ``make synth`` of the whole design on a87e9d3 the 32 gates hold 2.72 million of the 11.8 million cells.
+   * - Gate room on narrow carriers and short leaks
+     - The fast meter's margin keeps four adjacent 20 MHz carriers in room at leak shifts 11, 13 and 14 (some carrier without room in at most 3% of the clocks, ``test_cfr_adjacent.py``). Narrower carriers and shorter leaks dip below 0.8 of the slow meter more often, and a carrier has no room while they do. A float run made in the review found 5 MHz carriers at leak shift 10 without room in about half the clocks (review I5). No project test measures narrow carriers.
+   * - Carriers below the gate's resolution
+     - A carrier whose allowance lies below 2\ :sup:`lambda` (a mean ``e_c`` below 2\ :sup:`30` / ``k_c``, an rms of about 28 at a 2.5% budget) has a floored bucket leak of zero, so a bucket held above a falling allowance keeps its parts refused while its power holds. Its budget is below one unit of energy per clock, and the gate refuses rather than overspend (review I6). No test covers it.
    * - Common peak shift
      - Every part of a peak goes in at the shift of the part with the least room, so a far carrier is cut back with its neighbours (review B6).
    * - Reset release timed only inside the layout jobs
