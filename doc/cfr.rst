@@ -1020,18 +1020,18 @@ replaces.
      - Make target
    * - 14
      - an eighth of the allowance (2,048 clocks)
-     - 8.08 dB (thresholds 8.0 dB)
-     - 8.71 dB, 2.43, 2.06, 2.36, 2.42%
+     - 8.07 dB (thresholds 8.0 dB)
+     - 8.74 dB, 2.43, 2.06, 2.36, 2.42%
      - ``make cfr-study CFR_STUDY_PART=hold``, label ``gated``
    * - 14
      - 256 clocks
-     - 8.60 dB (thresholds 8.4 dB)
-     - 8.89 dB, 2.12, 1.81, 2.04, 2.09%
+     - 8.59 dB (thresholds 8.4 dB)
+     - 8.91 dB, 2.12, 1.85, 2.06, 2.10%
      - ``make cfr-study CFR_STUDY_PART=hold``
    * - 10
      - 128 clocks (an eighth of the allowance)
-     - 8.80 dB (thresholds 8.4 dB)
-     - 9.01 dB, 1.87, 1.59, 1.79, 1.85%
+     - 8.78 dB (thresholds 8.4 dB)
+     - 8.98 dB, 1.89, 1.65, 1.83, 1.87%
      - ``make cfr-study``, parts ``leak10`` and ``leak10extra``
 
 Settings

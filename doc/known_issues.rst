@@ -13,7 +13,7 @@ reason. A test that fails for one of them is a strict expected failure.
    * - PAPR target missed (8.36 dB against 7.5 dB)
      - Each carrier's in-band cancellation error is the cost. The float study needs 3.2 to 4.5% EVM for 7.5 dB on plan ``mixed``, and ideal clip-and-filter reaches 7.69 dB within the budgets. ``test_nr_one_branch_cfr_papr`` and ``test_nr_four_branch_papr`` (9.27 dB over one symbol) are expected failures.
    * - Lower thresholds raise the PAPR
-     - From 8.2 to 6.6 dB the bit-true sweep rises 1.03 dB, against at most 0.1 dB, with every EVM within its budget. Raised-level admission (review P2) is not specified or built (``make cfr-study CFR_STUDY_PART=sweep``).
+     - From 8.2 to 6.6 dB the bit-true sweep rises 1.05 dB, against at most 0.1 dB, with every EVM within its budget. Raised-level admission (review P2) is not specified or built (``make cfr-study CFR_STUDY_PART=sweep``).
    * - CFR budget gate timing not closed
      - The path from a gate's room test through the stage's decision into the gates' in-flight registers crosses the gate's ports twice, and the mapping, which does not see the port budgets, stretches both halves. ``make synth`` of the whole design on a87e9d3 misses by 244 ps in stage 0 and 217 ps in stage 1 on that path, and the stage pair alone (``make synth SYNTH_TOP=sdf_cfr_stage_pair``) misses by 82 ps at b22476f and met by 38 ps at 25aaa05 with the same logic on the path. Two attempts registered the gate's carry, spill and feed ports and took the stale mark off the decision, and every gate now meets its port budgets (``sdf_cfr_budget`` alone +167 ps). No register can sit on the loop without moving the decision by a clock. Keeping the room tests and the decision in one synthesized module, or a clock of pipeline in the room tests, is not done. The budget gate jobs, laid out with the flow's repair, meet timing (*Implementation*, section Place and route).
    * - CFR budget gate area

@@ -84,8 +84,8 @@ must finish within 75 minutes on two cores (`taskset -c 0,1 bash .ci/run`).
 | NCO and mixer SFDR | 90 dBc | 95.6 dBc | `make test` (`test_combiner_spectrum.py`) |
 | PAPR at 0.01% CCDF, NR frame, one branch | 7.5 dB | 8.36 dB, missed | `make test` (`test_nr_one_branch.py`), 0dda913 |
 | Carrier EVM on the same frame | 2.8% | 1.64% to 1.98% | `make test` (`test_nr_one_branch.py`), 0dda913 |
-| PAPR within the budgets, plan `mixed`, 40 symbols | 7.5 dB | 8.23 dB, missed | `make cfr-study CFR_STUDY_PART=sweep`, 5f7fa95 |
-| PAPR rise as both thresholds fall from 8.2 to 6.6 dB | at most 0.1 dB | 1.03 dB, missed | `make cfr-study CFR_STUDY_PART=sweep`, 5f7fa95 |
+| PAPR within the budgets, plan `mixed`, 40 symbols | 7.5 dB | 8.23 dB, missed | `make cfr-study CFR_STUDY_PART=sweep`, aa72986 |
+| PAPR rise as both thresholds fall from 8.2 to 6.6 dB | at most 0.1 dB | 1.05 dB, missed | `make cfr-study CFR_STUDY_PART=sweep`, aa72986 |
 | Steady traffic on four adjacent carriers | gate keeps admitting, budget plus 0.3 points | 272 and 150 parts admitted in the second 60,000 clocks by stages 0 and 1, EVM 1.11% to 1.14% | `make test` (`test_cfr_adjacent.py`), 0dda913 |
 | In-band EVM, plan `adjacent`, budgets 5% and 1% both ways round | budget plus 0.3 points | every carrier within (0.79% to 1.35% at 8647a5c) | `make test` (`test_nr_model.py`), 0dda913 |
 | Top level against the model | bit-true | no mismatch | `make test` (`top_bittrue`) |
