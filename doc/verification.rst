@@ -562,61 +562,49 @@ worse, because the gate admits pulses in the order their peaks arrive and
 spends the budget on the many small excursions before the largest peaks.
 
 The tables above were measured before the spend meter's saved room and the
-spill between carriers. With them, the bit-true sweep of `CFR study`_
-(``make cfr-study CFR_STUDY_PART=sweep``, 40 symbols, 1,053,239 samples,
-every budget 2.5%, leak shift 14, stage 0 share 0.8) gave the following.
-The column before the change is the same sweep on the model of the bound of
-256 clocks.
+spill between carriers. With them and the fast meter's margin, the bit-true
+sweep of `CFR study`_ (``make cfr-study CFR_STUDY_PART=sweep`` on aa72986,
+40 symbols, 1,053,239 samples, every budget 2.5%, leak shift 14, stage 0
+share 0.8) gave the following.
 
 .. list-table:: Bit-true sweep on plan ``mixed``, 40 symbols
    :header-rows: 1
-   :widths: 16 16 20 48
+   :widths: 20 20 60
 
    * - Thresholds (dB)
      - PAPR (dB)
-     - PAPR before the change (dB)
      - EVM of carriers 0 to 3 (%)
    * - 8.2
      - 8.23
-     - 8.77
-     - 1.87, 1.71, 1.73, 1.71
+     - 1.87, 1.70, 1.70, 1.70
    * - 8.0
-     - 8.32
-     - 8.83
-     - 2.13, 1.91, 2.00, 1.99
+     - 8.40
+     - 2.12, 1.91, 1.94, 1.95
    * - 7.8
-     - 8.52
-     - 8.90
-     - 2.29, 1.99, 2.19, 2.20
+     - 8.60
+     - 2.24, 2.01, 2.13, 2.13
    * - 7.6
-     - 8.79
-     - 8.97
-     - 2.37, 2.03, 2.26, 2.31
+     - 8.83
+     - 2.29, 2.03, 2.19, 2.21
    * - 7.4
-     - 8.99
-     - 9.01
-     - 2.39, 2.02, 2.30, 2.35
+     - 9.00
+     - 2.31, 2.03, 2.24, 2.28
    * - 7.2
-     - 9.10
      - 9.07
-     - 2.39, 2.01, 2.31, 2.38
+     - 2.34, 2.00, 2.26, 2.32
    * - 7.0
-     - 9.16
-     - 9.16
-     - 2.39, 1.98, 2.29, 2.38
+     - 9.18
+     - 2.35, 1.97, 2.27, 2.34
    * - 6.8
-     - 9.28
-     - 9.26
-     - 2.39, 1.98, 2.30, 2.39
+     - 9.24
+     - 2.34, 1.94, 2.26, 2.35
    * - 6.6
-     - 9.38
-     - 9.34
-     - 2.38, 1.96, 2.29, 2.38
+     - 9.28
+     - 2.35, 1.92, 2.25, 2.35
 
 Every EVM is within its budget plus 0.3 points at every threshold, so the
-PAPR within the budgets is 8.23 dB at thresholds of 8.2 dB, against 8.77 dB
-before the change. Thresholds of 8.4 and 8.6 dB gave 8.42 and 8.61 dB. The
-PAPR still rises as the thresholds fall, by 1.15 dB from 8.2 to 6.6 dB, so
+PAPR within the budgets is 8.23 dB at thresholds of 8.2 dB. The PAPR
+still rises as the thresholds fall, by 1.05 dB from 8.2 to 6.6 dB, so
 the sweep fails its rule of at most 0.1 dB. The raised-level admission that
 would remove the rise is not specified.
 
