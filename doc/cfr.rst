@@ -984,8 +984,8 @@ both stages on the same peak samples, at 12 with every stage 1 peak in the
 clock before stage 0's, and at 10 with budgets of 12.5%. For an active
 carrier it does not. At ``lambda = 14`` and a 2.5% budget, with dense peaks
 until a pause of 2\ :sup:`lambda` / 8 clocks before the drop, the test
-measured 2.45% over the slot after a 10 dB drop, within the limit, and
-2.99% after a 13 dB drop, where the table gives 2.79% (see `Verification`_).
+measured 2.46% over the slot after a 10 dB drop, within the limit, and
+3.14% after a 13 dB drop, where the table gives 2.79% (see `Verification`_).
 Under a dense stream the last table therefore overstates the largest drop
 of an active carrier. The measured limit at ``lambda = 14`` and 2.5% is
 10 dB, and the other entries of that table are not measured.
@@ -1235,7 +1235,7 @@ excess above that level.
    * - ``slot_after_drop_active_leak14``
      - The slot case at ``lambda = 14`` with carriers that receive dense
        peaks until a pause of 2\ :sup:`lambda` / 8 clocks before drops of
-       10 and 13 dB. It fails on the 13 dB drop (2.99%) and is a known
+       10 and 13 dB. It fails on the 13 dB drop (3.14%) and is a known
        issue.
    * - ``charge_alignments``
      - Pairs of peaks at ``lambda = 8`` with steady carrier energies, one

@@ -753,7 +753,7 @@ decision marked "known issue" is listed in *Known issues*.
        drop, gives their limits per budget and the measured limit of 10 dB
        at a leak shift of 14 and 2.5% under dense peaks.
      - ``slot_after_drop_wide_budget_leak10`` (passes) and
-       ``slot_after_drop_active_leak14`` (strict expected failure, 2.99%
+       ``slot_after_drop_active_leak14`` (strict expected failure, 3.14%
        after 13 dB) in ``test_cfr_slot.py``.
    * - K8
      - The gate counts a part in ``F_c`` in full while its samples already

@@ -10,7 +10,7 @@ reason. A test that fails for one of them is a strict expected failure.
 
    * - Issue
      - Reason
-   * - PAPR target missed (8.36 dB against 7.5 dB)
+   * - PAPR target missed (8.35 dB against 7.5 dB)
      - Each carrier's in-band cancellation error is the cost. The float study needs 3.2 to 4.5% EVM for 7.5 dB on plan ``mixed``, and ideal clip-and-filter reaches 7.69 dB within the budgets. ``test_nr_one_branch_cfr_papr`` and ``test_nr_four_branch_papr`` (9.27 dB over one symbol) are expected failures.
    * - Lower thresholds raise the PAPR
      - From 8.2 to 6.6 dB the bit-true sweep rises 1.05 dB, against at most 0.1 dB, with every EVM within its budget. Raised-level admission (review P2) is not specified or built (``make cfr-study CFR_STUDY_PART=sweep``).
@@ -29,7 +29,7 @@ reason. A test that fails for one of them is a strict expected failure.
    * - Random start of other benches
      - The DPD bench and the scheduler test start from a random state with the clock low and reset before the first edge, and the DPD bench passed 150 of 150 seeds. The other unit benches were not run over many seeds. A bench whose build keeps each module's copy of the clock can see an edge at time 0 before reset.
    * - Active carrier after a drop
-     - A busy carrier dropping 13 dB at leak shift 14 and 2.5% reaches 2.99% over the slot (``slot_after_drop_active_leak14``, expected failure). The measured limit there is 10 dB.
+     - A busy carrier dropping 13 dB at leak shift 14 and 2.5% reaches 3.14% over the slot (``slot_after_drop_active_leak14``, expected failure). The measured limit there is 10 dB.
    * - Double count in the gate
      - A part is counted in flight and in the bucket for up to 34 clocks, on the safe side (review K8). No test isolates it.
    * - Stale spill mark timing

@@ -392,7 +392,7 @@ Test plan
        ``slot_after_drop_active_leak14`` drops busy carriers by 10 and 13 dB
        after a pause of 2,048 clocks.
      - passing, except ``slot_after_drop_active_leak14``, a strict expected
-       failure (2.99% after the 13 dB drop, limit 2.8%)
+       failure (3.14% after the 13 dB drop, limit 2.8%)
    * - Two stages on the same peak keep every carrier within its budget
        plus 0.3 points
      - ``cfr/test_cfr.py``, ``two_stage_overlap``
@@ -609,30 +609,23 @@ the sweep fails its rule of at most 0.1 dB. The raised-level admission that
 would remove the rise is not specified.
 
 On the one-branch top, ``cfr_papr_evm`` of ``test_nr_one_branch.py`` at the
-tuned thresholds of 8.2 dB (8 symbols, 210,816 samples) gave a PAPR of 8.28
-dB with EVMs of 1.99, 1.86, 1.68 and 1.69%, budget refusals of 46, 45, 34
-and 32 in stage 0 and 58, 56, 58 and 56 in stage 1, and no peak drops. At
-7.9 dB it gave 8.50 dB with 2.23, 1.97, 2.03 and 2.05%. The bit-true sweep
-over 8 symbols gave 8.28 dB at 8.2 dB. ``test_nr_model.py``
-matched the model in every clock at 6.6 and 8.2 dB over 3 symbols, where
-the design's own samples gave 9.81 dB (EVMs 2.37, 1.95, 2.27 and 2.37%) and
-8.73 dB (1.77, 1.56, 1.51 and 1.52%).
+tuned thresholds of 8.2 dB (8 symbols, 210,816 samples) gave on aa72986 a
+PAPR of 8.35 dB with EVMs of 1.99, 1.80, 1.64 and 1.65%, budget refusals of
+50 per carrier in stage 0 and 58 to 62 in stage 1. ``test_nr_model.py``
+matches the model in every clock at 6.6 and 8.2 dB over 3 symbols.
 
-.. list-table:: Plan ``adjacent`` on the one-branch top, 3 symbols, thresholds 7.0 dB
+.. list-table:: Plan ``adjacent`` on the one-branch top, 3 symbols, thresholds 7.0 dB, aa72986
    :header-rows: 1
-   :widths: 22 14 40 24
+   :widths: 26 46 28
 
    * - Budgets of groups 0 and 1
-     - PAPR (dB)
      - EVM in each band, carriers 0 to 3 (%)
      - Limits (%)
    * - 5% and 1%
-     - 10.02
-     - 1.18, 1.34, 0.84, 0.86
+     - 1.21, 1.08, 0.96, 0.89
      - 5.3, 5.3, 1.3, 1.3
    * - 1% and 5%
-     - 9.80
-     - 0.87, 0.79, 1.35, 1.18
+     - 0.95, 0.89, 1.09, 1.11
      - 1.3, 1.3, 5.3, 5.3
 
 Every carrier stays within its budget plus 0.3 points both ways round, and
