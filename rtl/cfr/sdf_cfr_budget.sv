@@ -641,9 +641,12 @@ module sdf_cfr_budget #(
   assign spill_charge = spill_feed;
 
 `ifndef SYNTHESIS
+  logic [MARGIN_W-1:0] margin_rule;
   bucket_t lower_rule;
 
-  assign lower_rule = fast_margin < MARGIN_W'(carrier_bucket) ? BUCKET_W'(fast_margin)
+  // Form the rule again from the scaled meter, apart from the carry-save compare
+  assign margin_rule = MARGIN_W'(fast_scaled) + MARGIN_W'(fast_scaled >> 2);
+  assign lower_rule = margin_rule < MARGIN_W'(carrier_bucket) ? BUCKET_W'(margin_rule)
                                                                : carrier_bucket;
 
   initial begin
@@ -666,6 +669,8 @@ module sdf_cfr_budget #(
   else $error("sdf_cfr_budget: peak's shift not one-hot");
   assert property (@(posedge clk) disable iff (!rst_n) !clear |=> lower <= $past(carrier_bucket))
   else $error("sdf_cfr_budget: lower meter above the slow meter");
+  assert property (@(posedge clk) disable iff (!rst_n) fast_margin == margin_rule)
+  else $error("sdf_cfr_budget: fast margin differs from the scaled meter plus its quarter");
   assert property (@(posedge clk) disable iff (!rst_n) !clear |=> lower == $past(lower_rule))
   else $error("sdf_cfr_budget: lower meter not the least of the slow meter and the fast margin");
   assert property (@(posedge clk) disable iff (!rst_n) !clear |=> injected_bucket >= $past(hold))
