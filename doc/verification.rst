@@ -630,8 +630,8 @@ matches the model in every clock at 6.6 and 8.2 dB over 3 symbols.
 
 Every carrier stays within its budget plus 0.3 points both ways round, and
 the carriers at 5% use less than a third of their budget. Over 8
-symbols the bit-true model gave 1.29, 1.43, 0.94 and 0.95% and 0.96, 0.85,
-1.39 and 1.18% (``dv/nr/cfr_study.py adjacent --symbols 8``).
+symbols the bit-true model gave 1.49, 1.17, 0.98 and 0.92% and 0.97, 0.91,
+1.08 and 1.12% on aa72986 (``dv/nr/cfr_study.py adjacent --symbols 8``).
 
 CFR study
 ---------
