@@ -16,14 +16,15 @@ the same port budgets as the layout jobs. Set ``SYNTH_TOP=<module>`` to
 synthesize one module alone. The report separates the paths from and to
 the ports from the paths inside the module.
 
-The whole design (``make synth`` on a87e9d3) has 11,798,637 cells and 486
-macros and misses 368.64 MHz at the slow corner by 244 ps. Both failing
-paths lie in the CFR stages, from a budget gate's room test through the
-stage's decision into the gates' in-flight registers (*Known issues*, row
-CFR budget gate timing not closed). Every other module meets the period,
+The whole design (``make synth`` on aa72986, whose synthesized text is
+that of the final tree) has 11,853,286 cells and 486 macros and misses 368.64 MHz
+at the slow corner by 59 ps. Both failing paths lie in the CFR stages, from
+a budget gate's room test through the stage's decision into the gates'
+in-flight registers (*Known issues*, row CFR budget gate timing not
+closed). Every other module meets the period,
 inside and at its port budgets.
 
-.. list-table:: Whole design, slow corner, before placement, a87e9d3
+.. list-table:: Whole design, slow corner, before placement, aa72986
    :header-rows: 1
    :widths: 26 10 16 10 19 19
 
@@ -37,8 +38,8 @@ inside and at its port budgets.
      - 1
      - 1,477
      - 0
-     - +515 ps
-     - +515 ps
+     - +480 ps
+     - +480 ps
    * - ``sdf_align``
      - 1
      - 333,940
@@ -55,8 +56,8 @@ inside and at its port budgets.
      - 4
      - 43,380
      - 0
-     - +1,493 ps
-     - +133 ps
+     - +1,486 ps
+     - +115 ps
    * - ``sdf_capture``
      - 1
      - 19,336
@@ -71,28 +72,28 @@ inside and at its port budgets.
      - +861 ps
    * - ``sdf_cfr_budget_0``
      - 8
-     - 689,272
+     - 699,632
      - 0
-     - +239 ps
-     - +142 ps
+     - +244 ps
+     - +244 ps
    * - ``sdf_cfr_budget_1``
      - 8
-     - 672,688
+     - 699,800
      - 0
-     - +23 ps
-     - +23 ps
+     - +399 ps
+     - +256 ps
    * - ``sdf_cfr_budget_2``
      - 8
-     - 678,576
+     - 691,104
      - 0
-     - +144 ps
-     - +86 ps
+     - +105 ps
+     - +105 ps
    * - ``sdf_cfr_budget_3``
      - 8
-     - 681,080
+     - 685,632
      - 0
-     - +97 ps
-     - +71 ps
+     - +63 ps
+     - +54 ps
    * - ``sdf_cfr_cpg``
      - 64
      - 2,537,152
@@ -109,14 +110,14 @@ inside and at its port budgets.
      - 4
      - 878,056
      - 22
-     - -244 ps
-     - -244 ps
+     - -59 ps
+     - -59 ps
    * - ``sdf_cfr_stage_1``
      - 4
      - 894,016
      - 30
-     - -217 ps
-     - -217 ps
+     - -42 ps
+     - -42 ps
    * - ``sdf_coef_bank``
      - 4
      - 32,756
@@ -167,10 +168,10 @@ inside and at its port budgets.
      - +1,131 ps
    * - ``sdf_solver``
      - 1
-     - 123,808
+     - 123,905
      - 6
-     - +1,090 ps
-     - +1,090 ps
+     - +1,048 ps
+     - +1,048 ps
 
 Some modules were also synthesized alone (``make synth SYNTH_TOP=<module>``)
 while they changed.
@@ -196,9 +197,9 @@ while they changed.
      - +1,114 ps
      - abc56ac
    * - ``sdf_cfr_budget``
-     - 86,727
-     - +167 ps at the port budgets, +313 ps inside
-     - 4a2eba6, whose text of the module is that of the final tree
+     - 87,625
+     - +270 ps at the port budgets, +302 ps inside
+     - 218fd2f, whose synthesized text of the module is that of the final tree
    * - ``sdf_cfr_stage_pair``
      - 1,983,945
      - -82 ps inside stage 0, +208 ps at the port budgets (*Known issues*)

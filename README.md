@@ -102,7 +102,7 @@ must finish within 75 minutes on two cores (`taskset -c 0,1 bash .ci/run`).
 | Fault containment on one branch | others bit-identical | identical | `make test` (`test_contain_*.py`) |
 | Mutants killed or proved equivalent | all, at most two waived | 37 killed, 5 equivalent, m029 waived | `make mutants`, a87e9d3 |
 | Coverage of `rtl/` | 90% lines and branches, every cover point | 97.7%, 96.2%, 113 of 114 bins (one unreachable) | `make coverage`, a87e9d3 |
-| Synthesis, whole design, slow corner | 368.64 MHz | -244 ps in the CFR stages, missed; every other module met; 11.8 million cells, 486 macros | `make synth`, a87e9d3 |
+| Synthesis, whole design, slow corner | 368.64 MHz | -59 ps in the CFR stages, missed; every other module met; 11.85 million cells, 486 macros | `make synth`, aa72986 |
 | Synthesized netlist, reduced top | bit-true top-level test | `dpd_path` bit-true over 68,254 clocks | `make netlist-sim`, 4826608 |
 | CI time, eight cores | about 30 min | 885 s, 524 passed, 0 failed, layout stopped | `bash .ci/run`, abc56ac |
 | CI time, two cores | 75 min | 2,949 s, 525 passed, 0 failed, other cores busy with layout | `taskset -c 0,1 bash .ci/run`, a87e9d3 |
@@ -114,8 +114,8 @@ section Test signals) with thresholds of 8.2 dB, pulse length 8, leak shift
 
 ### Synthesis
 
-`make synth` of the whole design on a87e9d3 gives 11.8 million cells and
-486 macros and misses 368.64 MHz by 244 ps at the slow corner, on the path
+`make synth` of the whole design on aa72986 gives 11.85 million cells and
+486 macros and misses 368.64 MHz by 59 ps at the slow corner, on the path
 from a CFR budget gate's room test through the stage's decision back into
 the gates. Every other module meets the period (*Implementation*, section
 Synthesis).
