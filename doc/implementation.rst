@@ -306,10 +306,11 @@ Jobs
 
 The table gives the last run of each job, with the commit of the tree that
 was laid out. The modules of every job timed with the reference pin have
-the RTL of the final tree (a87e9d3), except the budget gate jobs, whose
-tree is 185b9a7 with the same RTL. The older rows were laid out on earlier
-trees, and their modules were not compared with the final tree. Three jobs
-ran out of memory in detailed routing on this 23 GB machine. Units past
+the RTL of the final tree. The last RTL change, the budget gate's meter, is
+held only by the two budget gate jobs, which were laid out on aa72986. The
+older rows were laid out on earlier trees, and their modules were not
+compared with the final tree. Four jobs ran out of memory in detailed
+routing on this 23 GB machine. Units past
 40,000 cells are laid out in reduced forms: their wrappers in ``syn/pnr/``
 drive some inputs with zero, so synthesis removes the logic behind them
 while every pipeline stage keeps its full width. The budget gate is split
@@ -330,6 +331,90 @@ bank the lookups of two terms at one sample.
      - State
      - Port timing
      - Commit
+   * - ``cfr_budget_meter``
+     - 39,928
+     - +259 / +37
+     - +1286 / +24
+     - clean, 41 min
+     - reference pin
+     - aa72986
+   * - ``cfr_budget_predict``
+     - 36,663
+     - +318 / +28
+     - +1313 / +19
+     - clean, 36 min
+     - reference pin
+     - aa72986
+   * - ``obs_sched``
+     - 1,993
+     - +1644 / +40
+     - +2036 / +37
+     - clean, 4 min
+     - reference pin
+     - 2ffebf2
+   * - ``dpd_term``
+     - 10,794
+     - +1084 / +35
+     - +1745 / +34
+     - clean, 10 min
+     - reference pin
+     - 2ffebf2
+   * - ``lut_builder``
+     - 51,846
+     - +940 / +40
+     - +1834 / +18
+     - clean, 77 min
+     - reference pin
+     - 2ffebf2
+   * - ``align_lane``
+     - 8,574
+     - +525 / +32
+     - +1412 / +36
+     - clean, 9 min
+     - reference pin
+     - 2ffebf2, reset check rerun with the data list of 676f3eb
+   * - ``align_error``
+     - 12,382
+     - +571 / +89
+     - +1422 / +46
+     - clean, 14 min
+     - reference pin
+     - 2ffebf2, reset check rerun with the data list of 676f3eb
+   * - ``mac_lane``
+     - 12,562
+     - +760 / +76
+     - +1522 / +40
+     - clean, 13 min
+     - reference pin
+     - 2ffebf2, reset check rerun with the data list of 676f3eb
+   * - ``cfr_alloc``
+     - 761
+     - +1239 / +54
+     - +1745 / +39
+     - clean, 3 min
+     - reference pin
+     - aa72986
+   * - ``comb_nco``
+     - 1,081
+     - +1759 / +38
+     - +1988 / +37
+     - clean, 3 min
+     - reference pin
+     - aa72986
+   * - ``comb_halfband``
+     - 7,522
+     - +903 / +48
+     - +1598 / +37
+     - clean, 10 min
+     - reference pin
+     - aa72986
+   * - ``comb_phase``
+     - 5,828
+     - +1104 / +64
+     - +1686 / +32
+     - clean, 7 min
+     - reference pin
+     - aa72986
    * - ``cfr_excess``
      - 38,752
      - +306 / +29
@@ -386,34 +471,6 @@ bank the lookups of two terms at one sample.
      - clean, 44 min
      - reference pin
      - 7bd35c4, reset check rerun on 185b9a7
-   * - ``cfr_budget_meter``
-     - 39,032
-     - +215 / +39
-     - +1270 / +27
-     - clean, 32 min
-     - reference pin
-     - 185b9a7
-   * - ``cfr_budget_predict``
-     - 37,239
-     - +300 / +33
-     - +1303 / +25
-     - clean, 29 min
-     - reference pin
-     - 185b9a7
-   * - ``obs_sched``
-     - 1,994
-     - +1647 / +18
-     - +2024 / +32
-     - clean, 13 min
-     - slow latency
-     - 11ad49a
-   * - ``dpd_term``
-     - 10,857
-     - +1081 / +18
-     - +1729 / +27
-     - clean, 44 min
-     - slow latency
-     - 11ad49a
    * - ``power_protect``
      - 18,889
      - +946 / +31
@@ -428,13 +485,6 @@ bank the lookups of two terms at one sample.
      - BC hold on an output (whole unit, before its reduced form)
      - latency range
      - 7b3513e
-   * - ``cfr_alloc``, ``comb_nco``, ``comb_halfband``, ``comb_phase``
-     -
-     -
-     -
-     - clean, not rerun
-     - ideal
-     - 5fa2320 to 8d041c7
    * - ``solver``
      - 118,786 in synthesis
      -
@@ -470,7 +520,14 @@ bank the lookups of two terms at one sample.
      - parents, not run
      -
      -
-   * - ``cfr_upconvert``, ``align_gain``, ``align_lane``, ``align_error``, ``mac_lane``, ``basis_accum``, ``lut_builder``, ``capture``
+   * - ``capture``
+     - 19,782 in synthesis
+     -
+     -
+     - out of memory in detailed routing (18.6 GB) beside another job, not rerun
+     - reference pin
+     - 2ffebf2
+   * - ``cfr_upconvert``, ``basis_accum``, ``align_gain``
      -
      -
      -
@@ -483,8 +540,11 @@ Netlist checks
 
 Every routed netlist of ``make pnr`` is simulated in Icarus from X through
 reset by ``syn/pnr/reset_x.py``, which requires every control output to be
-known one clock and 100 clocks after reset. The netlists of ``obs_sched``,
-``dpd_term`` and ``power_protect`` pass.
+known one clock and 100 clocks after reset, except the data bits listed
+with their reasons in ``syn/pnr/reset_x_data.tsv``. Every job of the table
+above marked clean passes it. Every output of ``align_lane``,
+``align_error`` and ``mac_lane`` is such a data output, so for them the
+check shows only that the netlist simulates.
 
 ``syn/netlist/lockstep.py <job>`` runs a job's routed netlist beside its
 RTL on the job's unit test and stops on the first clock after reset on
