@@ -472,12 +472,12 @@ bank the lookups of two terms at one sample.
      - reference pin
      - 7bd35c4, reset check rerun on 185b9a7
    * - ``power_protect``
-     - 18,889
-     - +946 / +31
-     - +1666 / +21
-     - clean, 61 min
-     - slow latency
-     - 11ad49a
+     - 18,831
+     - +945 / +48
+     - +1680 / +28
+     - clean, 23 min
+     - reference pin
+     - aa72986
    * - ``cfr_cpg``
      - 45,046
      - +858 / +75
