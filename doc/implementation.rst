@@ -415,6 +415,13 @@ bank the lookups of two terms at one sample.
      - clean, 7 min
      - reference pin
      - aa72986
+   * - ``cfr_upconvert``
+     - 26,192
+     - +404 / +40
+     - +1366 / +34
+     - clean, 28 min
+     - reference pin
+     - aa72986
    * - ``cfr_excess``
      - 38,752
      - +306 / +29
@@ -527,7 +534,7 @@ bank the lookups of two terms at one sample.
      - out of memory in detailed routing (18.6 GB) beside another job, not rerun
      - reference pin
      - 2ffebf2
-   * - ``cfr_upconvert``, ``basis_accum``, ``align_gain``
+   * - ``basis_accum``, ``align_gain``
      -
      -
      -

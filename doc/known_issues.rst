@@ -63,7 +63,7 @@ reason. A test that fails for one of them is a strict expected failure.
    * - Netlist simulation
      - ``make netlist-sim`` passes ``dpd_path`` on the reduced top's netlist (3.3 million cells, 1.78 million unique), with each kept module built alone within 8 GB, but as a two-state run from a random start. From X in Icarus only the layout jobs and the leaf modules' netlists alone were run (*Verification plan*, section Netlist simulation), and the leaf netlists keep only listed data fields unknown. The parents and the top were not run from X.
    * - Layout not finished
-     - The jobs laid out on the final RTL with the reference-pin port timing are clean at both corners, among them every job that holds the changed excess split, side-peak check, control registers and sequencer, group limit, the pulse generators' carrier sum of the CFR stage and the two budget gate views with the fast meter's margin (*Implementation*, section Place and route). Four jobs ran out of memory in detailed routing on this 23 GB machine: ``solver`` (118,786 cells, 22 GB), ``align_interp`` (87,650 cells, 20 GB), ``coef_bank`` with 28 macros (14.4 GB) and ``capture`` (18.6 GB beside another job, not rerun alone). The form of ``coef_bank`` with 20 macros was not run. ``solver`` and ``align_interp`` need reduced forms below 40,000 cells, which were not made. The parents ``cfr_peak_detect``, ``align`` and ``dpd_actuator`` and the jobs ``cfr_upconvert``, ``basis_accum`` and ``align_gain`` were not run on the final RTL, and no job holds ``sdf_cfr_stage`` itself, which is only synthesized (``make synth``). The older figures of ``cfr_cpg`` come from an earlier port timing and an earlier tree.
+     - The jobs laid out on the final RTL with the reference-pin port timing are clean at both corners, among them every job that holds the changed excess split, side-peak check, control registers and sequencer, group limit, the pulse generators' carrier sum of the CFR stage and the two budget gate views with the fast meter's margin (*Implementation*, section Place and route). Four jobs ran out of memory in detailed routing on this 23 GB machine: ``solver`` (118,786 cells, 22 GB), ``align_interp`` (87,650 cells, 20 GB), ``coef_bank`` with 28 macros (14.4 GB) and ``capture`` (18.6 GB beside another job, not rerun alone). The form of ``coef_bank`` with 20 macros was not run. ``solver`` and ``align_interp`` need reduced forms below 40,000 cells, which were not made. The parents ``cfr_peak_detect``, ``align`` and ``dpd_actuator`` and the jobs ``basis_accum`` and ``align_gain`` were not run on the final RTL, and no job holds ``sdf_cfr_stage`` itself, which is only synthesized (``make synth``). The older figures of ``cfr_cpg`` come from an earlier port timing and an earlier tree.
    * - Operator separation and APB time-out
      - APB4 carries no manager identity, so the interconnect must keep each operator in its window. No time-out is built, because every window answers.
    * - Phase sync needs every branch

@@ -126,10 +126,10 @@ Synthesis).
 cells in reduced forms. After clock tree synthesis a job's port delays are
 given with `-reference_pin` at the register clock pin that its own tree
 reaches first, so both ends of every port check take the clock of one
-corner. Twenty-two jobs were laid out on the final RTL this way and are
+corner. Twenty-three jobs were laid out on the final RTL this way and are
 clean at both corners (worst setup +86 ps, worst hold +18 ps), among them
 the two budget gate jobs on aa72986 (`make pnr-job`). Four ran out of
-memory in detailed routing, and the parents and three other jobs were not
+memory in detailed routing, and the parents and two other jobs were not
 run on the final RTL (*Implementation*, section Place and route).
 
 ## Known issues
