@@ -39,6 +39,34 @@ CXX_OPT = "-O1"
 # A test that reads an internal signal of these builds passes hierarchy=True.
 PORTS_ONLY = ("sdf_top", "sdf_tb_top")
 
+# Unit benches and the internal signals their tests drive or read, as (module, signal)
+# Only these and the bench's own signals are visible to cocotb. The CFR stage bench ran a
+# slot test in 24 processor seconds this way against 40 s with every signal visible.
+BENCH_SIGNALS = {
+    "sdf_cfr_tb": (("sdf_cfr_peak_detect", "inject"), ("sdf_cfr_stage", "peak"), ("sdf_cfr_alloc", "grant"),
+                   ("sdf_cfr_alloc", "grant_index")),
+    "sdf_align_tb": (),
+    "sdf_solver": (("sdf_solver_seq", "state"),),
+    "sdf_solver_tb": (("sdf_solver_seq", "state"),),
+    "sdf_basis_accum_tb": (),
+    "sdf_basis_accum_wide_tb": (("sdf_basis_accum_tb", "ws_req"), ("sdf_basis_accum_tb", "pass_request")),
+    "tb_combiner": (),
+    "sdf_sincos": (),
+    "sdf_cfr_peak_tb": (),
+    "sdf_cfr_peak_raw_tb": (),
+    "sdf_job_seq_tb": (),
+    "sdf_ctrl_regs": (),
+    "sdf_ctrl_one_branch_tb": (),
+    "sdf_capture": (),
+    "sdf_lut_builder": (),
+    "sdf_fp_add": (),
+}
+
+# Packages with functions, whose variables the unit benches keep visible
+# Verilator drops the line and branch points of a package function whose variables are hidden,
+# so the coverage of these files would rest on no build.
+FUNCTION_PACKAGES = ("sdf_cfr_stage_pkg", "sdf_ctrl_pkg", "sdf_solver_pkg")
+
 # Limit the C++ compile jobs too, because parallel test workers each build
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(JOBS)
 
@@ -93,10 +121,14 @@ def read_filelist(name):
     return sources
 
 
-def ports_control(toplevel):
-    """Verilator control file that makes the signals of the top module alone visible to cocotb."""
-    path = ROOT / "build" / "sim" / f"{toplevel}-ports.vlt"
+def ports_control(toplevel, visible=()):
+    """Verilator control file that makes the signals of the top module and the named internal signals alone visible to cocotb."""
     text = f'`verilator_config\npublic_flat_rw -module "{toplevel}" -var "*"\n'
+    text += "".join(f'public_flat_rw -module "{module}" -var "{signal}"\n' for module, signal in visible)
+    name = f"{toplevel}-ports.vlt"
+    if visible:
+        name = f"{toplevel}-ports-{hashlib.sha1(text.encode()).hexdigest()[:8]}.vlt"
+    path = ROOT / "build" / "sim" / name
     path.parent.mkdir(parents=True, exist_ok=True)
 
     # Write through a private file, because parallel workers may write it at once
@@ -146,7 +178,8 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
     Tests with the same top level, sources, parameters, defines and arguments
     share one build, whatever build_name they give, and a file lock keeps
     parallel workers from building the same folder at once. hierarchy=True
-    makes every signal visible to cocotb, the default outside PORTS_ONLY.
+    makes every signal visible to cocotb, the default outside PORTS_ONLY and
+    BENCH_SIGNALS.
     cover=False leaves out the cover modules, which bind to RTL modules that a
     netlist does not have. plusargs go to the simulator after the default ones.
     """
@@ -161,9 +194,12 @@ def run(toplevel, test_module, test_dir, filelists=("rtl/sdf.f",), extra_sources
     if cover:
         sources += read_filelist("dv/cover/sdf_cover.f")
     if hierarchy is None:
-        hierarchy = toplevel not in PORTS_ONLY
+        hierarchy = toplevel not in PORTS_ONLY and toplevel not in BENCH_SIGNALS
     if not hierarchy:
-        sources.insert(0, ports_control(toplevel))
+        visible = ()
+        if toplevel in BENCH_SIGNALS:
+            visible = BENCH_SIGNALS[toplevel] + tuple((package, "*") for package in FUNCTION_PACKAGES)
+        sources.insert(0, ports_control(toplevel, visible))
     build_args = [
         "--assert",
         "--x-assign", "unique",
