@@ -309,7 +309,7 @@ was laid out. The modules of every job timed with the reference pin have
 the RTL of the final tree. The last RTL change, the budget gate's meter, is
 held only by the two budget gate jobs, which were laid out on aa72986. The
 older rows were laid out on earlier trees, and their modules were not
-compared with the final tree. Four jobs ran out of memory in detailed
+compared with the final tree. Five jobs ran out of memory in detailed
 routing on this 23 GB machine. Units past
 40,000 cells are laid out in reduced forms: their wrappers in ``syn/pnr/``
 drive some inputs with zero, so synthesis removes the logic behind them
@@ -534,7 +534,14 @@ bank the lookups of two terms at one sample.
      - out of memory in detailed routing (18.6 GB) beside another job, not rerun
      - reference pin
      - 2ffebf2
-   * - ``basis_accum``, ``align_gain``
+   * - ``basis_accum``
+     -
+     -
+     -
+     - out of memory in detailed routing (23.5 GB, stopped)
+     - reference pin
+     - aa72986
+   * - ``align_gain``
      -
      -
      -

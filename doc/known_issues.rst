@@ -63,7 +63,7 @@ reason. A test that fails for one of them is a strict expected failure.
    * - Netlist simulation
      - ``make netlist-sim`` passes ``dpd_path`` on the reduced top's netlist (3.3 million cells, 1.78 million unique), with each kept module built alone within 8 GB, but as a two-state run from a random start. From X in Icarus only the layout jobs and the leaf modules' netlists alone were run (*Verification plan*, section Netlist simulation), and the leaf netlists keep only listed data fields unknown. The parents and the top were not run from X.
    * - Layout not finished
-     - The jobs laid out on the final RTL with the reference-pin port timing are clean at both corners, among them every job that holds the changed excess split, side-peak check, control registers and sequencer, group limit, the pulse generators' carrier sum of the CFR stage and the two budget gate views with the fast meter's margin (*Implementation*, section Place and route). Four jobs ran out of memory in detailed routing on this 23 GB machine: ``solver`` (118,786 cells, 22 GB), ``align_interp`` (87,650 cells, 20 GB), ``coef_bank`` with 28 macros (14.4 GB) and ``capture`` (18.6 GB beside another job, not rerun alone). The form of ``coef_bank`` with 20 macros was not run. ``solver`` and ``align_interp`` need reduced forms below 40,000 cells, which were not made. The parents ``cfr_peak_detect``, ``align`` and ``dpd_actuator`` and the jobs ``basis_accum`` and ``align_gain`` were not run on the final RTL, and no job holds ``sdf_cfr_stage`` itself, which is only synthesized (``make synth``). The older figures of ``cfr_cpg`` come from an earlier port timing and an earlier tree.
+     - The jobs laid out on the final RTL with the reference-pin port timing are clean at both corners, among them every job that holds the changed excess split, side-peak check, control registers and sequencer, group limit, the pulse generators' carrier sum of the CFR stage and the two budget gate views with the fast meter's margin (*Implementation*, section Place and route). Five jobs ran out of memory in detailed routing on this 23 GB machine: ``solver`` (118,786 cells, 22 GB), ``align_interp`` (87,650 cells, 20 GB), ``coef_bank`` with 28 macros (14.4 GB), ``capture`` (18.6 GB beside another job, not rerun alone) and the reduced ``basis_accum`` (23.5 GB, stopped). The form of ``coef_bank`` with 20 macros was not run. ``solver`` and ``align_interp`` need reduced forms below 40,000 cells, which were not made. The parents ``cfr_peak_detect``, ``align`` and ``dpd_actuator`` and the job ``align_gain`` were not run on the final RTL, and no job holds ``sdf_cfr_stage`` itself, which is only synthesized (``make synth``). The older figures of ``cfr_cpg`` come from an earlier port timing and an earlier tree.
    * - Operator separation and APB time-out
      - APB4 carries no manager identity, so the interconnect must keep each operator in its window. No time-out is built, because every window answers.
    * - Phase sync needs every branch
@@ -75,6 +75,6 @@ reason. A test that fails for one of them is a strict expected failure.
    * - Repeated code
      - ``sdf_align_envelope`` repeats the amplitude pipeline of ``sdf_basis_gen``, and ``syn/sdf_top_reduced.sv`` repeats ``syn/sdf_top_one_branch.sv`` with another configuration.
    * - CI time on two cores
-     - 2,949 s (49 minutes) on a87e9d3 with ``taskset -c 0,1 bash .ci/run`` from a clean clone with an empty HOME, within the 75 minutes, but measured while layout jobs and a synthesis ran on the other six cores, so it is not the figure of an idle machine. The processor time of the simulations of ``make test`` fell from 5,046 s on abc56ac to 4,459 s (builds 1,627 s), still above the 4,130 s of 236b850. The eight-core run was not repeated on this tree.
+     - 2,451 s (41 minutes) on 28c887d with ``taskset -c 0,1 bash .ci/run`` from a clean clone with an empty HOME, within the 75 minutes, but measured while a layout job ran on the other six cores, so it is not the figure of an idle machine. The processor time of the simulations of ``make test`` is 3,883 s (builds 1,361 s), below the 4,130 s of 236b850, with the unit benches exposing only the signals their tests use. The eight-core run was not repeated on this tree.
    * - Mutant m029 waived
      - Its eqy proof no longer finishes within 900 s since the budget gate grew, and no test kills it.

@@ -100,13 +100,13 @@ must finish within 75 minutes on two cores (`taskset -c 0,1 bash .ci/run`).
 | Allocator, bank, scheduler bound, capture, record and grant proofs | proved | all six proved | `make formal` |
 | Phase of one carrier on four branches after `NCO_SYNC` | equal | identical from access clock 199 | `make test` (`test_nco_sync.py`) |
 | Fault containment on one branch | others bit-identical | identical | `make test` (`test_contain_*.py`) |
-| Mutants killed or proved equivalent | all, at most two waived | 37 killed, 5 equivalent, m029 waived | `make mutants`, a87e9d3 |
-| Coverage of `rtl/` | 90% lines and branches, every cover point | 97.7%, 96.2%, 113 of 114 bins (one unreachable) | `make coverage`, a87e9d3 |
+| Mutants killed or proved equivalent | all, at most two waived | 37 killed, 5 equivalent, m029 waived | `make mutants`, 28c887d |
+| Coverage of `rtl/` | 90% lines and branches, every cover point | 97.7%, 96.2%, 113 of 114 bins (one unreachable) | `make coverage`, 28c887d |
 | Synthesis, whole design, slow corner | 368.64 MHz | -59 ps in the CFR stages, missed; every other module met; 11.85 million cells, 486 macros | `make synth`, aa72986 |
 | Synthesized netlist, reduced top | bit-true top-level test | `dpd_path` bit-true over 68,254 clocks | `make netlist-sim`, 4826608 |
 | CI time, eight cores | about 30 min | 885 s, 524 passed, 0 failed, layout stopped | `bash .ci/run`, abc56ac |
-| CI time, two cores | 75 min | 2,949 s, 525 passed, 0 failed, other cores busy with layout | `taskset -c 0,1 bash .ci/run`, a87e9d3 |
-| Processor time of the simulations of `make test` | about 6,000 s | 4,459 s, builds 1,627 s of it | `make test` (`build/sim/times.log`), a87e9d3 |
+| CI time, two cores | 75 min | 2,451 s, 528 passed, 0 failed, other cores busy with a layout job | `taskset -c 0,1 bash .ci/run`, 28c887d |
+| Processor time of the simulations of `make test` | about 6,000 s | 3,883 s, builds 1,361 s of it | `make test` (`build/sim/times.log`), 28c887d |
 
 The NR figures come from 8 symbols of plan `mixed` (*Verification plan*,
 section Test signals) with thresholds of 8.2 dB, pulse length 8, leak shift
@@ -128,8 +128,8 @@ given with `-reference_pin` at the register clock pin that its own tree
 reaches first, so both ends of every port check take the clock of one
 corner. Twenty-three jobs were laid out on the final RTL this way and are
 clean at both corners (worst setup +86 ps, worst hold +18 ps), among them
-the two budget gate jobs on aa72986 (`make pnr-job`). Four ran out of
-memory in detailed routing, and the parents and two other jobs were not
+the two budget gate jobs on aa72986 (`make pnr-job`). Five ran out of
+memory in detailed routing, and the parents and one other job were not
 run on the final RTL (*Implementation*, section Place and route).
 
 ## Known issues
