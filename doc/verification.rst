@@ -96,7 +96,11 @@ composite RMS), ``SDF_NR_LEAK``, ``SDF_NR_SHARE``, ``SDF_NR_PULSE_LEN``,
 The top-level builds make only the top module's signals visible to cocotb,
 because every visible internal signal keeps Verilator from optimizing. A
 test that reads an internal signal passes ``hierarchy=True`` to ``run()``
-and gets a build of its own. Every build compiles its C++ at ``-O1``
+and gets a build of its own. The unit benches of ``BENCH_SIGNALS`` in
+``dv/common/sim.py`` show their own signals, the internal signals listed
+there for their tests and the variables of the packages with functions,
+whose coverage points Verilator drops when they are hidden. A test that
+reads another internal signal of such a bench must add it to that list. Every build compiles its C++ at ``-O1``
 (``CXX_OPT``), which costs far less compile time than ``-Os`` for about the
 same run time. ``make mutants`` sets ``SDF_CXX_OPT`` to ``-O0`` instead,
 because every mutant builds its bench once for a run of a few seconds. The
