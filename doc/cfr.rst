@@ -276,18 +276,19 @@ stages so far::
 EVM budget gate
 ---------------
 
-The gate keeps, per carrier and stage, two leaky buckets that leak at the
-same rate, ``lambda = stage_cfg.leak_shift``. ``P_c`` accumulates the
+The gate keeps, per carrier and stage, two leaky buckets that leak at
+about the same rate, ``lambda = stage_cfg.leak_shift``. ``P_c`` accumulates the
 carrier's energy and ``B_c`` the measured energy of the cancellation that the
 carrier receives. Both are 48-bit unsigned registers that saturate at
 2\ :sup:`48` - 1. A sample entering in clock ``u`` feeds both in clock
 ``u + TAP``, with ``TAP = PEAK_LATENCY + 37``::
 
-   P_c <= sat48(P_c - (P_c >> lambda) + e_c(u))
-   B_c <= max(sat48(B_c - (B_c >> lambda) + m_c(u) + s_c(u) + x_c), H_c)
+   P_c <= sat48(P_c - L(P_c, lambda) + e_c(u))
+   B_c <= max(sat48(B_c - L(V_c, lambda) + m_c(u) + s_c(u) + x_c), H_c)
 
 In clocks without a sample to feed, ``e_c``, ``m_c`` and ``s_c`` are zero
-and both buckets still leak. ``H_c`` is the hold level defined below.
+and both buckets still leak. ``L`` is the exact leak and ``V_c`` the
+bucket's leak base, both defined below, and ``H_c`` is the hold level.
 ``s_c(u)`` is ``in.spill[c]`` of clock ``u`` in a later stage and zero in
 stage 0. ``x_c`` is the spill that this stage's own decisions put into the
 carrier, which enters in the clock given in `Spill between carriers`_
@@ -301,11 +302,32 @@ energy of the cancellation ``t_c`` over both samples of clock ``u``,
 ``t_c = in.cancel[c] + c_c`` without saturation, the total that the carrier
 receives from all stages up to this one.
 
+Every meter of the gate (``P_c``, ``B_c`` and ``Q_c``, ``K_c`` below)
+leaks by the exact leak ``L(V, s)`` of a value ``V`` at a shift ``s``. The
+meter has a 31-bit remainder ``rho`` and a carry bit ``kappa``, both
+zero after reset and soft reset, loaded in every clock::
+
+   L(V, s)  = (V >> s) + kappa
+   w        = (rho mod 2**s) + (V mod 2**s)
+   kappa   <= w >> s
+   rho     <= w mod 2**s
+
+so the bits that the shift drops in one clock are added up and leave as a
+carry in a later clock. In a clock in which the meter itself is zero,
+``kappa`` is left out of ``L`` (the carry is lost, and ``rho`` and
+``kappa`` are still loaded). Over any run of clocks in which the meter
+is never zero it thus leaks the sum of ``V / 2**s`` to within two units,
+however small ``V`` is, where a plain shift would not leak a value below
+2\ :sup:`s` at all.
+``P_c`` leaks its own value, ``V = P_c``. The bucket's sum is formed
+with its sign before the saturation and the hold, so a leak above the
+bucket gives the hold level, which is never negative.
+
 A third register, the fast meter ``Q_c``, sums the carrier's energy like
 ``P_c`` but with a shorter leak. It is fed in the same clock as ``P_c`` and
 saturates in the same way::
 
-   Q_c <= sat48(Q_c - (Q_c >> lambda_f) + e_c(u))
+   Q_c <= sat48(Q_c - L(Q_c, lambda_f) + e_c(u))
 
 with ``lambda_f = lambda - 2`` when ``lambda >= 2`` and ``lambda_f = 0``
 otherwise. Both meters are compared on the scale of ``P_c`` in a register
@@ -320,26 +342,20 @@ meter stays above 0.8 of ``P_c``. ``P_c`` falls too after a drop, so for
 ``lambda`` of 3 and more ``M_c`` leaves ``P_c`` only after a drop of more
 than about 2 dB (a power ratio of 1.57). It then falls with the fast
 meter's time constant, settles near 1.25 times the new power and follows
-``P_c`` down from there. After a rise it follows ``P_c``.
-
-The margin keeps the allowance off the short dips of the fast meter. Over
-2\ :sup:`lambda_f` clocks the power of a noise-like carrier swings by far
-more than a quiet carrier's room ``Z_c >> h``. An allowance that followed
-every such dip fell below a bucket held at an earlier, higher allowance,
-and on four adjacent carriers whose parts must meet each other's rooms the
-gate then refused nearly every part at leak shifts 10 to 13 while the
-power held.
+``P_c`` down from there. After a rise it follows ``P_c``. ``M_c`` sets the
+leak cap ``U_c`` below, and with it how fast a carrier's room comes back.
 
 The spend meter ``K_c`` sums the same input as ``B_c`` with the fast
 meter's leak and without a hold::
 
-   K_c <= sat48(K_c - (K_c >> lambda_f) + m_c(u) + s_c(u) + x_c)
+   K_c <= sat48(K_c - L(K_c, lambda_f) + m_c(u) + s_c(u) + x_c)
 
 It holds about the cancellation of the last 2\ :sup:`lambda_f` clocks. A
 carrier that receives cancellation at its full budget rate has ``K_c`` near
-a quarter of its allowance. ``K_c`` is never more than ``B_c``, and it falls
-below ``Z_c >> h`` (defined below) once the carrier has received nothing
-for 2\ :sup:`lambda + 2` clocks, at every ``lambda`` up to 27.
+a quarter of its allowance. Over 2\ :sup:`lambda + 2` clocks without
+cancellation ``K_c`` falls to less than e\ :sup:`-16` of its value,
+which is below ``Z_c >> h`` (defined below) wherever ``K_c`` held no more
+than the allowance and ``lambda`` is at most 29.
 
 The register ``F_c`` holds the predicted energy still in flight. The
 predicted energy of the part of carrier ``c`` is::
@@ -360,12 +376,34 @@ overlap, in full or in part. The last sample of the earlier pulse has been
 measured into ``B_c`` by the end of the window. ``F_c`` is 50 bits wide and never
 saturates.
 
-The allowance is ``Z_c = min(2**48 - 1, (M_c * k_c) >> 30)`` with
-``k_c = (beta_c**2 * f) >> 16``, where ``beta_c`` is the EVM budget and
+The allowance and the leak cap are::
+
+   Z_c = min(2**48 - 1, (P'_c * k_c) >> 30)
+   U_c = min(2**48 - 1, (M_c * k_c) >> 30)
+
+with ``k_c = (beta_c**2 * f) >> 16``, where ``beta_c`` is the EVM budget and
 ``f`` the stage's share, ``stage_cfg.budget_share`` in stage 0 and 65536
-(one) in later stages. ``Z_c`` in clock ``A`` uses ``M_c`` and ``k_c``
-of clock ``A - 3``, so ``M_c`` is formed from ``P_c`` and ``Q_c`` of clock
-``A - 4``. ``k_c`` in a clock uses the settings of three clocks earlier.
+(one) in later stages. ``P'_c`` is a register loaded with ``P_c`` in every
+clock, so that it takes ``P_c`` in the same clock as ``M_c``. ``Z_c`` and
+``U_c`` in clock ``A`` use ``P'_c``, ``M_c`` and ``k_c`` of clock ``A - 3``,
+so both are formed from ``P_c`` and ``Q_c`` of clock ``A - 4``. ``k_c`` in a
+clock uses the settings of three clocks earlier.
+
+The bucket leaks at the rate of the leak cap where the cap lies below the
+bucket and the bucket is not above the allowance. Its leak base and the cap
+flag ``J_c``, a register loaded in every clock, are::
+
+   J_c <= U_c < B_c and B_c <= Z_c
+   V_c  = U_c if J_c, else B_c
+
+so ``V_c`` in clock ``t`` is ``U_c(t)`` where ``U_c(t - 1) < B_c(t - 1) <=
+Z_c(t - 1)``. The leak of ``B_c`` is the carrier's room coming back. With
+the cap it comes back at most at the rate of the budget that the fast
+meter gives, ``U_c / 2**lambda`` per clock, so after a drop the carrier
+regains room at about 1.25 times its new budget, while the allowance still
+follows ``P_c`` of the old power. A bucket above the allowance leaks at its
+own rate, so after a drop it falls with ``P_c`` instead of staying above
+the allowance until the capped leak has emptied it.
 
 The bucket is held below the allowance by at most the saved room
 ``G_c``. Both are registers loaded in every clock::
@@ -383,10 +421,10 @@ received over the last 2\ :sup:`lambda_f` clocks. A carrier that has been
 quiet keeps at most ``Z_c >> h``, which is about 2\ :sup:`lambda - h`
 clocks of its budget: 32 clocks for ``lambda`` from 8 to 11, twice as much
 for each step of ``lambda`` up to 14, and 256 clocks from 14 on. The
-registers before ``Z_c`` in its pipeline are not reset,
-so ``Z_c`` is held at zero in the three clocks that follow a clock with
-``clear`` asserted or ``rst_n`` low. ``G_c`` and ``H_c`` are zero in a clock
-that follows a clock with ``clear`` asserted or ``rst_n`` low.
+registers before ``Z_c`` and ``U_c`` in their pipeline are not reset,
+so both are held at zero in the three clocks that follow a clock with
+``clear`` asserted or ``rst_n`` low. ``G_c``, ``H_c`` and ``J_c`` are zero
+in a clock that follows a clock with ``clear`` asserted or ``rst_n`` low.
 
 In clock ``A`` the gate tries the part of carrier ``c`` of a granted peak at
 the full size and at a half, a quarter and an eighth of it. For the shift
@@ -442,36 +480,39 @@ allowance. If its power then drops, ``P_c`` follows the old power for about
 2\ :sup:`lambda` clocks and the carrier can spend a whole allowance of the
 old power at once. The hold level keeps the bucket within ``G_c`` of the
 allowance. After a drop of more than about 2 dB the fast meter pulls the
-allowance down towards 1.25 times the new power well before the held
-bucket has leaked, so from then on no cancellation is admitted until the
-bucket has leaked below that allowance. Until the allowance leaves
-``P_c``, and after a smaller drop, the carrier spends at about the rate of
-its new budget. The allowance and the hold level both come from ``M_c``,
-so what a carrier can save falls with the fast meter after a drop.
+leak cap down towards 1.25 times the new power within about
+2\ :sup:`lambda_f` clocks, so from then on the room comes back at about
+1.25 times the new budget, while ``P_c`` and the allowance fall to the new
+power. The allowance falls faster than that room comes back, so after the
+saved room is spent the gate admits little until ``P_c`` has settled.
+After a smaller drop the carrier spends at about the rate of its new
+budget.
 
 While a carrier's power holds, the gate does not refuse its parts for
-good. The hold level is the allowance less the saved room, the allowance
-comes from ``M_c``, and ``M_c`` is at most ``P_c``, which loses at most
-``P_c >> lambda`` per clock, the bucket's own leak. An allowance that
-follows ``P_c`` therefore never falls below a bucket that was held at an
-earlier allowance, and the room of a quiet carrier stays about
-``Z_c >> h`` less its own cancellation since the hold. The allowance
-leaves ``P_c`` only while the scaled fast meter is below 0.8 of ``P_c``,
-and the room returns when the fast meter does. On noise-like carriers the
-fast meter's dips below that level grow with a shorter leak and a
-narrower carrier. On four adjacent 20 MHz carriers at ``lambda`` of 11, 13
-and 14, some carrier of a stage is without room in at most 3% of the
-clocks, against 70% and 29% at 11 and 13 without the margin (*Verification
-plan*, ``test_cfr_adjacent.py``).
+good. The allowance comes from ``P_c``, which loses at most
+``P_c >> lambda`` and a carry per clock, so an allowance at steady power
+does not fall below a bucket that was held at an earlier allowance by more
+than the power's own swings over 2\ :sup:`lambda` clocks. The room of a
+quiet carrier, ``Z_c - B_c``, comes back by the leak of ``B_c``, which is
+at least the smaller of ``B_c`` and ``U_c`` shifted by ``lambda`` and
+exact on average, until the hold level stops it at ``G_c``. Only admitted
+cancellation and spill lower the room, and the gate admits them only into
+room. The fast meter's dips, which over 2\ :sup:`lambda_f` clocks of a
+noise-like carrier are far larger than a quiet carrier's room
+``Z_c >> h``, only slow the return of the room and never take room away,
+so at every ``lambda`` the room returns whatever the carriers' neighbours
+do. On four adjacent 20 MHz carriers at ``lambda`` of 8, 10, 11, 13 and 14,
+some carrier of a stage is without room in at most 3% of the clocks
+(*Verification plan*, ``test_cfr_adjacent.py``).
 
-This holds while the allowance is at least 2\ :sup:`lambda`, which needs
-a mean ``e_c`` of at least 2\ :sup:`30` / ``k_c`` (a carrier rms of about
-28 at a 2.5% budget and ``f = 1``). Below it ``B_c >> lambda`` is zero, a
-bucket held above a falling allowance keeps its level, and the carrier's
-parts can stay refused while its power holds. Its budget is then below one
-unit of energy per clock, which the gate does not resolve, and it refuses
-rather than overspend. Its strong neighbours lose only the parts whose
-eighths would fit its room of ``Z_c >> h``.
+Because the leaks are exact on average, this holds for a carrier of any
+power whose allowance is not zero: a carrier whose allowance lies below
+2\ :sup:`lambda` regains room at ``Z_c / 2**lambda``, a fraction of a unit
+per clock, and a part that puts less than its room into it meets it again
+once that room has come back. The allowance is zero, and every part that
+meets the carrier is refused, only where ``P_c * k_c`` is below
+2\ :sup:`30`, a carrier rms of about 2 at ``lambda = 8`` and a 2.5% budget
+and below 1 from ``lambda = 12`` on, where its budget rounds to nothing.
 
 The saved room ``G_c`` follows the spend meter so that a carrier at steady
 power keeps the room it needs for the next cluster of peaks, while a
@@ -1108,7 +1149,8 @@ Reset and soft reset
 --------------------
 
 ``rst_n`` resets the allocator, the generators, the buckets, the meters
-(``P_c``, ``Q_c``, ``M_c``, ``K_c``), the allowance, saved room and hold
+(``P_c``, ``P'_c``, ``Q_c``, ``M_c``, ``K_c``) with their remainders and
+carries, the allowance, leak cap, cap flag, saved room and hold
 registers (see `EVM budget gate`_ for the three clocks after reset), the
 in-flight energies and the spill waiting for the bucket (``x_c``).
 The delay lines are not reset. The stage therefore drives ``out`` to zero

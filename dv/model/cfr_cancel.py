@@ -314,6 +314,11 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
     room = [zero_row] * (clocks + 2)
     allowances = [zero_row] * (clocks + 2)
     injected_bucket = [zero_row] * (clocks + 2)
+    slow_held = [zero_row] * (clocks + 2)
+    caps = [zero_row] * (clocks + 2)
+    capped = [zero_row] * (clocks + 2)
+    rem = {name: [zero_row] * (clocks + 2) for name in ("P", "Q", "B", "K")}
+    car = {name: [zero_row] * (clocks + 2) for name in ("P", "Q", "B", "K")}
     in_flight = [zero_row] * (clocks + 2)
     retire = {}
     carry_in = {}
@@ -347,7 +352,7 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
         source = clock - 3
         if source < 0 or clear_between(source, clock - 1):
             return 0
-        return min(BUCKET_MAX, (meter[source][carrier] * factor[carrier]) >> ALLOWANCE_SHIFT)
+        return min(BUCKET_MAX, (slow_held[source][carrier] * factor[carrier]) >> ALLOWANCE_SHIFT)
 
     def table_array(clock):
         """Pulse tables read in a clock as an integer array, converted once per table."""
@@ -626,27 +631,56 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
         source = clock - 3
         if source < 0 or clear_between(source, clock - 1):
             limits = zero_row
+            cap_limits = zero_row
         else:
             limits = [min(BUCKET_MAX, (level * scale) >> ALLOWANCE_SHIFT)
-                      for level, scale in zip(meter[source], factor)]
+                      for level, scale in zip(slow_held[source], factor)]
+            cap_limits = [min(BUCKET_MAX, (level * scale) >> ALLOWANCE_SHIFT)
+                          for level, scale in zip(meter[source], factor)]
         allowances[clock] = limits
-        carrier_bucket[clock + 1] = [min(BUCKET_MAX, bucket - (bucket >> leak) + energy)
-                                     for bucket, energy in zip(buckets, energy_row)]
-        fast_meter[clock + 1] = [min(BUCKET_MAX, fast - (fast >> short_leak) + energy)
-                                 for fast, energy in zip(fasts, energy_row)]
+        caps[clock] = cap_limits
+
+        def exact(name, values, shift, meters=None):
+            mask = (1 << shift) - 1
+            leaks = []
+            rems = []
+            cars = []
+            for c, value in enumerate(values):
+                level = value if meters is None else meters[c]
+                carry = car[name][clock][c] if level > 0 else 0
+                leaks.append((value >> shift) + carry)
+                total = (rem[name][clock][c] & mask) + (value & mask)
+                cars.append(total >> shift)
+                rems.append(total & mask)
+            rem[name][clock + 1] = rems
+            car[name][clock + 1] = cars
+            return leaks
+
+        p_leak = exact("P", buckets, leak)
+        q_leak = exact("Q", fasts, short_leak)
+        k_leak = exact("K", spents, short_leak)
+        bases = [cap if sel else bucket for cap, sel, bucket in zip(cap_limits, capped[clock], injected_bucket[clock])]
+        b_leak = exact("B", bases, leak, injected_bucket[clock])
+        carrier_bucket[clock + 1] = [min(BUCKET_MAX, bucket - lk + energy)
+                                     for bucket, lk, energy in zip(buckets, p_leak, energy_row)]
+        slow_held[clock + 1] = buckets
+        fast_meter[clock + 1] = [min(BUCKET_MAX, fast - lk + energy)
+                                 for fast, lk, energy in zip(fasts, q_leak, energy_row)]
         scaled = [fast << meter_scale for fast in fasts]
         meter[clock + 1] = [min(bucket, level + (level >> FAST_MARGIN_SHIFT))
                             for bucket, level in zip(buckets, scaled)]
-        spend[clock + 1] = [min(BUCKET_MAX, spent - (spent >> short_leak) + measured)
-                            for spent, measured in zip(spents, measured_row)]
+        spend[clock + 1] = [min(BUCKET_MAX, spent - lk + measured)
+                            for spent, lk, measured in zip(spents, k_leak, measured_row)]
         room[clock + 1] = [min(limit >> ROOM_SHIFT, max(limit >> hold_bits, spent))
                            for limit, spent in zip(limits, spents)]
         hold[clock + 1] = [max(0, limit - held) for limit, held in zip(limits, room[clock])]
+        capped[clock + 1] = [cap < bucket <= limit for cap, bucket, limit
+                             in zip(cap_limits, injected_bucket[clock], limits)]
 
         # Hold the bucket at the level set from the allowance a clock earlier
-        injected_bucket[clock + 1] = [max(min(BUCKET_MAX, bucket - (bucket >> leak) + measured), held)
-                                      for bucket, measured, held
-                                      in zip(injected_bucket[clock], measured_row, hold[clock])]
+        injected_bucket[clock + 1] = [max(min(BUCKET_MAX, bucket - lk + measured), held)
+                                      for bucket, lk, measured, held
+                                      in zip(injected_bucket[clock], b_leak, measured_row, hold[clock])]
         flights = in_flight[clock]
         if (admitted is zero_row and spill_flight is zero_row and carry_now is zero_row
                 and retire_now is zero_row and carry_done is zero_row):
