@@ -743,7 +743,8 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
     if keep_state:
         result.state = {name: np.array(rows, dtype=object).reshape(clocks + 2, NUM_CARRIERS) for name, rows in (
             ("slow", carrier_bucket), ("fast", fast_meter), ("meter", meter), ("allowance", allowances),
-            ("hold", hold), ("bucket", injected_bucket), ("spend", spend), ("room", room))}
+            ("hold", hold), ("bucket", injected_bucket), ("spend", spend), ("room", room), ("slow_held", slow_held),
+            ("cap", caps), ("capped", capped))}
     result.drop = drop[:clocks]
     result.refusal = refusal[:clocks]
     return result
