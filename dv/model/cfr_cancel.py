@@ -601,6 +601,18 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
         carry_now = carry_in.pop(clock, zero_row) if carry_in else zero_row
         carry_done = carry_out.pop(clock, zero_row) if carry_out else zero_row
         spill_now = spill_feed.pop(clock, zero_row) if spill_feed else zero_row
+        # Form the allowance and the leak cap, which hold their values in a clock with clear
+        source = clock - 3
+        if source < 0 or clear_between(source, clock - 1):
+            limits = zero_row
+            cap_limits = zero_row
+        else:
+            limits = [min(BUCKET_MAX, (level * scale) >> ALLOWANCE_SHIFT)
+                      for level, scale in zip(slow_held[source], factor)]
+            cap_limits = [min(BUCKET_MAX, (level * scale) >> ALLOWANCE_SHIFT)
+                          for level, scale in zip(meter[source], factor)]
+        allowances[clock] = limits
+        caps[clock] = cap_limits
         if clears[clock]:
             retire.clear()
             carry_in.clear()
@@ -628,17 +640,6 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
         buckets = carrier_bucket[clock]
         fasts = fast_meter[clock]
         spents = spend[clock]
-        source = clock - 3
-        if source < 0 or clear_between(source, clock - 1):
-            limits = zero_row
-            cap_limits = zero_row
-        else:
-            limits = [min(BUCKET_MAX, (level * scale) >> ALLOWANCE_SHIFT)
-                      for level, scale in zip(slow_held[source], factor)]
-            cap_limits = [min(BUCKET_MAX, (level * scale) >> ALLOWANCE_SHIFT)
-                          for level, scale in zip(meter[source], factor)]
-        allowances[clock] = limits
-        caps[clock] = cap_limits
 
         def exact(name, values, shift, meters=None):
             mask = (1 << shift) - 1

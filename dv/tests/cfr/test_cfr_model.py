@@ -6,8 +6,9 @@ import numpy as np
 
 from model.cfr_cancel import (BUCKET_MAX, FEED_TAP, StageBus, fast_leak, hold_shift, run_stage,
                               shift_toward_zero)
-from model.cfr_peak import detect, split
+from model.cfr_peak import PEAK_LATENCY, PeakRecord, detect, split
 from model.config import NUM_CARRIERS, CarrierConfig, CfrStageConfig
+from signals import pulse_energy, pulse_half
 from test_cfr_gate import check_drop, check_split, drop_case, split_case
 
 LOG = logging.getLogger("cfr_model")
@@ -170,6 +171,237 @@ def test_allowance_after_clear():
         assert state["allowance"][clock, 0] == 0, f"allowance in clock {clock}"
     assert state["hold"][clear_clock + 1, 0] == 0 and state["bucket"][clear_clock + 1, 0] == 0
     assert state["room"][clear_clock + 1, 0] == 0 and state["spend"][clear_clock + 1, 0] == 0
+
+
+GATE_REGISTERS = ("slow", "slow_held", "fast", "meter", "allowance", "cap", "capped", "hold", "bucket",
+                  "spend", "room")
+GRANT_CLOCKS = 12
+SPILL_FEED_CLOCKS = 3
+
+
+class ExactLeak:
+    """Leak of one meter with its remainder and carry."""
+
+    def __init__(self, shift):
+        self.shift = shift
+        self.mask = (1 << shift) - 1
+        self.rest = 0
+        self.carry = 0
+
+    def __call__(self, meter, base):
+        amount = (base >> self.shift) + (self.carry if meter else 0)
+        total = (self.rest & self.mask) + (base & self.mask)
+        self.carry = total >> self.shift
+        self.rest = total & self.mask
+        return amount
+
+
+def spec_gate(leak, factor, energy, cancel, spill, clear, clocks):
+    """Gate registers of one carrier in clocks 0 to clocks + 1, from the budget gate rules.
+
+    energy and cancel are indexed by input clock, spill by the clock in which it enters the bucket.
+    """
+    tap = PEAK_LATENCY + 37
+    short = leak - 2 if leak >= 2 else 0
+    level_shift = max(3, min(6, leak - 5), leak - 8)
+    top = (1 << 48) - 1
+    rows = {name: [0] * (clocks + 2) for name in GATE_REGISTERS}
+    slow, held, fast, meter, allowance, cap, capped, hold, bucket, spend, room = (
+        rows[name] for name in GATE_REGISTERS)
+    cleared = [bool(value) for value in clear] + [False] * (clocks + 2 - len(clear))
+    leaks = {}
+
+    for t in range(clocks + 2):
+        # Take the allowance and leak cap from three clocks back, zero after reset or clear
+        if t >= 3 and not any(cleared[t - 3:t]):
+            allowance[t] = min(top, (held[t - 3] * factor) >> 30)
+            cap[t] = min(top, (meter[t - 3] * factor) >> 30)
+        if t == clocks + 1:
+            break
+
+        # Restart every meter with its remainder after a clear
+        if not leaks:
+            leaks = {name: ExactLeak(shift) for name, shift in
+                     (("slow", leak), ("fast", short), ("bucket", leak), ("spend", short))}
+        if cleared[t]:
+            leaks = {}
+            continue
+
+        # Feed a sample only if no clear fell between its entry and its feed
+        u = t - tap
+        fed = u >= 0 and not any(cleared[u:t + 1])
+        feed = energy[u] if fed else 0
+        spent = (cancel[u] if fed else 0) + spill[t]
+
+        # Load the meters
+        slow[t + 1] = min(top, max(0, slow[t] - leaks["slow"](slow[t], slow[t]) + feed))
+        fast[t + 1] = min(top, max(0, fast[t] - leaks["fast"](fast[t], fast[t]) + feed))
+        held[t + 1] = slow[t]
+        scaled = fast[t] << (leak - short)
+        meter[t + 1] = min(slow[t], scaled + (scaled >> 2))
+
+        # Load the bucket and spend meter
+        capped[t + 1] = int(cap[t] < bucket[t] <= allowance[t])
+        base = cap[t] if capped[t] else bucket[t]
+        level = min(top, max(0, bucket[t] - leaks["bucket"](bucket[t], base) + spent))
+        bucket[t + 1] = max(level, hold[t])
+        spend[t + 1] = min(top, max(0, spend[t] - leaks["spend"](spend[t], spend[t]) + spent))
+
+        # Load the saved room and hold level
+        room[t + 1] = min(allowance[t] >> 3, max(allowance[t] >> level_shift, spend[t]))
+        hold[t + 1] = max(0, allowance[t] - room[t])
+    return rows
+
+
+def gate_mismatches(label, state, expected, carrier, clocks):
+    """The first clock of every register in which the model leaves the rule."""
+    found = []
+    for name in GATE_REGISTERS:
+        model = state[name][:clocks, carrier].tolist()
+        for clock, (seen, wanted) in enumerate(zip(model, expected[name][:clocks])):
+            if seen != wanted:
+                found.append(f"{label}, carrier {carrier}: {name} in clock {clock} is {seen}, "
+                             f"the rule gives {wanted}")
+                break
+    return found
+
+
+def report_mismatches(failures):
+    for line in failures[:40]:
+        print(line)
+    assert not failures, f"{len(failures)} gate registers leave the rule, first: {failures[0]}"
+
+
+def stepped_energies(clocks, seed):
+    """Energies of the four carriers by input clock, with steps, a deep drop and sparse small values."""
+    rng = np.random.default_rng(seed)
+    index = np.arange(clocks)
+    sparse = (rng.random(clocks) < 0.3).astype(np.int64) * rng.integers(1, 3, clocks)
+    energies = np.zeros((clocks, NUM_CARRIERS), np.int64)
+    energies[:, 0] = np.select([index < 120, index < 260, index < 360, index < 520, index < 600],
+                               [sparse, 40_000_000, 3, sparse, 2_000_000], 500)
+    energies[:, 1] = np.where((index // 40) % 2 == 0, rng.integers(0, 6, clocks), 0)
+    energies[:, 2] = np.select([index < 200, index < 300], [1, 900_000_000], 20)
+    energies[:, 3] = np.where(index < 330, rng.integers(0, 400, clocks), sparse)
+    return energies
+
+
+def gate_carriers(budgets, tables=None):
+    return [CarrierConfig(enable=True, evm_budget=budget, cfr_weight=0x4000,
+                          pulse_energy=1024 if tables is None else pulse_energy(tables[index]))
+            for index, budget in enumerate(budgets)]
+
+
+def test_gate_registers_every_leak():
+    """Every gate register follows the budget gate rules at every leak shift, across steps and a clear."""
+    clocks = 720
+    clear_clock = 400
+    budgets = (0x0666, 0x2000, 0xFFFF, 0x0100)
+    share = 0xFFFF
+    factors = [(budget ** 2 * share) >> 16 for budget in budgets]
+    energies = stepped_energies(clocks, seed=29)
+    bus = StageBus.zeros(clocks)
+    bus.energy[:] = energies
+    bus.enable[:] = 1
+    clear = np.zeros(clocks, bool)
+    clear[clear_clock] = True
+    quiet = [0] * (clocks + 2)
+    print(f"gate registers over {clocks} clocks with a clear in clock {clear_clock}, leak shifts 0 to 31")
+
+    failures = []
+    for leak in range(32):
+        settings = CfrStageConfig(share=share, leak_shift=leak)
+        state = run_stage(0, bus, [], settings, gate_carriers(budgets), None, clear, clocks).state
+        small = capped = 0
+        for carrier in range(NUM_CARRIERS):
+            expected = spec_gate(leak, factors[carrier], energies[:, carrier].tolist(), quiet, quiet, clear,
+                                 clocks)
+            capped += sum(expected["capped"][:clocks])
+            small += sum(1 for slow, allowance in zip(expected["slow"][:clocks], expected["allowance"])
+                         if 0 < slow < 1 << leak and 0 < allowance < 1 << leak)
+            failures += gate_mismatches(f"leak shift {leak}", state, expected, carrier, clocks)
+        print(f"leak shift {leak}: {small} carrier clocks with the slow meter and allowance below 2**{leak}, "
+              f"capped leak in {capped}, {len(failures)} mismatches so far")
+    report_mismatches(failures)
+
+
+def gate_peaks(rng, clocks, clear_clock):
+    """Peak records of random size, phase and slot, none near the clear."""
+    peaks = []
+    clock = PEAK_LATENCY + 60
+    while clock < clocks - PEAK_LATENCY - 100:
+        # Keep peaks away from the clear, which would hide spill that already entered the buckets from out.spill
+        if not clear_clock - 60 <= clock <= clear_clock + 5:
+            size = np.exp(rng.uniform(np.log(4), np.log(400), 2))
+            angle = rng.uniform(0, 2 * np.pi, 2)
+            parts = tuple((int(s * np.cos(a)), int(s * np.sin(a))) for s, a in zip(size, angle))
+            owner = 0 if abs(complex(*parts[0])) >= abs(complex(*parts[1])) else 1
+            peaks.append(PeakRecord(clock=clock, slot=int(rng.integers(0, 2)), owner=owner, alpha=parts))
+        clock += int(rng.integers(3, 20))
+    return peaks
+
+
+def test_bucket_registers_with_peaks():
+    """The bucket and spend meter follow the rules with cancellation and spill, at every leak shift.
+
+    The bucket inputs come from the stage output: the cancellation energy of input clock u from out.cancel
+    of clock u + STAGE_LATENCY, and the spill of a peak from out.spill of its sample.
+    """
+    clocks = 1000
+    clear_clock = 760
+    latency = PEAK_LATENCY + 38
+    rng = np.random.default_rng(31)
+    budgets = (0x0666, 0x2000, 0x0400, 0xFFFF)
+    share = 0xC000
+    factors = [(budget ** 2 * share) >> 16 for budget in budgets]
+    tables = [pulse_half(bandwidth) for bandwidth in (40e6, 20e6, 40e6, 20e6)]
+    carriers = gate_carriers(budgets, tables)
+    spill_table = [[(0, 0)] * NUM_CARRIERS for _ in range(NUM_CARRIERS)]
+    for (source, target), entry in {(0, 1): (300, 40), (1, 0): (260, 30), (1, 2): (120, 20), (2, 1): (90, 10),
+                                    (2, 3): (200, 100), (3, 2): (60, 5)}.items():
+        spill_table[source][target] = entry
+
+    # Build steps in every carrier and a gap in the enable of carrier 3
+    index = np.arange(clocks)
+    energies = np.stack([np.where(index < 150, 2_000_000, 60_000), np.where(index < 400, 9_000_000, 500_000),
+                         rng.integers(0, 300_000, clocks), np.where(index < 250, 5, 4_000_000)], axis=1)
+    bus = StageBus.zeros(clocks)
+    bus.energy[:] = energies
+    bus.enable[:] = 1
+    bus.enable[600:640, 3] = 0
+    bus.group[:] = (0, 0, 1, 1)
+    clear = np.zeros(clocks, bool)
+    clear[clear_clock] = True
+    peaks = gate_peaks(rng, clocks, clear_clock)
+    print(f"bucket and spend meter over {clocks} clocks, {len(peaks)} peaks, clear in clock {clear_clock}")
+
+    failures = []
+    for leak in range(32):
+        settings = CfrStageConfig(share=share, leak_shift=leak)
+        result = run_stage(0, bus, peaks, settings, carriers, lambda clock: tables, clear, clocks,
+                           spill_table=spill_table)
+
+        # Derive the bucket inputs from the output bus
+        out = result.out
+        measured = (out.ci.astype(object) ** 2 + out.cq.astype(object) ** 2).sum(axis=2)
+        cancel = np.zeros((clocks + 2, NUM_CARRIERS), dtype=object)
+        cancel[:clocks - latency] = measured[latency:]
+        spill = np.zeros((clocks + 2, NUM_CARRIERS), dtype=object)
+        for peak in peaks:
+            spill[peak.clock + GRANT_CLOCKS + SPILL_FEED_CLOCKS] = out.spill[peak.clock - PEAK_LATENCY + latency]
+
+        capped = above = 0
+        for carrier in range(NUM_CARRIERS):
+            expected = spec_gate(leak, factors[carrier], energies[:, carrier].tolist(),
+                                 cancel[:, carrier].tolist(), spill[:, carrier].tolist(), clear, clocks)
+            capped += sum(expected["capped"][:clocks])
+            above += sum(1 for clock in range(1, clocks)
+                         if expected["bucket"][clock] > expected["hold"][clock - 1])
+            failures += gate_mismatches(f"leak shift {leak}", result.state, expected, carrier, clocks)
+        print(f"leak shift {leak}: {int((cancel != 0).sum())} carrier clocks with cancellation, "
+              f"{int((spill != 0).sum())} with spill, bucket above the hold level in {above}, capped leak in "
+              f"{capped}, {int(result.refusal.sum())} refusals, {len(failures)} mismatches so far")
+    report_mismatches(failures)
 
 
 def test_credit_after_drop_model():
