@@ -276,19 +276,20 @@ stages so far::
 EVM budget gate
 ---------------
 
-The gate keeps, per carrier and stage, two leaky buckets that leak at
-about the same rate, ``lambda = stage_cfg.leak_shift``. ``P_c`` accumulates the
+The gate keeps, per carrier and stage, two leaky buckets with the leak
+shift ``lambda = stage_cfg.leak_shift``. ``P_c`` accumulates the
 carrier's energy and ``B_c`` the measured energy of the cancellation that the
 carrier receives. Both are 48-bit unsigned registers that saturate at
 2\ :sup:`48` - 1. A sample entering in clock ``u`` feeds both in clock
 ``u + TAP``, with ``TAP = PEAK_LATENCY + 37``::
 
-   P_c <= sat48(P_c - L(P_c, lambda) + e_c(u))
-   B_c <= max(sat48(B_c - L(V_c, lambda) + m_c(u) + s_c(u) + x_c), H_c)
+   P_c <= sat48(P_c - leak(P_c, lambda) + e_c(u))
+   B_c <= max(sat48(B_c - leak(base_c, lambda) + m_c(u) + s_c(u) + x_c), H_c)
 
 In clocks without a sample to feed, ``e_c``, ``m_c`` and ``s_c`` are zero
-and both buckets still leak. ``L`` is the exact leak and ``V_c`` the
-bucket's leak base, both defined below, and ``H_c`` is the hold level.
+and both buckets still leak. ``base_c`` is the bucket's leak base and
+``H_c`` the hold level, both defined below. The sum of ``B_c`` is formed
+with its sign, and a negative sum gives the hold level.
 ``s_c(u)`` is ``in.spill[c]`` of clock ``u`` in a later stage and zero in
 stage 0. ``x_c`` is the spill that this stage's own decisions put into the
 carrier, which enters in the clock given in `Spill between carriers`_
@@ -302,32 +303,29 @@ energy of the cancellation ``t_c`` over both samples of clock ``u``,
 ``t_c = in.cancel[c] + c_c`` without saturation, the total that the carrier
 receives from all stages up to this one.
 
-Every meter of the gate (``P_c``, ``B_c`` and ``Q_c``, ``K_c`` below)
-leaks by the exact leak ``L(V, s)`` of a value ``V`` at a shift ``s``. The
-meter has a 31-bit remainder ``rho`` and a carry bit ``kappa``, both
-zero after reset and soft reset, loaded in every clock::
+Each meter of the gate (``P_c`` and ``B_c`` above, ``Q_c`` and ``K_c``
+below) leaks by ``leak(V, s)`` of a value ``V`` at a shift ``s``. It keeps
+a 31-bit remainder ``rho`` and a carry bit ``kappa`` for this, both loaded
+in every clock::
 
-   L(V, s)  = (V >> s) + kappa
-   w        = (rho mod 2**s) + (V mod 2**s)
-   kappa   <= w >> s
-   rho     <= w mod 2**s
+   leak(V, s) = (V >> s) + kappa
+   w          = (rho mod 2**s) + (V mod 2**s)
+   kappa     <= w >> s
+   rho       <= w mod 2**s
 
-so the bits that the shift drops in one clock are added up and leave as a
-carry in a later clock. In a clock in which the meter itself is zero,
-``kappa`` is left out of ``L`` (the carry is lost, and ``rho`` and
-``kappa`` are still loaded). Over any run of clocks in which the meter
-is never zero it thus leaks the sum of ``V / 2**s`` to within two units,
-however small ``V`` is, where a plain shift would not leak a value below
-2\ :sup:`s` at all.
-``P_c`` leaks its own value, ``V = P_c``. The bucket's sum is formed
-with its sign before the saturation and the hold, so a leak above the
-bucket gives the hold level, which is never negative.
+The bits that the shift drops are added up in ``rho`` and leave through
+``kappa`` one clock later. In a clock in which the meter is zero,
+``kappa`` is left out of the leak, and ``rho`` and ``kappa`` are loaded
+as usual. Over any run of clocks in which the meter is not zero, the
+leaks add up to the sum of ``V / 2**s`` within two units, also where
+``V`` stays below 2\ :sup:`s`. A plain shift would leak nothing there.
+``P_c``, ``Q_c`` and ``K_c`` leak their own values.
 
 A third register, the fast meter ``Q_c``, sums the carrier's energy like
 ``P_c`` but with a shorter leak. It is fed in the same clock as ``P_c`` and
 saturates in the same way::
 
-   Q_c <= sat48(Q_c - L(Q_c, lambda_f) + e_c(u))
+   Q_c <= sat48(Q_c - leak(Q_c, lambda_f) + e_c(u))
 
 with ``lambda_f = lambda - 2`` when ``lambda >= 2`` and ``lambda_f = 0``
 otherwise. Both meters are compared on the scale of ``P_c`` in a register
@@ -338,24 +336,22 @@ that is loaded in every clock, the fast meter with a margin of a quarter::
 
 The sum is formed exactly in 51 bits, and ``M_c`` always fits 48 bits
 because it is at most ``P_c``. ``M_c`` equals ``P_c`` while the scaled fast
-meter stays above 0.8 of ``P_c``. ``P_c`` falls too after a drop, so for
-``lambda`` of 3 and more ``M_c`` leaves ``P_c`` only after a drop of more
-than about 2 dB (a power ratio of 1.57). It then falls with the fast
-meter's time constant, settles near 1.25 times the new power and follows
-``P_c`` down from there. After a rise it follows ``P_c``. ``M_c`` sets the
-leak cap ``U_c`` below, and with it how fast a carrier's room comes back.
+meter stays above 0.8 of ``P_c``. After a drop of more than about 2 dB
+(a power ratio of 1.57) ``M_c`` falls with the fast meter's time constant,
+settles near 1.25 times the new power and follows ``P_c`` down from there.
+After a rise it follows ``P_c``. At steady power it leaves ``P_c`` in the
+deeper dips of the fast meter, more often at a short leak and on a narrow
+carrier. ``M_c`` sets the leak cap ``U_c`` below.
 
 The spend meter ``K_c`` sums the same input as ``B_c`` with the fast
 meter's leak and without a hold::
 
-   K_c <= sat48(K_c - L(K_c, lambda_f) + m_c(u) + s_c(u) + x_c)
+   K_c <= sat48(K_c - leak(K_c, lambda_f) + m_c(u) + s_c(u) + x_c)
 
 It holds about the cancellation of the last 2\ :sup:`lambda_f` clocks. A
 carrier that receives cancellation at its full budget rate has ``K_c`` near
 a quarter of its allowance. Over 2\ :sup:`lambda + 2` clocks without
-cancellation ``K_c`` falls to less than e\ :sup:`-16` of its value,
-which is below ``Z_c >> h`` (defined below) wherever ``K_c`` held no more
-than the allowance and ``lambda`` is at most 29.
+cancellation ``K_c`` falls to less than e\ :sup:`-16` of its value.
 
 The register ``F_c`` holds the predicted energy still in flight. The
 predicted energy of the part of carrier ``c`` is::
@@ -384,43 +380,42 @@ The allowance and the leak cap are::
 with ``k_c = (beta_c**2 * f) >> 16``, where ``beta_c`` is the EVM budget and
 ``f`` the stage's share, ``stage_cfg.budget_share`` in stage 0 and 65536
 (one) in later stages. ``P'_c`` is a register loaded with ``P_c`` in every
-clock, so that it takes ``P_c`` in the same clock as ``M_c``. ``Z_c`` and
-``U_c`` in clock ``A`` use ``P'_c``, ``M_c`` and ``k_c`` of clock ``A - 3``,
-so both are formed from ``P_c`` and ``Q_c`` of clock ``A - 4``. ``k_c`` in a
-clock uses the settings of three clocks earlier.
+clock, which puts it in step with ``M_c``. ``Z_c`` and ``U_c`` in clock
+``A`` use ``P'_c``, ``M_c`` and ``k_c`` of clock ``A - 3``, which come
+from ``P_c`` and ``Q_c`` of clock ``A - 4``. ``k_c`` in a clock uses the
+settings of three clocks earlier.
 
-The bucket leaks at the rate of the leak cap where the cap lies below the
-bucket and the bucket is not above the allowance. Its leak base and the cap
-flag ``J_c``, a register loaded in every clock, are::
+The bucket's leak is the return of the carrier's room. It is capped by
+``U_c`` while the bucket lies above the cap and not above the allowance.
+The cap flag ``J_c`` is a register loaded in every clock::
 
-   J_c <= U_c < B_c and B_c <= Z_c
-   V_c  = U_c if J_c, else B_c
+   J_c    <= U_c < B_c and B_c <= Z_c
+   base_c  = U_c if J_c, else B_c
 
-so ``V_c`` in clock ``t`` is ``U_c(t)`` where ``U_c(t - 1) < B_c(t - 1) <=
-Z_c(t - 1)``. The leak of ``B_c`` is the carrier's room coming back. With
-the cap it comes back at most at the rate of the budget that the fast
-meter gives, ``U_c / 2**lambda`` per clock, so after a drop the carrier
-regains room at about 1.25 times its new budget, while the allowance still
-follows ``P_c`` of the old power. A bucket above the allowance leaks at its
-own rate, so after a drop it falls with ``P_c`` instead of staying above
-the allowance until the capped leak has emptied it.
+``base_c`` in clock ``t`` is therefore ``U_c(t)`` where ``U_c(t - 1) <
+B_c(t - 1) <= Z_c(t - 1)``. With the cap, the room comes back at about the
+budget rate that the fast meter gives, ``U_c / 2**lambda`` per clock. A
+bucket above the allowance leaks at its own rate and follows a falling
+allowance down.
 
 The bucket is held below the allowance by at most the saved room
 ``G_c``. Both are registers loaded in every clock::
 
    G_c <= min(Z_c >> 3, max(Z_c >> h, K_c)),   h = max(3, min(6, lambda - 5), lambda - 8)
-   H_c <= max(0, Z_c - G_c)
+   H_c <= max(0, Z_c - max(G_c, 1))
 
-so the bucket in clock ``t + 1`` is at least ``H_c`` of clock ``t``, which
+The bucket in clock ``t + 1`` is at least ``H_c`` of clock ``t``, which
 comes from ``Z_c`` of clock ``t - 1`` and ``G_c`` of clock ``t - 1``, and
 ``G_c`` of clock ``t - 1`` comes from ``Z_c`` and ``K_c`` of clock
 ``t - 2``. The allowance holds about 2\ :sup:`lambda` clocks of the
 carrier's budget. A carrier that has received cancellation recently can
-therefore keep up to an eighth of its allowance unspent, as much as it
+keep up to an eighth of its allowance unspent, as much as it
 received over the last 2\ :sup:`lambda_f` clocks. A carrier that has been
 quiet keeps at most ``Z_c >> h``, which is about 2\ :sup:`lambda - h`
 clocks of its budget: 32 clocks for ``lambda`` from 8 to 11, twice as much
-for each step of ``lambda`` up to 14, and 256 clocks from 14 on. The
+for each step of ``lambda`` up to 14, and 256 clocks from 14 on. The hold
+level leaves at least one unit of room wherever the allowance is not zero,
+also where ``Z_c >> h`` rounds to zero. The
 registers before ``Z_c`` and ``U_c`` in their pipeline are not reset,
 so both are held at zero in the three clocks that follow a clock with
 ``clear`` asserted or ``rst_n`` low. ``G_c``, ``H_c`` and ``J_c`` are zero
@@ -480,39 +475,37 @@ allowance. If its power then drops, ``P_c`` follows the old power for about
 2\ :sup:`lambda` clocks and the carrier can spend a whole allowance of the
 old power at once. The hold level keeps the bucket within ``G_c`` of the
 allowance. After a drop of more than about 2 dB the fast meter pulls the
-leak cap down towards 1.25 times the new power within about
-2\ :sup:`lambda_f` clocks, so from then on the room comes back at about
-1.25 times the new budget, while ``P_c`` and the allowance fall to the new
-power. The allowance falls faster than that room comes back, so after the
-saved room is spent the gate admits little until ``P_c`` has settled.
-After a smaller drop the carrier spends at about the rate of its new
-budget.
+leak cap down towards 1.25 times the new budget within about
+2\ :sup:`lambda_f` clocks. The allowance falls with ``P_c``, and a bucket
+above it follows it down at its own rate. The room therefore grows by at
+most the capped leak less the fall of the allowance, and once the saved
+room is spent the carrier spends at most about its new budget rate.
 
 While a carrier's power holds, the gate does not refuse its parts for
 good. The allowance comes from ``P_c``, which loses at most
-``P_c >> lambda`` and a carry per clock, so an allowance at steady power
-does not fall below a bucket that was held at an earlier allowance by more
-than the power's own swings over 2\ :sup:`lambda` clocks. The room of a
-quiet carrier, ``Z_c - B_c``, comes back by the leak of ``B_c``, which is
-at least the smaller of ``B_c`` and ``U_c`` shifted by ``lambda`` and
-exact on average, until the hold level stops it at ``G_c``. Only admitted
-cancellation and spill lower the room, and the gate admits them only into
-room. The fast meter's dips, which over 2\ :sup:`lambda_f` clocks of a
-noise-like carrier are far larger than a quiet carrier's room
-``Z_c >> h``, only slow the return of the room and never take room away,
-so at every ``lambda`` the room returns whatever the carriers' neighbours
-do. On four adjacent 20 MHz carriers at ``lambda`` of 8, 10, 11, 13 and 14,
-some carrier of a stage is without room in at most 3% of the clocks
-(*Verification plan*, ``test_cfr_adjacent.py``).
+``P_c >> lambda`` and a carry per clock. At steady power it falls below a
+bucket held at an earlier allowance only by the swings of ``P_c`` over
+about 2\ :sup:`lambda` clocks. The bucket leaks at least the smaller of
+``B_c`` and ``U_c`` shifted by ``lambda``, exact on average, until the
+hold level stops the room at ``G_c``. The fast meter's dips over
+2\ :sup:`lambda_f` clocks are far larger than a quiet carrier's room
+``Z_c >> h`` on a noise-like carrier. They slow the return of the room
+and take none of it away. In the model and the RTL, four adjacent 20 MHz
+carriers at ``lambda`` of 8, 10, 11, 13 and 14 leave some carrier of a
+stage without room in at most 3% of the clocks (*Verification plan*,
+``test_cfr_adjacent.py``). Leak shifts 9, 12, 15 and 16 were not run.
 
-Because the leaks are exact on average, this holds for a carrier of any
-power whose allowance is not zero: a carrier whose allowance lies below
-2\ :sup:`lambda` regains room at ``Z_c / 2**lambda``, a fraction of a unit
-per clock, and a part that puts less than its room into it meets it again
-once that room has come back. The allowance is zero, and every part that
-meets the carrier is refused, only where ``P_c * k_c`` is below
-2\ :sup:`30`, a carrier rms of about 2 at ``lambda = 8`` and a 2.5% budget
-and below 1 from ``lambda = 12`` on, where its budget rounds to nothing.
+The cap also lowers the long-run rate of a busy carrier a little, to the
+mean of ``U_c / 2**lambda``, most at a short leak and on a narrow carrier.
+
+This holds for a carrier of any power whose allowance is not zero.
+A carrier whose allowance lies below 2\ :sup:`lambda` regains room at
+``Z_c / 2**lambda``, a fraction of a unit per clock, up to at least one
+unit, and a part whose spill into it fits that room meets it again. The
+allowance is zero, and every part that puts energy into the carrier is
+refused, only where ``P_c * k_c`` is below 2\ :sup:`30`. That is a carrier
+rms of about 2 at ``lambda = 8`` and a 2.5% budget, and below 1 from
+``lambda = 12`` on, where the budget rounds to nothing.
 
 The saved room ``G_c`` follows the spend meter so that a carrier at steady
 power keeps the room it needs for the next cluster of peaks, while a
@@ -1160,7 +1153,8 @@ refer to samples from before the release.
 
 While ``clear`` is asserted the stage takes zeros instead of ``in``,
 ignores peak records, and holds the allocator, the generators, the buckets,
-the meters, the saved room and hold levels, the in-flight energies, the
+the meters with their remainders and carries, the cap flag, the saved room
+and hold levels, the in-flight energies, the
 spill waiting for the bucket and the peak pipeline at their reset state. ``out`` is zero from the clock after ``clear`` is
 first asserted until the first sample taken after its release, ``L`` clocks
 after the release. Peak records that refer to samples taken during

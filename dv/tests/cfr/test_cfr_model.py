@@ -118,7 +118,7 @@ def test_meters_after_drop():
         spent = int(state["spend"][clock - 1, 0])
         room = min(allowance >> 3, max(allowance >> hold_shift(leak), spent))
         assert state["room"][clock, 0] == room, f"saved room in clock {clock}"
-        assert state["hold"][clock, 0] == max(0, allowance - int(state["room"][clock - 1, 0]))
+        assert state["hold"][clock, 0] == max(0, allowance - max(int(state["room"][clock - 1, 0]), 1))
         assert state["bucket"][clock + 1, 0] >= state["hold"][clock, 0]
 
 
@@ -249,7 +249,7 @@ def spec_gate(leak, factor, energy, cancel, spill, clear, clocks):
 
         # Load the saved room and hold level
         room[t + 1] = min(allowance[t] >> 3, max(allowance[t] >> level_shift, spend[t]))
-        hold[t + 1] = max(0, allowance[t] - room[t])
+        hold[t + 1] = max(0, allowance[t] - max(room[t], 1))
     return rows
 
 
