@@ -386,17 +386,20 @@ from ``P_c`` and ``Q_c`` of clock ``A - 4``. ``k_c`` in a clock uses the
 settings of three clocks earlier.
 
 The bucket's leak is the return of the carrier's room. It is capped by
-``U_c`` while the bucket lies above the cap and not above the allowance.
-The cap flag ``J_c`` is a register loaded in every clock::
+``U_c`` while the bucket lies above the cap and at most an eighth above
+the allowance. The cap flag ``J_c`` is a register loaded in every clock::
 
-   J_c    <= U_c < B_c and B_c <= Z_c
+   J_c    <= U_c < B_c and B_c <= Z_c + (Z_c >> 3)
    base_c  = U_c if J_c, else B_c
 
 ``base_c`` in clock ``t`` is therefore ``U_c(t)`` where ``U_c(t - 1) <
-B_c(t - 1) <= Z_c(t - 1)``. With the cap, the room comes back at about the
-budget rate that the fast meter gives, ``U_c / 2**lambda`` per clock. A
-bucket above the allowance leaks at its own rate and follows a falling
-allowance down.
+B_c(t - 1) <= Z_c(t - 1) + (Z_c(t - 1) >> 3)``. With the cap, the room
+comes back at about the budget rate that the fast meter gives,
+``U_c / 2**lambda`` per clock. After a drop the bucket therefore stays
+above the falling allowance and pays back the room that the carrier
+saved before the drop. A bucket more than an eighth above the allowance
+leaks at its own rate, which keeps that refusal to about the time that
+``P_c`` takes to settle.
 
 The bucket is held below the allowance by at most the saved room
 ``G_c``. Both are registers loaded in every clock::
@@ -476,10 +479,13 @@ allowance. If its power then drops, ``P_c`` follows the old power for about
 old power at once. The hold level keeps the bucket within ``G_c`` of the
 allowance. After a drop of more than about 2 dB the fast meter pulls the
 leak cap down towards 1.25 times the new budget within about
-2\ :sup:`lambda_f` clocks. The allowance falls with ``P_c``, and a bucket
-above it follows it down at its own rate. The room therefore grows by at
-most the capped leak less the fall of the allowance, and once the saved
-room is spent the carrier spends at most about its new budget rate.
+2\ :sup:`lambda_f` clocks. The allowance falls with ``P_c`` faster than
+the capped leak lowers the bucket, so once the saved room is spent the
+gate refuses the carrier's parts until ``P_c`` has settled near the new
+power. The bucket then lies up to an eighth of the new allowance above
+it and leaks at about 1.25 times the new budget, and the refusal ends
+about 2\ :sup:`lambda` / 10 clocks later. After a smaller drop the
+carrier spends at about the rate of its new budget.
 
 While a carrier's power holds, the gate does not refuse its parts for
 good. The allowance comes from ``P_c``, which loses at most
@@ -716,13 +722,16 @@ Limits after a power drop
 Every carrier's EVM must stay within its budget plus 0.3 percentage points
 over every 0.5 ms slot (184,320 clocks). For a budget of ``b`` percent this
 is a multiple of at most ``1 + 0.3 / b`` of the budget, which is 1.12 at
-2.5%, 1.06 at 5% and 1.03 at 10%. The worst case is a carrier that was
-quiet until its power drops and then spends every admitted unit at once.
+2.5%, 1.06 at 5% and 1.03 at 10%. The worst case is a carrier that has
+saved room when its power drops and then spends every admitted unit at
+once.
 The figures below come from the clock-by-clock run of that case in the
 CFR study (``greedy_two_stages`` in ``dv/nr/cfr_study.py``, which
 ``make cfr-study CFR_STUDY_PART=credit`` runs) with the hold shift of each
 row, ``h`` of `EVM budget gate`_ for a quiet carrier and 3 for an active one,
-and are multiples of ``beta_c``.
+and are multiples of ``beta_c``. The run keeps the meters and buckets as
+integers with the exact leak, for a carrier energy of 2\ :sup:`24` per clock
+before the drop and a 2.5% budget.
 
 For one stage and a drop by a power ratio ``D``, the cancellation energy
 over a window of ``W`` clocks that starts at the drop is at most about what
@@ -779,186 +788,186 @@ carrier energy.
      - 20 dB
    * - 8
      - quiet
-     - 1.017
-     - 1.017
-     - 1.017
-     - 1.017
-     - 1.017
-     - 1.018
-     - 1.021
-     - 1.029
-     - 1.042
+     - 1.000
+     - 1.000
+     - 1.000
+     - 1.000
+     - 1.000
+     - 1.002
+     - 1.004
+     - 1.014
+     - 1.031
    * - 8
      - active
-     - 1.017
-     - 1.017
-     - 1.017
-     - 1.017
-     - 1.017
-     - 1.018
-     - 1.021
-     - 1.029
-     - 1.042
-   * - 10
-     - quiet
-     - 1.005
-     - 1.005
-     - 1.005
-     - 1.005
-     - 1.004
-     - 1.003
-     - 1.004
-     - 1.010
-     - 1.024
-   * - 10
-     - active
-     - 1.005
-     - 1.005
-     - 1.005
-     - 1.005
-     - 1.005
-     - 1.007
-     - 1.013
-     - 1.035
-     - 1.073
-   * - 11
-     - quiet
-     - 1.003
-     - 1.003
-     - 1.002
-     - 1.002
-     - 0.999
-     - 0.996
-     - 0.995
      - 1.000
-     - 1.012
-   * - 11
-     - active
+     - 1.000
+     - 1.000
+     - 1.000
+     - 1.000
+     - 1.002
      - 1.004
-     - 1.004
-     - 1.004
-     - 1.004
-     - 1.003
-     - 1.007
-     - 1.018
-     - 1.058
-     - 1.125
-   * - 12
+     - 1.014
+     - 1.031
+   * - 10
      - quiet
-     - 1.002
-     - 1.002
+     - 1.000
+     - 1.000
+     - 1.000
+     - 1.000
+     - 0.998
+     - 0.996
+     - 0.997
+     - 1.005
+     - 1.020
+   * - 10
+     - active
      - 1.001
+     - 1.001
+     - 1.001
+     - 1.001
+     - 1.000
+     - 1.001
+     - 1.007
+     - 1.031
+     - 1.070
+   * - 11
+     - quiet
+     - 1.000
+     - 1.000
+     - 1.000
      - 1.000
      - 0.994
+     - 0.988
      - 0.987
-     - 0.984
-     - 0.989
+     - 0.992
      - 1.006
+   * - 11
+     - active
+     - 1.002
+     - 1.002
+     - 1.002
+     - 1.002
+     - 0.999
+     - 1.000
+     - 1.011
+     - 1.052
+     - 1.120
+   * - 12
+     - quiet
+     - 1.001
+     - 1.001
+     - 1.000
+     - 0.999
+     - 0.988
+     - 0.974
+     - 0.971
+     - 0.976
+     - 0.994
    * - 12
      - active
      - 1.004
-     - 1.005
-     - 1.005
      - 1.004
-     - 1.003
-     - 1.010
-     - 1.031
-     - 1.104
-     - 1.223
+     - 1.004
+     - 1.004
+     - 0.998
+     - 0.998
+     - 1.019
+     - 1.094
+     - 1.214
    * - 13
      - quiet
      - 1.001
      - 1.001
      - 1.000
      - 0.999
-     - 0.986
+     - 0.975
+     - 0.945
+     - 0.937
+     - 0.942
      - 0.971
-     - 0.964
-     - 0.969
-     - 0.996
    * - 13
      - active
      - 1.008
      - 1.009
      - 1.009
      - 1.008
-     - 1.006
-     - 1.020
-     - 1.059
-     - 1.192
-     - 1.400
+     - 0.995
+     - 0.996
+     - 1.035
+     - 1.172
+     - 1.384
    * - 14
      - quiet
      - 1.002
      - 1.002
      - 1.000
      - 0.997
-     - 0.972
-     - 0.940
-     - 0.924
-     - 0.929
-     - 0.977
+     - 0.950
+     - 0.887
+     - 0.865
+     - 0.870
+     - 0.922
    * - 14
      - active
      - 1.016
      - 1.017
      - 1.018
      - 1.016
-     - 1.011
-     - 1.039
-     - 1.114
-     - 1.355
-     - 1.700
+     - 0.990
+     - 0.990
+     - 1.066
+     - 1.316
+     - 1.672
    * - 15
      - quiet
      - 1.002
      - 1.002
      - 0.998
      - 0.991
-     - 0.937
-     - 0.860
-     - 0.805
-     - 0.758
-     - 0.767
+     - 0.891
+     - 0.737
+     - 0.661
+     - 0.597
+     - 0.625
    * - 15
      - active
      - 1.031
      - 1.035
      - 1.035
      - 1.032
-     - 1.022
-     - 1.075
-     - 1.216
-     - 1.632
-     - 2.179
+     - 0.979
+     - 0.980
+     - 1.126
+     - 1.564
+     - 2.135
    * - 16
      - quiet
      - 1.002
      - 1.002
      - 0.994
-     - 0.980
-     - 0.863
-     - 0.618
-     - 0.322
-     - 0.417
-     - 0.566
+     - 0.979
+     - 0.758
+     - 0.302
+     - 0.301
+     - 0.420
+     - 0.571
    * - 16
      - active
      - 1.061
      - 1.068
      - 1.068
-     - 1.064
-     - 1.043
-     - 1.115
-     - 1.350
+     - 1.063
+     - 0.958
+     - 0.976
+     - 1.345
      - 2.119
-     - 2.989
+     - 2.990
 
 For a quiet carrier the requirement holds over every 0.5 ms slot for drops
-up to 20 dB at every ``lambda`` of the table and every budget up to 7.1% at
-``lambda = 8`` (1.042), up to 12% at 10 (1.024), up to 25% at 11 (1.012),
-up to 49% at 12 (1.006) and for every budget that the field holds from 13
-up, where the worst drops, of 1.5 to 2.5 dB, reach 1.002 of the budget.
+up to 20 dB at every ``lambda`` of the table and every budget up to 9.7% at
+``lambda = 8`` (1.031), up to 15% at 10 (1.020), up to 50% at 11 (1.006)
+and for every budget that the field holds from 12 up, where the worst
+drops, of 1.5 to 2.5 dB, reach 1.002 of the budget.
 For an active carrier the largest drop up to which every drop of the grid
 passes depends on the budget, through the limit ``1 + 0.3 / b``:
 
@@ -985,7 +994,7 @@ passes depends on the budget, through the limit ``1 + 0.3 / b``:
    * - 12
      - 17 dB
      - 13 dB
-     - 10 dB
+     - 13 dB
    * - 13
      - 13 dB
      - 13 dB
@@ -993,10 +1002,10 @@ passes depends on the budget, through the limit ``1 + 0.3 / b``:
    * - 14
      - 13 dB
      - 10 dB
-     - 6 dB
+     - 10 dB
    * - 15
      - 10 dB
-     - 6 dB
+     - 10 dB
      - under 1.5 dB
    * - 16
      - 10 dB
@@ -1005,7 +1014,7 @@ passes depends on the budget, through the limit ``1 + 0.3 / b``:
 
 This is the price of the room that a carrier at steady power keeps for its
 next cluster of peaks. Over a window of one time constant (2\ :sup:`lambda` clocks) the
-two stages can still reach 2.18 times the budget after a 10 dB drop at
+two stages can still reach 2.26 times the budget after a 10 dB drop at
 ``lambda = 8``, so the limit is given per slot only.
 
 The tables assume that every admitted unit costs what the gate predicts.

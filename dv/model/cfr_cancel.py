@@ -675,7 +675,7 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
         room[clock + 1] = [min(limit >> ROOM_SHIFT, max(limit >> hold_bits, spent))
                            for limit, spent in zip(limits, spents)]
         hold[clock + 1] = [max(0, limit - max(held, 1)) for limit, held in zip(limits, room[clock])]
-        capped[clock + 1] = [cap < bucket <= limit for cap, bucket, limit
+        capped[clock + 1] = [cap < bucket <= limit + (limit >> ROOM_SHIFT) for cap, bucket, limit
                              in zip(cap_limits, injected_bucket[clock], limits)]
 
         # Hold the bucket at the level set from the allowance a clock earlier

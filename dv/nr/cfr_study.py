@@ -5,12 +5,14 @@ import json
 import time
 from concurrent.futures import ProcessPoolExecutor
 from dataclasses import asdict, dataclass, replace
+from functools import lru_cache
 from pathlib import Path
 
 import numpy as np
 from scipy.signal import lfilter
 
 from model import branch, cfr_peak, combiner
+from model.cfr_cancel import ALLOWANCE_SHIFT, BUCKET_MAX, FAST_MARGIN_SHIFT
 from model.config import BranchConfig, CfrStageConfig
 from nr.measure import band_evm, downconvert, evm, papr
 from nr.program import expected_rms, pulse_plan, spill_plan, threshold_word
@@ -209,13 +211,50 @@ class Bucket:
         return self.value
 
 
+class HeldBucket:
+    """Bucket of the gate with the hold level and the leak cap, advanced clock by clock.
+
+    The leak base is the cap where the cap flag of the clock before was set (cap below the bucket,
+    bucket not above the allowance) and the bucket otherwise. The float leak is the exact leak.
+    """
+
+    def __init__(self, leak, allowance, cap, room_shift):
+        self.rate = 2.0 ** -leak
+        self.saved_rate = 2.0 ** -room_shift
+        self.allowance = allowance.tolist()
+        self.cap = cap.tolist()
+        self.value = 0.0
+        self.floor = 0.0
+        self.saved = 0.0
+        self.capped = False
+        self.clock = -1
+
+    def advance(self, clock, energy_by_clock):
+        if clock <= self.clock:
+            return self.value
+        block = energy_by_clock(self.clock + 1, clock + 1).tolist()
+        value, floor, saved, capped = self.value, self.floor, self.saved, self.capped
+        for now, measured in zip(range(self.clock + 1, clock + 1), block):
+            allowance = self.allowance[now]
+            cap = self.cap[now]
+            lost = cap * self.rate if capped else value * self.rate
+            capped = cap < value <= allowance * 1.125
+            held = floor
+            floor = max(0.0, allowance - saved)
+            saved = allowance * self.saved_rate
+            value = max(value - lost + measured, held)
+        self.value, self.floor, self.saved, self.capped = value, floor, saved, capped
+        self.clock = clock
+        return value
+
+
 def carrier_powers(frame, leak):
     decay = 1.0 - 2.0 ** -leak
     return np.array([lfilter([1.0], [1.0, -decay], energy) for energy in frame.energy])
 
 
 def gate_meter(slow, fast):
-    """Allowance meter from the slow meter and the fast one on its scale, which gets a margin of a quarter."""
+    """Meter of the leak cap, the slow meter or the fast one on its scale with a quarter's margin."""
     return np.minimum(slow, FAST_MARGIN * fast)
 
 
@@ -275,12 +314,17 @@ def run_stage(stage, frame, design, x, x0, earlier, threshold, pulse_len, raw, f
     # Prepare meters, budgets and buckets
     share = design.share if stage == 0 else 1.0
     powers = carrier_powers(frame, design.leak)
-    if design.burst_fix:
-        fast = carrier_powers(frame, design.leak - design.fast_shift) * 2 ** design.fast_shift
-        powers = gate_meter(powers, fast)
     budgets = [design.group0_budget if design.group0_budget and carrier.group == 0 else design.budget
                for carrier in carriers]
-    buckets = [Bucket(design.leak) for _ in carriers]
+    if design.burst_fix:
+        # Take the allowance from the slow meter and only the leak cap from the fast one
+        fast = carrier_powers(frame, design.leak - design.fast_shift) * 2 ** design.fast_shift
+        caps = gate_meter(powers, fast)
+        room_shift = design.later_room_shift if stage and design.later_room_shift else design.room_shift
+        buckets = [HeldBucket(design.leak, budget ** 2 * share * power, budget ** 2 * share * cap, room_shift)
+                   for budget, power, cap in zip(budgets, powers, caps)]
+    else:
+        buckets = [Bucket(design.leak) for _ in carriers]
     flights = [[] for _ in carriers]
 
     def measured(index):
@@ -326,13 +370,9 @@ def run_stage(stage, frame, design, x, x0, earlier, threshold, pulse_len, raw, f
                 bucket = buckets[index].advance(tap_clock, measured(index)) if tap_clock >= 0 else 0.0
                 allowance = budgets[index] ** 2 * share * powers[index][max(tap_clock, 0)]
 
-                # Hold the bucket at or above its floor below the allowance
-                if design.burst_fix:
-                    room_shift = design.later_room_shift if stage and design.later_room_shift else design.room_shift
-                    floor = allowance - allowance * 2.0 ** -room_shift
-                    bucket = max(bucket, floor)
-                    if design.bucket_cap:
-                        bucket = min(bucket, allowance)
+                # Keep the held bucket within the allowance where the design caps it
+                if design.burst_fix and design.bucket_cap:
+                    bucket = min(bucket, allowance)
                     buckets[index].value = bucket
                 room = allowance - bucket - in_flight
                 scale = admit(design, room, predicted, magnitude, threshold, bucket + in_flight, allowance)
@@ -766,39 +806,113 @@ def check_adjacent(results):
 
 LAG_CLOCKS = 28
 SLOT_CLOCKS = 184_320
+METER_DELAY = 4
+CREDIT_ENERGY = 1 << 24
+CREDIT_BETA = 1638
+
+
+def exact_leak(value, shift, state, level):
+    """Leak of value at the shift with the meter's remainder and carry, and the state of the next clock.
+
+    The carry is lost where the meter itself (level) is zero. Works on ints and on int64 arrays.
+    """
+    remainder, carry = state
+    mask = (1 << shift) - 1
+    leak = (value >> shift) + np.where(level > 0, carry, 0)
+    total = (remainder & mask) + (value & mask)
+    return leak, (total & mask, total >> shift)
+
+
+def scaled_meter(slow, fast, scale_shift):
+    """Gate meter M: the slow meter, or the fast one on its scale with a quarter's margin where that is lower."""
+    scaled = fast << scale_shift
+    return np.minimum(slow, scaled + (scaled >> FAST_MARGIN_SHIFT))
+
+
+@lru_cache(maxsize=None)
+def drop_meters(leak, fast_leak, drops):
+    """P(A - 4) and M(A - 3) for every clock A of a slot, one column per drop, as integer meters.
+
+    The carrier's energy per clock is CREDIT_ENERGY until clock LAG_CLOCKS and the dropped energy after.
+    """
+    energies = np.rint(CREDIT_ENERGY * 10 ** (-np.asarray(drops, float) / 10)).astype(np.int64)
+    slow = np.full(len(drops), CREDIT_ENERGY << leak, dtype=np.int64)
+    fast = np.full(len(drops), CREDIT_ENERGY << fast_leak, dtype=np.int64)
+    zero = np.zeros(len(drops), dtype=np.int64)
+    slow_state = fast_state = (zero, zero)
+    slows = np.empty((SLOT_CLOCKS, len(drops)), dtype=np.int64)
+    gates = np.empty_like(slows)
+    for clock in range(SLOT_CLOCKS):
+        # Record the meters that the allowance of clock + METER_DELAY uses
+        slows[clock] = slow
+        gates[clock] = scaled_meter(slow, fast, leak - fast_leak) if fast_leak < leak else slow
+
+        # Leak both meters exactly and feed them
+        energy = energies if clock >= LAG_CLOCKS else CREDIT_ENERGY
+        slow_lost, slow_state = exact_leak(slow, leak, slow_state, slow)
+        fast_lost, fast_state = exact_leak(fast, fast_leak, fast_state, fast)
+        slow = np.minimum(BUCKET_MAX, slow - slow_lost + energy)
+        fast = np.minimum(BUCKET_MAX, fast - fast_lost + energy)
+
+    # Hold the steady meters before the slot
+    slows = np.concatenate([np.repeat(slows[:1], METER_DELAY, axis=0), slows[:-METER_DELAY]])
+    gates = np.concatenate([np.repeat(gates[:1], METER_DELAY, axis=0), gates[:-METER_DELAY]])
+    return slows, gates, energies
+
+
+def limits(slow, gate, factor):
+    """Allowance Z from the slow meter and leak cap U from the gate meter."""
+    return (np.minimum(BUCKET_MAX, (slow * factor) >> ALLOWANCE_SHIFT),
+            np.minimum(BUCKET_MAX, (gate * factor) >> ALLOWANCE_SHIFT))
+
+
+class CappedBucket:
+    """Bucket B of one stage with its exact leak, leak cap flag J, saved room G and hold level H."""
+
+    def __init__(self, leak, hold, allowance, size):
+        self.leak = leak
+        self.hold = hold
+        zero = np.zeros(size, dtype=np.int64)
+        self.saved = allowance >> hold if hold is not None else allowance
+        self.floor = allowance - self.saved
+        self.value = self.floor.copy()
+        self.capped = zero.astype(bool)
+        self.state = (zero, zero)
+
+    def step(self, allowance, cap):
+        """Leak one clock, load J, G and H, and return the bucket held at its floor."""
+        base = np.where(self.capped, cap, self.value)
+        lost, self.state = exact_leak(base, self.leak, self.state, self.value)
+        self.capped = (cap < self.value) & (self.value <= allowance + (allowance >> 3))
+        held = self.floor
+        self.floor = np.maximum(0, allowance - self.saved)
+        self.saved = allowance >> self.hold if self.hold is not None else allowance
+        self.value = np.maximum(np.minimum(BUCKET_MAX, self.value - lost), held)
+        return self.value
 
 
 def greedy_after_drop(leak, fast_shift, hold, drop_db, windows):
     """Cancellation energy over each window after a drop, per unit of allowed energy, for a greedy carrier.
 
-    The carrier was quiet before the drop (bucket at its floor) and from the drop on spends every unit of
-    room at once. Energies are per clock with the signal at 1 before the drop.
+    The carrier was quiet before the drop (bucket at its hold level) and from the drop on spends every unit
+    of room at once. A hold of 0 leaves the bucket without a hold level.
     """
-    ratio = 10 ** (-drop_db / 10)
-    decay = 1.0 - 2.0 ** -leak
     fast_leak = max(leak - fast_shift, 0)
-    fast_decay = 1.0 - 2.0 ** -fast_leak
-    scale = 2.0 ** (leak - fast_leak)
-    slow = 2.0 ** leak
-    fast = 2.0 ** fast_leak
-    allowance = min(slow, FAST_MARGIN * fast * scale) if fast_shift else slow
-    bucket = hold * allowance
-    spent = 0.0
+    slows, gates, energies = drop_meters(leak, fast_leak, (drop_db,))
+    factor = CREDIT_BETA ** 2
+    shift = None if hold == 0 else round(-np.log2(1.0 - hold))
+    allowance, _ = limits(slows[0], gates[0], factor)
+    bucket = CappedBucket(leak, shift, allowance, 1)
+    spent = 0
     signal = 0.0
     results = {}
-    last = max(windows)
-    for clock in range(last):
-        energy = ratio if clock >= LAG_CLOCKS else 1.0
-        slow = slow * decay + energy
-        fast = fast * fast_decay + energy
-        previous = allowance
-        allowance = min(slow, FAST_MARGIN * fast * scale) if fast_shift else slow
-        bucket = max(bucket * decay, hold * previous)
-        room = allowance - bucket
-        if room > 0:
-            bucket += room
-            spent += room
-        signal += ratio
+    for clock in range(max(windows)):
+        allowance, cap = limits(slows[clock], gates[clock], factor)
+        level = bucket.step(allowance, cap)
+        room = np.maximum(allowance - level, 0)
+        bucket.value = level + room
+        spent += int(room[0])
+        signal += float(energies[0]) * factor / 2 ** ALLOWANCE_SHIFT
         if clock + 1 in windows:
             results[clock + 1] = spent / signal
     return results
@@ -820,49 +934,46 @@ def greedy_two_stages(leak, shares, drops, fast_shift=2, charged=True, active=Fa
 
     Time runs in the clocks of each stage's own copy of the samples, so both stages see the drop at
     clock LAG_CLOCKS. Stage 1 decides with stage 0's charge on the same peak, and the cross term of
-    the two pulses, which add in amplitude, reaches its bucket STAGE_SEEN_CLOCKS later. Energies are
-    per clock with the signal at 1 before the drop. Returns two arrays of shares x drops.
+    the two pulses, which add in amplitude, reaches its bucket STAGE_SEEN_CLOCKS later. The meters and
+    buckets are integers at a carrier energy of CREDIT_ENERGY per clock before the drop and a budget of
+    CREDIT_BETA, and the EVM is a multiple of that budget. Returns two arrays of shares x drops.
 
     With charged false, stage 1 decides before stage 0's charge counts, on a peak of its own, so it
     spends its room without the charge and the two pulses add in power.
     """
-    share = np.repeat(np.asarray(shares, float), len(drops))
-    ratio = np.tile(10 ** (-np.asarray(drops, float) / 10), len(shares))
-    decay = 1.0 - 2.0 ** -leak
     fast_leak = max(leak - fast_shift, 0)
-    fast_decay = 1.0 - 2.0 ** -fast_leak
-    scale = 2.0 ** (leak - fast_leak)
-    keep = 1.0 - 2.0 ** -hold_shift(leak, active)
-    slow = np.full(len(share), 2.0 ** leak)
-    fast = np.full(len(share), 2.0 ** fast_leak)
-    allowance = gate_meter(slow, fast * scale)
-    first = keep * allowance * share
-    second = keep * allowance
-    pending = np.zeros((STAGE_SEEN_CLOCKS + 1, len(share)))
-    spent = np.zeros(len(share))
-    signal = np.zeros(len(share))
+    slows, gates, energies = drop_meters(leak, fast_leak, tuple(drops))
+    slows = np.tile(slows, (1, len(shares)))
+    gates = np.tile(gates, (1, len(shares)))
+    energies = np.tile(energies, len(shares))
+    words = [min(0xFFFF, int(round(share * 65536))) for share in shares]
+    first_factor = np.repeat([(CREDIT_BETA ** 2 * word) >> 16 for word in words], len(drops))
+    second_factor = CREDIT_BETA ** 2
+    unit = second_factor / 2 ** ALLOWANCE_SHIFT
+    shift = hold_shift(leak, active)
+    first = CappedBucket(leak, shift, limits(slows[0], gates[0], first_factor)[0], len(energies))
+    second = CappedBucket(leak, shift, limits(slows[0], gates[0], second_factor)[0], len(energies))
+    pending = np.zeros((STAGE_SEEN_CLOCKS + 1, len(energies)), dtype=np.int64)
+    spent = np.zeros(len(energies))
+    signal = np.zeros(len(energies))
     constant = None
     for clock in range(SLOT_CLOCKS):
-        energy = ratio if clock >= LAG_CLOCKS else 1.0
-        slow = slow * decay + energy
-        fast = fast * fast_decay + energy
-        previous = allowance
-        allowance = gate_meter(slow, fast * scale)
-
         # Stage 0 spends its room, and stage 1 what is left after stage 0's charge
-        first = np.maximum(first * decay, keep * previous * share)
-        room0 = np.maximum(allowance * share - first, 0.0)
-        first += room0
-        second = np.maximum(second * decay, keep * previous)
-        room1 = np.maximum(allowance - second - (room0 if charged else 0.0), 0.0)
-        second += room0 + room1
+        allowance, cap = limits(slows[clock], gates[clock], first_factor)
+        level = first.step(allowance, cap)
+        room0 = np.maximum(allowance - level, 0)
+        first.value = level + room0
+        allowance, cap = limits(slows[clock], gates[clock], second_factor)
+        level = second.step(allowance, cap)
+        room1 = np.maximum(allowance - level - (room0 if charged else 0), 0)
 
         # Stage 1 measures the cross term later
-        total = (np.sqrt(room0) + np.sqrt(room1)) ** 2 if charged else room0 + room1
-        pending[clock % (STAGE_SEEN_CLOCKS + 1)] = total - room0 - room1
-        second += pending[(clock + 1) % (STAGE_SEEN_CLOCKS + 1)]
-        spent += total
-        signal += ratio
+        cross = np.rint(2.0 * np.sqrt(room0 * room1.astype(float))).astype(np.int64) if charged else 0
+        pending[clock % (STAGE_SEEN_CLOCKS + 1)] = cross
+        second.value = np.minimum(BUCKET_MAX, level + room0 + room1
+                                  + pending[(clock + 1) % (STAGE_SEEN_CLOCKS + 1)])
+        spent += room0 + room1 + cross
+        signal += energies * unit
         if clock + 1 == 2 ** leak:
             constant = np.sqrt(spent / signal)
     shape = (len(shares), len(drops))
@@ -873,15 +984,24 @@ def greedy_two_stages(leak, shares, drops, fast_shift=2, charged=True, active=Fa
 CREDIT_BUDGETS = (0.025, 0.05, 0.1)
 
 
-def credit_two_stages():
+def credit_run(task):
+    leak, active, charged = task
+    return greedy_two_stages(leak, CREDIT_SHARES, CREDIT_DROPS, charged=charged, active=active)
+
+
+def credit_two_stages(jobs):
     """Worst EVM over a 0.5 ms slot after a drop, over the stage 0 shares and over a stage 1 that decides
     with or without stage 0's charge, for a quiet and an active carrier, and the largest drop up to which
     every drop of the grid stays within each budget plus 0.3 points, by leak shift."""
+    leaks = (8, 10, 11, 12, 13, 14, 15, 16)
+    tasks = [(leak, active, charged) for leak in leaks for active in (False, True) for charged in (True, False)]
+    with ProcessPoolExecutor(max_workers=jobs) as pool:
+        runs = dict(zip(tasks, pool.map(credit_run, tasks)))
     rows = []
-    for leak in (8, 10, 11, 12, 13, 14, 15, 16):
+    for leak in leaks:
         for active in (False, True):
-            constant, slot = greedy_two_stages(leak, CREDIT_SHARES, CREDIT_DROPS, active=active)
-            _, uncharged = greedy_two_stages(leak, CREDIT_SHARES, CREDIT_DROPS, charged=False, active=active)
+            constant, slot = runs[leak, active, True]
+            _, uncharged = runs[leak, active, False]
             worst = np.maximum(slot, uncharged).max(axis=0)
             largest = {}
             for budget in CREDIT_BUDGETS:
@@ -904,21 +1024,26 @@ def credit_two_stages():
     return rows
 
 
-def credit_table(leak=14):
+def credit_window_run(task):
+    leak, fast_shift, hold, drop_db, windows = task
+    return greedy_after_drop(leak, fast_shift, hold, drop_db, windows)
+
+
+def credit_table(jobs, leak=14):
     """Worst EVM over a window after a drop, relative to the budget, for holds, fast shifts and drops."""
     windows = (2 ** leak, 4 * 2 ** leak, SLOT_CLOCKS)
     print(f"greedy carrier, leak shift {leak}, windows of {', '.join(map(str, windows))} clocks", flush=True)
+    tasks = [(leak, fast_shift, hold, drop_db, windows)
+             for drop_db in (3.0, 10.0, 13.0, 17.0, 20.0) for hold in (0.0, 0.75, 0.875, 0.9375)
+             for fast_shift in (0, 1, 2, 4)
+             if drop_db == 10.0 or (hold, fast_shift) in ((0.0, 0), (0.875, 2))]
     rows = []
-    for drop_db in (3.0, 10.0, 13.0, 17.0, 20.0):
-        for hold in (0.0, 0.75, 0.875, 0.9375):
-            for fast_shift in (0, 1, 2, 4):
-                if drop_db != 10.0 and (hold, fast_shift) not in ((0.0, 0), (0.875, 2)):
-                    continue
-                results = greedy_after_drop(leak, fast_shift, hold, drop_db, windows)
-                ratios = [float(np.sqrt(results[window])) for window in windows]
-                rows.append(dict(drop_db=drop_db, hold=hold, fast_shift=fast_shift, ratios=ratios))
-                print(f"drop {drop_db:.0f} dB, hold {hold:.4f}, fast shift {fast_shift}: EVM over budget "
-                      + ", ".join(f"{value:.3f}" for value in ratios), flush=True)
+    with ProcessPoolExecutor(max_workers=jobs) as pool:
+        for (_, fast_shift, hold, drop_db, _), results in zip(tasks, pool.map(credit_window_run, tasks)):
+            ratios = [float(np.sqrt(results[window])) for window in windows]
+            rows.append(dict(drop_db=drop_db, hold=hold, fast_shift=fast_shift, ratios=ratios))
+            print(f"drop {drop_db:.0f} dB, hold {hold:.4f}, fast shift {fast_shift}: EVM over budget "
+                  + ", ".join(f"{value:.3f}" for value in ratios), flush=True)
     return rows
 
 
@@ -1026,9 +1151,9 @@ def main():
         return
 
     if args.part == "credit":
-        rows = credit_table()
+        rows = credit_table(args.jobs)
         (out / "credit.json").write_text(json.dumps(rows, indent=1))
-        rows = credit_two_stages()
+        rows = credit_two_stages(args.jobs)
         (out / "credit_two_stages.json").write_text(json.dumps(rows, indent=1, default=str))
         return
 

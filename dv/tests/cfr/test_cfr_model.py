@@ -241,7 +241,7 @@ def spec_gate(leak, factor, energy, cancel, spill, clear, clocks):
         meter[t + 1] = min(slow[t], scaled + (scaled >> 2))
 
         # Load the bucket and spend meter
-        capped[t + 1] = int(cap[t] < bucket[t] <= allowance[t])
+        capped[t + 1] = int(cap[t] < bucket[t] <= allowance[t] + (allowance[t] >> 3))
         base = cap[t] if capped[t] else bucket[t]
         level = min(top, max(0, bucket[t] - leaks["bucket"](bucket[t], base) + spent))
         bucket[t + 1] = max(level, hold[t])
