@@ -316,7 +316,8 @@ in every clock::
 The bits that the shift drops are added up in ``rho`` and leave through
 ``kappa`` one clock later. In a clock in which the meter is zero,
 ``kappa`` is left out of the leak, and ``rho`` and ``kappa`` are loaded
-as usual. Over any run of clocks in which the meter is not zero, the
+as usual. ``P_c``, ``Q_c`` and ``K_c`` also leave it out at ``s = 0``,
+where a carry left from a longer shift could take them below zero. Over any run of clocks in which the meter is not zero, the
 leaks add up to the sum of ``V / 2**s`` within two units, also where
 ``V`` stays below 2\ :sup:`s`. A plain shift would leak nothing there.
 ``P_c``, ``Q_c`` and ``K_c`` leak their own values.

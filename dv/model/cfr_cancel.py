@@ -648,7 +648,9 @@ def run_stage(stage, inputs, peaks, stage_cfg, carriers, table_at, clear, clocks
             cars = []
             for c, value in enumerate(values):
                 level = value if meters is None else meters[c]
-                carry = car[name][clock][c] if level > 0 else 0
+                # The meters drop the carry at a shift of zero too, the bucket's signed sum does not
+                dropped = level == 0 or (meters is None and shift == 0)
+                carry = 0 if dropped else car[name][clock][c]
                 leaks.append((value >> shift) + carry)
                 total = (rem[name][clock][c] & mask) + (value & mask)
                 cars.append(total >> shift)

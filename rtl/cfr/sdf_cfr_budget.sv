@@ -56,12 +56,17 @@ module sdf_cfr_budget #(
   localparam int unsigned SUM_W = FLIGHT_W + 1;
   localparam int unsigned RECEIVED_W = CHARGE_W + 4;
   localparam int unsigned SETTLE_CLOCKS = 2;
+  localparam int unsigned REMAINDER_W = 31;
   localparam logic [BUCKET_W-1:0] BUCKET_MAX = '1;
   localparam logic [4:0] QUIET_LEAK = 5'(HOLD_SHIFT + QUIET_CLOCKS_SHIFT);
   localparam logic [4:0] CAPPED_LEAK = 5'(QUIET_SHIFT_CAP + QUIET_CLOCKS_SHIFT);
   localparam logic [4:0] LONG_LEAK = 5'(QUIET_SHIFT_CAP + LONG_CLOCKS_SHIFT);
 
   typedef logic [BUCKET_W-1:0] bucket_t;
+  typedef logic [BUCKET_W:0] kept_t;
+  typedef logic [REMAINDER_W-1:0] remainder_t;
+  typedef logic [REMAINDER_W:0] dropped_t;
+  typedef logic [ALLOW_FULL_W-1:0] product_t;
   typedef logic [FLIGHT_W-1:0] flight_t;
   typedef logic [SUM_W-1:0] sum_t;
   typedef logic [SUM_W:0] slack_t;
@@ -78,20 +83,37 @@ module sdf_cfr_budget #(
   logic [FEED_W-1:0] squares_sum;
   logic [FEED_W-1:0] squares_spill;
   bucket_t carrier_bucket;
+  bucket_t carrier_held;
   bucket_t injected_bucket;
-  bucket_t carrier_kept;
-  bucket_t injected_kept;
-  logic [BUCKET_W:0] carrier_next;
-  logic [BUCKET_W:0] injected_next;
-  logic [BUCKET_W:0] hold_gap;
+  bucket_t injected_base;
+  kept_t carrier_kept;
+  kept_t injected_kept;
+  kept_t carrier_next;
+  kept_t injected_next;
+  kept_t hold_gap;
   logic below_hold;
+  logic capped;
 
   logic [4:0] leak;
   logic [4:0] fast_shift;
   logic [4:0] fast_step;
+  remainder_t leak_mask;
+  remainder_t fast_mask;
+  remainder_t carrier_remainder;
+  remainder_t fast_remainder;
+  remainder_t spend_remainder;
+  remainder_t injected_remainder;
+  logic carrier_carry;
+  logic fast_carry;
+  logic spend_carry;
+  logic injected_carry;
+  dropped_t carrier_dropped;
+  dropped_t fast_dropped;
+  dropped_t spend_dropped;
+  dropped_t injected_dropped;
   bucket_t carrier_fast;
-  bucket_t fast_kept;
-  logic [BUCKET_W:0] fast_next;
+  kept_t fast_kept;
+  kept_t fast_next;
   logic [SCALED_FAST_W-1:0] fast_scaled;
   logic [SCALED_FAST_W-1:0] fast_quarter;
   logic [MARGIN_W-1:0] fast_margin;
@@ -104,8 +126,8 @@ module sdf_cfr_budget #(
   logic margin_below;
   bucket_t lower;
   bucket_t spend;
-  bucket_t spend_kept;
-  logic [BUCKET_W:0] spend_next;
+  kept_t spend_kept;
+  kept_t spend_next;
   bucket_t room;
   bucket_t room_quiet;
   bucket_t room_active;
@@ -117,11 +139,16 @@ module sdf_cfr_budget #(
   logic [SHARE_W-1:0] share_held;
   logic [1:0][2*HALF_W:0] scale_partial;
   logic [SCALE_W-1:0] scale;
-  partial_t [2:0][1:0] allow_partial;
-  logic [BUCKET_W+1:0] allow_low;
-  logic [BUCKET_W+1:0] allow_high;
-  logic [ALLOW_FULL_W-1:0] allow_full;
+  bucket_t [1:0] product_level;
+  partial_t [1:0][2:0][1:0] product_partial;
+  logic [1:0][BUCKET_W+1:0] product_low;
+  logic [1:0][BUCKET_W+1:0] product_high;
+  product_t [1:0] product_full;
   bucket_t allow;
+  bucket_t allow_next;
+  logic [BUCKET_W:0] allow_margin;
+  bucket_t cap;
+  bucket_t room_floor;
 
   logic [1:0][GAMMA_SQUARE_W-1:0] gamma_square;
   logic [MAGNITUDE_W-1:0] magnitude;
@@ -231,12 +258,36 @@ module sdf_cfr_budget #(
     end
   end
 
-  // Take the leak shift and the shifts derived from it a clock late, so that the path from the
-  // register file does not reach the hold and room compares
+  // Subtract the shifted leak base and the carry in one adder, the carry entering below the lowest
+  // bit. The difference is signed, because a capped leak base can exceed the bucket.
+  function automatic kept_t leak_kept(bucket_t level, bucket_t shifted, logic carry);
+    return (BUCKET_W + 1)'(({1'b0, level, 1'b1} + {1'b1, ~shifted, !carry}) >> 1);
+  endfunction
+
+  // Add the bits that the shift drops to the remainder. Ones above the shift make a sum of 2^s or
+  // more carry out of the top bit, so the carry needs no select by the shift.
+  function automatic dropped_t drop_sum(remainder_t remainder, remainder_t base, remainder_t mask);
+    dropped_t sum;
+    sum = {1'b0, remainder | ~mask} + {1'b0, base & mask};
+    return {sum[REMAINDER_W], sum[REMAINDER_W-1:0] & mask};
+  endfunction
+
+  // Scale a product down to the width of a bucket, saturated
+  function automatic bucket_t scale_down(product_t full);
+    if ((full >> SCALE_FRAC) > product_t'(BUCKET_MAX)) begin
+      return BUCKET_MAX;
+    end
+    return BUCKET_W'(full >> SCALE_FRAC);
+  endfunction
+
+  // Take the leak shift and the shifts and masks derived from it a clock late, so that the path
+  // from the register file does not reach the hold and room compares
   always_ff @(posedge clk) begin
     leak <= leak_shift;
     fast_shift <= leak_shift >= 5'(FAST_STEP) ? leak_shift - 5'(FAST_STEP) : '0;
     fast_step <= leak_shift >= 5'(FAST_STEP) ? 5'(FAST_STEP) : leak_shift;
+    leak_mask <= ~(remainder_t'('1) << leak_shift);
+    fast_mask <= ~(remainder_t'('1) << leak_shift) >> FAST_STEP;
     if (leak_shift > LONG_LEAK) begin
       hold_shift <= leak_shift - 5'(LONG_CLOCKS_SHIFT);
     end else if (leak_shift > CAPPED_LEAK) begin
@@ -248,21 +299,39 @@ module sdf_cfr_budget #(
     end
   end
 
-  // Leak both buckets at the same rate
-  assign carrier_kept = carrier_bucket - (carrier_bucket >> leak);
-  assign injected_kept = injected_bucket - (injected_bucket >> leak);
-  assign carrier_next = (BUCKET_W + 1)'(carrier_kept) + (BUCKET_W + 1)'(feed ? energy : '0);
-  assign injected_next = (BUCKET_W + 1)'(injected_kept) + (BUCKET_W + 1)'(measured);
+  // Leak both buckets at the same rate, the bucket from the leak cap while the cap flag is set.
+  // A meter that is zero drops its carry. The meters also drop it at a shift of zero, where a carry
+  // left from a longer shift would take them below zero, so that only the bucket's sum is signed.
+  assign carrier_kept = leak_kept(
+      carrier_bucket, carrier_bucket >> leak, carrier_carry && carrier_bucket != '0 && leak_mask[0]
+  );
+  assign carrier_next = kept_t'(carrier_kept[BUCKET_W-1:0]) + (BUCKET_W + 1)'(feed ? energy : '0);
+  assign injected_base = capped ? cap : injected_bucket;
+  assign injected_kept = leak_kept(
+      injected_bucket, injected_base >> leak, injected_carry && injected_bucket != '0
+  );
+  assign injected_next = injected_kept + kept_t'(measured);
 
-  // Compare with the hold level beside the sum to keep the compare off the adder
-  assign hold_gap = (BUCKET_W + 1)'(hold) - (BUCKET_W + 1)'(measured);
-  assign below_hold = !hold_gap[BUCKET_W] && (BUCKET_W + 1)'(injected_kept) < hold_gap;
+  // Compare with the hold level beside the sum to keep the compare off the adder. The compare is
+  // signed, so a leak above the bucket selects the hold level.
+  assign hold_gap = kept_t'(hold) - kept_t'(measured);
+  assign below_hold = $signed(injected_kept) < $signed(hold_gap);
 
   // Leak the fast meter and the spend meter by a shift FAST_STEP shorter
-  assign fast_kept = carrier_fast - (carrier_fast >> fast_shift);
-  assign fast_next = (BUCKET_W + 1)'(fast_kept) + (BUCKET_W + 1)'(feed ? energy : '0);
-  assign spend_kept = spend - (spend >> fast_shift);
-  assign spend_next = (BUCKET_W + 1)'(spend_kept) + (BUCKET_W + 1)'(measured);
+  assign fast_kept = leak_kept(
+      carrier_fast, carrier_fast >> fast_shift, fast_carry && carrier_fast != '0 && fast_mask[0]
+  );
+  assign fast_next = kept_t'(fast_kept[BUCKET_W-1:0]) + (BUCKET_W + 1)'(feed ? energy : '0);
+  assign spend_kept = leak_kept(
+      spend, spend >> fast_shift, spend_carry && spend != '0 && fast_mask[0]
+  );
+  assign spend_next = kept_t'(spend_kept[BUCKET_W-1:0]) + kept_t'(measured);
+
+  // Sum the dropped bits of each meter into its remainder
+  assign carrier_dropped = drop_sum(carrier_remainder, carrier_bucket[REMAINDER_W-1:0], leak_mask);
+  assign injected_dropped = drop_sum(injected_remainder, injected_base[REMAINDER_W-1:0], leak_mask);
+  assign fast_dropped = drop_sum(fast_remainder, carrier_fast[REMAINDER_W-1:0], fast_mask);
+  assign spend_dropped = drop_sum(spend_remainder, spend[REMAINDER_W-1:0], fast_mask);
 
   // Add a quarter to the scaled fast meter, the quarter shifted from the meter itself
   assign fast_scaled = SCALED_FAST_W'(carrier_fast) << fast_step;
@@ -284,19 +353,40 @@ module sdf_cfr_budget #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      carrier_bucket  <= '0;
-      injected_bucket <= '0;
-      carrier_fast    <= '0;
-      lower           <= '0;
-      spend           <= '0;
+      carrier_bucket     <= '0;
+      carrier_held       <= '0;
+      injected_bucket    <= '0;
+      carrier_fast       <= '0;
+      lower              <= '0;
+      spend              <= '0;
+      carrier_remainder  <= '0;
+      injected_remainder <= '0;
+      fast_remainder     <= '0;
+      spend_remainder    <= '0;
+      carrier_carry      <= '0;
+      injected_carry     <= '0;
+      fast_carry         <= '0;
+      spend_carry        <= '0;
+      capped             <= '0;
     end else if (clear) begin
-      carrier_bucket  <= '0;
-      injected_bucket <= '0;
-      carrier_fast    <= '0;
-      lower           <= '0;
-      spend           <= '0;
+      carrier_bucket     <= '0;
+      carrier_held       <= '0;
+      injected_bucket    <= '0;
+      carrier_fast       <= '0;
+      lower              <= '0;
+      spend              <= '0;
+      carrier_remainder  <= '0;
+      injected_remainder <= '0;
+      fast_remainder     <= '0;
+      spend_remainder    <= '0;
+      carrier_carry      <= '0;
+      injected_carry     <= '0;
+      fast_carry         <= '0;
+      spend_carry        <= '0;
+      capped             <= '0;
     end else begin
       carrier_bucket <= carrier_next[BUCKET_W] ? BUCKET_MAX : carrier_next[BUCKET_W-1:0];
+      carrier_held   <= carrier_bucket;
       if (below_hold) begin
         injected_bucket <= hold;
       end else begin
@@ -305,6 +395,15 @@ module sdf_cfr_budget #(
       carrier_fast <= fast_next[BUCKET_W] ? BUCKET_MAX : fast_next[BUCKET_W-1:0];
       lower <= margin_below ? BUCKET_W'(fast_margin) : carrier_bucket;
       spend <= spend_next[BUCKET_W] ? BUCKET_MAX : spend_next[BUCKET_W-1:0];
+      {carrier_carry, carrier_remainder} <= carrier_dropped;
+      {injected_carry, injected_remainder} <= injected_dropped;
+      {fast_carry, fast_remainder} <= fast_dropped;
+      {spend_carry, spend_remainder} <= spend_dropped;
+
+      // Cap the bucket's leak where the cap lies below the bucket and the bucket at most an eighth
+      // above the allowance. The flag is a register, so that the compares stay off the bucket's
+      // path, and the margin has its own register to keep these loads off the room tests.
+      capped <= cap < injected_bucket && (BUCKET_W + 1)'(injected_bucket) <= allow_margin;
     end
   end
 
@@ -317,22 +416,31 @@ module sdf_cfr_budget #(
     scale <= SCALE_W'(((49'(scale_partial[1]) << HALF_W) + 49'(scale_partial[0])) >> HALF_W);
   end
 
-  // Multiply the carrier bucket by the scale in 16-bit pieces
+  // Multiply the held slow meter and the lower meter by the scale in 16-bit pieces, for the
+  // allowance and the leak cap
+  assign product_level = {lower, carrier_held};
+
   always_ff @(posedge clk) begin
-    for (int unsigned row = 0; row < 3; row++) begin
-      for (int unsigned column = 0; column < 2; column++) begin
-        allow_partial[row][column] <= lower[HALF_W*row+:HALF_W] * scale[HALF_W*column+:HALF_W];
+    for (int unsigned level = 0; level < 2; level++) begin
+      for (int unsigned row = 0; row < 3; row++) begin
+        for (int unsigned column = 0; column < 2; column++) begin
+          product_partial[level][row][column] <= product_level[level][HALF_W*row+:HALF_W]
+              * scale[HALF_W*column+:HALF_W];
+        end
       end
+      product_low[level] <= (BUCKET_W + 2)'(product_partial[level][0][0])
+                          + ((BUCKET_W + 2)'(product_partial[level][0][1]) << HALF_W)
+                          + ((BUCKET_W + 2)'(product_partial[level][1][0]) << HALF_W);
+      product_high[level] <= (BUCKET_W + 2)'(product_partial[level][1][1])
+                           + (BUCKET_W + 2)'(product_partial[level][2][0])
+                           + ((BUCKET_W + 2)'(product_partial[level][2][1]) << HALF_W);
     end
-    allow_low <= (BUCKET_W + 2)'(allow_partial[0][0])
-               + ((BUCKET_W + 2)'(allow_partial[0][1]) << HALF_W)
-               + ((BUCKET_W + 2)'(allow_partial[1][0]) << HALF_W);
-    allow_high <= (BUCKET_W + 2)'(allow_partial[1][1])
-                + (BUCKET_W + 2)'(allow_partial[2][0])
-                + ((BUCKET_W + 2)'(allow_partial[2][1]) << HALF_W);
   end
 
-  assign allow_full  = ALLOW_FULL_W'(allow_low) + (ALLOW_FULL_W'(allow_high) << (2 * HALF_W));
+  for (genvar level = 0; level < 2; level++) begin : g_product
+    assign product_full[level] = product_t'(product_low[level])
+                               + (product_t'(product_high[level]) << (2 * HALF_W));
+  end
 
   // Save at most an eighth of the allowance, and no more than the spend meter once above the
   // quiet room
@@ -342,29 +450,41 @@ module sdf_cfr_budget #(
   // only meets the last compare
   assign room_active = spend < (allow >> HOLD_SHIFT) ? spend : allow >> HOLD_SHIFT;
 
-  // Hold the allowance at zero until its pipeline holds values from after reset or soft reset
+  // Leave at least one unit of room under the hold level, also where the saved room rounds to zero
+  assign room_floor  = room == '0 ? bucket_t'(1) : room;
+
+  assign allow_next  = scale_down(product_full[0]);
+
+  // Hold the allowance and the leak cap at zero until their pipeline holds values from after reset
+  // or soft reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settle <= '1;
       allow  <= '0;
+      allow_margin <= '0;
+      cap    <= '0;
       room   <= '0;
       hold   <= '0;
     end else if (clear) begin
       settle <= '1;
       allow  <= '0;
+      allow_margin <= '0;
+      cap    <= '0;
       room   <= '0;
       hold   <= '0;
     end else begin
       settle <= settle << 1;
       if (settle != '0) begin
         allow <= '0;
-      end else if ((allow_full >> SCALE_FRAC) > ALLOW_FULL_W'(BUCKET_MAX)) begin
-        allow <= BUCKET_MAX;
+        allow_margin <= '0;
+        cap <= '0;
       end else begin
-        allow <= BUCKET_W'(allow_full >> SCALE_FRAC);
+        allow <= allow_next;
+        allow_margin <= (BUCKET_W + 1)'(allow_next) + (BUCKET_W + 1)'(allow_next >> HOLD_SHIFT);
+        cap <= scale_down(product_full[1]);
       end
       room <= room_active > room_quiet ? room_active : room_quiet;
-      hold <= allow > room ? allow - room : '0;
+      hold <= allow > room_floor ? allow - room_floor : '0;
     end
   end
 
@@ -643,11 +763,25 @@ module sdf_cfr_budget #(
 `ifndef SYNTHESIS
   logic [MARGIN_W-1:0] margin_rule;
   bucket_t lower_rule;
+  remainder_t leak_mask_before;
+  remainder_t fast_mask_before;
+  logic remainder_outside;
+  logic meter_overdrawn;
 
   // Form the rule again from the scaled meter, apart from the carry-save compare
   assign margin_rule = MARGIN_W'(fast_scaled) + MARGIN_W'(fast_scaled >> 2);
   assign lower_rule = margin_rule < MARGIN_W'(carrier_bucket) ? BUCKET_W'(margin_rule)
                                                                : carrier_bucket;
+
+  // Keep the masks of the clock before, which loaded the remainders
+  always_ff @(posedge clk) begin
+    leak_mask_before <= leak_mask;
+    fast_mask_before <= fast_mask;
+  end
+
+  assign remainder_outside = ((carrier_remainder | injected_remainder) & ~leak_mask_before) != '0
+                          || ((fast_remainder | spend_remainder) & ~fast_mask_before) != '0;
+  assign meter_overdrawn = carrier_kept[BUCKET_W] || fast_kept[BUCKET_W] || spend_kept[BUCKET_W];
 
   initial begin
     assert (CFG.num_cpg == NUM_CPG);
@@ -667,14 +801,26 @@ module sdf_cfr_budget #(
   else $error("sdf_cfr_budget: part admitted outside an admitted peak");
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(peak_select))
   else $error("sdf_cfr_budget: peak's shift not one-hot");
-  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> lower <= $past(carrier_bucket))
-  else $error("sdf_cfr_budget: lower meter above the slow meter");
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> carrier_held == $past(
+      carrier_bucket
+  ))
+  else $error("sdf_cfr_budget: held slow meter differs from the slow meter a clock earlier");
+  assert property (@(posedge clk) disable iff (!rst_n) lower <= carrier_held)
+  else $error("sdf_cfr_budget: lower meter above the held slow meter");
+  assert property (@(posedge clk) disable iff (!rst_n) cap <= allow)
+  else $error("sdf_cfr_budget: leak cap above the allowance");
   assert property (@(posedge clk) disable iff (!rst_n) fast_margin == margin_rule)
   else $error("sdf_cfr_budget: fast margin differs from the scaled meter plus its quarter");
   assert property (@(posedge clk) disable iff (!rst_n) !clear |=> lower == $past(lower_rule))
   else $error("sdf_cfr_budget: lower meter not the least of the slow meter and the fast margin");
   assert property (@(posedge clk) disable iff (!rst_n) !clear |=> injected_bucket >= $past(hold))
   else $error("sdf_cfr_budget: bucket below its hold level");
+  assert property (@(posedge clk) disable iff (!rst_n) capped |-> injected_base == cap)
+  else $error("sdf_cfr_budget: capped bucket leaks from a base other than the leak cap");
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> !remainder_outside)
+  else $error("sdf_cfr_budget: remainder at or above two to the leak shift");
+  assert property (@(posedge clk) disable iff (!rst_n) !meter_overdrawn)
+  else $error("sdf_cfr_budget: meter leaks more than it holds");
   assert property (@(posedge clk) disable iff (!rst_n) !clear |=> room <= $past(
       allow
   ) >> HOLD_SHIFT)
