@@ -1,6 +1,7 @@
 """Steady traffic on two pairs of adjacent carriers through both stages"""
 
 import time
+from dataclasses import dataclass, replace
 from pathlib import Path
 
 import cocotb
@@ -44,6 +45,67 @@ LATE_WINDOWS = 2
 
 # A stage fails a window when some carrier has no room in this share of its clocks or more
 NO_ROOM_LIMIT = 0.10
+
+# Limit that the specification gives for this plan at leak shifts 8 to 14 and any carrier power
+# The allowance follows the slow meter and every leak is exact, so a carrier runs out of room only where
+# its own cancellation and spill have filled it, not whenever the fast meter dips.
+NO_ROOM_SPEC = 0.03
+
+# Plan with a faint carrier 3 beside carrier 2, thresholds 8.2 dB above the composite rms of about 7,300
+WEAK_THRESHOLD = 18_800
+WEAK_RMS = 20
+FAINT_RMS = 50
+FAINT_BUDGET = 0x028F
+
+# A later window must admit at least this share of the parts of the first window
+# From reset the slow meter still rises for about 2^lambda clocks and the hold level leaves at most an
+# eighth of an allowance unspent, so at steady power no later window has less budget than the first.
+# The half allows for the spread in the number of peaks.
+KEEP_SHARE = 0.5
+
+
+@dataclass
+class AdjacentCase:
+    start: int = 0
+    windows: int = WINDOWS
+    leak: int = LEAK
+    threshold: int = THRESHOLD
+    budget: int = BUDGET
+    weak_rms: float = None
+    settle: int = 0
+    first_checked: int = 1
+    no_room_limit: float = NO_ROOM_LIMIT
+    keep_share: float = 0.0
+
+    @property
+    def origin(self):
+        return self.start + self.settle
+
+    @property
+    def clocks(self):
+        return self.origin + self.windows * WINDOW + 2 * LATENCY + 100
+
+    @property
+    def plans(self):
+        if self.weak_rms is None:
+            return PLANS
+        return PLANS[:3] + [replace(PLANS[3], rms=self.weak_rms)]
+
+
+def settled(leak):
+    """Case from reset at a short leak, checked from the clock at which the slow meter has settled.
+
+    After 2^(lambda + 3) clocks the slow meter is within e^-8 of its level, so one window from there is
+    at steady power.
+    """
+    return AdjacentCase(windows=1, leak=leak, settle=1 << (leak + 3), first_checked=0,
+                        no_room_limit=NO_ROOM_SPEC)
+
+
+def weak_case(weak_rms=WEAK_RMS, budget=BUDGET):
+    """Case with the faint carrier 3 at leak shift 14, whose allowance lies below 2^14."""
+    return AdjacentCase(threshold=WEAK_THRESHOLD, budget=budget, weak_rms=weak_rms, no_room_limit=NO_ROOM_SPEC,
+                        keep_share=KEEP_SHARE)
 
 
 def hann_half(bandwidth_hz):
@@ -105,28 +167,105 @@ def spilling_parts(model, bus, records, carriers, spill, leak):
     return parts
 
 
-async def adjacent_case(dut, start, windows, leak=LEAK):
+def case_setup(case):
+    """Stage inputs, carrier signals, pulse tables, carrier settings, spill table and stage settings of a case."""
+    inputs, signals = make_inputs(case.plans, case.clocks, seed=907)
+    tables = [hann_half(plan.bandwidth_hz) for plan in case.plans]
+    carriers = [CarrierConfig(cfr_weight=WEIGHT, evm_budget=case.budget, pulse_energy=pulse_energy(table))
+                for table in tables]
+    spill = spill_table(case.plans, tables)
+    settings = [stage_settings(share=SHARE, leak_shift=case.leak), stage_settings(leak_shift=case.leak)]
+    return inputs, signals, tables, carriers, spill, settings
+
+
+def run_models(log, case, inputs, records, settings, carriers, tables, spill):
+    log.info("model, stage 0")
+    model0 = run_stage(0, inputs, records[0], settings[0], carriers, static_table(tables),
+                       np.zeros(case.clocks, bool), case.clocks, spill_table=spill)
+    log.info("model, stage 1")
+    model1 = run_stage(1, model0.out, records[1], settings[1], carriers, static_table(tables),
+                       np.zeros(case.clocks, bool), case.clocks, spill_table=spill)
+    return model0, model1
+
+
+def check_case(log, case, inputs, signals, out, records, models, carriers, spill):
+    """Failures of the gate's admissions, the rooms and the carriers' EVM in a case, from the model runs."""
+    origin, windows = case.origin, case.windows
+    checked = range(case.first_checked, windows)
+    failures = []
+
+    # Count the parts admitted whole or in part and the refusal strobes per window
+    admitted_total = np.zeros(windows, np.int64)
+    for stage, model in enumerate(models):
+        admitted = window_counts([clock for clock, _, _, _ in model.admissions], origin, windows)
+        refused = window_counts([int(clock) for clock, _ in np.argwhere(model.refusal)], origin, windows)
+        admitted_total += admitted
+        log.info("stage %d, per window: admitted %s, budget_refusal strobes %s", stage, admitted.tolist(),
+                 refused.tolist())
+
+    # Count the parts that a quiet neighbour must take as a fraction, which a locked gate never admits
+    spilled = np.zeros((2, windows), np.int64)
+    for stage, (model, bus) in enumerate(zip(models, (inputs, models[0].out))):
+        parts = spilling_parts(model, bus, records[stage], carriers, spill, case.leak)
+        spilled[0] += window_counts([clock for clock, taken in parts if taken], origin, windows)
+        spilled[1] += window_counts([clock for clock, taken in parts if not taken], origin, windows)
+    log.info("parts too large whole for a quiet neighbour, both stages, per window: admitted %s, refused %s",
+             spilled[0].tolist(), spilled[1].tolist())
+    for index in checked:
+        first = origin + index * WINDOW
+        if admitted_total[index] == 0:
+            failures.append(f"the gate admitted no part in clocks {first} to {first + WINDOW - 1} "
+                            f"({spilled[1][index]} parts too large for a quiet neighbour refused)")
+        elif spilled[0][index] == 0:
+            failures.append(f"the gate admitted none of {spilled[1][index]} parts too large for a quiet neighbour "
+                            f"in clocks {first} to {first + WINDOW - 1} ({admitted_total[index]} parts in all)")
+        if index and admitted_total[index] < case.keep_share * admitted_total[0]:
+            failures.append(f"the gate admitted {admitted_total[index]} parts in clocks {first} to "
+                            f"{first + WINDOW - 1}, under {100 * case.keep_share:.0f}% of the "
+                            f"{admitted_total[0]} of the first window")
+
+    # Check that no stage leaves a carrier without room for long
+    for stage, model in enumerate(models):
+        shares = no_room_shares(model, origin, windows)
+        log.info("stage %d, share of clocks with some carrier out of room, per window: %s", stage,
+                 ", ".join(f"{100 * share:.1f}%" for share in shares))
+        for index in checked:
+            if shares[index] >= case.no_room_limit:
+                first = origin + index * WINDOW
+                failures.append(f"stage {stage} left some carrier without room in {100 * shares[index]:.1f}% of "
+                                f"clocks {first} to {first + WINDOW - 1}, limit {100 * case.no_room_limit:.0f}%")
+
+    # Check every carrier's EVM from all cancellation in its band
+    last = origin + windows * WINDOW
+    for index, (plan, carrier) in enumerate(zip(case.plans, carriers)):
+        value = band_evm(inputs, out, signals[index], plan, origin, last)
+        own = evm((out.ci + 1j * out.cq)[2 * LATENCY:case.clocks, index, :], signals[index], origin, last)
+        limit = carrier.evm_budget / 65536 + EVM_MARGIN
+        log.info("carrier %d: EVM in its band %.3f%%, own cancellation %.3f%%, limit %.3f%%", index, 100 * value,
+                 100 * own, 100 * limit)
+        if value > limit:
+            failures.append(f"carrier {index} at {100 * value:.3f}% in its band, over {100 * limit:.3f}%")
+    return failures
+
+
+async def adjacent_case(dut, start=0, windows=WINDOWS, leak=LEAK, case=None):
     log = dut._log
     started = time.process_time()
-    clocks = start + windows * WINDOW + 2 * LATENCY + 100
-    inputs, signals = make_inputs(PLANS, clocks, seed=907)
-    tables = [hann_half(plan.bandwidth_hz) for plan in PLANS]
-    carriers = [CarrierConfig(cfr_weight=WEIGHT, evm_budget=BUDGET, pulse_energy=pulse_energy(table))
-                for table in tables]
-    spill = spill_table(PLANS, tables)
-    settings = [stage_settings(share=SHARE, leak_shift=leak), stage_settings(leak_shift=leak)]
+    case = case or AdjacentCase(start=start, windows=windows, leak=leak)
+    start, windows, leak, clocks = case.start, case.windows, case.leak, case.clocks
+    inputs, signals, tables, carriers, spill, settings = case_setup(case)
     rms = float(np.sqrt(np.mean(inputs.xi.astype(float) ** 2 + inputs.xq.astype(float) ** 2)))
-    log.info("composite rms %.0f, thresholds %d (%.1f dB), pulse energy %#06x, spill table %s", rms, THRESHOLD,
-             20 * np.log10(THRESHOLD / rms), carriers[0].pulse_energy, spill)
+    log.info("composite rms %.0f, thresholds %d (%.1f dB), pulse energy %#06x, budget %#06x, spill table %s", rms,
+             case.threshold, 20 * np.log10(case.threshold / rms), carriers[0].pulse_energy, case.budget, spill)
 
     # Write the thresholds from reset or after some traffic
-    words = cfg_words(settings, thresholds=(THRESHOLD, THRESHOLD), pulse_len=PULSE_LEN)
+    words = cfg_words(settings, thresholds=(case.threshold, case.threshold), pulse_len=PULSE_LEN)
     writes = {}
     if start:
         writes[start] = tuple(words)
         words = cfg_words(settings, thresholds=(THRESHOLD_OFF, THRESHOLD_OFF), pulse_len=PULSE_LEN)
-    log.info("leak shift %d, thresholds written in clock %d, %d windows of %d clocks, %d clocks in all", leak, start,
-             windows, WINDOW, clocks)
+    log.info("leak shift %d, thresholds written in clock %d, %d windows of %d clocks from clock %d, %d clocks in all",
+             leak, start, windows, WINDOW, case.origin, clocks)
 
     # Run the RTL with the real peak detectors, then the model on their records
     bench = Bench(dut, injected=False)
@@ -135,61 +274,8 @@ async def adjacent_case(dut, start, windows, leak=LEAK):
                                                      every=20_000)
     records = bench.records
     log.info("detector records: stage 0 %d, stage 1 %d", len(records[0]), len(records[1]))
-    log.info("model, stage 0")
-    model0 = run_stage(0, inputs, records[0], settings[0], carriers, static_table(tables),
-                       np.zeros(clocks, bool), clocks, spill_table=spill)
-    log.info("model, stage 1")
-    model1 = run_stage(1, model0.out, records[1], settings[1], carriers, static_table(tables),
-                       np.zeros(clocks, bool), clocks, spill_table=spill)
-    failures = []
-
-    # Count the parts admitted whole or in part and the refusal strobes per window
-    admitted_total = np.zeros(windows, np.int64)
-    for stage, model in enumerate((model0, model1)):
-        admitted = window_counts([clock for clock, _, _, _ in model.admissions], start, windows)
-        refused = window_counts([int(clock) for clock, _ in np.argwhere(refusals[stage])], start, windows)
-        admitted_total += admitted
-        log.info("stage %d, per window: admitted %s, budget_refusal strobes %s", stage, admitted.tolist(),
-                 refused.tolist())
-
-    # Count the parts that a quiet neighbour must take as a fraction, which a locked gate never admits
-    spilled = np.zeros((2, windows), np.int64)
-    for stage, (model, bus) in enumerate(((model0, inputs), (model1, model0.out))):
-        parts = spilling_parts(model, bus, records[stage], carriers, spill, leak)
-        spilled[0] += window_counts([clock for clock, taken in parts if taken], start, windows)
-        spilled[1] += window_counts([clock for clock, taken in parts if not taken], start, windows)
-    log.info("parts too large whole for a quiet neighbour, both stages, per window: admitted %s, refused %s",
-             spilled[0].tolist(), spilled[1].tolist())
-    for index in range(1, windows):
-        first = start + index * WINDOW
-        if admitted_total[index] == 0:
-            failures.append(f"the gate admitted no part in clocks {first} to {first + WINDOW - 1} "
-                            f"({spilled[1][index]} parts too large for a quiet neighbour refused)")
-        elif spilled[0][index] == 0:
-            failures.append(f"the gate admitted none of {spilled[1][index]} parts too large for a quiet neighbour "
-                            f"in clocks {first} to {first + WINDOW - 1} ({admitted_total[index]} parts in all)")
-
-    # Check that no stage leaves a carrier without room for long, from the model run compared below
-    for stage, model in enumerate((model0, model1)):
-        shares = no_room_shares(model, start, windows)
-        log.info("stage %d, share of clocks with some carrier out of room, per window: %s", stage,
-                 ", ".join(f"{100 * share:.1f}%" for share in shares))
-        for index in range(1, windows):
-            if shares[index] >= NO_ROOM_LIMIT:
-                first = start + index * WINDOW
-                failures.append(f"stage {stage} left some carrier without room in {100 * shares[index]:.1f}% of "
-                                f"clocks {first} to {first + WINDOW - 1}, limit {100 * NO_ROOM_LIMIT:.0f}%")
-
-    # Check every carrier's EVM from all cancellation in its band
-    last = start + windows * WINDOW
-    for index, (plan, carrier) in enumerate(zip(PLANS, carriers)):
-        value = band_evm(inputs, out, signals[index], plan, start, last)
-        own = evm((out.ci + 1j * out.cq)[2 * LATENCY:clocks, index, :], signals[index], start, last)
-        limit = carrier.evm_budget / 65536 + EVM_MARGIN
-        log.info("carrier %d: EVM in its band %.3f%%, own cancellation %.3f%%, limit %.3f%%", index, 100 * value,
-                 100 * own, 100 * limit)
-        if value > limit:
-            failures.append(f"carrier {index} at {100 * value:.3f}% in its band, over {100 * limit:.3f}%")
+    model0, model1 = run_models(log, case, inputs, records, settings, carriers, tables, spill)
+    failures = check_case(log, case, inputs, signals, out, records, (model0, model1), carriers, spill)
 
     # Compare both stages with the model
     try:
@@ -213,8 +299,8 @@ async def adjacent_traffic(dut):
 
 @cocotb.test()
 async def adjacent_traffic_leak11(dut):
-    """The case of adjacent_traffic at leak shift 11 in both stages."""
-    await adjacent_case(dut, 0, WINDOWS, leak=11)
+    """The plan of adjacent_traffic at leak shift 11, one window once the slow meter has settled."""
+    await adjacent_case(dut, case=settled(11))
 
 
 @cocotb.test()
@@ -228,6 +314,30 @@ async def adjacent_traffic_leak13(dut):
 async def adjacent_late_thresholds(dut):
     """The case of adjacent_traffic with the thresholds written after some traffic."""
     await adjacent_case(dut, LATE_START, LATE_WINDOWS)
+
+
+@cocotb.test()
+async def adjacent_traffic_leak8(dut):
+    """The plan of adjacent_traffic at leak shift 8, one window once the slow meter has settled."""
+    await adjacent_case(dut, case=settled(8))
+
+
+@cocotb.test()
+async def adjacent_traffic_leak10(dut):
+    """The plan of adjacent_traffic at leak shift 10, one window once the slow meter has settled."""
+    await adjacent_case(dut, case=settled(10))
+
+
+@cocotb.test()
+async def adjacent_weak_carrier(dut):
+    """Carrier 3 at rms 20 beside carrier 2, whose room must keep coming back at leak shift 14."""
+    await adjacent_case(dut, case=weak_case())
+
+
+@cocotb.test()
+async def adjacent_weak_carrier_budget1(dut):
+    """Carrier 3 at rms 50 with every budget at 1%, at leak shift 14."""
+    await adjacent_case(dut, case=weak_case(FAINT_RMS, FAINT_BUDGET))
 
 
 def run_case(testcase):
@@ -246,3 +356,20 @@ def test_cfr_adjacent_traffic_leak11():
 
 def test_cfr_adjacent_traffic_leak13():
     run_case("adjacent_traffic_leak13")
+
+
+def test_cfr_adjacent_traffic_leak8():
+    run_case("adjacent_traffic_leak8")
+
+
+def test_cfr_adjacent_traffic_leak10():
+    run_case("adjacent_traffic_leak10")
+
+
+def test_cfr_adjacent_weak_carrier():
+    run_case("adjacent_weak_carrier")
+
+
+def test_cfr_adjacent_weak_carrier_budget1():
+    run_case("adjacent_weak_carrier_budget1")
+

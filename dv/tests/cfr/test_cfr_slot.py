@@ -136,7 +136,7 @@ def test_cfr_slot_after_drop_wide_budget_leak10():
         testcase="slot_after_drop_wide_budget_leak10")
 
 
-@pytest.mark.xfail(reason="known issue: an active carrier reaches 3.14% over the slot after a 13 dB drop at "
+@pytest.mark.xfail(reason="known issue: an active carrier reaches 3.07% over the slot after a 13 dB drop at "
                           "leak shift 14, because a dense stream of peaks spends more than the gate predicts",
                    strict=True, raises=CheckFailed)
 def test_cfr_slot_after_drop_active_leak14():
