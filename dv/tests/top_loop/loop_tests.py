@@ -216,8 +216,8 @@ async def engine_idle(dut):
     await top.start()
     await ClockCycles(dut.clk, 2000)
     for branch in range(branches):
-        measured = await top.aclr(branch)
-        dac = await top.bench.record(branch, 8192)
+        dac = await top.bench.record(branch, ACLR_SAMPLES)
+        measured = measure_aclr(dac, top.amplifiers[branch])
         rms = float(np.sqrt(np.mean(np.abs(dac) ** 2)))
         dut._log.info(f"branch {branch}: bypass, DAC RMS {rms:.0f}, {measured}")
         assert abs(20 * np.log10(rms / CARRIER_RMS)) < 1.0, f"branch {branch}: DAC RMS {rms:.0f}"

@@ -61,7 +61,10 @@ LAG_BLOCKS = 2
 CAPTURE = 1024
 SETTLE = 16
 BASIS = 8
-SLOT_SHORT = 1024
+# Slot of the scheduler tests, whose silent captures are refused at the capture's end
+# The shortest capture (512 clocks) ends about 530 clocks after the grant, so 640 clocks
+# leave room for the refusal before the slot ends.
+SLOT_SHORT = 640
 SLOT_FULL = 13312
 
 SWAP_CLOCKS = 65

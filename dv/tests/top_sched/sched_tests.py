@@ -3,13 +3,18 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from engine_top import BRANCHES, C_VALID, COEF_INVALID, SLOT_SHORT, TopRun, now_clock, outcome_text
+from engine_top import BRANCHES, C_VALID, COEF_INVALID, LOW_POWER, SLOT_SHORT, TopRun, now_clock, outcome_text
 from model import sched
 
 SLOTS = 64
 
 # A strobe may follow its slot boundary by the scheduler latency and the switch request
 STROBE_SPREAD = 128
+
+# Clock of the last slot in which the requests start to clear
+# The capture of a slot is refused about 535 clocks after its boundary, and the four writes
+# land within 30 clocks, so the last slot is refused like the others and no slot follows it.
+STOP_CLOCK = SLOT_SHORT - 80
 
 
 def observed_slots(strobes, start, slot_len, count):
@@ -31,9 +36,9 @@ def observed_slots(strobes, start, slot_len, count):
 async def schedule_case(dut, weights, bound, enabled, invalid=()):
     """Compare SLOTS + 1 slots of grants with the model, then the waits, shares and outcome counts.
 
-    Captures of the zero DAC output are refused, so every slot is short. Branches in `invalid`
-    keep their coefficients invalid, so their slots are refused before the switch and show no
-    strobe, but still take their place in the sequence.
+    Captures of the zero DAC output are refused as low power within the slot, so every slot is
+    short. Branches in `invalid` keep their coefficients invalid, so their slots are refused
+    before the switch and show no strobe, but still take their place in the sequence.
     """
     run = TopRun(dut)
     await run.start(carriers=None, loop=False)
@@ -53,8 +58,8 @@ async def schedule_case(dut, weights, bound, enabled, invalid=()):
     assert now_clock() - start < SLOT_SHORT // 2, "enables took too long to land in slot 0"
     log.info(f"slot 0 strobed in clock {start}, branches {enabled} enabled by clock {now_clock()}")
 
-    # Run SLOTS more slots and stop in the middle of the last one
-    await run.wait_until(start + SLOTS * SLOT_SHORT + SLOT_SHORT // 2)
+    # Run SLOTS more slots and stop late in the last one
+    await run.wait_until(start + SLOTS * SLOT_SHORT + STOP_CLOCK)
     for branch in enabled:
         await engine.control(branch, False, weights[branch])
     log.info(f"every request cleared by clock {now_clock()}")
@@ -102,6 +107,8 @@ async def schedule_case(dut, weights, bound, enabled, invalid=()):
         if branch in invalid:
             assert code == COEF_INVALID, f"branch {branch}: last outcome {outcome_text(code)}"
             assert not await engine.status(branch) & C_VALID
+        elif grants:
+            assert code == LOW_POWER, f"branch {branch}: last outcome {outcome_text(code)}, not a refused capture"
     run.stop()
 
 
