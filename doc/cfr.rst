@@ -1028,8 +1028,8 @@ both stages on the same peak samples, at 12 with every stage 1 peak in the
 clock before stage 0's, and at 10 with budgets of 12.5%. For an active
 carrier it does not. At ``lambda = 14`` and a 2.5% budget, with dense peaks
 until a pause of 2\ :sup:`lambda` / 8 clocks before the drop, the test
-measured 2.46% over the slot after a 10 dB drop, within the limit, and
-3.14% after a 13 dB drop, where the table gives 2.79% (see `Verification`_).
+measured 2.33% over the slot after a 10 dB drop, within the limit, and
+3.07% after a 13 dB drop, where the table gives 2.67% (see `Verification`_).
 Under a dense stream the last table therefore overstates the largest drop
 of an active carrier. The measured limit at ``lambda = 14`` and 2.5% is
 10 dB, and the other entries of that table are not measured.
@@ -1064,18 +1064,18 @@ replaces.
      - Make target
    * - 14
      - an eighth of the allowance (2,048 clocks)
-     - 8.07 dB (thresholds 8.0 dB)
-     - 8.74 dB, 2.43, 2.06, 2.36, 2.42%
+     - 8.08 dB (thresholds 8.0 dB)
+     - 8.73 dB, 2.42, 2.05, 2.35, 2.41%
      - ``make cfr-study CFR_STUDY_PART=hold``, label ``gated``
    * - 14
      - 256 clocks
-     - 8.59 dB (thresholds 8.4 dB)
-     - 8.91 dB, 2.12, 1.85, 2.06, 2.10%
+     - 8.60 dB (thresholds 8.4 dB)
+     - 8.90 dB, 2.11, 1.83, 2.05, 2.09%
      - ``make cfr-study CFR_STUDY_PART=hold``
    * - 10
      - 128 clocks (an eighth of the allowance)
      - 8.78 dB (thresholds 8.4 dB)
-     - 8.98 dB, 1.89, 1.65, 1.83, 1.87%
+     - 9.00 dB, 1.86, 1.64, 1.81, 1.85%
      - ``make cfr-study``, parts ``leak10`` and ``leak10extra``
 
 Settings
@@ -1281,7 +1281,7 @@ excess above that level.
    * - ``slot_after_drop_active_leak14``
      - The slot case at ``lambda = 14`` with carriers that receive dense
        peaks until a pause of 2\ :sup:`lambda` / 8 clocks before drops of
-       10 and 13 dB. It fails on the 13 dB drop (3.14%) and is a known
+       10 and 13 dB. It fails on the 13 dB drop (3.07%) and is a known
        issue.
    * - ``charge_alignments``
      - Pairs of peaks at ``lambda = 8`` with steady carrier energies, one

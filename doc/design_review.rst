@@ -7,9 +7,10 @@ input. The reviews of rows F1 to F6, H1 to H4, K1 to K5, M1 to M5 and T1 to
 T8 took place after the RTL was built, and the final text of rows J5 to J7
 was not reviewed again. The change of rows J1 to J6 was taken out (J8), and the final text of
 rows B5 and O1 to O6 was not reviewed again. Rows U1, U2, Y1 and Z1 to
-Z10 record faults found by measurement, synthesis and layout, and so does
-row I1, whose change rows I2 to I8 reviewed. The corrected text of rows I2
-to I8 was not reviewed again. Rows P3 to P6 concern candidates of the
+Z10 record faults found by measurement, synthesis and layout, and so do
+rows I1, I9 and I19, whose changes rows I2 to I8 and I10 to I18
+reviewed. The corrected text of rows I2 to I8 and I10 to I18 was not
+reviewed again. Rows P3 to P6 concern candidates of the
 CFR study that are not built (*Verification plan*, section CFR study). A
 decision marked "known issue" is listed in *Known issues*.
 
@@ -747,13 +748,13 @@ decision marked "known issue" is listed in *Known issues*.
        of 4.1% and 3.0%.
      - high
      - Fixed for quiet carriers, whose saved room is at most 256 clocks
-       of budget (B2, B7): 20 dB drops hold up to 13% at a leak shift of 10
+       of budget (B2, B7): 20 dB drops hold up to 15% at a leak shift of 10
        and for every budget from 12. Active carriers keep up to an eighth of the
        allowance, and *CFR cancellation*, section Limits after a power
        drop, gives their limits per budget and the measured limit of 10 dB
        at a leak shift of 14 and 2.5% under dense peaks.
      - ``slot_after_drop_wide_budget_leak10`` (passes) and
-       ``slot_after_drop_active_leak14`` (strict expected failure, 3.14%
+       ``slot_after_drop_active_leak14`` (strict expected failure, 3.07%
        after 13 dB) in ``test_cfr_slot.py``.
    * - K8
      - The gate counts a part in ``F_c`` in full while its samples already
@@ -1225,17 +1226,18 @@ decision marked "known issue" is listed in *Known issues*.
        without room in about half the clocks, in a float run of the
        reviewer's own).
      - medium
-     - Known issue. The section says that the dips grow with a shorter
-       leak and a narrower carrier.
-     - None for narrow carriers.
+     - Fixed by row I9. The fast meter only caps the bucket's leak, so its
+       dips take no room away.
+     - ``adjacent_traffic_leak8`` and ``adjacent_traffic_leak10``
+       (``test_cfr_adjacent.py``), 20 MHz carriers only.
    * - I6
      - A carrier whose allowance lies below 2\ :sup:`lambda` (a mean
        ``e_c`` below 2\ :sup:`30` / ``k_c``) has a floored leak of zero, and
        a bucket held above a falling allowance stays refused.
      - medium
-     - Known issue, stated as a limit. Such a budget is below one unit of
-       energy per clock, and a leak rounded up would overspend it.
-     - None.
+     - Fixed by row I9. Every meter leaks exactly on average.
+     - ``adjacent_weak_carrier`` and ``adjacent_weak_carrier_budget1``
+       (``test_cfr_adjacent.py``).
    * - I7
      - The measured drop figures in the text came from the earlier meter.
      - medium
@@ -1249,3 +1251,103 @@ decision marked "known issue" is listed in *Known issues*.
        31.
      - ``test_meter_rule_every_leak`` (``test_cfr_model.py``), the gate's
        assertions.
+   * - I9
+     - The gate still refused every part for good on four adjacent 20 MHz
+       carriers at leak shifts 8 to 10, where a quiet carrier's room
+       ``Z_c >> h`` is smaller than the fast meter's dips below 0.8 of the
+       slow meter, and beside a carrier whose allowance lies below
+       2\ :sup:`lambda`, whose bucket did not leak.
+     - high
+     - Fixed. The allowance comes from the slow meter, the fast meter caps
+       only the bucket's leak, and every meter leaks exactly on average
+       through a remainder and a carry.
+     - ``adjacent_traffic_leak8``, ``adjacent_traffic_leak10``,
+       ``adjacent_weak_carrier`` and ``adjacent_weak_carrier_budget1``
+       (fail before the change), ``test_gate_registers_every_leak`` and
+       ``test_bucket_registers_with_peaks`` (``test_cfr_model.py``).
+   * - I10
+     - A quiet carrier whose ``Z_c >> h`` rounds to zero, or any carrier
+       with an allowance below 8, was held at its allowance, so every part
+       that put one unit into it stayed refused while its allowance was
+       not zero (leak shift 14, rms 1.5, 134 of 134 parts refused in the
+       reviewer's run).
+     - high
+     - Fixed. The hold level leaves at least one unit of room wherever the
+       allowance is not zero.
+     - ``test_gate_registers_every_leak`` checks the hold level. No test
+       drives a carrier at that power through the RTL.
+   * - I11
+     - The text said that the gate admits little until ``P_c`` settles
+       after a drop, but with the cap acting only below the allowance a
+       carrier that spent all its room tracked the falling allowance and
+       spent its saved room on top of its new budget.
+     - medium
+     - Fixed together with row I19. The cap acts up to an eighth above the
+       allowance, and the text describes the refusal and its length.
+     - ``make cfr-study CFR_STUDY_PART=credit``.
+   * - I12
+     - Soft reset did not say that it holds the remainders, carries and
+       cap flag at zero.
+     - medium
+     - Fixed in the text.
+     - ``test_gate_registers_every_leak`` (clear in clock 400).
+   * - I13
+     - The leak can exceed ``U_c / 2**lambda`` in the clock after the
+       bucket crosses the allowance, because the cap flag is a clock late,
+       and where ``U_c`` rises in one clock. "A leak above the bucket gives
+       the hold level" was not exact.
+     - low
+     - Fixed in the text. The rate is given as about ``U_c / 2**lambda``,
+       and the signed sum is stated as it is formed.
+     - None beyond the register checks of row I9.
+   * - I14
+     - The names ``L`` and ``V_c`` clashed with the stage latency and the
+       spill terms ``V_cd``.
+     - low
+     - Fixed. The text uses ``leak(V, s)`` and ``base_c``.
+     - None.
+   * - I15
+     - "Only admitted cancellation and spill lower the room" and "``M_c``
+       leaves ``P_c`` only after a drop" were false at steady power, and
+       the cap's cost to a busy carrier's rate was not stated.
+     - low
+     - Fixed in the text.
+     - None.
+   * - I16
+     - The room figures for leak shifts 8 and 10 were not traceable, and
+       leak shifts 9, 12, 15 and 16 were not covered.
+     - low
+     - Fixed in part. The text names the tests and the leak shifts that
+       were not run.
+     - ``test_cfr_adjacent.py``.
+   * - I17
+     - Section Limits after a power drop named the quiet carrier as the
+       worst case, while its tables show the active carrier worse.
+     - low
+     - Fixed in the text.
+     - None.
+   * - I18
+     - Style of the added text (chains of "so", possessives, an argued
+       rather than specified paragraph).
+     - low
+     - Fixed in the text, which was not reviewed again.
+     - None.
+   * - I19
+     - With the cap acting only while the bucket was at or below the
+       allowance, the drop study lowered 13 of the 24 largest-drop entries
+       (leak shift 14 at 2.5% from 13 to 10 dB), because the bucket of a
+       carrier that spends all its room stays just above the falling
+       allowance and leaks at its own rate.
+     - high
+     - Fixed. The cap acts up to an eighth above the allowance, so the
+       bucket pays back the saved room while ``P_c`` settles. Every entry
+       is at or above its earlier value.
+     - ``make cfr-study CFR_STUDY_PART=credit``.
+   * - I20
+     - A carry left from a longer leak shift after ``leak_shift`` falls to
+       zero would take ``P_c``, ``Q_c`` or ``K_c`` below zero.
+     - low
+     - Fixed. These meters drop the carry at a shift of zero, and the gate
+       asserts that no meter leaks more than it holds.
+     - The gate's assertions. No test changes the leak shift while the
+       stage runs.

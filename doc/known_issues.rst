@@ -13,15 +13,15 @@ reason. A test that fails for one of them is a strict expected failure.
    * - PAPR target missed (8.35 dB against 7.5 dB)
      - Each carrier's in-band cancellation error is the cost. The float study needs 3.2 to 4.5% EVM for 7.5 dB on plan ``mixed``, and ideal clip-and-filter reaches 7.69 dB within the budgets. ``test_nr_one_branch_cfr_papr`` and ``test_nr_four_branch_papr`` (9.27 dB over one symbol) are expected failures.
    * - Lower thresholds raise the PAPR
-     - From 8.2 to 6.6 dB the bit-true sweep rises 1.05 dB, against at most 0.1 dB, with every EVM within its budget. Raised-level admission (review P2) is not specified or built (``make cfr-study CFR_STUDY_PART=sweep``).
+     - From 8.2 to 6.6 dB the bit-true sweep rises 1.02 dB, against at most 0.1 dB, with every EVM within its budget. Raised-level admission (review P2) is not specified or built (``make cfr-study CFR_STUDY_PART=sweep``).
    * - CFR budget gate timing not closed
      - The path from a gate's room test through the stage's decision into the gates' in-flight registers crosses the gate's ports twice, and the mapping, which does not see the port budgets, stretches both halves. ``make synth`` of the whole design on aa72986 misses by 59 ps in stage 0 and 42 ps in stage 1 on that path (244 and 217 ps on a87e9d3, with the same logic on the path mapped differently), and the stage pair alone (``make synth SYNTH_TOP=sdf_cfr_stage_pair``) misses by 82 ps at b22476f and met by 38 ps at 25aaa05 with the same logic on the path. Two attempts registered the gate's carry, spill and feed ports and took the stale mark off the decision, and every gate now meets its port budgets (``sdf_cfr_budget`` alone +270 ps). No register can sit on the loop without moving the decision by a clock. Keeping the room tests and the decision in one synthesized module, or a clock of pipeline in the room tests, is not done. The budget gate jobs, laid out with the flow's repair, meet timing (*Implementation*, section Place and route).
    * - CFR budget gate area
      - The spend meter, spill table and room tests nearly double each gate (87,625 cells alone, ``make synth SYNTH_TOP=sdf_cfr_budget``). In ``make synth`` of the whole design on aa72986 the 32 gates hold 2.78 million of the 11.85 million cells.
    * - Gate room on narrow carriers and short leaks
-     - The fast meter's margin keeps four adjacent 20 MHz carriers in room at leak shifts 11, 13 and 14 (some carrier without room in at most 3% of the clocks, ``test_cfr_adjacent.py``). Narrower carriers and shorter leaks dip below 0.8 of the slow meter more often, and a carrier has no room while they do. A float run made in the review found 5 MHz carriers at leak shift 10 without room in about half the clocks (review I5). No project test measures narrow carriers.
+     - The fast meter's dips only slow the return of a carrier's room, but the slow meter's own swings still lower the allowance of a quiet carrier below its held bucket for short spells. They grow with a shorter leak and a narrower carrier. No project test measures carriers narrower than 20 MHz.
    * - Carriers below the gate's resolution
-     - A carrier whose allowance lies below 2\ :sup:`lambda` (a mean ``e_c`` below 2\ :sup:`30` / ``k_c``, an rms of about 28 at a 2.5% budget) has a floored bucket leak of zero, so a bucket held above a falling allowance keeps its parts refused while its power holds. Its budget is below one unit of energy per clock, and the gate refuses rather than overspend (review I6). No test covers it.
+     - The allowance is an integer, so a carrier whose ``P_c * k_c`` lies below 2\ :sup:`30` (an rms of about 2 at leak shift 8 and a 2.5% budget, below 1 from leak shift 12) has an allowance of zero. It receives no cancellation, and every part that meets it is refused while its power holds. Its budget is less than 2\ :sup:`-lambda` units of energy per clock.
    * - Common peak shift
      - Every part of a peak goes in at the shift of the part with the least room, so a far carrier is cut back with its neighbours (review B6).
    * - Reset release timed only inside the layout jobs
@@ -29,7 +29,7 @@ reason. A test that fails for one of them is a strict expected failure.
    * - Random start of other benches
      - The DPD bench and the scheduler test start from a random state with the clock low and reset before the first edge, and the DPD bench passed 150 of 150 seeds. The other unit benches were not run over many seeds. A bench whose build keeps each module's copy of the clock can see an edge at time 0 before reset.
    * - Active carrier after a drop
-     - A busy carrier dropping 13 dB at leak shift 14 and 2.5% reaches 3.14% over the slot (``slot_after_drop_active_leak14``, expected failure). The measured limit there is 10 dB.
+     - A busy carrier dropping 13 dB at leak shift 14 and 2.5% reaches 3.07% over the slot (``slot_after_drop_active_leak14``, expected failure). The measured limit there is 10 dB.
    * - Double count in the gate
      - A part is counted in flight and in the bucket for up to 34 clocks, on the safe side (review K8). No test isolates it.
    * - Stale spill mark timing

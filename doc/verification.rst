@@ -396,7 +396,7 @@ Test plan
        ``slot_after_drop_active_leak14`` drops busy carriers by 10 and 13 dB
        after a pause of 2,048 clocks.
      - passing, except ``slot_after_drop_active_leak14``, a strict expected
-       failure (3.14% after the 13 dB drop, limit 2.8%)
+       failure (3.07% after the 13 dB drop, limit 2.8%)
    * - Two stages on the same peak keep every carrier within its budget
        plus 0.3 points
      - ``cfr/test_cfr.py``, ``two_stage_overlap``
@@ -418,32 +418,48 @@ Test plan
        alone in its group at a nonzero weight.
      - passing
    * - A quiet neighbour cuts the cancellation of an adjacent carrier but
-       never stops it while the eighth fits
+       never stops it while the eighth fits, at leak shifts 8 to 14 and
+       beside a carrier whose allowance lies below 2\ :sup:`lambda`
      - ``cfr/test_cfr_adjacent.py``, ``adjacent_traffic``,
-       ``adjacent_traffic_leak11`` and ``adjacent_traffic_leak13``
+       ``adjacent_traffic_leak8``, ``adjacent_traffic_leak10``,
+       ``adjacent_traffic_leak11``, ``adjacent_traffic_leak13``,
+       ``adjacent_weak_carrier`` and ``adjacent_weak_carrier_budget1``
      - Four 20 MHz carriers 1 MHz apart at the shipped settings (thresholds
        of 8.2 dB, leak shift 14, stage 0 share 0.8), Hann-windowed pulses
        and the spill table from the formula, through both stages with the
-       real peak detectors for two windows of 60,000 clocks from reset. In
-       the second window the gate admits parts, and some of them are parts
-       whose whole spill overflows a quiet neighbour's saved room while
-       their eighth fits it. In every window after the first, neither
-       stage leaves some carrier without room (``B_c(t - 1) >= Z_c(t)``)
-       in 10% of the clocks or more, counted in the model run that the RTL
-       matches bit for bit. Every carrier's EVM in its band stays within
-       its budget plus 0.3 points, bit-true. The two ``leak`` cases run the
-       same plan at leak shifts 11 and 13 in both stages.
+       real peak detectors from reset. ``adjacent_traffic`` and the case at
+       leak shift 13 run two windows of 60,000 clocks and check the
+       second. The cases at leak shifts 8, 10 and 11 run one window from
+       clock 2\ :sup:`lambda + 3`, by which the slow meter has settled. In
+       every checked window the gate admits parts, and some of them are
+       parts whose whole spill overflows a quiet neighbour's saved room
+       while their eighth fits it. Neither stage leaves some carrier
+       without room (``B_c(t - 1) >= Z_c(t)``) in 10% of the clocks or
+       more at leak shifts 13 and 14, and 3% at 8, 10 and 11, counted in
+       the model run that the RTL matches bit for bit. The two
+       ``weak_carrier`` cases put carrier 3 at an rms of 20 (2.5% budgets)
+       or 50 (every budget 1%) with the thresholds at 18,800, run two
+       windows, and check that the second window admits at least half the
+       parts of the first and that no stage leaves some carrier without
+       room in 3% of its clocks. Every carrier's EVM in its band stays
+       within its budget plus 0.3 points, bit-true.
        ``adjacent_late_thresholds`` writes the thresholds after 40,000
        clocks and runs outside CI with
        ``SDF_TESTCASE=adjacent_late_thresholds``.
-     - passing. Both stages admit 452 and 410 parts in the two windows at
-       leak shift 14, 464 and 432 at 11 and 467 and 443 at 13. In the
-       second window the gate admits all 43 such parts at 14 (72 of 80 in
-       the first), 169 of 225 at 11 and 80 of 83 at 13, and some carrier
-       is without room in 0.0% and 2.8% of the clocks in stages 0 and 1
-       at 14, 1.3% and 1.3% at 11 and 0.0% and 0.9% at 13. The EVM in
-       the band is 1.13% to 1.21% at 14, 0.37% to 0.38% at 11 and 0.80%
-       to 0.81% at 13.
+     - passing on 7926ea8. Both stages admit 452 and 410 parts in the two
+       windows at leak shift 14 and 467 and 443 at 13, and 533, 521 and
+       513 parts in the window at 8, 10 and 11. Of the parts too large for
+       a quiet neighbour, the checked window admits 43 of 43 at 14, 80 of
+       83 at 13, 182 of 214 at 8, 228 of 278 at 10 and 181 of 228 at 11.
+       Some carrier is without room in 0.0% and 2.8% of the clocks of
+       stages 0 and 1 at 14, 0.0% and 0.9% at 13 and 0.0% at 8, 10 and 11.
+       With the faint carrier the stages admit 142 and 212 parts (rms 20)
+       and 157 and 208 (rms 50, 1%), and some carrier is without room in at
+       most 0.2% of the second window. The EVM in the band is 1.13% to
+       1.21% at 14, 0.80% to 0.81% at 13, 0.39% to 0.44% at 8 to 11, and
+       at most 0.49% with the faint carrier, whose neighbour carrier 2
+       receives almost nothing (0.004%) because the eighths of its parts
+       do not fit the faint carrier's room.
    * - Peaks of one LSB take no generator
      - ``cfr/test_cfr_faint.py``
      - One-LSB peaks between real peaks, and peaks whose only pulse is in
@@ -566,8 +582,8 @@ worse, because the gate admits pulses in the order their peaks arrive and
 spends the budget on the many small excursions before the largest peaks.
 
 The tables above were measured before the spend meter's saved room and the
-spill between carriers. With them and the fast meter's margin, the bit-true
-sweep of `CFR study`_ (``make cfr-study CFR_STUDY_PART=sweep`` on aa72986,
+spill between carriers. With them and the allowance from the slow meter, the bit-true
+sweep of `CFR study`_ (``make cfr-study CFR_STUDY_PART=sweep`` on 7926ea8,
 40 symbols, 1,053,239 samples, every budget 2.5%, leak shift 14, stage 0
 share 0.8) gave the following.
 
@@ -582,43 +598,43 @@ share 0.8) gave the following.
      - 8.23
      - 1.87, 1.70, 1.70, 1.70
    * - 8.0
-     - 8.40
-     - 2.12, 1.91, 1.94, 1.95
+     - 8.44
+     - 2.12, 1.91, 1.94, 1.94
    * - 7.8
      - 8.60
-     - 2.24, 2.01, 2.13, 2.13
+     - 2.24, 2.01, 2.12, 2.13
    * - 7.6
      - 8.83
-     - 2.29, 2.03, 2.19, 2.21
+     - 2.28, 2.03, 2.19, 2.21
    * - 7.4
      - 9.00
-     - 2.31, 2.03, 2.24, 2.28
+     - 2.31, 2.02, 2.24, 2.29
    * - 7.2
-     - 9.07
-     - 2.34, 2.00, 2.26, 2.32
+     - 9.09
+     - 2.33, 1.99, 2.26, 2.32
    * - 7.0
-     - 9.18
+     - 9.22
      - 2.35, 1.97, 2.27, 2.34
    * - 6.8
      - 9.24
-     - 2.34, 1.94, 2.26, 2.35
+     - 2.35, 1.94, 2.26, 2.35
    * - 6.6
-     - 9.28
+     - 9.25
      - 2.35, 1.92, 2.25, 2.35
 
 Every EVM is within its budget plus 0.3 points at every threshold, so the
 PAPR within the budgets is 8.23 dB at thresholds of 8.2 dB. The PAPR
-still rises as the thresholds fall, by 1.05 dB from 8.2 to 6.6 dB, so
+still rises as the thresholds fall, by 1.02 dB from 8.2 to 6.6 dB, so
 the sweep fails its rule of at most 0.1 dB. The raised-level admission that
 would remove the rise is not specified.
 
 On the one-branch top, ``cfr_papr_evm`` of ``test_nr_one_branch.py`` at the
-tuned thresholds of 8.2 dB (8 symbols, 210,816 samples) gave on aa72986 a
+tuned thresholds of 8.2 dB (8 symbols, 210,816 samples) gave on 7926ea8 a
 PAPR of 8.35 dB with EVMs of 1.99, 1.80, 1.64 and 1.65%, budget refusals of
-50 per carrier in stage 0 and 58 to 62 in stage 1. ``test_nr_model.py``
+50 per carrier in stage 0 and 59 to 63 in stage 1. ``test_nr_model.py``
 matches the model in every clock at 6.6 and 8.2 dB over 3 symbols.
 
-.. list-table:: Plan ``adjacent`` on the one-branch top, 3 symbols, thresholds 7.0 dB, aa72986
+.. list-table:: Plan ``adjacent`` on the one-branch top, 3 symbols, thresholds 7.0 dB, 7926ea8
    :header-rows: 1
    :widths: 26 46 28
 
@@ -626,10 +642,10 @@ matches the model in every clock at 6.6 and 8.2 dB over 3 symbols.
      - EVM in each band, carriers 0 to 3 (%)
      - Limits (%)
    * - 5% and 1%
-     - 1.21, 1.08, 0.96, 0.89
+     - 1.26, 1.07, 0.95, 0.89
      - 5.3, 5.3, 1.3, 1.3
    * - 1% and 5%
-     - 0.95, 0.89, 1.09, 1.11
+     - 0.94, 0.89, 1.09, 1.12
      - 1.3, 1.3, 5.3, 5.3
 
 Every carrier stays within its budget plus 0.3 points both ways round, and

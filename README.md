@@ -82,12 +82,12 @@ must finish within 75 minutes on two cores (`taskset -c 0,1 bash .ci/run`).
 | Passband ripple, +-49 MHz | 0.02 dB | 0.0129 dB | `make test` (`test_combiner_spectrum.py`) |
 | Image rejection, worst of 70 | 76 dB | 77.7 dB | `make test` (`test_combiner_spectrum.py`) |
 | NCO and mixer SFDR | 90 dBc | 95.6 dBc | `make test` (`test_combiner_spectrum.py`) |
-| PAPR at 0.01% CCDF, NR frame, one branch | 7.5 dB | 8.35 dB, missed | `make test` (`test_nr_one_branch.py`), aa72986 |
-| Carrier EVM on the same frame | 2.8% | 1.64% to 1.99% | `make test` (`test_nr_one_branch.py`), aa72986 |
-| PAPR within the budgets, plan `mixed`, 40 symbols | 7.5 dB | 8.23 dB, missed | `make cfr-study CFR_STUDY_PART=sweep`, aa72986 |
-| PAPR rise as both thresholds fall from 8.2 to 6.6 dB | at most 0.1 dB | 1.05 dB, missed | `make cfr-study CFR_STUDY_PART=sweep`, aa72986 |
-| Steady traffic on four adjacent carriers, leak shifts 11, 13 and 14 | gate keeps admitting, budget plus 0.3 points | 432, 443 and 410 parts admitted in the second 60,000 clocks by both stages, some carrier without room in at most 2.8% of the clocks, EVM 0.37% to 1.21% | `make test` (`test_cfr_adjacent.py`), 4651d43 |
-| In-band EVM, plan `adjacent`, budgets 5% and 1% both ways round | budget plus 0.3 points | every carrier within (0.89% to 1.21%) | `make test` (`test_nr_model.py`), aa72986 |
+| PAPR at 0.01% CCDF, NR frame, one branch | 7.5 dB | 8.35 dB, missed | `make test` (`test_nr_one_branch.py`), 7926ea8 |
+| Carrier EVM on the same frame | 2.8% | 1.64% to 1.99% | `make test` (`test_nr_one_branch.py`), 7926ea8 |
+| PAPR within the budgets, plan `mixed`, 40 symbols | 7.5 dB | 8.23 dB, missed | `make cfr-study CFR_STUDY_PART=sweep`, 7926ea8 |
+| PAPR rise as both thresholds fall from 8.2 to 6.6 dB | at most 0.1 dB | 1.02 dB, missed | `make cfr-study CFR_STUDY_PART=sweep`, 7926ea8 |
+| Steady traffic on four adjacent carriers, leak shifts 8, 10, 11, 13 and 14, and beside a faint carrier (rms 20 at 2.5%, rms 50 at 1%) | gate keeps admitting, budget plus 0.3 points | 410 to 533 parts admitted by both stages in the checked 60,000 clocks, 142 and 212 then 157 and 208 beside the faint carrier, some carrier without room in at most 2.8% of the clocks, EVM 0.39% to 1.21% | `make test` (`test_cfr_adjacent.py`), 7926ea8 |
+| In-band EVM, plan `adjacent`, budgets 5% and 1% both ways round | budget plus 0.3 points | every carrier within (0.89% to 1.26%) | `make test` (`test_nr_model.py`), 7926ea8 |
 | Top level against the model | bit-true | no mismatch | `make test` (`top_bittrue`) |
 | Refused APB accesses | `PSLVERR`, nothing changed | all refused | `make test` (`test_top_isolation.py`) |
 | Solver and accumulator against the model | bit-true | no mismatch, 1 to 40 terms | `make test` (`test_solver.py`, `test_basis_accum.py`) |
