@@ -197,9 +197,9 @@ while they changed.
      - +1,114 ps
      - abc56ac
    * - ``sdf_cfr_budget``
-     - 87,625
-     - +270 ps at the port budgets, +302 ps inside
-     - 218fd2f, whose synthesized text of the module is that of the final tree
+     - 98,761
+     - +230 ps at the port budgets, +330 ps inside
+     - 7926ea8
    * - ``sdf_cfr_stage_pair``
      - 1,983,945
      - -82 ps inside stage 0, +208 ps at the port budgets (*Known issues*)
@@ -306,8 +306,9 @@ Jobs
 
 The table gives the last run of each job, with the commit of the tree that
 was laid out. The modules of every job timed with the reference pin have
-the RTL of the final tree. The last RTL change, the budget gate's meter, is
-held only by the two budget gate jobs, which were laid out on aa72986. The
+the RTL of the final tree. The last RTL change, the budget gate's leak and
+allowance, is held only by the two budget gate jobs, which were laid out on
+7926ea8. The
 older rows were laid out on earlier trees, and their modules were not
 compared with the final tree. Five jobs ran out of memory in detailed
 routing on this 23 GB machine. Units past
@@ -332,12 +333,12 @@ bank the lookups of two terms at one sample.
      - Port timing
      - Commit
    * - ``cfr_budget_meter``
-     - 39,928
-     - +259 / +37
-     - +1286 / +24
-     - clean, 41 min
+     - 51,415
+     - +272 / +34
+     - +1290 / +24
+     - clean, 38 min
      - reference pin
-     - aa72986
+     - 7926ea8
    * - ``cfr_budget_predict``
      - 36,663
      - +318 / +28
