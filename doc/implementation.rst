@@ -16,15 +16,14 @@ the same port budgets as the layout jobs. Set ``SYNTH_TOP=<module>`` to
 synthesize one module alone. The report separates the paths from and to
 the ports from the paths inside the module.
 
-The whole design (``make synth`` on aa72986, whose synthesized text is
-that of the final tree) has 11,853,286 cells and 486 macros and misses 368.64 MHz
-at the slow corner by 59 ps. Both failing paths lie in the CFR stages, from
+The whole design (``make synth`` on 7926ea8) has 12,205,715 cells and 486
+macros and misses 368.64 MHz at the slow corner by 14 ps. Both failing paths lie in the CFR stages, from
 a budget gate's room test through the stage's decision into the gates'
 in-flight registers (*Known issues*, row CFR budget gate timing not
 closed). Every other module meets the period,
 inside and at its port budgets.
 
-.. list-table:: Whole design, slow corner, before placement, aa72986
+.. list-table:: Whole design, slow corner, before placement, 7926ea8
    :header-rows: 1
    :widths: 26 10 16 10 19 19
 
@@ -38,8 +37,8 @@ inside and at its port budgets.
      - 1
      - 1,477
      - 0
-     - +480 ps
-     - +480 ps
+     - +526 ps
+     - +526 ps
    * - ``sdf_align``
      - 1
      - 333,940
@@ -56,8 +55,8 @@ inside and at its port budgets.
      - 4
      - 43,380
      - 0
-     - +1,486 ps
-     - +115 ps
+     - +1,505 ps
+     - +155 ps
    * - ``sdf_capture``
      - 1
      - 19,336
@@ -72,28 +71,28 @@ inside and at its port budgets.
      - +861 ps
    * - ``sdf_cfr_budget_0``
      - 8
-     - 699,632
+     - 773,440
      - 0
-     - +244 ps
-     - +244 ps
+     - +85 ps
+     - +85 ps
    * - ``sdf_cfr_budget_1``
      - 8
-     - 699,800
+     - 790,848
      - 0
-     - +399 ps
-     - +256 ps
+     - +405 ps
+     - +260 ps
    * - ``sdf_cfr_budget_2``
      - 8
-     - 691,104
+     - 772,408
      - 0
-     - +105 ps
-     - +105 ps
+     - +149 ps
+     - +98 ps
    * - ``sdf_cfr_budget_3``
      - 8
-     - 685,632
+     - 792,056
      - 0
-     - +63 ps
-     - +54 ps
+     - +271 ps
+     - +224 ps
    * - ``sdf_cfr_cpg``
      - 64
      - 2,537,152
@@ -110,14 +109,14 @@ inside and at its port budgets.
      - 4
      - 878,056
      - 22
-     - -59 ps
-     - -59 ps
+     - -12 ps
+     - -12 ps
    * - ``sdf_cfr_stage_1``
      - 4
      - 894,016
      - 30
-     - -42 ps
-     - -42 ps
+     - -14 ps
+     - -14 ps
    * - ``sdf_coef_bank``
      - 4
      - 32,756
@@ -168,10 +167,10 @@ inside and at its port budgets.
      - +1,131 ps
    * - ``sdf_solver``
      - 1
-     - 123,905
+     - 123,750
      - 6
-     - +1,048 ps
-     - +1,048 ps
+     - +1,009 ps
+     - +1,009 ps
 
 Some modules were also synthesized alone (``make synth SYNTH_TOP=<module>``)
 while they changed.
@@ -340,12 +339,12 @@ bank the lookups of two terms at one sample.
      - reference pin
      - 7926ea8
    * - ``cfr_budget_predict``
-     - 36,663
-     - +318 / +28
-     - +1313 / +19
-     - clean, 36 min
+     - 37,706
+     - +320 / +41
+     - +1314 / +23
+     - clean, 30 min
      - reference pin
-     - aa72986
+     - 7926ea8
    * - ``obs_sched``
      - 1,993
      - +1644 / +40

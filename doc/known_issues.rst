@@ -15,13 +15,13 @@ reason. A test that fails for one of them is a strict expected failure.
    * - Lower thresholds raise the PAPR
      - From 8.2 to 6.6 dB the bit-true sweep rises 1.02 dB, against at most 0.1 dB, with every EVM within its budget. Raised-level admission (review P2) is not specified or built (``make cfr-study CFR_STUDY_PART=sweep``).
    * - CFR budget gate timing not closed
-     - The path from a gate's room test through the stage's decision into the gates' in-flight registers crosses the gate's ports twice, and the mapping, which does not see the port budgets, stretches both halves. ``make synth`` of the whole design on aa72986 misses by 59 ps in stage 0 and 42 ps in stage 1 on that path (244 and 217 ps on a87e9d3, with the same logic on the path mapped differently), and the stage pair alone (``make synth SYNTH_TOP=sdf_cfr_stage_pair``) misses by 82 ps at b22476f and met by 38 ps at 25aaa05 with the same logic on the path. Two attempts registered the gate's carry, spill and feed ports and took the stale mark off the decision, and every gate now meets its port budgets (``sdf_cfr_budget`` alone +230 ps). No register can sit on the loop without moving the decision by a clock. Keeping the room tests and the decision in one synthesized module, or a clock of pipeline in the room tests, is not done. The budget gate jobs, laid out with the flow's repair, meet timing (*Implementation*, section Place and route).
+     - The path from a gate's room test through the stage's decision into the gates' in-flight registers crosses the gate's ports twice, and the mapping, which does not see the port budgets, stretches both halves. ``make synth`` of the whole design on 7926ea8 misses by 12 ps in stage 0 and 14 ps in stage 1 on that path (59 and 42 ps on aa72986 and 244 and 217 ps on a87e9d3, with the same logic on the path mapped differently), and the stage pair alone (``make synth SYNTH_TOP=sdf_cfr_stage_pair``) misses by 82 ps at b22476f and met by 38 ps at 25aaa05 with the same logic on the path. Two attempts registered the gate's carry, spill and feed ports and took the stale mark off the decision, and every gate now meets its port budgets (``sdf_cfr_budget`` alone +230 ps). No register can sit on the loop without moving the decision by a clock. Keeping the room tests and the decision in one synthesized module, or a clock of pipeline in the room tests, is not done. The budget gate jobs, laid out with the flow's repair, meet timing (*Implementation*, section Place and route).
    * - CFR budget gate area
-     - The spend meter, spill table and room tests nearly double each gate (98,761 cells alone, ``make synth SYNTH_TOP=sdf_cfr_budget``). In ``make synth`` of the whole design on aa72986 the 32 gates hold 2.78 million of the 11.85 million cells.
+     - The spend meter, spill table, room tests and the leak cap's second product more than double each gate (98,761 cells alone, ``make synth SYNTH_TOP=sdf_cfr_budget``). In ``make synth`` of the whole design on 7926ea8 the 32 gates hold 3.13 million of the 12.21 million cells.
    * - Gate room on narrow carriers and short leaks
      - The fast meter's dips only slow the return of a carrier's room, but the slow meter's own swings still lower the allowance of a quiet carrier below its held bucket for short spells. They grow with a shorter leak and a narrower carrier. No project test measures carriers narrower than 20 MHz.
    * - Carriers below the gate's resolution
-     - The allowance is an integer, so a carrier whose ``P_c * k_c`` lies below 2\ :sup:`30` (an rms of about 2 at leak shift 8 and a 2.5% budget, below 1 from leak shift 12) has an allowance of zero. It receives no cancellation, and every part that meets it is refused while its power holds. Its budget is less than 2\ :sup:`-lambda` units of energy per clock.
+     - The allowance is an integer, so a carrier whose ``P_c * k_c`` lies below 2\ :sup:`30` (an rms of about 2 at leak shift 8 and a 2.5% budget, below 1 from leak shift 12) has an allowance of zero. It receives no cancellation, and every part that puts energy into it is refused while its power holds. Its budget is less than 2\ :sup:`-lambda` units of energy per clock.
    * - Common peak shift
      - Every part of a peak goes in at the shift of the part with the least room, so a far carrier is cut back with its neighbours (review B6).
    * - Reset release timed only inside the layout jobs

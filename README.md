@@ -102,7 +102,7 @@ must finish within 75 minutes on two cores (`taskset -c 0,1 bash .ci/run`).
 | Fault containment on one branch | others bit-identical | identical | `make test` (`test_contain_*.py`) |
 | Mutants killed or proved equivalent | all, at most two waived | 37 killed, 5 equivalent, m029 waived | `make mutants`, 28c887d |
 | Coverage of `rtl/` | 90% lines and branches, every cover point | 97.7%, 96.2%, 113 of 114 bins (one unreachable) | `make coverage`, 28c887d |
-| Synthesis, whole design, slow corner | 368.64 MHz | -59 ps in the CFR stages, missed; every other module met; 11.85 million cells, 486 macros | `make synth`, aa72986 |
+| Synthesis, whole design, slow corner | 368.64 MHz | -14 ps in the CFR stages, missed; every other module met; 12.21 million cells, 486 macros | `make synth`, 7926ea8 |
 | Synthesized netlist, reduced top | bit-true top-level test | `dpd_path` bit-true over 68,254 clocks | `make netlist-sim`, 4826608 |
 | CI time, eight cores | about 30 min | 885 s, 524 passed, 0 failed, layout stopped | `bash .ci/run`, abc56ac |
 | CI time, two cores | 75 min | 2,451 s, 528 passed, 0 failed, other cores busy with a layout job | `taskset -c 0,1 bash .ci/run`, 28c887d |
@@ -114,8 +114,8 @@ section Test signals) with thresholds of 8.2 dB, pulse length 8, leak shift
 
 ### Synthesis
 
-`make synth` of the whole design on aa72986 gives 11.85 million cells and
-486 macros and misses 368.64 MHz by 59 ps at the slow corner, on the path
+`make synth` of the whole design on 7926ea8 gives 12.21 million cells and
+486 macros and misses 368.64 MHz by 14 ps at the slow corner, on the path
 from a CFR budget gate's room test through the stage's decision back into
 the gates. Every other module meets the period (*Implementation*, section
 Synthesis).
@@ -128,7 +128,9 @@ given with `-reference_pin` at the register clock pin that its own tree
 reaches first, so both ends of every port check take the clock of one
 corner. Twenty-three jobs were laid out on the final RTL this way and are
 clean at both corners (worst setup +86 ps, worst hold +18 ps), among them
-the two budget gate jobs on aa72986 (`make pnr-job`). Five ran out of
+the two budget gate jobs on 7926ea8, which hold the last RTL change
+(`make pnr-job`). No ECO was made, so no ECO or metal-change scripts
+exist. Five ran out of
 memory in detailed routing, and the parents and one other job were not
 run on the final RTL (*Implementation*, section Place and route).
 
