@@ -22,6 +22,8 @@ reason. A test that fails for one of them is a strict expected failure.
      - The fast meter's dips only slow the return of a carrier's room, but the slow meter's own swings still lower the allowance of a quiet carrier below its held bucket for short spells. They grow with a shorter leak and a narrower carrier. No project test measures carriers narrower than 20 MHz.
    * - Carriers below the gate's resolution
      - The allowance is an integer, so a carrier whose ``P_c * k_c`` lies below 2\ :sup:`30` (an rms of about 2 at leak shift 8 and a 2.5% budget, below 1 from leak shift 12) has an allowance of zero. It receives no cancellation, and every part that puts energy into it is refused while its power holds. Its budget is less than 2\ :sup:`-lambda` units of energy per clock.
+   * - Simulation time of the budget gate's tests not fully paid for
+     - The tests of the gate at leak shifts 8 and 10 and beside a faint carrier add about 100 s of simulation processor time to ``make test``, and the shortened scheduler, idle-engine and leak-shift-11 tests give back about 55 s. The two-core CI run was not shortened elsewhere by the rest.
    * - Common peak shift
      - Every part of a peak goes in at the shift of the part with the least room, so a far carrier is cut back with its neighbours (review B6).
    * - Reset release timed only inside the layout jobs

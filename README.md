@@ -73,6 +73,12 @@ Every target runs from the repository root and writes to `build/`.
 
 A test that fails for a known issue is a strict expected failure. `.ci/run`
 must finish within 75 minutes on two cores (`taskset -c 0,1 bash .ci/run`).
+The budget gate's tests at leak shifts 8 and 10 and beside a faint carrier
+add about 100 s of simulation processor time. Shorter scheduler slots, the
+idle-engine test's shared record and one settled window at leak shift 11
+give back about 55 s, so the rest is not paid for. The figures of 544026c
+were measured on another machine than the earlier ones and are not
+compared with them.
 
 ## Measured results
 
@@ -100,13 +106,13 @@ must finish within 75 minutes on two cores (`taskset -c 0,1 bash .ci/run`).
 | Allocator, bank, scheduler bound, capture, record and grant proofs | proved | all six proved | `make formal` |
 | Phase of one carrier on four branches after `NCO_SYNC` | equal | identical from access clock 199 | `make test` (`test_nco_sync.py`) |
 | Fault containment on one branch | others bit-identical | identical | `make test` (`test_contain_*.py`) |
-| Mutants killed or proved equivalent | all, at most two waived | 37 killed, 5 equivalent, m029 waived | `make mutants`, 28c887d |
-| Coverage of `rtl/` | 90% lines and branches, every cover point | 97.7%, 96.2%, 113 of 114 bins (one unreachable) | `make coverage`, 28c887d |
+| Mutants killed or proved equivalent | all, at most two waived | 37 killed, 5 equivalent, m029 waived | `make mutants`, 544026c |
+| Coverage of `rtl/` | 90% lines and branches, every cover point | 97.7%, 96.2%, 113 of 114 bins (one unreachable) | `make coverage`, 544026c |
 | Synthesis, whole design, slow corner | 368.64 MHz | -14 ps in the CFR stages, missed; every other module met; 12.21 million cells, 486 macros | `make synth`, 7926ea8 |
 | Synthesized netlist, reduced top | bit-true top-level test | `dpd_path` bit-true over 68,254 clocks | `make netlist-sim`, 4826608 |
-| CI time, eight cores | about 30 min | 885 s, 524 passed, 0 failed, layout stopped | `bash .ci/run`, abc56ac |
-| CI time, two cores | 75 min | 2,451 s, 528 passed, 0 failed, other cores busy with a layout job | `taskset -c 0,1 bash .ci/run`, 28c887d |
-| Processor time of the simulations of `make test` | about 6,000 s | 3,883 s, builds 1,361 s of it | `make test` (`build/sim/times.log`), 28c887d |
+| CI time, eight cores | about 30 min | 926 s, 534 passed, 0 failed, machine otherwise idle | `bash .ci/run`, 544026c |
+| CI time, two cores | 75 min | 2,633 s, 534 passed, 0 failed, other cores idle | `taskset -c 0,1 bash .ci/run`, 544026c |
+| Processor time of the simulations of `make test` | about 6,000 s | 4,253 s, builds 1,265 s of it | `make test` (`build/sim/times.log`), 544026c |
 
 The NR figures come from 8 symbols of plan `mixed` (*Verification plan*,
 section Test signals) with thresholds of 8.2 dB, pulse length 8, leak shift
