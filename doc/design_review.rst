@@ -1269,8 +1269,8 @@ decision marked "known issue" is listed in *Known issues*.
      - A quiet carrier whose ``Z_c >> h`` rounds to zero, or any carrier
        with an allowance below 8, was held at its allowance, so every part
        that put one unit into it stayed refused while its allowance was
-       not zero (leak shift 14, rms 1.5, 134 of 134 parts refused in the
-       reviewer's run).
+       not zero (leak shift 14, rms 1.5, 134 of 134 parts refused in a run
+       made in the review).
      - high
      - Fixed. The hold level leaves at least one unit of room wherever the
        allowance is not zero.
