@@ -197,10 +197,13 @@ cfr-study:
 
 # Layout
 # Each job of syn/pnr/jobs.tsv is one unit or sub-module laid out alone, and
-# make pnr runs them PNR_PARALLEL at a time, each on PNR_CORES cores.
+# make pnr runs up to PNR_PARALLEL of them at a time, each on PNR_CORES cores,
+# while the memory that the table reserves for them fits in PNR_MEMORY GB
+# (the machine's memory less 2 GB when empty).
 PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= $(shell nproc)
 PNR_PARALLEL ?= 2
+PNR_MEMORY ?=
 PNR_JOBS := $(shell awk '!/^\#/ && NF {print $$1}' syn/pnr/jobs.tsv)
 PNR_BLOCK_ORDER := $(shell awk -F'\t' '!/^\#/ && NF && $$5 != "-" {count = split($$5, blocks, ","); \
   for (item = 1; item <= count; item++) print "pnr-run-" $$1 ":pnr-run-" blocks[item]}' syn/pnr/jobs.tsv)
@@ -208,8 +211,8 @@ PNR_BLOCK_ORDER := $(shell awk -F'\t' '!/^\#/ && NF && $$5 != "-" {count = split
 .PHONY: pnr pnr-job pnr-check $(addprefix pnr-run-,$(PNR_JOBS))
 
 pnr:
-	@echo "pnr: $(words $(PNR_JOBS)) jobs, $(PNR_PARALLEL) at a time on $(PNR_CORES) cores each"
-	$(MAKE) --no-print-directory -k -j$(PNR_PARALLEL) $(addprefix pnr-run-,$(PNR_JOBS)) || true
+	$(PYTHON) syn/pnr/run_queue.py --out $(PNR_DIR) --cores $(PNR_CORES) --parallel $(PNR_PARALLEL) \
+	  $(if $(PNR_MEMORY),--memory $(PNR_MEMORY)) || true
 	$(PYTHON) syn/pnr/check_reports.py --out $(PNR_DIR)
 
 pnr-job:

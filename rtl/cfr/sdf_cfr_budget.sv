@@ -67,7 +67,6 @@ module sdf_cfr_budget #(
   typedef logic [REMAINDER_W-1:0] remainder_t;
   typedef logic [REMAINDER_W:0] dropped_t;
   typedef logic [ALLOW_FULL_W-1:0] product_t;
-  typedef logic [FLIGHT_W-1:0] flight_t;
   typedef logic [SUM_W-1:0] sum_t;
   typedef logic [SUM_W:0] slack_t;
   typedef logic [PREDICT_W-1:0] predict_t;
@@ -146,6 +145,7 @@ module sdf_cfr_budget #(
   product_t [1:0] product_full;
   bucket_t allow;
   bucket_t allow_next;
+  bucket_t allow_load;
   logic [BUCKET_W:0] allow_margin;
   bucket_t cap;
   bucket_t room_floor;
@@ -176,7 +176,7 @@ module sdf_cfr_budget #(
   bucket_t carry_minus;
   bucket_t carry_save_sum;
   logic [BUCKET_W-2:0] carry_save_carry;
-  flight_t in_flight;
+  slack_t headroom;
   slack_t [TRIES-1:0] own_slack;
   slack_t [TRIES-1:0] room_slack;
   slack_t [TRIES-1:0] weak_slack;
@@ -196,11 +196,11 @@ module sdf_cfr_budget #(
   logic [RETIRE_DELAY-1:0] retire_bank;
   predict_t retire_value;
   sum_t [SPILL_PENDING-1:0] pending_line;
-  flight_t flight_keep;
-  flight_t [TRIES-1:0] flight_spill;
-  flight_t [TRIES-1:0] flight_take;
-  flight_t flight_spill_pick;
-  flight_t flight_take_pick;
+  slack_t headroom_keep;
+  slack_t [TRIES-1:0] headroom_spill;
+  slack_t [TRIES-1:0] headroom_take;
+  slack_t headroom_spill_pick;
+  slack_t headroom_take_pick;
 
   predict_t [NC-1:0] spill_held;
   predict_t [NC-1:0] cross_held;
@@ -454,6 +454,7 @@ module sdf_cfr_budget #(
   assign room_floor  = room == '0 ? bucket_t'(1) : room;
 
   assign allow_next  = scale_down(product_full[0]);
+  assign allow_load  = settle != '0 ? '0 : allow_next;
 
   // Hold the allowance and the leak cap at zero until their pipeline holds values from after reset
   // or soft reset
@@ -474,12 +475,11 @@ module sdf_cfr_budget #(
       hold   <= '0;
     end else begin
       settle <= settle << 1;
+      allow  <= allow_load;
       if (settle != '0) begin
-        allow <= '0;
         allow_margin <= '0;
         cap <= '0;
       end else begin
-        allow <= allow_next;
         allow_margin <= (BUCKET_W + 1)'(allow_next) + (BUCKET_W + 1)'(allow_next >> HOLD_SHIFT);
         cap <= scale_down(product_full[1]);
       end
@@ -602,12 +602,13 @@ module sdf_cfr_budget #(
   end
 
   // Try the part at each shift against the allowance, and this carrier's room for the other parts
-  // and for the weak parts alone, each as the sign of one three-operand sum to keep a second carry
-  // chain off the decision. The stage decides the peak from these tests.
+  // and for the weak parts alone. The headroom register holds the allowance less the energy in
+  // flight, so each test is the sign of a two-operand difference on the loop through the stage's
+  // decision. The stage decides the peak from these tests.
   for (genvar part = 0; part < TRIES; part++) begin : g_try
-    assign own_slack[part] = slack_t'(allow) - slack_t'(own_sum[part]) - slack_t'(in_flight);
-    assign room_slack[part] = slack_t'(allow) - slack_t'(room_sum[part]) - slack_t'(in_flight);
-    assign weak_slack[part] = slack_t'(allow) - slack_t'(weak_sum[part]) - slack_t'(in_flight);
+    assign own_slack[part] = headroom - slack_t'(own_sum[part]);
+    assign room_slack[part] = headroom - slack_t'(room_sum[part]);
+    assign weak_slack[part] = headroom - slack_t'(weak_sum[part]);
     assign fits[part] = !own_slack[part][SUM_W];
     assign room_fits[part] = !room_slack[part][SUM_W];
     assign weak_fits[part] = !weak_slack[part][SUM_W];
@@ -644,24 +645,30 @@ module sdf_cfr_budget #(
   assign retire_value = retire_valid[RETIRE_DELAY-1]
                       ? bank[retire_index[RETIRE_DELAY-1]][retire_bank[RETIRE_DELAY-1]] : '0;
 
-  // Form every outcome ahead of the decision to keep it off the adder path. The other parts'
-  // spill of a peak with an admitted part stays in flight at the peak's shift until the bucket
-  // holds what was admitted of it.
-  assign flight_keep = in_flight - flight_t'(retire_value) - flight_t'(pending_line[SPILL_PENDING-1]);
+  // Form every outcome of the headroom ahead of the decision, each as one sum, to keep it off the
+  // adder path. The headroom follows the next allowance, gains what retires and loses what the
+  // peak puts in flight. The other parts' spill of a peak with an admitted part stays in flight at
+  // the peak's shift until the bucket holds what was admitted of it.
+  assign headroom_keep = headroom + slack_t'(allow_load) - slack_t'(allow) + slack_t'(retire_value)
+                       + slack_t'(pending_line[SPILL_PENDING-1]);
 
   for (genvar part = 0; part < TRIES; part++) begin : g_take
-    assign flight_spill[part] = flight_keep + flight_t'(spill_own[part]);
-    assign flight_take[part]  = flight_keep + flight_t'(spill_take[part]);
+    assign headroom_spill[part] = headroom + slack_t'(allow_load) - slack_t'(allow)
+        + slack_t'(retire_value) + slack_t'(pending_line[SPILL_PENDING-1])
+        - slack_t'(spill_own[part]);
+    assign headroom_take[part] = headroom + slack_t'(allow_load) - slack_t'(allow)
+        + slack_t'(retire_value) + slack_t'(pending_line[SPILL_PENDING-1])
+        - slack_t'(spill_take[part]);
   end
 
   // Select with the one-hot shift, which is a few gates behind the other gates' tests
   always_comb begin
-    flight_spill_pick = '0;
-    flight_take_pick = '0;
+    headroom_spill_pick = '0;
+    headroom_take_pick = '0;
     pending = '0;
     for (int unsigned part = 0; part < TRIES; part++) begin
-      flight_spill_pick |= peak_select[part] ? flight_spill[part] : '0;
-      flight_take_pick |= peak_select[part] ? flight_take[part] : '0;
+      headroom_spill_pick |= peak_select[part] ? headroom_spill[part] : '0;
+      headroom_take_pick |= peak_select[part] ? headroom_take[part] : '0;
       pending |= peak_select[part] ? spill_own[part] : '0;
     end
   end
@@ -686,14 +693,14 @@ module sdf_cfr_budget #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_flight <= '0;
+      headroom <= '0;
       bank_select <= '0;
       retire_valid <= '0;
       retire_index <= '0;
       retire_bank <= '0;
       pending_line <= '0;
     end else if (clear) begin
-      in_flight <= '0;
+      headroom <= '0;
       bank_select <= '0;
       retire_valid <= '0;
       retire_index <= '0;
@@ -701,11 +708,11 @@ module sdf_cfr_budget #(
       pending_line <= '0;
     end else begin
       if (admit) begin
-        in_flight <= flight_take_pick;
+        headroom <= headroom_take_pick;
       end else if (peak_admit) begin
-        in_flight <= flight_spill_pick;
+        headroom <= headroom_spill_pick;
       end else begin
-        in_flight <= flight_keep;
+        headroom <= headroom_keep;
       end
       if (admit) begin
         bank_select[decide_index] <= !bank_select[decide_index];
@@ -761,12 +768,16 @@ module sdf_cfr_budget #(
   assign spill_charge = spill_feed;
 
 `ifndef SYNTHESIS
+  slack_t in_flight;
   logic [MARGIN_W-1:0] margin_rule;
   bucket_t lower_rule;
   remainder_t leak_mask_before;
   remainder_t fast_mask_before;
   logic remainder_outside;
   logic meter_overdrawn;
+
+  // Recover the energy in flight from the headroom
+  assign in_flight = slack_t'(allow) - headroom;
 
   // Form the rule again from the scaled meter, apart from the carry-save compare
   assign margin_rule = MARGIN_W'(fast_scaled) + MARGIN_W'(fast_scaled >> 2);
@@ -788,8 +799,10 @@ module sdf_cfr_budget #(
     assert (CARRIER < NC);
   end
 
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight < slack_t'(1) << FLIGHT_W)
+  else $error("sdf_cfr_budget: in-flight energy negative or past its width");
   assert property (@(posedge clk) disable iff (!rst_n)
-    FLIGHT_W'(in_flight) >= flight_t'(retire_value) + flight_t'(pending_line[SPILL_PENDING-1]))
+    in_flight >= slack_t'(retire_value) + slack_t'(pending_line[SPILL_PENDING-1]))
   else $error("sdf_cfr_budget: in-flight energy below its release");
   assert property (@(posedge clk) disable iff (!rst_n || clear)
     (BUCKET_W + 1)'(carried) + (BUCKET_W + 1)'(carry_in) >= (BUCKET_W + 1)'(carry_out))

@@ -23,9 +23,10 @@ def read_jobs():
     for line in (PNR / "jobs.tsv").read_text().splitlines():
         if not line.strip() or line.startswith("#"):
             continue
-        name, top, wrapper, parameters, blocks, utilization, density, unit = line.split("\t")
+        name, top, wrapper, parameters, blocks, utilization, density, memory, unit = line.split("\t")
         jobs[name] = {"top": top, "wrapper": wrapper, "parameters": parameters, "utilization": utilization,
-                      "density": density, "unit": unit, "blocks": [] if blocks == "-" else blocks.split(",")}
+                      "density": density, "memory": float(memory), "unit": unit,
+                      "blocks": [] if blocks == "-" else blocks.split(",")}
 
     # Mark the jobs that other jobs place as blocks
     for name, job in jobs.items():
@@ -93,6 +94,12 @@ def main():
         log(f"{args.job}: FAILED, {error}")
         return 1
     env["PNR_ROLE"] = job["role"]
+
+    # Start the flow as a make of its own. Under make pnr the job inherits the
+    # parallel and keep-going flags, and the flow's steps then look for files
+    # that an earlier step has not yet written.
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
+        env.pop(name, None)
     if job["parameters"] != "-":
         env["VERILOG_TOP_PARAMS"] = " ".join(job["parameters"].replace("=", " ").split(","))
     command = ["make", "-f", f"{flow_home}/Makefile", f"DESIGN_CONFIG={PNR / 'config.mk'}", args.target]
