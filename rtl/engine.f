@@ -31,6 +31,7 @@ rtl/engine/sdf_obs_sched.sv
 rtl/engine/sdf_align_reader.sv
 rtl/engine/sdf_align_lane.sv
 rtl/engine/sdf_align_envelope.sv
+rtl/engine/sdf_align_interp_rail.sv
 rtl/engine/sdf_align_interp.sv
 rtl/engine/sdf_align_peak.sv
 rtl/engine/sdf_align_side.sv

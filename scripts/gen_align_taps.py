@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Generate the alignment interpolation taps (rtl/engine/sdf_align_interp.sv)."""
+"""Generate the alignment interpolation taps (rtl/engine/sdf_align_interp_rail.sv)."""
 
 import argparse
 
