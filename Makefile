@@ -201,8 +201,8 @@ cfr-study:
 # while the memory that the table reserves for them fits in PNR_MEMORY GB
 # (the machine's memory less 2 GB when empty).
 PNR_DIR := $(BUILD)/pnr
-PNR_CORES ?= $(shell nproc)
 PNR_PARALLEL ?= 2
+PNR_CORES ?= $(shell echo $$(( $$(nproc) / $(PNR_PARALLEL) > 0 ? $$(nproc) / $(PNR_PARALLEL) : 1 )))
 PNR_MEMORY ?=
 PNR_JOBS := $(shell awk '!/^\#/ && NF {print $$1}' syn/pnr/jobs.tsv)
 PNR_BLOCK_ORDER := $(shell awk -F'\t' '!/^\#/ && NF && $$5 != "-" {count = split($$5, blocks, ","); \
