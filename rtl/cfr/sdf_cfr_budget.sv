@@ -208,6 +208,8 @@ module sdf_cfr_budget #(
   predict_t [NC-1:0] cross_late;
   logic [NC-1:0] admit_late;
   logic [PART_SHIFT_W-1:0] shift_late;
+  logic [NC-1:0][RECEIVED_W-1:0] spill_term;
+  logic [NC-1:0][RECEIVED_W-1:0] cross_term;
   logic [RECEIVED_W-1:0] spill_received;
   sdf_pkg::charge_t spill_feed;
 
@@ -742,18 +744,19 @@ module sdf_cfr_budget #(
     end
   end
 
-  // Add up what the admitted parts put into this carrier
+  // Add up what the admitted parts put into this carrier, as one sum so that the terms meet in
+  // a single adder tree
   always_comb begin
-    spill_received = '0;
     for (int unsigned other = 0; other < NC; other++) begin
-      if (other != CARRIER && admit_late[other]) begin
-        spill_received = spill_received + RECEIVED_W'(spill_late[other] >> (2 * shift_late));
-        if (admit_late[CARRIER]) begin
-          spill_received = spill_received + RECEIVED_W'(cross_late[other] >> (2 * shift_late));
-        end
-      end
+      spill_term[other] = other != CARRIER && admit_late[other]
+                        ? RECEIVED_W'(spill_late[other] >> (2 * shift_late)) : '0;
+      cross_term[other] = other != CARRIER && admit_late[other] && admit_late[CARRIER]
+                        ? RECEIVED_W'(cross_late[other] >> (2 * shift_late)) : '0;
     end
   end
+
+  assign spill_received = spill_term[0] + spill_term[1] + spill_term[2] + spill_term[3]
+                        + cross_term[0] + cross_term[1] + cross_term[2] + cross_term[3];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
