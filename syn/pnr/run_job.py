@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import re
 import subprocess
 import sys
 import time
@@ -64,6 +65,30 @@ def sources(job):
     return [str(ROOT / name) for name in files]
 
 
+def block_stubs(out, jobs, job, work, files):
+    # Replace each block's RTL by a module of its ports alone, written from
+    # its routed netlist. The frontend passes the localparams of a module's
+    # RTL as parameters of a black-boxed instance, which the block's Liberty
+    # cell lacks.
+    for block in job["blocks"]:
+        top = jobs[block]["top"]
+        rtl = [name for name in files if Path(name).name == f"{top}.sv"]
+        if len(rtl) != 1:
+            raise FileNotFoundError(f"no single RTL file {top}.sv for block {block}")
+        netlist = (results(out, block) / "6_final.v").read_text()
+        start = re.search(rf"^module {re.escape(top)}\s*\(", netlist, re.MULTILINE)
+        if not start:
+            raise FileNotFoundError(f"no module {top} in the netlist of block {block}")
+        header = netlist[start.start():netlist.index(";", start.start()) + 1]
+        body = netlist[start.end():netlist.index("endmodule", start.start())]
+        ports = [line.strip() for line in body.splitlines() if re.match(r"\s*(input|output|inout)\b", line)]
+        stub = work / "stubs" / f"{top}.v"
+        stub.parent.mkdir(exist_ok=True)
+        stub.write_text("\n".join([header, *ports, "endmodule", ""]))
+        files[files.index(rtl[0])] = str(stub)
+    return files
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("job")
@@ -85,8 +110,13 @@ def main():
     # Set up the job folder and its settings
     work = (args.out / args.job).resolve()
     work.mkdir(parents=True, exist_ok=True)
+    try:
+        files = block_stubs(args.out.resolve(), jobs, job, work, sources(job))
+    except FileNotFoundError as error:
+        log(f"{args.job}: FAILED, {error}")
+        return 1
     env = dict(os.environ, TMPDIR="/tmp", PNR_HOME=str(PNR), PNR_JOB=args.job, PNR_TOP=job["top"],
-               PNR_SOURCES=" ".join(sources(job)), PNR_UTILIZATION=job["utilization"],
+               PNR_SOURCES=" ".join(files), PNR_UTILIZATION=job["utilization"],
                PNR_DENSITY=job["density"], NUM_CORES=args.cores, WORK_HOME=str(work))
     try:
         env.update(block_views(args.out.resolve(), jobs, job))
