@@ -42,8 +42,11 @@ CFR_STUDY_PART ?= designs
 
 # Synthesis
 SYNTH_TOP := sdf_top
+# The budget gates are synthesized inside their stage, because their room tests and the stage's
+# decision form one single-clock loop that crosses the gate's ports twice, and the mapping of a
+# kept module does not see the time that the other side of its ports takes.
 SYNTH_KEEP := sdf_ctrl sdf_branch sdf_combiner sdf_carrier sdf_cfr_stage sdf_cfr_peak_detect \
-  sdf_cfr_budget sdf_cfr_cpg sdf_dpd_actuator sdf_dpd_term sdf_coef_bank \
+  sdf_cfr_cpg sdf_dpd_actuator sdf_dpd_term sdf_coef_bank \
   sdf_power_protect sdf_obs_sched sdf_capture sdf_align sdf_basis_accum sdf_solver sdf_lut_builder
 SYNTH_JOBS ?= 4
 SYNTH_DIR := $(BUILD)/synth
