@@ -16,14 +16,21 @@ the same port budgets as the layout jobs. Set ``SYNTH_TOP=<module>`` to
 synthesize one module alone. The report separates the paths from and to
 the ports from the paths inside the module.
 
-The whole design (``make synth`` on 7926ea8) has 12,205,715 cells and 486
-macros and misses 368.64 MHz at the slow corner by 14 ps. Both failing paths lie in the CFR stages, from
-a budget gate's room test through the stage's decision into the gates'
-in-flight registers (*Known issues*, row CFR budget gate timing not
-closed). Every other module meets the period,
-inside and at its port budgets.
+The modules of ``SYNTH_KEEP`` in the ``Makefile`` are synthesized on their
+own, and every other module is mapped inside its parent. The budget gates
+(``sdf_cfr_budget``) are mapped inside their CFR stage, because a gate's
+room tests, the stage's decision and the gates' headroom registers form
+one loop within a clock that crosses the gate's ports twice. The mapping of
+a module on its own gives each output the whole period less its port
+budget, so with the gate kept apart its weak test reached the port after
+1,966 ps and the loop missed the period by 101 ps.
 
-.. list-table:: Whole design, slow corner, before placement, 7926ea8
+The whole design (``make synth`` on e70c4b7) has 12,094,298 cells and 486
+macros and meets 368.64 MHz at the slow corner, with a worst setup slack
+of +138 ps in the second CFR stage. Every module meets the period inside
+and at its port budgets.
+
+.. list-table:: Whole design, slow corner, before placement, e70c4b7
    :header-rows: 1
    :widths: 26 10 16 10 19 19
 
@@ -37,14 +44,14 @@ inside and at its port budgets.
      - 1
      - 1,477
      - 0
-     - +526 ps
-     - +526 ps
+     - +578 ps
+     - +578 ps
    * - ``sdf_align``
      - 1
-     - 333,940
+     - 333,791
      - 0
-     - +740 ps
-     - +740 ps
+     - +656 ps
+     - +656 ps
    * - ``sdf_basis_accum``
      - 1
      - 521,474
@@ -55,8 +62,8 @@ inside and at its port budgets.
      - 4
      - 43,380
      - 0
-     - +1,505 ps
-     - +155 ps
+     - +1,546 ps
+     - +184 ps
    * - ``sdf_capture``
      - 1
      - 19,336
@@ -69,30 +76,6 @@ inside and at its port budgets.
      - 0
      - +861 ps
      - +861 ps
-   * - ``sdf_cfr_budget_0``
-     - 8
-     - 773,440
-     - 0
-     - +85 ps
-     - +85 ps
-   * - ``sdf_cfr_budget_1``
-     - 8
-     - 790,848
-     - 0
-     - +405 ps
-     - +260 ps
-   * - ``sdf_cfr_budget_2``
-     - 8
-     - 772,408
-     - 0
-     - +149 ps
-     - +98 ps
-   * - ``sdf_cfr_budget_3``
-     - 8
-     - 792,056
-     - 0
-     - +271 ps
-     - +224 ps
    * - ``sdf_cfr_cpg``
      - 64
      - 2,537,152
@@ -107,16 +90,16 @@ inside and at its port budgets.
      - +947 ps
    * - ``sdf_cfr_stage_0``
      - 4
-     - 878,056
+     - 2,400,912
      - 22
-     - -12 ps
-     - -12 ps
+     - +248 ps
+     - +237 ps
    * - ``sdf_cfr_stage_1``
      - 4
-     - 894,016
+     - 2,388,644
      - 30
-     - -14 ps
-     - -14 ps
+     - +138 ps
+     - +138 ps
    * - ``sdf_coef_bank``
      - 4
      - 32,756
@@ -196,32 +179,49 @@ while they changed.
      - +1,114 ps
      - abc56ac
    * - ``sdf_cfr_budget``
-     - 98,761
-     - +230 ps at the port budgets, +330 ps inside
-     - 7926ea8
-   * - ``sdf_cfr_stage_pair``
-     - 1,983,945
-     - -82 ps inside stage 0, +208 ps at the port budgets (*Known issues*)
-     - b22476f
+     - 96,787
+     - +151 ps at the port budgets, +369 ps inside
+     - 383f11b
+   * - ``sdf_cfr_stage_pair`` with the gates kept apart
+     - 2,061,621
+     - -101 ps in stage 1 and -83 ps in stage 0 on the loop through the gates' ports, -7 ps inside the gate of carrier 1
+     - 383f11b
 
-The stage pair (``syn/sdf_cfr_stage_pair.sv``) holds both CFR stages, so
-``sdf_cfr_stage`` is timed there with the gates and generators of each
-stage as kept modules. The changed modules of ``sdf_cfr_excess`` and
+The stage pair (``syn/sdf_cfr_stage_pair.sv``) holds both CFR stages. Its
+row above was synthesized with ``sdf_cfr_budget`` added to ``SYNTH_KEEP``,
+before the gates were mapped with their stage and before the spill sum of
+c027d9b. The changed modules of ``sdf_cfr_excess`` and
 ``sdf_align`` also match their RTL as generic netlists
 (``make netlist-random``).
 
 Place and route
 ---------------
 
-``make pnr`` runs every job of ``syn/pnr/jobs.tsv`` in the OpenROAD flow,
-two at a time, and times it at both corners. A parent job
-(``dpd_actuator``, ``cfr_peak_detect`` and ``align``) places the layouts of
-its block jobs, which are laid out first. Each routed netlist is then
-simulated from X through reset, and ``syn/pnr/check_reports.py`` prints a
-table of the cells, slacks, DRC count and run time of every job. You can run one job with
-``make pnr-job JOB=<name>``. Hold is repaired at clock tree synthesis with
-20 ps to spare, because the routed parasitics later take a few picoseconds
-from paths that ended just above zero.
+``make pnr`` runs every job of ``syn/pnr/jobs.tsv`` in the OpenROAD flow
+and times it at both corners. A parent job (``dpd_actuator``,
+``cfr_peak_detect``, ``align`` and ``solver``) places the layouts of its
+block jobs, which are laid out first, and reads each block as a module of
+its ports alone, written from the block's routed netlist. Each routed netlist is then simulated
+from X through reset, and ``syn/pnr/check_reports.py`` prints a table of the
+cells, slacks, DRC count and run time of every job and fails unless every
+job is clean. You can run one job with ``make pnr-job JOB=<name>``. Hold is
+repaired at clock tree synthesis with 20 ps to spare, because the routed
+parasitics later take a few picoseconds from paths that ended just above
+zero.
+
+The jobs are started by ``syn/pnr/run_queue.py``. It runs at most
+``PNR_PARALLEL`` jobs at a time (2 by default), each on ``PNR_CORES`` cores
+(the machine's cores divided between the parallel jobs by default), and
+starts a job only while the memory reserved for the running jobs fits in
+``PNR_MEMORY`` GB (the machine's memory less 2 GB by default). Each job's
+reservation is the ``memory`` column of the table, in GB, and the
+largest job that fits is started first. A job whose reservation exceeds
+``PNR_MEMORY`` fails at once. The reservations are the peaks measured with
+2 or 3 cores per job where a job ran so, and 1.5 GB plus 0.25 GB per
+thousand cells elsewhere. The detailed router takes most of the memory, and its
+memory grows with its thread count, so with more than 4 cores per job you
+should raise the reservations or run one job at a time
+(``PNR_PARALLEL=1``).
 
 Port timing
 ~~~~~~~~~~~
@@ -304,21 +304,25 @@ Jobs
 ~~~~
 
 The table gives the last run of each job, with the commit of the tree that
-was laid out. The modules of every job timed with the reference pin have
-the RTL of the final tree. The last RTL change, the budget gate's leak and
-allowance, is held only by the two budget gate jobs, which were laid out on
-7926ea8. The
-older rows were laid out on earlier trees, and their modules were not
-compared with the final tree. Five jobs ran out of memory in detailed
-routing on this 23 GB machine. Units past
-40,000 cells are laid out in reduced forms: their wrappers in ``syn/pnr/``
-drive some inputs with zero, so synthesis removes the logic behind them
-while every pipeline stage keeps its full width. The budget gate is split
-into ``cfr_budget_meter`` (meters, allowance and spill charge) and
-``cfr_budget_predict`` (prediction, spill terms and the four tries), each
-with one other carrier, the upconverter keeps carriers 0 and 1 at sample
-0, the pulse generator three of its four carriers, and the coefficient
-bank the lookups of two terms at one sample.
+was laid out. From a6f3b5a to the final tree the RTL changed only in the
+budget gate (held by ``cfr_budget_meter`` and ``cfr_budget_predict``, laid
+out on c027d9b, the last RTL change) and in the alignment interpolator,
+whose rail ``align_interp`` lays out. The rows of older commits were laid
+out before a6f3b5a, and their modules were not compared with the final
+tree. Times are those of runs that shared the machine's eight cores with
+other jobs and with synthesis.
+
+Units past 40,000 cells are laid out in reduced forms or unit by unit.
+Reduced wrappers in ``syn/pnr/`` drive some inputs with zero, so synthesis
+removes the logic behind them while every pipeline stage keeps its full
+width. The budget gate is split into ``cfr_budget_meter`` (meters,
+allowance and spill charge) and ``cfr_budget_predict`` (prediction, spill
+terms and the four tries), each with one other carrier, the upconverter
+keeps carriers 0 and 1 at sample 0, the pulse generator three of its four
+carriers, and the coefficient bank the lookups of two terms at one sample.
+The solver at 8 terms is a parent of its datapath, its Cholesky unit and
+the multipliers and adders of its scalar unit, and the alignment places
+both rails of its interpolator from the one ``align_interp`` layout.
 
 .. list-table:: Layout jobs
    :header-rows: 1
@@ -331,34 +335,90 @@ bank the lookups of two terms at one sample.
      - State
      - Port timing
      - Commit
-   * - ``cfr_budget_meter``
-     - 51,415
-     - +272 / +34
-     - +1290 / +24
-     - clean, 38 min
-     - reference pin
-     - 7926ea8
    * - ``cfr_budget_predict``
-     - 37,706
-     - +320 / +41
-     - +1314 / +23
-     - clean, 30 min
+     - 36,321
+     - +282 / +27
+     - +1303 / +24
+     - clean, 52 min
      - reference pin
-     - 7926ea8
-   * - ``obs_sched``
-     - 1,993
-     - +1644 / +40
-     - +2036 / +37
-     - clean, 4 min
+     - c027d9b
+   * - ``cfr_budget_meter``
+     - 51,289
+     - +135 / +35
+     - +1226 / +22
+     - clean, 127 min
      - reference pin
-     - 2ffebf2
+     - c027d9b
+   * - ``coef_bank``
+     - 10,166 and 20 macros
+     - +1399 / +43
+     - +1814 / -15
+     - routed with no DRC violation, BC hold -15.4 ps from a read index register to a register file's read address
+     - reference pin
+     - a6f3b5a
+   * - ``solver_cholesky``
+     - 12,407
+     - +478 / +49
+     - +1108 / +40
+     - clean, 121 min
+     - reference pin
+     - 6f5c01d
+   * - ``fp_mul``
+     - 4,150
+     - +740 / +64
+     - +1518 / +37
+     - clean, 58 min
+     - reference pin
+     - 6f5c01d
+   * - ``fp_add``
+     - 1,883
+     - +1431 / +62
+     - +1839 / +32
+     - clean, 40 min
+     - reference pin
+     - 6f5c01d
    * - ``dpd_term``
      - 10,794
      - +1084 / +35
      - +1745 / +34
-     - clean, 10 min
+     - clean, 66 min
      - reference pin
-     - 2ffebf2
+     - a6f3b5a
+   * - ``obs_sched``
+     - 1,993
+     - +1644 / +40
+     - +2036 / +37
+     - clean, 20 min
+     - reference pin
+     - a6f3b5a
+   * - ``comb_phase``
+     - 5,828
+     - +1104 / +64
+     - +1686 / +32
+     - clean, 42 min
+     - reference pin
+     - a6f3b5a
+   * - ``comb_nco``
+     - 1,081
+     - +1759 / +38
+     - +1988 / +37
+     - clean, 7 min
+     - reference pin
+     - a6f3b5a
+   * - ``cfr_alloc``
+     - 761
+     - +1239 / +54
+     - +1745 / +39
+     - clean, 7 min
+     - reference pin
+     - a6f3b5a
+   * - ``cfr_cpg``
+     - 31,365
+     - +1059 / +82
+     - +1913 / +40
+     - clean, 120 min
+     - reference pin
+     - 6f5c01d
    * - ``lut_builder``
      - 51,846
      - +940 / +40
@@ -370,14 +430,14 @@ bank the lookups of two terms at one sample.
      - 8,574
      - +525 / +32
      - +1412 / +36
-     - clean, 9 min
+     - clean, 9 min; a rerun on c027d9b was stopped in detailed routing for memory
      - reference pin
      - 2ffebf2, reset check rerun with the data list of 676f3eb
    * - ``align_error``
      - 12,382
      - +571 / +89
      - +1422 / +46
-     - clean, 14 min
+     - clean, 14 min; a rerun on c027d9b was stopped in detailed routing for memory
      - reference pin
      - 2ffebf2, reset check rerun with the data list of 676f3eb
    * - ``mac_lane``
@@ -387,20 +447,6 @@ bank the lookups of two terms at one sample.
      - clean, 13 min
      - reference pin
      - 2ffebf2, reset check rerun with the data list of 676f3eb
-   * - ``cfr_alloc``
-     - 761
-     - +1239 / +54
-     - +1745 / +39
-     - clean, 3 min
-     - reference pin
-     - aa72986
-   * - ``comb_nco``
-     - 1,081
-     - +1759 / +38
-     - +1988 / +37
-     - clean, 3 min
-     - reference pin
-     - aa72986
    * - ``comb_halfband``
      - 7,522
      - +903 / +48
@@ -408,18 +454,18 @@ bank the lookups of two terms at one sample.
      - clean, 10 min
      - reference pin
      - aa72986
-   * - ``comb_phase``
-     - 5,828
-     - +1104 / +64
-     - +1686 / +32
-     - clean, 7 min
-     - reference pin
-     - aa72986
    * - ``cfr_upconvert``
      - 26,192
      - +404 / +40
      - +1366 / +34
      - clean, 28 min
+     - reference pin
+     - aa72986
+   * - ``power_protect``
+     - 18,831
+     - +945 / +48
+     - +1680 / +28
+     - clean, 23 min
      - reference pin
      - aa72986
    * - ``cfr_excess``
@@ -435,7 +481,7 @@ bank the lookups of two terms at one sample.
      - +1663 / +31
      - clean, 47 min
      - reference pin
-     - 3c3ecf4 (reset_x rerun with ba05db3 data list)
+     - 3c3ecf4, reset check rerun with the data list of ba05db3
    * - ``comb_group_limit``
      - 18,444
      - +86 / +50
@@ -478,41 +524,6 @@ bank the lookups of two terms at one sample.
      - clean, 44 min
      - reference pin
      - 7bd35c4, reset check rerun on 185b9a7
-   * - ``power_protect``
-     - 18,831
-     - +945 / +48
-     - +1680 / +28
-     - clean, 23 min
-     - reference pin
-     - aa72986
-   * - ``cfr_cpg``
-     - 45,046
-     - +858 / +75
-     - +1767 / -13
-     - BC hold on an output (whole unit, before its reduced form)
-     - latency range
-     - 7b3513e
-   * - ``solver``
-     - 118,786 in synthesis
-     -
-     -
-     - out of memory in detailed routing (22 GB)
-     - reference pin
-     - cef72b1
-   * - ``coef_bank``
-     - 6,355 and 28 macros in synthesis
-     -
-     -
-     - out of memory in detailed routing (14.4 GB); the form with 20 macros was not run
-     - reference pin
-     - cef72b1
-   * - ``align_interp``
-     - 87,650 in synthesis
-     -
-     -
-     - out of memory in detailed routing (20 GB); no reduced form
-     - reference pin
-     - cef72b1
    * - ``cfr_cancel_sum``
      - 30,442
      - +288 / +68
@@ -520,32 +531,67 @@ bank the lookups of two terms at one sample.
      - clean, 35 min, detailed routing rerun alone after running out of memory beside other jobs
      - reference pin
      - 185b9a7
-   * - ``cfr_peak_detect``, ``align``, ``dpd_actuator``
-     -
-     -
-     -
-     - parents, not run
-     -
-     -
    * - ``capture``
-     - 19,782 in synthesis
+     - 19,336 and 16 macros in synthesis
      -
      -
-     - out of memory in detailed routing (18.6 GB) beside another job, not rerun
-     - reference pin
-     - 2ffebf2
-   * - ``basis_accum``
+     - stopped in detailed routing at 12 GB beside another job
      -
-     -
-     -
-     - out of memory in detailed routing (23.5 GB, stopped)
-     - reference pin
-     - aa72986
+     - 6f5c01d
    * - ``align_gain``
+     - 51,118 in synthesis
+     -
+     -
+     - globally routed, detailed routing not run
+     - reference pin
+     - 6f5c01d
+   * - ``align_interp``
+     - one rail
+     -
+     -
+     - globally routed, detailed routing not run
+     - reference pin
+     - 6f5c01d
+   * - ``solver_datapath``
+     - 51,450 in synthesis
+     -
+     -
+     - stopped in detailed routing, twice for memory and once to give the budget gate jobs the memory
+     -
+     - 6f5c01d
+   * - ``basis_accum``
+     - 86,851 in synthesis
+     -
+     -
+     - reserves 24 GB, more than a 24 GB machine leaves the jobs; stopped at 23.5 GB in detailed routing on aa72986
+     -
+     - 6f5c01d
+   * - ``dpd_actuator``
      -
      -
      -
-     - not run on the final RTL
+     - placed, not routed
+     -
+     - c027d9b with the block stubs of 956e31a
+   * - ``solver``
+     -
+     -
+     -
+     - parent, not run
+     -
+     -
+   * - ``align``
+     -
+     -
+     -
+     - parent, not run
+     -
+     -
+   * - ``cfr_peak_detect``
+     -
+     -
+     -
+     - parent, not run
      -
      -
 

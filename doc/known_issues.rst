@@ -14,10 +14,8 @@ reason. A test that fails for one of them is a strict expected failure.
      - Each carrier's in-band cancellation error is the cost. The float study needs 3.2 to 4.5% EVM for 7.5 dB on plan ``mixed``, and ideal clip-and-filter reaches 7.69 dB within the budgets. ``test_nr_one_branch_cfr_papr`` and ``test_nr_four_branch_papr`` (9.27 dB over one symbol) are expected failures.
    * - Lower thresholds raise the PAPR
      - From 8.2 to 6.6 dB the bit-true sweep rises 1.02 dB, against at most 0.1 dB, with every EVM within its budget. Raised-level admission (review P2) is not specified or built (``make cfr-study CFR_STUDY_PART=sweep``).
-   * - CFR budget gate timing not closed
-     - The path from a gate's room test through the stage's decision into the gates' in-flight registers crosses the gate's ports twice, and the mapping, which does not see the port budgets, stretches both halves. ``make synth`` of the whole design on 7926ea8 misses by 12 ps in stage 0 and 14 ps in stage 1 on that path (59 and 42 ps on aa72986 and 244 and 217 ps on a87e9d3, with the same logic on the path mapped differently), and the stage pair alone (``make synth SYNTH_TOP=sdf_cfr_stage_pair``) misses by 82 ps at b22476f and met by 38 ps at 25aaa05 with the same logic on the path. Two attempts registered the gate's carry, spill and feed ports and took the stale mark off the decision, and every gate now meets its port budgets (``sdf_cfr_budget`` alone +230 ps). No register can sit on the loop without moving the decision by a clock. Keeping the room tests and the decision in one synthesized module, or a clock of pipeline in the room tests, is not done. The budget gate jobs, laid out with the flow's repair, meet timing (*Implementation*, section Place and route).
    * - CFR budget gate area
-     - The spend meter, spill table, room tests and the leak cap's second product more than double each gate (98,761 cells alone, ``make synth SYNTH_TOP=sdf_cfr_budget``). In ``make synth`` of the whole design on 7926ea8 the 32 gates hold 3.13 million of the 12.21 million cells.
+     - The spend meter, spill table, room tests and the leak cap's second product more than double each gate (96,787 cells alone, ``make synth SYNTH_TOP=sdf_cfr_budget`` on 383f11b). In ``make synth`` of the whole design on e70c4b7 the eight CFR stages, which hold the 32 gates, take 4.79 million of the 12.09 million cells.
    * - Gate room on narrow carriers and short leaks
      - The fast meter's dips only slow the return of a carrier's room, but the slow meter's own swings still lower the allowance of a quiet carrier below its held bucket for short spells. They grow with a shorter leak and a narrower carrier. No project test measures carriers narrower than 20 MHz.
    * - Carriers below the gate's resolution
@@ -63,9 +61,9 @@ reason. A test that fails for one of them is a strict expected failure.
    * - Capture unit details
      - A refused start and a read of a buffer not consuming are assertion failures and are not tested.
    * - Netlist simulation
-     - ``make netlist-sim`` passes ``dpd_path`` on the reduced top's netlist (3.3 million cells, 1.78 million unique), with each kept module built alone within 8 GB, but as a two-state run from a random start. From X in Icarus only the layout jobs and the leaf modules' netlists alone were run (*Verification plan*, section Netlist simulation), and the leaf netlists keep only listed data fields unknown. The parents and the top were not run from X.
-   * - Layout not finished
-     - The jobs laid out on the final RTL with the reference-pin port timing are clean at both corners, among them every job that holds the changed excess split, side-peak check, control registers and sequencer, group limit, the pulse generators' carrier sum of the CFR stage and the two budget gate views with the fast meter's margin (*Implementation*, section Place and route). Five jobs ran out of memory in detailed routing on this 23 GB machine: ``solver`` (118,786 cells, 22 GB), ``align_interp`` (87,650 cells, 20 GB), ``coef_bank`` with 28 macros (14.4 GB), ``capture`` (18.6 GB beside another job, not rerun alone) and the reduced ``basis_accum`` (23.5 GB, stopped). The form of ``coef_bank`` with 20 macros was not run. ``solver`` and ``align_interp`` need reduced forms below 40,000 cells, which were not made. The parents ``cfr_peak_detect``, ``align`` and ``dpd_actuator`` and the job ``align_gain`` were not run on the final RTL, and no job holds ``sdf_cfr_stage`` itself, which is only synthesized (``make synth``). The older figures of ``cfr_cpg`` come from an earlier port timing and an earlier tree.
+     - ``make netlist-sim`` passes ``dpd_path`` on the reduced top's netlist (3.3 million cells, 1.78 million unique), with each kept module built alone within 8 GB, but as a two-state run from a random start. From X in Icarus only the layout jobs and the leaf modules' netlists alone were run (*Verification plan*, section Netlist simulation), and the leaf netlists keep only listed data fields unknown. The parents and the top were not run from X. ``make netlist-sim`` was last run on 4826608, before the budget gates were mapped inside their stage.
+   * - ``make pnr`` does not pass
+     - The flow runs every job within the machine's memory, but not every job has been laid out clean. ``cfr_budget_meter`` and ``cfr_budget_predict``, which hold the last RTL change, are clean on c027d9b, and the other clean jobs are listed with their trees in *Implementation*, section Place and route. ``coef_bank`` routes with no DRC violation but misses hold at the fast corner by 15.4 ps, from a read index register to a register file's read address, after hold repair with 20 ps to spare at clock tree synthesis (one run, its best figure). ``basis_accum`` (86,851 cells in its reduced form) reserves 24 GB and fails at once on a 24 GB machine, and needs a smaller form, which was not made. ``capture`` and ``solver_datapath`` reached detailed routing, where their routers passed 12 GB and 8.6 GB beside other jobs and were stopped, ``align_gain`` and ``align_interp`` were globally routed only, and the parents ``solver``, ``align``, ``dpd_actuator`` and ``cfr_peak_detect`` were not routed, so none of these has a clean run. The parents now read their blocks as port modules, which the frontend's handling of localparams required. No job holds ``sdf_cfr_stage`` itself, which is only synthesized (``make synth``).
    * - Operator separation and APB time-out
      - APB4 carries no manager identity, so the interconnect must keep each operator in its window. No time-out is built, because every window answers.
    * - Phase sync needs every branch
@@ -76,7 +74,7 @@ reason. A test that fails for one of them is a strict expected failure.
      - No test checks the bounds of *CFR peak detection* over every input.
    * - Repeated code
      - ``sdf_align_envelope`` repeats the amplitude pipeline of ``sdf_basis_gen``, and ``syn/sdf_top_reduced.sv`` repeats ``syn/sdf_top_one_branch.sv`` with another configuration.
-   * - CI time on two cores
-     - 2,451 s (41 minutes) on 28c887d with ``taskset -c 0,1 bash .ci/run`` from a clean clone with an empty HOME, within the 75 minutes, but measured while a layout job ran on the other six cores, so it is not the figure of an idle machine. The processor time of the simulations of ``make test`` is 3,883 s (builds 1,361 s), below the 4,130 s of 236b850, with the unit benches exposing only the signals their tests use. The eight-core run was not repeated on this tree.
+   * - CI time on two cores not measured on the final tree
+     - ``taskset -c 0,1 bash .ci/run`` took 2,633 s on 544026c from a clean clone with an empty HOME and the other cores idle, within the 75 minutes. It was not repeated on 8abe3fe, whose run on eight cores took 1,291 s beside a layout job on two of them.
    * - Mutant m029 waived
      - Its eqy proof no longer finishes within 900 s since the budget gate grew, and no test kills it.

@@ -106,12 +106,12 @@ compared with them.
 | Allocator, bank, scheduler bound, capture, record and grant proofs | proved | all six proved | `make formal` |
 | Phase of one carrier on four branches after `NCO_SYNC` | equal | identical from access clock 199 | `make test` (`test_nco_sync.py`) |
 | Fault containment on one branch | others bit-identical | identical | `make test` (`test_contain_*.py`) |
-| Mutants killed or proved equivalent | all, at most two waived | 37 killed, 5 equivalent, m029 waived | `make mutants`, 544026c |
-| Coverage of `rtl/` | 90% lines and branches, every cover point | 97.7%, 96.2%, 113 of 114 bins (one unreachable) | `make coverage`, 544026c |
-| Synthesis, whole design, slow corner | 368.64 MHz | -14 ps in the CFR stages, missed; every other module met; 12.21 million cells, 486 macros | `make synth`, 7926ea8 |
+| Mutants killed or proved equivalent | all, at most two waived | 37 killed, 5 equivalent, m029 waived | `make mutants`, 8abe3fe |
+| Coverage of `rtl/` | 90% lines and branches, every cover point | 97.7%, 96.2%, 113 of 114 bins (one unreachable) | `make coverage`, 8abe3fe |
+| Synthesis, whole design, slow corner | 368.64 MHz | met, worst setup slack +138 ps; 12.09 million cells, 486 macros | `make synth`, e70c4b7 |
 | Synthesized netlist, reduced top | bit-true top-level test | `dpd_path` bit-true over 68,254 clocks | `make netlist-sim`, 4826608 |
-| CI time, eight cores | about 30 min | 926 s, 534 passed, 0 failed, machine otherwise idle | `bash .ci/run`, 544026c |
-| CI time, two cores | 75 min | 2,633 s, 534 passed, 0 failed, other cores idle | `taskset -c 0,1 bash .ci/run`, 544026c |
+| CI time, eight cores | about 30 min | 1,291 s, 534 passed, 0 failed, beside a layout job on two cores | `bash .ci/run`, 8abe3fe |
+| CI time, two cores | 75 min | 2,633 s, 534 passed, 0 failed, other cores idle; not repeated on 8abe3fe | `taskset -c 0,1 bash .ci/run`, 544026c |
 | Processor time of the simulations of `make test` | about 6,000 s | 4,253 s, builds 1,265 s of it | `make test` (`build/sim/times.log`), 544026c |
 
 The NR figures come from 8 symbols of plan `mixed` (*Verification plan*,
@@ -120,25 +120,26 @@ section Test signals) with thresholds of 8.2 dB, pulse length 8, leak shift
 
 ### Synthesis
 
-`make synth` of the whole design on 7926ea8 gives 12.21 million cells and
-486 macros and misses 368.64 MHz by 14 ps at the slow corner, on the path
-from a CFR budget gate's room test through the stage's decision back into
-the gates. Every other module meets the period (*Implementation*, section
-Synthesis).
+`make synth` of the whole design on e70c4b7 gives 12.09 million cells and
+486 macros and meets 368.64 MHz at the slow corner, with +138 ps in the
+second CFR stage. The budget gates are mapped inside their stage
+(*Implementation*, section Synthesis).
 
 ### Place and route
 
-`make pnr` lays out the 33 jobs of `syn/pnr/jobs.tsv`, units past 40,000
-cells in reduced forms. After clock tree synthesis a job's port delays are
-given with `-reference_pin` at the register clock pin that its own tree
-reaches first, so both ends of every port check take the clock of one
-corner. Twenty-three jobs were laid out on the final RTL this way and are
-clean at both corners (worst setup +86 ps, worst hold +18 ps), among them
-the two budget gate jobs on 7926ea8, which hold the last RTL change
-(`make pnr-job`). No ECO was made, so no ECO or metal-change scripts
-exist. Five ran out of
-memory in detailed routing, and the parents and one other job were not
-run on the final RTL (*Implementation*, section Place and route).
+`make pnr` lays out the 37 jobs of `syn/pnr/jobs.tsv`, units past 40,000
+cells in reduced forms or unit by unit, and fails unless every job is
+clean. It runs the jobs side by side only while the memory reserved for
+them fits in the machine, and each job's flow as a make of its own. After
+clock tree synthesis a job's port delays are given with `-reference_pin`
+at the register clock pin that its own tree reaches first. `make pnr` does
+not pass yet. The two budget gate jobs, which hold the last RTL change, are
+clean on c027d9b (worst setup +135 ps, worst hold +22 ps), and the other
+clean jobs are listed with their trees in *Implementation*, section Place
+and route. `coef_bank` misses hold at the fast corner by
+15 ps, `basis_accum` does not fit in 24 GB, several large jobs and the
+parents have no routed run (*Known issues*). No ECO was made, so no ECO or
+metal-change scripts exist.
 
 ## Known issues
 
